@@ -1,0 +1,58 @@
+# Rafaela-OFDM build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+UNITS := control ingress symbol_timing fft buffers seqgen chest equalizer
+RTL_INC := -Irtl/include
+TOP_F := rtl/rfl_top.f
+
+VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
+	--build-jobs 4 -O2
+
+.PHONY: all lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+
+all: lint test elab
+
+# Unit testbench build, one binary per unit
+$(BUILD)/unit_%/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_$* -f rtl/$*/rfl_$*.f -f dv/unit/$*/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(addprefix test-,$(UNITS)): test-%: $(BUILD)/unit_%/Vtb
+	scripts/run_tests.sh $(BUILD)/unit_$*/Vtb dv/unit/$*/tests.txt $(BUILD)/unit_$*
+
+test-unit: $(addprefix test-,$(UNITS))
+
+# Top-level environment
+$(BUILD)/top/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_top -f $(TOP_F) -f dv/tb/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+test-top: $(BUILD)/top/Vtb
+	scripts/run_tests.sh $(BUILD)/top/Vtb dv/tb/tests.txt $(BUILD)/top
+
+test:
+	scripts/test_all.sh
+
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh
+
+synth:
+	scripts/synth.sh
+
+mutants:
+	scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
