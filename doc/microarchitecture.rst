@@ -12,9 +12,6 @@ synchronized in the top) and ``srst`` (synchronous soft reset, active high,
 held for at least one cycle). Control state is reset by both. Data registers
 that need no reset are left without one.
 
-.. contents::
-   :local:
-
 Conventions
 -----------
 
