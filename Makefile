@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
+VL_BUILD_JOBS ?= 4
 
 UNITS := control ingress symbol_timing fft buffers seqgen chest equalizer
 RTL_INC := -Irtl/include
@@ -11,11 +12,14 @@ TOP_F := rtl/rfl_top.f
 
 VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
-	--build-jobs 4 -O2
+	--build-jobs $(VL_BUILD_JOBS)
 
-.PHONY: all lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+# The test command CI runs
+check: lint elab test mutants
 
-all: lint test elab
+.PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+
+all: check
 
 # Unit testbench build, one binary per unit
 $(BUILD)/unit_%/Vtb: FORCE
@@ -50,7 +54,7 @@ synth:
 	scripts/synth.sh
 
 mutants:
-	scripts/mutants.sh run
+	python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

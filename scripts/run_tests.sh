@@ -22,7 +22,7 @@ while read -r name args; do
   log="$out/$name.log"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  if timeout 900 "$bin" $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
+  if timeout 900 "$bin" +verilator+rand+reset+2 $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
     result=pass
   else
     result=fail
@@ -38,6 +38,7 @@ while read -r name args; do
     fail=$((fail + 1))
     echo "FAIL  $name (${secs}s), log $log"
     tail -15 "$log" | sed 's/^/      /'
+    [[ ${STOP_ON_FAIL:-0} == 1 ]] && break
   fi
 done < "$list"
 echo "$pass passed, $fail failed, $known_fail known"

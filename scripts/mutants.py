@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and run each against its unit's test.
+
+  mutants.py draw UNIT COUNT   append COUNT rows for UNIT to the table
+  mutants.py run               apply every row of an enabled unit to a copy
+                               of the tree and run the unit's test on it
+
+The table (dv/mutants/mutants.tsv) is committed before any run. Lines are
+drawn with shuf from a fixed random source, so a draw can be repeated.
+"""
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants", "units.txt")
+WORK = os.path.join(ROOT, "build", "mutants")
+SEED = "rafaela-ofdm-mutants"
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    (r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    (r"(?<=[\w)\]]) >= (?=[\w(])", " > "),
+    (r"(?<=[\w)\]]) > (?=[\w(])", " >= "),
+    (r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
+    (r"\(!(?=[\w(])", "("),
+    (r"(?<=[\s(])~(?=[\w(])", ""),
+    (r"(?<=[\w)\]]) & (?=[\w(])", " | "),
+    (r"(?<=[\w)\]]) \| (?=[\w(])", " & "),
+    (r"(?<=[\w)\]]) \^ (?=[\w(])", " & "),
+]
+
+HEADER = "id\tunit\tfile\tline\told\tnew\ttest\tnote"
+
+
+def unit_files(unit):
+    flist = os.path.join(ROOT, "rtl", unit, f"rfl_{unit}.f")
+    files = []
+    with open(flist) as f:
+        for entry in f:
+            entry = entry.strip()
+            if entry.startswith(f"rtl/{unit}/") and entry.endswith(".v"):
+                files.append(entry)
+    return files
+
+
+def candidate_lines(unit):
+    lines = []
+    for path in unit_files(unit):
+        with open(os.path.join(ROOT, path)) as f:
+            for number, text in enumerate(f, 1):
+                code = text.split("//")[0]
+                if not code.strip() or re.match(r"\s*(localparam|parameter|input|output|wire|reg|`)", code):
+                    continue
+                if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                    lines.append(f"{path}:{number}")
+    return lines
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as f:
+            for text in f.read().splitlines()[1:]:
+                if text.strip():
+                    rows.append(text.split("\t"))
+    return rows
+
+
+def draw(unit, count):
+    rows = read_table()
+    taken = {(r[2], r[3]) for r in rows}
+    pool = "\n".join(candidate_lines(unit)) + "\n"
+    source = subprocess.run(["sh", "-c", f"yes {SEED} | head -c 65536"],
+                            capture_output=True).stdout
+    with open(os.path.join(ROOT, "build", "shuf_source"), "wb") as f:
+        f.write(source)
+    shuffled = subprocess.run(
+        ["shuf", "--random-source", os.path.join(ROOT, "build", "shuf_source")],
+        input=pool, capture_output=True, text=True, check=True).stdout.split()
+    next_id = len(rows) + 1
+    added = 0
+    for entry in shuffled:
+        if added == count:
+            break
+        path, number = entry.rsplit(":", 1)
+        if (path, number) in taken:
+            continue
+        with open(os.path.join(ROOT, path)) as f:
+            text = f.read().splitlines()[int(number) - 1]
+        code = text.split("//")[0]
+        for pattern, replacement in OPERATORS:
+            match = re.search(pattern, code)
+            if match:
+                new = code[:match.start()] + replacement + code[match.end():]
+                rows.append([f"m{next_id:02d}", unit, path, number, code.strip(),
+                             new.strip(), f"test-{unit}", ""])
+                next_id += 1
+                added += 1
+                break
+    with open(TABLE, "w") as f:
+        f.write(HEADER + "\n")
+        for row in rows:
+            f.write("\t".join(row) + "\n")
+    print(f"mutants: drew {added} rows for {unit}")
+
+
+def run_one(row):
+    ident, unit, path, number, old, new, test, note = row
+    copy = os.path.join(WORK, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        source = os.path.join(ROOT, item)
+        target = os.path.join(copy, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        else:
+            shutil.copy(source, target)
+    target = os.path.join(copy, path)
+    with open(target) as f:
+        lines = f.read().splitlines(keepends=True)
+    line = lines[int(number) - 1]
+    if old not in line:
+        return ident, "line gone", note
+    lines[int(number) - 1] = line.replace(old, new, 1)
+    with open(target, "w") as f:
+        f.writelines(lines)
+    env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2")
+    result = subprocess.run(["make", "--no-print-directory", "-C", copy, test],
+                            capture_output=True, text=True, env=env)
+    log = result.stdout + result.stderr
+    with open(os.path.join(WORK, f"{ident}.log"), "w") as f:
+        f.write(log)
+    if not os.path.exists(os.path.join(copy, "build", f"unit_{unit}", "Vtb")):
+        return ident, "build error", note
+    if result.returncode != 0:
+        return ident, "killed", note
+    return ident, "survived", note
+
+
+def run():
+    if not os.path.exists(ENABLED):
+        print("mutants: no enabled units list")
+        return 1
+    with open(ENABLED) as f:
+        enabled = {u.strip() for u in f if u.strip() and not u.startswith("#")}
+    rows = [r for r in read_table() if r[1] in enabled]
+    if not rows:
+        print("mutants: no rows for the enabled units")
+        return 1
+    os.makedirs(WORK, exist_ok=True)
+    print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}")
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    failures = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for ident, outcome, note in pool.map(run_one, rows):
+            waived = note.startswith("waived:")
+            ok = outcome == "killed" or (outcome == "survived" and waived)
+            failures += not ok
+            print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}")
+    killed = len(rows) - failures
+    print(f"mutants: {killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    if len(sys.argv) >= 2 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]))
+        return 0
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run()
+    print(__doc__)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
