@@ -1,0 +1,191 @@
+Design review
+=============
+
+The architecture plan was reviewed before any design work by reviewers who had
+no part in it. They worked concrete cases through the plan and reported only the
+faults they could show. A second reading of the plan against the requirements
+added the cases C1 to C6. Every finding is listed below with the change it led
+to and the test or run that covers it. "Not yet covered" means that the unit
+concerned is not built in this release, and the rule is already part of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 31 20
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A job pushed too late for its slot stays at the FIFO head, so every
+       later job also misses its slot and no job ever runs.
+     - Serious
+     - At each slot boundary every late head is dropped before the next head
+       is tested.
+     - ``test-control`` (late and on-time mix), top test ``late_jobs``
+   * - R2
+     - Long backpressure aborts a job whose earlier symbols wait for an
+       estimate forever, and each later dropped symbol sends another TLAST.
+     - Serious
+     - An abort releases all the job's slots, the FFT discards its later
+       symbols, and the packet gets exactly one closing abort beat.
+     - ``test-buffers``, ``test-fft``, top test ``overrun_recovery``
+   * - R3
+     - A soft reset with TREADY low cuts a packet without TLAST, and cleared
+       counters lose the committed timing base.
+     - Serious
+     - Output stages close an open packet with one abort beat before leaving
+       reset, the sample-time counter is kept, the grid must be started again,
+       and flushed jobs post no status.
+     - ``test-equalizer``, ``test-control``, top test ``soft_reset_packet``
+   * - R4
+     - Slips that only move the window offset run out after 64 samples of
+       drift, and slot boundaries drift away from the air interface.
+     - Serious
+     - A slip moves the whole grid by one sample. The window placement inside
+       the CP is fixed.
+     - ``test-symbol_timing`` (hundreds of slips both ways), top test
+       ``window_slip``
+   * - R5
+     - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
+       overwritten before the busy FFT can take the SSB symbols.
+     - Serious
+     - SSB jobs start at any transform boundary with an idle memory, and the
+       capture buffer holds 768 samples of 10-bit I/Q.
+     - Not yet covered: the SSB path is not built
+   * - R6
+     - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
+       the job must be complete at the slot boundary.
+     - Serious
+     - A job may start with its PDSCH pending, firmware attaches it until
+       symbol 4 ends, and channel estimation reads DMRS back from the RE
+       buffer.
+     - ``test-control``, ``test-buffers``, top test ``attach``
+   * - R7
+     - The 8-tap interpolation window spans two PRGs with different
+       precoders and mixes their channels.
+     - Serious
+     - The PRG size is in the job, and every PRG boundary is an edge for the
+       interpolator and the smoothing residuals.
+     - ``test-chest`` (channel differing per PRG), top tests ``e2e_15k`` and
+       ``e2e_30k`` with per-PRG precoding
+   * - R8
+     - A DMRS phase compared across slots injects up to 500 Hz into the
+       frequency loop every slot.
+     - Serious
+     - Phases are compared only between DMRS symbols of one job or within one
+       SSB.
+     - Not yet covered: tracking is not built
+   * - R9
+     - The noise variance in PDCCH beats comes from an older PDSCH slot, or is
+       zero after reset.
+     - Serious
+     - Each CORESET symbol's noise variance comes from its own DMRS residuals.
+     - Not yet covered: the PDCCH path is not built
+   * - R10
+     - The nearest-DMRS rule with DMRS at 3 and 11 and a 20-cycle equalizer
+       misses the latency target.
+     - Serious
+     - Nearest DMRS with ties to the earlier, waiting runs capped at three
+       stored symbols, and an equalizer at 13 cycles per RE or fewer.
+     - ``test-buffers`` (assignment), top test ``latency``
+   * - R11
+     - The multiplier table counted the ingress complex multiply as fewer
+       than four multipliers.
+     - Minor
+     - Recounted, with low-precision arithmetic listed separately.
+     - ``make synth`` lists every multiplier with its operand widths
+   * - R12
+     - FFT and estimation figures left out readout and stage bubbles.
+     - Minor
+     - Figures corrected to 23,900 and 11,000 busy cycles per symbol.
+     - ``test-fft`` measures busy cycles per symbol
+   * - R13
+     - One or two SSB jobs fit beside a data symbol, so a fixed neighbour
+       order skips the same cells every occasion.
+     - Minor
+     - Serving cell first, neighbours in rotation, results time-stamped.
+     - Not yet covered: the SSB path is not built
+   * - R14
+     - The half-band chain needs about 86 taps for 40 dB and was under
+       budget.
+     - Minor
+     - 8 kbit budget, band-edge loss to be stated in the specification.
+     - Not yet covered: the search path is not built
+   * - R15
+     - Nothing said what happens to a job that finds both contexts busy.
+     - Minor
+     - The job is dropped with a status.
+     - ``test-control``, top test ``no_context``
+   * - R16
+     - PBCH output had no buffer, so control-stream backpressure could reach
+       the FFT.
+     - Minor
+     - PBCH REs wait in the SSB working store, and an overtaken occasion is
+       dropped and reported.
+     - Not yet covered: the PBCH path is not built
+   * - R17
+     - A carrier change waited for an idle boundary that never comes with a
+       job in every slot.
+     - Minor
+     - Applied at the next 1 ms boundary, with jobs in flight keeping their
+       own copy.
+     - ``test-symbol_timing``, ``test-control``, top test ``carrier_change``
+   * - R18
+     - With butterflies in natural order no four-bank map is conflict-free.
+     - Minor
+     - Banks by address parities, butterflies reordered within each stage,
+       odd writeback latency, a bubble at each stage boundary.
+     - ``test-fft`` with the bound bank-conflict assertion
+   * - C1
+     - NR restarts the carrier phase at each symbol, so with a free-running
+       oscillator at 3.5 GHz and 30 kHz the symbol after a DMRS is rotated by
+       about 75 degrees, and two DMRS symbols show a false phase difference.
+     - Serious
+     - A programmed carrier phase word, a per-symbol phase record, and a
+       rotation before equalization and before any phase comparison, with the
+       same phase in the transmitter model.
+     - Not yet covered: the equalizer's phase rotation and tracking are not
+       built. The rule is in the specification and the case in the test plan
+   * - C2
+     - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
+       the estimate is the PDSCH channel times the square root of two, the
+       output is scaled by its inverse and the SINR reads 3 dB high.
+     - Serious
+     - The interpolated channel is divided by the square root of the number of
+       CDM groups without data after the noise residuals are formed, and the
+       transmitter model applies the offset.
+     - ``test-chest`` (one, two and three groups), top tests ``e2e_15k`` and
+       ``e2e_30k``
+   * - C3
+     - A PBCH drop in mid-packet removes the TLAST beat, so the control-stream
+       merge waits forever and the job never ends.
+     - Serious
+     - An open PBCH packet is closed with one abort beat, and the PBCH output
+       counts as finished for the job's end.
+     - Not yet covered: the PBCH path is not built
+   * - C4
+     - An SSB job started in the CP gap before a symbol still uses its memory
+       when unstallable sample collection begins (1,080 cycles of CP at 30 kHz
+       against about 3,000 for the job).
+     - Serious
+     - An SSB job starts only if it also finishes, readout included, before
+       collection into its memory begins.
+     - Not yet covered: SSB jobs in the FFT are not built
+   * - C5
+     - An early weak or false PSS peak holds the detector while the strongest
+       cell's PSS is overwritten in the capture buffer, on every period.
+     - Serious
+     - A better peak replaces the candidate under detection while its PSS is
+       still in the capture buffer.
+     - Not yet covered: cell search is not built
+   * - C6
+     - At 30 kHz the serving cell takes every SSB job of an occasion, and a
+       synchronous neighbour's PSS is overwritten 1.9 symbols after it ends,
+       so neighbours are never measured.
+     - Serious
+     - On a programmed share of occasions one neighbour's PSS and SSS jobs
+       take priority over the serving cell, rotating through the neighbours.
+     - Not yet covered: neighbour measurement is not built
