@@ -1,0 +1,2 @@
+-Idv/model
+dv/model/rfl_model_pkg.sv

@@ -1,0 +1,185 @@
+// Carrier, rectangle, channel and expected-beat records
+
+class rfl_carrier;
+  int mu = 0;
+  int nrb = 106;
+  int crb0 = 0;
+  int win = 16;
+
+  function int fft_size();
+    return (mu == 0) ? 2048 : 1024;
+  endfunction
+
+  function int cp_len(int sym);
+    if (mu == 0) return (sym == 0 || sym == 7) ? 160 : 144;
+    return (sym == 0) ? 88 : 72;
+  endfunction
+
+  // Offset of a symbol's first CP sample from the start of its slot
+  function int sym_start(int sym);
+    int offset = 0;
+    for (int l = 0; l < sym; l++) offset += cp_len(l) + fft_size();
+    return offset;
+  endfunction
+
+  function int slot_len();
+    return sym_start(14);
+  endfunction
+
+  function int slots_per_frame();
+    return (mu == 0) ? 10 : 20;
+  endfunction
+
+  function int max_nrb();
+    return (mu == 0) ? 106 : 51;
+  endfunction
+
+  function real scs_hz();
+    return (mu == 0) ? 15.0e3 : 30.0e3;
+  endfunction
+
+  function bit [31:0] carrier_word();
+    bit [31:0] word = 0;
+    word[0] = mu[0];
+    word[14:8] = nrb[6:0];
+    word[27:16] = crb0[11:0];
+    return word;
+  endfunction
+
+  function bit [31:0] window_word();
+    bit [31:0] word = 0;
+    word[6:0] = win[6:0];
+    return word;
+  endfunction
+
+  function rfl_carrier copy();
+    rfl_carrier other = new();
+    other.mu = mu;
+    other.nrb = nrb;
+    other.crb0 = crb0;
+    other.win = win;
+    return other;
+  endfunction
+endclass
+
+class rfl_rect;
+  int rb0;
+  int nrb;
+  bit [13:0] sym;
+
+  function new(int rb0 = 0, int nrb = 0, bit [13:0] sym = 0);
+    this.rb0 = rb0;
+    this.nrb = nrb;
+    this.sym = sym;
+  endfunction
+
+  function bit covers(int rb, int l);
+    return nrb > 0 && sym[l] && rb >= rb0 && rb < rb0 + nrb;
+  endfunction
+
+  // Register image, nrb_bits is 5 for JOB_SSB and 7 otherwise
+  function bit [31:0] word(int nrb_bits = 7);
+    bit [31:0] value = 0;
+    value[6:0] = rb0[6:0];
+    if (nrb_bits == 5) value[12:8] = nrb[4:0];
+    else value[14:8] = nrb[6:0];
+    value[29:16] = sym;
+    return value;
+  endfunction
+
+  function rfl_rect copy();
+    rfl_rect other = new(rb0, nrb, sym);
+    return other;
+  endfunction
+endclass
+
+class rfl_chan_cfg;
+  real snr_db = 30.0;
+  real cfo_hz = 0.0;
+  int ntaps = 4;
+  real max_delay_samples = 8.0;
+  bit prg_precoder = 0;
+  real dc[2][2];
+  real level_dbfs = -30.0;
+  int unsigned seed = 1;
+
+  function new();
+    foreach (dc[a, c]) dc[a][c] = 0.0;
+  endfunction
+endclass
+
+class rfl_re_exp;
+  int sym;
+  int sc;
+  int layer;
+  bit [7:0] tag;
+  real x_re;
+  real x_im;
+  real sinr;
+
+  function string sprint();
+    return $sformatf("tag %0d sym %0d sc %0d layer %0d x (%.4f, %.4f) sinr %.3f",
+                     tag, sym, sc, layer, x_re, x_im, sinr);
+  endfunction
+endclass
+
+// Data beat fields in real units
+function automatic void rfl_decode_beat(input bit [63:0] tdata, output real x_re, output real x_im,
+                                        output real sinr, output int sym, output int sc,
+                                        output int layer);
+  x_re = real'($signed(tdata[15:0])) / 4096.0;
+  x_im = real'($signed(tdata[31:16])) / 4096.0;
+  sinr = real'(tdata[47:32]) / 16.0;
+  sym = int'(tdata[51:48]);
+  sc = int'(tdata[62:52]);
+  layer = int'(tdata[63]);
+endfunction
+
+// Bounds of the specification, applied after the model's values are
+// saturated to the beat format as the block's output would be.
+function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_im, real dut_sinr,
+                                           output bit ok, output string why);
+  real max_x = 32767.0 / 4096.0;
+  real min_x = -32768.0 / 4096.0;
+  real max_sinr = 65535.0 / 16.0;
+  real m_re = e.x_re, m_im = e.x_im, m_sinr = e.sinr;
+  real mag, tol_x, tol_s;
+  if (m_re > max_x) m_re = max_x;
+  if (m_re < min_x) m_re = min_x;
+  if (m_im > max_x) m_im = max_x;
+  if (m_im < min_x) m_im = min_x;
+  if (m_sinr > max_sinr) m_sinr = max_sinr;
+  if (m_sinr < 0.0) m_sinr = 0.0;
+  mag = $sqrt(e.x_re * e.x_re + e.x_im * e.x_im);
+  tol_x = 0.02 + 0.02 * mag;
+  tol_s = 0.1 * m_sinr + 0.25;
+  ok = 1;
+  why = "";
+  if ((dut_re - m_re > tol_x) || (m_re - dut_re > tol_x)) begin
+    ok = 0;
+    why = {why, $sformatf("I %.4f vs model %.4f (bound %.4f) ", dut_re, m_re, tol_x)};
+  end
+  if ((dut_im - m_im > tol_x) || (m_im - dut_im > tol_x)) begin
+    ok = 0;
+    why = {why, $sformatf("Q %.4f vs model %.4f (bound %.4f) ", dut_im, m_im, tol_x)};
+  end
+  if ((dut_sinr - m_sinr > tol_s) || (m_sinr - dut_sinr > tol_s)) begin
+    ok = 0;
+    why = {why, $sformatf("SINR %.3f vs model %.3f (bound %.3f)", dut_sinr, m_sinr, tol_s)};
+  end
+endfunction
+
+// Leaves why empty when every field is within its bound
+function automatic void rfl_bounds_ok(rfl_re_exp e, real dut_re, real dut_im, real dut_sinr,
+                                      output string why);
+  bit ok;
+  rfl_bounds_ok_impl(e, dut_re, dut_im, dut_sinr, ok, why);
+  if (!ok && why == "") why = "out of bounds";
+endfunction
+
+function automatic bit rfl_bounds_pass(rfl_re_exp e, real dut_re, real dut_im, real dut_sinr);
+  bit ok;
+  string why;
+  rfl_bounds_ok_impl(e, dut_re, dut_im, dut_sinr, ok, why);
+  return ok;
+endfunction

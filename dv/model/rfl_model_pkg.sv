@@ -1,0 +1,13 @@
+// Rafaela-OFDM reference model
+
+package rfl_model_pkg;
+
+  `include "rfl_model_util.svh"
+  `include "rfl_model_config.svh"
+  `include "rfl_model_job.svh"
+  `include "rfl_model_wiener.svh"
+  `include "rfl_model_nr.svh"
+  `include "rfl_model_transceiver.svh"
+  `include "rfl_model_ref_rx.svh"
+
+endpackage

@@ -1,0 +1,385 @@
+// Transmitter, channel and sample quantization
+
+class rfl_transceiver;
+  bit [63:0] samples[$];
+
+  // SSB content
+  int cell_id;
+  int ssb_index = 0;
+
+  // Optional SSB rectangle for slots without a job (NRB 0 for none)
+  rfl_rect idle_ssb;
+
+  // Last channel drawn, per receive and transmit antenna
+  real path_delay[2][2][$];
+  real path_re[2][2][$];
+  real path_im[2][2][$];
+
+  // Last slot before the channel, per transmit antenna
+  real tx_time_re[2][];
+  real tx_time_im[2][];
+
+  rfl_rng rng;
+  rfl_rng chan_rng;
+  int unsigned slot_count;
+  longint sample_count;
+  real hist_re[2][$];
+  real hist_im[2][$];
+  real pdsch_re[int][];
+  real pdsch_im[int][];
+  bit pdsch_set[int][];
+
+  localparam int SincHalf = 8;
+
+  function new(int unsigned seed);
+    rng = new(seed);
+    chan_rng = new(seed ^ 32'h5A5A1234);
+    cell_id = rng.range(0, 1007);
+    idle_ssb = new();
+    slot_count = 0;
+    sample_count = 0;
+  endfunction
+
+  // OFDM modulation of a slot grid g[l * 12 * NRB + k] into t (slot length)
+  // with unit power per RE at unit power per sample spread over N
+  static function void ofdm_modulate(rfl_carrier c, ref real g_re[], ref real g_im[],
+                                     ref real t_re[], ref real t_im[]);
+    int n = c.fft_size();
+    int nsc = 12 * c.nrb;
+    int pos = 0, cp, bin;
+    real scale = 1.0 / $sqrt(real'(n));
+    real b_re[], b_im[];
+    t_re = new[c.slot_len()];
+    t_im = new[c.slot_len()];
+    b_re = new[n];
+    b_im = new[n];
+    for (int l = 0; l < 14; l++) begin
+      foreach (b_re[i]) begin
+        b_re[i] = 0.0;
+        b_im[i] = 0.0;
+      end
+      for (int k = 0; k < nsc; k++) begin
+        bin = (k - 6 * c.nrb + n) % n;
+        b_re[bin] = g_re[l * nsc + k];
+        b_im[bin] = g_im[l * nsc + k];
+      end
+      rfl_fft::run(b_re, b_im, 1);
+      cp = c.cp_len(l);
+      for (int i = 0; i < cp; i++) begin
+        t_re[pos + i] = scale * b_re[n - cp + i];
+        t_im[pos + i] = scale * b_im[n - cp + i];
+      end
+      for (int i = 0; i < n; i++) begin
+        t_re[pos + cp + i] = scale * b_re[i];
+        t_im[pos + cp + i] = scale * b_im[i];
+      end
+      pos += cp + n;
+    end
+  endfunction
+
+  function void tx_re(bit [7:0] tag, int sym, int sc, output real re, output real im);
+    int idx = sym * 1272 + sc;
+    if (!pdsch_set.exists(tag) || !pdsch_set[tag][idx]) begin
+      $error("rfl_transceiver: no PDSCH symbol sent for tag %0d symbol %0d subcarrier %0d",
+             tag, sym, sc);
+      re = 0.0;
+      im = 0.0;
+      return;
+    end
+    re = pdsch_re[tag][idx];
+    im = pdsch_im[tag][idx];
+  endfunction
+
+  // SSB of 240 subcarriers from subcarrier k0 in symbols l0 to l0 + 3
+  function void put_ssb(rfl_carrier c, rfl_rect rect, ref real g_re[], ref real g_im[]);
+    int nsc = 12 * c.nrb;
+    int k0 = 12 * rect.rb0;
+    int l0 = -1;
+    int nid1 = cell_id / 3, nid2 = cell_id % 3;
+    int v = cell_id % 4;
+    int pss[], sss[];
+    bit dmrs_bits[];
+    int m = 0, l, k;
+    real re, im;
+    for (int i = 13; i >= 0; i--) if (rect.sym[i]) l0 = i;
+    if (l0 < 0) return;
+    rfl_pss(nid2, pss);
+    rfl_sss(nid1, nid2, sss);
+    rfl_gold(rfl_pbch_dmrs_cinit(cell_id, ssb_index), 0, 288, dmrs_bits);
+    for (int s = 0; s < 4; s++) begin
+      l = l0 + s;
+      for (int kk = 0; kk < 240; kk++) begin
+        bit pbch_re = 0;
+        re = 0.0;
+        im = 0.0;
+        if (s == 0 && kk >= 56 && kk <= 182) re = pss[kk - 56];
+        else if (s == 2 && kk >= 56 && kk <= 182) re = sss[kk - 56];
+        else if (s == 1 || s == 3 || (s == 2 && (kk < 48 || kk >= 192))) pbch_re = 1;
+        if (pbch_re) begin
+          if (kk % 4 == v) begin
+            rfl_qpsk(dmrs_bits[2 * m], dmrs_bits[2 * m + 1], re, im);
+            m++;
+          end else rfl_qpsk(rng.range(0, 1), rng.range(0, 1), re, im);
+        end
+        k = k0 + kk;
+        if (l < 14 && rect.sym[l] && k < nsc) begin
+          g_re[l * nsc + k] = re;
+          g_im[l * nsc + k] = im;
+        end
+      end
+    end
+  endfunction
+
+  // PDCCH with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB
+  function void put_coreset(rfl_carrier c, rfl_job job, rfl_rect rect, ref real g_re[],
+                            ref real g_im[]);
+    int nsc = 12 * c.nrb;
+    bit bits[];
+    int n, k;
+    real re, im;
+    for (int l = 0; l < 14; l++) begin
+      if (!rect.sym[l] || rect.nrb == 0) continue;
+      rfl_gold(rfl_pdcch_dmrs_cinit(job.slot, l, cell_id), 0, 6 * (c.crb0 + c.nrb), bits);
+      for (int r = rect.rb0; r < rect.rb0 + rect.nrb && r < c.nrb; r++) begin
+        for (int i = 0; i < 12; i++) begin
+          k = 12 * r + i;
+          if (i % 4 == 1) begin
+            n = 3 * (c.crb0 + r) + i / 4;
+            rfl_qpsk(bits[2 * n], bits[2 * n + 1], re, im);
+          end else rfl_qpsk(rng.range(0, 1), rng.range(0, 1), re, im);
+          g_re[l * nsc + k] = re;
+          g_im[l * nsc + k] = im;
+        end
+      end
+    end
+  endfunction
+
+  // Draw the tapped delay lines of every antenna pair
+  function void draw_channel(rfl_chan_cfg ch);
+    real decay = ch.max_delay_samples / 2.0 + 1.0;
+    real total, delay, power;
+    real delays[$];
+    real powers[$];
+    int ntaps = (ch.ntaps < 1) ? 1 : ch.ntaps;
+    total = 0.0;
+    for (int p = 0; p < ntaps; p++) begin
+      delay = (p == 0) ? 0.0 : ch.max_delay_samples * chan_rng.uniform();
+      power = $exp(-delay / decay);
+      delays.push_back(delay);
+      powers.push_back(power);
+      total += power;
+    end
+    for (int a = 0; a < 2; a++)
+      for (int t = 0; t < 2; t++) begin
+        path_delay[a][t].delete();
+        path_re[a][t].delete();
+        path_im[a][t].delete();
+        for (int p = 0; p < ntaps; p++) begin
+          real amp = $sqrt(powers[p] / total / 2.0);
+          path_delay[a][t].push_back(delays[p]);
+          path_re[a][t].push_back(amp * chan_rng.gauss());
+          path_im[a][t].push_back(amp * chan_rng.gauss());
+        end
+      end
+  endfunction
+
+  // FIR of one antenna pair, fractional delays by a Hann-windowed sinc
+  function void channel_fir(int a, int t, int length, ref real h_re[], ref real h_im[]);
+    real x, w, s;
+    h_re = new[length];
+    h_im = new[length];
+    foreach (h_re[n]) begin
+      h_re[n] = 0.0;
+      h_im[n] = 0.0;
+    end
+    foreach (path_delay[a][t][p]) begin
+      for (int n = 0; n < length; n++) begin
+        x = n - path_delay[a][t][p];
+        if (x <= -SincHalf || x >= SincHalf) continue;
+        if (x > -1.0e-9 && x < 1.0e-9) s = 1.0;
+        else s = $sin(RFL_PI * x) / (RFL_PI * x);
+        w = 0.5 * (1.0 + $cos(RFL_PI * x / SincHalf));
+        h_re[n] += path_re[a][t][p] * s * w;
+        h_im[n] += path_im[a][t][p] * s * w;
+      end
+    end
+  endfunction
+
+  function void gen_slot(rfl_carrier c, int frame, int slot, rfl_job job, rfl_chan_cfg ch);
+    int nsc = 12 * c.nrb;
+    int len = c.slot_len();
+    int ntx = ch.prg_precoder ? 2 : 1;
+    int fir_len = int'($ceil(ch.max_delay_samples)) + SincHalf + 1;
+    real g_re[2][], g_im[2][];
+    real w_re[2][], w_im[2][];
+    real h_re[2][2][], h_im[2][2][];
+    real x_re[2][], x_im[2][];
+    real snr = $pow(10.0, ch.snr_db / 10.0);
+    real noise_sd = $sqrt(1.0 / snr / 2.0);
+    real scale = 32768.0 * $pow(10.0, ch.level_dbfs / 20.0) / $sqrt(real'(nsc) / c.fft_size() + 1.0 / snr);
+    real re, im, acc_re, acc_im, phase;
+    bit [15:0] q[2][2];
+    int prg_rbs, last_prg, prg_index;
+
+    slot_count++;
+    chan_rng.reseed(ch.seed * 32'd2654435761 + slot_count);
+
+    for (int t = 0; t < 2; t++) begin
+      g_re[t] = new[14 * nsc];
+      g_im[t] = new[14 * nsc];
+      foreach (g_re[t][i]) begin
+        g_re[t][i] = 0.0;
+        g_im[t][i] = 0.0;
+      end
+      w_re[t] = new[c.nrb];
+      w_im[t] = new[c.nrb];
+    end
+
+    // SSB and CORESETs on the first transmit antenna
+    if (job != null) begin
+      if (job.ssb.nrb > 0) put_ssb(c, job.ssb, g_re[0], g_im[0]);
+      foreach (job.coreset[i]) put_coreset(c, job, job.coreset[i], g_re[0], g_im[0]);
+    end else if (idle_ssb.nrb > 0) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
+
+    if (job != null && job.pdsch) begin
+      // Draw a precoder per PRG
+      prg_rbs = job.prg_rbs();
+      last_prg = -1;
+      for (int r = 0; r < c.nrb; r++) begin
+        prg_index = (prg_rbs == 0) ? 0 : (c.crb0 + r) / prg_rbs;
+        if (!ch.prg_precoder) begin
+          w_re[0][r] = 1.0;
+          w_im[0][r] = 0.0;
+          w_re[1][r] = 0.0;
+          w_im[1][r] = 0.0;
+        end else if (prg_index != last_prg) begin
+          real norm;
+          w_re[0][r] = chan_rng.gauss();
+          w_im[0][r] = chan_rng.gauss();
+          w_re[1][r] = chan_rng.gauss();
+          w_im[1][r] = chan_rng.gauss();
+          norm = $sqrt(w_re[0][r] ** 2 + w_im[0][r] ** 2 + w_re[1][r] ** 2 + w_im[1][r] ** 2);
+          for (int t = 0; t < 2; t++) begin
+            w_re[t][r] /= norm;
+            w_im[t][r] /= norm;
+          end
+        end else
+          for (int t = 0; t < 2; t++) begin
+            w_re[t][r] = w_re[t][r - 1];
+            w_im[t][r] = w_im[t][r - 1];
+          end
+        last_prg = prg_index;
+      end
+
+      // PDSCH symbols, kept per tag for tx_re
+      pdsch_re[job.tag] = new[14 * 1272];
+      pdsch_im[job.tag] = new[14 * 1272];
+      pdsch_set[job.tag] = new[14 * 1272];
+      for (int l = 0; l < 14; l++)
+        for (int k = 0; k < nsc; k++) begin
+          if (!job.is_pdsch_re(c, l, k)) continue;
+          rfl_qam(job.qm, 6'(rng.next32()), re, im);
+          pdsch_re[job.tag][l * 1272 + k] = re;
+          pdsch_im[job.tag][l * 1272 + k] = im;
+          pdsch_set[job.tag][l * 1272 + k] = 1;
+          for (int t = 0; t < 2; t++) begin
+            g_re[t][l * nsc + k] = re * w_re[t][k / 12] - im * w_im[t][k / 12];
+            g_im[t][l * nsc + k] = re * w_im[t][k / 12] + im * w_re[t][k / 12];
+          end
+        end
+
+      // DMRS with the power offset of the CDM groups without data
+      for (int l = 0; l < 14; l++) begin
+        bit bits[];
+        int p = job.pilots_per_rb();
+        int n, k;
+        real amp = $sqrt(real'(job.cdm));
+        if (!job.dmrs_sym[l]) continue;
+        rfl_gold(rfl_pdsch_dmrs_cinit(job.slot, l, job.nid, job.nscid), 0,
+                 4 * p * (c.crb0 + c.nrb) + 4, bits);
+        for (int r = 0; r < c.nrb; r++) begin
+          if (!job.rb_allocated(c, r)) continue;
+          for (int j = 0; j < p; j++)
+            for (int kp = 0; kp < 2; kp++) begin
+              real wf = (job.port0 % 2 == 1 && kp == 1) ? -1.0 : 1.0;
+              n = p * (c.crb0 + r) + j;
+              k = 12 * r + job.pilot_offset(j) + ((job.dmrs_type == 1) ? 2 * kp : kp);
+              rfl_qpsk(bits[2 * (2 * n + kp)], bits[2 * (2 * n + kp) + 1], re, im);
+              re *= amp * wf;
+              im *= amp * wf;
+              for (int t = 0; t < 2; t++) begin
+                g_re[t][l * nsc + k] = re * w_re[t][r] - im * w_im[t][r];
+                g_im[t][l * nsc + k] = re * w_im[t][r] + im * w_re[t][r];
+              end
+            end
+        end
+      end
+    end
+
+    // OFDM modulation per transmit antenna
+    for (int t = 0; t < ntx; t++) ofdm_modulate(c, g_re[t], g_im[t], tx_time_re[t], tx_time_im[t]);
+    if (ntx == 1) begin
+      tx_time_re[1] = new[len];
+      tx_time_im[1] = new[len];
+      foreach (tx_time_re[1][i]) begin
+        tx_time_re[1][i] = 0.0;
+        tx_time_im[1][i] = 0.0;
+      end
+    end
+
+    // Channel taps, a new draw for every slot
+    draw_channel(ch);
+    for (int a = 0; a < 2; a++)
+      for (int t = 0; t < ntx; t++) channel_fir(a, t, fir_len, h_re[a][t], h_im[a][t]);
+
+    // Input with the previous slot's tail in front
+    for (int t = 0; t < ntx; t++) begin
+      x_re[t] = new[fir_len + len];
+      x_im[t] = new[fir_len + len];
+      for (int i = 0; i < fir_len; i++) begin
+        int back = hist_re[t].size() - fir_len + i;
+        x_re[t][i] = (back >= 0) ? hist_re[t][back] : 0.0;
+        x_im[t][i] = (back >= 0) ? hist_im[t][back] : 0.0;
+      end
+      for (int i = 0; i < len; i++) begin
+        x_re[t][fir_len + i] = tx_time_re[t][i];
+        x_im[t][fir_len + i] = tx_time_im[t][i];
+      end
+      hist_re[t].delete();
+      hist_im[t].delete();
+      for (int i = len - fir_len; i < len; i++) begin
+        hist_re[t].push_back(i >= 0 ? tx_time_re[t][i] : 0.0);
+        hist_im[t].push_back(i >= 0 ? tx_time_im[t][i] : 0.0);
+      end
+    end
+
+    // Channel, noise, CFO, level, DC and quantization
+    for (int m = 0; m < len; m++) begin
+      phase = 2.0 * RFL_PI * ch.cfo_hz * real'(sample_count + m) / RFL_FS_HZ;
+      for (int a = 0; a < 2; a++) begin
+        acc_re = noise_sd * chan_rng.gauss();
+        acc_im = noise_sd * chan_rng.gauss();
+        for (int t = 0; t < ntx; t++)
+          for (int n = 0; n < fir_len; n++) begin
+            re = x_re[t][fir_len + m - n];
+            im = x_im[t][fir_len + m - n];
+            acc_re += h_re[a][t][n] * re - h_im[a][t][n] * im;
+            acc_im += h_re[a][t][n] * im + h_im[a][t][n] * re;
+          end
+        re = scale * (acc_re * $cos(phase) - acc_im * $sin(phase)) + ch.dc[a][0];
+        im = scale * (acc_re * $sin(phase) + acc_im * $cos(phase)) + ch.dc[a][1];
+        q[a][0] = quantize(re);
+        q[a][1] = quantize(im);
+      end
+      samples.push_back({q[1][1], q[1][0], q[0][1], q[0][0]});
+    end
+    sample_count += len;
+  endfunction
+
+  static function bit [15:0] quantize(real value);
+    real r = $floor(value + 0.5);
+    if (r > 32767.0) r = 32767.0;
+    if (r < -32768.0) r = -32768.0;
+    return 16'(int'(r));
+  endfunction
+endclass
