@@ -1,0 +1,3 @@
+dv/checkers/rfl_ingress_checker.sv
+dv/checkers/rfl_ingress_bind.sv
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,94 @@
+// Ingress DC estimator, one component
+
+module rfl_ingress_dc (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        srst,
+    input  wire        dc_start,
+    input  wire [15:0] dc_x,
+    input  wire [ 3:0] dc_shift,
+    input  wire        dc_freeze,
+    output reg  [15:0] dc_out,
+    output wire [15:0] dc_int
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer DC_FRAC_W = 16;
+  localparam integer DC_W = RFL_IN_W + DC_FRAC_W;
+  localparam integer DC_DIFF_W = DC_W + 1;
+  localparam integer DC_SUB_W = RFL_IN_W + 1;
+  localparam signed [DC_SUB_W-1:0] DC_OUT_MAX = (1 <<< (RFL_IN_W - 1)) - 1;
+  localparam signed [DC_SUB_W-1:0] DC_OUT_MIN = -(1 <<< (RFL_IN_W - 1));
+
+  reg signed [     DC_W-1:0] dc_acc;
+  reg signed [DC_DIFF_W-1:0] dc_diff_s2;
+  // Bit 0 lies below the smallest shift, so it never reaches the step
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [DC_DIFF_W-1:0] dc_biased_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [     DC_W-1:0] dc_step_s4;
+  reg                        dc_valid_s2;
+  reg                        dc_valid_s3;
+  reg                        dc_valid_s4;
+
+  wire signed [ RFL_IN_W-1:0] dc_x_signed = dc_x;
+  wire signed [ DC_SUB_W-1:0] dc_sub = dc_x_signed - $signed(dc_int);
+  wire signed [DC_DIFF_W-1:0] dc_x_wide = {dc_x_signed[RFL_IN_W-1], dc_x_signed, {DC_FRAC_W{1'b0}}};
+  wire signed [DC_DIFF_W-1:0] dc_round_up = ~({DC_DIFF_W{1'b1}} << dc_shift);
+
+  assign dc_int = dc_acc[DC_W-1:DC_FRAC_W];
+
+  // Stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_valid_s2 <= 1'b0;
+      dc_valid_s3 <= 1'b0;
+      dc_valid_s4 <= 1'b0;
+    end else if (srst) begin
+      dc_valid_s2 <= 1'b0;
+      dc_valid_s3 <= 1'b0;
+      dc_valid_s4 <= 1'b0;
+    end else begin
+      dc_valid_s2 <= dc_start;
+      dc_valid_s3 <= dc_valid_s2;
+      dc_valid_s4 <= dc_valid_s3;
+    end
+  end
+
+  // Subtract the integer estimate and form the error
+  always @(posedge clk) begin
+    if (dc_start) begin
+      if (dc_sub > DC_OUT_MAX) begin
+        dc_out <= DC_OUT_MAX[RFL_IN_W-1:0];
+      end else if (dc_sub < DC_OUT_MIN) begin
+        dc_out <= DC_OUT_MIN[RFL_IN_W-1:0];
+      end else begin
+        dc_out <= dc_sub[RFL_IN_W-1:0];
+      end
+      dc_diff_s2 <= dc_x_wide - {dc_acc[DC_W-1], dc_acc};
+    end
+  end
+
+  // Round the step away from zero so that a constant input is reached exactly
+  always @(posedge clk) begin
+    if (dc_valid_s2) begin
+      dc_biased_s3 <= (dc_diff_s2 > 0) ? dc_diff_s2 + dc_round_up : dc_diff_s2;
+    end
+    if (dc_valid_s3) begin
+      dc_step_s4 <= $signed(dc_biased_s3[DC_DIFF_W-1:1]) >>> (dc_shift - 1'b1);
+    end
+  end
+
+  // Update the estimate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_acc <= {DC_W{1'b0}};
+    end else if (srst) begin
+      dc_acc <= {DC_W{1'b0}};
+    end else if (dc_valid_s4 && !dc_freeze) begin
+      dc_acc <= dc_acc + dc_step_s4;
+    end
+  end
+
+endmodule
