@@ -1,0 +1,16 @@
+dv/checkers/rfl_control_checker.sv
+dv/checkers/rfl_control_bind.sv
+dv/checkers/rfl_ingress_checker.sv
+dv/checkers/rfl_ingress_bind.sv
+dv/checkers/rfl_symbol_timing_checker.sv
+dv/checkers/rfl_symbol_timing_bind.sv
+dv/checkers/rfl_fft_checker.sv
+dv/checkers/rfl_fft_bind.sv
+dv/checkers/rfl_buffers_checker.sv
+dv/checkers/rfl_buffers_bind.sv
+dv/checkers/rfl_seqgen_checker.sv
+dv/checkers/rfl_seqgen_bind.sv
+dv/checkers/rfl_chest_checker.sv
+dv/checkers/rfl_chest_bind.sv
+dv/checkers/rfl_equalizer_checker.sv
+dv/checkers/rfl_equalizer_bind.sv
