@@ -3,8 +3,216 @@
 program model_export;
   import rfl_model_pkg::*;
 
+  string outdir;
+  int fd;
+  rfl_rng rng;
+
+  function automatic int open_file(string name);
+    int handle = $fopen({outdir, "/", name}, "w");
+    if (handle == 0) $fatal(1, "model_export: cannot write %s/%s", outdir, name);
+    return handle;
+  endfunction
+
+  // Gold sequences and the PDSCH DMRS c_init
+  task automatic export_gold();
+    bit seq[];
+    string line;
+    fd = open_file("gold.txt");
+    for (int i = 0; i < 40; i++) begin
+      bit [30:0] c_init = 31'(rng.next32());
+      int first = (i < 4) ? 0 : rng.range(0, 6000);
+      int count = rng.range(32, 400);
+      rfl_gold(c_init, first, count, seq);
+      line = "";
+      foreach (seq[n]) line = {line, seq[n] ? "1" : "0"};
+      $fdisplay(fd, "%0d %0d %0d %s", c_init, first, count, line);
+    end
+    $fclose(fd);
+    fd = open_file("dmrs_cinit.txt");
+    for (int i = 0; i < 40; i++) begin
+      int slot = rng.range(0, 19), sym = rng.range(0, 13);
+      int nid = (i < 2) ? 65535 * i : rng.range(0, 65535), nscid = rng.range(0, 1);
+      $fdisplay(fd, "%0d %0d %0d %0d %0d", slot, sym, nid, nscid,
+                rfl_pdsch_dmrs_cinit(slot, sym, nid, nscid));
+    end
+    $fclose(fd);
+    $display("model_export: Gold sequences and DMRS c_init written");
+  endtask
+
+  // Symbol lengths of both numerologies
+  task automatic export_numerology();
+    rfl_carrier c = new();
+    fd = open_file("numerology.txt");
+    for (int mu = 0; mu < 2; mu++) begin
+      c.mu = mu;
+      $fdisplay(fd, "slot %0d %0d %0d %0d", mu, c.fft_size(), c.slot_len(), c.slots_per_frame());
+      for (int l = 0; l < 14; l++) $fdisplay(fd, "cp %0d %0d %0d %0d", mu, l, c.cp_len(l), c.sym_start(l));
+    end
+    $fclose(fd);
+    $display("model_export: numerology written");
+  endtask
+
+  // PSS, SSS, PBCH DMRS and the modulation mapper
+  task automatic export_sync();
+    int d[];
+    bit bits[];
+    string line;
+    real re, im;
+    int ids[$] = '{0, 1, 2, 3, 335, 336, 503, 504, 1007};
+    for (int i = 0; i < 8; i++) ids.push_back(rng.range(0, 1007));
+    fd = open_file("pss.txt");
+    for (int nid2 = 0; nid2 < 3; nid2++) begin
+      rfl_pss(nid2, d);
+      line = "";
+      foreach (d[n]) line = {line, $sformatf(" %0d", d[n])};
+      $fdisplay(fd, "%0d%s", nid2, line);
+    end
+    $fclose(fd);
+    fd = open_file("sss.txt");
+    foreach (ids[i]) begin
+      rfl_sss(ids[i] / 3, ids[i] % 3, d);
+      line = "";
+      foreach (d[n]) line = {line, $sformatf(" %0d", d[n])};
+      $fdisplay(fd, "%0d%s", ids[i], line);
+    end
+    $fclose(fd);
+    fd = open_file("pbch_dmrs.txt");
+    foreach (ids[i]) begin
+      int issb = rng.range(0, 7);
+      rfl_gold(rfl_pbch_dmrs_cinit(ids[i], issb), 0, 288, bits);
+      line = "";
+      for (int m = 0; m < 144; m++) begin
+        rfl_qpsk(bits[2 * m], bits[2 * m + 1], re, im);
+        line = {line, $sformatf(" %.9f %.9f", re, im)};
+      end
+      $fdisplay(fd, "%0d %0d%s", ids[i], issb, line);
+    end
+    $fclose(fd);
+    fd = open_file("qam.txt");
+    foreach (d[i]) ;
+    for (int qm = 2; qm <= 6; qm += 2)
+      for (int v = 0; v < (1 << qm); v++) begin
+        rfl_qam(qm, 6'(v), re, im);
+        $fdisplay(fd, "%0d %0d %.9f %.9f", qm, v, re, im);
+      end
+    $fclose(fd);
+    $display("model_export: PSS, SSS, PBCH DMRS and QAM tables written");
+  endtask
+
+  // One modulated slot, its grid and the model's demodulation of it
+  task automatic export_ofdm(int mu, int nrb, int win);
+    rfl_carrier c = new();
+    real g_re[], g_im[], t_re[], t_im[], y_re[], y_im[];
+    int nsc, start;
+    string tag;
+    c.mu = mu;
+    c.nrb = nrb;
+    c.win = win;
+    nsc = 12 * nrb;
+    g_re = new[14 * nsc];
+    g_im = new[14 * nsc];
+    foreach (g_re[i]) rfl_qam(2 * rng.range(1, 3), 6'(rng.next32()), g_re[i], g_im[i]);
+    rfl_transceiver::ofdm_modulate(c, g_re, g_im, t_re, t_im);
+    tag = $sformatf("mu%0d", mu);
+    fd = open_file({"ofdm_grid_", tag, ".txt"});
+    $fdisplay(fd, "carrier %0d %0d %0d", mu, nrb, win);
+    for (int l = 0; l < 14; l++)
+      for (int k = 0; k < nsc; k++) $fdisplay(fd, "%0d %0d %.9e %.9e", l, k, g_re[l * nsc + k], g_im[l * nsc + k]);
+    $fclose(fd);
+    fd = open_file({"ofdm_time_", tag, ".txt"});
+    $fdisplay(fd, "carrier %0d %0d %0d", mu, nrb, win);
+    foreach (t_re[n]) $fdisplay(fd, "%0d %.9e %.9e", n, t_re[n], t_im[n]);
+    $fclose(fd);
+    fd = open_file({"ofdm_demod_", tag, ".txt"});
+    $fdisplay(fd, "carrier %0d %0d %0d", mu, nrb, win);
+    for (int l = 0; l < 14; l++) begin
+      start = c.sym_start(l) + c.cp_len(l) - c.win;
+      rfl_ref_rx::demod_array(c, t_re, t_im, start, y_re, y_im);
+      for (int k = 0; k < nsc; k++) $fdisplay(fd, "%0d %0d %.9e %.9e", l, k, y_re[k], y_im[k]);
+    end
+    $fclose(fd);
+    $display("model_export: OFDM slot for mu %0d, %0d RB written", mu, nrb);
+  endtask
+
+  // MRC outputs for random 2x1 channels and noise
+  task automatic export_mrc();
+    real h[4], y[4], sigma2, x_re, x_im, sinr;
+    fd = open_file("mrc.txt");
+    for (int i = 0; i < 200; i++) begin
+      foreach (h[j]) h[j] = rng.gauss();
+      foreach (y[j]) y[j] = 3.0 * rng.gauss();
+      sigma2 = 0.001 + rng.uniform();
+      rfl_ref_rx::mrc(h[0], h[1], h[2], h[3], y[0], y[1], y[2], y[3], sigma2, x_re, x_im, sinr);
+      $fdisplay(fd, "%.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e",
+                h[0], h[1], h[2], h[3], y[0], y[1], y[2], y[3], sigma2, x_re, x_im, sinr);
+    end
+    $fclose(fd);
+    $display("model_export: MRC cases written");
+  endtask
+
+  // Transceiver through the ideal receiver, error against the sent symbols
+  task automatic export_loopback(int jobs);
+    rfl_carrier c = new();
+    rfl_job_gen gen = new(11);
+    rfl_transceiver trx = new(12);
+    rfl_ref_rx rx = new();
+    rfl_wiener w = new();
+    rfl_chan_cfg ch = new();
+    rfl_job job;
+    rfl_re_exp res[$];
+    longint first = 0;
+    real s_re, s_im, err, inv, sig;
+    w.make_default();
+    fd = open_file("loopback.txt");
+    for (int i = 0; i < jobs; i++) begin
+      c.mu = i % 2;
+      c.nrb = (i % 3 == 0) ? c.max_nrb() : rng.range(20, c.max_nrb());
+      c.crb0 = rng.range(0, 30);
+      c.win = 8;
+      ch.snr_db = 20.0;
+      ch.ntaps = 4;
+      ch.max_delay_samples = (c.mu == 0) ? 16.0 : 8.0;
+      ch.prg_precoder = (i % 4 == 3);
+      ch.level_dbfs = -40.0;
+      ch.seed = 100 + i;
+      job = gen.random_job(c, 0, i % c.slots_per_frame(), 8'(i));
+      trx.gen_slot(c, 0, job.slot, job, ch);
+      while (trx.samples.size() > 0) rx.push(trx.samples.pop_front());
+      rx.predict(c, job, first, w, res);
+      first += c.slot_len();
+      err = 0.0;
+      inv = 0.0;
+      sig = 0.0;
+      foreach (res[n]) begin
+        trx.tx_re(res[n].tag, res[n].sym, res[n].sc, s_re, s_im);
+        err += (res[n].x_re - s_re) ** 2 + (res[n].x_im - s_im) ** 2;
+        sig += s_re * s_re + s_im * s_im;
+        inv += 1.0 / res[n].sinr;
+      end
+      if (res.size() > 0)
+        $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %.3f %.4f %.4f %.4f", i, c.mu, c.nrb,
+                  job.dmrs_type, job.port0, res.size(), ch.snr_db, sig / res.size(),
+                  err / res.size(), inv / res.size());
+      $display("model_export: loopback job %0d mu %0d nrb %0d type %0d port %0d prg %0d REs %0d EVM %.2f dB predicted %.2f dB",
+               i, c.mu, c.nrb, job.dmrs_type, job.port0, job.prg, res.size(),
+               10.0 * $log10(err / res.size()), 10.0 * $log10(inv / res.size()));
+    end
+    $fclose(fd);
+  endtask
+
   initial begin
-    $display("model_export: placeholder");
+    int jobs = 12;
+    if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "model_export: +outdir=<folder> is required");
+    void'($value$plusargs("loopback=%d", jobs));
+    rng = new(2024);
+    export_gold();
+    export_numerology();
+    export_sync();
+    export_ofdm(0, 52, 16);
+    export_ofdm(1, 51, 24);
+    export_mrc();
+    export_loopback(jobs);
+    $display("model_export: done");
     $finish;
   end
 endprogram

@@ -69,6 +69,9 @@ class rfl_wiener;
     real pos[8];
     real a[8][8];
     real y[8];
+    real a_copy[8][8];
+    real ones[8];
+    real sum_y, sum_ones;
     real noise = 0.5 * $pow(10.0, -snr_db / 10.0);
     int q;
     for (int t = 0; t < used_taps; t++) pos[t] = spacing * (t - own_tap0);
@@ -81,7 +84,20 @@ class rfl_wiener;
         a[i][i] += noise;
         y[i] = 0.5 * (corr(row - pos[i], lo, hi) + corr(row - pos[i] - pair_gap, lo, hi));
       end
+      // Keep the taps summing to one, so a flat channel is passed exactly
+      for (int i = 0; i < used_taps; i++) begin
+        for (int j = 0; j < used_taps; j++) a_copy[i][j] = a[i][j];
+        ones[i] = 1.0;
+      end
       solve_linear(used_taps, a, y);
+      solve_linear(used_taps, a_copy, ones);
+      sum_y = 0.0;
+      sum_ones = 0.0;
+      for (int i = 0; i < used_taps; i++) begin
+        sum_y += y[i];
+        sum_ones += ones[i];
+      end
+      for (int i = 0; i < used_taps; i++) y[i] += (1.0 - sum_y) / sum_ones * ones[i];
       for (int t = 0; t < 8; t++) begin
         q = (t < used_taps) ? int'($floor(y[t] * 1024.0 + 0.5)) : 0;
         if (q > 2047) q = 2047;
