@@ -1,0 +1,1 @@
+rtl/symbol_timing/rfl_symbol_timing.v
