@@ -8,7 +8,11 @@ module rfl_reset_sync #(
     output wire rst_n_sync
 );
 
+  // The chain is the reset of everything else, so it is both flopped and
+  // used asynchronously by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] rst_chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after STAGES clock edges
   always @(posedge clk or negedge rst_n_async) begin

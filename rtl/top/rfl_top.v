@@ -28,10 +28,12 @@ module rfl_top (
     output wire [15:0] m_data_tuser,
     // Control stream
     output wire        m_ctrl_tvalid,
-    input  wire        m_ctrl_tready,
     output wire [63:0] m_ctrl_tdata,
     output wire        m_ctrl_tlast,
     output wire [15:0] m_ctrl_tuser,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        m_ctrl_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Interrupt
     output wire        irq
 );
@@ -210,9 +212,11 @@ module rfl_top (
   wire [                     6:0] che_seq_req_words;
   wire                            che_seq_out_ready;
 
-  // Sequence generator outputs
+  // Sequence generator outputs; user 1 has no requester yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           SEQ_USERS-1:0] seq_req_ready;
   wire [           SEQ_USERS-1:0] seq_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                    23:0] seq_out_data;
   wire                            seq_out_last;
 
@@ -626,7 +630,7 @@ module rfl_top (
   );
 
   // The control stream carries PDCCH and PBCH packets, whose units are not
-  // built yet, so it stays idle
+  // built yet, so it stays idle and its TREADY is not looked at
   assign m_ctrl_tvalid = 1'b0;
   assign m_ctrl_tdata  = 64'd0;
   assign m_ctrl_tlast  = 1'b0;
