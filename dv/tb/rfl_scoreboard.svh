@@ -1,0 +1,306 @@
+// Data-stream and status scoreboard
+
+class rfl_sinr_meter;
+  string name;
+  real signal = 0.0;
+  real error = 0.0;
+  longint unsigned count = 0;
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function void add(real tx_re, real tx_im, real rx_re, real rx_im);
+    signal += tx_re * tx_re + tx_im * tx_im;
+    error += (rx_re - tx_re) ** 2 + (rx_im - tx_im) ** 2;
+    count++;
+  endfunction
+
+  function real db();
+    if (count == 0 || error <= 0.0) return 999.0;
+    return 10.0 * $log10(signal / error);
+  endfunction
+endclass
+
+class rfl_scoreboard extends rfl_beat_listener;
+  rfl_tb_job jobs[int];
+  rfl_tb_job by_push[$];
+  rfl_tb_job open_job;
+  int last_packet_push = -1;
+
+  // Sources of expected values, set by the environment
+  rfl_ref_rx refs[int];
+  longint ref_pushed[int];
+  rfl_wiener wiener;
+  rfl_transceiver tx;
+
+  // Figures
+  rfl_sinr_meter dut_sinr;
+  rfl_sinr_meter model_sinr;
+  rfl_demapper dut_demap;
+  rfl_demapper model_demap;
+  int jobs_checked = 0;
+  longint unsigned beats_checked = 0;
+  longint unsigned value_errors = 0;
+  int stray_beats = 0;
+  bit quiet_values = 0;
+  bit reset_cut = 0;
+  int shift[14];
+
+  function new();
+    dut_sinr = new("block");
+    model_sinr = new("model");
+    dut_demap = new();
+    model_demap = new();
+  endfunction
+
+  function void add_job(rfl_tb_job j);
+    if (jobs.exists(int'(j.job.tag)) && jobs[int'(j.job.tag)].state != JOB_FLUSHED &&
+        !jobs[int'(j.job.tag)].checked)
+      rfl_log::error($sformatf("testbench: tag %0d reused while its job is open", j.job.tag));
+    jobs[int'(j.job.tag)] = j;
+    j.push_index = by_push.size();
+    by_push.push_back(j);
+  endfunction
+
+  // Data stream beats in order of arrival
+  virtual function void on_beat(rfl_beat beat);
+    rfl_tb_job j;
+    int index;
+    real x_re, x_im, sinr;
+    int sym, sc, layer;
+
+    if (beat.tuser[15:9] != 0)
+      rfl_log::error($sformatf("data beat with TUSER 0x%04h: bits 15:9 must be zero", beat.tuser));
+    if (!jobs.exists(int'(beat.tag()))) begin
+      stray_beats++;
+      rfl_log::error($sformatf("data beat with tag %0d of no pushed job", beat.tag()));
+      return;
+    end
+    j = jobs[int'(beat.tag())];
+
+    // Packets one at a time, in start order, each closed once
+    if (j.packet_closed) begin
+      rfl_log::error($sformatf("%s: beat after its packet ended", j.name()));
+      return;
+    end
+    if (open_job != null && open_job != j) begin
+      rfl_log::error($sformatf("%s: beat while the packet of %s is still open", j.name(),
+                               open_job.name()));
+      open_job.packet_closed = 1;
+    end
+    if (!j.packet_open) begin
+      if (j.push_index <= last_packet_push)
+        rfl_log::error($sformatf("%s: packet out of job start order", j.name()));
+      last_packet_push = j.push_index;
+      j.packet_open = 1;
+      j.start_cycle = beat.cycle;
+      open_job = j;
+      if (j.rx_job != null && j.rx_job.pdsch) rfl_model_io::enumerate(j.c, j.rx_job, j.order);
+    end
+    j.beats.push_back(beat);
+
+    if (beat.abort()) begin
+      j.abort_seen = 1;
+      if (!beat.tlast) rfl_log::error($sformatf("%s: abort beat without TLAST", j.name()));
+      if (beat.tdata != 0)
+        rfl_log::error($sformatf("%s: abort beat with data 0x%016h", j.name(), beat.tdata));
+    end else begin
+      index = j.data_beats() - 1;
+      rfl_decode_beat(beat.tdata, x_re, x_im, sinr, sym, sc, layer);
+      if (index >= j.order.size()) begin
+        rfl_log::error($sformatf("%s: beat %0d beyond the %0d expected (sym %0d sc %0d)",
+                                 j.name(), index, j.order.size(), sym, sc));
+      end else if (j.order[index].sym != sym || j.order[index].sc != sc ||
+                   j.order[index].layer != layer) begin
+        rfl_log::error($sformatf("%s: beat %0d is sym %0d sc %0d layer %0d, expected sym %0d sc %0d layer %0d",
+                                 j.name(), index, sym, sc, layer, j.order[index].sym,
+                                 j.order[index].sc, j.order[index].layer));
+      end else if (beat.tlast != (index == j.order.size() - 1)) begin
+        rfl_log::error($sformatf("%s: beat %0d of %0d has TLAST %0d", j.name(), index,
+                                 j.order.size(), beat.tlast));
+      end
+    end
+    if (beat.tlast) begin
+      j.packet_open = 0;
+      j.packet_closed = 1;
+      j.end_cycle = beat.cycle;
+      open_job = null;
+    end
+  endfunction
+
+  // Status entry read by the firmware
+  function void on_status(bit [7:0] tag, int code, int beats, longint unsigned cycle);
+    rfl_tb_job j;
+    if (!jobs.exists(int'(tag))) begin
+      rfl_log::error($sformatf("status for tag %0d of no pushed job (code %0d)", tag, code));
+      return;
+    end
+    j = jobs[int'(tag)];
+    if (j.state == JOB_FLUSHED) begin
+      rfl_log::error($sformatf("%s: status %s after a reset flushed it", j.name(),
+                               rfl_status_name(code)));
+      return;
+    end
+    if (j.status_seen) begin
+      rfl_log::error($sformatf("%s: second status entry (%s)", j.name(), rfl_status_name(code)));
+      return;
+    end
+    j.status_seen = 1;
+    j.code = code;
+    j.status_beats = beats;
+    j.status_cycle = cycle;
+    if (j.state != JOB_FLUSHED) j.state = JOB_FINISHED;
+    rfl_log::info($sformatf("status: %s %s, %0d beats", j.name(), rfl_status_name(code), beats));
+    if (code > 4 || j.expect_none || !j.allowed[code])
+      rfl_log::error($sformatf("%s: status %s, expected %s", j.name(), rfl_status_name(code),
+                               j.allowed_names()));
+  endfunction
+
+  // Mark the jobs that a reset removes without status
+  function void flush_open(bit hardware);
+    foreach (by_push[i]) begin
+      rfl_tb_job j = by_push[i];
+      if (j.status_seen || j.state == JOB_FLUSHED) continue;
+      if (j.expect_none && j.state == JOB_QUEUED && !j.packet_open && j.beats.size() == 0 &&
+          !hardware) begin
+        j.state = JOB_FLUSHED;
+        continue;
+      end
+      j.state = JOB_FLUSHED;
+      if (hardware) j.checked = 1;
+    end
+    if (hardware) begin
+      open_job = null;
+      reset_cut = 1;
+    end
+  endfunction
+
+  // The packet of a flushed job: a prefix, closed by exactly one abort beat if it was open
+  function void check_flushed(rfl_tb_job j);
+    int data = j.data_beats();
+    if (j.beats.size() == 0) return;
+    if (j.packet_open)
+      rfl_log::error($sformatf("%s: packet left open by the soft reset", j.name()));
+    else if (!j.abort_seen && data != j.order.size())
+      rfl_log::error($sformatf("%s: flushed packet closed without an abort beat", j.name()));
+    if (j.beats.size() > 0 && j.abort_seen && !j.beats[$].abort())
+      rfl_log::error($sformatf("%s: abort beat not last", j.name()));
+  endfunction
+
+  // Values of a finished job against the model, once its slot is in the reference
+  function bit ready_to_check(rfl_tb_job j);
+    if (j.checked) return 0;
+    if (j.state == JOB_FLUSHED) return 1;
+    if (!j.status_seen) return 0;
+    if (j.first_ref < 0) return 1;
+    if (!refs.exists(j.epoch)) return 1;
+    return ref_pushed[j.epoch] >= j.first_ref + j.c.slot_len();
+  endfunction
+
+  function void check_job(rfl_tb_job j);
+    rfl_re_exp expected[$];
+    int data, aborts = 0, errors_here = 0, n;
+    real x_re, x_im, sinr, t_re, t_im;
+    int sym, sc, layer;
+    string why;
+    j.checked = 1;
+    jobs_checked++;
+    foreach (j.beats[i]) if (j.beats[i].abort()) aborts++;
+    data = j.data_beats();
+
+    if (j.state == JOB_FLUSHED) begin
+      check_flushed(j);
+      return;
+    end
+
+    // Packet shape against the status
+    case (j.code)
+      ST_DONE: begin
+        if (aborts != 0) rfl_log::error($sformatf("%s: DONE with an abort beat", j.name()));
+        if (data != j.order.size() && j.rx_job != null && j.rx_job.pdsch)
+          rfl_log::error($sformatf("%s: DONE after %0d of %0d beats", j.name(), data,
+                                   j.order.size()));
+        if (j.status_beats != data)
+          rfl_log::error($sformatf("%s: STATUS_BEATS %0d, %0d data beats seen", j.name(),
+                                   j.status_beats, data));
+        if (j.order.size() > 0 && !j.packet_closed)
+          rfl_log::error($sformatf("%s: DONE but its packet has no TLAST", j.name()));
+      end
+      ST_ABORTED: begin
+        if (aborts != 1)
+          rfl_log::error($sformatf("%s: ABORTED with %0d abort beats, expected exactly one",
+                                   j.name(), aborts));
+        else if (!j.beats[$].abort())
+          rfl_log::error($sformatf("%s: abort beat is not the packet's last", j.name()));
+        if (j.status_beats != data && j.status_beats != data + 1)
+          rfl_log::error($sformatf("%s: STATUS_BEATS %0d, %0d data beats seen", j.name(),
+                                   j.status_beats, data));
+      end
+      default: begin
+        if (j.beats.size() != 0)
+          rfl_log::error($sformatf("%s: %s but %0d beats were sent", j.name(),
+                                   rfl_status_name(j.code), j.beats.size()));
+      end
+    endcase
+    if (data == 0 || j.rx_job == null || !j.rx_job.pdsch) return;
+
+    // Values within the specification's bounds
+    rfl_model_io::predict(refs[j.epoch], j.c, j.rx_job, j.first_ref, shift, wiener, expected);
+    if (expected.size() != j.order.size())
+      rfl_log::error($sformatf("%s: model predicts %0d beats, enumeration %0d", j.name(),
+                               expected.size(), j.order.size()));
+    n = (data < expected.size()) ? data : expected.size();
+    for (int i = 0; i < n; i++) begin
+      rfl_decode_beat(j.beats[i].tdata, x_re, x_im, sinr, sym, sc, layer);
+      beats_checked++;
+      if (!rfl_model_io::bounds(expected[i], x_re, x_im, sinr, why)) begin
+        value_errors++;
+        errors_here++;
+        if (errors_here <= 5 && !quiet_values)
+          rfl_log::error($sformatf("%s: beat %0d sym %0d sc %0d: %s", j.name(), i, sym, sc, why));
+      end
+      if (tx != null && rfl_model_io::tx_value(tx, j.job.tag, sym, sc, t_re, t_im)) begin
+        dut_sinr.add(t_re, t_im, x_re, x_im);
+        model_sinr.add(t_re, t_im, expected[i].x_re, expected[i].x_im);
+        dut_demap.add(j.rx_job.qm, t_re, t_im, x_re, x_im);
+        model_demap.add(j.rx_job.qm, t_re, t_im, expected[i].x_re, expected[i].x_im);
+      end
+    end
+    if (errors_here > 5)
+      rfl_log::error($sformatf("%s: %0d beats outside the bounds in all", j.name(), errors_here));
+    rfl_log::info($sformatf("checked %s: %0d beats, %0d outside the bounds", j.name(), n,
+                            errors_here));
+  endfunction
+
+  // Check every job that is ready
+  function void poll();
+    foreach (by_push[i]) if (ready_to_check(by_push[i])) check_job(by_push[i]);
+  endfunction
+
+  // Every job settled at the end of a test
+  function void final_check();
+    poll();
+    if (open_job != null && !reset_cut)
+      rfl_log::error($sformatf("%s: packet still open at the end", open_job.name()));
+    foreach (by_push[i]) begin
+      rfl_tb_job j = by_push[i];
+      if (j.checked) continue;
+      if (j.expect_none && !j.status_seen && j.beats.size() == 0) continue;
+      rfl_log::error($sformatf("%s: unsettled at the end (state %s, status %0d, %0d beats)",
+                               j.name(), j.state.name(), j.code, j.beats.size()));
+    end
+  endfunction
+
+  function void report();
+    rfl_log::info($sformatf("scoreboard: %0d jobs checked, %0d beats compared, %0d outside the bounds",
+                            jobs_checked, beats_checked, value_errors));
+    if (dut_sinr.count > 0) begin
+      rfl_log::info($sformatf("post-equalization SINR against the sent symbols, one layer: block %.2f dB, model %.2f dB, difference %.2f dB over %0d elements (information only, the 0.5 dB target is for two layers)",
+                              dut_sinr.db(), model_sinr.db(), model_sinr.db() - dut_sinr.db(),
+                              dut_sinr.count));
+      rfl_log::info($sformatf("demapper hard decisions: block BER %.2e, model BER %.2e over %0d bits",
+                              dut_demap.ber(), model_demap.ber(), dut_demap.bits_total));
+    end
+  endfunction
+endclass

@@ -1,0 +1,51 @@
+// Test selection
+
+task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
+                             virtual rfl_in_if in_vif, virtual rfl_axis_if data_vif,
+                             virtual rfl_axis_if ctrl_vif);
+  string name;
+  int unsigned seed = 1;
+  rfl_env env;
+  rfl_test test;
+  if (!$value$plusargs("TEST=%s", name)) name = "regs";
+  void'($value$plusargs("SEED=%d", seed));
+  rfl_log::sys = sys;
+  rfl_log::test_name = name;
+  sys.rst_n = 1'b0;
+  env = new(sys, apb_vif, in_vif, data_vif, ctrl_vif, seed);
+  case (name)
+    "regs": test = rfl_test_regs::new(env, name);
+    "e2e_30k": begin
+      rfl_test_e2e t = new(env, name, 1, 10);
+      test = t;
+    end
+    "e2e_15k": begin
+      rfl_test_e2e t = new(env, name, 0, 5);
+      test = t;
+    end
+    "overrun": test = rfl_test_overrun::new(env, name);
+    "latency_dmrs3": begin
+      rfl_test_latency t = new(env, name, 0);
+      test = t;
+    end
+    "latency_dmrs3_11": begin
+      rfl_test_latency t = new(env, name, 1);
+      test = t;
+    end
+    "hw_reset": test = rfl_test_hw_reset::new(env, name);
+    "soft_reset": test = rfl_test_soft_reset::new(env, name);
+    "late": test = rfl_test_late::new(env, name);
+    "no_context": test = rfl_test_no_context::new(env, name);
+    "attach": test = rfl_test_attach::new(env, name);
+    "carrier": test = rfl_test_carrier::new(env, name);
+    "slip_window": test = rfl_test_slip_window::new(env, name);
+    "cfo": test = rfl_test_cfo::new(env, name);
+    "dc_agc": test = rfl_test_dc_agc::new(env, name);
+    default: begin
+      $display("TEST FAILED: unknown test %s", name);
+      $fatal(1, "unknown test %s", name);
+    end
+  endcase
+  rfl_log::info($sformatf("test %s, seed %0d", name, seed));
+  test.run();
+endtask

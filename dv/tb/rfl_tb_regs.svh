@@ -1,0 +1,105 @@
+// Register map
+
+localparam bit [11:0] REG_ID = 12'h000;
+localparam bit [11:0] REG_CTRL = 12'h004;
+localparam bit [11:0] REG_STATE = 12'h008;
+localparam bit [11:0] REG_EVENTS = 12'h00C;
+localparam bit [11:0] REG_IRQ_MASK = 12'h010;
+localparam bit [11:0] REG_SAMPLE_TIME = 12'h014;
+localparam bit [11:0] REG_SLOT_TIME = 12'h018;
+localparam bit [11:0] REG_POSITION = 12'h01C;
+localparam bit [11:0] REG_INPUT_DROPS = 12'h020;
+localparam bit [11:0] REG_CARRIER = 12'h040;
+localparam bit [11:0] REG_WINDOW = 12'h044;
+localparam bit [11:0] REG_NOISE_BIAS = 12'h048;
+localparam bit [11:0] REG_GRID_TIME = 12'h050;
+localparam bit [11:0] REG_GRID_POS = 12'h054;
+localparam bit [11:0] REG_SLIP = 12'h058;
+localparam bit [11:0] REG_CARRIER_ACT = 12'h060;
+localparam bit [11:0] REG_WINDOW_ACT = 12'h064;
+localparam bit [11:0] REG_NOISE_BIAS_ACT = 12'h068;
+localparam bit [11:0] REG_ING_CTRL = 12'h080;
+localparam bit [11:0] REG_NCO_FREQ = 12'h084;
+localparam bit [11:0] REG_DC_EST0 = 12'h088;
+localparam bit [11:0] REG_DC_EST1 = 12'h08C;
+localparam bit [11:0] REG_PWR0 = 12'h090;
+localparam bit [11:0] REG_PWR1 = 12'h094;
+localparam bit [11:0] REG_CLIP = 12'h098;
+localparam bit [11:0] REG_WCOEF_ADDR = 12'h0A0;
+localparam bit [11:0] REG_WCOEF_DATA = 12'h0A4;
+localparam bit [11:0] REG_JOB_PUSH = 12'h0C0;
+localparam bit [11:0] REG_ATTACH = 12'h0C4;
+localparam bit [11:0] REG_STATUS = 12'h0C8;
+localparam bit [11:0] REG_STATUS_BEATS = 12'h0CC;
+localparam bit [11:0] REG_STATUS_POP = 12'h0D0;
+localparam bit [11:0] REG_JOB_TARGET = 12'h100;
+localparam bit [11:0] REG_JOB_FLAGS = 12'h104;
+localparam bit [11:0] REG_JOB_SSB = 12'h108;
+localparam bit [11:0] REG_JOB_CORESET0 = 12'h10C;
+localparam bit [11:0] REG_JOB_CORESET1 = 12'h110;
+localparam bit [11:0] REG_PD_ALLOC0 = 12'h120;
+localparam bit [11:0] REG_PD_SYMBOLS = 12'h130;
+localparam bit [11:0] REG_PD_DMRS = 12'h134;
+localparam bit [11:0] REG_PD_NID = 12'h138;
+localparam bit [11:0] REG_PD_WIENER = 12'h13C;
+localparam bit [11:0] REG_PD_RM0 = 12'h140;
+localparam bit [11:0] REG_PD_RM1 = 12'h144;
+localparam bit [11:0] REG_ATT_OFFSET = 12'h040;
+
+// CTRL bits
+localparam int CTRL_SOFT_RESET = 0;
+localparam int CTRL_COMMIT = 1;
+localparam int CTRL_GRID_START = 2;
+
+// Event bits
+localparam int EV_INPUT_OVERRUN = 0;
+localparam int EV_REBUF_OVERRUN = 1;
+localparam int EV_JOB_LATE = 2;
+localparam int EV_PUSH_REFUSED = 3;
+localparam int EV_NO_CONTEXT = 4;
+localparam int EV_INVALID_DESC = 5;
+localparam int EV_ATTACH_REFUSED = 6;
+localparam int EV_ATTACH_MISSED = 7;
+localparam int EV_STATUS_POSTED = 8;
+localparam int EV_STATUS_LOST = 9;
+localparam int EV_POWER_READY = 10;
+localparam int EV_GRID_STARTED = 11;
+localparam int EV_COUNT = 12;
+
+// Status codes
+localparam int ST_DONE = 0;
+localparam int ST_LATE = 1;
+localparam int ST_NO_CONTEXT = 2;
+localparam int ST_ABORTED = 3;
+localparam int ST_ATTACH_MISSED = 4;
+
+localparam bit [31:0] RFL_ID_VALUE = 32'h52464C31;
+
+function automatic string rfl_event_name(int bit_index);
+  case (bit_index)
+    EV_INPUT_OVERRUN: return "INPUT_OVERRUN";
+    EV_REBUF_OVERRUN: return "REBUF_OVERRUN";
+    EV_JOB_LATE: return "JOB_LATE";
+    EV_PUSH_REFUSED: return "PUSH_REFUSED";
+    EV_NO_CONTEXT: return "NO_CONTEXT";
+    EV_INVALID_DESC: return "INVALID_DESC";
+    EV_ATTACH_REFUSED: return "ATTACH_REFUSED";
+    EV_ATTACH_MISSED: return "ATTACH_MISSED";
+    EV_STATUS_POSTED: return "STATUS_POSTED";
+    EV_STATUS_LOST: return "STATUS_LOST";
+    EV_POWER_READY: return "POWER_READY";
+    EV_GRID_STARTED: return "GRID_STARTED";
+    default: return $sformatf("bit%0d", bit_index);
+  endcase
+endfunction
+
+function automatic string rfl_status_name(int code);
+  case (code)
+    ST_DONE: return "DONE";
+    ST_LATE: return "LATE";
+    ST_NO_CONTEXT: return "NO_CONTEXT";
+    ST_ABORTED: return "ABORTED";
+    ST_ATTACH_MISSED: return "ATTACH_MISSED";
+    default: return $sformatf("code%0d", code);
+  endcase
+endfunction

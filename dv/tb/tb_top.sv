@@ -1,0 +1,82 @@
+// Top-level testbench
+
+`timescale 1ps / 1ps
+
+module tb_top;
+
+  logic clk = 1'b0;
+
+  // Generate the 460.8 MHz clock
+  always #1085 clk = ~clk;
+
+  rfl_sys_if sys_if (.clk(clk));
+  rfl_apb_if apb_if (.clk(clk));
+  rfl_in_if in_if (.clk(clk));
+  rfl_axis_if data_if (.clk(clk));
+  rfl_axis_if ctrl_if (.clk(clk));
+
+  rfl_top dut (
+      .clk(clk),
+      .rst_n(sys_if.rst_n),
+      .in_valid(in_if.valid),
+      .in_a0_i(in_if.a0_i),
+      .in_a0_q(in_if.a0_q),
+      .in_a1_i(in_if.a1_i),
+      .in_a1_q(in_if.a1_q),
+      .apb_psel(apb_if.psel),
+      .apb_penable(apb_if.penable),
+      .apb_pwrite(apb_if.pwrite),
+      .apb_paddr(apb_if.paddr),
+      .apb_pwdata(apb_if.pwdata),
+      .apb_pstrb(apb_if.pstrb),
+      .apb_pprot(apb_if.pprot),
+      .apb_prdata(apb_if.prdata),
+      .apb_pready(apb_if.pready),
+      .apb_pslverr(apb_if.pslverr),
+      .m_data_tvalid(data_if.tvalid),
+      .m_data_tready(data_if.tready),
+      .m_data_tdata(data_if.tdata),
+      .m_data_tlast(data_if.tlast),
+      .m_data_tuser(data_if.tuser),
+      .m_ctrl_tvalid(ctrl_if.tvalid),
+      .m_ctrl_tready(ctrl_if.tready),
+      .m_ctrl_tdata(ctrl_if.tdata),
+      .m_ctrl_tlast(ctrl_if.tlast),
+      .m_ctrl_tuser(ctrl_if.tuser),
+      .irq(sys_if.irq)
+  );
+
+  // Hold a presented data beat until it is taken
+  property p_stream_hold(logic valid, logic ready, logic [80:0] payload);
+    @(posedge clk) disable iff (!sys_if.rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  a_data_hold :
+  assert property (p_stream_hold(
+      data_if.tvalid, data_if.tready, {data_if.tdata, data_if.tlast, data_if.tuser}
+  ))
+  else $error("data stream: beat withdrawn or changed before it was taken");
+
+  a_ctrl_hold :
+  assert property (p_stream_hold(
+      ctrl_if.tvalid, ctrl_if.tready, {ctrl_if.tdata, ctrl_if.tlast, ctrl_if.tuser}
+  ))
+  else $error("control stream: beat withdrawn or changed before it was taken");
+
+  // Keep the control stream idle in this release
+  a_ctrl_idle :
+  assert property (@(posedge clk) disable iff (!sys_if.rst_n) !ctrl_if.tvalid)
+  else $error("control stream: TVALID high, but the stream is not carried in this release");
+
+  // Keep outputs quiet while the hardware reset is asserted
+  a_reset_quiet :
+  assert property (@(posedge clk) !sys_if.rst_n |-> !data_if.tvalid && !ctrl_if.tvalid
+                   && !apb_if.pready && !sys_if.irq)
+  else $error("an output is active while rst_n is asserted");
+
+  // Run the test named by +TEST
+  initial begin
+    rfl_tb_pkg::rfl_test_main(sys_if, apb_if, in_if, data_if, ctrl_if);
+  end
+
+endmodule
