@@ -13,6 +13,11 @@ program model_export;
     return handle;
   endfunction
 
+  // Convert through int, because a signed part-select prints wrongly
+  function automatic int to_int(bit [15:0] value);
+    return int'($signed(value));
+  endfunction
+
   // Gold sequences and the PDSCH DMRS c_init
   task automatic export_gold();
     bit seq[];
@@ -200,6 +205,84 @@ program model_export;
     $fclose(fd);
   endtask
 
+  // Received slots with the job, ingress settings, coefficients and the
+  // model's beats, for an independent receiver in the check script
+  task automatic export_receiver(int cases);
+    rfl_carrier c = new();
+    rfl_job_gen gen = new(21);
+    rfl_transceiver trx = new(22);
+    rfl_wiener w = new();
+    rfl_chan_cfg ch = new();
+    rfl_job job;
+    rfl_re_exp res[$];
+    bit [63:0] pair;
+    w.make_default();
+    for (int i = 0; i < cases; i++) begin
+      rfl_ref_rx rx = new();
+      int dc_shift = 6 + i;
+      int gain = 3 + i % 2;
+      bit [31:0] nco;
+      c.mu = i % 2;
+      c.nrb = (i < 2) ? c.max_nrb() : rng.range(20, c.max_nrb());
+      c.crb0 = rng.range(0, 40);
+      c.win = 4 + 4 * i;
+      ch.snr_db = 15.0 + 5.0 * i;
+      ch.cfo_hz = 700.0 * (i - 1);
+      ch.ntaps = 3 + i;
+      ch.max_delay_samples = 6.0 + 2.0 * i;
+      ch.prg_precoder = (i >= 2);
+      ch.level_dbfs = -34.0 - 2.0 * i;
+      ch.dc[0][0] = 20.0 * i;
+      ch.dc[1][1] = -15.0;
+      ch.seed = 500 + i;
+      nco = 32'($rtoi(ch.cfo_hz / 30.72e6 * 4294967296.0));
+      rx.set_ingress(dc_shift, 0, gain, nco);
+      gen.pct_ssb = 60;
+      gen.pct_coreset = 70;
+      gen.pct_rm = 60;
+      job = gen.random_job(c, 3, i % c.slots_per_frame(), 8'(40 + i));
+      if (i == 0) begin
+        // Full allocation, touching both carrier edges
+        job.alloc = 0;
+        for (int r = 0; r < c.nrb; r++) job.alloc[r] = 1;
+      end
+      trx.gen_slot(c, job.frame, job.slot, job, ch);
+      fd = open_file($sformatf("rx_case%0d.txt", i));
+      $fdisplay(fd, "carrier %0d %0d %0d %0d", c.mu, c.nrb, c.crb0, c.win);
+      $fdisplay(fd, "ingress %0d 0 %0d %0d", dc_shift, gain, nco);
+      for (int addr = 'h100; addr <= 'h144; addr += 4)
+        if (addr < 'h114 || addr >= 'h120) $fdisplay(fd, "reg %0d %0d", addr, job.reg_word(addr));
+      $fdisplay(fd, "bias %0d", w.noise_bias);
+      for (int a = 0; a < 768; a++) $fdisplay(fd, "coef %0d %0d", a, $signed(w.word(a)));
+      while (trx.samples.size() > 0) begin
+        pair = trx.samples.pop_front();
+        rx.push(pair);
+        $fdisplay(fd, "pair %0d %0d %0d %0d", to_int(pair[15:0]), to_int(pair[31:16]),
+                  to_int(pair[47:32]), to_int(pair[63:48]));
+      end
+      rx.predict(c, job, 0, w, res);
+      for (int l = 0; l < 14; l++) begin
+        if (!job.pdsch_sym[l]) continue;
+        for (int k = 0; k < 12 * c.nrb; k++)
+          $fdisplay(fd, "ydem %0d %0d %.12e %.12e %.12e %.12e", l, k, rx.y_re[0][l * 12 * c.nrb + k],
+                    rx.y_im[0][l * 12 * c.nrb + k], rx.y_re[1][l * 12 * c.nrb + k],
+                    rx.y_im[1][l * 12 * c.nrb + k]);
+        if (!job.dmrs_sym[l]) continue;
+        for (int k = 0; k < 12 * c.nrb; k++)
+          if (job.rb_allocated(c, k / 12))
+            $fdisplay(fd, "est %0d %0d %.12e %.12e %.12e %.12e", l, k, rx.h_re[0][l * 12 * c.nrb + k],
+                      rx.h_im[0][l * 12 * c.nrb + k], rx.h_re[1][l * 12 * c.nrb + k],
+                      rx.h_im[1][l * 12 * c.nrb + k]);
+        foreach (rx.noise_var[l][g]) $fdisplay(fd, "noise %0d %0d %.12e", l, g, rx.noise_var[l][g]);
+      end
+      foreach (res[n])
+        $fdisplay(fd, "beat %0d %0d %0d %0d %.12e %.12e %.12e", res[n].sym, res[n].sc, res[n].layer,
+                  res[n].tag, res[n].x_re, res[n].x_im, res[n].sinr);
+      $fclose(fd);
+      $display("model_export: receiver case %0d (%s) with %0d beats written", i, job.sprint(), res.size());
+    end
+  endtask
+
   initial begin
     int jobs = 12;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "model_export: +outdir=<folder> is required");
@@ -211,6 +294,7 @@ program model_export;
     export_ofdm(0, 52, 16);
     export_ofdm(1, 51, 24);
     export_mrc();
+    export_receiver(4);
     export_loopback(jobs);
     $display("model_export: done");
     $finish;
