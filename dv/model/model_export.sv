@@ -139,6 +139,18 @@ program model_export;
     $display("model_export: OFDM slot for mu %0d, %0d RB written", mu, nrb);
   endtask
 
+  // Default coefficient sets and noise bias
+  task automatic export_wiener();
+    rfl_wiener w = new();
+    w.make_default();
+    fd = open_file("wiener.txt");
+    $fdisplay(fd, "bias %0d", w.noise_bias);
+    for (int a = 0; a < 768; a++) $fdisplay(fd, "coef %0d %0d", a, to_int(16'($signed(w.word(a)))));
+    $fclose(fd);
+    $display("model_export: default sets written, noise bias %0d, interior residual factors %.4f (type 1) and %.4f (type 2)",
+             w.noise_bias, w.residual_factor[0], w.residual_factor[1]);
+  endtask
+
   // MRC outputs for random 2x1 channels and noise
   task automatic export_mrc();
     real h[4], y[4], sigma2, x_re, x_im, sinr;
@@ -293,6 +305,7 @@ program model_export;
     export_sync();
     export_ofdm(0, 52, 16);
     export_ofdm(1, 51, 24);
+    export_wiener();
     export_mrc();
     export_receiver(4);
     export_loopback(jobs);

@@ -256,6 +256,36 @@ def check_mrc(folder):
            f"{len(lines)} random 2x1 cases, largest error x {worst_x:.2e}, SINR {worst_sinr:.2e} (relative)")
 
 
+def check_wiener(folder):
+    bias = None
+    coef = np.zeros(768)
+    seen = 0
+    for fields in read_lines(folder, "wiener.txt"):
+        if fields[0] == "bias":
+            bias = numbers(fields[1:], int, "wiener.txt", 1)[0]
+        elif fields[0] == "coef":
+            addr, value = numbers(fields[1:], int, "wiener.txt", 2)
+            coef[addr] = value
+            seen += 1
+        else:
+            raise ParseError(f"wiener.txt: unknown line {fields[0]}")
+    if bias is None or seen != 768:
+        raise ParseError("wiener.txt: bias or coefficients missing")
+    sets = coef.reshape(8, 12, 8) / 1024.0
+    worst_sum = float(np.max(np.abs(sets.sum(axis=2) - 1.0)))
+
+    # Set 0 is the type 1 interior set; pilot j of an RB sits at tap j + 2
+    residual = 0.0
+    for j in range(3):
+        taps = sets[0, 4 * j].copy()
+        taps[j + 2] -= 1.0
+        residual += float(np.sum(taps**2)) / 3
+    expected = round(2.0 / residual * 4096)
+    report("Default Wiener sets", worst_sum <= 4 / 1024 and abs(bias - expected) <= 1,
+           f"8 sets, largest deviation of a row sum from one {worst_sum * 1024:.1f}/1024, noise bias {bias} "
+           f"against {expected} from the type 1 interior residual")
+
+
 # Independent receiver following the specification
 
 
@@ -552,6 +582,7 @@ def main():
         ("Numerology", lambda: check_numerology(args.folder)),
         ("OFDM mu0", lambda: check_ofdm(args.folder, "mu0")),
         ("OFDM mu1", lambda: check_ofdm(args.folder, "mu1")),
+        ("Default Wiener sets", lambda: check_wiener(args.folder)),
         ("MRC", lambda: check_mrc(args.folder)),
     ]
     for index in range(4):

@@ -1,0 +1,329 @@
+Reference model
+===============
+
+The reference model is the SystemVerilog package ``rfl_model_pkg`` in
+``dv/model``. It is written from the interface specification alone and gives
+the testbench three things: a transceiver that turns job descriptors into
+two-antenna sample streams, an ideal receiver that predicts every beat of the
+data stream in real arithmetic, and the bounds that decide whether a beat of
+the block matches its prediction. Sequences, counters, cyclic-prefix lengths
+and beat order are exact. Signal values are held to the bounds of the
+specification.
+
+Classes
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class or function
+     - Use
+   * - ``rfl_carrier``
+     - Numerology, NRB, CRB0 and window advance. Gives the FFT size, CP and
+       start of every slot symbol, slot length, slots per frame and the CARRIER
+       and WINDOW register values.
+   * - ``rfl_rect``
+     - Rate-matching rectangle (RB0, NRB, symbol mask) and its register image.
+   * - ``rfl_job``
+     - Job descriptor. ``reg_word(addr)`` returns the staging or attach
+       register value, ``valid(c)`` and ``pdsch_valid(c)`` apply the
+       descriptor checks, ``is_pdsch_re`` and ``segments`` give the RE set and
+       the filter segments.
+   * - ``rfl_job_gen``
+     - Constrained-random one-layer jobs from its own seeded generator.
+   * - ``rfl_wiener``
+     - Eight coefficient sets and the noise bias, with a default design.
+   * - ``rfl_chan_cfg``
+     - SNR, CFO, delay profile, per-PRG precoding, DC offset, level and seed
+       of the channel.
+   * - ``rfl_transceiver``
+     - OFDM transmitter, tapped-delay-line channel and 16-bit quantizer.
+   * - ``rfl_ref_rx``
+     - Ideal receiver: ingress, demodulation, estimation and MRC.
+   * - ``rfl_re_exp``
+     - One expected beat: symbol, subcarrier, layer, tag, ``x`` and SINR.
+   * - ``rfl_bounds_ok``
+     - Compares one beat of the block with its prediction. ``why`` stays
+       empty when the beat is within bounds. ``rfl_bounds_pass`` returns the
+       same decision as a bit.
+   * - ``rfl_decode_beat``
+     - Converts a data beat into real ``x``, SINR, symbol, subcarrier and
+       layer.
+
+Every random decision draws from a splitmix64 generator owned by the object,
+seeded by its constructor, so two runs with the same seeds produce the same
+samples and the same predictions. ``randomize()`` is not used.
+
+Transmitter and channel
+-----------------------
+
+``gen_slot`` builds the slot's resource grid, modulates it and appends one
+slot of sample pairs to ``samples``. The first pair is the first CP sample of
+symbol 0. The grid holds:
+
+* PDSCH symbols (QPSK, 16QAM or 64QAM of TS 38.211 section 5.1, unit average
+  power, order chosen per job) on exactly the REs of ``is_pdsch_re``,
+* the PDSCH DMRS on every allocated RB of every DMRS symbol, with the
+  sequence and ``w_f`` of the specification and ``sqrt(CDM)`` amplitude,
+* an SSB (PSS, SSS, PBCH DMRS and random PBCH QPSK) placed from subcarrier
+  ``12*RB0`` of the SSB rectangle in four symbols starting at the rectangle's
+  first symbol, with ``transceiver.cell_id`` and ``ssb_index``,
+* PDCCH QPSK with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB.
+
+REs of the CDM groups without data and of rate-matching patterns carry
+nothing. Subcarrier ``k`` is placed at ``(k - 6*NRB)`` times the spacing, the
+symbol is scaled by ``1/sqrt(N)`` and its CP is copied from its tail. No
+carrier phase is applied, because the block does not compensate one in this
+release.
+
+PDSCH and DMRS REs are precoded per PRG of the job when
+``prg_precoder`` is set: each PRG draws a random unit-norm vector over two
+transmit antennas, so that every PRG sees a different effective channel. The
+SSB and PDCCH go out on the first transmit antenna only. Each (receive,
+transmit) antenna pair gets its own tapped delay line, drawn again for every
+slot. The first path has delay 0 and the others uniform delays up to
+``max_delay_samples`` with an exponential power profile. Fractional delays
+use a Hann-windowed sinc of eight samples each side. The tail of the previous
+slot is kept, so consecutive slots join without a gap.
+
+After the channel the transceiver adds white Gaussian noise, applies the CFO
+as a phase ramp that runs on across slots, scales to the level, adds the DC
+offset in input LSBs, rounds and saturates to 16 bits. The figures are
+defined as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Definition
+   * - ``snr_db``
+     - Ratio of the mean RE power (unit-power symbols through a channel of
+       unit mean gain) to the noise power per RE, at each receive antenna.
+   * - ``level_dbfs``
+     - RMS of signal plus noise at full allocation, relative to 32768.
+   * - ``dc``
+     - Offset added to each antenna's I and Q after scaling, in LSBs.
+
+``tx_re(tag, sym, sc, re, im)`` returns the PDSCH symbol sent on an RE of the
+last slot generated with that tag, before precoding. It stops with an error
+for an RE that carried no PDSCH.
+
+With the reset gain (GAIN 4) the 12-bit ingress output saturates at 2047, so
+keep the level near -40 dBFS or lower the gain. Otherwise the block and the
+model both clip, and the EVM stops reflecting the SNR.
+
+Ideal receiver
+--------------
+
+Call ``push`` for every pair that the block accepts, in order, and
+``set_ingress`` whenever ING_CTRL or NCO_FREQ changes. ``soft_reset`` clears
+the NCO phase and the DC estimates as both resets do. The receiver keeps the
+last 262,144 pairs, which is more than eight slots at 15 kHz. ``predict``
+stops with a fatal error if it needs a pair that was not pushed or has been
+overwritten.
+
+The ingress follows the specification in real arithmetic. Per component the
+pair continues as ``x - dc`` with the estimate from before this pair, and the
+estimate is then updated by ``(x - dc) * 2^-s``. The derotation uses the
+phase before this pair's increment, so the first pair after a reset is not
+rotated. The gain is applied without rounding and saturated to -2048 and
+2047.
+
+``predict(c, job, slot_first_pair, w, res)`` demodulates every PDSCH symbol
+of the job from the window ``w`` samples before the end of its CP, counting
+``slot_first_pair`` in pushed pairs. ``predict_shifted`` takes an extra
+per-symbol shift for slips and lost pairs within the slot. It then forms, for
+every DMRS symbol, the despread pilots, the segment filter with the left,
+right and interior sets, the residuals and the noise per RB group. Each PDSCH
+symbol uses the DMRS symbol of the specification's nearest-DMRS rule, for
+both the channel and the noise. The result lists one ``rfl_re_exp`` per
+beat in stream order. The last prediction's demodulated grid, estimates,
+noise and DMRS choice stay readable in ``y_re``, ``h_re``, ``noise_var`` and
+``dmrs_used`` for diagnosis.
+
+``enumerate(c, job, res)`` gives the same beats with values zero and needs no
+samples. Tests that only check order and tags use it.
+
+Where the specification leaves a choice, the model takes the following one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Model
+   * - DC estimate used for a pair
+     - The estimate before this pair's update.
+   * - Noise variance for a data symbol
+     - From the same DMRS symbol as its channel estimate.
+   * - Filter at a pilot for the residual
+     - The set and window of the pilot's own RB, row ``k mod 12`` of the
+       first subcarrier of its pair.
+   * - PDSCH symbols counted for the nearest-DMRS rule
+     - Every symbol of the PDSCH mask in ``[l, d_n]``, whether or not it
+       carries a PDSCH RE.
+   * - RB group without pilots
+     - Noise 0, which never reaches a beat because such a group has no
+       PDSCH RE.
+
+Error bounds
+------------
+
+``rfl_bounds_ok`` applies the bounds of the specification to one beat:
+``0.02 + 0.02|x|`` on each of I and Q, with ``|x|`` the model's magnitude, and
+10 % of the model's SINR plus 0.25 on the SINR. Before the comparison the
+model's values are saturated to the beat format (I and Q to
+-8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
+in the same way. The testbench checks order, symbol, subcarrier, layer and
+tag exactly.
+
+Wiener sets
+-----------
+
+``make_default`` designs eight sets as real MMSE interpolators for delays
+spread uniformly over 0 to 40/2048 of the symbol at a design SNR of 20 dB.
+Every row is constrained to taps summing to one, so that a flat channel is
+passed without bias. ``make_for(lo, hi, snr_db)`` designs the same layout for
+another delay range given as fractions of N. Pilot positions assume the DMRS
+offset ``delta = 0``, so ports with another offset see a small interpolation
+error in the block and in the model alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Set
+     - DMRS type
+     - Use
+   * - 0
+     - 1
+     - Interior, eight taps, the RB's own pilots at taps 2 to 4
+   * - 1
+     - 1
+     - Left edge, the RB's own three pilots only
+   * - 2
+     - 1
+     - Right edge for segments of at least three RBs, own pilots at taps 5
+       to 7
+   * - 3
+     - 1
+     - Right edge for segments of two RBs, own pilots at taps 3 to 5
+   * - 4
+     - 2
+     - Interior, six taps, own pilots at taps 2 and 3
+   * - 5
+     - 2
+     - Left edge, the RB's own two pilots only
+   * - 6
+     - 2
+     - Right edge for segments of at least three RBs, own pilots at taps 4
+       and 5
+   * - 7
+     - 2
+     - Right edge for segments of two RBs, own pilots at taps 2 and 3
+
+The left edge sets use only the RB's own pilots because a one-RB segment
+leaves no other pilot in the window. The right edge set has to know where its
+RB sits in the window, and that changes when a segment is shorter than the
+window, hence the two variants. The generator picks the short variant for
+PRG 2 RB, and for PRG 4 RB and wideband it trims every two-RB segment to one
+RB (switch this off with ``sets_aware = 0``).
+
+The noise bias is ``2 / rho`` with ``rho`` the mean residual noise factor of
+the type 1 interior set, because a despread pilot carries half the noise
+power of an RE. NOISE_BIAS is one value for every job, so type 2 jobs and
+edge RBs, whose residual factors differ, get a noise variance that is
+consistently off from the true noise. The block and the model share this
+offset, so it does not affect the comparison.
+
+Random jobs
+-----------
+
+``random_job(c, frame, slot, tag)`` returns a valid one-layer job with PDSCH.
+It draws mapping type A with the DMRS at symbol 2 or 3 and zero to three
+additional DMRS at the positions of TS 38.211, or mapping type B with the
+DMRS on the first PDSCH symbol. Allocations are the whole carrier, one run
+touching RB 0 or the last RB in some jobs, or runs with gaps. The DMRS type,
+CDM groups without data (1 to 2 for type 1, 1 to 3 for type 2), port, NSCID,
+N_ID, PRG, RBG (2 to 16) and modulation order are drawn uniformly.
+
+CORESETs occupy symbols 0 to 2, an SSB of 20 RBs occupies four symbols, and
+rate-matching patterns cover up to eight RBs anywhere. SSB and CORESET
+symbols never include a DMRS symbol, because the transmitter would otherwise
+overwrite DMRS REs that the specification still counts as pilots. The
+percentages ``pct_pending``, ``pct_ssb``, ``pct_coreset``, ``pct_rm`` and
+``pct_type_b`` set how often each feature appears.
+
+Cross-check against py3gpp
+--------------------------
+
+``dv/model/model_export.sv`` writes the model's data into a folder, and
+``dv/py/check_model_py3gpp.py`` compares it with py3gpp and NumPy. Build and
+run both from the repository root:
+
+.. code-block:: sh
+
+   verilator --binary --timing -Wno-lint -Wno-style -Idv/model \
+       dv/model/rfl_model_pkg.sv dv/model/model_export.sv \
+       --top-module model_export -Mdir build/model
+   mkdir -p build/model/out
+   build/model/Vmodel_export +outdir=build/model/out
+   python3 dv/py/check_model_py3gpp.py build/model/out
+
+The script needs py3gpp and NumPy (``pip install py3gpp numpy``). It exits
+with a non-zero status if a file is missing, empty or unparsable, if py3gpp
+cannot be imported, or if any comparison exceeds its tolerance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Check
+     - Compared with
+     - Tolerance
+   * - Gold sequence
+     - ``nrPRBS`` for 40 random ``c_init`` and offsets up to 6000
+     - exact
+   * - PDSCH DMRS ``c_init``
+     - the formula of the specification in Python integers
+     - exact
+   * - PSS, SSS
+     - ``nrPSS``, ``nrSSS`` for 17 cell IDs
+     - exact
+   * - PBCH DMRS, modulation
+     - ``nrPBCHDMRS``, ``nrSymbolModulate`` for QPSK, 16QAM and 64QAM
+     - 1e-6
+   * - CP lengths, symbol starts, slot length, slots per frame
+     - ``nrOFDMModulate`` information at 30.72 Msps, ``nrCarrierConfig``
+     - exact
+   * - OFDM modulation of a slot
+     - ``nrOFDMModulate`` times ``sqrt(N)``, both numerologies
+     - 1e-6 of RMS
+   * - Demodulated grid
+     - ``nrOFDMDemodulate`` per symbol at the same window, after removing
+       the window phase ramp, and the sent grid
+     - 1e-6 of RMS
+   * - Default Wiener sets
+     - row sums and the noise bias recomputed from the exported taps
+     - 4/1024, 1 LSB
+   * - MRC
+     - NumPy unbiased one-layer MMSE, 200 random 2x1 cases
+     - 1e-9 relative
+   * - Receiver cases
+     - a NumPy receiver written from the specification, fed with four
+       received slots (ingress with DC, NCO and gain, demodulation,
+       despreading, filter, noise, DMRS choice, MRC), stage by stage and
+       beat by beat
+     - order exact, values 1e-6 relative
+   * - Transceiver loopback
+     - the transmitted symbols, 12 random slots at 20 dB SNR
+     - mean of measured minus predicted error power within 4 dB, every
+       slot's EVM below -8 dB
+
+The NumPy receiver follows the same reading of the specification as the
+model, so it catches coding faults but not a misreading shared by both. The loopback check is a sanity check of the whole chain. Its
+predicted error power (the mean of ``1/SINR``) leaves out the estimation
+error and carries the noise-bias offset described above, so the tolerance is
+loose.
