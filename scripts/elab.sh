@@ -3,12 +3,11 @@
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/elab
-files=$(grep -v '^\s*$' rtl/rfl_top.f | grep -v '^#' | tr '\n' ' ')
 log=build/elab/elab.log
 
 # Latches, loops, undriven and multiply driven nets all fail the run
 if ! TMPDIR=/tmp yosys -q -l "$log" -p "
-  read_verilog -Irtl/include $files
+  read_slang -Irtl/include -f rtl/rfl_top.f --top rfl_top
   hierarchy -check -top rfl_top
   proc
   flatten

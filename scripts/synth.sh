@@ -3,13 +3,12 @@
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/synth
-files=$(grep -v '^\s*$' rtl/rfl_top.f | grep -v '^#' | tr '\n' ' ')
 log=build/synth/synth.log
 
 # Keep memories and multipliers as cells so they can be counted
 echo "synth: reading and elaborating rfl_top"
 if ! TMPDIR=/tmp yosys -q -l "$log" -p "
-  read_verilog -Irtl/include $files
+  read_slang -Irtl/include -f rtl/rfl_top.f --top rfl_top
   hierarchy -check -top rfl_top
   proc
   flatten

@@ -16,6 +16,15 @@ def is_const(bits):
     return all(isinstance(b, str) for b in bits)
 
 
+def source(cell):
+    return cell.get("attributes", {}).get("src", "?").split("|")[0]
+
+
+def source_unit(cell):
+    path = source(cell)
+    return path.split("/")[1] if path.startswith("rtl/") else path
+
+
 def main():
     with open(sys.argv[1]) as f:
         netlist = json.load(f)
@@ -38,13 +47,12 @@ def main():
             size = int(params["SIZE"], 2)
             mems.append((name, width, size, width * size))
         elif kind in FF_TYPES:
-            unit = name.split(".")[0].lstrip("\\$")
-            ff_bits[unit] += int(params["WIDTH"], 2)
+            ff_bits[source_unit(cell)] += int(params["WIDTH"], 2)
         elif kind == "$mul":
             conn = cell["connections"]
             a_const = is_const(conn["A"])
             b_const = is_const(conn["B"])
-            mults.append((name, len(conn["A"]), len(conn["B"]), a_const or b_const))
+            mults.append((source(cell), len(conn["A"]), len(conn["B"]), a_const or b_const))
 
     print("Memories (RAM, ROM, register files inferred as arrays)")
     print(f"  {'bits':>8}  {'depth':>6} x {'width':<4} name")
@@ -54,7 +62,7 @@ def main():
         print(f"  {bits:8d}  {size:6d} x {width:<4d} {name}")
     print(f"  {mem_total:8d}  total in memories")
 
-    print("Flip-flop bits by instance (counted as storage, an upper bound)")
+    print("Flip-flop bits by unit (all counted as storage, an upper bound)")
     ff_total = 0
     for unit, bits in sorted(ff_bits.items(), key=lambda u: -u[1]):
         ff_total += bits
