@@ -382,7 +382,7 @@ module tb_seqgen;
     if (!$value$plusargs("READY=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("VECFILE=%s", vec_path))
       vec_path = $sformatf("build/unit_seqgen/seqgen_vectors_%s_%0d.txt", test_name, seed);
-    void'($urandom(seed));
+    process::self().srandom(seed);
     vec_fd = $fopen(vec_path, "w");
     if (vec_fd == 0) $fatal(1, "TEST FAILED: cannot write %s", vec_path);
     $display("seqgen: test %s seed %0d, ready %0d%%", test_name, seed, ready_percent);

@@ -1,0 +1,3 @@
+dv/checkers/rfl_equalizer_checker.sv
+dv/checkers/rfl_equalizer_bind.sv
+dv/unit/equalizer/tb_equalizer.sv
