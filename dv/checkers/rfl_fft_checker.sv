@@ -1,0 +1,226 @@
+// FFT assertions
+
+module rfl_fft_checker #(
+    parameter int DESC_BITS = 722
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 srst,
+    // Window input
+    input logic                 sym_win_valid,
+    input logic [         10:0] sym_win_idx,
+    input logic                 sym_win_first,
+    input logic                 sym_win_last,
+    input logic                 sym_win_mu,
+    // Contexts
+    input logic [DESC_BITS-1:0] ctl_ctx_desc,
+    // Slot handshake and writes
+    input logic                 fft_slot_req,
+    input logic [          0:0] fft_slot_ctx,
+    input logic [          3:0] fft_slot_sym,
+    input logic                 buf_slot_ready,
+    input logic [          1:0] buf_slot_id,
+    input logic                 fft_wr_valid,
+    input logic [          1:0] fft_wr_slot,
+    input logic                 fft_wr_ant,
+    input logic [         10:0] fft_wr_sc,
+    input logic                 fft_sym_done,
+    input logic [          1:0] fft_done_slot,
+    input logic [          3:0] fft_done_exp0,
+    input logic [          3:0] fft_done_exp1,
+    input logic                 fft_drop,
+    // Internal: request cancel
+    input logic [          1:0] rec_kill,
+    input logic [          1:0] rec_replace,
+    input logic                 slot_req_pair,
+    // Internal: memory lanes and owners
+    input logic [          3:0] mem_l0_en,
+    input logic [         43:0] mem_l0_addr,
+    input logic [          3:0] mem_l1_en,
+    input logic [         43:0] mem_l1_addr,
+    input logic [          3:0] mem_l2_en,
+    input logic [         43:0] mem_l2_addr,
+    input logic [          3:0] mem_l3_en,
+    input logic [         43:0] mem_l3_addr,
+    input logic [          3:0] mem_coll_on,
+    input logic [          3:0] mem_ro_on,
+    input logic [          1:0] seq_mem,
+    input logic                 seq_rd_en,
+    input logic                 seq_wr_en
+);
+
+  `include "rfl_defs.vh"
+
+  localparam int MEMS = 4;
+  localparam int LANES = 4;
+  localparam int AW = RFL_FFT_AW;
+  localparam int SLOTS = RFL_NBSLOT;
+  localparam int MAX_EXP = 13;
+
+  // Bank of an address: {parity of all bits, parity of even bits}
+  function automatic logic [1:0] bank_of(input logic [AW-1:0] addr);
+    return {^addr, ^(addr & 11'b101_0101_0101)};
+  endfunction
+
+  function automatic logic [AW-1:0] lane_addr(input int lane, input int mem);
+    case (lane)
+      0: return mem_l0_addr[mem*AW+:AW];
+      1: return mem_l1_addr[mem*AW+:AW];
+      2: return mem_l2_addr[mem*AW+:AW];
+      default: return mem_l3_addr[mem*AW+:AW];
+    endcase
+  endfunction
+
+  function automatic logic lane_en(input int lane, input int mem);
+    case (lane)
+      0: return mem_l0_en[mem];
+      1: return mem_l1_en[mem];
+      2: return mem_l2_en[mem];
+      default: return mem_l3_en[mem];
+    endcase
+  endfunction
+
+  // No bank sees two accesses in one cycle
+  logic [MEMS-1:0] chk_bank_clash;
+
+  always_comb begin
+    chk_bank_clash = '0;
+    for (int m = 0; m < MEMS; m++) begin
+      for (int i = 0; i < LANES; i++) begin
+        for (int j = i + 1; j < LANES; j++) begin
+          if (lane_en(
+                  i, m
+              ) && lane_en(
+                  j, m
+              ) && (bank_of(
+                  lane_addr(i, m)
+              ) == bank_of(
+                  lane_addr(j, m)
+              )))
+            chk_bank_clash[m] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_bank_conflict_free :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_bank_clash == '0);
+
+  // Collection, engine and readout own disjoint memories
+  logic [MEMS-1:0] chk_seq_on;
+
+  always_comb begin
+    for (int m = 0; m < MEMS; m++) begin
+      chk_seq_on[m] = (seq_rd_en || seq_wr_en) && (seq_mem == m[1:0]);
+    end
+  end
+
+  generate
+    for (genvar gm = 0; gm < MEMS; gm++) begin : g_owner
+      a_one_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {mem_coll_on[gm], chk_seq_on[gm], mem_ro_on[gm]}
+      ));
+    end
+  endgenerate
+
+  // Slot request is held until taken, dropped or discarded
+  wire chk_req_cancel = rec_kill[slot_req_pair] || rec_replace[slot_req_pair];
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_slot_req && !buf_slot_ready && !chk_req_cancel |=>
+      fft_slot_req && $stable(
+      fft_slot_ctx
+  ) && $stable(
+      fft_slot_sym
+  ));
+
+  // Slots taken, words written per antenna, and each subcarrier once
+  logic [SLOTS-1:0] chk_taken;
+  int               chk_words [SLOTS] [2];
+  int               chk_expect[SLOTS];
+  logic [   2047:0] chk_seen  [SLOTS] [2];
+
+  function automatic int desc_sc(input logic [0:0] ctx);
+    logic [RFL_RB_W-1:0] nrb;
+    nrb = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_NRB_LSB+:RFL_RB_W];
+    return 12 * int'(nrb);
+  endfunction
+
+  wire chk_grant = fft_slot_req && buf_slot_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_taken <= '0;
+    end else if (srst) begin
+      chk_taken <= '0;
+    end else begin
+      if (fft_sym_done) begin
+        chk_taken[fft_done_slot] <= 1'b0;
+      end
+      if (chk_grant) begin
+        chk_taken[buf_slot_id] <= 1'b1;
+        chk_expect[buf_slot_id] <= desc_sc(fft_slot_ctx);
+        chk_words[buf_slot_id][0] <= 0;
+        chk_words[buf_slot_id][1] <= 0;
+        chk_seen[buf_slot_id][0] <= '0;
+        chk_seen[buf_slot_id][1] <= '0;
+      end
+      if (fft_wr_valid) begin
+        chk_words[fft_wr_slot][fft_wr_ant] <= chk_words[fft_wr_slot][fft_wr_ant] + 1;
+        chk_seen[fft_wr_slot][fft_wr_ant][fft_wr_sc] <= 1'b1;
+      end
+    end
+  end
+
+  a_grant_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      chk_grant |-> !chk_taken[buf_slot_id] || (fft_sym_done && fft_done_slot == buf_slot_id));
+  a_write_taken_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_wr_valid |-> chk_taken[fft_wr_slot]);
+  a_write_in_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_wr_valid |-> int'(fft_wr_sc) < chk_expect[fft_wr_slot]);
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_wr_valid |-> !chk_seen[fft_wr_slot][fft_wr_ant][fft_wr_sc]);
+  a_done_taken_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_sym_done |-> chk_taken[fft_done_slot]);
+  a_done_all_words :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_sym_done |-> (chk_words[fft_done_slot][0] == chk_expect[fft_done_slot]) &&
+                       (chk_words[fft_done_slot][1] == chk_expect[fft_done_slot]));
+  a_done_exp_range :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      fft_sym_done |-> (fft_done_exp0 <= MAX_EXP) && (fft_done_exp1 <= MAX_EXP));
+
+  // Drops happen only at the start of a window
+  a_drop_at_window :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) fft_drop |-> $past(
+      sym_win_valid && sym_win_first, 2
+  ));
+
+  // Window input protocol
+  logic [AW-1:0] chk_next_idx;
+
+  always_ff @(posedge clk) begin
+    if (sym_win_valid) begin
+      chk_next_idx <= sym_win_idx + 1'b1;
+    end
+  end
+
+  a_win_first_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      sym_win_valid && sym_win_first |-> sym_win_idx == '0);
+  a_win_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      sym_win_valid && !sym_win_first |-> sym_win_idx == chk_next_idx);
+  a_win_last_end :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      sym_win_valid && sym_win_last |->
+      sym_win_idx == (sym_win_mu ? AW'(RFL_FFT_N30 - 1) : AW'(RFL_FFT_N15 - 1)));
+
+endmodule

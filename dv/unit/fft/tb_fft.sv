@@ -1,0 +1,1150 @@
+// FFT unit testbench
+
+module tb_fft;
+
+  import tb_fft_ref_pkg::*;
+
+  `include "rfl_defs.vh"
+
+  // Sample pacing and plan figures
+  localparam int PAIR_CYCLES = 15;
+  localparam int PAIR_GAP_MIN = 8;
+  localparam int SYMS_PER_SLOT = 14;
+  localparam int PLAN_BUSY_15K = 23900;
+  localparam int PLAN_BUSY_30K = 11000;
+  localparam int SYMBOL_15K = 32880;
+  localparam int SYMBOL_30K = 16440;
+  localparam int NBSLOT = RFL_NBSLOT;
+  localparam int HIST = 4;
+
+  // Accuracy limits: every component within 2^-7 of full scale 2^(11+e),
+  // RMS error within 2^-6 of the RMS output plus one output LSB
+  localparam real MAX_ERR_FS = 1.0 / 128.0;
+  localparam real RMS_ERR_REL = 1.0 / 64.0;
+  localparam real RMS_ERR_LSB = 1.0;
+
+  typedef enum int {
+    WANT_ANY,
+    WANT_WRITTEN,
+    WANT_DROPPED,
+    WANT_DISCARDED
+  } want_t;
+
+  typedef enum int {
+    OUT_NONE,
+    OUT_WRITTEN,
+    OUT_DROPPED,
+    OUT_DISCARDED,
+    OUT_FLUSHED
+  } outcome_t;
+
+  typedef enum int {
+    K_RANDOM,
+    K_GAUSS,
+    K_TINY,
+    K_TONE,
+    K_IMPULSE,
+    K_CONST,
+    K_ZERO
+  } kind_t;
+
+  // One OFDM symbol of the plan, needed or not
+  class tb_symbol;
+    int       id;
+    int       mu;
+    int       log2n;
+    int       n;
+    int       cp;
+    int       sym;
+    int       slot;
+    int       ctx;
+    int       nrb;
+    int       k;
+    bit       needed;
+    string    what;
+    int       in_re        [];
+    int       in_im        [];
+    longint   t            [];
+    longint   t_first;
+    longint   t_last;
+    longint   t_write_last;
+    longint   t_request;
+    longint   t_grant;
+    longint   unblock;
+    want_t    want;
+    outcome_t outcome;
+    bit       granted;
+    int       bslot;
+    int       out_re       [];
+    int       out_im       [];
+    bit       seen         [];
+    int       words        [2 ];
+    int       exp_got      [2 ];
+
+    function new(int id, int mu, int cp, int sym, int slot, int ctx, int nrb, bit needed);
+      this.id = id;
+      this.mu = mu;
+      this.log2n = (mu == 0) ? 11 : 10;
+      this.n = 1 << this.log2n;
+      this.cp = cp;
+      this.sym = sym;
+      this.slot = slot;
+      this.ctx = ctx;
+      this.nrb = nrb;
+      this.k = 12 * nrb;
+      this.needed = needed;
+      this.want = needed ? WANT_WRITTEN : WANT_ANY;
+      this.outcome = OUT_NONE;
+      this.unblock = 0;
+      this.t_request = 0;
+      this.t_grant = 0;
+      this.in_re = new[2 * this.n];
+      this.in_im = new[2 * this.n];
+      this.out_re = new[2 * this.k];
+      this.out_im = new[2 * this.k];
+      this.seen = new[2 * this.k];
+      this.words[0] = 0;
+      this.words[1] = 0;
+    endfunction
+
+    // Compare one antenna with the exact DFT and with the bit-exact model
+    function void check(int ant, int e, ref string problems[$], output real max_fs,
+                        output real rms_rel);
+      int ref_re[];
+      int ref_im[];
+      int sub_re[];
+      int sub_im[];
+      real dft_re[];
+      real dft_im[];
+      int exact_e;
+      int overflows;
+      real scale = real'(longint'(1) << e);
+      real full_scale = scale * 2048.0;
+      real err_sq = 0.0;
+      real out_sq = 0.0;
+      real err_max = 0.0;
+      int half = k / 2;
+      int mismatches = 0;
+      string head = $sformatf("symbol %0d ant %0d", id, ant);
+
+      sub_re = new[n];
+      sub_im = new[n];
+      for (int i = 0; i < n; i++) begin
+        sub_re[i] = in_re[ant*n+i];
+        sub_im[i] = in_im[ant*n+i];
+      end
+      dft_real(log2n, sub_re, sub_im, dft_re, dft_im);
+      fft_exact(log2n, sub_re, sub_im, ref_re, ref_im, exact_e, overflows);
+
+      if (words[ant] != k)
+        problems.push_back($sformatf("%s: %0d words, expected %0d", head, words[ant], k));
+      if (overflows != 0) problems.push_back($sformatf("%s: model overflowed", head));
+      if (e != exact_e)
+        problems.push_back($sformatf("%s: exponent %0d, model %0d", head, e, exact_e));
+
+      for (int sc = 0; sc < k; sc++) begin
+        int  bin = (sc - half + n) % n;
+        int  got_re = out_re[ant*k+sc];
+        int  got_im = out_im[ant*k+sc];
+        real er = real'(got_re) * scale - dft_re[bin];
+        real ei = real'(got_im) * scale - dft_im[bin];
+        if (!seen[ant*k+sc]) begin
+          problems.push_back($sformatf("%s: subcarrier %0d never written", head, sc));
+          continue;
+        end
+        if (got_re != ref_re[bin] || got_im != ref_im[bin]) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            problems.push_back($sformatf(
+                               "%s sc %0d: word (%0d, %0d), model (%0d, %0d)",
+                               head,
+                               sc,
+                               got_re,
+                               got_im,
+                               ref_re[bin],
+                               ref_im[bin]
+                               ));
+          end
+        end
+        err_sq += er * er + ei * ei;
+        out_sq += dft_re[bin] * dft_re[bin] + dft_im[bin] * dft_im[bin];
+        if (er < 0.0) er = -er;
+        if (ei < 0.0) ei = -ei;
+        if (er > err_max) err_max = er;
+        if (ei > err_max) err_max = ei;
+      end
+
+      // Accuracy against the exact DFT
+      begin
+        real rms_err = $sqrt(err_sq / real'(2 * k));
+        real rms_out = $sqrt(out_sq / real'(2 * k));
+        real rms_limit = RMS_ERR_REL * rms_out + RMS_ERR_LSB * scale;
+        if (err_max > MAX_ERR_FS * full_scale) begin
+          problems.push_back(
+              $sformatf("%s: error %f is %e of full scale", head, err_max, err_max / full_scale));
+        end
+        if (rms_err > rms_limit) begin
+          problems.push_back(
+              $sformatf(
+              "%s: RMS error %f above %f (output RMS %f)", head, rms_err, rms_limit, rms_out));
+        end
+        max_fs  = err_max / full_scale;
+        rms_rel = rms_err / rms_limit;
+      end
+    endfunction
+  endclass
+
+  // Clock, reset and DUT
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        srst = 1'b0;
+  logic                        sym_win_valid = 1'b0;
+  logic [      RFL_CPLX_W-1:0] sym_win_a0 = '0;
+  logic [      RFL_CPLX_W-1:0] sym_win_a1 = '0;
+  logic [      RFL_FFT_AW-1:0] sym_win_idx = '0;
+  logic                        sym_win_first = 1'b0;
+  logic                        sym_win_last = 1'b0;
+  logic [       RFL_SYM_W-1:0] sym_win_sym = '0;
+  logic [      RFL_SLOT_W-1:0] sym_win_slot = '0;
+  logic [       RFL_CTX_W-1:0] sym_win_ctx = '0;
+  logic                        sym_win_mu = 1'b0;
+  logic [RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc = '0;
+  logic [        RFL_NCTX-1:0] ctl_ctx_abort = '0;
+  logic                        buf_slot_ready = 1'b0;
+  logic [     RFL_BSLOT_W-1:0] buf_slot_id = '0;
+
+  wire                         fft_slot_req;
+  wire  [       RFL_CTX_W-1:0] fft_slot_ctx;
+  wire  [       RFL_SYM_W-1:0] fft_slot_sym;
+  wire                         fft_wr_valid;
+  wire  [     RFL_BSLOT_W-1:0] fft_wr_slot;
+  wire                         fft_wr_ant;
+  wire  [        RFL_SC_W-1:0] fft_wr_sc;
+  wire  [      RFL_CPLX_W-1:0] fft_wr_data;
+  wire                         fft_sym_done;
+  wire  [     RFL_BSLOT_W-1:0] fft_done_slot;
+  wire  [       RFL_EXP_W-1:0] fft_done_exp0;
+  wire  [       RFL_EXP_W-1:0] fft_done_exp1;
+  wire                         fft_drop;
+  wire  [       RFL_CTX_W-1:0] fft_drop_ctx;
+
+  always #1 clk = ~clk;
+
+  rfl_fft u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .sym_win_valid (sym_win_valid),
+      .sym_win_a0    (sym_win_a0),
+      .sym_win_a1    (sym_win_a1),
+      .sym_win_idx   (sym_win_idx),
+      .sym_win_first (sym_win_first),
+      .sym_win_last  (sym_win_last),
+      .sym_win_sym   (sym_win_sym),
+      .sym_win_slot  (sym_win_slot),
+      .sym_win_ctx   (sym_win_ctx),
+      .sym_win_mu    (sym_win_mu),
+      .ctl_ctx_desc  (ctl_ctx_desc),
+      .ctl_ctx_abort (ctl_ctx_abort),
+      .fft_slot_req  (fft_slot_req),
+      .fft_slot_ctx  (fft_slot_ctx),
+      .fft_slot_sym  (fft_slot_sym),
+      .buf_slot_ready(buf_slot_ready),
+      .buf_slot_id   (buf_slot_id),
+      .fft_wr_valid  (fft_wr_valid),
+      .fft_wr_slot   (fft_wr_slot),
+      .fft_wr_ant    (fft_wr_ant),
+      .fft_wr_sc     (fft_wr_sc),
+      .fft_wr_data   (fft_wr_data),
+      .fft_sym_done  (fft_sym_done),
+      .fft_done_slot (fft_done_slot),
+      .fft_done_exp0 (fft_done_exp0),
+      .fft_done_exp1 (fft_done_exp1),
+      .fft_drop      (fft_drop),
+      .fft_drop_ctx  (fft_drop_ctx)
+  );
+
+  // Run state and bookkeeping
+  string    test_name;
+  int       seed;
+  longint   cycle = 0;
+  longint   checks = 0;
+  int       errors = 0;
+  longint   run_limit;
+  bit       driver_done = 1'b0;
+  bit       ready_random = 1'b0;
+  int       release_max = 200;
+  int       jitter_max = 40;
+  longint   rng_state;
+
+  tb_symbol plan                [$];
+  tb_symbol inflight            [$];
+
+  // Timed actions on the context inputs
+  typedef enum int {
+    ACT_ABORT,
+    ACT_UNABORT,
+    ACT_DESC,
+    ACT_SRST,
+    ACT_RESET
+  } act_kind_t;
+
+  typedef struct {
+    longint    at;
+    act_kind_t kind;
+    int        ctx;
+    int        slot;
+    int        nrb;
+    int        length;
+  } action_t;
+
+  action_t actions[$];
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors >= 10) $fatal(1, "TEST FAILED: too many errors");
+  endtask
+
+  function automatic longint rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state & 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % longint'(high - low + 1));
+  endfunction
+
+  // Input generation
+  function automatic int clip12(int value);
+    if (value > WORD_MAX) return WORD_MAX;
+    if (value < WORD_MIN) return WORD_MIN;
+    return value;
+  endfunction
+
+  function automatic void fill(tb_symbol s, int ant, kind_t kind, int param, int amplitude);
+    int base = ant * s.n;
+    for (int i = 0; i < s.n; i++) begin
+      int re = 0;
+      int im = 0;
+      case (kind)
+        K_RANDOM: begin
+          re = rnd_range(WORD_MIN, WORD_MAX);
+          im = rnd_range(WORD_MIN, WORD_MAX);
+        end
+        K_GAUSS: begin
+          for (int j = 0; j < 4; j++) begin
+            re += rnd_range(-amplitude, amplitude);
+            im += rnd_range(-amplitude, amplitude);
+          end
+          re = clip12(re / 2);
+          im = clip12(im / 2);
+        end
+        K_TINY: begin
+          re = rnd_range(-amplitude, amplitude);
+          im = rnd_range(-amplitude, amplitude);
+        end
+        K_TONE: begin
+          real angle = TWO_PI * real'(param) * real'(i) / real'(s.n);
+          re = clip12(int'(real'(amplitude) * $cos(angle)));
+          im = clip12(int'(real'(amplitude) * $sin(angle)));
+        end
+        K_IMPULSE: begin
+          if (i == param) begin
+            re = amplitude;
+            im = -amplitude - 1;
+          end
+        end
+        K_CONST: begin
+          re = amplitude;
+          im = amplitude;
+        end
+        default: begin
+        end
+      endcase
+      s.in_re[base+i] = re;
+      s.in_im[base+i] = im;
+    end
+  endfunction
+
+  function automatic string kind_name(kind_t kind, int param, int amplitude);
+    case (kind)
+      K_RANDOM: return "full-scale random";
+      K_GAUSS: return $sformatf("random rms %0d", amplitude);
+      K_TINY: return $sformatf("tiny +-%0d", amplitude);
+      K_TONE: return $sformatf("tone bin %0d amp %0d", param, amplitude);
+      K_IMPULSE: return $sformatf("impulse at %0d amp %0d", param, amplitude);
+      K_CONST: return $sformatf("constant %0d", amplitude);
+      default: return "zero";
+    endcase
+  endfunction
+
+  // Pick an input for one antenna, from the set the test names
+  function automatic void fill_random_kind(tb_symbol s, int ant, bit directed);
+    int choice = directed ? rnd_range(0, 9) : rnd_range(0, 3);
+    int half = s.k / 2;
+    kind_t kind;
+    int param = 0;
+    int amplitude = 0;
+    case (choice)
+      0: kind = K_RANDOM;
+      1: begin
+        kind = K_GAUSS;
+        amplitude = rnd_range(20, 900);
+      end
+      2: begin
+        kind = K_TINY;
+        amplitude = rnd_range(1, 3);
+      end
+      3: begin
+        kind = K_TONE;
+        param = (s.n - half + rnd_range(0, s.k - 1)) % s.n;
+        amplitude = rnd_range(1000, 2047);
+      end
+      4: begin
+        kind = K_TONE;
+        param = (rnd_range(0, 1) == 1) ? (s.n - half) : (half - 1);
+        amplitude = 2047;
+      end
+      5: begin
+        kind = K_TONE;
+        param = 0;
+        amplitude = rnd_range(1, 2047);
+      end
+      6: begin
+        kind = K_IMPULSE;
+        param = (rnd_range(0, 1) == 1) ? 0 : rnd_range(0, s.n - 1);
+        amplitude = (rnd_range(0, 1) == 1) ? 2047 : rnd_range(1, 5);
+      end
+      7: begin
+        kind = K_CONST;
+        amplitude = -2048;
+      end
+      8: begin
+        kind = K_TONE;
+        param = s.n / 2;
+        amplitude = 2047;
+      end
+      default: kind = K_ZERO;
+    endcase
+    fill(s, ant, kind, param, amplitude);
+    s.what = {s.what, (ant == 0) ? "" : ", ", kind_name(kind, param, amplitude)};
+  endfunction
+
+  // Plan construction
+  int plan_ids = 0;
+
+  function automatic int cp_length(int mu, int sym, bit slip);
+    int cp;
+    if (mu == 0) cp = (sym == 0 || sym == 7) ? RFL_CP15_LONG : RFL_CP15;
+    else cp = (sym == 0) ? RFL_CP30_LONG : RFL_CP30;
+    return slip ? cp - 1 : cp;
+  endfunction
+
+  // Add the first symbols of a slot; need is a mask of the symbols that get a window
+  function automatic void add_slot(int mu, int slot, int nrb, int need, bit directed,
+                                   int symbols = SYMS_PER_SLOT);
+    int ctx = slot % RFL_NCTX;
+    for (int sym = 0; sym < symbols; sym++) begin
+      bit window = ((need >> sym) & 1) == 1;
+      tb_symbol s = new(plan_ids, mu, cp_length(mu, sym, 1'b0), sym, slot, ctx, nrb, window);
+      plan_ids++;
+      if (s.needed) begin
+        fill_random_kind(s, 0, directed);
+        fill_random_kind(s, 1, directed);
+      end
+      plan.push_back(s);
+    end
+  endfunction
+
+  // Sample times: arrivals every 15 cycles, delivered with jitter, 8 cycles apart at least
+  longint arrival;
+  longint last_out;
+
+  function automatic longint next_sample_time();
+    longint t;
+    arrival += PAIR_CYCLES;
+    t = arrival + longint'(rnd_range(0, jitter_max));
+    if (t < last_out + PAIR_GAP_MIN) t = last_out + PAIR_GAP_MIN;
+    last_out = t;
+    return t;
+  endfunction
+
+  function automatic void schedule(longint start);
+    arrival  = start;
+    last_out = start;
+    foreach (plan[i]) begin
+      tb_symbol s = plan[i];
+      for (int j = 0; j < s.cp; j++) void'(next_sample_time());
+      s.t = new[s.n];
+      for (int j = 0; j < s.n; j++) s.t[j] = next_sample_time();
+      s.t_first = s.t[0];
+      s.t_last  = s.t[s.n-1];
+    end
+  endfunction
+
+  // Context descriptors: set each slot's context ahead of its first window
+  function automatic void schedule_contexts();
+    int last_slot = -1;
+    foreach (plan[i]) begin
+      if (plan[i].slot != last_slot) begin
+        action_t a;
+        last_slot = plan[i].slot;
+        a.at = plan[i].t_first - longint'(plan[i].cp * PAIR_CYCLES);
+        a.kind = ACT_DESC;
+        a.ctx = plan[i].ctx;
+        a.slot = plan[i].slot;
+        a.nrb = plan[i].nrb;
+        a.length = 0;
+        actions.push_back(a);
+        a.kind = ACT_UNABORT;
+        actions.push_back(a);
+      end
+    end
+  endfunction
+
+  function automatic void add_action(longint at, act_kind_t kind, int ctx, int slot, int nrb);
+    action_t a;
+    a.at = at;
+    a.kind = kind;
+    a.ctx = ctx;
+    a.slot = slot;
+    a.nrb = nrb;
+    a.length = 3;
+    actions.push_back(a);
+  endfunction
+
+  function automatic tb_symbol needed_after(int index, int count);
+    int seen = 0;
+    for (int i = index + 1; i < plan.size(); i++) begin
+      if (plan[i].needed) begin
+        seen++;
+        if (seen == count) return plan[i];
+      end
+    end
+    return null;
+  endfunction
+
+  // Drive the window samples
+  task automatic drive_windows();
+    foreach (plan[i]) begin
+      tb_symbol s = plan[i];
+      if (s.needed) begin
+        for (int j = 0; j < s.n; j++) begin
+          while (cycle < s.t[j]) @(negedge clk);
+          if (j == 0) driving_first = s;
+          begin
+            sym_win_valid = 1'b1;
+            sym_win_idx   = RFL_FFT_AW'(j);
+            sym_win_first = (j == 0);
+            sym_win_last  = (j == s.n - 1);
+            sym_win_sym   = RFL_SYM_W'(s.sym);
+            sym_win_slot  = RFL_SLOT_W'(s.slot);
+            sym_win_ctx   = RFL_CTX_W'(s.ctx);
+            sym_win_mu    = s.mu[0];
+            sym_win_a0    = {12'(s.in_im[j]), 12'(s.in_re[j])};
+            sym_win_a1    = {12'(s.in_im[s.n+j]), 12'(s.in_re[s.n+j])};
+          end
+          @(negedge clk);
+          sym_win_valid = 1'b0;
+          sym_win_first = 1'b0;
+          sym_win_last  = 1'b0;
+        end
+      end
+    end
+    driver_done = 1'b1;
+  endtask
+
+  // Context actions and resets, applied between clock edges
+  longint actions_end = 0;
+
+  always @(negedge clk) begin
+    for (int i = 0; i < actions.size() && cycle <= actions_end; i++) begin
+      if (actions[i].at == cycle) begin
+        case (actions[i].kind)
+          ACT_ABORT: ctl_ctx_abort[actions[i].ctx] = 1'b1;
+          ACT_UNABORT: ctl_ctx_abort[actions[i].ctx] = 1'b0;
+          ACT_DESC: begin
+            ctl_ctx_desc[actions[i].ctx*RFL_D_W+RFL_D_SLOT_LSB+:RFL_SLOT_W] = RFL_SLOT_W'(actions[i].slot);
+            ctl_ctx_desc[actions[i].ctx*RFL_D_W+RFL_D_NRB_LSB+:RFL_RB_W] = RFL_RB_W'(actions[i].nrb);
+          end
+          ACT_SRST: srst = 1'b1;
+          default: rst_n = 1'b0;
+        endcase
+      end
+      if (actions[i].at + actions[i].length == cycle) begin
+        if (actions[i].kind == ACT_SRST) srst = 1'b0;
+        if (actions[i].kind == ACT_RESET) rst_n = 1'b1;
+      end
+    end
+  end
+
+  // Buffer model: free slots, optional hold, random readiness, release after use
+  bit     slot_busy      [NBSLOT];
+  longint slot_release_at[NBSLOT];
+
+  function automatic longint oldest_unblock();
+    foreach (inflight[i]) begin
+      if (!inflight[i].granted) return inflight[i].unblock;
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    int free_slot;
+    free_slot = -1;
+    for (int i = 0; i < NBSLOT; i++) begin
+      if (slot_busy[i] && slot_release_at[i] != 0 && cycle >= slot_release_at[i]) begin
+        slot_busy[i] = 1'b0;
+        slot_release_at[i] = 0;
+      end
+    end
+    for (int i = NBSLOT - 1; i >= 0; i--) begin
+      if (!slot_busy[i]) free_slot = i;
+    end
+    buf_slot_ready = (free_slot >= 0) && (cycle >= oldest_unblock()) && rst_n && !srst &&
+        (!ready_random || (rnd_range(0, 3) != 0));
+    buf_slot_id = (free_slot >= 0) ? RFL_BSLOT_W'(free_slot) : '0;
+  end
+
+  // Reference model of the symbol flow, one cycle behind the DUT
+  //
+  // Cycle d is judged at the next edge, where fft_sym_done and fft_drop show
+  // what the DUT decided in cycle d.
+  bit                      p_valid = 1'b0;
+  bit                      p_reset;
+  bit       [RFL_NCTX-1:0] p_abort;
+  int                      p_desc_slot     [RFL_NCTX];
+  bit                      p_req;
+  int                      p_req_ctx;
+  int                      p_req_sym;
+  bit                      p_ready;
+  int                      p_ready_id;
+  tb_symbol                p_first;
+  bit                      pp_valid = 1'b0;
+  tb_symbol                pp_first;
+  tb_symbol                driving_first;
+
+  function automatic bit stale(tb_symbol s);
+    return p_abort[s.ctx] || (p_desc_slot[s.ctx] != s.slot);
+  endfunction
+
+  function automatic bit any_stale();
+    foreach (inflight[i]) begin
+      if (stale(inflight[i])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int oldest_ungranted();
+    foreach (inflight[i]) begin
+      if (!inflight[i].granted) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void resolve(tb_symbol s, outcome_t outcome);
+    s.outcome = outcome;
+    foreach (inflight[i]) begin
+      if (inflight[i] == s) begin
+        inflight.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  task automatic judge_cycle(bit done_now, bit drop_now, int drop_ctx_now);
+    if (p_req || pp_first != null || done_now || drop_now || any_stale()) begin
+      judge_events(done_now, drop_now, drop_ctx_now);
+    end
+  endtask
+
+  task automatic judge_events(bit done_now, bit drop_now, int drop_ctx_now);
+    bit       expect_drop = 1'b0;
+    int       expect_ctx = 0;
+    tb_symbol replaced = null;
+    tb_symbol fresh = null;
+    tb_symbol granted_now = null;
+    tb_symbol finishing = null;
+    tb_symbol pre                [2];
+    int       pre_n;
+    int       g;
+
+    pre_n = inflight.size();
+    for (int i = 0; i < 2; i++) pre[i] = (i < pre_n) ? inflight[i] : null;
+    g = oldest_ungranted();
+    if (p_req && p_ready && g >= 0) granted_now = inflight[g];
+    if (done_now && inflight.size() > 0) finishing = inflight[0];
+
+    // Slot request names the oldest symbol without a slot, after its window
+    if (p_req) begin
+      checks++;
+      if (g < 0) begin
+        fail("slot request with no symbol waiting");
+      end else if (inflight[g].ctx != p_req_ctx || inflight[g].sym != p_req_sym) begin
+        fail($sformatf(
+             "slot request for ctx %0d sym %0d, expected ctx %0d sym %0d",
+             p_req_ctx,
+             p_req_sym,
+             inflight[g].ctx,
+             inflight[g].sym
+             ));
+      end else if (cycle - 2 <= inflight[g].t_last) begin
+        fail($sformatf("slot request for symbol %0d before its window ended", inflight[g].id));
+      end else if (inflight[g].t_request == 0) begin
+        inflight[g].t_request = cycle - 1;
+      end
+    end
+
+    // Window start
+    if (pp_first != null) begin
+      tb_symbol s = pp_first;
+      if (stale(s)) begin
+        s.outcome = OUT_DISCARDED;
+      end else if (pre_n >= 2) begin
+        tb_symbol target = pre[0];
+        bit target_grant = (granted_now == target);
+        bit target_kill = !target.granted && !target_grant && stale(target);
+        if (finishing == target) begin
+          fresh = s;
+        end else if (target.granted || target_grant) begin
+          expect_drop = 1'b1;
+          expect_ctx  = s.ctx;
+          s.outcome   = OUT_DROPPED;
+        end else if (target_kill) begin
+          fresh = s;
+        end else begin
+          expect_drop = 1'b1;
+          expect_ctx = target.ctx;
+          replaced = target;
+          fresh = s;
+        end
+      end else begin
+        fresh = s;
+      end
+    end
+
+    // Discards of aborted or stale symbols without a slot
+    for (int i = 0; i < pre_n; i++) begin
+      if (!pre[i].granted && pre[i] != granted_now && stale(pre[i])) begin
+        resolve(pre[i], OUT_DISCARDED);
+      end
+    end
+    if (replaced != null) resolve(replaced, OUT_DROPPED);
+
+    // Slot taken
+    if (granted_now != null && granted_now.outcome == OUT_NONE) begin
+      granted_now.granted = 1'b1;
+      granted_now.bslot   = p_ready_id;
+      granted_now.t_grant = cycle - 1;
+    end
+
+    // Symbol complete
+    if (finishing != null) begin
+      finish_symbol(finishing);
+    end else if (done_now) begin
+      fail("symbol done with no symbol in flight");
+    end
+    if (fresh != null) inflight.push_back(fresh);
+
+    // Drop pulse
+    checks++;
+    if (drop_now != expect_drop) begin
+      fail($sformatf("fft_drop %0d, expected %0d", drop_now, expect_drop));
+    end else if (expect_drop && drop_ctx_now != expect_ctx) begin
+      fail($sformatf("fft_drop_ctx %0d, expected %0d", drop_ctx_now, expect_ctx));
+    end
+  endtask
+
+  // Results of a completed symbol
+  real    worst_max_fs = 0.0;
+  real    worst_rms_rel = 0.0;
+  longint busy_15k = 0;
+  longint busy_30k = 0;
+  longint previous_finish = 0;
+  int     written = 0;
+
+  task automatic finish_symbol(tb_symbol s);
+    int exps[2];
+    exps[0] = int'(fft_done_exp0);
+    exps[1] = int'(fft_done_exp1);
+    checks++;
+    if (!s.granted) begin
+      fail($sformatf("symbol %0d done without a slot", s.id));
+      resolve(s, OUT_WRITTEN);
+      return;
+    end
+    if (int'(fft_done_slot) != s.bslot) begin
+      fail($sformatf("symbol %0d done on slot %0d, taken slot %0d", s.id, fft_done_slot, s.bslot));
+    end
+    for (int ant = 0; ant < 2; ant++) begin
+      check_antenna(s, ant, exps[ant]);
+    end
+    slot_release_at[s.bslot] = cycle + longint'(rnd_range(1, release_max));
+    if (s.t_last > previous_finish && s.t_grant == s.t_request) begin
+      longint busy = s.t_write_last - s.t_last;
+      if (s.mu == 0 && busy > busy_15k) busy_15k = busy;
+      if (s.mu == 1 && busy > busy_30k) busy_30k = busy;
+    end
+    written++;
+    previous_finish = cycle;
+    $display(
+        "  cycle %0d: symbol %0d (slot %0d sym %0d, %0d points, NRB %0d) written, e %0d/%0d: %s",
+        cycle, s.id, s.slot, s.sym, s.n, s.nrb, exps[0], exps[1], s.what);
+    resolve(s, OUT_WRITTEN);
+  endtask
+
+  task automatic check_antenna(tb_symbol s, int ant, int e);
+    string problems[$];
+    real   max_fs;
+    real   rms_rel;
+    checks += 2 * s.k + 5;
+    s.check(ant, e, problems, max_fs, rms_rel);
+    foreach (problems[i]) fail(problems[i]);
+    if (max_fs > worst_max_fs) worst_max_fs = max_fs;
+    if (rms_rel > worst_rms_rel) worst_rms_rel = rms_rel;
+  endtask
+
+  // Monitor: writes, handshake history and judgement
+  always @(posedge clk) begin
+    bit reset_now;
+    reset_now = !rst_n || srst;
+    if (reset_now) begin
+      foreach (inflight[i]) inflight[i].outcome = OUT_FLUSHED;
+      inflight.delete();
+      for (int i = 0; i < NBSLOT; i++) slot_busy[i] = 1'b0;
+      if (rst_n && p_valid && p_reset && (fft_slot_req || fft_wr_valid || fft_sym_done || fft_drop)) begin
+        fail("output active during reset");
+      end
+    end else begin
+      // Slot taken and writes of this cycle
+      if (fft_slot_req && buf_slot_ready) begin
+        slot_busy[buf_slot_id] = 1'b1;
+        slot_release_at[buf_slot_id] = 0;
+      end
+      if (fft_wr_valid) record_write();
+
+      // Judge the previous cycle
+      if (p_valid && !p_reset && pp_valid) begin
+        judge_cycle(fft_sym_done, fft_drop, int'(fft_drop_ctx));
+      end else if (fft_sym_done || fft_drop) begin
+        fail("done or drop right after reset");
+      end
+    end
+
+    pp_valid = p_valid && !p_reset;
+    pp_first = p_first;
+    p_valid  = 1'b1;
+    p_reset  = reset_now;
+    p_abort  = ctl_ctx_abort;
+    for (int c = 0; c < RFL_NCTX; c++) begin
+      p_desc_slot[c] = int'(ctl_ctx_desc[c*RFL_D_W+RFL_D_SLOT_LSB+:RFL_SLOT_W]);
+    end
+    p_req = fft_slot_req;
+    p_req_ctx = int'(fft_slot_ctx);
+    p_req_sym = int'(fft_slot_sym);
+    p_ready = buf_slot_ready;
+    p_ready_id = int'(buf_slot_id);
+    p_first = (sym_win_valid && sym_win_first) ? driving_first : null;
+  end
+
+  task automatic record_write();
+    tb_symbol s = null;
+    int ant = int'(fft_wr_ant);
+    int sc = int'(fft_wr_sc);
+    foreach (inflight[i]) begin
+      if (inflight[i].granted && inflight[i].bslot == int'(fft_wr_slot)) s = inflight[i];
+    end
+    checks++;
+    if (s == null) begin
+      fail($sformatf("write to slot %0d, which no symbol holds", fft_wr_slot));
+      return;
+    end
+    if (sc >= s.k) begin
+      fail($sformatf("symbol %0d: write to subcarrier %0d of %0d", s.id, sc, s.k));
+      return;
+    end
+    if (s.seen[ant*s.k+sc]) begin
+      fail($sformatf("symbol %0d ant %0d: subcarrier %0d written twice", s.id, ant, sc));
+    end
+    s.seen[ant*s.k+sc]   = 1'b1;
+    s.out_re[ant*s.k+sc] = int'($signed(fft_wr_data[11:0]));
+    s.out_im[ant*s.k+sc] = int'($signed(fft_wr_data[23:12]));
+    s.words[ant]++;
+    s.t_write_last = cycle;
+  endtask
+
+  // Test plans
+  task automatic build_plan();
+    case (test_name)
+      "random15":   add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+      "random30": begin
+        add_slot(1, 8, 51, 14'h3FFF, 1'b0);
+        add_slot(1, 9, 24, 14'h3FFF, 1'b0);
+      end
+      "directed15": add_slot(0, 2, 106, 14'h3FFF, 1'b1);
+      "directed30": begin
+        add_slot(1, 6, 51, 14'h3FFF, 1'b1);
+        add_slot(1, 7, 1, 14'h3FFF, 1'b1);
+      end
+      "nrb": begin
+        add_slot(0, 10, 1, 14'h000F, 1'b1, 4);
+        add_slot(1, 11, 24, 14'h000E, 1'b1, 4);
+        add_slot(0, 12, 51, 14'h000F, 1'b1, 4);
+        add_slot(0, 13, 106, 14'h0183, 1'b1, 9);
+      end
+      "sizes": begin
+        // Both sizes back to back; no 30 kHz symbol 0 right after a needed 15 kHz symbol
+        add_slot(1, 8, 51, 14'h3FFF, 1'b1);
+        add_slot(0, 9, 106, 14'h000F, 1'b1, 4);
+        add_slot(1, 10, 24, 14'h3FFE, 1'b1);
+        add_slot(0, 11, 1, 14'h0183, 1'b1, 9);
+      end
+      "change": begin
+        // Last 15 kHz symbol and the first two 30 kHz symbols all needed
+        add_slot(0, 1, 24, 14'h3003, 1'b1);
+        add_slot(1, 4, 51, 14'h0003, 1'b1, 4);
+      end
+      "abort", "stale": begin
+        add_slot(0, 4, 106, 14'h1111, 1'b0);
+        add_slot(1, 7, 51, 14'h1111, 1'b0);
+      end
+      "hold_ok", "hold_late", "hold_edge": begin
+        add_slot(1, 5, 51, 14'h3FFF, 1'b0);
+        add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+      end
+      default: begin
+        add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+        add_slot(1, 5, 24, 14'h3FFF, 1'b0);
+      end
+    endcase
+  endtask
+
+  // Directed scenarios on top of the plan
+  task automatic build_scenario();
+    case (test_name)
+      "hold_ok": begin
+        // Ready withheld for a while, yet the slot comes before the deadline
+        for (int i = 0; i < plan.size(); i++) begin
+          tb_symbol late = needed_after(i, 2);
+          if (plan[i].needed && late != null && (i % 3) == 1) begin
+            plan[i].unblock = late.t_first - 4000;
+          end
+        end
+      end
+      "hold_late": begin
+        // No slot before the window that needs the memories: dropped
+        for (int i = 0; i < plan.size(); i++) begin
+          tb_symbol late = needed_after(i, 2);
+          if (plan[i].needed && late != null && (i % 4) == 1) begin
+            plan[i].unblock = late.t_first + 500;
+            plan[i].want = WANT_DROPPED;
+          end
+        end
+      end
+      "hold_edge": begin
+        // Slot taken shortly before the deadline: written, the new window dropped
+        for (int i = 0; i < plan.size(); i++) begin
+          tb_symbol late = needed_after(i, 2);
+          if (plan[i].needed && late != null && (i % 5) == 1) begin
+            plan[i].unblock = late.t_first - 300;
+            late.want = WANT_DROPPED;
+          end
+        end
+      end
+      "abort": begin
+        // Abort at window start, in collection, in the transform, while holding and after the slot
+        int step = 0;
+        foreach (plan[i]) begin
+          if (plan[i].needed) begin
+            tb_symbol s = plan[i];
+            longint   at = 0;
+            case (step % 6)
+              1: at = s.t_first - 20;
+              2: at = s.t[s.n/2];
+              3: at = s.t_last + 4000;
+              4: begin
+                s.unblock = s.t_last + 30000;
+                at = s.t_last + 20000;
+              end
+              5: at = s.t_last + ((s.mu == 0) ? 15000 : 8000);
+              default: at = 0;
+            endcase
+            if (at != 0) begin
+              add_action(at, ACT_ABORT, s.ctx, 0, 0);
+              add_action(at + 200, ACT_UNABORT, s.ctx, 0, 0);
+              s.want = (step % 6 == 5) ? WANT_WRITTEN : WANT_DISCARDED;
+            end
+            step++;
+          end
+        end
+      end
+      "stale": begin
+        // Context given to another slot at window start, in the transform and while holding
+        int step = 0;
+        foreach (plan[i]) begin
+          if (plan[i].needed) begin
+            tb_symbol s = plan[i];
+            longint   at = 0;
+            case (step % 4)
+              1: at = s.t_first - 20;
+              2: at = s.t_last + 4000;
+              3: begin
+                s.unblock = s.t_last + 30000;
+                at = s.t_last + 20000;
+              end
+              default: at = 0;
+            endcase
+            if (at != 0) begin
+              add_action(at, ACT_DESC, s.ctx, (s.slot + 17) % 32, s.nrb);
+              add_action(at + 300, ACT_DESC, s.ctx, s.slot, s.nrb);
+              s.want = WANT_DISCARDED;
+            end
+            step++;
+          end
+        end
+      end
+      "srst", "reset": begin
+        // Resets in mid-traffic: before a window, in collection and in the transform
+        int step = 0;
+        foreach (plan[i]) begin
+          if (plan[i].needed) begin
+            tb_symbol s = plan[i];
+            action_t  a;
+            a.kind = (test_name == "srst") ? ACT_SRST : ACT_RESET;
+            a.ctx = 0;
+            a.slot = 0;
+            a.nrb = 0;
+            a.length = 4;
+            case (step % 8)
+              2: a.at = s.t_first - a.length;
+              5: a.at = s.t[rnd_range(1, s.n-2)];
+              7: a.at = s.t_last + longint'(rnd_range(100, 20000));
+              default: a.at = 0;
+            endcase
+            if (a.at != 0) begin
+              actions.push_back(a);
+              // Symbols that may still be in flight at the reset
+              foreach (plan[j]) begin
+                if (plan[j].t_first < a.at && plan[j].t_last > a.at - 70000)
+                  plan[j].want = WANT_ANY;
+              end
+            end
+            step++;
+          end
+        end
+      end
+      "random_ready": begin
+        // Random readiness, long slot use and random holds
+        ready_random = 1'b1;
+        release_max  = 40000;
+        foreach (plan[i]) begin
+          plan[i].want = WANT_ANY;
+          if (plan[i].needed && rnd_range(0, 2) == 0)
+            plan[i].unblock = plan[i].t_last + rnd_range(0, 40000);
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random15";
+    rng_state = 64'h9E3779B97F4A7C15 ^ longint'(seed);
+    void'(rnd());
+
+    build_plan();
+    schedule(200);
+    schedule_contexts();
+    build_scenario();
+    foreach (actions[i]) begin
+      if (actions[i].at + actions[i].length > actions_end)
+        actions_end = actions[i].at + actions[i].length;
+    end
+    run_limit = plan[plan.size()-1].t_last + 200000;
+    $display("tb_fft: test %s seed %0d, %0d symbols, %0d windows, %0d cycles", test_name, seed,
+             plan.size(), count_needed(), run_limit);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      drive_windows();
+    join_none
+
+    // Run until every window is resolved and the unit is quiet
+    wait (driver_done);
+    while (inflight.size() != 0) @(negedge clk);
+    repeat (200) @(negedge clk);
+    final_checks();
+  end
+
+  function automatic int count_needed();
+    int count = 0;
+    foreach (plan[i]) count += plan[i].needed;
+    return count;
+  endfunction
+
+  task automatic final_checks();
+    int counts[OUT_FLUSHED+1];
+    foreach (counts[i]) counts[i] = 0;
+    foreach (plan[i]) begin
+      tb_symbol s = plan[i];
+      if (!s.needed) continue;
+      counts[s.outcome]++;
+      checks++;
+      case (s.want)
+        WANT_WRITTEN: begin
+          if (s.outcome != OUT_WRITTEN) begin
+            fail($sformatf("symbol %0d: %s, expected written", s.id, s.outcome.name()));
+          end
+        end
+        WANT_DROPPED: begin
+          if (s.outcome != OUT_DROPPED) begin
+            fail($sformatf("symbol %0d: %s, expected dropped", s.id, s.outcome.name()));
+          end
+        end
+        WANT_DISCARDED: begin
+          if (s.outcome != OUT_DISCARDED) begin
+            fail($sformatf("symbol %0d: %s, expected discarded", s.id, s.outcome.name()));
+          end
+        end
+        default: begin
+          if (s.outcome == OUT_NONE) fail($sformatf("symbol %0d never resolved", s.id));
+        end
+      endcase
+    end
+    $display("tb_fft: %0d written, %0d dropped, %0d discarded, %0d flushed", counts[OUT_WRITTEN],
+             counts[OUT_DROPPED], counts[OUT_DISCARDED], counts[OUT_FLUSHED]);
+    $display("tb_fft: worst error %e of full scale (limit %e), worst RMS error %.3f of its limit",
+             worst_max_fs, MAX_ERR_FS, worst_rms_rel);
+    if (busy_15k != 0) begin
+      $display("tb_fft: busy cycles per 15 kHz symbol %0d (plan about %0d, symbol %0d)", busy_15k,
+               PLAN_BUSY_15K, SYMBOL_15K);
+      checks++;
+      if (busy_15k >= SYMBOL_15K) fail("15 kHz symbol does not fit its period");
+    end
+    if (busy_30k != 0) begin
+      $display("tb_fft: busy cycles per 30 kHz symbol %0d (plan about %0d, symbol %0d)", busy_30k,
+               PLAN_BUSY_30K, SYMBOL_30K);
+      checks++;
+      if (busy_30k >= SYMBOL_30K) fail("30 kHz symbol does not fit its period");
+    end
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
+    $finish;
+  endtask
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (run_limit != 0 && cycle > run_limit) begin
+      $fatal(1, "TEST FAILED: watchdog at cycle %0d, %0d symbols in flight", cycle,
+             inflight.size());
+    end
+  end
+
+endmodule
