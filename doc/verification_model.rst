@@ -188,7 +188,10 @@ Every row is constrained to taps summing to one, so that a flat channel is
 passed without bias. ``make_for(lo, hi, snr_db)`` designs the same layout for
 another delay range given as fractions of N. Pilot positions assume the DMRS
 offset ``delta = 0``, so ports with another offset see a small interpolation
-error in the block and in the model alike.
+error in the block and in the model alike. Because the taps are real, the
+phase ramp of the window advance is followed only approximately, and the
+estimate loses accuracy as WINDOW grows, more so at 30 kHz where the ramp per
+subcarrier is twice as steep.
 
 .. list-table::
    :header-rows: 1
