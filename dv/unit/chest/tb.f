@@ -1,0 +1,3 @@
+dv/checkers/rfl_chest_checker.sv
+dv/checkers/rfl_chest_bind.sv
+dv/unit/chest/tb_chest.sv

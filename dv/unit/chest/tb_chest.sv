@@ -1,0 +1,1524 @@
+// Channel estimation unit testbench
+
+module tb_chest;
+
+  `include "rfl_defs.vh"
+
+  localparam int NC = 1600;
+  localparam int NSET = 2;
+  localparam int NSLOT = 4;
+  localparam int NCOEF = 768;
+  localparam int MAXPIL = 318;
+  localparam int WATCHDOG = 200000;
+  localparam real SQRT2 = 1.4142135623730951;
+  // Largest noise value: mantissa 32767 at exponent 31
+  localparam real NV_MAX_VALUE = 32767.0 * 2147483648.0;
+  real nv_max = NV_MAX_VALUE;
+
+  // ------------------------------------------------------------------
+  // DUT ports
+  logic                             clk;
+  logic                             rst_n;
+  logic                             srst;
+  logic [    RFL_NCTX*RFL_D_W-1:0]  ctl_ctx_desc;
+  logic [          RFL_NCTX-1:0]    ctl_ctx_abort;
+  logic [                   15:0]   ctl_act_noise_bias;
+  logic                             ctl_wcoef_we;
+  logic                             ctl_wcoef_re;
+  logic [      RFL_WCOEF_AW-1:0]    ctl_wcoef_addr;
+  logic [       RFL_WCOEF_W-1:0]    ctl_wcoef_wdata;
+  logic                             che_wcoef_rvalid;
+  logic [       RFL_WCOEF_W-1:0]    che_wcoef_rdata;
+  logic                             buf_che_valid;
+  logic                             che_buf_ready;
+  logic [       RFL_BSLOT_W-1:0]    buf_che_slot;
+  logic [         RFL_CTX_W-1:0]    buf_che_ctx;
+  logic [         RFL_SYM_W-1:0]    buf_che_sym;
+  logic [        RFL_ESET_W-1:0]    buf_che_set;
+  logic [         RFL_EXP_W-1:0]    buf_che_exp0;
+  logic [         RFL_EXP_W-1:0]    buf_che_exp1;
+  logic                             che_buf_done;
+  logic                             che_rb_req;
+  logic [       RFL_BSLOT_W-1:0]    che_rb_slot;
+  logic                             che_rb_ant;
+  logic [          RFL_SC_W-1:0]    che_rb_sc;
+  logic                             buf_rb_gnt;
+  logic                             buf_rb_rvalid;
+  logic [        RFL_CPLX_W-1:0]    buf_rb_rdata;
+  logic [         RFL_NESET-1:0]    che_es_en;
+  logic [         RFL_NESET-1:0]    che_es_we;
+  logic [RFL_NESET*RFL_EST_AW-1:0]  che_es_addr;
+  logic [RFL_NESET*RFL_CPLX_W-1:0]  che_es_wdata;
+  logic [RFL_NESET*RFL_CPLX_W-1:0]  buf_es_rdata;
+  logic                             buf_re_valid;
+  logic                             che_re_ready;
+  logic                             buf_re_kind;
+  logic                             buf_re_abort;
+  logic                             buf_re_last;
+  logic [         RFL_CTX_W-1:0]    buf_re_ctx;
+  logic [         RFL_SYM_W-1:0]    buf_re_sym;
+  logic [          RFL_SC_W-1:0]    buf_re_sc;
+  logic [        RFL_ESET_W-1:0]    buf_re_set;
+  logic                             buf_re_set_last;
+  logic [        RFL_CPLX_W-1:0]    buf_re_y0;
+  logic [        RFL_CPLX_W-1:0]    buf_re_y1;
+  logic [         RFL_EXP_W-1:0]    buf_re_exp0;
+  logic [         RFL_EXP_W-1:0]    buf_re_exp1;
+  logic                             che_set_free;
+  logic [        RFL_ESET_W-1:0]    che_set_free_id;
+  logic                             che_seq_req_valid;
+  logic                             seq_req_ready;
+  logic [                   30:0]   che_seq_req_cinit;
+  logic [                   16:0]   che_seq_req_start;
+  logic [                    6:0]   che_seq_req_words;
+  logic                             seq_out_valid;
+  logic                             che_seq_out_ready;
+  logic [                   23:0]   seq_out_data;
+  logic                             seq_out_last;
+  logic                             che_eq_valid;
+  logic                             eq_che_ready;
+  logic                             che_eq_kind;
+  logic                             che_eq_abort;
+  logic                             che_eq_last;
+  logic [         RFL_CTX_W-1:0]    che_eq_ctx;
+  logic [         RFL_SYM_W-1:0]    che_eq_sym;
+  logic [          RFL_SC_W-1:0]    che_eq_sc;
+  logic [        RFL_CPLX_W-1:0]    che_eq_y0;
+  logic [        RFL_CPLX_W-1:0]    che_eq_y1;
+  logic [         RFL_EXP_W-1:0]    che_eq_yexp0;
+  logic [         RFL_EXP_W-1:0]    che_eq_yexp1;
+  logic [      2*RFL_HVAL_W-1:0]    che_eq_h0;
+  logic [      2*RFL_HVAL_W-1:0]    che_eq_h1;
+  logic [        RFL_HEXP_W-1:0]    che_eq_hexp;
+  logic [        RFL_NVAR_W-1:0]    che_eq_nvar;
+  logic [        RFL_NEXP_W-1:0]    che_eq_nexp;
+
+  rfl_chest u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .ctl_ctx_desc      (ctl_ctx_desc),
+      .ctl_ctx_abort     (ctl_ctx_abort),
+      .ctl_act_noise_bias(ctl_act_noise_bias),
+      .ctl_wcoef_we      (ctl_wcoef_we),
+      .ctl_wcoef_re      (ctl_wcoef_re),
+      .ctl_wcoef_addr    (ctl_wcoef_addr),
+      .ctl_wcoef_wdata   (ctl_wcoef_wdata),
+      .che_wcoef_rvalid  (che_wcoef_rvalid),
+      .che_wcoef_rdata   (che_wcoef_rdata),
+      .buf_che_valid     (buf_che_valid),
+      .che_buf_ready     (che_buf_ready),
+      .buf_che_slot      (buf_che_slot),
+      .buf_che_ctx       (buf_che_ctx),
+      .buf_che_sym       (buf_che_sym),
+      .buf_che_set       (buf_che_set),
+      .buf_che_exp0      (buf_che_exp0),
+      .buf_che_exp1      (buf_che_exp1),
+      .che_buf_done      (che_buf_done),
+      .che_rb_req        (che_rb_req),
+      .che_rb_slot       (che_rb_slot),
+      .che_rb_ant        (che_rb_ant),
+      .che_rb_sc         (che_rb_sc),
+      .buf_rb_gnt        (buf_rb_gnt),
+      .buf_rb_rvalid     (buf_rb_rvalid),
+      .buf_rb_rdata      (buf_rb_rdata),
+      .che_es_en         (che_es_en),
+      .che_es_we         (che_es_we),
+      .che_es_addr       (che_es_addr),
+      .che_es_wdata      (che_es_wdata),
+      .buf_es_rdata      (buf_es_rdata),
+      .buf_re_valid      (buf_re_valid),
+      .che_re_ready      (che_re_ready),
+      .buf_re_kind       (buf_re_kind),
+      .buf_re_abort      (buf_re_abort),
+      .buf_re_last       (buf_re_last),
+      .buf_re_ctx        (buf_re_ctx),
+      .buf_re_sym        (buf_re_sym),
+      .buf_re_sc         (buf_re_sc),
+      .buf_re_set        (buf_re_set),
+      .buf_re_set_last   (buf_re_set_last),
+      .buf_re_y0         (buf_re_y0),
+      .buf_re_y1         (buf_re_y1),
+      .buf_re_exp0       (buf_re_exp0),
+      .buf_re_exp1       (buf_re_exp1),
+      .che_set_free      (che_set_free),
+      .che_set_free_id   (che_set_free_id),
+      .che_seq_req_valid (che_seq_req_valid),
+      .seq_req_ready     (seq_req_ready),
+      .che_seq_req_cinit (che_seq_req_cinit),
+      .che_seq_req_start (che_seq_req_start),
+      .che_seq_req_words (che_seq_req_words),
+      .seq_out_valid     (seq_out_valid),
+      .che_seq_out_ready (che_seq_out_ready),
+      .seq_out_data      (seq_out_data),
+      .seq_out_last      (seq_out_last),
+      .che_eq_valid      (che_eq_valid),
+      .eq_che_ready      (eq_che_ready),
+      .che_eq_kind       (che_eq_kind),
+      .che_eq_abort      (che_eq_abort),
+      .che_eq_last       (che_eq_last),
+      .che_eq_ctx        (che_eq_ctx),
+      .che_eq_sym        (che_eq_sym),
+      .che_eq_sc         (che_eq_sc),
+      .che_eq_y0         (che_eq_y0),
+      .che_eq_y1         (che_eq_y1),
+      .che_eq_yexp0      (che_eq_yexp0),
+      .che_eq_yexp1      (che_eq_yexp1),
+      .che_eq_h0         (che_eq_h0),
+      .che_eq_h1         (che_eq_h1),
+      .che_eq_hexp       (che_eq_hexp),
+      .che_eq_nvar       (che_eq_nvar),
+      .che_eq_nexp       (che_eq_nexp)
+  );
+
+  // ------------------------------------------------------------------
+  // Settings and bookkeeping
+  string test_name;
+  int seed;
+  int jobs_total;
+  int gnt_pct;
+  int seq_pct;
+  int re_pct;
+  int eq_pct;
+  real noise_sigma;
+  real amp_min;
+  real amp_max;
+  int force_type;
+  int force_cdm;
+  int force_prg;
+  int force_pattern;
+  int coef_mode;
+  int errors;
+  int checks;
+  int cycle;
+  int last_progress;
+  int skipped_noise;
+  bit full_items;
+  int show_items;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog: fails a run that stops making progress
+  always @(posedge clk) begin
+    if (cycle - last_progress > WATCHDOG) begin
+      $display("ERROR: watchdog, no progress for %0d cycles at cycle %0d", WATCHDOG, cycle);
+      $fatal(1, "TEST FAILED: watchdog");
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR [%0d]: %s", cycle, what);
+  endtask
+
+  function automatic int sext(input int value, input int width);
+    int v;
+    v = value & ((1 << width) - 1);
+    if (v >= (1 << (width - 1))) v -= (1 << width);
+    return v;
+  endfunction
+
+  function automatic real pow2(input int e);
+    real r;
+    r = 1.0;
+    if (e >= 0) for (int i = 0; i < e; i++) r = r * 2.0;
+    else for (int i = 0; i < -e; i++) r = r / 2.0;
+    return r;
+  endfunction
+
+  function automatic real abs_r(input real v);
+    return (v < 0.0) ? -v : v;
+  endfunction
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom_range(1, 1 << 30))) / real'(1 << 30);
+    u2 = (real'($urandom_range(0, 1 << 30))) / real'(1 << 30);
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic real urand(input real lo, input real hi);
+    return lo + (hi - lo) * (real'($urandom_range(0, 1 << 30)) / real'(1 << 30));
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Gold sequence of TS 38.211, bit by bit
+  function automatic void gold(input bit [30:0] cinit, input int count, ref bit c[$]);
+    bit x1[$];
+    bit x2[$];
+    int total;
+    total = NC + count + 31;
+    x1.delete();
+    x2.delete();
+    for (int i = 0; i < 31; i++) begin
+      x1.push_back(i == 0);
+      x2.push_back(cinit[i]);
+    end
+    for (int n = 0; n + 31 < total; n++) begin
+      x1.push_back(x1[n+3] ^ x1[n]);
+      x2.push_back(x2[n+3] ^ x2[n+2] ^ x2[n+1] ^ x2[n]);
+    end
+    c.delete();
+    for (int n = 0; n < count; n++) c.push_back(x1[n+NC] ^ x2[n+NC]);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Coefficient sets, Q1.10
+  int coef[NCOEF];
+  bit coef_identity[8][12];
+
+  function automatic real cval(input int set, input int pos, input int t);
+    return real'(coef[set*96+pos*8+t]) / 1024.0;
+  endfunction
+
+  // Sets 0 and 1 pass one tap, the others are a main tap with small side
+  // taps, small random taps (coef_mode 1) or taps near full scale that
+  // drive the output into saturation (coef_mode 2)
+  task automatic make_coefficients();
+    for (int set = 0; set < 8; set++) begin
+      for (int pos = 0; pos < 12; pos++) begin
+        int main_tap;
+        main_tap = $urandom_range(0, 7);
+        coef_identity[set][pos] = (set < 2);
+        for (int t = 0; t < 8; t++) begin
+          int v;
+          if (set < 2) v = (t == main_tap) ? 1024 : 0;
+          else if (coef_mode == 1) v = $urandom_range(0, 600) - 300;
+          else if (coef_mode == 2) v = ($urandom_range(0, 1) == 1) ? $urandom_range(1500, 2047) : -$urandom_range(1500, 2048);
+          else if (t == main_tap) v = 1024 - $urandom_range(0, 200);
+          else v = $urandom_range(0, 300) - 150;
+          coef[set*96+pos*8+t] = v;
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Jobs and DMRS symbols
+  class dmrs_c;
+    int sym;
+    int set;
+    int bslot;
+    int expo[2];
+    int pexp[2];
+    int pexp_max;
+    int npil;
+    real pil_re[2*MAXPIL];
+    real pil_im[2*MAXPIL];
+    real pilc_re[2*MAXPIL];
+    real pilc_im[2*MAXPIL];
+    int m_re[2*MAXPIL];
+    int m_im[2*MAXPIL];
+    real st_re[2*MAXPIL];
+    real st_im[2*MAXPIL];
+    int writes[2*MAXPIL];
+    real nv1[64];
+    real nb1[64];
+    real nv2[64];
+    real nb2[64];
+    bit nv_skip[64];
+    bit done;
+    bit aborted;
+  endclass
+
+  class job_c;
+    int id;
+    int ctx;
+    int slot;
+    int nrb;
+    int crb0;
+    int dtype;
+    int port;
+    int cdm;
+    int nscid;
+    int nid;
+    int prg;
+    int rbg;
+    int wint;
+    int wleft;
+    int wright;
+    int bias;
+    bit alloc[RFL_RB_MAX];
+    int pilots;
+    int taps;
+    int rb_base[RFL_RB_MAX];
+    int seg_first_rb[RFL_RB_MAX];
+    int seg_rbs[RFL_RB_MAX];
+    int first_rb;
+    int last_rb;
+    int nalloc;
+    real chan_re[2][RFL_SC_MAX];
+    real chan_im[2][RFL_SC_MAX];
+    dmrs_c dm[$];
+    bit abort_job;
+    int abort_delay;
+    bit no_res;
+    bit stream_done;
+
+    function int lambda();
+      return port / 2;
+    endfunction
+
+    // Subcarrier offset in the RB of pair n' and k'
+    function int pilot_offset(int np, int kp);
+      if (dtype == 0) return 4 * np + 2 * kp + lambda();
+      return 6 * np + kp + 2 * lambda();
+    endfunction
+
+    function bit boundary_before(int r);
+      int c;
+      c = crb0 + r;
+      if (prg == 0) return (c % 2) == 0;
+      if (prg == 1) return (c % 4) == 0;
+      return 0;
+    endfunction
+
+    // Pilot numbering and segments
+    function void setup();
+      int j;
+      pilots = (dtype == 0) ? 3 : 2;
+      taps = (dtype == 0) ? 8 : 6;
+      j = 0;
+      first_rb = -1;
+      last_rb = -1;
+      nalloc = 0;
+      for (int r = 0; r < nrb; r++) begin
+        rb_base[r] = j;
+        if (alloc[r]) begin
+          if (first_rb < 0) first_rb = r;
+          last_rb = r;
+          nalloc++;
+          if (r > 0 && alloc[r-1] && !boundary_before(r)) seg_first_rb[r] = seg_first_rb[r-1];
+          else seg_first_rb[r] = r;
+          j += pilots;
+        end
+      end
+      for (int r = nrb - 1; r >= 0; r--) begin
+        if (!alloc[r]) continue;
+        if (r < nrb - 1 && alloc[r+1] && !boundary_before(r + 1)) seg_rbs[r] = seg_rbs[r+1];
+        else seg_rbs[r] = r - seg_first_rb[r] + 1;
+      end
+    endfunction
+
+    // Window of an allocated RB: first pilot, usable count and set
+    function void window(int r, output int s, output int m_total, output int wset);
+      int q, qn, seg_base;
+      q = r - seg_first_rb[r];
+      qn = seg_rbs[r];
+      m_total = pilots * qn;
+      s = pilots * q - 2;
+      if (s > ((m_total - taps > 0) ? m_total - taps : 0)) s = (m_total - taps > 0) ? m_total - taps : 0;
+      if (s < 0) s = 0;
+      seg_base = rb_base[seg_first_rb[r]];
+      s = seg_base + s;
+      m_total = seg_base + m_total;
+      if (q == 0) wset = wleft;
+      else if (q == qn - 1) wset = wright;
+      else wset = wint;
+    endfunction
+
+    function logic [RFL_D_W-1:0] desc();
+      logic [RFL_D_W-1:0] d;
+      d = '0;
+      d[RFL_D_SLOT_LSB+:RFL_SLOT_W] = slot[RFL_SLOT_W-1:0];
+      d[RFL_D_PDSCH_BIT] = 1'b1;
+      d[RFL_D_NRB_LSB+:RFL_RB_W] = nrb[RFL_RB_W-1:0];
+      d[RFL_D_CRB0_LSB+:RFL_CRB_W] = crb0[RFL_CRB_W-1:0];
+      for (int r = 0; r < RFL_RB_MAX; r++) d[RFL_D_ALLOC_LSB+r] = alloc[r];
+      d[RFL_D_DMTYPE_BIT] = dtype[0];
+      d[RFL_D_PORT0_LSB+:3] = port[2:0];
+      d[RFL_D_CDM_LSB+:2] = cdm[1:0];
+      d[RFL_D_NSCID_BIT] = nscid[0];
+      d[RFL_D_NID_LSB+:16] = nid[15:0];
+      d[RFL_D_PRG_LSB+:2] = prg[1:0];
+      d[RFL_D_RBG_LSB+:RFL_D_RBG_W] = rbg[RFL_D_RBG_W-1:0];
+      d[RFL_D_WIN_LSB+:3] = wint[2:0];
+      d[RFL_D_WLEFT_LSB+:3] = wleft[2:0];
+      d[RFL_D_WRIGHT_LSB+:3] = wright[2:0];
+      return d;
+    endfunction
+  endclass
+
+  job_c jobs[$];
+
+  // ------------------------------------------------------------------
+  // RE buffer model and its read port (2-cycle latency, random grants)
+  int ybuf_i[NSLOT][2][RFL_SC_MAX];
+  int ybuf_q[NSLOT][2][RFL_SC_MAX];
+  logic [RFL_CPLX_W-1:0] rb_pipe1;
+  logic [RFL_CPLX_W-1:0] rb_pipe2;
+  logic rb_v1;
+  logic rb_v2;
+  int rb_reads;
+  int rb_slot_expect;
+  int rb_nsc_expect;
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      rb_v1 <= 1'b0;
+      rb_v2 <= 1'b0;
+      buf_rb_gnt <= 1'b0;
+    end else begin
+      buf_rb_gnt <= ($urandom_range(0, 99) < gnt_pct);
+      rb_v1 <= che_rb_req && buf_rb_gnt;
+      if (che_rb_req && buf_rb_gnt) begin
+        rb_reads++;
+        if (che_rb_slot != rb_slot_expect[1:0]) fail($sformatf("read of slot %0d, job slot %0d", che_rb_slot, rb_slot_expect));
+        if (int'(che_rb_sc) >= rb_nsc_expect) fail($sformatf("read of subcarrier %0d outside the carrier", che_rb_sc));
+        rb_pipe1 <= {ybuf_q[che_rb_slot][che_rb_ant][che_rb_sc][11:0], ybuf_i[che_rb_slot][che_rb_ant][che_rb_sc][11:0]};
+      end
+      rb_v2 <= rb_v1;
+      rb_pipe2 <= rb_pipe1;
+    end
+  end
+
+  assign buf_rb_rvalid = rb_v2;
+  assign buf_rb_rdata = rb_pipe2;
+
+  // ------------------------------------------------------------------
+  // Estimate set RAMs and who may use them
+  localparam int SET_FREE = 0;
+  localparam int SET_DMRS = 1;
+  localparam int SET_READY = 2;
+  logic [RFL_CPLX_W-1:0] est_mem[NSET][RFL_EST_DEPTH];
+  logic [RFL_CPLX_W-1:0] est_rdata[NSET];
+  int set_state[NSET];
+  int set_writes[NSET];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NSET; s++) begin
+      if (rst_n && che_es_en[s]) begin
+        int addr;
+        addr = int'(che_es_addr[s*RFL_EST_AW+:RFL_EST_AW]);
+        if (addr >= RFL_EST_DEPTH) fail($sformatf("estimate address %0d out of range", addr));
+        else if (che_es_we[s]) begin
+          if (set_state[s] != SET_DMRS) fail($sformatf("write to set %0d in state %0d", s, set_state[s]));
+          est_mem[s][addr] <= che_es_wdata[s*RFL_CPLX_W+:RFL_CPLX_W];
+          set_writes[s]++;
+        end else begin
+          if (set_state[s] == SET_FREE) fail($sformatf("read of free set %0d", s));
+          est_rdata[s] <= est_mem[s][addr];
+        end
+      end
+    end
+  end
+
+  assign buf_es_rdata = {est_rdata[1], est_rdata[0]};
+
+  // ------------------------------------------------------------------
+  // Sequence generator model
+  logic [30:0] seq_cinit_expect;
+  int seq_start_expect;
+  int seq_words_expect;
+  bit seq_expect_valid;
+  int seq_requests;
+  bit seq_active;
+  int seq_left;
+  int seq_pos;
+  bit seq_bits[$];
+  logic [23:0] seq_word_next;
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      seq_req_ready <= 1'b0;
+      seq_out_valid <= 1'b0;
+      seq_out_last <= 1'b0;
+      seq_active <= 1'b0;
+    end else begin
+      seq_req_ready <= !seq_active && ($urandom_range(0, 99) < seq_pct);
+      if (che_seq_req_valid && seq_req_ready) begin
+        seq_requests++;
+        checks++;
+        if (!seq_expect_valid) fail("sequence request without a DMRS job");
+        if (che_seq_req_cinit != seq_cinit_expect || int'(che_seq_req_start) != seq_start_expect ||
+            int'(che_seq_req_words) != seq_words_expect)
+          fail($sformatf("sequence request cinit %h start %0d words %0d, expected %h %0d %0d",
+                         che_seq_req_cinit, che_seq_req_start, che_seq_req_words, seq_cinit_expect,
+                         seq_start_expect, seq_words_expect));
+        gold(che_seq_req_cinit, int'(che_seq_req_start) + 24 * int'(che_seq_req_words), seq_bits);
+        seq_active <= (che_seq_req_words != 0);
+        seq_left <= int'(che_seq_req_words);
+        seq_pos <= int'(che_seq_req_start);
+        seq_req_ready <= 1'b0;
+      end
+      if (seq_out_valid && che_seq_out_ready) begin
+        seq_out_valid <= 1'b0;
+        seq_out_last <= 1'b0;
+        if (seq_out_last) seq_active <= 1'b0;
+      end else if (seq_active && !seq_out_valid && seq_left > 0 && $urandom_range(0, 99) < seq_pct) begin
+        for (int i = 0; i < 24; i++) seq_word_next[i] = seq_bits[seq_pos+i];
+        seq_out_data <= seq_word_next;
+        seq_out_valid <= 1'b1;
+        seq_out_last <= (seq_left == 1);
+        seq_left <= seq_left - 1;
+        seq_pos <= seq_pos + 24;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // RE stream items, their expectations, driver and sink
+  class item_c;
+    bit kind;
+    bit abort;
+    bit last;
+    int ctx;
+    int sym;
+    int sc;
+    int set;
+    bit set_last;
+    int yi0;
+    int yq0;
+    int yi1;
+    int yq1;
+    int e0;
+    int e1;
+    // Expected channel per antenna: from the model pilots (1) and from the
+    // stored pilots (2), with the bound of the first
+    real h1_re[2];
+    real h1_im[2];
+    real b1[2];
+    real h2_re[2];
+    real h2_im[2];
+    int pexp_max;
+    bit exact;
+    real nv1;
+    real nb1;
+    real nv2;
+    real nb2;
+    bit nv_skip;
+  endclass
+
+  item_c drive_q[$];
+  item_c expect_q[$];
+  item_c cur;
+  bit cur_valid;
+  int items_sent;
+  int items_checked;
+  int res_checked;
+  int set_last_sent[NSET];
+  int frees_seen[NSET];
+  int first_take_cycle;
+  bit measure_arm;
+  int last_out_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      buf_re_valid <= 1'b0;
+      cur_valid <= 1'b0;
+    end else begin
+      if (buf_re_valid && che_re_ready) begin
+        expect_q.push_back(cur);
+        items_sent++;
+        if (measure_arm) begin
+          first_take_cycle = cycle;
+          measure_arm = 1'b0;
+        end
+        if (cur.set_last) set_last_sent[cur.set]++;
+        last_progress = cycle;
+      end
+      if ((!buf_re_valid || che_re_ready) && drive_q.size() > 0 && $urandom_range(0, 99) < re_pct) begin
+        item_c it;
+        it = drive_q.pop_front();
+        cur <= it;
+        buf_re_valid <= 1'b1;
+        buf_re_kind <= it.kind;
+        buf_re_abort <= it.abort;
+        buf_re_last <= it.last;
+        buf_re_ctx <= it.ctx[0];
+        buf_re_sym <= it.sym[3:0];
+        buf_re_sc <= it.sc[10:0];
+        buf_re_set <= it.set[0];
+        buf_re_set_last <= it.set_last;
+        buf_re_y0 <= {it.yq0[11:0], it.yi0[11:0]};
+        buf_re_y1 <= {it.yq1[11:0], it.yi1[11:0]};
+        buf_re_exp0 <= it.e0[3:0];
+        buf_re_exp1 <= it.e1[3:0];
+      end else if (buf_re_valid && che_re_ready) begin
+        buf_re_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Check one antenna's estimate against both expectations
+  task automatic check_h(input item_c e, input int rx, input logic [31:0] h, input int hexp);
+    real got_re, got_im, lsb, d2;
+    int hi, hq;
+    hi = sext(int'(h[15:0]), 16);
+    hq = sext(int'(h[31:16]), 16);
+    lsb = pow2(hexp);
+    got_re = real'(hi) * lsb;
+    got_im = real'(hq) * lsb;
+    checks += 3;
+    if (hexp > e.pexp_max - 2) fail($sformatf("hexp %0d coarser than pilot exponent %0d allows", hexp, e.pexp_max));
+    if (abs_r(got_re - e.h1_re[rx]) > e.b1[rx] + 0.5 * lsb || abs_r(got_im - e.h1_im[rx]) > e.b1[rx] + 0.5 * lsb)
+      fail($sformatf("sym %0d sc %0d rx %0d: H (%f,%f) model (%f,%f) bound %f", e.sym, e.sc, rx, got_re, got_im,
+                     e.h1_re[rx], e.h1_im[rx], e.b1[rx] + 0.5 * lsb));
+    d2 = abs_r(got_re - e.h2_re[rx]);
+    if (d2 > 0.5 * lsb * 1.000001 || abs_r(got_im - e.h2_im[rx]) > 0.5 * lsb * 1.000001)
+      fail($sformatf("sym %0d sc %0d rx %0d: H (%f,%f) from stored pilots (%f,%f) lsb %f", e.sym, e.sc, rx, got_re,
+                     got_im, e.h2_re[rx], e.h2_im[rx], lsb));
+    if (e.exact && (got_re != e.h2_re[rx] || got_im != e.h2_im[rx]))
+      fail($sformatf("sym %0d sc %0d rx %0d: identity taps not exact (%f,%f) vs (%f,%f)", e.sym, e.sc, rx, got_re,
+                     got_im, e.h2_re[rx], e.h2_im[rx]));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      eq_che_ready <= 1'b0;
+    end else begin
+      eq_che_ready <= ($urandom_range(0, 99) < eq_pct);
+      if (che_eq_valid && eq_che_ready) begin
+        item_c e;
+        last_progress = cycle;
+        last_out_cycle = cycle;
+        if (expect_q.size() == 0) begin
+          fail("output item with none expected");
+        end else begin
+          e = expect_q.pop_front();
+          items_checked++;
+          checks++;
+          if (che_eq_kind != e.kind || che_eq_abort != e.abort || che_eq_last != e.last || int'(che_eq_ctx) != e.ctx ||
+              int'(che_eq_sym) != e.sym || int'(che_eq_sc) != e.sc ||
+              che_eq_y0 != {e.yq0[11:0], e.yi0[11:0]} || che_eq_y1 != {e.yq1[11:0], e.yi1[11:0]} ||
+              int'(che_eq_yexp0) != e.e0 || int'(che_eq_yexp1) != e.e1)
+            fail($sformatf("pass-through fields differ: sym %0d sc %0d kind %0d, got sym %0d sc %0d kind %0d",
+                           e.sym, e.sc, e.kind, che_eq_sym, che_eq_sc, che_eq_kind));
+          if (e.kind == 1'b0) begin
+            int hexp, nexp;
+            real nv;
+            hexp = sext(int'(che_eq_hexp), RFL_HEXP_W);
+            check_h(e, 0, che_eq_h0, hexp);
+            check_h(e, 1, che_eq_h1, hexp);
+            res_checked++;
+            nexp = sext(int'(che_eq_nexp), RFL_NEXP_W);
+            nv = real'(che_eq_nvar) * pow2(nexp);
+            if (res_checked <= show_items)
+              $display("  sym %0d sc %4d: h0 (%0d,%0d)*2^%0d model (%0.1f,%0.1f) stored (%0.1f,%0.1f), noise %g model %g",
+                       e.sym, e.sc, sext(int'(che_eq_h0[15:0]), 16), sext(int'(che_eq_h0[31:16]), 16), hexp,
+                       e.h1_re[0], e.h1_im[0], e.h2_re[0], e.h2_im[0], nv, e.nv1);
+            // The noise format saturates at its largest exponent
+            if (e.nv1 > nv_max) e.nv1 = nv_max;
+            if (e.nv2 > nv_max) e.nv2 = nv_max;
+            if (e.nv_skip) begin
+              skipped_noise++;
+            end else begin
+              checks += 2;
+              if (che_eq_nvar[15]) fail("noise variance mantissa negative");
+              if (abs_r(nv - e.nv1) > e.nb1)
+                fail($sformatf("sym %0d sc %0d: noise %g, model %g bound %g", e.sym, e.sc, nv, e.nv1, e.nb1));
+              if (abs_r(nv - e.nv2) > e.nb2)
+                fail($sformatf("sym %0d sc %0d: noise %g, from stored pilots %g bound %g", e.sym, e.sc, nv, e.nv2,
+                               e.nb2));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Debug trace of the group sums
+  bit debug_noise;
+
+  always @(posedge clk) begin
+    if (debug_noise && u_dut.fir_sq_valid)
+      $display("[%0d]   DUT square group %0d rbfirst %0d value %0d", cycle, u_dut.fir_sq_group, u_dut.fir_sq_rbfirst,
+               u_dut.fir_sq_sum);
+    if (debug_noise && u_dut.u_fir.take_sm)
+      $display("[%0d]   DUT smoothing request start %0d taps %0d coef %0d self %0d group %0d", cycle,
+               u_dut.sm_req_start, u_dut.sm_req_taps, u_dut.sm_req_coef, u_dut.sm_req_self, u_dut.sm_req_group);
+    if (debug_noise && u_dut.u_noise.push)
+      $display("[%0d] DUT group %0d rbs %0d sum %0d", cycle, u_dut.u_noise.acc_group, u_dut.u_noise.acc_rbs,
+               u_dut.u_noise.acc_sum);
+  end
+
+  // Set frees and job completions
+  int dones_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && !srst) begin
+      if (che_set_free) begin
+        int s;
+        s = int'(che_set_free_id);
+        frees_seen[s]++;
+        checks++;
+        if (set_state[s] != SET_READY) fail($sformatf("free of set %0d in state %0d", s, set_state[s]));
+        if (frees_seen[s] > set_last_sent[s]) fail($sformatf("free of set %0d before its last item", s));
+        set_state[s] = SET_FREE;
+      end
+      if (che_buf_done) dones_seen++;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Register port for the coefficients
+  task automatic coef_write(input int addr, input int value);
+    @(posedge clk);
+    ctl_wcoef_we <= 1'b1;
+    ctl_wcoef_addr <= addr[9:0];
+    ctl_wcoef_wdata <= value[11:0];
+    @(posedge clk);
+    ctl_wcoef_we <= 1'b0;
+  endtask
+
+  task automatic coef_read_check(input int addr);
+    int waited;
+    @(posedge clk);
+    ctl_wcoef_re <= 1'b1;
+    ctl_wcoef_addr <= addr[9:0];
+    @(posedge clk);
+    ctl_wcoef_re <= 1'b0;
+    waited = 0;
+    while (!che_wcoef_rvalid && waited < 10) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (!che_wcoef_rvalid) fail($sformatf("coefficient read of %0d not answered", addr));
+    else if (sext(int'(che_wcoef_rdata), 12) != coef[addr])
+      fail($sformatf("coefficient %0d reads %0d, wrote %0d", addr, sext(int'(che_wcoef_rdata), 12), coef[addr]));
+  endtask
+
+  bit coef_poke_en;
+  bit coef_poke_busy;
+
+  task automatic load_coefficients();
+    bit poke_was;
+    poke_was = coef_poke_en;
+    coef_poke_en = 1'b0;
+    while (coef_poke_busy) @(posedge clk);
+    make_coefficients();
+    for (int a = 0; a < NCOEF; a++) coef_write(a, coef[a]);
+    for (int a = 0; a < NCOEF; a += 1 + $urandom_range(0, 6)) coef_read_check(a);
+    $display("[%0d] coefficients written and read back", cycle);
+    coef_poke_en = poke_was;
+  endtask
+
+  // Reads in the middle of traffic steal cycles from the filter bank
+
+  initial begin
+    wait (rst_n === 1'b1);
+    forever begin
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      if (coef_poke_en && !srst && rst_n) begin
+        coef_poke_busy = 1'b1;
+        coef_read_check($urandom_range(0, NCOEF - 1));
+        coef_poke_busy = 1'b0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Random jobs
+  function automatic job_c new_job(input int id);
+    job_c j;
+    int pattern;
+    j = new();
+    j.id = id;
+    j.ctx = id % 2;
+    j.slot = $urandom_range(0, 19);
+    j.dtype = (force_type >= 0) ? force_type : $urandom_range(0, 1);
+    j.port = (j.dtype == 0) ? $urandom_range(0, 3) : $urandom_range(0, 5);
+    j.cdm = (force_cdm > 0) ? force_cdm : $urandom_range(j.port / 2 + 1, (j.dtype == 0) ? 2 : 3);
+    if (j.cdm < j.port / 2 + 1) j.port = $urandom_range(0, 2 * j.cdm - 1);
+    j.nscid = $urandom_range(0, 1);
+    j.nid = $urandom_range(0, 65535);
+    j.prg = (force_prg >= 0) ? force_prg : $urandom_range(0, 2);
+    j.rbg = $urandom_range(2, 16);
+    j.wint = $urandom_range(0, 7);
+    j.wleft = $urandom_range(0, 7);
+    j.wright = $urandom_range(0, 7);
+    j.bias = $urandom_range(2048, 12288);
+    j.nrb = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 24) : $urandom_range(24, RFL_RB_MAX);
+    j.crb0 = $urandom_range(0, 274 - j.nrb);
+    foreach (j.alloc[r]) j.alloc[r] = 1'b0;
+    pattern = (force_pattern >= 0) ? force_pattern : $urandom_range(0, 6);
+    case (pattern)
+      0: for (int r = 0; r < j.nrb; r++) j.alloc[r] = 1'b1;
+      1: begin
+        int a, b;
+        a = $urandom_range(0, j.nrb - 1);
+        b = $urandom_range(a, j.nrb - 1);
+        for (int r = a; r <= b; r++) j.alloc[r] = 1'b1;
+      end
+      2: for (int r = 0; r < j.nrb; r++) j.alloc[r] = ($urandom_range(0, 99) < 70);
+      3: begin
+        int r;
+        r = 0;
+        while (r < j.nrb) begin
+          int run;
+          run = $urandom_range(1, 6);
+          for (int k = 0; k < run && r < j.nrb; k++) begin
+            j.alloc[r] = 1'b1;
+            r++;
+          end
+          r += $urandom_range(1, 3);
+        end
+      end
+      4: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r == 0 || r == j.nrb - 1 || $urandom_range(0, 99) < 50);
+      5: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r % 2 == 0);
+      default: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r % 3 != 2);
+    endcase
+    j.alloc[$urandom_range(0, j.nrb - 1)] = 1'b1;
+    j.setup();
+    return j;
+  endfunction
+
+  // Channel per PRG, so that a pilot taken across a boundary shows
+  function automatic void make_channel(job_c j);
+    real amp[2], ph[2], slope[2];
+    int last_group;
+    last_group = -1;
+    for (int k = 0; k < 12 * j.nrb; k++) begin
+      int crb, group;
+      crb = j.crb0 + k / 12;
+      group = (j.prg == 0) ? crb / 2 : (j.prg == 1) ? crb / 4 : 0;
+      if (group != last_group) begin
+        for (int rx = 0; rx < 2; rx++) begin
+          amp[rx] = urand(amp_min, amp_max);
+          ph[rx] = urand(0.0, 6.283185307179586);
+          slope[rx] = urand(-0.05, 0.05);
+        end
+        last_group = group;
+      end
+      for (int rx = 0; rx < 2; rx++) begin
+        real a;
+        a = ph[rx] + slope[rx] * real'(k);
+        j.chan_re[rx][k] = amp[rx] * $cos(a);
+        j.chan_im[rx][k] = amp[rx] * $sin(a);
+      end
+    end
+  endfunction
+
+  function automatic int clamp12(input real v);
+    int x;
+    x = (v >= 0.0) ? int'(v + 0.5) : -int'(-v + 0.5);
+    if (x > 2047) x = 2047;
+    if (x < -2048) x = -2048;
+    return x;
+  endfunction
+
+  // Fill a buffer slot with the DMRS symbol and model the pilots
+  task automatic build_dmrs(job_c j, dmrs_c d);
+    bit c[$];
+    bit [63:0] big;
+    bit [30:0] cinit;
+    real beta;
+    int nbits;
+    big = (64'd1 << 17) * 64'(14 * j.slot + d.sym + 1) * 64'(2 * j.nid + 1) + 64'(2 * j.nid + j.nscid);
+    cinit = big[30:0];
+    nbits = 4 * j.pilots * (j.crb0 + j.nrb) + 8;
+    gold(cinit, nbits, c);
+    beta = $sqrt(real'(j.cdm));
+
+    // Noise-like fill, then the port's DMRS REs
+    for (int rx = 0; rx < 2; rx++)
+      for (int k = 0; k < RFL_SC_MAX; k++) begin
+        ybuf_i[d.bslot][rx][k] = $urandom_range(0, 1600) - 800;
+        ybuf_q[d.bslot][rx][k] = $urandom_range(0, 1600) - 800;
+      end
+    d.npil = 0;
+    for (int r = 0; r < j.nrb; r++) begin
+      if (!j.alloc[r]) continue;
+      for (int np = 0; np < j.pilots; np++) begin
+        int n;
+        n = j.pilots * (j.crb0 + r) + np;
+        for (int rx = 0; rx < 2; rx++) begin
+          real acc_re, acc_im, scale;
+          acc_re = 0.0;
+          acc_im = 0.0;
+          scale = pow2(d.expo[rx]);
+          for (int kp = 0; kp < 2; kp++) begin
+            int k, m;
+            real wf, r_re, r_im, v_re, v_im, y_re, y_im;
+            k = 12 * r + j.pilot_offset(np, kp);
+            m = 2 * n + kp;
+            wf = (j.port % 2 == 1 && kp == 1) ? -1.0 : 1.0;
+            r_re = (1.0 - 2.0 * real'(c[2*m])) / SQRT2;
+            r_im = (1.0 - 2.0 * real'(c[2*m+1])) / SQRT2;
+            v_re = wf * beta * (j.chan_re[rx][k] * r_re - j.chan_im[rx][k] * r_im);
+            v_im = wf * beta * (j.chan_re[rx][k] * r_im + j.chan_im[rx][k] * r_re);
+            ybuf_i[d.bslot][rx][k] = clamp12(v_re + noise_sigma * gauss());
+            ybuf_q[d.bslot][rx][k] = clamp12(v_im + noise_sigma * gauss());
+            // Despread in FFT units from the stored integers
+            y_re = real'(ybuf_i[d.bslot][rx][k]) * scale;
+            y_im = real'(ybuf_q[d.bslot][rx][k]) * scale;
+            acc_re += wf * (r_re * y_re + r_im * y_im);
+            acc_im += wf * (r_re * y_im - r_im * y_re);
+          end
+          // Pilot of the PDSCH channel: h / beta
+          d.pil_re[rx*MAXPIL+d.npil] = 0.5 * acc_re / beta;
+          d.pil_im[rx*MAXPIL+d.npil] = 0.5 * acc_im / beta;
+        end
+        d.npil++;
+      end
+    end
+  endtask
+
+  // Interpolated estimate of RB r at position pos from the model pilots or
+  // from the stored ones
+  function automatic void interp_at(job_c j, dmrs_c d, bit stored, int r, int pos, int rx, output real h_re,
+                                    output real h_im, output real csum, output bit ident);
+    int s, m_total, wset;
+    j.window(r, s, m_total, wset);
+    h_re = 0.0;
+    h_im = 0.0;
+    csum = 0.0;
+    for (int t = 0; t < j.taps && s + t < m_total; t++) begin
+      real cv;
+      cv = cval(wset, pos, t);
+      if (stored) begin
+        h_re += cv * d.st_re[rx*MAXPIL+s+t];
+        h_im += cv * d.st_im[rx*MAXPIL+s+t];
+      end else begin
+        h_re += cv * d.pilc_re[rx*MAXPIL+s+t];
+        h_im += cv * d.pilc_im[rx*MAXPIL+s+t];
+      end
+      csum += abs_r(cv);
+    end
+    ident = coef_identity[wset][pos];
+  endfunction
+
+  // Stored pilots as reals and the noise expectations per RB group
+  task automatic model_after_done(job_c j, dmrs_c d);
+    real sum1[64], sum2[64], err2[64], cnt[64], slack1[64];
+    real bscale;
+    int ngroups;
+    d.pexp_max = (d.pexp[0] > d.pexp[1]) ? d.pexp[0] : d.pexp[1];
+    for (int rx = 0; rx < 2; rx++)
+      for (int p = 0; p < d.npil; p++) begin
+        logic [23:0] w;
+        real lsb, ex_re, ex_im, bound;
+        w = est_mem[d.set][(rx*2)*MAXPIL+p];
+        d.m_re[rx*MAXPIL+p] = sext(int'(w[11:0]), 12);
+        d.m_im[rx*MAXPIL+p] = sext(int'(w[23:12]), 12);
+        lsb = pow2(d.pexp[rx]);
+        d.st_re[rx*MAXPIL+p] = real'(d.m_re[rx*MAXPIL+p]) * lsb;
+        d.st_im[rx*MAXPIL+p] = real'(d.m_im[rx*MAXPIL+p]) * lsb;
+        // Pilot: rounding plus the power-offset constant, saturated
+        ex_re = d.pil_re[rx*MAXPIL+p] / lsb;
+        ex_im = d.pil_im[rx*MAXPIL+p] / lsb;
+        if (ex_re > 2047.0) ex_re = 2047.0;
+        if (ex_re < -2048.0) ex_re = -2048.0;
+        if (ex_im > 2047.0) ex_im = 2047.0;
+        if (ex_im < -2048.0) ex_im = -2048.0;
+        d.pilc_re[rx*MAXPIL+p] = ex_re * lsb;
+        d.pilc_im[rx*MAXPIL+p] = ex_im * lsb;
+        bound = 0.5 + 2.5e-4 * (abs_r(ex_re) + abs_r(ex_im)) + 1e-6;
+        checks += 2;
+        if (abs_r(real'(d.m_re[rx*MAXPIL+p]) - ex_re) > bound || abs_r(real'(d.m_im[rx*MAXPIL+p]) - ex_im) > bound)
+          fail($sformatf("job %0d pilot %0d rx %0d: stored (%0d,%0d) model (%f,%f)", j.id, p, rx,
+                         d.m_re[rx*MAXPIL+p], d.m_im[rx*MAXPIL+p], ex_re, ex_im));
+      end
+
+    // Every pilot written once, nothing else
+    checks++;
+    if (set_writes[d.set] != 2 * d.npil)
+      fail($sformatf("job %0d: %0d estimate writes for %0d pilots", j.id, set_writes[d.set], 2 * d.npil));
+
+    // Residual power per group, from model and from stored pilots
+    ngroups = (j.nrb + j.rbg - 1) / j.rbg;
+    for (int g = 0; g < 64; g++) begin
+      sum1[g] = 0.0;
+      sum2[g] = 0.0;
+      err2[g] = 0.0;
+      cnt[g] = 0.0;
+      slack1[g] = 0.0;
+      d.nv_skip[g] = 1'b0;
+    end
+    for (int r = 0; r < j.nrb; r++) begin
+      if (!j.alloc[r]) continue;
+      for (int np = 0; np < j.pilots; np++) begin
+        int p, g, pos;
+        p = j.rb_base[r] + np;
+        g = r / j.rbg;
+        pos = j.pilot_offset(np, 0);
+        for (int rx = 0; rx < 2; rx++) begin
+          real hs_re, hs_im, cs, e_re, e_im, lsb, q1, em_re, em_im, dsh;
+          bit ident;
+          lsb = pow2(d.pexp[rx]);
+          interp_at(j, d, 1'b0, r, pos, rx, hs_re, hs_im, cs, ident);
+          e_re = d.pilc_re[rx*MAXPIL+p] - hs_re;
+          e_im = d.pilc_im[rx*MAXPIL+p] - hs_im;
+          sum1[g] += e_re * e_re + e_im * e_im;
+          // Pilot rounding moves each residual part by up to q1
+          q1 = (0.76 * (1.0 + cs)) * lsb;
+          slack1[g] += 2.0 * q1 * (abs_r(e_re) + abs_r(e_im)) + 2.0 * q1 * q1;
+          interp_at(j, d, 1'b1, r, pos, rx, hs_re, hs_im, cs, ident);
+          em_re = (d.st_re[rx*MAXPIL+p] - hs_re) / lsb;
+          em_im = (d.st_im[rx*MAXPIL+p] - hs_im) / lsb;
+          if (abs_r(em_re) > 2046.0 || abs_r(em_im) > 2046.0) d.nv_skip[g] = 1'b1;
+          sum2[g] += (em_re * em_re + em_im * em_im) * lsb * lsb;
+          if (debug_noise) begin
+            int s_dbg, m_dbg, w_dbg;
+            j.window(r, s_dbg, m_dbg, w_dbg);
+            $display("  model rb %0d pilot %0d rx %0d group %0d: start %0d end %0d set %0d pos %0d e^2 %0.1f", r, p, rx, g,
+                     s_dbg, m_dbg, w_dbg, pos, em_re * em_re + em_im * em_im);
+          end
+          // Residual rounded to a pilot LSB, then aligned to the larger
+          // exponent with the low bits dropped
+          dsh = pow2(2 * (d.pexp_max - d.pexp[rx]));
+          err2[g] += (abs_r(em_re) + abs_r(em_im) + 0.5) * lsb * lsb;
+          if (d.pexp[rx] != d.pexp_max) err2[g] += dsh * lsb * lsb;
+          cnt[g] += 1.0;
+        end
+      end
+    end
+    bscale = real'(j.bias) / 4096.0 * real'(j.cdm);
+    if (debug_noise)
+      for (int g = 0; g < ngroups; g++)
+        if (cnt[g] > 0.0)
+          $display("model group %0d count %0.0f sum %0.1f (pilot LSB^2 of the larger exponent)", g, cnt[g],
+                   sum2[g] / pow2(2 * d.pexp_max));
+    for (int g = 0; g < ngroups; g++) begin
+      if (cnt[g] == 0.0) continue;
+      d.nv1[g] = bscale * sum1[g] / cnt[g];
+      d.nb1[g] = bscale * (slack1[g] + err2[g]) / cnt[g] + 2e-3 * d.nv1[g] + pow2(-17);
+      d.nv2[g] = bscale * sum2[g] / cnt[g];
+      d.nb2[g] = bscale * err2[g] / cnt[g] + 1e-3 * d.nv2[g] + 1e-9;
+      // The noise format flushes values below its range to zero
+      if (d.nv2[g] < pow2(-18)) d.nb2[g] += pow2(-17);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // DMRS jobs
+  int ctx_busy[RFL_NCTX];
+  int dmrs_jobs;
+  int dmrs_aborted;
+
+  task automatic run_dmrs(job_c j, dmrs_c d);
+    int waited;
+    while (set_state[d.set] != SET_FREE) @(posedge clk);
+    set_state[d.set] = SET_DMRS;
+    set_writes[d.set] = 0;
+    build_dmrs(j, d);
+    rb_slot_expect = d.bslot;
+    rb_nsc_expect = 12 * j.nrb;
+    seq_cinit_expect = 31'(((64'd1 << 17) * 64'(14 * j.slot + d.sym + 1) * 64'(2 * j.nid + 1) + 64'(2 * j.nid + j.nscid)));
+    seq_start_expect = 4 * j.pilots * (j.crb0 + j.first_rb);
+    seq_words_expect = (4 * j.pilots * (j.last_rb - j.first_rb + 1) + 23) / 24;
+    seq_expect_valid = 1'b1;
+    ctl_act_noise_bias <= j.bias[15:0];
+    @(posedge clk);
+    buf_che_valid <= 1'b1;
+    buf_che_slot <= d.bslot[1:0];
+    buf_che_ctx <= j.ctx[0];
+    buf_che_sym <= d.sym[3:0];
+    buf_che_set <= d.set[0];
+    buf_che_exp0 <= d.expo[0][3:0];
+    buf_che_exp1 <= d.expo[1][3:0];
+    @(posedge clk);
+    while (!che_buf_ready) @(posedge clk);
+    buf_che_valid <= 1'b0;
+    ctl_act_noise_bias <= 16'($urandom_range(0, 65535));
+    dmrs_jobs++;
+    waited = 0;
+    while (!che_buf_done) begin
+      @(posedge clk);
+      waited++;
+      if (j.abort_job && waited == j.abort_delay) ctl_ctx_abort[j.ctx] <= 1'b1;
+    end
+    last_progress = cycle;
+    seq_expect_valid = 1'b0;
+    if (ctl_ctx_abort[j.ctx] || (j.abort_job && waited >= j.abort_delay)) begin
+      d.aborted = 1'b1;
+      ctl_ctx_abort[j.ctx] <= 1'b1;
+      dmrs_aborted++;
+    end else begin
+      @(posedge clk);
+      model_after_done(j, d);
+    end
+    set_state[d.set] = SET_READY;
+    d.done = 1'b1;
+    $display("[%0d] job %0d DMRS symbol %0d on set %0d done%s (%0d pilots, type %0d, cdm %0d, prg %0d)", cycle, j.id,
+             d.sym, d.set, d.aborted ? ", aborted" : "", d.npil, j.dtype + 1, j.cdm, j.prg);
+  endtask
+
+  int next_bslot;
+
+  task automatic dmrs_thread();
+    foreach (jobs[i]) begin
+      job_c j;
+      j = jobs[i];
+      while (ctx_busy[j.ctx] != 0) @(posedge clk);
+      ctx_busy[j.ctx] = 1;
+      ctl_ctx_desc[j.ctx*RFL_D_W+:RFL_D_W] <= j.desc();
+      ctl_ctx_abort[j.ctx] <= 1'b0;
+      make_channel(j);
+      foreach (j.dm[k]) begin
+        j.dm[k].bslot = next_bslot;
+        next_bslot = (next_bslot + 1) % NSLOT;
+        run_dmrs(j, j.dm[k]);
+        if (j.dm[k].aborted) break;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // RE streams
+  task automatic push_items(job_c j);
+    item_c it;
+    int nsym;
+    bit aborted;
+    dmrs_c used[$];
+    aborted = 1'b0;
+    foreach (j.dm[k]) if (j.dm[k].aborted) aborted = 1'b1;
+    it = new();
+    it.ctx = j.ctx;
+    if (aborted) begin
+      // An aborted job sends only its closing marker, which frees its set
+      it.kind = 1'b1;
+      it.abort = 1'b1;
+      it.set = j.dm[0].set;
+      it.set_last = 1'b1;
+      it.sym = 0;
+      drive_q.push_back(it);
+      return;
+    end
+    if (j.no_res) begin
+      foreach (j.dm[k]) begin
+        it = new();
+        it.ctx = j.ctx;
+        it.kind = 1'b1;
+        it.set = j.dm[k].set;
+        it.set_last = 1'b1;
+        it.last = (k == j.dm.size() - 1);
+        drive_q.push_back(it);
+      end
+      return;
+    end
+    nsym = full_items ? 2 : $urandom_range(1, 3);
+    for (int ds = 0; ds < j.dm.size(); ds++) begin
+      dmrs_c d;
+      int sym_here;
+      d = j.dm[ds];
+      for (int sidx = 0; sidx < nsym; sidx++) begin
+        int keep_pct;
+        sym_here = d.sym + sidx;
+        keep_pct = full_items ? 100 : $urandom_range(60, 100);
+        for (int r = 0; r < j.nrb; r++) begin
+          if (!j.alloc[r] || $urandom_range(0, 99) >= keep_pct) continue;
+          for (int i = 0; i < 12; i++) begin
+            int k, s, m_total, wset, g;
+            bit ident;
+            real cs;
+            k = 12 * r + i;
+            if (!full_items && $urandom_range(0, 99) < 15) continue;
+            it = new();
+            it.kind = 1'b0;
+            it.ctx = j.ctx;
+            it.sym = sym_here % 14;
+            it.sc = k;
+            it.set = d.set;
+            it.yi0 = $urandom_range(0, 4095) - 2048;
+            it.yq0 = $urandom_range(0, 4095) - 2048;
+            it.yi1 = $urandom_range(0, 4095) - 2048;
+            it.yq1 = $urandom_range(0, 4095) - 2048;
+            it.e0 = $urandom_range(0, 15);
+            it.e1 = $urandom_range(0, 15);
+            it.pexp_max = d.pexp_max;
+            for (int rx = 0; rx < 2; rx++) begin
+              real hre, him, hlsb;
+              hlsb = pow2(d.pexp_max - 2);
+              interp_at(j, d, 1'b0, r, i, rx, it.h1_re[rx], it.h1_im[rx], cs, ident);
+              it.b1[rx] = 0.76 * cs * pow2(d.pexp[rx]);
+              if (it.h1_re[rx] / hlsb > 32767.0) it.h1_re[rx] = 32767.0 * hlsb;
+              if (it.h1_re[rx] / hlsb < -32768.0) it.h1_re[rx] = -32768.0 * hlsb;
+              if (it.h1_im[rx] / hlsb > 32767.0) it.h1_im[rx] = 32767.0 * hlsb;
+              if (it.h1_im[rx] / hlsb < -32768.0) it.h1_im[rx] = -32768.0 * hlsb;
+              interp_at(j, d, 1'b1, r, i, rx, hre, him, cs, ident);
+              // Saturation of the 16-bit output
+              if (hre / hlsb > 32767.0) hre = 32767.0 * hlsb;
+              if (hre / hlsb < -32768.0) hre = -32768.0 * hlsb;
+              if (him / hlsb > 32767.0) him = 32767.0 * hlsb;
+              if (him / hlsb < -32768.0) him = -32768.0 * hlsb;
+              it.h2_re[rx] = hre;
+              it.h2_im[rx] = him;
+              it.exact = ident && (d.pexp[0] == d.pexp[1]);
+            end
+            j.window(r, s, m_total, wset);
+            g = r / j.rbg;
+            it.nv1 = d.nv1[g];
+            it.nb1 = d.nb1[g];
+            it.nv2 = d.nv2[g];
+            it.nb2 = d.nb2[g];
+            it.nv_skip = d.nv_skip[g];
+            drive_q.push_back(it);
+          end
+        end
+      end
+      // The set's last item, or a marker when nothing used it
+      if (drive_q.size() > 0 && drive_q[drive_q.size()-1].kind == 1'b0 && drive_q[drive_q.size()-1].set == d.set &&
+          drive_q[drive_q.size()-1].ctx == j.ctx && !drive_q[drive_q.size()-1].set_last) begin
+        drive_q[drive_q.size()-1].set_last = 1'b1;
+      end else begin
+        it = new();
+        it.kind = 1'b1;
+        it.ctx = j.ctx;
+        it.set = d.set;
+        it.set_last = 1'b1;
+        drive_q.push_back(it);
+      end
+    end
+    drive_q[drive_q.size()-1].last = 1'b1;
+  endtask
+
+  task automatic stream_thread();
+    foreach (jobs[i]) begin
+      job_c j;
+      bit all_done;
+      j = jobs[i];
+      do begin
+        @(posedge clk);
+        all_done = 1'b1;
+        foreach (j.dm[k]) if (!j.dm[k].done && !(k > 0 && j.dm[k-1].aborted)) all_done = 1'b0;
+      end while (!all_done);
+      // Keep the stream in order: wait for room
+      while (drive_q.size() > 2000) @(posedge clk);
+      push_items(j);
+      $display("[%0d] job %0d items queued (%0d waiting)", cycle, j.id, drive_q.size());
+      while (drive_q.size() != 0 || expect_q.size() != 0 || buf_re_valid) @(posedge clk);
+      j.stream_done = 1'b1;
+      ctl_ctx_abort[j.ctx] <= 1'b0;
+      ctx_busy[j.ctx] = 0;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test plans
+  task automatic plan_jobs();
+    int n_dm;
+    for (int id = 0; id < jobs_total; id++) begin
+      job_c j;
+      j = new_job(id);
+      n_dm = ($urandom_range(0, 4) == 0 && test_name != "abort") ? 2 : 1;
+      for (int k = 0; k < n_dm; k++) begin
+        dmrs_c d;
+        d = new();
+        d.sym = (k == 0) ? $urandom_range(1, 4) : $urandom_range(8, 11);
+        d.set = -1;
+        d.expo[0] = $urandom_range(4, 12);
+        d.expo[1] = ($urandom_range(0, 2) == 0) ? d.expo[0] + $urandom_range(0, 3) - 1 : d.expo[0];
+        if (d.expo[1] > 15) d.expo[1] = 15;
+        if (d.expo[1] < 0) d.expo[1] = 0;
+        for (int rx = 0; rx < 2; rx++) d.pexp[rx] = d.expo[rx] + ((j.cdm == 1) ? 1 : 0);
+        j.dm.push_back(d);
+      end
+      j.abort_job = (test_name == "abort") && ($urandom_range(0, 1) == 1);
+      case ($urandom_range(0, 2))
+        0: j.abort_delay = $urandom_range(1, 150);
+        1: j.abort_delay = $urandom_range(150, 1500);
+        default: j.abort_delay = $urandom_range(1500, 3500);
+      endcase
+      j.no_res = ($urandom_range(0, 19) == 0);
+      jobs.push_back(j);
+    end
+  endtask
+
+  // Sets are taken in turn, each freed by its last item
+  int set_rr;
+
+  task automatic assign_sets();
+    foreach (jobs[i]) foreach (jobs[i].dm[k]) begin
+      jobs[i].dm[k].set = set_rr;
+      set_rr = (set_rr + 1) % NSET;
+    end
+  endtask
+
+  task automatic reset_models();
+    drive_q.delete();
+    expect_q.delete();
+    for (int s = 0; s < NSET; s++) begin
+      set_state[s] = SET_FREE;
+      set_last_sent[s] = 0;
+      frees_seen[s] = 0;
+    end
+    ctx_busy[0] = 0;
+    ctx_busy[1] = 0;
+    seq_expect_valid = 1'b0;
+  endtask
+
+  task automatic run_jobs();
+    assign_sets();
+    fork
+      dmrs_thread();
+      stream_thread();
+    join
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Throughput: one full allocation, then a long RE run without stalls
+  task automatic run_throughput(input int dtype);
+    job_c j;
+    dmrs_c d;
+    int n_before, t0, t1, n;
+    real per_re;
+    j = new_job(900 + dtype);
+    j.dtype = dtype;
+    j.port = 0;
+    j.cdm = 2;
+    j.prg = 2;
+    j.nrb = RFL_RB_MAX;
+    j.crb0 = 0;
+    foreach (j.alloc[r]) j.alloc[r] = 1'b1;
+    j.setup();
+    d = new();
+    d.sym = 2;
+    d.expo[0] = 8;
+    d.expo[1] = 8;
+    d.pexp[0] = 8;
+    d.pexp[1] = 8;
+    j.dm.push_back(d);
+    j.no_res = 1'b0;
+    jobs.delete();
+    jobs.push_back(j);
+    gnt_pct = 100;
+    seq_pct = 100;
+    re_pct = 100;
+    eq_pct = 100;
+    assign_sets();
+    n_before = items_sent;
+    full_items = 1'b1;
+    measure_arm = 1'b1;
+    fork
+      dmrs_thread();
+      stream_thread();
+    join
+    n = items_sent - n_before;
+    full_items = 1'b0;
+    t0 = first_take_cycle;
+    t1 = last_out_cycle;
+    per_re = real'(t1 - t0) / real'(n);
+    $display("THROUGHPUT type %0d: %0d items in %0d cycles, %0.2f cycles per RE", dtype + 1, n, t1 - t0, per_re);
+    checks++;
+    if (per_re > 13.0) fail($sformatf("throughput %0.2f cycles per RE is above 13", per_re));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Resets in the middle of traffic
+  task automatic reset_mid_traffic(input bit hard);
+    fork
+      begin
+        fork
+          dmrs_thread();
+          stream_thread();
+        join
+      end
+      begin
+        repeat ($urandom_range(2000, 9000)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    coef_poke_en = 1'b0;
+    while (coef_poke_busy) @(posedge clk);
+    $display("[%0d] %s reset in mid-traffic", cycle, hard ? "hardware" : "soft");
+    if (hard) rst_n <= 1'b0;
+    else srst <= 1'b1;
+    buf_che_valid <= 1'b0;
+    ctl_ctx_abort <= '0;
+    repeat ($urandom_range(3, 12)) @(posedge clk);
+    reset_models();
+    if (hard) rst_n <= 1'b1;
+    else srst <= 1'b0;
+    // First cycle after the reset: both input ports take a transfer and a
+    // coefficient read is answered
+    ctl_wcoef_re <= 1'b1;
+    ctl_wcoef_addr <= 10'd5;
+    @(posedge clk);
+    ctl_wcoef_re <= 1'b0;
+    checks += 2;
+    if (che_eq_valid || che_set_free || che_seq_req_valid || che_rb_req) fail("output active right after reset");
+    if (!che_buf_ready || !che_re_ready) fail("input port not ready in the first cycle after reset");
+    repeat (3) @(posedge clk);
+    checks++;
+    if (!che_wcoef_rvalid) fail("coefficient read in the first cycle after reset not answered");
+    else if (!hard && sext(int'(che_wcoef_rdata), 12) != coef[5]) fail("coefficient lost in soft reset");
+    if (hard) load_coefficients();
+    coef_poke_en = 1'b1;
+  endtask
+
+  // ------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("JOBS=%d", jobs_total)) jobs_total = 12;
+    if (!$value$plusargs("GNT=%d", gnt_pct)) gnt_pct = 70;
+    if (!$value$plusargs("SEQ=%d", seq_pct)) seq_pct = 60;
+    if (!$value$plusargs("RE=%d", re_pct)) re_pct = 80;
+    if (!$value$plusargs("EQ=%d", eq_pct)) eq_pct = 70;
+    if (!$value$plusargs("TYPE=%d", force_type)) force_type = -1;
+    if (!$value$plusargs("CDM=%d", force_cdm)) force_cdm = 0;
+    if (!$value$plusargs("PRG=%d", force_prg)) force_prg = -1;
+    if (!$value$plusargs("PATTERN=%d", force_pattern)) force_pattern = -1;
+    if (!$value$plusargs("COEF=%d", coef_mode)) coef_mode = 0;
+    if (!$value$plusargs("SIGMA=%f", noise_sigma)) noise_sigma = 20.0;
+    if (!$value$plusargs("AMPMIN=%f", amp_min)) amp_min = 150.0;
+    if (!$value$plusargs("AMPMAX=%f", amp_max)) amp_max = 450.0;
+    if (!$value$plusargs("SHOW=%d", show_items)) show_items = 0;
+    debug_noise = $test$plusargs("DEBUGNZ");
+    void'($urandom(seed));
+    $display("tb_chest: test %s seed %0d", test_name, seed);
+
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    last_progress = 0;
+    rst_n = 1'b0;
+    srst = 1'b0;
+    ctl_ctx_desc = '0;
+    ctl_ctx_abort = '0;
+    ctl_act_noise_bias = 16'h1000;
+    ctl_wcoef_we = 1'b0;
+    ctl_wcoef_re = 1'b0;
+    ctl_wcoef_addr = '0;
+    ctl_wcoef_wdata = '0;
+    buf_che_valid = 1'b0;
+    coef_poke_en = 1'b0;
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    load_coefficients();
+    coef_poke_en = (test_name != "throughput");
+
+    case (test_name)
+      "throughput": begin
+        run_throughput(0);
+        run_throughput(1);
+      end
+      "srst", "rst": begin
+        plan_jobs();
+        assign_sets();
+        reset_mid_traffic(test_name == "rst");
+        jobs.delete();
+        jobs_total = 4;
+        plan_jobs();
+        run_jobs();
+      end
+      default: begin
+        plan_jobs();
+        run_jobs();
+      end
+    endcase
+
+    coef_poke_en = 1'b0;
+    repeat (100) @(posedge clk);
+    checks++;
+    if (expect_q.size() != 0 || drive_q.size() != 0) fail($sformatf("%0d items never came out", expect_q.size() + drive_q.size()));
+    for (int s = 0; s < NSET; s++) begin
+      checks++;
+      if (frees_seen[s] != set_last_sent[s]) fail($sformatf("set %0d: %0d frees for %0d last items", s, frees_seen[s], set_last_sent[s]));
+    end
+    $display("tb_chest: %0d DMRS jobs (%0d aborted), %0d items, %0d estimates checked, %0d noise checks skipped, %0d checks, %0d errors",
+             dmrs_jobs, dmrs_aborted, items_checked, res_checked, skipped_noise, checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,625 @@
+// DMRS read-back, descrambling and OCC despreading
+
+module rfl_chest_ls (
+    clk,
+    rst_n,
+    srst,
+    che_ls_start,
+    che_job_alloc,
+    che_job_nrb,
+    che_job_crb0,
+    che_job_type,
+    che_job_port,
+    che_job_cdm,
+    che_job_nscid,
+    che_job_nid,
+    che_job_slot,
+    che_job_sym,
+    che_job_bslot,
+    che_job_abort,
+    che_ls_done,
+    che_ls_any,
+    che_ls_last,
+    che_seq_req_valid,
+    seq_req_ready,
+    che_seq_req_cinit,
+    che_seq_req_start,
+    che_seq_req_words,
+    seq_out_valid,
+    che_seq_out_ready,
+    seq_out_data,
+    seq_out_last,
+    che_rb_req,
+    che_rb_slot,
+    che_rb_ant,
+    che_rb_sc,
+    buf_rb_gnt,
+    buf_rb_rvalid,
+    buf_rb_rdata,
+    che_ls_we,
+    che_ls_addr,
+    che_ls_wdata
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer CINIT_W = 31;
+  localparam integer START_W = 17;
+  localparam integer WORDS_W = 7;
+  localparam integer WORD_W = 24;
+  localparam integer BITS_W = 36;
+  localparam integer BCNT_W = 6;
+  localparam integer PROD_W = 14;
+  localparam integer CA_W = 9;
+  localparam integer PIL_W = 9;
+  localparam integer U_W = RFL_IQ_W + 1;
+  localparam integer S_W = RFL_IQ_W + 3;
+  localparam integer K_W = S_W + 9;
+  localparam integer ROUND_SH = 10;
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_SCAN = 3'd1;
+  localparam [STATE_W-1:0] ST_PREP = 3'd2;
+  localparam [STATE_W-1:0] ST_REQ = 3'd3;
+  localparam [STATE_W-1:0] ST_RUN = 3'd4;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd5;
+
+  localparam integer SCAN_LAST = RFL_RB_MAX - 1;
+  localparam [RFL_RB_W-1:0] SCAN_END = SCAN_LAST[RFL_RB_W-1:0];
+  localparam [RFL_RB_W-1:0] CINIT_STEPS = CA_W[RFL_RB_W-1:0];
+  localparam [BCNT_W-1:0] BITS_PAIR = 6'd4;
+  localparam [BCNT_W-1:0] BITS_WORD = 6'd24;
+  localparam [BCNT_W-1:0] ROOM_LIMIT = 6'd12;
+  localparam [RFL_EST_AW-1:0] BASE_RX1 = 11'd636;
+  localparam [1:0] CDM_ONE = 2'd1;
+  localparam [1:0] CDM_TWO = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire che_ls_start;
+  input wire [RFL_RB_MAX-1:0] che_job_alloc;
+  input wire [RFL_RB_W-1:0] che_job_nrb;
+  input wire [RFL_CRB_W-1:0] che_job_crb0;
+  input wire che_job_type;
+  input wire [2:0] che_job_port;
+  input wire [1:0] che_job_cdm;
+  input wire che_job_nscid;
+  input wire [15:0] che_job_nid;
+  input wire [RFL_SLOT_W-1:0] che_job_slot;
+  input wire [RFL_SYM_W-1:0] che_job_sym;
+  input wire [RFL_BSLOT_W-1:0] che_job_bslot;
+  input wire che_job_abort;
+  output reg che_ls_done;
+  output reg che_ls_any;
+  output reg [RFL_RB_W-1:0] che_ls_last;
+  output wire che_seq_req_valid;
+  input wire seq_req_ready;
+  output wire [CINIT_W-1:0] che_seq_req_cinit;
+  output reg [START_W-1:0] che_seq_req_start;
+  output reg [WORDS_W-1:0] che_seq_req_words;
+  input wire seq_out_valid;
+  output wire che_seq_out_ready;
+  input wire [WORD_W-1:0] seq_out_data;
+  input wire seq_out_last;
+  output reg che_rb_req;
+  output reg [RFL_BSLOT_W-1:0] che_rb_slot;
+  output reg che_rb_ant;
+  output reg [RFL_SC_W-1:0] che_rb_sc;
+  input wire buf_rb_gnt;
+  input wire buf_rb_rvalid;
+  input wire [RFL_CPLX_W-1:0] buf_rb_rdata;
+  output reg che_ls_we;
+  output reg [RFL_EST_AW-1:0] che_ls_addr;
+  output reg [RFL_CPLX_W-1:0] che_ls_wdata;
+
+  // Quotient of a small value by three, bit by bit
+  function [RFL_RB_W-1:0] div3;
+    input [RFL_RB_W:0] value;
+    reg [1:0] rem;
+    reg [2:0] trial;
+    integer i;
+    begin
+      rem  = 2'd0;
+      div3 = {RFL_RB_W{1'b0}};
+      for (i = RFL_RB_W; i >= 0; i = i - 1) begin
+        trial = {rem, value[i]};
+        if (trial >= 3'd3) begin
+          rem = trial[1:0] - 2'd3;
+          if (i < RFL_RB_W) begin
+            div3[i] = 1'b1;
+          end
+        end else begin
+          rem = trial[1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [RFL_IQ_W-1:0] sat_m;
+    input signed [K_W-ROUND_SH-1:0] value;
+    begin
+      if (value > $signed({{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b0}}, {(RFL_IQ_W - 1) {1'b1}}})) begin
+        sat_m = {1'b0, {(RFL_IQ_W - 1) {1'b1}}};
+      end else if (value < $signed({{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b1}}, {(RFL_IQ_W - 1) {1'b0}}})) begin
+        sat_m = {1'b1, {(RFL_IQ_W - 1) {1'b0}}};
+      end else begin
+        sat_m = value[RFL_IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [STATE_W-1:0] ls_state;
+  reg [RFL_RB_W-1:0] ls_first;
+  reg [RFL_RB_W-1:0] scan_rb;
+  reg scan_found;
+  reg [CA_W-1:0] cinit_a;
+  reg [PROD_W-1:0] cinit_b;
+  reg [PROD_W-1:0] cinit_prod;
+  reg [RFL_RB_W-1:0] rb_count;
+  reg [RFL_CRB_W:0] crb_first;
+
+  // Walk of pairs and reads
+  reg [RFL_RB_W-1:0] walk_rb;
+  reg [RFL_SC_W-1:0] walk_sc;
+  reg [1:0] walk_pair;
+  reg [1:0] walk_sub;
+  reg [PIL_W-1:0] walk_pilot;
+  reg [BITS_W-1:0] bit_buf;
+  reg [BCNT_W-1:0] bit_cnt;
+  reg seq_done;
+
+  // Read request register with its tag
+  reg rq_rx;
+  reg rq_kp;
+  reg rq_ca;
+  reg rq_cb;
+  reg rq_wneg;
+  reg [PIL_W-1:0] rq_pilot;
+
+  wire [1:0] pilots_rb = che_job_type ? 2'd2 : 2'd3;
+  wire [1:0] lambda = che_job_port[2:1];
+  wire port_odd = che_job_port[0];
+  wire rb_alloc = che_job_alloc[walk_rb];
+  wire pair_last = (walk_pair == pilots_rb - 2'd1);
+  wire rb_is_last = (walk_rb == che_ls_last);
+  wire bits_ok = (bit_cnt >= BITS_PAIR);
+  wire rq_take = che_rb_req && buf_rb_gnt;
+  wire rq_free = !che_rb_req || rq_take;
+  wire walking = (ls_state == ST_RUN) && !che_job_abort && bits_ok;
+  wire read_fire = walking && rb_alloc && rq_free;
+  wire skip_fire = walking && !rb_alloc;
+  wire pair_done = (read_fire && (walk_sub == 2'd3)) || skip_fire;
+  wire walk_end = pair_done && pair_last && rb_is_last;
+
+  wire seq_take = seq_out_valid && che_seq_out_ready;
+  assign che_seq_out_ready = !seq_done &&
+      (((ls_state == ST_RUN) && (bit_cnt <= ROOM_LIMIT)) || (ls_state == ST_DRAIN));
+  assign che_seq_req_valid = (ls_state == ST_REQ);
+  assign che_seq_req_cinit = {cinit_prod, che_job_nid, che_job_nscid};
+
+  // Subcarrier of the read: type 1 at 4n'+2k'+lambda, type 2 at 6n'+k'+2*lambda
+  reg [3:0] pair_offset;
+
+  always @(*) begin
+    if (che_job_type) begin
+      pair_offset = {walk_pair, 2'b00} + {1'b0, walk_pair, 1'b0} + {3'b000, walk_sub[0]} +
+          {1'b0, lambda, 1'b0};
+    end else begin
+      pair_offset = {walk_pair, 2'b00} + {2'b00, walk_sub[0], 1'b0} + {2'b00, lambda};
+    end
+  end
+
+  // Pilots despread and written so far
+  reg desp_v_s1;
+  reg desp_v_s2;
+  reg tag_v_s1;
+  reg tag_v_s2;
+  reg sc_v_s1;
+  reg sc_v_s2;
+  reg sc_v_s3;
+  wire pipe_busy = che_rb_req || tag_v_s1 || tag_v_s2 || desp_v_s1 || desp_v_s2 || sc_v_s1 ||
+      sc_v_s2 || sc_v_s3 || che_ls_we;
+
+  // Job sequencing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_state <= ST_IDLE;
+      scan_rb <= {RFL_RB_W{1'b0}};
+      scan_found <= 1'b0;
+      che_ls_done <= 1'b0;
+      che_ls_any <= 1'b0;
+      seq_done <= 1'b0;
+      bit_cnt <= {BCNT_W{1'b0}};
+      walk_rb <= {RFL_RB_W{1'b0}};
+      walk_pair <= 2'd0;
+      walk_sub <= 2'd0;
+      che_rb_req <= 1'b0;
+    end else if (srst) begin
+      ls_state <= ST_IDLE;
+      scan_rb <= {RFL_RB_W{1'b0}};
+      scan_found <= 1'b0;
+      che_ls_done <= 1'b0;
+      che_ls_any <= 1'b0;
+      seq_done <= 1'b0;
+      bit_cnt <= {BCNT_W{1'b0}};
+      walk_rb <= {RFL_RB_W{1'b0}};
+      walk_pair <= 2'd0;
+      walk_sub <= 2'd0;
+      che_rb_req <= 1'b0;
+    end else begin
+      che_ls_done <= 1'b0;
+      case (ls_state)
+        ST_IDLE: begin
+          if (che_ls_start) begin
+            ls_state <= ST_SCAN;
+            scan_rb <= {RFL_RB_W{1'b0}};
+            scan_found <= 1'b0;
+          end
+        end
+        ST_SCAN: begin
+          if ((scan_rb < che_job_nrb) && che_job_alloc[scan_rb]) begin
+            scan_found <= 1'b1;
+          end
+          if (scan_rb == SCAN_END) begin
+            ls_state <= ST_PREP;
+          end else begin
+            scan_rb <= scan_rb + 1'b1;
+          end
+        end
+        ST_PREP: begin
+          che_ls_any <= scan_found;
+          if (!scan_found || che_job_abort) begin
+            ls_state <= ST_IDLE;
+            che_ls_done <= 1'b1;
+          end else begin
+            ls_state <= ST_REQ;
+          end
+        end
+        ST_REQ: begin
+          if (seq_req_ready) begin
+            ls_state <= ST_RUN;
+            seq_done <= 1'b0;
+            bit_cnt <= {BCNT_W{1'b0}};
+            walk_rb <= ls_first;
+            walk_pair <= 2'd0;
+            walk_sub <= 2'd0;
+          end
+        end
+        ST_RUN: begin
+          if (walk_end || che_job_abort) begin
+            ls_state <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (seq_done && !pipe_busy) begin
+            ls_state <= ST_IDLE;
+            che_ls_done <= 1'b1;
+          end
+        end
+        default: ls_state <= ST_IDLE;
+      endcase
+
+      // Sequence bits: four per pair, words appended above the rest
+      if (seq_take && seq_out_last) begin
+        seq_done <= 1'b1;
+      end
+      if (ls_state == ST_RUN) begin
+        bit_cnt <= bit_cnt - (pair_done ? BITS_PAIR : 6'd0) + (seq_take ? BITS_WORD : 6'd0);
+      end
+
+      // Pair walk
+      if (read_fire) begin
+        walk_sub <= walk_sub + 1'b1;
+      end
+      if (pair_done) begin
+        if (pair_last) begin
+          walk_pair <= 2'd0;
+          walk_rb <= walk_rb + 1'b1;
+        end else begin
+          walk_pair <= walk_pair + 1'b1;
+        end
+      end
+
+      // Read request stays until granted
+      if (read_fire) begin
+        che_rb_req <= 1'b1;
+      end else if (rq_take) begin
+        che_rb_req <= 1'b0;
+      end
+    end
+  end
+
+  // Scan for the allocation's ends and form c_init bit by bit
+  always @(posedge clk) begin
+    if (che_ls_start) begin
+      cinit_a <= {che_job_slot, 4'b0000} - {3'b000, che_job_slot, 1'b0} +
+          {{(CA_W - RFL_SYM_W) {1'b0}}, che_job_sym} + 1'b1;
+      cinit_b <= {che_job_nid[PROD_W-2:0], 1'b1};
+      cinit_prod <= {PROD_W{1'b0}};
+    end else if (ls_state == ST_SCAN) begin
+      if ((scan_rb < che_job_nrb) && che_job_alloc[scan_rb]) begin
+        if (!scan_found) begin
+          ls_first <= scan_rb;
+        end
+        che_ls_last <= scan_rb;
+      end
+      if (scan_rb < CINIT_STEPS) begin
+        if (cinit_a[scan_rb[3:0]]) begin
+          cinit_prod <= cinit_prod + cinit_b;
+        end
+        cinit_b <= {cinit_b[PROD_W-2:0], 1'b0};
+      end
+    end
+    if (ls_state == ST_PREP) begin
+      rb_count <= che_ls_last - ls_first + 1'b1;
+      crb_first <= {1'b0, che_job_crb0} + {{(RFL_CRB_W - RFL_RB_W + 1) {1'b0}}, ls_first};
+    end
+  end
+
+  // Request: 12 bits per RB for type 1 and 8 for type 2
+  wire [START_W-1:0] crb_wide = {{(START_W - RFL_CRB_W - 1) {1'b0}}, crb_first};
+  wire [RFL_RB_W-1:0] words_t1 = {1'b0, rb_count[RFL_RB_W-1:1]} + {{(RFL_RB_W - 1) {1'b0}}, rb_count[0]};
+
+  always @(*) begin
+    if (che_job_type) begin
+      che_seq_req_start = crb_wide << 3;
+      che_seq_req_words = div3({1'b0, rb_count} + 8'd2);
+    end else begin
+      che_seq_req_start = (crb_wide << 3) + (crb_wide << 2);
+      che_seq_req_words = words_t1[WORDS_W-1:0];
+    end
+  end
+
+  // Bit buffer and walk registers
+  wire [BITS_W-1:0] bits_kept = pair_done ? (bit_buf >> BITS_PAIR) : bit_buf;
+  wire [BCNT_W-1:0] cnt_kept = pair_done ? bit_cnt - BITS_PAIR : bit_cnt;
+
+  always @(posedge clk) begin
+    if (ls_state == ST_REQ) begin
+      bit_buf <= {BITS_W{1'b0}};
+      walk_sc <= {ls_first, 3'b000} + {1'b0, ls_first, 2'b00};
+      walk_pilot <= {PIL_W{1'b0}};
+    end else if (ls_state == ST_RUN) begin
+      if (seq_take) begin
+        bit_buf <= bits_kept | ({{(BITS_W - WORD_W) {1'b0}}, seq_out_data} << cnt_kept);
+      end else begin
+        bit_buf <= bits_kept;
+      end
+      if (pair_done && pair_last) begin
+        walk_sc <= walk_sc + 11'd12;
+      end
+      if (pair_done && rb_alloc) begin
+        walk_pilot <= walk_pilot + 1'b1;
+      end
+    end
+  end
+
+  // Read request fields
+  always @(posedge clk) begin
+    if (read_fire) begin
+      che_rb_slot <= che_job_bslot;
+      che_rb_ant <= walk_sub[1];
+      che_rb_sc <= walk_sc + {{(RFL_SC_W - 4) {1'b0}}, pair_offset};
+      rq_rx <= walk_sub[1];
+      rq_kp <= walk_sub[0];
+      rq_ca <= walk_sub[0] ? bit_buf[2] : bit_buf[0];
+      rq_cb <= walk_sub[0] ? bit_buf[3] : bit_buf[1];
+      rq_wneg <= port_odd && walk_sub[0];
+      rq_pilot <= walk_pilot;
+    end
+  end
+
+  // Tags follow the two-cycle read latency
+  reg tag_rx_s1;
+  reg tag_kp_s1;
+  reg tag_ca_s1;
+  reg tag_cb_s1;
+  reg tag_wneg_s1;
+  reg [PIL_W-1:0] tag_pilot_s1;
+  reg tag_rx_s2;
+  reg tag_kp_s2;
+  reg tag_ca_s2;
+  reg tag_cb_s2;
+  reg tag_wneg_s2;
+  reg [PIL_W-1:0] tag_pilot_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_v_s1 <= 1'b0;
+      tag_v_s2 <= 1'b0;
+    end else if (srst) begin
+      tag_v_s1 <= 1'b0;
+      tag_v_s2 <= 1'b0;
+    end else begin
+      tag_v_s1 <= rq_take;
+      tag_v_s2 <= tag_v_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_rx_s1 <= rq_rx;
+    tag_kp_s1 <= rq_kp;
+    tag_ca_s1 <= rq_ca;
+    tag_cb_s1 <= rq_cb;
+    tag_wneg_s1 <= rq_wneg;
+    tag_pilot_s1 <= rq_pilot;
+    tag_rx_s2 <= tag_rx_s1;
+    tag_kp_s2 <= tag_kp_s1;
+    tag_ca_s2 <= tag_ca_s1;
+    tag_cb_s2 <= tag_cb_s1;
+    tag_wneg_s2 <= tag_wneg_s1;
+    tag_pilot_s2 <= tag_pilot_s1;
+  end
+
+  // Descramble: conj(r)*y*sqrt(2) = s_a*((yI + ab*yQ) + j(yQ - ab*yI))
+  wire signed [RFL_IQ_W-1:0] y_i = buf_rb_rdata[RFL_IQ_W-1:0];
+  wire signed [RFL_IQ_W-1:0] y_q = buf_rb_rdata[RFL_CPLX_W-1:RFL_IQ_W];
+  wire sign_ab = tag_ca_s2 ^ tag_cb_s2;
+
+  reg signed [U_W-1:0] desp_re_s1;
+  reg signed [U_W-1:0] desp_im_s1;
+  reg desp_neg_s1;
+  reg desp_kp_s1;
+  reg desp_rx_s1;
+  reg [PIL_W-1:0] desp_pilot_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desp_v_s1 <= 1'b0;
+    end else if (srst) begin
+      desp_v_s1 <= 1'b0;
+    end else begin
+      desp_v_s1 <= buf_rb_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_rb_rvalid) begin
+      desp_re_s1 <= sign_ab ? y_i - y_q : y_i + y_q;
+      desp_im_s1 <= sign_ab ? y_q + y_i : y_q - y_i;
+      desp_neg_s1 <= tag_ca_s2 ^ tag_wneg_s2;
+      desp_kp_s1 <= tag_kp_s2;
+      desp_rx_s1 <= tag_rx_s2;
+      desp_pilot_s1 <= tag_pilot_s2;
+    end
+  end
+
+  // Sum the two REs of a pair
+  reg signed [S_W-1:0] sum_re_s2;
+  reg signed [S_W-1:0] sum_im_s2;
+  reg desp_rx_s2;
+  reg [PIL_W-1:0] desp_pilot_s2;
+
+  wire signed [S_W-1:0] term_re = desp_neg_s1 ? -{{2{desp_re_s1[U_W-1]}}, desp_re_s1} :
+      {{2{desp_re_s1[U_W-1]}}, desp_re_s1};
+  wire signed [S_W-1:0] term_im = desp_neg_s1 ? -{{2{desp_im_s1[U_W-1]}}, desp_im_s1} :
+      {{2{desp_im_s1[U_W-1]}}, desp_im_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desp_v_s2 <= 1'b0;
+    end else if (srst) begin
+      desp_v_s2 <= 1'b0;
+    end else begin
+      desp_v_s2 <= desp_v_s1 && desp_kp_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desp_v_s1) begin
+      if (desp_kp_s1) begin
+        sum_re_s2 <= sum_re_s2 + term_re;
+        sum_im_s2 <= sum_im_s2 + term_im;
+      end else begin
+        sum_re_s2 <= term_re;
+        sum_im_s2 <= term_im;
+      end
+      desp_rx_s2 <= desp_rx_s1;
+      desp_pilot_s2 <= desp_pilot_s1;
+    end
+  end
+
+  // Remove the DMRS power offset: m = S/sqrt(2n)/2 as K*S/4 with K in
+  // 1/sqrt(2), 1 and sqrt(2/3) and the rest in the block exponent
+  reg signed [K_W-1:0] sc_re_a_s1;
+  reg signed [K_W-1:0] sc_re_b_s1;
+  reg signed [K_W-1:0] sc_re_c_s1;
+  reg signed [K_W-1:0] sc_im_a_s1;
+  reg signed [K_W-1:0] sc_im_b_s1;
+  reg signed [K_W-1:0] sc_im_c_s1;
+  reg signed [K_W-1:0] sc_re_ab_s2;
+  reg signed [K_W-1:0] sc_re_c_s2;
+  reg signed [K_W-1:0] sc_im_ab_s2;
+  reg signed [K_W-1:0] sc_im_c_s2;
+  reg signed [K_W-ROUND_SH-1:0] sc_re_s3;
+  reg signed [K_W-ROUND_SH-1:0] sc_im_s3;
+  reg sc_rx_s1;
+  reg sc_rx_s2;
+  reg sc_rx_s3;
+  reg [PIL_W-1:0] sc_pilot_s1;
+  reg [PIL_W-1:0] sc_pilot_s2;
+  reg [PIL_W-1:0] sc_pilot_s3;
+
+  wire signed [K_W-1:0] sre = {{(K_W - S_W) {sum_re_s2[S_W-1]}}, sum_re_s2};
+  wire signed [K_W-1:0] sim = {{(K_W - S_W) {sum_im_s2[S_W-1]}}, sum_im_s2};
+  wire signed [K_W-1:0] half_lsb = 24'sd512;
+  // Bits below the pilot LSB are dropped once the rounding half is added
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [K_W-1:0] sc_re_sum = sc_re_ab_s2 + sc_re_c_s2;
+  wire signed [K_W-1:0] sc_im_sum = sc_im_ab_s2 + sc_im_c_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_v_s1 <= 1'b0;
+      sc_v_s2 <= 1'b0;
+      sc_v_s3 <= 1'b0;
+      che_ls_we <= 1'b0;
+    end else if (srst) begin
+      sc_v_s1 <= 1'b0;
+      sc_v_s2 <= 1'b0;
+      sc_v_s3 <= 1'b0;
+      che_ls_we <= 1'b0;
+    end else begin
+      sc_v_s1 <= desp_v_s2;
+      sc_v_s2 <= sc_v_s1;
+      sc_v_s3 <= sc_v_s2;
+      che_ls_we <= sc_v_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desp_v_s2) begin
+      case (che_job_cdm)
+        CDM_ONE: begin
+          sc_re_a_s1 <= (sre <<< 7) + (sre <<< 5);
+          sc_re_b_s1 <= (sre <<< 4) + (sre <<< 2);
+          sc_re_c_s1 <= sre + half_lsb;
+          sc_im_a_s1 <= (sim <<< 7) + (sim <<< 5);
+          sc_im_b_s1 <= (sim <<< 4) + (sim <<< 2);
+          sc_im_c_s1 <= sim + half_lsb;
+        end
+        CDM_TWO: begin
+          sc_re_a_s1 <= sre <<< 8;
+          sc_re_b_s1 <= {K_W{1'b0}};
+          sc_re_c_s1 <= half_lsb;
+          sc_im_a_s1 <= sim <<< 8;
+          sc_im_b_s1 <= {K_W{1'b0}};
+          sc_im_c_s1 <= half_lsb;
+        end
+        default: begin
+          sc_re_a_s1 <= (sre <<< 7) + (sre <<< 6);
+          sc_re_b_s1 <= sre <<< 4;
+          sc_re_c_s1 <= sre + half_lsb;
+          sc_im_a_s1 <= (sim <<< 7) + (sim <<< 6);
+          sc_im_b_s1 <= sim <<< 4;
+          sc_im_c_s1 <= sim + half_lsb;
+        end
+      endcase
+      sc_rx_s1 <= desp_rx_s2;
+      sc_pilot_s1 <= desp_pilot_s2;
+    end
+    if (sc_v_s1) begin
+      sc_re_ab_s2 <= sc_re_a_s1 + sc_re_b_s1;
+      sc_re_c_s2 <= sc_re_c_s1;
+      sc_im_ab_s2 <= sc_im_a_s1 + sc_im_b_s1;
+      sc_im_c_s2 <= sc_im_c_s1;
+      sc_rx_s2 <= sc_rx_s1;
+      sc_pilot_s2 <= sc_pilot_s1;
+    end
+    if (sc_v_s2) begin
+      sc_re_s3 <= sc_re_sum[K_W-1:ROUND_SH];
+      sc_im_s3 <= sc_im_sum[K_W-1:ROUND_SH];
+      sc_rx_s3 <= sc_rx_s2;
+      sc_pilot_s3 <= sc_pilot_s2;
+    end
+    if (sc_v_s3) begin
+      che_ls_addr <= (sc_rx_s3 ? BASE_RX1 : {RFL_EST_AW{1'b0}}) +
+          {{(RFL_EST_AW - PIL_W) {1'b0}}, sc_pilot_s3};
+      che_ls_wdata <= {sat_m(sc_im_s3), sat_m(sc_re_s3)};
+    end
+  end
+
+endmodule
