@@ -300,7 +300,7 @@ module rfl_symbol_timing (
       st_win_idx  <= {RFL_FFT_AW{1'b0}};
       st_win_ctx  <= {RFL_CTX_W{1'b0}};
     end else if (st_at_wstart) begin
-      st_win_on   <= !st_at_wlast;
+      st_win_on   <= 1'b1;
       st_win_send <= st_need;
       st_win_idx  <= {{(RFL_FFT_AW - 1) {1'b0}}, 1'b1};
       st_win_ctx  <= ctl_slot_ctx;

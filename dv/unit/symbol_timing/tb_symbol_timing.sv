@@ -191,6 +191,7 @@ module tb_symbol_timing;
   longint windows_sent;
   longint windows_skipped;
   longint slots_seen;
+  longint frames_wrapped;
   longint symbols_seen;
   longint commits;
   longint carriers;
@@ -232,6 +233,7 @@ module tb_symbol_timing;
         if (g_slot >= (10 << g_mu)) begin
           g_slot = 0;
           g_frame = (g_frame + 1) % 1024;
+          frames_wrapped++;
         end
         e_next.slot_start = 1'b1;
         if (ctl_commit_req) begin
@@ -405,8 +407,15 @@ module tb_symbol_timing;
     ctl_grid_start = 1'b1;
     ctl_grid_time = next_time + 32'(rnd_range(5, 300));
     ctl_act_mu = (start_mu < 0) ? 1'(rnd_range(0, 1)) : 1'(start_mu);
-    ctl_grid_slot = 5'(rnd_range(0, (10 << ctl_act_mu) - 1));
-    ctl_grid_frame = 10'(rnd_range(0, 1023));
+    // Start near the end of a frame at first and half of the time later, so that frames wrap
+    if (grid_starts == 0) begin
+      ctl_grid_slot = 5'((10 << ctl_act_mu) - 1);
+    end else if (rnd_range(0, 1) == 0) begin
+      ctl_grid_slot = 5'((10 << ctl_act_mu) - rnd_range(1, 2));
+    end else begin
+      ctl_grid_slot = 5'(rnd_range(0, (10 << ctl_act_mu) - 1));
+    end
+    ctl_grid_frame = (grid_starts == 0 || rnd_range(0, 3) == 0) ? 10'd1023 : 10'(rnd_range(0, 1023));
     ctl_act_win = 7'(rnd_range(0, 80));
     grid_starts++;
   endtask
@@ -649,6 +658,7 @@ module tb_symbol_timing;
     check_outputs(e_next);
 
     if (symbols_seen < 20) fail($sformatf("only %0d symbols", symbols_seen));
+    if (srst_rate == 0 && restart_rate == 0 && frames_wrapped == 0) fail("no frame boundary was crossed");
     if (!all_needed && windows_skipped == 0) fail("no symbol was left out");
     if (windows_sent == 0) fail("no window was sent");
     if (test_name == "commit" && commits < 3) fail("too few commits");
@@ -657,8 +667,8 @@ module tb_symbol_timing;
 
     $display("tb_symbol_timing: %0d samples, %0d symbols, %0d slots, %0d windows sent, %0d left out",
              samples_in, symbols_seen, slots_seen, windows_sent, windows_skipped);
-    $display("tb_symbol_timing: %0d grid starts, %0d commits, %0d numerology changes",
-             grid_starts, commits, carriers);
+    $display("tb_symbol_timing: %0d grid starts, %0d frame wraps, %0d commits, %0d numerology changes",
+             grid_starts, frames_wrapped, commits, carriers);
     $display("tb_symbol_timing: %0d late and %0d early slips, grid offset from %0d to %0d samples",
              slips_late, slips_early, min_offset, max_offset);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
