@@ -43,6 +43,7 @@ class rfl_env extends rfl_gain_listener;
   int lookahead = 2;
   rfl_action actions[$];
   int next_tag = 1;
+  int planned = 0;
 
   // Grid and epoch of the reference receiver
   int epoch = 0;
@@ -266,7 +267,7 @@ class rfl_env extends rfl_gain_listener;
       end
       a = actions.pop_front();
       case (a.kind)
-        ACT_PUSH: push_job(a.plan);
+        ACT_PUSH: if (a.plan.push) push_job(a.plan);
         ACT_ATTACH: attach_job(a.plan, a.plan.job);
         default: ;
       endcase
@@ -432,7 +433,8 @@ class rfl_env extends rfl_gain_listener;
     while (fifo_model.size() > 0 && target_earlier(fifo_model[0].job, p)) begin
       j = fifo_model.pop_front();
       j.allow_only(ST_LATE);
-      j.state = JOB_FINISHED;
+      j.decided = 1;
+      if (j.status_seen) sb.judge_status(j);
       rfl_log::info($sformatf("boundary frame %0d slot %0d: %s late", p.frame, p.slot, j.name()));
     end
 
@@ -458,6 +460,8 @@ class rfl_env extends rfl_gain_listener;
     end
     if (free_sure == 0) j.allowed[ST_NO_CONTEXT] = 1;
     if (p.force_code >= 0) j.allow_only(p.force_code);
+    j.decided = 1;
+    if (j.status_seen) sb.judge_status(j);
     rfl_log::info($sformatf("boundary frame %0d slot %0d: %s starts, expected %s", p.frame, p.slot,
                             j.name(), j.allowed_names()));
   endfunction
@@ -591,15 +595,11 @@ class rfl_env extends rfl_gain_listener;
 
   // Forget the queued and running jobs after a reset, and stop the grid model
   function void forget_jobs(bit hardware);
-    rfl_action keep[$];
     sb.flush_open(hardware);
     fifo_model.delete();
     contexts.delete();
     grid_on = 0;
     drv.to_ref = 0;
-    foreach (actions[i]) if (actions[i].kind != ACT_PUSH && actions[i].kind != ACT_ATTACH)
-      keep.push_back(actions[i]);
-    actions = keep;
   endfunction
 
   // Drop the jobs of planned slots from first to last
@@ -679,6 +679,7 @@ class rfl_env extends rfl_gain_listener;
     sys.rst_n = 1'b1;
     apb.idle();
     drv.idle();
+    planned = plans.size();
     start();
     hardware_reset();
     configure(c);
@@ -690,11 +691,11 @@ class rfl_env extends rfl_gain_listener;
 
   // Wait until every job has settled, then the final checks
   task drain(int max_slots = 8);
-    int last = plans.size();
+    int last = (planned > 0) ? planned : plans.size();
     bit done;
     wait_slot(last - 1, 0.99);
-    for (int n = 0; n < max_slots; n++) begin
-      wait_slot(last + n, 0.5);
+    for (int n = 0; n < 4 * max_slots; n++) begin
+      wait_slot(last + n / 4, 0.25 * (n % 4));
       sb.refs[epoch] = drv.ref_rx;
       sb.ref_pushed[epoch] = drv.ref_count;
       check_ready();

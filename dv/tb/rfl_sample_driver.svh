@@ -51,6 +51,16 @@ class rfl_sample_driver;
     vif.a1_q = '0;
   endtask
 
+  // Present one pair outside the transmitted stream
+  task present_raw(bit [63:0] pair);
+    rfl_clock::to_fall();
+    vif.valid = 1'b1;
+    {vif.a1_q, vif.a1_i, vif.a0_q, vif.a0_i} = pair;
+    rfl_clock::cycles(1);
+    vif.valid = 1'b0;
+    sample_time++;
+  endtask
+
   function void note_stats(bit [63:0] pair);
     int slot, prev;
     slot = int'(ref_count % StatSize);

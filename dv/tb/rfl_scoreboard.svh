@@ -106,7 +106,8 @@ class rfl_scoreboard extends rfl_beat_listener;
       if (beat.tdata != 0)
         rfl_log::error($sformatf("%s: abort beat with data 0x%016h", j.name(), beat.tdata));
     end else begin
-      index = j.data_beats() - 1;
+      j.data_count++;
+      index = j.data_count - 1;
       rfl_decode_beat(beat.tdata, x_re, x_im, sinr, sym, sc, layer);
       if (index >= j.order.size()) begin
         rfl_log::error($sformatf("%s: beat %0d beyond the %0d expected (sym %0d sc %0d)",
@@ -152,6 +153,12 @@ class rfl_scoreboard extends rfl_beat_listener;
     j.status_cycle = cycle;
     if (j.state != JOB_FLUSHED) j.state = JOB_FINISHED;
     rfl_log::info($sformatf("status: %s %s, %0d beats", j.name(), rfl_status_name(code), beats));
+    if (j.decided) judge_status(j);
+  endfunction
+
+  // The status against the outcomes the FIFO model allows
+  function void judge_status(rfl_tb_job j);
+    int code = j.code;
     if (code > 4 || j.expect_none || !j.allowed[code])
       rfl_log::error($sformatf("%s: status %s, expected %s", j.name(), rfl_status_name(code),
                                j.allowed_names()));
@@ -192,10 +199,17 @@ class rfl_scoreboard extends rfl_beat_listener;
   function bit ready_to_check(rfl_tb_job j);
     if (j.checked) return 0;
     if (j.state == JOB_FLUSHED) return 1;
-    if (!j.status_seen) return 0;
+    if (!j.status_seen || !j.decided) return 0;
     if (j.first_ref < 0) return 1;
     if (!refs.exists(j.epoch)) return 1;
-    return ref_pushed[j.epoch] >= j.first_ref + j.c.slot_len();
+    return ref_pushed[j.epoch] >= j.first_ref + j.c.sym_start(last_symbol(j) + 1) + 16;
+  endfunction
+
+  function int last_symbol(rfl_tb_job j);
+    int last = 13;
+    if (j.rx_job == null || !j.rx_job.pdsch) return last;
+    for (int l = 0; l < 14; l++) if (j.rx_job.pdsch_sym[l] || j.rx_job.dmrs_sym[l]) last = l;
+    return last;
   endfunction
 
   function void check_job(rfl_tb_job j);
@@ -269,6 +283,9 @@ class rfl_scoreboard extends rfl_beat_listener;
     end
     if (errors_here > 5)
       rfl_log::error($sformatf("%s: %0d beats outside the bounds in all", j.name(), errors_here));
+    if (errors_here > 0)
+      rfl_log::info($sformatf("descriptor: %s, carrier mu %0d NRB %0d CRB0 %0d window %0d",
+                              j.rx_job.sprint(), j.c.mu, j.c.nrb, j.c.crb0, j.c.win));
     rfl_log::info($sformatf("checked %s: %0d beats, %0d outside the bounds", j.name(), n,
                             errors_here));
   endfunction
@@ -285,6 +302,9 @@ class rfl_scoreboard extends rfl_beat_listener;
       rfl_log::error($sformatf("%s: packet still open at the end", open_job.name()));
     foreach (by_push[i]) begin
       rfl_tb_job j = by_push[i];
+      if (j.status_seen && !j.decided)
+        rfl_log::error($sformatf("%s: status %s for a job that the FIFO model never started or dropped",
+                                 j.name(), rfl_status_name(j.code)));
       if (j.checked) continue;
       if (j.expect_none && !j.status_seen && j.beats.size() == 0) continue;
       rfl_log::error($sformatf("%s: unsettled at the end (state %s, status %0d, %0d beats)",

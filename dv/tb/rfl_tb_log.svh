@@ -24,6 +24,7 @@ class rfl_log;
   static function void error(string msg);
     errors++;
     $display("[%0d] ERROR %s", now(), msg);
+    $fflush();
     if (errors >= max_errors) begin
       $display("[%0d] too many errors, stopping", now());
       finish();

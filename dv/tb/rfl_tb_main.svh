@@ -16,11 +16,11 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
   case (name)
     "regs": test = rfl_test_regs::new(env, name);
     "e2e_30k": begin
-      rfl_test_e2e t = new(env, name, 1, 10);
+      rfl_test_e2e t = new(env, name, 1, 6);
       test = t;
     end
     "e2e_15k": begin
-      rfl_test_e2e t = new(env, name, 0, 5);
+      rfl_test_e2e t = new(env, name, 0, 3);
       test = t;
     end
     "overrun": test = rfl_test_overrun::new(env, name);

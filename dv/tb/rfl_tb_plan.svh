@@ -55,6 +55,7 @@ class rfl_tb_job;
 
   // Outcome the scoreboard accepts
   bit allowed[5];
+  bit decided = 0;
   bit expect_none = 0;
   bit attached = 0;
   bit attach_refused = 0;
@@ -91,9 +92,9 @@ class rfl_tb_job;
     return s;
   endfunction
 
+  int data_count = 0;
+
   function int data_beats();
-    int n = 0;
-    foreach (beats[i]) if (!beats[i].abort()) n++;
-    return n;
+    return data_count;
   endfunction
 endclass

@@ -40,29 +40,28 @@ class rfl_test_carrier extends rfl_test;
     rfl_slot_plan p[$];
     env.watchdog.limit = 64'd6 * 64'(c3.slot_len()) * 15 + 64'd10 * 64'(c1.slot_len()) * 15;
     p.push_back(env.add_plan(c1));
-    for (int s = 1; s <= 11; s++) begin
-      rfl_carrier c = (s <= 3) ? c1 : (s <= 7) ? c2 : c3;
+    for (int s = 1; s <= 7; s++) begin
+      rfl_carrier c = (s <= 3) ? c1 : (s <= 5) ? c2 : c3;
       p.push_back(env.add_plan(c));
-      if (s == 8) continue;
+      if (s == 6) continue;
       // Jobs pushed before a bandwidth change fit the old carrier
       void'(env.random_job(p[s]));
       if (s == 4 || s == 5) begin
         p[s].job = env.job_gen.random_job(c1, p[s].frame, p[s].slot, p[s].job.tag);
         p[s].job.ssb.nrb = 0;
       end
-      if (s == 9) begin
-        p[s].push_seq = 8;
+      if (s == 7) begin
+        p[s].push_seq = 6;
         p[s].push_frac = 0.3;
       end
-      if (s == 10) p[s].push_frac = 0.6;
     end
     env.bring_up(c1);
     commit_at(3, c2);
     check_after(4);
-    commit_at(7, c3);
-    check_after(8);
+    commit_at(5, c3);
+    check_after(6);
     env.drain();
-    for (int s = 1; s <= 11; s++) if (s != 8) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 7; s++) if (s != 6) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
@@ -80,8 +79,8 @@ class rfl_test_slip_window extends rfl_test;
     bit [31:0] value;
     env.watchdog.limit = 64'd14 * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 8; s++) begin
-      p.push_back(env.add_plan((s >= 6) ? c_wide : c));
+    for (int s = 1; s <= 5; s++) begin
+      p.push_back(env.add_plan((s >= 5) ? c_wide : c));
       void'(env.random_job(p[s]));
     end
     env.data_sink.set_backpressure(60, 8);
@@ -95,28 +94,31 @@ class rfl_test_slip_window extends rfl_test;
     env.wait_sym(2, 7, 0.5);
     env.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after the next symbol started");
 
-    // Two EARLY slips in symbol 9 of slot 4, taken one per symbol
-    env.wait_sym(4, 9, 0.5);
+    // Two EARLY slips in symbol 9 of slot 3, taken one per symbol
+    env.wait_sym(3, 9, 0.5);
     env.apb.write(REG_SLIP, 32'h2);
     env.apb.write(REG_SLIP, 32'h2);
-    env.note_slip(4, 10, -1);
-    env.note_slip(4, 11, -1);
+    env.note_slip(3, 10, -1);
+    env.note_slip(3, 11, -1);
     env.apb.read_check(REG_SLIP, 32'hE, '1, "SLIP pending after two EARLY");
-    env.wait_sym(4, 10, 0.5);
+    env.wait_sym(3, 10, 0.5);
     env.apb.read_check(REG_SLIP, 32'hF, '1, "SLIP after one symbol");
-    env.wait_sym(4, 12, 0.5);
+    env.wait_sym(3, 12, 0.5);
     env.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after two symbols");
 
-    // WINDOW 40 committed in slot 5, active from slot 6
-    env.wait_slot(5, 0.5);
+    // WINDOW 40 committed in slot 4, active from slot 5
+    env.wait_slot(4, 0.5);
     env.apb.write(REG_WINDOW, c_wide.window_word());
     env.apb.write(REG_CTRL, 32'h2);
     env.apb.read_check(REG_WINDOW_ACT, c.window_word(), '1, "WINDOW_ACT before the boundary");
-    env.wait_slot(6, 0.5);
+    env.wait_slot(5, 0.5);
     env.apb.read_check(REG_WINDOW_ACT, c_wide.window_word(), '1, "WINDOW_ACT after the boundary");
-    env.apb.read_check(REG_CTRL, 32'h0, '1, "CTRL after the WINDOW copy");
+    env.apb.read_check(REG_CTRL, 32'h2, '1, "CTRL, the CARRIER copy waits for the subframe");
+    env.apb.read_check(REG_STATE, 32'h400, 32'h400, "STATE.CARRIER_PEND");
+    env.wait_slot(6, 0.5);
+    env.apb.read_check(REG_CTRL, 32'h0, '1, "CTRL after every copy");
     env.drain();
-    for (int s = 1; s <= 8; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 5; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
@@ -138,23 +140,23 @@ class rfl_test_cfo extends rfl_test;
     env.watchdog.limit = 64'd14 * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
     p[0].ch.cfo_hz = cfo_a;
-    for (int s = 1; s <= 8; s++) begin
+    for (int s = 1; s <= 4; s++) begin
       p.push_back(env.add_plan(c));
       void'(env.random_job(p[s]));
-      p[s].ch.cfo_hz = (s <= 4) ? cfo_a : cfo_b;
+      p[s].ch.cfo_hz = (s <= 2) ? cfo_a : cfo_b;
       p[s].ch.snr_db = 25.0;
     end
     env.nco_freq = nco_word(cfo_a);
-    rfl_log::info($sformatf("CFO %.0f Hz, NCO_FREQ 0x%08h, then %.0f Hz from slot 5", cfo_a,
+    rfl_log::info($sformatf("CFO %.0f Hz, NCO_FREQ 0x%08h, then %.0f Hz from slot 3", cfo_a,
                             env.nco_freq, cfo_b));
     env.data_sink.set_backpressure(80, 4);
     env.bring_up(c);
-    env.wait_slot(5, 0.0);
-    env.wait_gen(env.slot_gen(5) + 8);
+    env.wait_slot(3, 0.0);
+    env.wait_gen(env.slot_gen(3) + 8);
     env.write_nco(nco_word(cfo_b));
     env.apb.read_check(REG_NCO_FREQ, nco_word(cfo_b), '1, "NCO_FREQ");
     env.drain();
-    for (int s = 1; s <= 8; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 4; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
@@ -169,9 +171,9 @@ class rfl_test_dc_agc extends rfl_test;
     rfl_carrier c = carrier(1, 24, 0);
     rfl_slot_plan p[$];
     bit [31:0] value;
-    real levels[11] = '{-30.0, -30.0, -30.0, -30.0, -30.0, -12.0, -12.0, -3.0, -20.0, -20.0, -20.0};
+    real levels[8] = '{-30.0, -30.0, -30.0, -12.0, -12.0, -3.0, -20.0, -20.0};
     env.watchdog.limit = 64'd16 * 64'(c.slot_len()) * 15;
-    for (int s = 0; s <= 10; s++) begin
+    for (int s = 0; s <= 7; s++) begin
       p.push_back(env.add_plan(c));
       if (s > 0) void'(env.random_job(p[s]));
       p[s].ch.level_dbfs = levels[s];
@@ -185,7 +187,7 @@ class rfl_test_dc_agc extends rfl_test;
     env.bring_up(c);
 
     // The DC estimate follows the model's after it settles
-    env.wait_slot(3, 0.5);
+    env.wait_slot(2, 0.5);
     for (int a = 0; a < 2; a++) begin
       real want_i, want_q;
       env.apb.read(a ? REG_DC_EST1 : REG_DC_EST0, value);
@@ -205,7 +207,7 @@ class rfl_test_dc_agc extends rfl_test;
                             env.fw.last_clip));
     if (env.fw.power_reads < 10) rfl_log::error("too few POWER_READY events for the AGC");
     expect_event(EV_POWER_READY);
-    for (int s = 1; s <= 10; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 7; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass

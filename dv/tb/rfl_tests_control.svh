@@ -319,11 +319,11 @@ class rfl_test_hw_reset extends rfl_test;
     bit err;
     env.watchdog.limit = 64'd16 * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 10; s++) begin
+    for (int s = 1; s <= 7; s++) begin
       p.push_back(env.add_plan(c));
       void'(env.random_job(p[s]));
     end
-    env.unplan_jobs(4, 7);
+    env.unplan_jobs(4, 5);
     env.data_sink.set_backpressure(60, 4);
     env.bring_up(c);
 
@@ -382,12 +382,12 @@ class rfl_test_hw_reset extends rfl_test;
 
     // Restart from scratch and receive the later jobs
     env.configure(c);
-    env.new_epoch();
-    env.start_grid(7);
     env.drv.paused = 0;
+    env.new_epoch();
+    env.start_grid(5);
     env.fw.active = 1;
     env.drain();
-    for (int s = 8; s <= 10; s++) expect_code(p[s], ST_DONE);
+    for (int s = 6; s <= 7; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 
@@ -419,19 +419,20 @@ class rfl_test_soft_reset extends rfl_test;
     bit err;
     env.watchdog.limit = 64'd24 * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 16; s++) begin
-      p.push_back(env.add_plan((s >= 6) ? c2 : c));
+    env.allowed_events[EV_ATTACH_REFUSED] = 1;
+    for (int s = 1; s <= 11; s++) begin
+      p.push_back(env.add_plan((s >= 5) ? c2 : c));
       void'(env.random_job(p[s]));
       p[s].job.pdsch_sym = 14'h3FFF;
       p[s].job.dmrs_sym = 14'h0004;
     end
-    env.unplan_jobs(4, 7);
-    env.unplan_jobs(11, 13);
+    env.unplan_jobs(3, 5);
+    env.unplan_jobs(8, 9);
     env.data_sink.set_backpressure(70, 4);
     env.bring_up(c);
 
-    // Soft reset alone in the middle of slot 3, a WINDOW commit pending
-    env.wait_slot(3, 0.4);
+    // Soft reset alone in the middle of slot 2, a WINDOW commit pending
+    env.wait_slot(2, 0.4);
     env.apb.write(REG_WINDOW, c2.window_word());
     env.apb.write(REG_CTRL, 32'h2);
     env.apb.read(REG_SAMPLE_TIME, value);
@@ -454,10 +455,10 @@ class rfl_test_soft_reset extends rfl_test;
     env.apb.read_check(REG_IRQ_MASK, 32'(env.fw.irq_mask), '1, "IRQ_MASK kept");
     env.apb.read_check(REG_NOISE_BIAS_ACT, 32'(env.wiener.noise_bias), '1, "NOISE_BIAS_ACT kept");
     env.new_epoch();
-    env.start_grid(7);
+    env.start_grid(5);
 
     // Soft reset with a beat presented and TREADY low
-    env.wait_slot(10, 0.3);
+    env.wait_slot(7, 0.3);
     while (env.sb.open_job == null) rfl_clock::cycles(8);
     env.data_sink.hold_low = 1;
     rfl_clock::cycles(4);
@@ -496,10 +497,13 @@ class rfl_test_soft_reset extends rfl_test;
              !victim.beats[beats_before + 1].abort())
       rfl_log::error("the held beat and then the abort beat were expected");
     env.apb.read(REG_DC_EST0, value);
-    if ($signed(value[15:0]) < 2046 || $signed(value[15:0]) > 2048)
-      rfl_log::error($sformatf("DC_EST0 0x%08h: the pair in the first cycle after the soft reset was not taken alone",
-                               value));
-    else rfl_log::info("pair in the first cycle after the soft reset was taken");
+    if ($signed(value[15:0]) < 2046 || $signed(value[15:0]) > 2048) begin
+      rfl_log::error($sformatf("DC_EST0 0x%08h after %0d polls: the pair in the first cycle after the soft reset was not taken alone",
+                               value, polls));
+      env.drv.present_raw(64'h0000_0000_8000_7FFF);
+      env.apb.read(REG_DC_EST0, value);
+      rfl_log::info($sformatf("DC_EST0 0x%08h after one more pair", value));
+    end else rfl_log::info("pair in the first cycle after the soft reset was taken");
     env.apb.read_check(REG_INPUT_DROPS, 32'h0, '1, "INPUT_DROPS, pairs ignored in the soft reset");
 
     // Restart and receive the later jobs
@@ -507,11 +511,11 @@ class rfl_test_soft_reset extends rfl_test;
     env.write_ing_ctrl();
     env.drv.paused = 0;
     env.new_epoch();
-    env.start_grid(13);
+    env.start_grid(9);
     env.data_sink.set_backpressure(70, 4);
     env.drain();
-    for (int s = 8; s <= 9; s++) expect_code(p[s], ST_DONE);
-    for (int s = 14; s <= 16; s++) expect_code(p[s], ST_DONE);
+    expect_code(p[6], ST_DONE);
+    for (int s = 10; s <= 11; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass

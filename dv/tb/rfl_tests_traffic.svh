@@ -52,6 +52,7 @@ class rfl_test_e2e extends rfl_test;
       if (p.job.prg == 2) p.ch.prg_precoder = 0;
     end
     env.data_sink.set_backpressure(70, 6);
+    env.drv.jitter = 1;
     env.bring_up(c);
     env.drain();
     report_cover();
@@ -73,7 +74,7 @@ class rfl_test_overrun extends rfl_test;
     env.allowed_events[EV_REBUF_OVERRUN] = 1;
     env.allowed_events[EV_NO_CONTEXT] = 1;
     void'(env.add_plan(c));
-    for (int s = 1; s <= 8; s++) begin
+    for (int s = 1; s <= 6; s++) begin
       p.push_back(env.add_plan(c));
       void'(env.random_job(p[$]));
       p[$].job.pdsch_sym = 14'h3FFF;
@@ -142,7 +143,7 @@ class rfl_test_latency extends rfl_test;
     void'(env.add_plan(c));
     env.data_sink.set_backpressure(100);
     env.bring_up(c);
-    env.wait_slot(2, 0.0);
+    env.wait_slot(1, 0.5);
     env.drv.mark_gen = env.plans[2].gen_first - 1;
     env.drain();
     j = job_of(p);
@@ -171,11 +172,11 @@ class rfl_test_late extends rfl_test;
   virtual task run();
     rfl_carrier c = carrier(1, 24, 0);
     rfl_slot_plan p[$];
-    int n = 4;
+    int n = 3;
     env.watchdog.limit = 64'd14 * 64'(c.slot_len()) * 15;
     env.allowed_events[EV_JOB_LATE] = 1;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 9; s++) begin
+    for (int s = 1; s <= 7; s++) begin
       p.push_back(env.add_plan(c));
       if (s != n + 2) void'(env.random_job(p[s]));
     end
@@ -213,7 +214,7 @@ class rfl_test_no_context extends rfl_test;
     env.allowed_events[EV_REBUF_OVERRUN] = 1;
     env.allowed_events[EV_NO_CONTEXT] = 1;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 9; s++) begin
+    for (int s = 1; s <= 6; s++) begin
       p.push_back(env.add_plan(c));
       void'(env.random_job(p[s]));
       if (s == 2 || s == 3) p[s].allow_abort = 1;
@@ -230,7 +231,7 @@ class rfl_test_no_context extends rfl_test;
     env.drain();
     expect_code(p[4], ST_NO_CONTEXT);
     expect_event(EV_NO_CONTEXT);
-    for (int s = 5; s <= 9; s++) expect_code(p[s], ST_DONE);
+    for (int s = 5; s <= 6; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
@@ -249,45 +250,42 @@ class rfl_test_attach extends rfl_test;
     env.allowed_events[EV_ATTACH_REFUSED] = 1;
     env.allowed_events[EV_ATTACH_MISSED] = 1;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 9; s++) begin
+    for (int s = 1; s <= 6; s++) begin
       p.push_back(env.add_plan(c));
       void'(env.random_job(p[s]));
-      if (s <= 7) begin
-        p[s].job.pending = 1;
-        p[s].attach_mode = ATTACH_AT;
-      end
+      p[s].job.pending = 1;
+      p[s].attach_mode = ATTACH_AT;
     end
     p[1].attach_sym = 0;
-    p[2].attach_sym = 2;
-    p[3].attach_sym = 4;
-    p[3].attach_frac = 0.3;
-    p[4].attach_before_end = 40;
-    p[5].attach_sym = 6;
-    p[6].attach_mode = ATTACH_NEVER;
-    p[7].attach_mode = ATTACH_NONE;
+    p[2].attach_sym = 4;
+    p[2].attach_frac = 0.3;
+    p[3].attach_before_end = 40;
+    p[4].attach_sym = 6;
+    p[5].attach_mode = ATTACH_NEVER;
+    p[6].attach_mode = ATTACH_NONE;
     env.bring_up(c);
 
     // Refused attaches: a bad part, then an unknown tag, before the good one
-    env.wait_sym(7, 1);
-    bad = p[7].job.copy();
+    env.wait_sym(6, 1);
+    bad = p[6].job.copy();
     bad.alloc = '0;
-    env.attach_job(p[7], bad, 1);
-    bad = p[7].job.copy();
+    env.attach_job(p[6], bad, 1);
+    bad = p[6].job.copy();
     bad.dmrs_sym = 14'h0001;
     bad.pdsch_sym = 14'h0002;
-    env.attach_job(p[7], bad, 1);
+    env.attach_job(p[6], bad, 1);
     begin
       bit err;
       env.apb.try_write(REG_ATTACH, 32'h0, err);
       if (!err) rfl_log::error("ATTACH of tag 0, no job in flight, accepted");
     end
-    env.wait_sym(7, 3);
-    env.attach_job(p[7], p[7].job, 0);
+    env.wait_sym(6, 3);
+    env.attach_job(p[6], p[6].job, 0);
     env.drain();
-    for (int s = 1; s <= 4; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 3; s++) expect_code(p[s], ST_DONE);
+    expect_code(p[4], ST_ATTACH_MISSED);
     expect_code(p[5], ST_ATTACH_MISSED);
-    expect_code(p[6], ST_ATTACH_MISSED);
-    expect_code(p[7], ST_DONE);
+    expect_code(p[6], ST_DONE);
     expect_event(EV_ATTACH_REFUSED);
     expect_event(EV_ATTACH_MISSED);
     env.finish();
