@@ -41,8 +41,6 @@ module rfl_ingress (
   localparam integer ING_SHIFT_W = 4;
   localparam integer ING_SHIFT_MIN = 4;
   localparam integer ING_LOG2_W = 5;
-  localparam integer ING_LOG2_MIN = 4;
-  localparam integer ING_LOG2_MAX = 20;
   localparam integer ING_GAIN_W = 3;
   localparam integer ING_SUM_W = 2 * RFL_IN_W + 1;
   localparam [RFL_IN_W-1:0] ING_CLIP_HIGH = 16'h7FFF;
@@ -104,9 +102,6 @@ module rfl_ingress (
 
   wire [   ING_SHIFT_W-1:0] ing_shift_clamped =
       (ctl_ing_dc_shift < ING_SHIFT_MIN[ING_SHIFT_W-1:0]) ? ING_SHIFT_MIN[ING_SHIFT_W-1:0] : ctl_ing_dc_shift;
-  wire [    ING_LOG2_W-1:0] ing_log2_clamped =
-      (ctl_ing_pwr_log2 < ING_LOG2_MIN[ING_LOG2_W-1:0]) ? ING_LOG2_MIN[ING_LOG2_W-1:0] :
-      (ctl_ing_pwr_log2 > ING_LOG2_MAX[ING_LOG2_W-1:0]) ? ING_LOG2_MAX[ING_LOG2_W-1:0] : ctl_ing_pwr_log2;
   wire                      ing_clip_a0 =
       (ing_a0_i_s1 == ING_CLIP_HIGH) || (ing_a0_i_s1 == ING_CLIP_LOW) ||
       (ing_a0_q_s1 == ING_CLIP_HIGH) || (ing_a0_q_s1 == ING_CLIP_LOW);
@@ -187,7 +182,7 @@ module rfl_ingress (
       {ing_time_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
       ing_shift_s1  <= ing_shift_clamped;
       ing_freeze_s1 <= ctl_ing_dc_freeze;
-      ing_log2_s1   <= ing_log2_clamped;
+      ing_log2_s1   <= ctl_ing_pwr_log2;
       ing_gain_s1   <= ctl_ing_gain;
     end
     if (ing_stage[ING_ST_LATE_CFG]) begin

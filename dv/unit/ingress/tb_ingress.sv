@@ -131,6 +131,7 @@ module tb_ingress;
   int          m_pwr_clip[2];
   int          m_pwr_count;
   int          m_pwr_log2;
+  int          m_pwr_setting;
   logic [31:0] m_pwr_seen[2];
   logic [15:0] m_clip_seen[2];
   longint      m_drop_total;
@@ -197,6 +198,7 @@ module tb_ingress;
     for (int k = 0; k < 4; k++) m_dc[k] = 0;
     m_pwr_count = 0;
     m_pwr_log2 = 0;
+    m_pwr_setting = 0;
     m_drops = '0;
     m_overrun = 1'b0;
   endtask
@@ -265,9 +267,10 @@ module tb_ingress;
         if (x[k] == 32767 || x[k] == -32768) clip[a] = 1'b1;
       end
     end
-    if (m_pwr_count == 0 || log2_eff != m_pwr_log2) begin
+    if (m_pwr_count == 0 || int'(ctl_ing_pwr_log2) != m_pwr_setting) begin
       m_pwr_count = 0;
       m_pwr_log2 = log2_eff;
+      m_pwr_setting = int'(ctl_ing_pwr_log2);
       for (int a = 0; a < 2; a++) begin
         m_pwr_sum[a]  = 0;
         m_pwr_clip[a] = 0;
