@@ -574,6 +574,7 @@ module tb_symbol_timing;
         run_samples = 8 * 15360;
       end
       "slips": begin
+        start_mu = 1;
         need_rate = 2000;
         slip_rate = 40;
         commit_rate = 40000;
