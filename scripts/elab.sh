@@ -5,22 +5,14 @@ cd "$(dirname "$0")/.."
 mkdir -p build/elab
 log=build/elab/elab.log
 
-# Latches, loops, undriven and multiply driven nets all fail the run
-if ! TMPDIR=/tmp yosys -q -l "$log" -p "
-  read_slang -Irtl/include -f rtl/rfl_top.f --top rfl_top
-  hierarchy -check -top rfl_top
-  proc
-  flatten
-  opt_clean
-  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-  check -assert
-" > /dev/null 2>&1; then
+# Fail on latches, loops, undriven and multiply driven nets
+if ! TMPDIR=/tmp yosys -q -l "$log" -s syn/elab.ys > /dev/null 2>&1; then
   grep -iE "error|warning|latch|loop|driver" "$log" | head -40
   echo "elab: FAILED (see $log)"
   exit 1
 fi
-if grep -qi "warning" "$log"; then
-  grep -i "warning" "$log" | head -40
+if grep -qi "warning:" "$log"; then
+  grep -i "warning:" "$log" | head -40
   echo "elab: FAILED, warnings in $log"
   exit 1
 fi
