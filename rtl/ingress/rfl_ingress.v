@@ -58,47 +58,47 @@ module rfl_ingress (
   localparam integer ING_ST_LAST = 12;
 
   // Input FIFO
-  wire                      ing_fifo_ready;
-  wire                      ing_fifo_valid;
-  wire [    ING_FIFO_W-1:0] ing_fifo_data;
+  wire ing_fifo_ready;
+  wire ing_fifo_valid;
+  wire [ING_FIFO_W-1:0] ing_fifo_data;
   // The level is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     ING_FIFO_AW:0] ing_fifo_level;
+  wire [ING_FIFO_AW:0] ing_fifo_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      ing_push = in_valid && !srst;
-  wire                      ing_drop = ing_push && !ing_fifo_ready;
-  reg  [     ING_GAP_W-1:0] ing_gap;
-  wire                      ing_drain = ing_fifo_valid && (ing_gap == {ING_GAP_W{1'b0}});
+  wire ing_push = in_valid && !srst;
+  wire ing_drop = ing_push && !ing_fifo_ready;
+  reg [ING_GAP_W-1:0] ing_gap;
+  wire ing_drain = ing_fifo_valid && (ing_gap == {ING_GAP_W{1'b0}});
 
   // Pair pipeline
-  reg  [       ING_ST_LAST:1] ing_stage;
-  reg  [      RFL_IN_W-1:0] ing_a0_i_s1;
-  reg  [      RFL_IN_W-1:0] ing_a0_q_s1;
-  reg  [      RFL_IN_W-1:0] ing_a1_i_s1;
-  reg  [      RFL_IN_W-1:0] ing_a1_q_s1;
-  reg  [    RFL_TIME_W-1:0] ing_time_s1;
-  reg  [    RFL_TIME_W-1:0] ing_time_s8;
-  reg  [   ING_SHIFT_W-1:0] ing_shift_s1;
-  reg                       ing_freeze_s1;
-  reg  [    ING_LOG2_W-1:0] ing_log2_s1;
-  reg  [    ING_GAIN_W-1:0] ing_gain_s1;
-  reg  [    ING_GAIN_W-1:0] ing_gain_s8;
+  reg [ING_ST_LAST:1] ing_stage;
+  reg [RFL_IN_W-1:0] ing_a0_i_s1;
+  reg [RFL_IN_W-1:0] ing_a0_q_s1;
+  reg [RFL_IN_W-1:0] ing_a1_i_s1;
+  reg [RFL_IN_W-1:0] ing_a1_q_s1;
+  reg [RFL_TIME_W-1:0] ing_time_s1;
+  reg [RFL_TIME_W-1:0] ing_time_s8;
+  reg [ING_SHIFT_W-1:0] ing_shift_s1;
+  reg ing_freeze_s1;
+  reg [ING_LOG2_W-1:0] ing_log2_s1;
+  reg [ING_GAIN_W-1:0] ing_gain_s1;
+  reg [ING_GAIN_W-1:0] ing_gain_s8;
 
-  wire [      RFL_IN_W-1:0] ing_dcx_a0_i;
-  wire [      RFL_IN_W-1:0] ing_dcx_a0_q;
-  wire [      RFL_IN_W-1:0] ing_dcx_a1_i;
-  wire [      RFL_IN_W-1:0] ing_dcx_a1_q;
-  wire [      RFL_IN_W-1:0] ing_nco_sin;
-  wire [      RFL_IN_W-1:0] ing_nco_cos;
-  reg                       ing_cm_load;
-  reg  [      RFL_IN_W-1:0] ing_cm_a_re;
-  reg  [      RFL_IN_W-1:0] ing_cm_a_im;
-  reg  [      RFL_IN_W-1:0] ing_cm_b_re;
-  reg  [      RFL_IN_W-1:0] ing_cm_b_im;
-  wire [     ING_SUM_W-1:0] ing_cm_re;
-  wire [     ING_SUM_W-1:0] ing_cm_im;
-  wire [      RFL_IQ_W-1:0] ing_gain_re;
-  wire [      RFL_IQ_W-1:0] ing_gain_im;
+  wire [RFL_IN_W-1:0] ing_dcx_a0_i;
+  wire [RFL_IN_W-1:0] ing_dcx_a0_q;
+  wire [RFL_IN_W-1:0] ing_dcx_a1_i;
+  wire [RFL_IN_W-1:0] ing_dcx_a1_q;
+  wire [RFL_IN_W-1:0] ing_nco_sin;
+  wire [RFL_IN_W-1:0] ing_nco_cos;
+  reg ing_cm_load;
+  reg [RFL_IN_W-1:0] ing_cm_a_re;
+  reg [RFL_IN_W-1:0] ing_cm_a_im;
+  reg [RFL_IN_W-1:0] ing_cm_b_re;
+  reg [RFL_IN_W-1:0] ing_cm_b_im;
+  wire [ING_SUM_W-1:0] ing_cm_re;
+  wire [ING_SUM_W-1:0] ing_cm_im;
+  wire [RFL_IQ_W-1:0] ing_gain_re;
+  wire [RFL_IQ_W-1:0] ing_gain_im;
 
   wire [   ING_SHIFT_W-1:0] ing_shift_clamped =
       (ctl_ing_dc_shift < ING_SHIFT_MIN[ING_SHIFT_W-1:0]) ? ING_SHIFT_MIN[ING_SHIFT_W-1:0] : ctl_ing_dc_shift;
@@ -180,10 +180,10 @@ module rfl_ingress (
   always @(posedge clk) begin
     if (ing_drain) begin
       {ing_time_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
-      ing_shift_s1  <= ing_shift_clamped;
+      ing_shift_s1 <= ing_shift_clamped;
       ing_freeze_s1 <= ctl_ing_dc_freeze;
-      ing_log2_s1   <= ctl_ing_pwr_log2;
-      ing_gain_s1   <= ctl_ing_gain;
+      ing_log2_s1 <= ctl_ing_pwr_log2;
+      ing_gain_s1 <= ctl_ing_gain;
     end
     if (ing_stage[ING_ST_LATE_CFG]) begin
       ing_time_s8 <= ing_time_s1;

@@ -46,8 +46,16 @@ module rfl_ingress_cmul (
 
   // Sums, a times the conjugate of b
   always @(posedge clk) begin
-    cm_re <= $signed({cm_rr_s2[CM_PROD_W-1], cm_rr_s2}) + $signed({cm_ii_s2[CM_PROD_W-1], cm_ii_s2});
-    cm_im <= $signed({cm_ir_s2[CM_PROD_W-1], cm_ir_s2}) - $signed({cm_ri_s2[CM_PROD_W-1], cm_ri_s2});
+    cm_re <= $signed(
+        {cm_rr_s2[CM_PROD_W-1], cm_rr_s2}
+    ) + $signed(
+        {cm_ii_s2[CM_PROD_W-1], cm_ii_s2}
+    );
+    cm_im <= $signed(
+        {cm_ir_s2[CM_PROD_W-1], cm_ir_s2}
+    ) - $signed(
+        {cm_ri_s2[CM_PROD_W-1], cm_ri_s2}
+    );
   end
 
 endmodule

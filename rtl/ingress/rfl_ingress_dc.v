@@ -21,19 +21,19 @@ module rfl_ingress_dc (
   localparam signed [DC_SUB_W-1:0] DC_OUT_MAX = (1 <<< (RFL_IN_W - 1)) - 1;
   localparam signed [DC_SUB_W-1:0] DC_OUT_MIN = -(1 <<< (RFL_IN_W - 1));
 
-  reg signed [     DC_W-1:0] dc_acc;
+  reg signed [DC_W-1:0] dc_acc;
   reg signed [DC_DIFF_W-1:0] dc_diff_s2;
   // Bit 0 lies below the smallest shift, so it never reaches the step
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [DC_DIFF_W-1:0] dc_biased_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [     DC_W-1:0] dc_step_s4;
-  reg                        dc_valid_s2;
-  reg                        dc_valid_s3;
-  reg                        dc_valid_s4;
+  reg signed [DC_W-1:0] dc_step_s4;
+  reg dc_valid_s2;
+  reg dc_valid_s3;
+  reg dc_valid_s4;
 
-  wire signed [ RFL_IN_W-1:0] dc_x_signed = dc_x;
-  wire signed [ DC_SUB_W-1:0] dc_sub = dc_x_signed - $signed(dc_int);
+  wire signed [RFL_IN_W-1:0] dc_x_signed = dc_x;
+  wire signed [DC_SUB_W-1:0] dc_sub = dc_x_signed - $signed(dc_int);
   wire signed [DC_DIFF_W-1:0] dc_x_wide = {dc_x_signed[RFL_IN_W-1], dc_x_signed, {DC_FRAC_W{1'b0}}};
   wire signed [DC_DIFF_W-1:0] dc_round_up = ~({DC_DIFF_W{1'b1}} << dc_shift);
 

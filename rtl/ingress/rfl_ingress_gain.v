@@ -28,9 +28,9 @@ module rfl_ingress_gain (
   reg signed [GAIN_RND_W-1:0] gain_re_s2;
   reg signed [GAIN_RND_W-1:0] gain_im_s2;
 
-  wire        [GAIN_AMT_W-1:0] gain_amount = GAIN_BASE_SHIFT[GAIN_AMT_W-1:0] - {3'b000, gain_shift};
-  wire        [ GAIN_EXT_W-1:0] gain_re_ext = {{(GAIN_EXT_W - GAIN_IN_W) {gain_re[GAIN_IN_W-1]}}, gain_re};
-  wire        [ GAIN_EXT_W-1:0] gain_im_ext = {{(GAIN_EXT_W - GAIN_IN_W) {gain_im[GAIN_IN_W-1]}}, gain_im};
+  wire [GAIN_AMT_W-1:0] gain_amount = GAIN_BASE_SHIFT[GAIN_AMT_W-1:0] - {3'b000, gain_shift};
+  wire [GAIN_EXT_W-1:0] gain_re_ext = {{(GAIN_EXT_W - GAIN_IN_W) {gain_re[GAIN_IN_W-1]}}, gain_re};
+  wire [GAIN_EXT_W-1:0] gain_im_ext = {{(GAIN_EXT_W - GAIN_IN_W) {gain_im[GAIN_IN_W-1]}}, gain_im};
   wire signed [GAIN_RND_W-1:0] gain_re_half = gain_re_s2 >>> 1;
   wire signed [GAIN_RND_W-1:0] gain_im_half = gain_im_s2 >>> 1;
 

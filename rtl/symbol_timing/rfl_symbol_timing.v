@@ -64,29 +64,29 @@ module rfl_symbol_timing (
   localparam [RFL_WIN_W-1:0] ST_WIN_MAX = RFL_WIN_MAX[RFL_WIN_W-1:0];
 
   // Grid state
-  reg  [   RFL_TIME_W-1:0] st_grid_time;
-  reg  [  RFL_FRAME_W-1:0] st_grid_frame;
-  reg  [   RFL_SLOT_W-1:0] st_grid_slot;
-  reg  [    RFL_WIN_W-1:0] st_win;
-  reg  [     ST_POS_W-1:0] st_pos;
-  reg  signed [ST_SLIP_W-1:0] st_slip_s1;
-  reg  [      ST_CP_W-1:0] st_cp;
-  reg  [      ST_CP_W-1:0] st_wstart;
-  reg  [     ST_POS_W-1:0] st_wlast;
-  reg  [     ST_POS_W-1:0] st_slast;
-  reg                      st_param_s1;
-  reg                      st_param_s2;
-  reg                      st_param_s3;
-  reg                      st_win_on;
-  reg                      st_win_send;
-  reg  [  RFL_FFT_AW-1:0] st_win_idx;
-  reg  [    RFL_CTX_W-1:0] st_win_ctx;
+  reg [RFL_TIME_W-1:0] st_grid_time;
+  reg [RFL_FRAME_W-1:0] st_grid_frame;
+  reg [RFL_SLOT_W-1:0] st_grid_slot;
+  reg [RFL_WIN_W-1:0] st_win;
+  reg [ST_POS_W-1:0] st_pos;
+  reg signed [ST_SLIP_W-1:0] st_slip_s1;
+  reg [ST_CP_W-1:0] st_cp;
+  reg [ST_CP_W-1:0] st_wstart;
+  reg [ST_POS_W-1:0] st_wlast;
+  reg [ST_POS_W-1:0] st_slast;
+  reg st_param_s1;
+  reg st_param_s2;
+  reg st_param_s3;
+  reg st_win_on;
+  reg st_win_send;
+  reg [RFL_FFT_AW-1:0] st_win_idx;
+  reg [RFL_CTX_W-1:0] st_win_ctx;
 
   // Next symbol, prepared between samples
-  reg  [    RFL_SYM_W-1:0] st_next_sym;
-  reg  [   RFL_SLOT_W-1:0] st_next_slot;
-  reg  [  RFL_FRAME_W-1:0] st_next_frame;
-  reg                      st_next_subframe;
+  reg [RFL_SYM_W-1:0] st_next_sym;
+  reg [RFL_SLOT_W-1:0] st_next_slot;
+  reg [RFL_FRAME_W-1:0] st_next_frame;
+  reg st_next_subframe;
 
   wire signed [ST_SLIP_W-1:0] st_pending = sym_slip_pending;
   wire st_sample = ing_smp_valid && !ctl_grid_start;
@@ -106,9 +106,11 @@ module rfl_symbol_timing (
 
   wire st_slip_take = st_sym_start && (st_pending != {ST_SLIP_W{1'b0}});
   wire signed [ST_SLIP_W-1:0] st_slip_dir = st_pending[ST_SLIP_W-1] ? -1 : 1;
-  wire signed [ST_SLIP_W:0] st_pending_sum = $signed({st_pending[ST_SLIP_W-1], st_pending})
-      - (st_slip_take ? $signed({st_slip_dir[ST_SLIP_W-1], st_slip_dir}) : 0)
-      + (ctl_slip_req ? (ctl_slip_late ? 1 : -1) : 0);
+  wire signed [ST_SLIP_W:0] st_pending_sum = $signed(
+      {st_pending[ST_SLIP_W-1], st_pending}
+  ) - (st_slip_take ? $signed(
+      {st_slip_dir[ST_SLIP_W-1], st_slip_dir}
+  ) : 0) + (ctl_slip_req ? (ctl_slip_late ? 1 : -1) : 0);
 
   wire [RFL_WIN_W-1:0] st_act_win = (ctl_act_win > ST_WIN_MAX) ? ST_WIN_MAX : ctl_act_win;
   wire [RFL_WIN_W-1:0] st_prog_win = (ctl_prog_win > ST_WIN_MAX) ? ST_WIN_MAX : ctl_prog_win;
