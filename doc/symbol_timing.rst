@@ -227,8 +227,10 @@ exercised.
    * - ``slip_run``
      - One late slip per symbol for 150 symbols, then one early slip per
        symbol for 150 symbols, at 30 kHz with every window sent
-   * - ``srst``
-     - Soft resets of 1 to 40 cycles and restarts of the grid
+   * - ``srst``, ``hwreset``
+     - Soft resets of 1 to 40 cycles or hardware resets of 1 to 20 cycles in
+       mid-traffic, each followed by a new grid start, sometimes in the first
+       cycle after the reset ends
    * - ``random``
      - All of the above together
 

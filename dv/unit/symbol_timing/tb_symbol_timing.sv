@@ -389,6 +389,7 @@ module tb_symbol_timing;
   int          slip_rate;
   int          slip_run;
   int          srst_rate;
+  int          reset_rate;
   int          restart_rate;
   logic [31:0] next_time;
   int          start_mu;
@@ -399,6 +400,7 @@ module tb_symbol_timing;
   // Stimulus schedule: inputs change only at steps, and cycles between steps are quiet
   longint      next_sample_cycle;
   longint      srst_end_cycle;
+  longint      reset_end_cycle;
   longint      restart_cycle;
   longint      next_step_cycle;
   bit          pulse_driven;
@@ -433,6 +435,15 @@ module tb_symbol_timing;
     if (sym_commit_take) ctl_commit_req = 1'b0;
     if (sym_carrier_take) ctl_carrier_req = 1'b0;
 
+    // Hardware reset, asserted between clock edges
+    if (!rst_n && cycle == reset_end_cycle) begin
+      rst_n = 1'b1;
+      restart_cycle = cycle + rnd_range(0, 20);
+    end else if (rst_n && !srst && sample_step && reset_rate > 0 && rnd_range(1, reset_rate) == 1) begin
+      rst_n = 1'b0;
+      reset_end_cycle = cycle + rnd_range(1, 20);
+    end
+
     // Soft reset, then a new grid start
     if (srst && cycle == srst_end_cycle) begin
       srst = 1'b0;
@@ -443,7 +454,7 @@ module tb_symbol_timing;
     end else if (!srst && sample_step && restart_rate > 0 && rnd_range(1, restart_rate) == 1) begin
       restart_cycle = cycle + rnd_range(1, 20);
     end
-    if (!srst && cycle == restart_cycle) begin
+    if (!srst && rst_n && cycle == restart_cycle) begin
       arm_grid();
     end
 
@@ -499,6 +510,7 @@ module tb_symbol_timing;
     pulse_driven = ing_smp_valid || ctl_grid_start || ctl_slip_req;
     next_step_cycle = next_sample_cycle;
     if (srst && srst_end_cycle < next_step_cycle) next_step_cycle = srst_end_cycle;
+    if (!rst_n && reset_end_cycle < next_step_cycle) next_step_cycle = reset_end_cycle;
     if (restart_cycle > cycle && restart_cycle < next_step_cycle) next_step_cycle = restart_cycle;
     if (pulse_driven || next_step_cycle <= cycle) next_step_cycle = cycle + 1;
   endtask
@@ -540,6 +552,7 @@ module tb_symbol_timing;
     slip_rate = 0;
     slip_run = 0;
     srst_rate = 0;
+    reset_rate = 0;
     restart_rate = 0;
     all_needed = 1'b0;
     start_mu = -1;
@@ -597,6 +610,12 @@ module tb_symbol_timing;
         restart_rate = 20000;
         run_samples = 6 * 15360;
       end
+      "hwreset": begin
+        need_rate = 500;
+        slip_rate = 200;
+        reset_rate = 8000;
+        run_samples = 6 * 15360;
+      end
       "random": begin
         need_rate = 500;
         skip_rate = 20000;
@@ -604,6 +623,7 @@ module tb_symbol_timing;
         carrier_rate = 30000;
         slip_rate = 150;
         srst_rate = 40000;
+        reset_rate = 60000;
         restart_rate = 40000;
         run_samples = 6 * 15360;
       end
@@ -615,6 +635,7 @@ module tb_symbol_timing;
     next_time = rnd();
     next_sample_cycle = 3;
     srst_end_cycle = 0;
+    reset_end_cycle = 0;
     restart_cycle = 0;
     max_offset = 0;
     min_offset = 0;
@@ -659,7 +680,7 @@ module tb_symbol_timing;
     check_outputs(e_next);
 
     if (symbols_seen < 20) fail($sformatf("only %0d symbols", symbols_seen));
-    if (srst_rate == 0 && restart_rate == 0 && frames_wrapped == 0) fail("no frame boundary was crossed");
+    if (srst_rate == 0 && reset_rate == 0 && restart_rate == 0 && frames_wrapped == 0) fail("no frame boundary was crossed");
     if (!all_needed && windows_skipped == 0) fail("no symbol was left out");
     if (windows_sent == 0) fail("no window was sent");
     if (test_name == "commit" && commits < 3) fail("too few commits");
