@@ -27,6 +27,7 @@ class rfl_firmware;
   int power_mismatches = 0;
   bit [31:0] last_pwr[2];
   bit [31:0] last_clip;
+  int clip_seen = 0;
 
   function new(rfl_apb_driver apb, virtual rfl_sys_if sys, rfl_scoreboard sb,
                rfl_sample_driver drv);
@@ -108,6 +109,7 @@ class rfl_firmware;
     last_pwr = pwr;
     last_clip = clip;
     power_reads++;
+    if (clip != 0) clip_seen++;
 
     // The window ended a few pairs before the event was seen
     if (agc_check_stats && drv.ref_count > 2 * n) begin

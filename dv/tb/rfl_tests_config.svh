@@ -171,7 +171,7 @@ class rfl_test_dc_agc extends rfl_test;
     rfl_carrier c = carrier(1, 24, 0);
     rfl_slot_plan p[$];
     bit [31:0] value;
-    real levels[8] = '{-30.0, -30.0, -30.0, -12.0, -12.0, -3.0, -20.0, -20.0};
+    real levels[8] = '{-30.0, -30.0, -30.0, -12.0, -12.0, 2.0, -20.0, -20.0};
     env.watchdog.limit = 64'd16 * 64'(c.slot_len()) * 15;
     for (int s = 0; s <= 7; s++) begin
       p.push_back(env.add_plan(c));
@@ -190,22 +190,27 @@ class rfl_test_dc_agc extends rfl_test;
     env.wait_slot(2, 0.5);
     for (int a = 0; a < 2; a++) begin
       real want_i, want_q;
+      int got_i, got_q;
       env.apb.read(a ? REG_DC_EST1 : REG_DC_EST0, value);
+      got_i = int'($signed(value[15:0]));
+      got_q = int'($signed(value[31:16]));
       want_i = env.drv.ref_rx.dc_est[a][0];
       want_q = env.drv.ref_rx.dc_est[a][1];
-      if (rfl_tb_abs(real'($signed(value[15:0])) - want_i) > 4.0 ||
-          rfl_tb_abs(real'($signed(value[31:16])) - want_q) > 4.0)
-        rfl_log::error($sformatf("DC_EST%0d (%0d, %0d), model (%.1f, %.1f)", a,
-                                 $signed(value[15:0]), $signed(value[31:16]), want_i, want_q));
+      if (rfl_tb_abs(real'(got_i) - want_i) > 4.0 || rfl_tb_abs(real'(got_q) - want_q) > 4.0)
+        rfl_log::error($sformatf("DC_EST%0d (%0d, %0d), model (%.1f, %.1f)", a, got_i, got_q,
+                                 want_i, want_q));
       else
-        rfl_log::info($sformatf("DC_EST%0d (%0d, %0d), model (%.1f, %.1f)", a,
-                                $signed(value[15:0]), $signed(value[31:16]), want_i, want_q));
+        rfl_log::info($sformatf("DC_EST%0d (%0d, %0d), model (%.1f, %.1f)", a, got_i, got_q,
+                                want_i, want_q));
     end
+    if (env.fw.last_clip == 0) rfl_log::info("no clipped pairs in the windows read so far");
     env.drain();
     rfl_log::info($sformatf("AGC: %0d power reads, final gain %0d, last PWR %0d/%0d CLIP 0x%08h",
                             env.fw.power_reads, env.gain, env.fw.last_pwr[0], env.fw.last_pwr[1],
                             env.fw.last_clip));
     if (env.fw.power_reads < 10) rfl_log::error("too few POWER_READY events for the AGC");
+    if (env.fw.clip_seen == 0) rfl_log::error("the level step to +2 dBFS showed no clipped pairs in CLIP");
+    else rfl_log::info($sformatf("CLIP counted clipped pairs in %0d windows", env.fw.clip_seen));
     expect_event(EV_POWER_READY);
     for (int s = 1; s <= 7; s++) expect_code(p[s], ST_DONE);
     env.finish();

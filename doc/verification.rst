@@ -1,0 +1,302 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``rfl_top`` at its ports only, the way the
+specification describes them, and compares everything that leaves the block
+with the reference model. It is class-based SystemVerilog under Verilator: a
+package of plain classes (``rfl_tb_pkg``), a module ``tb_top`` that holds the
+design, the interfaces and the stream protocol assertions, and one test class
+per test, selected with ``+TEST``. The reference model (``rfl_model_pkg``) was
+written from the specification alone, and so was the testbench.
+
+You run every test of the list with::
+
+    make test-top
+
+This builds the design, the bound checkers, the model and the testbench into
+``build/top`` and runs each line of ``dv/tb/tests.txt``. A line is a test name
+followed by its plusargs, for example ``e2e_30k +TEST=e2e_30k +SEED=11``. A
+run passes when it exits with status 0 and prints a line that starts with
+``TEST PASSED``. A name that ends in ``:known`` marks a listed known issue:
+it runs and reports, but its failure does not fail the target. Every such
+case also has a line in ``dv/tb/known_issues.txt``.
+
+To run one test by hand after a build::
+
+    build/top/Vtb +TEST=attach +SEED=20
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Function
+   * - Clock and reset
+     - 460.8 MHz clock in ``tb_top``. The hardware reset is asserted between
+       clock edges and released through the design's synchronizer.
+   * - Sample driver
+     - Presents the transceiver model's pairs, one every 15 cycles or with a
+       jitter of up to 7 cycles that is paid back on the next pair, so the
+       average stays at 15. Every pair that the block takes is also pushed to
+       the reference receiver, and its power and clip counts are kept for the
+       AGC checks.
+   * - APB driver
+     - APB4 transfers with byte strobes, wait states and a PSLVERR check on
+       every access.
+   * - Data sink
+     - AXI4-Stream sink with TREADY drawn in random runs at a set percentage,
+       or held low or high by a test.
+   * - Control sink
+     - Keeps TREADY high and fails the test if the control stream ever shows
+       TVALID, because it is not carried in this release.
+   * - Firmware model
+     - Services ``irq``: reads and clears EVENTS, drains the status FIFO into
+       the scoreboard, and checks that ``irq`` follows the masked events.
+   * - AGC model
+     - On POWER_READY it reads PWR0, PWR1 and CLIP, checks them against the
+       pairs sent, and sets GAIN at the next slot start for an output level of
+       512 rms.
+   * - Demapper model
+     - Hard decisions on the constellation of the job's modulation, counted in
+       bits against the sent symbols, for the block and for the model.
+   * - FIFO and context model
+     - Follows the job FIFO, the late rule and the two contexts at each slot
+       boundary, and gives each job the outcomes it may end with. A context
+       freed within 2,000 cycles of a boundary may go either way, as the
+       specification allows.
+   * - Scoreboard
+     - Checks the data stream beat by beat and each job against its status.
+   * - Cycle watchdog
+     - Ends every test with a failure once its cycle limit is reached.
+
+Timing in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Inputs change at the falling clock edge and outputs are sampled 1 ps before
+the rising edge. Class processes wait on delays rather than on interface
+signals, because Verilator re-evaluates every wait on a virtual-interface
+signal in each evaluation and that cost more than the design itself.
+
+Checks
+------
+
+For every job with a PDSCH, the scoreboard takes the expected beats from the
+model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
+
+* every beat's symbol, subcarrier and layer against the expected order, as
+  the beat arrives, so every scheduled RE leaves exactly once and in order;
+* TUSER carries the job's tag, bits 15 to 9 are zero, and TLAST is set on the
+  job's last beat only;
+* packets do not interleave, follow the order in which their jobs started, and
+  nothing of a job follows its end;
+* an aborted job's packet ends with exactly one beat that has TLAST, the abort
+  flag, the tag and zero data;
+* I, Q and SINR of each beat against the model within the specification's
+  bounds (``0.02 + 0.02 |x|`` per component, 10 % plus 0.25 for SINR), once
+  the job's status has been read and its whole slot is in the reference
+  receiver;
+* each status entry (tag, code, beat count) against the outcomes that the
+  FIFO and context model allows, and STATUS_BEATS against the data beats seen
+  for DONE;
+* after a soft reset, no status for the flushed jobs and a flushed packet
+  closed by exactly one abort beat when it was open.
+
+``tb_top`` holds concurrent assertions that TVALID stays high and TDATA,
+TLAST and TUSER stay stable until a beat is taken on both streams, that the
+control stream stays idle, and that the outputs are quiet while ``rst_n`` is
+low. Every test also fails on an event it does not expect and on a non-zero
+INPUT_DROPS.
+
+Post-equalization SINR is measured against the sent symbols, for the block
+and for the model, over every compared beat. The requirement's 0.5 dB target
+is stated for two layers, which this release does not carry, so the one-layer
+figure is printed as information and no test passes or fails on it.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - Test
+     - Stimulus and checks
+     - Cover points
+   * - ``regs``
+     - ID, reset values of every register, refused writes to read-only
+       registers, unmapped reads and writes, field masks, byte strobes,
+       CARRIER and WINDOW range checks, COMMIT with the grid stopped,
+       coefficient auto-increment, sign extension and wait states, SLIP
+       saturation, each invalid-descriptor case, FIFO full, EVENTS W1C and
+       ``irq``, and a soft reset that empties the FIFO without status.
+     - 14 invalid descriptor cases, PUSH_REFUSED, INVALID_DESC
+   * - ``e2e_30k``
+     - Six random jobs at 30 kHz on 51 RB with random CRB0, random per-PRG
+       precoding, SNR 20 to 35 dB, 70 % random TREADY and input jitter.
+       The first job covers the whole carrier with an SSB over the PDSCH, and
+       two jobs force PRG 2 and 4 RB with precoding.
+     - DMRS types, CDM groups, ports, additional DMRS, SSB overlap, CORESET,
+       rate-matching patterns, RB 0 and the last RB, PRG sizes, modulation
+   * - ``e2e_15k``
+     - The same at 15 kHz on 40 RB with three jobs.
+     - As ``e2e_30k``
+   * - ``overrun``
+     - Full-carrier jobs, TREADY low from symbol 12 of a slot for 1.2 slots,
+       then released. REBUF_OVERRUN, at least one ABORTED job with exactly
+       one abort beat, and the jobs after the release DONE and correct.
+     - REBUF_OVERRUN, ABORTED
+   * - ``latency_dmrs3``
+     - 15 kHz, 106 RB, PDSCH in all symbols, DMRS at 3, one layer, TREADY
+       always high. The last beat's delay after the slot's last sample.
+     - Latency case 1 of the plan
+   * - ``latency_dmrs3_11``
+     - As above with DMRS at 3 and 11, so symbols 8 to 10 wait for symbol 11.
+     - Latency case 2 of the plan
+   * - ``hw_reset``
+     - ``rst_n`` asserted in the middle of a slot with jobs in flight and
+       pairs presented during the reset. Outputs low, ``apb_pready`` low on the
+       first edge after release, an APB read and a pair in the first cycle
+       after the second edge (the read completes without wait states, the
+       pair shows in DC_EST0 and SAMPLE_TIME), reset values, then a new setup
+       and jobs received correctly.
+     - Hardware reset in traffic, first cycle after it
+   * - ``soft_reset``
+     - A soft reset in mid-traffic with a WINDOW COMMIT pending, then one with
+       a beat presented and TREADY low: the soft reset lasts while the beat
+       waits, JOB_PUSH, ATTACH and GRID_START are refused, the held beat and
+       exactly one abort beat follow the release, CTRL is polled with a pair
+       in every read cycle and the pair of the first read of 0 is the only
+       one taken. The grid is started again and later jobs are received.
+     - Soft reset in traffic and in a packet, pending COMMIT applied
+   * - ``late``
+     - Two late jobs, an on-time job and a later job in the FIFO at once.
+       Both late jobs are dropped with LATE at one boundary and the on-time
+       job runs in its slot.
+     - JOB_LATE
+   * - ``no_context``
+     - TREADY low across two slot boundaries, so the third job finds both
+       contexts busy. NO_CONTEXT, and the later jobs DONE.
+     - NO_CONTEXT
+   * - ``attach``
+     - Pending jobs attached in symbol 0, in symbol 4, 40 pairs before the
+       end of symbol 4 and in symbol 6 (refused, ATTACH_MISSED), one never
+       attached (ATTACH_MISSED, no packet), and one with two invalid parts
+       and an unknown tag refused before a good attach.
+     - ATTACH_REFUSED, ATTACH_MISSED
+   * - ``carrier``
+     - 24 to 51 RB at 30 kHz, then to 40 RB at 15 kHz, each by COMMIT in the
+       middle of the slot before a subframe boundary, with a job in every
+       slot. CARRIER_PEND and COMMIT while the copy waits, CARRIER_ACT and
+       POSITION after it, and every job correct.
+     - Bandwidth change, numerology change
+   * - ``slip_window``
+     - A LATE slip in symbol 5 and two EARLY slips in symbol 9 of later
+       slots, SLIP read back before and after each is taken, then WINDOW 40
+       by COMMIT at a slot boundary, all under 60 % random TREADY. The model
+       predicts the slipped windows.
+     - Slip inside a slot, WINDOW change
+   * - ``cfo``
+     - A 14 kHz carrier offset (near half a subcarrier) corrected by
+       NCO_FREQ, then a step to -9 kHz with a new NCO_FREQ at a slot start.
+     - NCO correction, phase continuity
+   * - ``dc_agc``
+     - DC offsets on both antennas, the AGC model on, and level steps from
+       -30 to -12, +2 (input clipping) and -20 dBFS. DC_EST against the
+       model, PWR and CLIP against the pairs sent, CLIP non-zero after the
+       step to +2 dBFS, every job correct.
+     - DC removal, power statistics, gain changes
+
+Measured figures
+----------------
+
+All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured
+   * - Last element after the slot's last sample, DMRS at 3, 106 RB, one layer
+     - 2 symbols (two layers)
+     - 34,080 cycles, 1.04 symbols
+   * - Last element after the slot's last sample, DMRS at 3 and 11, 106 RB,
+       one layer
+     - 2 symbols (two layers)
+     - 34,080 cycles, 1.04 symbols
+   * - Post-equalization SINR against the sent symbols, ``e2e_30k``, one
+       layer, six slots at 20 to 35 dB SNR, block and model
+     - within 0.5 dB of the model (two layers, 200 slots at 20 dB)
+     - 12.77 dB and 12.77 dB, difference 0.00 dB over 24,478 elements
+   * - Same, ``e2e_15k``, three slots
+     - as above
+     - 14.29 dB and 14.29 dB, difference 0.00 dB over 14,282 elements
+   * - Hard-decision bit error rate of the demapper model, ``e2e_30k``, block
+       and model
+     - none
+     - 8.82e-2 and 8.80e-2 over 93,500 bits
+   * - Run time of the test list on one core, sum of the CPU time that
+       Verilator reports per test
+     - about 5 minutes
+     - about 7.5 minutes (missed)
+
+The latency cases are run with one layer because this release carries no
+second layer, so they are a lower bound on the two-layer figure the
+requirement states. The SINR figures are information only, as said above. The
+run time misses its target because the design simulates at about 50,000
+cycles per second under Verilator, and a 30 kHz slot takes 230,400 cycles.
+The lists were cut to one or two slots of traffic around each event.
+
+Known issues
+------------
+
+Three tests fail and are listed with ``:known`` in ``dv/tb/tests.txt`` and in
+``dv/tb/known_issues.txt``. Each is a failure of the block against the
+specification as far as the testbench can tell, and none of their checks was
+loosened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Test
+     - Stimulus and expected outcome
+     - Seen
+   * - ``soft_reset``
+     - A soft reset held by a data beat with TREADY low. CTRL is then read
+       back to back with an input pair in the access cycle of every read, and
+       the pair presented with the first read of 0 must be taken.
+     - DC_EST0 reads 0 afterwards and one more pair gives 2047, so that pair
+       was dropped.
+   * - ``no_context``
+     - TREADY low across two slot boundaries. Every data beat within the
+       bounds.
+     - Beats 8 to 15 of symbol 3 of an aborted job far outside the bounds at
+       the right positions, and 368 of 2,756 beats of the next DONE job with
+       an SINR about 13 times below the model's.
+   * - ``overrun``
+     - TREADY low for 1.2 slots. The job started after the release within
+       the bounds.
+     - 4 of 7,836 beats just outside the bounds.
+
+Open questions on the specification
+-----------------------------------
+
+* STATUS_BEATS is defined for DONE only. The block counts the abort beat in
+  an ABORTED job's figure, and the scoreboard accepts the data beats with or
+  without it.
+* Whether a job whose target is the slot at which the grid starts is started
+  there is not stated, so no test pushes one.
+* Which NOISE_BIAS applies to a job whose estimation runs after the next slot
+  boundary is not stated, so no test changes NOISE_BIAS with jobs in flight.
+
+Not covered here
+----------------
+
+The top-level tests do not cover two layers, cell search, tracking, PBCH and
+PDCCH output, because this release does not carry them. Coverage of the RTL's
+lines and branches is not measured by this target.
