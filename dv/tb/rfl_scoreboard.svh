@@ -259,7 +259,7 @@ class rfl_scoreboard extends rfl_beat_listener;
     endcase
     if (data == 0 || j.rx_job == null || !j.rx_job.pdsch) return;
 
-    // Values within the specification's bounds
+    // Check values against the model's bounds
     rfl_model_io::predict(refs[j.epoch], j.c, j.rx_job, j.first_ref, shift, wiener, expected);
     if (expected.size() != j.order.size())
       rfl_log::error($sformatf("%s: model predicts %0d beats, enumeration %0d", j.name(),

@@ -203,7 +203,7 @@ class rfl_test_regs extends rfl_test;
     rfl_log::finish();
   endtask
 
-  // Each invalid case of the specification, one at a time
+  // Push each invalid descriptor case once
   task descriptor_checks();
     rfl_carrier c = carrier(0, 106);
     rfl_job base, job;
