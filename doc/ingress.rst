@@ -180,7 +180,7 @@ sine and then for the cosine.
        the pair after DC removal
    * - Largest error beyond rounding, relative to ``(|I| + |Q|) 2^g / 16``,
        over every test of ``make test-ingress``
-     - ``6.5e-5``
+     - ``7.2e-5``
    * - Largest output phase error against the ideal phase at an output radius
        of 1875 LSB (``phase_s1`` of ``make test-ingress``)
      - ``3.9e-4`` rad
@@ -260,6 +260,9 @@ output is large and not saturated.
    * - ``power``
      - Short windows with frequent changes of the window setting, many
        clipped values
+   * - ``power_long``
+     - Pairs every eight cycles through windows of ``2^16`` and ``2^17``
+       pairs, with enough clipped pairs to saturate the clip count
    * - ``phase``
      - Constant-envelope input and over 5,000 frequency changes at random
        cycles, DC estimator frozen
@@ -275,4 +278,6 @@ time, the counter steps and that a soft reset leaves the unit empty.
 
 The sine interpolation rounds its product to the nearest step. A fault that
 truncates it instead stays within the error bound and is not caught by the
-unit test.
+unit test. Windows of ``2^18`` pairs and longer are started by the random
+tests but never complete within their length, so the mean of those window
+lengths is not checked.

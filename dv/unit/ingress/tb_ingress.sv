@@ -494,13 +494,13 @@ module tb_ingress;
   endfunction
 
   task automatic new_mode();
-    if (test_name == "phase") begin
+    if (test_name == "phase" || test_name == "power_long") begin
       mode = MODE_PACED;
     end else begin
       mode = rnd_range(0, 3);
     end
     mode_left = rnd_range(200, 2000);
-    paced_gap = rnd_range(DRAIN_GAP, 20);
+    paced_gap = (test_name == "power_long") ? DRAIN_GAP : rnd_range(DRAIN_GAP, 20);
     case (rnd_range(0, 3))
       0: amplitude = 200;
       1: amplitude = 2000;
@@ -609,6 +609,10 @@ module tb_ingress;
         clip_rate = 20;
         freq_rate = 5000;
       end
+      "power_long": begin
+        clip_rate = 2;
+        run_cycles = DRAIN_GAP * (3 << 16) + 20000;
+      end
       "phase": begin
         freq_rate = 60;
         run_cycles = 600000;
@@ -640,6 +644,7 @@ module tb_ingress;
     ctl_ing_dc_freeze = (test_name == "phase");
     ctl_ing_nco_freq = rnd();
     if (test_name == "power") ctl_ing_pwr_log2 = 5'd5;
+    if (test_name == "power_long") ctl_ing_pwr_log2 = 5'd16;
     cycle = 0;
     m_drop_total = 0;
     m_accept_total = 0;
@@ -663,6 +668,7 @@ module tb_ingress;
         paced_drop_base = m_drop_total;
       end
       drive_inputs();
+      if (test_name == "power_long" && windows_seen > 0) ctl_ing_pwr_log2 = 5'd17;
       model_step(cycle);
       if (cycle % 50000 == 0) begin
         $display("  cycle %0d: %0d pairs out, %0d windows, %0d drops, %0d checks", cycle,
@@ -685,6 +691,9 @@ module tb_ingress;
     if (test_name == "power" && windows_seen < 100) fail("too few power windows");
     if (test_name == "fifo" && m_drop_total < 100) fail("too few overflow drops");
     if (test_name == "phase" && freq_changes < 1000) fail("too few frequency changes");
+    if (test_name == "power_long" && (windows_seen < 2 || m_clip_seen[0] != 16'hFFFF)) begin
+      fail("long windows did not complete with a saturated clip count");
+    end
 
     $display("tb_ingress: %0d pairs out, %0d accepted, %0d dropped, %0d windows, %0d freq changes",
              outputs_seen, m_accept_total, m_drop_total, windows_seen, freq_changes);
