@@ -42,6 +42,7 @@ module rfl_ingress (
   localparam integer ING_SHIFT_MIN = 4;
   localparam integer ING_LOG2_W = 5;
   localparam integer ING_GAIN_W = 3;
+  localparam integer ING_DROPS_W = 32;
   localparam integer ING_SUM_W = 2 * RFL_IN_W + 1;
   localparam [RFL_IN_W-1:0] ING_CLIP_HIGH = 16'h7FFF;
   localparam [RFL_IN_W-1:0] ING_CLIP_LOW = 16'h8000;
@@ -121,10 +122,10 @@ module rfl_ingress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_overrun <= 1'b0;
-      ing_drops   <= 32'd0;
+      ing_drops   <= {ING_DROPS_W{1'b0}};
     end else if (srst) begin
       ing_overrun <= 1'b0;
-      ing_drops   <= 32'd0;
+      ing_drops   <= {ING_DROPS_W{1'b0}};
     end else begin
       ing_overrun <= ing_drop;
       if (ing_drop) begin
