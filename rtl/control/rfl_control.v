@@ -223,7 +223,7 @@ module rfl_control (
   reg apb_write_q;
   reg apb_addr_ok;
   reg [COEF_W-1:0] coef_state;
-  reg [31:0] coef_rdata;
+  reg [RFL_WCOEF_W-1:0] coef_rdata;
 
   wire apb_setup = apb_psel && !apb_penable;
   wire apb_access = apb_psel && apb_penable;
@@ -396,12 +396,13 @@ module rfl_control (
   wire wr_attach = reg_wr && hit_attach;
   wire push_ok = !ctl_srst && !job_full && !stg_bad;
   wire attach_ok = !ctl_srst && att_ok && !att_pd_bad;
+  wire job_push = wr_push && push_ok;
 
   rfl_control_jobs u_jobs (
       .clk                  (clk),
       .rst_n                (rst_n),
       .srst                 (ctl_srst),
-      .jb_push              (wr_push && push_ok),
+      .jb_push              (job_push),
       .jb_push_data         ({stg_pd, stg_job}),
       .jb_level             (job_level),
       .jb_full              (job_full),
@@ -612,7 +613,7 @@ module rfl_control (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_state      <= COEF_IDLE;
-      coef_rdata      <= 32'd0;
+      coef_rdata      <= {RFL_WCOEF_W{1'b0}};
       ctl_wcoef_we    <= 1'b0;
       ctl_wcoef_re    <= 1'b0;
       ctl_wcoef_addr  <= {RFL_WCOEF_AW{1'b0}};
@@ -636,7 +637,7 @@ module rfl_control (
         end
         COEF_WAIT: begin
           if (che_wcoef_rvalid) begin
-            coef_rdata <= {{(32 - RFL_WCOEF_W) {che_wcoef_rdata[RFL_WCOEF_W-1]}}, che_wcoef_rdata};
+            coef_rdata <= che_wcoef_rdata;
             coef_state <= COEF_DONE;
           end
         end
@@ -736,7 +737,7 @@ module rfl_control (
       if (hit_pwr1) apb_prdata = ing_pwr1;
       if (hit_clip) apb_prdata = {ing_clip1, ing_clip0};
       if (hit_wcoef_addr) apb_prdata = {22'd0, wcoef_addr};
-      if (hit_wcoef_data) apb_prdata = coef_rdata;
+      if (hit_wcoef_data) apb_prdata = {{(32 - RFL_WCOEF_W) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata};
       if (hit_status) apb_prdata = status_rdata;
       if (hit_status_beats) apb_prdata = status_beats_rdata;
       if (hit_stage) apb_prdata = stg_rdata;

@@ -1,0 +1,874 @@
+// Control reference model
+
+package control_model_pkg;
+
+  `include "rfl_defs.vh"
+  `include "rfl_regs.vh"
+
+  typedef bit [RFL_D_W-1:0] desc_t;
+
+  // Register access types
+  typedef enum int {
+    ACC_NONE,
+    ACC_RO,
+    ACC_RW,
+    ACC_W,
+    ACC_WRO,
+    ACC_W1C,
+    ACC_RW1S,
+    ACC_COEF
+  } access_t;
+
+  // Inputs of one cycle
+  typedef struct {
+    bit        rst_n;
+    bit        psel;
+    bit        penable;
+    bit        pwrite;
+    bit [11:0] paddr;
+    bit [31:0] pwdata;
+    bit [3:0]  pstrb;
+    bit        coef_rvalid;
+    bit [11:0] coef_rdata;
+    bit [31:0] ing_time;
+    bit        ing_overrun;
+    bit [31:0] ing_drops;
+    bit [31:0] ing_dc_est0;
+    bit [31:0] ing_dc_est1;
+    bit [31:0] ing_pwr0;
+    bit [31:0] ing_pwr1;
+    bit [15:0] ing_clip0;
+    bit [15:0] ing_clip1;
+    bit        ing_pwr_ready;
+    bit        slot_start;
+    bit [9:0]  frame;
+    bit [4:0]  slot;
+    bit [3:0]  sym;
+    bit        sym_end;
+    bit [3:0]  end_sym;
+    bit [31:0] slot_time;
+    bit        grid_run;
+    bit        grid_armed;
+    bit        grid_started;
+    bit        commit_take;
+    bit        carrier_take;
+    bit [3:0]  slip_pending;
+    bit        fft_drop;
+    bit        fft_drop_ctx;
+    bit        eq_done;
+    bit        eq_ctx;
+    bit        eq_aborted;
+    bit [15:0] eq_beats;
+    bit        eq_idle;
+  } ctl_in_t;
+
+  // Expected outputs of one cycle
+  typedef struct {
+    bit        pready;
+    bit        done;
+    bit [31:0] prdata;
+    bit        pslverr;
+    bit        irq;
+    bit        srst;
+    bit [3:0]  dc_shift;
+    bit        dc_freeze;
+    bit [2:0]  gain;
+    bit [4:0]  pwr_log2;
+    bit [31:0] nco;
+    bit        grid_start;
+    bit [31:0] grid_time;
+    bit [9:0]  grid_frame;
+    bit [4:0]  grid_slot;
+    bit        act_mu;
+    bit [6:0]  act_win;
+    bit [15:0] act_nb;
+    bit        commit_req;
+    bit [6:0]  prog_win;
+    bit        carrier_req;
+    bit        prog_mu;
+    bit        slip_req;
+    bit        slip_late;
+    bit        slot_job;
+    bit        slot_ctx;
+    bit [13:0] slot_need;
+    desc_t     ctx_desc[2];
+    bit [1:0]  ctx_valid;
+    bit [1:0]  ctx_abort;
+    bit        job_start;
+    bit        job_ctx;
+    bit        attach;
+    bit        attach_ctx;
+    bit        expire;
+    bit        expire_ctx;
+    bit        wcoef_we;
+    bit        wcoef_re;
+    bit [9:0]  wcoef_addr;
+    bit [11:0] wcoef_wdata;
+  } ctl_out_t;
+
+  // Status entry
+  typedef struct packed {
+    bit [15:0] beats;
+    bit [3:0]  code;
+    bit [7:0]  tag;
+  } entry_t;
+
+  localparam int SLOT_IDLE = 0;
+  localparam int SLOT_EVAL = 1;
+  localparam int SLOT_ACT = 2;
+  localparam int COEF_IDLE = 0;
+  localparam int COEF_WAIT = 1;
+  localparam int COEF_DONE = 2;
+  localparam int FIFO_DEPTH = 4;
+  localparam int SRST_MIN = 8;
+
+  class control_model;
+
+    // Register table
+    access_t   acc[bit [11:0]];
+    bit [31:0] fmask[bit [11:0]];
+    bit [31:0] rstval[bit [11:0]];
+
+    // Registers
+    bit [31:0] regs[bit [11:0]];
+    bit [31:0] act_carrier;
+    bit [31:0] act_window;
+    bit [31:0] act_nb;
+    bit [11:0] events;
+    bit        srst;
+    int        srst_cycles;
+    bit        commit_req;
+    bit        carrier_req;
+    bit        grid_start_p;
+    bit        slip_req_p;
+    bit        slip_late;
+    bit        we_p;
+    bit        re_p;
+    bit [9:0]  wc_addr_out;
+    bit [11:0] wc_wdata_out;
+    bit [11:0] coef_mem[768];
+    int        coef_state;
+    bit [31:0] coef_expect;
+    bit        apb_captured;
+
+    // Jobs
+    desc_t     fifo[$];
+    bit        ctx_valid[2];
+    bit        ctx_abort[2];
+    bit        ctx_abort_end[2];
+    desc_t     ctx_desc[2];
+    bit        slot_job;
+    bit        slot_ctx;
+    int        bnd_phase;
+    bit [9:0]  bnd_frame;
+    bit [4:0]  bnd_slot;
+    int        bnd_avail;
+    bit        job_start_p;
+    bit        job_ctx_p;
+    bit        attach_p;
+    bit        attach_ctx_p;
+    bit        expire_p;
+    bit        expire_ctx_p;
+
+    // Status
+    bit        hold_valid[3];
+    entry_t    hold_entry[3];
+    entry_t    sfifo[$];
+
+    // Statistics
+    int        n_start;
+    int        n_attach;
+    int        n_expire;
+    int        n_late;
+    int        n_no_ctx;
+    int        n_abort_post;
+    int        n_done_post;
+    int        n_lost;
+    int        n_posted;
+    int        n_push;
+    int        n_push_err;
+    int        n_attach_err;
+    int        n_srst;
+    int        n_commit_take;
+    int        n_carrier_take;
+    int        n_coef_read;
+
+    function new();
+      define_table();
+      reset();
+    endfunction
+
+    function void add(bit [11:0] a, access_t t, bit [31:0] m, bit [31:0] r);
+      acc[a] = t;
+      fmask[a] = m;
+      rstval[a] = r;
+    endfunction
+
+    // Register map as the specification lists it
+    function void define_table();
+      bit [31:0] pd_masks[10] = '{
+          32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_03FF, 32'h3FFF_3FFF,
+          32'h1F31_3773, 32'h0000_FFFF, 32'h0000_0777, 32'h3FFF_7F7F, 32'h3FFF_7F7F};
+      add(12'h000, ACC_RO, 0, 32'h52464C31);
+      add(12'h004, ACC_RW1S, 32'h7, 0);
+      add(12'h008, ACC_RO, 0, 0);
+      add(12'h00C, ACC_W1C, 32'hFFF, 0);
+      add(12'h010, ACC_RW, 32'hFFF, 0);
+      add(12'h014, ACC_RO, 0, 0);
+      add(12'h018, ACC_RO, 0, 0);
+      add(12'h01C, ACC_RO, 0, 0);
+      add(12'h020, ACC_RO, 0, 0);
+      add(12'h040, ACC_RW, 32'h0FFF_7F01, 32'h0000_6A00);
+      add(12'h044, ACC_RW, 32'h7F, 32'h10);
+      add(12'h048, ACC_RW, 32'hFFFF, 32'h1000);
+      add(12'h050, ACC_RW, 32'hFFFF_FFFF, 0);
+      add(12'h054, ACC_RW, 32'h03FF_001F, 0);
+      add(12'h058, ACC_WRO, 32'h3, 0);
+      add(12'h060, ACC_RO, 0, 32'h0000_6A00);
+      add(12'h064, ACC_RO, 0, 32'h10);
+      add(12'h068, ACC_RO, 0, 32'h1000);
+      add(12'h080, ACC_RW, 32'h001F_071F, 32'h000C_040A);
+      add(12'h084, ACC_RW, 32'hFFFF_FFFF, 0);
+      add(12'h088, ACC_RO, 0, 0);
+      add(12'h08C, ACC_RO, 0, 0);
+      add(12'h090, ACC_RO, 0, 0);
+      add(12'h094, ACC_RO, 0, 0);
+      add(12'h098, ACC_RO, 0, 0);
+      add(12'h0A0, ACC_RW, 32'h3FF, 0);
+      add(12'h0A4, ACC_COEF, 32'hFFF, 0);
+      add(12'h0C0, ACC_W, 0, 0);
+      add(12'h0C4, ACC_W, 32'hFF, 0);
+      add(12'h0C8, ACC_RO, 0, 0);
+      add(12'h0CC, ACC_RO, 0, 0);
+      add(12'h0D0, ACC_W, 0, 0);
+      add(12'h100, ACC_RW, 32'h03FF_1FFF, 0);
+      add(12'h104, ACC_RW, 32'h7, 0);
+      add(12'h108, ACC_RW, 32'h3FFF_1F7F, 0);
+      add(12'h10C, ACC_RW, 32'h3FFF_7F7F, 0);
+      add(12'h110, ACC_RW, 32'h3FFF_7F7F, 0);
+      for (int i = 0; i < 10; i++) begin
+        add(12'h120 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
+        add(12'h160 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
+      end
+    endfunction
+
+    function void reset();
+      regs.delete();
+      foreach (acc[a]) if (acc[a] == ACC_RW) regs[a] = rstval[a];
+      act_carrier = rstval[12'h060];
+      act_window = rstval[12'h064];
+      act_nb = rstval[12'h068];
+      events = 0;
+      srst = 0;
+      srst_cycles = 0;
+      commit_req = 0;
+      carrier_req = 0;
+      grid_start_p = 0;
+      slip_req_p = 0;
+      slip_late = 0;
+      we_p = 0;
+      re_p = 0;
+      wc_addr_out = 0;
+      wc_wdata_out = 0;
+      coef_state = COEF_IDLE;
+      coef_expect = 0;
+      apb_captured = 0;
+      foreach (coef_mem[i]) coef_mem[i] = 0;
+      fifo.delete();
+      for (int c = 0; c < 2; c++) begin
+        ctx_valid[c] = 0;
+        ctx_abort[c] = 0;
+        ctx_abort_end[c] = 0;
+        ctx_desc[c] = '0;
+      end
+      slot_job = 0;
+      slot_ctx = 0;
+      bnd_phase = SLOT_IDLE;
+      bnd_avail = 0;
+      job_start_p = 0;
+      attach_p = 0;
+      expire_p = 0;
+      for (int i = 0; i < 3; i++) hold_valid[i] = 0;
+      sfifo.delete();
+    endfunction
+
+    // Field helpers
+    function int slots_per_frame(bit [31:0] carrier);
+      return carrier[0] ? 20 : 10;
+    endfunction
+
+    function bit [31:0] strobe_mask(bit [3:0] s);
+      for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{s[b]}};
+    endfunction
+
+    function bit [31:0] merged(bit [11:0] a, bit [31:0] d, bit [3:0] s);
+      bit [31:0] m = strobe_mask(s);
+      return ((regs[a] & ~m) | (d & m)) & fmask[a];
+    endfunction
+
+    function bit pd_invalid(bit [11:0] base, int nrb);
+      bit [105:0] alloc;
+      bit [13:0] pdsym, dmsym;
+      bit [31:0] dm;
+      int port, cdm, prg, rbg;
+      bit typ;
+      alloc = {regs[base+12][9:0], regs[base+8], regs[base+4], regs[base]};
+      if (alloc == 0) return 1;
+      for (int r = nrb; r < 106; r++) if (alloc[r]) return 1;
+      pdsym = regs[base+16][13:0];
+      dmsym = regs[base+16][29:16];
+      if (pdsym == 0 || dmsym == 0) return 1;
+      if ((dmsym & ~pdsym) != 0) return 1;
+      dm = regs[base+20];
+      typ = dm[0];
+      if (dm[1]) return 1;
+      port = dm[6:4];
+      cdm = dm[13:12];
+      prg = dm[21:20];
+      rbg = dm[28:24];
+      if (!typ && port > 3) return 1;
+      if (typ && port > 5) return 1;
+      if (cdm == 0) return 1;
+      if (!typ && cdm == 3) return 1;
+      if (port / 2 >= cdm) return 1;
+      if (prg == 3) return 1;
+      if (rbg < 2 || rbg > 16) return 1;
+      return 0;
+    endfunction
+
+    function bit job_invalid();
+      bit [31:0] target = regs[12'h100];
+      bit [31:0] flags = regs[12'h104];
+      if (int'(target[12:8]) >= slots_per_frame(act_carrier)) return 1;
+      if (flags[1] && !flags[0]) return 1;
+      if (flags[0] && !flags[1] && pd_invalid(12'h120, act_carrier[14:8])) return 1;
+      return 0;
+    endfunction
+
+    function void put_pd(ref desc_t d, input bit [11:0] base);
+      bit [31:0] dm = regs[base+20];
+      bit [31:0] w = regs[base+28];
+      d[RFL_D_ALLOC_LSB+:106] = {regs[base+12][9:0], regs[base+8], regs[base+4], regs[base]};
+      d[RFL_D_PDSYM_LSB+:14] = regs[base+16][13:0];
+      d[RFL_D_DMSYM_LSB+:14] = regs[base+16][29:16];
+      d[RFL_D_DMTYPE_BIT] = dm[0];
+      d[RFL_D_LAYERS_BIT] = dm[1];
+      d[RFL_D_PORT0_LSB+:3] = dm[6:4];
+      d[RFL_D_PORT1_LSB+:3] = dm[10:8];
+      d[RFL_D_CDM_LSB+:2] = dm[13:12];
+      d[RFL_D_NSCID_BIT] = dm[16];
+      d[RFL_D_NID_LSB+:16] = regs[base+24][15:0];
+      d[RFL_D_PRG_LSB+:2] = dm[21:20];
+      d[RFL_D_RBG_LSB+:5] = dm[28:24];
+      d[RFL_D_WIN_LSB+:3] = w[2:0];
+      d[RFL_D_WLEFT_LSB+:3] = w[6:4];
+      d[RFL_D_WRIGHT_LSB+:3] = w[10:8];
+      d[RFL_D_RM0_RB0_LSB+:7] = regs[base+32][6:0];
+      d[RFL_D_RM0_NRB_LSB+:7] = regs[base+32][14:8];
+      d[RFL_D_RM0_SYM_LSB+:14] = regs[base+32][29:16];
+      d[RFL_D_RM1_RB0_LSB+:7] = regs[base+36][6:0];
+      d[RFL_D_RM1_NRB_LSB+:7] = regs[base+36][14:8];
+      d[RFL_D_RM1_SYM_LSB+:14] = regs[base+36][29:16];
+    endfunction
+
+    function desc_t staged_desc();
+      desc_t d = '0;
+      bit [31:0] t = regs[12'h100];
+      bit [31:0] f = regs[12'h104];
+      bit [31:0] s = regs[12'h108];
+      bit [31:0] c0 = regs[12'h10C];
+      bit [31:0] c1 = regs[12'h110];
+      d[RFL_D_TAG_LSB+:8] = t[7:0];
+      d[RFL_D_SLOT_LSB+:5] = t[12:8];
+      d[RFL_D_FRAME_LSB+:10] = t[25:16];
+      d[RFL_D_PDSCH_BIT] = f[0];
+      d[RFL_D_PENDING_BIT] = f[1];
+      d[RFL_D_PBCH_BIT] = f[2];
+      d[RFL_D_SSB_RB0_LSB+:7] = s[6:0];
+      d[RFL_D_SSB_NRB_LSB+:5] = s[12:8];
+      d[RFL_D_SSB_SYM_LSB+:14] = s[29:16];
+      d[RFL_D_CS0_RB0_LSB+:7] = c0[6:0];
+      d[RFL_D_CS0_NRB_LSB+:7] = c0[14:8];
+      d[RFL_D_CS0_SYM_LSB+:14] = c0[29:16];
+      d[RFL_D_CS1_RB0_LSB+:7] = c1[6:0];
+      d[RFL_D_CS1_NRB_LSB+:7] = c1[14:8];
+      d[RFL_D_CS1_SYM_LSB+:14] = c1[29:16];
+      put_pd(d, 12'h120);
+      return d;
+    endfunction
+
+    function bit d_pdsch(desc_t d);
+      return d[RFL_D_PDSCH_BIT];
+    endfunction
+
+    function bit d_pending(desc_t d);
+      return d[RFL_D_PENDING_BIT];
+    endfunction
+
+    function bit [7:0] d_tag(desc_t d);
+      return d[RFL_D_TAG_LSB+:8];
+    endfunction
+
+    // Slot distance of the specification: (current - target) mod 1024 S
+    function int slot_distance(bit [9:0] cf, bit [4:0] cs, desc_t d);
+      int s = slots_per_frame(act_carrier);
+      int period = 1024 * s;
+      int cur = int'(cf) * s + int'(cs);
+      int tgt = int'(d[RFL_D_FRAME_LSB+:10]) * s + int'(d[RFL_D_SLOT_LSB+:5]);
+      return ((cur - tgt) % period + 2 * period) % period;
+    endfunction
+
+    function bit [31:0] read_value(bit [11:0] a, ctl_in_t in);
+      entry_t h;
+      case (a)
+        12'h004: return {29'd0, grid_start_p || in.grid_armed, commit_req || carrier_req, srst};
+        12'h008:
+        return {
+          21'd0,
+          carrier_req,
+          ctx_valid[1],
+          ctx_valid[0],
+          3'(sfifo.size()),
+          3'(fifo.size()),
+          in.grid_armed,
+          in.grid_run
+        };
+        12'h00C: return {20'd0, events};
+        12'h014: return in.ing_time;
+        12'h018: return in.slot_time;
+        12'h01C: return {6'd0, in.frame, 4'd0, in.sym, 3'd0, in.slot};
+        12'h020: return in.ing_drops;
+        12'h058: return {28'd0, in.slip_pending};
+        12'h060: return act_carrier;
+        12'h064: return act_window;
+        12'h068: return act_nb;
+        12'h088: return in.ing_dc_est0;
+        12'h08C: return in.ing_dc_est1;
+        12'h090: return in.ing_pwr0;
+        12'h094: return in.ing_pwr1;
+        12'h098: return {in.ing_clip1, in.ing_clip0};
+        12'h0A4: return coef_expect;
+        12'h0C8: begin
+          if (sfifo.size() == 0) return 0;
+          h = sfifo[0];
+          return {1'b1, 19'd0, h.code, h.tag};
+        end
+        12'h0CC: begin
+          if (sfifo.size() == 0) return 0;
+          h = sfifo[0];
+          return {16'd0, h.beats};
+        end
+        default: begin
+          if (acc.exists(a) && acc[a] == ACC_RO) return rstval[a];
+          if (regs.exists(a)) return regs[a];
+          return 0;
+        end
+      endcase
+    endfunction
+
+    // One clock cycle: expected outputs from the state and this cycle's
+    // inputs, then the state of the next cycle.
+    function void cycle(ctl_in_t in, output ctl_out_t o);
+      bit access, coef_rd, stall, done, wr, rd, err;
+      bit [11:0] a;
+      bit [31:0] dm, bm;
+      access_t t;
+      bit e_eq[2], e_ab[2], e_ex[2], e_sl[2], e_any[2], drop[2];
+      entry_t e_entry[2];
+      int att_ctx;
+      bit att_accept, push_ok, pop, commit_now, srst_start;
+      bit act, late, current, free_any, act_late, act_start, act_no_ctx;
+      int free_pick, distance, pick;
+      bit post_push, post_lost;
+      bit [11:0] ev_set, ev_clr;
+      bit [31:0] carrier_new, window_new;
+      int nrb_max;
+      desc_t head, d;
+      bit srst_q;
+      int level_q;
+
+      if (!in.rst_n) reset();
+
+      // Registered outputs
+      o = '{default: 0};
+      o.irq = |(events & regs[12'h010][11:0]);
+      o.srst = srst;
+      o.dc_shift = regs[12'h080][3:0];
+      o.dc_freeze = regs[12'h080][4];
+      o.gain = regs[12'h080][10:8];
+      o.pwr_log2 = regs[12'h080][20:16];
+      o.nco = regs[12'h084];
+      o.grid_start = grid_start_p;
+      o.grid_time = regs[12'h050];
+      o.grid_frame = regs[12'h054][25:16];
+      o.grid_slot = regs[12'h054][4:0];
+      o.act_mu = act_carrier[0];
+      o.act_win = act_window[6:0];
+      o.act_nb = act_nb[15:0];
+      o.commit_req = commit_req;
+      o.prog_win = regs[12'h044][6:0];
+      o.carrier_req = carrier_req;
+      o.prog_mu = regs[12'h040][0];
+      o.slip_req = slip_req_p;
+      o.slip_late = slip_late;
+      o.slot_job = slot_job;
+      o.slot_ctx = slot_ctx;
+      if (slot_job && !ctx_abort[slot_ctx]) begin
+        d = ctx_desc[slot_ctx];
+        if (d_pending(d)) o.slot_need = 14'h3FFF;
+        else if (d_pdsch(d)) o.slot_need = d[RFL_D_PDSYM_LSB+:14] | d[RFL_D_DMSYM_LSB+:14];
+      end
+      for (int c = 0; c < 2; c++) begin
+        o.ctx_desc[c] = ctx_desc[c];
+        o.ctx_valid[c] = ctx_valid[c];
+        o.ctx_abort[c] = ctx_abort[c];
+      end
+      o.job_start = job_start_p;
+      o.job_ctx = job_ctx_p;
+      o.attach = attach_p;
+      o.attach_ctx = attach_ctx_p;
+      o.expire = expire_p;
+      o.expire_ctx = expire_ctx_p;
+      o.wcoef_we = we_p;
+      o.wcoef_re = re_p;
+      o.wcoef_addr = wc_addr_out;
+      o.wcoef_wdata = wc_wdata_out;
+
+      if (!in.rst_n) begin
+        o.pready = 0;
+        return;
+      end
+
+      srst_q = srst;
+      level_q = fifo.size();
+
+      // APB transfer of this cycle
+      access = in.psel && in.penable;
+      a = in.paddr;
+      coef_rd = access && apb_captured && !in.pwrite && a == 12'h0A4;
+      stall = access && (!apb_captured || (coef_rd && coef_state != COEF_DONE));
+      o.pready = !stall;
+      done = access && !stall;
+      o.done = done;
+      wr = done && in.pwrite;
+      rd = done && !in.pwrite;
+      bm = strobe_mask(in.pstrb);
+      dm = in.pwdata & bm;
+      t = (a[1:0] == 0 && acc.exists(a)) ? acc[a] : ACC_NONE;
+
+      // Job ends, drops and attach
+      for (int c = 0; c < 2; c++) begin
+        d = ctx_desc[c];
+        e_eq[c] = in.eq_done && in.eq_ctx == c && ctx_valid[c];
+        e_ab[c] = ctx_abort_end[c] && ctx_valid[c];
+        e_ex[c] = in.sym_end && in.end_sym == 4 && slot_job && slot_ctx == c && ctx_valid[c]
+            && d_pending(d);
+        e_sl[c] = in.slot_start && slot_job && slot_ctx == c && ctx_valid[c] && !d_pdsch(d);
+        e_any[c] = !srst && (e_eq[c] || e_ab[c] || e_ex[c] || e_sl[c]);
+        drop[c] = in.fft_drop && in.fft_drop_ctx == c && ctx_valid[c];
+        e_entry[c].tag = d_tag(d);
+        e_entry[c].beats = 0;
+        if (e_eq[c]) begin
+          e_entry[c].code = (in.eq_aborted || ctx_abort[c]) ? 3 : 0;
+          e_entry[c].beats = in.eq_beats;
+        end else if (e_ab[c]) e_entry[c].code = 3;
+        else if (e_ex[c]) e_entry[c].code = 4;
+        else e_entry[c].code = ctx_abort[c] ? 3 : 0;
+      end
+      att_ctx = -1;
+      for (int c = 1; c >= 0; c--) begin
+        if (ctx_valid[c] && d_pending(ctx_desc[c]) && !ctx_abort[c]
+            && d_tag(ctx_desc[c]) == dm[7:0] && !e_ex[c] && !drop[c])
+          att_ctx = c;
+      end
+      att_accept = !srst && att_ctx >= 0 && !pd_invalid(12'h160, act_carrier[14:8]);
+      push_ok = !srst && fifo.size() < FIFO_DEPTH && !job_invalid();
+
+      // Slot boundary step
+      act = bnd_phase == SLOT_ACT && !in.slot_start && !srst;
+      late = 0;
+      current = 0;
+      if (fifo.size() > 0) begin
+        head = fifo[0];
+        distance = slot_distance(bnd_frame, bnd_slot, head);
+        late = distance >= 1 && distance <= 512 * slots_per_frame(act_carrier) - 1;
+        current = distance == 0;
+      end
+      free_any = !ctx_valid[0] || !ctx_valid[1];
+      free_pick = !ctx_valid[0] ? 0 : 1;
+      act_late = act && late && !hold_valid[2];
+      act_start = act && !late && current && free_any;
+      act_no_ctx = act && !late && current && !free_any && !hold_valid[2];
+
+      // Status post
+      pick = -1;
+      for (int i = 2; i >= 0; i--) if (hold_valid[i]) pick = i;
+      pop = wr && t == ACC_W && a == 12'h0D0;
+      post_push = pick >= 0 && sfifo.size() < FIFO_DEPTH;
+      post_lost = pick >= 0 && sfifo.size() == FIFO_DEPTH && !pop;
+
+      // Write errors
+      err = 0;
+      srst_start = 0;
+      commit_now = 0;
+      if (wr) begin
+        case (t)
+          ACC_NONE, ACC_RO: err = 1;
+          default: ;
+        endcase
+        if (a == 12'h040) begin
+          carrier_new = merged(a, in.pwdata, in.pstrb);
+          nrb_max = carrier_new[0] ? 51 : 106;
+          if (carrier_new[14:8] == 0 || int'(carrier_new[14:8]) > nrb_max) err = 1;
+        end
+        if (a == 12'h044) begin
+          window_new = merged(a, in.pwdata, in.pstrb);
+          if (window_new > 64) err = 1;
+        end
+        if (a == 12'h0A0 && merged(a, in.pwdata, in.pstrb) > 767) err = 1;
+        if (a == 12'h004 && !dm[0] && dm[2] && (srst || in.grid_run)) err = 1;
+        if (a == 12'h0C0 && !push_ok) err = 1;
+        if (a == 12'h0C4 && !att_accept) err = 1;
+      end
+      if (rd) begin
+        err = (t == ACC_NONE);
+        o.prdata = (t == ACC_NONE || t == ACC_W) ? 0 : read_value(a, in);
+      end
+      o.pslverr = done && err;
+
+      // Events
+      ev_set = 0;
+      ev_set[0] = in.ing_overrun;
+      ev_set[1] = !srst && (drop[0] || drop[1]);
+      ev_set[2] = act_late;
+      ev_set[3] = wr && a == 12'h0C0 && !srst && fifo.size() == FIFO_DEPTH;
+      ev_set[4] = act_no_ctx;
+      ev_set[5] = wr && a == 12'h0C0 && !srst && job_invalid();
+      ev_set[6] = wr && a == 12'h0C4 && !att_accept;
+      ev_set[7] = !srst && (e_ex[0] || e_ex[1]);
+      ev_set[8] = post_push;
+      ev_set[9] = post_lost;
+      ev_set[10] = in.ing_pwr_ready;
+      ev_set[11] = in.grid_started;
+      ev_clr = (wr && !err && a == 12'h00C) ? dm[11:0] : 0;
+
+      // Statistics
+      n_start += act_start;
+      n_late += act_late;
+      n_no_ctx += act_no_ctx;
+      n_lost += post_lost;
+      n_posted += post_push;
+      if (wr && a == 12'h0C0) begin
+        if (err) n_push_err++;
+        else n_push++;
+      end
+      if (wr && a == 12'h0C4) begin
+        if (err) n_attach_err++;
+        else n_attach++;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (e_any[c] && e_ex[c] && !e_eq[c] && !e_ab[c]) n_expire++;
+        if (e_any[c] && e_entry[c].code == 3) n_abort_post++;
+        if (e_any[c] && e_entry[c].code == 0) n_done_post++;
+      end
+      n_commit_take += in.commit_take && commit_req;
+      n_carrier_take += in.carrier_take && carrier_req;
+
+      // Next state: status FIFO
+      if (srst) begin
+        sfifo.delete();
+        for (int i = 0; i < 3; i++) hold_valid[i] = 0;
+      end else begin
+        if (pop && sfifo.size() > 0) void'(sfifo.pop_front());
+        if (post_push) sfifo.push_back(hold_entry[pick]);
+        if (post_push || post_lost) hold_valid[pick] = 0;
+        for (int c = 0; c < 2; c++) begin
+          if (e_any[c]) begin
+            hold_valid[c] = 1;
+            hold_entry[c] = e_entry[c];
+          end
+        end
+        if (act_late || act_no_ctx) begin
+          hold_valid[2] = 1;
+          hold_entry[2].tag = d_tag(head);
+          hold_entry[2].code = act_late ? 1 : 2;
+          hold_entry[2].beats = 0;
+        end
+      end
+
+      // Next state: contexts
+      job_start_p = 0;
+      attach_p = 0;
+      expire_p = 0;
+      for (int c = 0; c < 2; c++) begin
+        if (srst) begin
+          ctx_valid[c] = 0;
+          ctx_abort[c] = 0;
+          ctx_abort_end[c] = 0;
+        end else if (e_any[c]) begin
+          ctx_valid[c] = 0;
+          ctx_abort[c] = 0;
+          ctx_abort_end[c] = 0;
+          if (e_ex[c]) begin
+            ctx_desc[c][RFL_D_PDSCH_BIT] = 0;
+            ctx_desc[c][RFL_D_PENDING_BIT] = 0;
+            expire_p = 1;
+            expire_ctx_p = c;
+          end
+        end else if (act_start && free_pick == c) begin
+          d = head;
+          d[RFL_D_MU_BIT] = act_carrier[0];
+          d[RFL_D_NRB_LSB+:7] = act_carrier[14:8];
+          d[RFL_D_CRB0_LSB+:12] = act_carrier[27:16];
+          ctx_desc[c] = d;
+          ctx_valid[c] = 1;
+          ctx_abort[c] = 0;
+          ctx_abort_end[c] = 0;
+          job_start_p = 1;
+          job_ctx_p = c;
+        end else begin
+          if (drop[c]) begin
+            ctx_abort[c] = 1;
+            ctx_abort_end[c] = d_pending(ctx_desc[c]);
+          end
+          if (wr && a == 12'h0C4 && att_accept && att_ctx == c) begin
+            put_pd(ctx_desc[c], 12'h160);
+            ctx_desc[c][RFL_D_PENDING_BIT] = 0;
+            attach_p = 1;
+            attach_ctx_p = c;
+          end
+        end
+      end
+
+      // Next state: owner of the slot
+      if (srst) begin
+        slot_job = 0;
+        slot_ctx = 0;
+      end else if (in.slot_start || (slot_job && e_any[slot_ctx])) begin
+        slot_job = 0;
+      end else if (act_start) begin
+        slot_job = 1;
+        slot_ctx = free_pick;
+      end
+
+      // Next state: job FIFO and boundary sequence
+      if (srst) begin
+        fifo.delete();
+        bnd_phase = SLOT_IDLE;
+        bnd_avail = 0;
+      end else begin
+        if (act_late || act_start || act_no_ctx) void'(fifo.pop_front());
+        if (wr && a == 12'h0C0 && push_ok) fifo.push_back(staged_desc());
+        if (in.slot_start) begin
+          bnd_phase = SLOT_EVAL;
+          bnd_frame = in.frame;
+          bnd_slot = in.slot;
+          bnd_avail = level_q;
+        end else if (bnd_phase == SLOT_EVAL) begin
+          bnd_phase = (bnd_avail == 0) ? SLOT_IDLE : SLOT_ACT;
+        end else if (bnd_phase == SLOT_ACT) begin
+          if (act_late) begin
+            bnd_avail--;
+            bnd_phase = SLOT_EVAL;
+          end else if (act_start || act_no_ctx || (!late && !current)) begin
+            bnd_phase = SLOT_IDLE;
+          end
+        end
+      end
+
+      // Next state: events
+      events = (events & ~ev_clr) | ev_set;
+
+      // Next state: registers
+      grid_start_p = 0;
+      slip_req_p = 0;
+      we_p = 0;
+      re_p = 0;
+      if (in.commit_take && commit_req) begin
+        act_window = regs[12'h044];
+        act_nb = regs[12'h048];
+        commit_req = 0;
+      end
+      if (in.carrier_take && carrier_req) begin
+        act_carrier = regs[12'h040];
+        carrier_req = 0;
+      end
+      if (wr && !err) begin
+        if (t == ACC_RW) regs[a] = merged(a, in.pwdata, in.pstrb);
+        if (a == 12'h004) begin
+          if (dm[0]) begin
+            if (!srst) begin
+              srst_start = 1;
+              n_srst++;
+            end
+          end else begin
+            commit_now = dm[1];
+            grid_start_p = dm[2];
+          end
+        end
+        if (a == 12'h058) begin
+          slip_req_p = (dm[0] != dm[1]) && !srst;
+          slip_late = dm[0];
+        end
+        if (a == 12'h0A4) begin
+          we_p = 1;
+          wc_addr_out = regs[12'h0A0][9:0];
+          wc_wdata_out = dm[11:0];
+          coef_mem[regs[12'h0A0]] = dm[11:0];
+          regs[12'h0A0] = (regs[12'h0A0] == 767) ? 0 : regs[12'h0A0] + 1;
+        end
+      end
+      if (srst_start) begin
+        if (commit_req) begin
+          act_window = regs[12'h044];
+          act_nb = regs[12'h048];
+        end
+        if (carrier_req) act_carrier = regs[12'h040];
+        commit_req = 0;
+        carrier_req = 0;
+      end
+      if (commit_now) begin
+        if (!in.grid_run || srst_q) begin
+          act_carrier = regs[12'h040];
+          act_window = regs[12'h044];
+          act_nb = regs[12'h048];
+          commit_req = 0;
+          carrier_req = 0;
+        end else begin
+          commit_req = 1;
+          carrier_req = 1;
+        end
+      end
+
+      // Next state: soft reset
+      if (srst_start) begin
+        srst = 1;
+        srst_cycles = 0;
+      end else if (srst) begin
+        srst_cycles++;
+        if (srst_cycles >= SRST_MIN && in.eq_idle) srst = 0;
+      end
+
+      // Next state: coefficient read
+      case (coef_state)
+        COEF_IDLE: begin
+          if (coef_rd && !srst_q) begin
+            re_p = 1;
+            wc_addr_out = regs[12'h0A0][9:0];
+            coef_expect = {{20{coef_mem[regs[12'h0A0]][11]}}, coef_mem[regs[12'h0A0]]};
+            coef_state = COEF_WAIT;
+            n_coef_read++;
+          end
+        end
+        COEF_WAIT: if (in.coef_rvalid) coef_state = COEF_DONE;
+        default: coef_state = COEF_IDLE;
+      endcase
+
+      // Next state: APB capture
+      if ((in.psel && !in.penable) || (access && !apb_captured)) apb_captured = 1;
+      else if (done) apb_captured = 0;
+    endfunction
+
+  endclass
+
+endpackage

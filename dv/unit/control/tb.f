@@ -1,0 +1,6 @@
+dv/checkers/rfl_control_checker.sv
+dv/checkers/rfl_control_bind.sv
+dv/unit/control/control_model_pkg.sv
+dv/unit/control/tb_control_pkg.sv
+-Idv/unit/control
+dv/unit/control/tb_control.sv
