@@ -133,7 +133,7 @@ Each accepted pair goes through these steps, per antenna:
    clamped to 4 to 20) the block forms the mean of ``|x - dc|^2`` and counts the
    pairs in which either input component of that antenna is -32768 or +32767.
    When a window completes, PWR0, PWR1 and CLIP take the new figures and the
-   POWER_READY event is set. A write to PWR_LOG2 starts a new window.
+   POWER_READY event is set. A change of PWR_LOG2 starts a new window.
 #. Derotation by one NCO for both antennas,
    ``y = (x - dc) * exp(-j 2 pi phi / 2^32)``, where the 32-bit phase ``phi``
    advances by NCO_FREQ after every pair. A write to NCO_FREQ changes only the
