@@ -239,10 +239,12 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
        and model
      - none
      - 8.82e-2 and 8.80e-2 over 93,500 bits
-   * - Run time of the test list on one core, sum of the CPU time that
-       Verilator reports per test
+   * - Run time of the test list on one core, tests run one after another
      - about 5 minutes
-     - about 7.5 minutes (missed)
+     - 7 minutes 15 seconds (missed)
+   * - Result of the test list
+     - every test passes
+     - 12 pass, 3 fail as listed known issues
 
 The latency cases are run with one layer because this release carries no
 second layer, so they are a lower bound on the two-layer figure the
