@@ -3,23 +3,26 @@
 #
 # A list line is "name plusargs..."; lines starting with # are skipped.
 # A line whose name ends in ":known" is a listed known issue: it runs, its
-# result is reported, and a failure does not fail the run.
+# result is reported, and a failure does not fail the run. Runs go in
+# parallel (RUN_JOBS, default the core count); STOP_ON_FAIL=1 runs them one
+# by one and stops at the first failure.
 set -u
 bin=$1
 list=$2
 out=$3
 mkdir -p "$out"
-pass=0
-fail=0
-known_fail=0
-while read -r name args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  known=0
+jobs=${RUN_JOBS:-$(nproc)}
+[[ ${STOP_ON_FAIL:-0} == 1 ]] && jobs=1
+
+run_one() {
+  local bin=$1 out=$2 line=$3
+  local name args known=0
+  read -r name args <<< "$line"
   if [[ "$name" == *:known ]]; then
     known=1
     name=${name%:known}
   fi
-  log="$out/$name.log"
+  local log="$out/$name.log" start result
   start=$(date +%s)
   # shellcheck disable=SC2086
   if timeout 900 "$bin" +verilator+rand+reset+2 $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
@@ -27,7 +30,37 @@ while read -r name args; do
   else
     result=fail
   fi
-  secs=$(( $(date +%s) - start ))
+  echo "$result $known $(( $(date +%s) - start ))" > "$out/$name.result"
+}
+export -f run_one
+
+# Collect the runs
+mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+rm -f "$out"/*.result
+if [[ $jobs == 1 ]]; then
+  for line in "${lines[@]}"; do
+    run_one "$bin" "$out" "$line"
+    name=${line%% *}; name=${name%:known}
+    read -r result known _ < "$out/$name.result"
+    if [[ ${STOP_ON_FAIL:-0} == 1 && $result == fail && $known == 0 ]]; then
+      break
+    fi
+  done
+else
+  printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$0" "$1" "$2"' "$bin" "$out" {}
+fi
+
+# Report in list order
+pass=0
+fail=0
+known_fail=0
+for line in "${lines[@]}"; do
+  name=${line%% *}
+  name=${name%:known}
+  if [[ ! -f "$out/$name.result" ]]; then
+    continue
+  fi
+  read -r result known secs < "$out/$name.result"
   if [[ $result == pass ]]; then
     pass=$((pass + 1))
     echo "PASS  $name (${secs}s)"
@@ -36,11 +69,10 @@ while read -r name args; do
     echo "KNOWN $name (${secs}s, listed known issue)"
   else
     fail=$((fail + 1))
-    echo "FAIL  $name (${secs}s), log $log"
-    tail -15 "$log" | sed 's/^/      /'
-    [[ ${STOP_ON_FAIL:-0} == 1 ]] && break
+    echo "FAIL  $name (${secs}s), log $out/$name.log"
+    tail -15 "$out/$name.log" | sed 's/^/      /'
   fi
-done < "$list"
+done
 echo "$pass passed, $fail failed, $known_fail known"
 echo "$pass $fail $known_fail" > "$out/summary"
 [[ $fail == 0 ]]
