@@ -158,12 +158,12 @@ module rfl_fft (
 
   // Symbol records, one per memory pair
 
-  reg [FFT_PAIRS-1:0] rec_busy;
-  reg [FFT_PAIRS-1:0] rec_coll;
-  reg [FFT_PAIRS-1:0] rec_xf0;
-  reg [FFT_PAIRS-1:0] rec_xf1;
-  reg [FFT_PAIRS-1:0] rec_slot;
-  reg [FFT_PAIRS-1:0] rec_ro0;
+  wire [FFT_PAIRS-1:0] rec_busy;
+  wire [FFT_PAIRS-1:0] rec_coll;
+  wire [FFT_PAIRS-1:0] rec_xf0;
+  wire [FFT_PAIRS-1:0] rec_xf1;
+  wire [FFT_PAIRS-1:0] rec_slot;
+  wire [FFT_PAIRS-1:0] rec_ro0;
   reg last_pair;
 
   reg [RFL_CTX_W-1:0] rec_ctx[0:FFT_PAIRS-1];
@@ -274,59 +274,80 @@ module rfl_fft (
   endfunction
 
   // Record state
-  integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_busy  <= {FFT_PAIRS{1'b0}};
-      rec_coll  <= {FFT_PAIRS{1'b0}};
-      rec_xf0   <= {FFT_PAIRS{1'b0}};
-      rec_xf1   <= {FFT_PAIRS{1'b0}};
-      rec_slot  <= {FFT_PAIRS{1'b0}};
-      rec_ro0   <= {FFT_PAIRS{1'b0}};
       last_pair <= 1'b0;
     end else if (srst) begin
-      rec_busy  <= {FFT_PAIRS{1'b0}};
-      rec_coll  <= {FFT_PAIRS{1'b0}};
-      rec_xf0   <= {FFT_PAIRS{1'b0}};
-      rec_xf1   <= {FFT_PAIRS{1'b0}};
-      rec_slot  <= {FFT_PAIRS{1'b0}};
-      rec_ro0   <= {FFT_PAIRS{1'b0}};
       last_pair <= 1'b0;
-    end else begin
-      if (coll_start) begin
-        last_pair <= coll_tgt;
-      end
-      for (p = 0; p < FFT_PAIRS; p = p + 1) begin
-        if (rec_replace[p]) begin
-          rec_busy[p] <= 1'b1;
-          rec_coll[p] <= 1'b1;
-          rec_xf0[p]  <= 1'b0;
-          rec_xf1[p]  <= 1'b0;
-          rec_slot[p] <= 1'b0;
-          rec_ro0[p]  <= 1'b0;
-        end else if (rec_kill[p] || rec_finish[p]) begin
-          rec_busy[p] <= 1'b0;
-          rec_coll[p] <= 1'b0;
+    end else if (coll_start) begin
+      last_pair <= coll_tgt;
+    end
+  end
+
+  generate
+    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_rec
+      reg  busy_q;
+      reg  coll_q;
+      reg  xf0_q;
+      reg  xf1_q;
+      reg  slot_q;
+      reg  ro0_q;
+      wire here_coll_end = coll_end && (last_pair == gp);
+      wire here_xf_done = seq_done && (seq_pair == gp);
+      wire here_ro_done = ro_done && (ro_pair == gp) && !ro_ant;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          busy_q <= 1'b0;
+          coll_q <= 1'b0;
+          xf0_q  <= 1'b0;
+          xf1_q  <= 1'b0;
+          slot_q <= 1'b0;
+          ro0_q  <= 1'b0;
+        end else if (srst) begin
+          busy_q <= 1'b0;
+          coll_q <= 1'b0;
+          xf0_q  <= 1'b0;
+          xf1_q  <= 1'b0;
+          slot_q <= 1'b0;
+          ro0_q  <= 1'b0;
+        end else if (rec_replace[gp]) begin
+          busy_q <= 1'b1;
+          coll_q <= 1'b1;
+          xf0_q  <= 1'b0;
+          xf1_q  <= 1'b0;
+          slot_q <= 1'b0;
+          ro0_q  <= 1'b0;
+        end else if (rec_kill[gp] || rec_finish[gp]) begin
+          busy_q <= 1'b0;
+          coll_q <= 1'b0;
         end else begin
-          if (coll_end && (last_pair == p[0])) begin
-            rec_coll[p] <= 1'b0;
+          if (here_coll_end) begin
+            coll_q <= 1'b0;
           end
-          if (seq_done && (seq_pair == p[0]) && !seq_mem[0]) begin
-            rec_xf0[p] <= 1'b1;
+          if (here_xf_done && !seq_mem[0]) begin
+            xf0_q <= 1'b1;
           end
-          if (seq_done && (seq_pair == p[0]) && seq_mem[0]) begin
-            rec_xf1[p] <= 1'b1;
+          if (here_xf_done && seq_mem[0]) begin
+            xf1_q <= 1'b1;
           end
-          if (grant[p]) begin
-            rec_slot[p] <= 1'b1;
+          if (grant[gp]) begin
+            slot_q <= 1'b1;
           end
-          if (ro_done && (ro_pair == p[0]) && !ro_ant) begin
-            rec_ro0[p] <= 1'b1;
+          if (here_ro_done) begin
+            ro0_q <= 1'b1;
           end
         end
       end
+
+      assign rec_busy[gp] = busy_q;
+      assign rec_coll[gp] = coll_q;
+      assign rec_xf0[gp]  = xf0_q;
+      assign rec_xf1[gp]  = xf1_q;
+      assign rec_slot[gp] = slot_q;
+      assign rec_ro0[gp]  = ro0_q;
     end
-  end
+  endgenerate
 
   // Record contents
   always @(posedge clk) begin

@@ -71,6 +71,9 @@ module tb_fft;
     longint   t_request;
     longint   t_grant;
     longint   unblock;
+    bit       edge_timed;
+    int       edge_offset;
+    longint   deadline;
     want_t    want;
     outcome_t outcome;
     bit       granted;
@@ -97,6 +100,9 @@ module tb_fft;
       this.outcome = OUT_NONE;
       this.unblock = 0;
       this.t_request = 0;
+      this.edge_timed = 1'b0;
+      this.edge_offset = 0;
+      this.deadline = 0;
       this.t_grant = 0;
       this.in_re = new[2 * this.n];
       this.in_im = new[2 * this.n];
@@ -691,8 +697,9 @@ module tb_fft;
              inflight[g].ctx,
              inflight[g].sym
              ));
-      end else if (cycle - 2 <= inflight[g].t_last) begin
-        fail($sformatf("slot request for symbol %0d before its window ended", inflight[g].id));
+      end else if (cycle - 1 - inflight[g].t_last < longint'(inflight[g].n / 2 * inflight[g].log2n)) begin
+        fail($sformatf("slot request for symbol %0d before its antenna 0 transform could end",
+                       inflight[g].id));
       end else if (inflight[g].t_request == 0) begin
         inflight[g].t_request = cycle - 1;
       end
@@ -766,6 +773,20 @@ module tb_fft;
   longint previous_finish = 0;
   int     written = 0;
 
+  // Time held slots from the measured slot-to-done latency of one symbol
+  bit edge_calibrated = 1'b0;
+
+  task automatic calibrate_edges(tb_symbol s);
+    longint extra = (cycle - 1 - s.t_grant) - longint'(2 * s.k);
+    edge_calibrated = 1'b1;
+    foreach (plan[i]) begin
+      if (plan[i].edge_timed) begin
+        plan[i].unblock = plan[i].deadline - longint'(2 * plan[i].k) - extra + plan[i].edge_offset;
+      end
+    end
+    $display("  slot taken to last write: 2K + %0d cycles", extra);
+  endtask
+
   task automatic finish_symbol(tb_symbol s);
     int exps[2];
     exps[0] = int'(fft_done_exp0);
@@ -790,6 +811,7 @@ module tb_fft;
     end
     written++;
     previous_finish = cycle;
+    if (s.unblock != 0 && !edge_calibrated) calibrate_edges(s);
     $display(
         "  cycle %0d: symbol %0d (slot %0d sym %0d, %0d points, NRB %0d) written, e %0d/%0d: %s",
         cycle, s.id, s.slot, s.sym, s.n, s.nrb, exps[0], exps[1], s.what);
@@ -929,39 +951,73 @@ module tb_fft;
         // Ready withheld for a while, yet the slot comes before the deadline
         for (int i = 0; i < plan.size(); i++) begin
           tb_symbol late = needed_after(i, 2);
-          if (plan[i].needed && late != null && (i % 3) == 1) begin
+          if (!plan[i].needed || late == null) continue;
+          if (plan[i+1].ctx != plan[i].ctx && plan[i+1].needed) begin
+            // The next symbol is discarded in collection, so the window after
+            // it takes the freed memories and the held symbol keeps its own
+            tb_symbol next = plan[i+1];
+            tb_symbol third = needed_after(i, 3);
+            add_action(next.t[next.n/2], ACT_ABORT, next.ctx, 0, 0);
+            add_action(next.t[next.n/2] + 200, ACT_UNABORT, next.ctx, 0, 0);
+            next.want = WANT_DISCARDED;
+            plan[i].unblock = third.t_first - 4000;
+            i++;
+          end else if ((i % 3) == 1) begin
             plan[i].unblock = late.t_first - 4000;
           end
         end
       end
       "hold_late": begin
         // No slot before the window that needs the memories: dropped
+        bit aborted_once = 1'b0;
         for (int i = 0; i < plan.size(); i++) begin
           tb_symbol late = needed_after(i, 2);
-          if (plan[i].needed && late != null && (i % 4) == 1) begin
+          if (!plan[i].needed || late == null) continue;
+          if (!aborted_once && late.ctx != plan[i].ctx && plan[i+1].ctx == plan[i].ctx &&
+              plan[i+1].needed) begin
+            // Job aborted in the very cycle the deadline is decided: discarded, no drop
+            plan[i].unblock = late.t_first + 500;
+            add_action(late.t_first + 1, ACT_ABORT, plan[i].ctx, 0, 0);
+            add_action(late.t_first + 200, ACT_UNABORT, plan[i].ctx, 0, 0);
+            plan[i].want = WANT_DISCARDED;
+            plan[i+1].want = WANT_DISCARDED;
+            aborted_once = 1'b1;
+            i++;
+          end else if ((i % 4) == 1) begin
             plan[i].unblock = late.t_first + 500;
             plan[i].want = WANT_DROPPED;
           end
         end
       end
       "hold_edge": begin
-        // Slot taken shortly before the deadline: written, the new window dropped
+        // Slot taken shortly before the deadline: written, the new window dropped.
+        // After the first, the slot is timed so that the last write ends one
+        // cycle before, in or one cycle after the cycle the deadline is decided.
+        int timed = 0;
         for (int i = 0; i < plan.size(); i++) begin
           tb_symbol late = needed_after(i, 2);
           if (plan[i].needed && late != null && (i % 5) == 1) begin
             plan[i].unblock = late.t_first - 300;
             late.want = WANT_DROPPED;
+            if (timed > 0) begin
+              plan[i].edge_timed = 1'b1;
+              plan[i].edge_offset = (timed % 3) - 1;
+              plan[i].deadline = late.t_first + 1;
+              late.want = (plan[i].edge_offset > 0) ? WANT_DROPPED : WANT_WRITTEN;
+            end
+            timed++;
           end
         end
       end
       "abort": begin
-        // Abort at window start, in collection, in the transform, while holding and after the slot
+        // Abort at window start, in collection, in the transform, while holding, after the slot
+        // and in the cycle the slot is taken
         int step = 0;
         foreach (plan[i]) begin
           if (plan[i].needed) begin
             tb_symbol s = plan[i];
             longint   at = 0;
-            case (step % 6)
+            case (step % 7)
               1: at = s.t_first - 20;
               2: at = s.t[s.n/2];
               3: at = s.t_last + 4000;
@@ -970,12 +1026,16 @@ module tb_fft;
                 at = s.t_last + 20000;
               end
               5: at = s.t_last + ((s.mu == 0) ? 15000 : 8000);
+              6: begin
+                s.unblock = s.t_last + 20000;
+                at = s.t_last + 20000;
+              end
               default: at = 0;
             endcase
             if (at != 0) begin
               add_action(at, ACT_ABORT, s.ctx, 0, 0);
               add_action(at + 200, ACT_UNABORT, s.ctx, 0, 0);
-              s.want = (step % 6 == 5) ? WANT_WRITTEN : WANT_DISCARDED;
+              s.want = (step % 7 >= 5) ? WANT_WRITTEN : WANT_DISCARDED;
             end
             step++;
           end
@@ -1028,7 +1088,7 @@ module tb_fft;
               actions.push_back(a);
               // Symbols that may still be in flight at the reset
               foreach (plan[j]) begin
-                if (plan[j].t_first < a.at && plan[j].t_last > a.at - 70000)
+                if (plan[j].t_first < a.at && plan[j].t_last > a.at - 40000)
                   plan[j].want = WANT_ANY;
               end
             end

@@ -1,0 +1,307 @@
+FFT
+===
+
+The FFT unit (``rfl_fft``) turns the window samples of every needed OFDM
+symbol into the carrier's subcarriers for both antennas and writes them into an
+RE-buffer slot, with one block exponent per antenna. It holds four data
+memories of 2048 words of 24 bits (12-bit I and Q). Two of them collect the
+current symbol, one per antenna, while the other two hold the previous symbol
+and are transformed, antenna 0 then antenna 1, by one radix-2 butterfly with
+one registered complex multiplier. The roles of the two memory pairs swap from
+window to window. Transforms are 2048 points at 15 kHz and 1024 points at
+30 kHz, in place and by decimation in frequency, so the results lie in
+bit-reversed address order and the readout visits bit-reversed addresses to
+deliver subcarriers in natural order.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Width
+     - Function
+   * - ``sym_win_valid``, ``sym_win_idx``, ``sym_win_first``, ``sym_win_last``
+     - 1, 11, 1, 1
+     - Window sample strobe, its index 0 to N-1, and the window ends
+   * - ``sym_win_a0``, ``sym_win_a1``
+     - 24, 24
+     - Samples of antennas 0 and 1, ``{Q[11:0], I[11:0]}``
+   * - ``sym_win_sym``, ``sym_win_slot``, ``sym_win_ctx``, ``sym_win_mu``
+     - 4, 5, 1, 1
+     - Symbol number, slot number, job context and numerology of the window
+   * - ``ctl_ctx_desc``, ``ctl_ctx_abort``
+     - 722, 2
+     - Both context descriptors and their abort flags. The unit reads the slot
+       (``RFL_D_SLOT_LSB``) and NRB (``RFL_D_NRB_LSB``) fields
+   * - ``fft_slot_req``, ``fft_slot_ctx``, ``fft_slot_sym``
+     - 1, 1, 4
+     - RE-buffer slot request and the symbol it is for
+   * - ``buf_slot_ready``, ``buf_slot_id``
+     - 1, 2
+     - Slot offer. A slot is taken in a cycle where request and ready are high
+   * - ``fft_wr_valid``, ``fft_wr_slot``, ``fft_wr_ant``, ``fft_wr_sc``,
+       ``fft_wr_data``
+     - 1, 2, 1, 11, 24
+     - One subcarrier word per cycle into the taken slot
+   * - ``fft_sym_done``, ``fft_done_slot``, ``fft_done_exp0``,
+       ``fft_done_exp1``
+     - 1, 2, 4, 4
+     - Symbol complete, with its slot and the exponents of antennas 0 and 1
+   * - ``fft_drop``, ``fft_drop_ctx``
+     - 1, 1
+     - A symbol was dropped for want of a slot, with its context
+
+Symbol flow
+-----------
+
+A window sample is written into its memory pair two cycles after it arrives,
+at address ``sym_win_idx``. The pair for a new window is chosen on its first
+sample: a free pair if there is one, otherwise the pair of the older symbol in
+flight. Samples may arrive as often as every eight cycles.
+
+Three cycles after the last sample the transform of antenna 0 starts, followed
+by antenna 1. When antenna 0 is done, the unit raises ``fft_slot_req`` for the
+symbol. Once the slot is taken, antenna 0 is read out while antenna 1 is being
+transformed, and antenna 1 follows as soon as both its transform and the
+antenna-0 readout have finished. The writes carry subcarrier ``k`` from 0 to
+``K-1`` with ``K = 12*NRB``, antenna 0 first, one per cycle. Subcarrier ``k`` is
+FFT bin ``(k - K/2) mod N``, so ``k = K/2`` is the DC bin. NRB is taken from
+the context descriptor at the window's first sample. ``fft_sym_done`` pulses
+one cycle after the last write.
+
+Symbols are handled in window order. A slot is requested for the oldest
+symbol that has none, and the readout serves the oldest symbol with a slot.
+``fft_slot_req`` stays high, with ``fft_slot_ctx`` and ``fft_slot_sym`` stable,
+until the slot is taken or the symbol is dropped or discarded, and it is low
+for at least one cycle after each slot taken. The request does not depend on
+``buf_slot_ready``.
+
+Holding, drops and discards
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When no slot is offered, the symbol is held in its memories and the next
+symbol is transformed meanwhile. A held symbol is dropped when the first
+sample of a window arrives that needs its memory pair. Then ``fft_drop`` pulses
+two cycles after that sample with the symbol's context, and the pair collects
+the new window. If the older symbol has already taken its slot and is still
+being written at that moment, it keeps its memories and the new window is
+dropped instead, with ``fft_drop`` naming the new window's context. This
+happens only when a slot is taken within about ``2*K`` cycles of the deadline,
+or at a change of numerology (see below). Control aborts the job named by
+``fft_drop``.
+
+A symbol is discarded silently, without a slot request or a drop, when its
+context is aborted (``ctl_ctx_abort``) or stale (the descriptor's slot field no
+longer equals the symbol's slot number). This is checked at the window's
+first sample, in which case the window is not collected, and in every cycle
+after it until the symbol takes a slot. A slot taken in the same cycle wins,
+and a symbol with a slot is always written completely and ends with
+``fft_sym_done``.
+
+Change of numerology
+~~~~~~~~~~~~~~~~~~~~
+
+A 2048-point symbol takes about 24,000 cycles from its last sample to its last
+write, but after a change to 30 kHz the window after next starts about 17,800
+cycles after that last sample. So when the last 15 kHz symbol and the first
+two 30 kHz symbols are all needed, the second 30 kHz window is dropped and
+its job aborted. The change in the other direction loses nothing. The unit
+test keeps this case as a known issue (``change_s5``).
+
+Memories and bank schedule
+--------------------------
+
+Each memory is four one-port banks of 512 x 24 bits (``rfl_ram_sp``). Address
+``x`` lives in bank ``{^x, ^(x & 11'h555)}`` (parity of all bits, parity of the
+even bits) at bank address ``x[10:2]``.
+
+A butterfly of stage bit ``b`` reads ``x`` and ``x + 2^b``. The two words sit
+in a pair of banks fixed by the parity of the even address bits when ``b`` is
+odd, and of the odd address bits when ``b`` is even. The sequencer counts
+butterflies with ``c`` and steers ``c[0]`` onto address bit 0 (``b`` odd) or
+bit 1 (``b`` even), so consecutive butterflies alternate between the two bank
+pairs. Writeback follows the read by 7 cycles, an odd number, so the two reads
+and two writebacks of every cycle fall in four different banks. Each stage
+ends with a bubble of 7 cycles, which also lets the last writes of a stage
+land before the next stage reads. An N-point transform therefore takes
+``log2(N) * (N/2 + 7)`` cycles, 11,341 for 2048 points and 5,190 for 1024.
+
+Collection, transform and readout never share a memory.
+
+Butterfly and twiddles
+----------------------
+
+Stage ``s`` (span ``h = N/2^(s+1)``) replaces ``a = X[x]`` and ``b = X[x+h]``
+by ``a + b`` and ``(a - b) W``, with ``W = exp(-j 2 pi t / 2048)`` and
+``t = ((x mod h) * 2^s) * (2048/N)``. The pipeline is: read, operand
+registers, sum and difference (13 bits), four 13 x 13 products, the two sums
+of products, scaling, rounding and writeback. These are the unit's four real
+multipliers.
+
+The twiddles come from a generated table (``rfl_fft_twiddle_rom``, written by
+``scripts/gen_fft_twiddle.py``) of 256 entries of 24 bits, cos and sin of
+``2 pi r/2048`` for ``r`` from 0 to 255, each ``round(2048 * value)`` as an
+unsigned 12-bit number. The other octants of the half circle follow by
+symmetry. The two angles the table cannot reach, ``pi/4`` and ``3 pi/4``, use
+1448 for both parts. The multiplier sees signed 13-bit values from -2048 to 2048.
+
+Block floating point
+--------------------
+
+Every transform has its own exponent. A stored word ``v`` with exponent ``e``
+stands for ``v * 2^e`` of the unnormalized DFT of the 12-bit input samples.
+
+Each stage is scaled by ``2^-d``, where ``d`` depends on the peak ``P`` of the
+stage's input. ``P`` is the bitwise OR of ``|v|`` over all I and Q parts, with
+``|v|`` taken as ``-v-1`` for negative ``v``. For stage 0 it is gathered while
+the window is collected, for later stages while the previous stage writes
+back. ``d`` is the position of the highest set bit of ``P`` minus 8, and -8 for
+``P = 0``, so ``d`` runs from -8 to 2 and the scaled peak lies in [256, 512].
+Because a radix-2 stage grows a part by at most ``2 sqrt(2)``, no stored word
+ever exceeds 1,449 in magnitude, so there is no overflow and no saturation.
+A negative ``d`` is an exact left shift, so inputs a few LSB in size keep
+their precision through the transform.
+
+Both outputs of a butterfly carry 11 fraction bits before scaling, the sum
+shifted up and the rotated difference from the 2^11 twiddles. The scaling by
+``2^-(11+d)`` rounds half to even.
+
+The exponent ``E`` is the sum of the stage values ``d``. It is at most 13.
+When ``E`` is negative the readout rounds the words by ``2^E`` (half to even,
+with the shift limited to 15) and reports ``e = 0``. Otherwise it reports
+``e = E``.
+
+Accuracy
+~~~~~~~~
+
+Every stage adds rounding noise of at most half an LSB of its own scale, the
+twiddles are within 2^-12 of exact, and the normalization keeps each stage's
+peak between 256 and 1,449, so each stage's noise is small against the signal
+it carries. The unit is specified to the following bound, which the unit test
+checks on every written subcarrier against an exact DFT:
+
+* every I and Q part is within ``2^-7 * 2^(11+e)`` of the exact value (2^-7 of
+  the output full scale), and
+* the RMS error over the carrier's subcarriers is at most 2^-6 of their RMS
+  value plus ``2^e``, one LSB of the output.
+
+The worst cases measured by ``make test-fft`` are listed under Verification.
+
+Resets
+------
+
+``srst`` and ``rst_n`` clear every symbol in flight and all control state: the
+memory-pair records, the slot request, the sequencer and the readout. The
+memories and data registers keep their contents, which no later symbol reads
+before writing. A window whose first sample arrives in the first cycle after a
+reset is collected.
+
+Area
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Item
+     - Count
+     - Budget
+   * - Real multipliers, both operands 12 bits or wider (13 x 13)
+     - 4
+     - 4
+   * - Data memories, 16 banks of 512 x 24 bits
+     - 196,608 bits
+     - 196,608 bits
+   * - Twiddle table, 256 x 24 bits
+     - 6,144 bits
+     - 6,144 bits
+
+Transform sequencer
+-------------------
+
+The transform sequencer (``rfl_fft_seq``) takes a request naming a memory,
+``log2 N`` and the input peak, runs the stages and returns the exponent. The
+symbol records in ``rfl_fft`` are its only source of requests today. A
+request can be aborted, which also cancels the writebacks in flight.
+
+Verification
+------------
+
+``make test-fft`` builds ``tb_fft`` with the bound checker ``rfl_fft_checker``
+and runs the tests below. The testbench drives windows the way symbol timing
+does: pairs arrive every 15 cycles on average with jitter, never closer than 8
+cycles, and windows are separated by the CP of the next symbol (144 or 160
+samples at 15 kHz, 72 or 88 at 30 kHz, long on symbols 0 and 7 at 15 kHz and
+symbol 0 at 30 kHz). It models the buffers' slot offer with holds and release
+delays, and the control's descriptors and aborts.
+
+Its own reference model follows the symbol flow above one cycle behind the
+unit, using only the unit's ports. It predicts every drop and discard, checks
+every slot request and every drop pulse, and checks that each needed window
+ends written, dropped or discarded as the test expects. Every written word is
+compared with a bit-exact model of the arithmetic above and, through its
+exponent, with an exact DFT in real arithmetic against the accuracy bound.
+Every subcarrier must be written exactly once and into the slot its symbol
+took.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``random15``, ``random30``
+     - Back-to-back symbols of one size, random, tiny and tone inputs, NRB
+       106, 51 and 24
+   * - ``directed15``, ``directed30``
+     - Tones at the carrier edges, at DC and outside the carrier, impulses,
+       constant -2048, zero, tiny and full-scale inputs, NRB 106, 51 and 1
+   * - ``nrb``, ``sizes``
+     - NRB 1, 24, 51 and 106, both sizes back to back with long and normal CPs
+   * - ``hold_ok``, ``hold_late``, ``hold_edge``
+     - Slot withheld until before the deadline (written), past it (dropped,
+       and once aborted in the deadline cycle) and until just before it
+       (written, the new window dropped)
+   * - ``abort``, ``stale``
+     - Abort or context reuse at window start, in collection, in the transform,
+       while held, in the cycle the slot is taken and after it
+   * - ``srst``, ``reset``
+     - Soft or hardware resets before a window, in collection and in the
+       transform, with a window in the first cycle after the reset
+   * - ``random_ready``
+     - Random slot offers, long slot use and random holds
+   * - ``change`` (known issue)
+     - A 15 kHz slot ending with needed symbols, followed by 30 kHz symbols 0
+       and 1
+
+The checker asserts that no bank sees two accesses in one cycle and that each
+memory has one owner, that a slot request is held until it is taken or its
+symbol is dropped or discarded, that slots are taken free and written only
+while taken, that every subcarrier of a slot is written once and each
+antenna exactly ``K`` times, that the exponents stay within 13, that drops
+follow a window's first sample, and the window protocol.
+
+Results of ``make test-fft``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Plan
+   * - Busy cycles per 15 kHz symbol, NRB 106, last sample to last write
+     - 23,966
+     - about 23,900
+   * - Busy cycles per 30 kHz symbol, NRB 51, last sample to last write
+     - 11,004
+     - about 11,000
+   * - Worst error of a part, fraction of full scale
+     - 2.4e-3
+     - 7.8e-3 (bound)
+   * - Worst RMS error, fraction of its bound
+     - 0.38
+     - 1 (bound)
