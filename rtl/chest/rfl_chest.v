@@ -389,9 +389,6 @@ module rfl_chest (
   wire ip_nz_ren;
   wire [NZ_AW-1:0] ip_nz_addr;
   wire [NZ_W-1:0] nz_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire nz_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rfl_chest_noise u_noise (
       .clk               (clk),
@@ -408,7 +405,6 @@ module rfl_chest (
       .che_job_bias      (job_bias),
       .che_job_pexp      (job_pexp_max),
       .che_nz_done       (nz_done),
-      .che_nz_busy       (nz_busy),
       .che_ip_nz_ren     (ip_nz_ren),
       .che_ip_nz_addr    (ip_nz_addr),
       .che_nz_rdata      (nz_rdata)

@@ -15,7 +15,6 @@ module rfl_chest_noise (
     che_job_bias,
     che_job_pexp,
     che_nz_done,
-    che_nz_busy,
     che_ip_nz_ren,
     che_ip_nz_addr,
     che_nz_rdata
@@ -73,7 +72,6 @@ module rfl_chest_noise (
   input wire [15:0] che_job_bias;
   input wire [PEXP_W-1:0] che_job_pexp;
   output reg che_nz_done;
-  output wire che_nz_busy;
   input wire che_ip_nz_ren;
   input wire [NZ_AW-1:0] che_ip_nz_addr;
   output wire [NZ_W-1:0] che_nz_rdata;
@@ -169,7 +167,6 @@ module rfl_chest_noise (
   reg fin_zero;
 
   assign fifo_pop = (fin_state == ST_IDLE) && fifo_valid;
-  assign che_nz_busy = fifo_valid || (fin_state != ST_IDLE) || acc_open;
 
   // The mantissa keeps 15 bits from the leading one down, and a group of
   // 16 RBs reaches the table through the low four bits of its count

@@ -9,6 +9,8 @@ module tb_chest;
   localparam int NSLOT = 4;
   localparam int NCOEF = 768;
   localparam int MAXPIL = 318;
+  // A coefficient of set 2, which is never an identity set
+  localparam int COEF_PROBE = 2 * 96 + 5;
   localparam int WATCHDOG = 200000;
   localparam real SQRT2 = 1.4142135623730951;
   // Largest noise value: mantissa 32767 at exponent 31
@@ -187,6 +189,8 @@ module tb_chest;
   int force_cdm;
   int force_prg;
   int force_pattern;
+  int nrb_max;
+  bit one_set;
   int coef_mode;
   int errors;
   int checks;
@@ -356,6 +360,7 @@ module tb_chest;
     bit abort_job;
     int abort_delay;
     bit no_res;
+    bit stream_abort;
     bit stream_done;
 
     function int lambda();
@@ -833,6 +838,7 @@ module tb_chest;
     j.wright = $urandom_range(0, 7);
     j.bias = $urandom_range(2048, 12288);
     j.nrb = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 24) : $urandom_range(24, RFL_RB_MAX);
+    if (j.nrb > nrb_max) j.nrb = $urandom_range(1, nrb_max);
     j.crb0 = $urandom_range(0, 274 - j.nrb);
     foreach (j.alloc[r]) j.alloc[r] = 1'b0;
     pattern = (force_pattern >= 0) ? force_pattern : $urandom_range(0, 6);
@@ -1089,6 +1095,7 @@ module tb_chest;
   int ctx_busy[RFL_NCTX];
   int dmrs_jobs;
   int dmrs_aborted;
+  int last_dmrs_cycles;
 
   task automatic run_dmrs(job_c j, dmrs_c d);
     int waited;
@@ -1124,6 +1131,7 @@ module tb_chest;
     end
     last_progress = cycle;
     seq_expect_valid = 1'b0;
+    last_dmrs_cycles = waited;
     if (ctl_ctx_abort[j.ctx] || (j.abort_job && waited >= j.abort_delay)) begin
       d.aborted = 1'b1;
       ctl_ctx_abort[j.ctx] <= 1'b1;
@@ -1162,10 +1170,12 @@ module tb_chest;
   // RE streams
   task automatic push_items(job_c j);
     item_c it;
+    int first_item;
     int nsym;
     bit aborted;
     dmrs_c used[$];
     aborted = 1'b0;
+    first_item = drive_q.size();
     foreach (j.dm[k]) if (j.dm[k].aborted) aborted = 1'b1;
     it = new();
     it.ctx = j.ctx;
@@ -1265,6 +1275,26 @@ module tb_chest;
       end
     end
     drive_q[drive_q.size()-1].last = 1'b1;
+
+    // An abort in the middle of the stream: the REs stop and the closing
+    // marker frees the set
+    if (j.stream_abort && j.dm.size() == 1) begin
+      int keep;
+      keep = $urandom_range(0, drive_q.size() - first_item);
+      while (drive_q.size() > first_item + keep) void'(drive_q.pop_back());
+      if (drive_q.size() > first_item) begin
+        drive_q[drive_q.size()-1].last = 1'b0;
+        drive_q[drive_q.size()-1].set_last = 1'b0;
+      end
+      it = new();
+      it.kind = 1'b1;
+      it.abort = 1'b1;
+      it.ctx = j.ctx;
+      it.sym = 13;
+      it.set = j.dm[0].set;
+      it.set_last = 1'b1;
+      drive_q.push_back(it);
+    end
   endtask
 
   task automatic stream_thread();
@@ -1295,7 +1325,7 @@ module tb_chest;
     for (int id = 0; id < jobs_total; id++) begin
       job_c j;
       j = new_job(id);
-      n_dm = ($urandom_range(0, 4) == 0 && test_name != "abort") ? 2 : 1;
+      n_dm = ($urandom_range(0, 4) == 0 && test_name != "abort" && !one_set) ? 2 : 1;
       for (int k = 0; k < n_dm; k++) begin
         dmrs_c d;
         d = new();
@@ -1315,6 +1345,7 @@ module tb_chest;
         default: j.abort_delay = $urandom_range(1500, 3500);
       endcase
       j.no_res = ($urandom_range(0, 19) == 0);
+      j.stream_abort = (test_name == "abort") && !j.abort_job && ($urandom_range(0, 1) == 1);
       jobs.push_back(j);
     end
   endtask
@@ -1325,7 +1356,7 @@ module tb_chest;
   task automatic assign_sets();
     foreach (jobs[i]) foreach (jobs[i].dm[k]) begin
       jobs[i].dm[k].set = set_rr;
-      set_rr = (set_rr + 1) % NSET;
+      if (!one_set) set_rr = (set_rr + 1) % NSET;
     end
   endtask
 
@@ -1390,6 +1421,8 @@ module tb_chest;
     join
     n = items_sent - n_before;
     full_items = 1'b0;
+    $display("DMRS JOB type %0d: %0d pilots per antenna, %0d cycles from job taken to done", dtype + 1, d.npil,
+             last_dmrs_cycles);
     t0 = first_take_cycle;
     t1 = last_out_cycle;
     per_re = real'(t1 - t0) / real'(n);
@@ -1421,13 +1454,18 @@ module tb_chest;
     buf_che_valid <= 1'b0;
     ctl_ctx_abort <= '0;
     repeat ($urandom_range(3, 12)) @(posedge clk);
+    // The register port keeps working through a soft reset
+    if (!hard) begin
+      coef[COEF_PROBE] = $urandom_range(0, 600) - 300;
+      coef_write(COEF_PROBE, coef[COEF_PROBE]);
+    end
     reset_models();
     if (hard) rst_n <= 1'b1;
     else srst <= 1'b0;
     // First cycle after the reset: both input ports take a transfer and a
     // coefficient read is answered
     ctl_wcoef_re <= 1'b1;
-    ctl_wcoef_addr <= 10'd5;
+    ctl_wcoef_addr <= COEF_PROBE;
     @(posedge clk);
     ctl_wcoef_re <= 1'b0;
     checks += 2;
@@ -1436,7 +1474,7 @@ module tb_chest;
     repeat (3) @(posedge clk);
     checks++;
     if (!che_wcoef_rvalid) fail("coefficient read in the first cycle after reset not answered");
-    else if (!hard && sext(int'(che_wcoef_rdata), 12) != coef[5]) fail("coefficient lost in soft reset");
+    else if (!hard && sext(int'(che_wcoef_rdata), 12) != coef[COEF_PROBE]) fail("coefficient lost in soft reset");
     if (hard) load_coefficients();
     coef_poke_en = 1'b1;
   endtask
@@ -1454,6 +1492,8 @@ module tb_chest;
     if (!$value$plusargs("CDM=%d", force_cdm)) force_cdm = 0;
     if (!$value$plusargs("PRG=%d", force_prg)) force_prg = -1;
     if (!$value$plusargs("PATTERN=%d", force_pattern)) force_pattern = -1;
+    if (!$value$plusargs("NRBMAX=%d", nrb_max)) nrb_max = RFL_RB_MAX;
+    one_set = $test$plusargs("ONESET");
     if (!$value$plusargs("COEF=%d", coef_mode)) coef_mode = 0;
     if (!$value$plusargs("SIGMA=%f", noise_sigma)) noise_sigma = 20.0;
     if (!$value$plusargs("AMPMIN=%f", amp_min)) amp_min = 150.0;
