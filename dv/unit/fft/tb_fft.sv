@@ -936,6 +936,7 @@ module tb_fft;
       "hold_ok", "hold_late", "hold_edge": begin
         add_slot(1, 5, 51, 14'h3FFF, 1'b0);
         add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+        add_slot(1, 7, 24, 14'h3FFE, 1'b0);
       end
       default: begin
         add_slot(0, 4, 106, 14'h3FFF, 1'b0);
@@ -983,7 +984,7 @@ module tb_fft;
             plan[i+1].want = WANT_DISCARDED;
             aborted_once = 1'b1;
             i++;
-          end else if ((i % 4) == 1) begin
+          end else if ((i % 4) == 1 || late.ctx != plan[i].ctx) begin
             plan[i].unblock = late.t_first + 500;
             plan[i].want = WANT_DROPPED;
           end
@@ -994,9 +995,16 @@ module tb_fft;
         // After the first, the slot is timed so that the last write ends one
         // cycle before, in or one cycle after the cycle the deadline is decided.
         int timed = 0;
+        int last = -10;
         for (int i = 0; i < plan.size(); i++) begin
           tb_symbol late = needed_after(i, 2);
-          if (plan[i].needed && late != null && (i % 5) == 1) begin
+          if (!plan[i].needed || late == null || i < last + 4) continue;
+          if (late.ctx != plan[i].ctx) begin
+            plan[i].unblock = late.t_first - 300;
+            late.want = WANT_DROPPED;
+            last = i;
+          end else if ((i % 5) == 1) begin
+            last = i;
             plan[i].unblock = late.t_first - 300;
             late.want = WANT_DROPPED;
             if (timed > 0) begin
