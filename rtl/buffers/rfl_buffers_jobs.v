@@ -168,10 +168,10 @@ module rfl_buffers_jobs (
     end
   end
 
-  assign buf_ana_need = buf_job_act & ~desc_pending & ~ctl_ctx_abort;
+  assign buf_ana_need  = buf_job_act & ~desc_pending & ~ctl_ctx_abort;
   assign buf_ana_clear = job_start | job_attach | job_expire;
-  assign buf_job_hold = ~buf_ana_done;
-  assign buf_job_live = buf_job_act & ~ctl_ctx_abort;
+  assign buf_job_hold  = ~buf_ana_done;
+  assign buf_job_live  = buf_job_act & ~ctl_ctx_abort;
 
   // Job queue in start order
   reg [RFL_CTX_W-1:0] queue_ctx[0:RFL_NCTX-1];
@@ -233,7 +233,9 @@ module rfl_buffers_jobs (
     end
   endfunction
 
-  wire [RFL_BSLOT_W:0] data_slot = find_slot(head, next_sym, buf_slot_state, buf_slot_ctx, buf_slot_sym);
+  wire [RFL_BSLOT_W:0] data_slot = find_slot(
+      head, next_sym, buf_slot_state, buf_slot_ctx, buf_slot_sym
+  );
 
   // Estimate set table
   reg [SET_STATE_W-1:0] set_state[0:RFL_NESET-1];
@@ -305,8 +307,12 @@ module rfl_buffers_jobs (
       end
     end
   end
-  wire [RFL_BSLOT_W:0] dm_slot = find_slot(dm_ctx, dm_sym, buf_slot_state, buf_slot_ctx, buf_slot_sym);
-  wire [SYM_SPAN-1:0] dm_user = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_ana_user[dm_ctx*RFL_NSYM+:RFL_NSYM]};
+  wire [RFL_BSLOT_W:0] dm_slot = find_slot(
+      dm_ctx, dm_sym, buf_slot_state, buf_slot_ctx, buf_slot_sym
+  );
+  wire [SYM_SPAN-1:0] dm_user = {
+    {(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_ana_user[dm_ctx*RFL_NSYM+:RFL_NSYM]
+  };
 
   wire dm_load = (head_dm_go || second_dm_go) && dm_slot[RFL_BSLOT_W] && free_set_ok &&
       (!buf_che_valid || che_buf_ready);
@@ -352,7 +358,7 @@ module rfl_buffers_jobs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_job_act <= {RFL_NCTX{1'b0}};
-      queue_cnt <= {QCNT_W{1'b0}};
+      queue_cnt   <= {QCNT_W{1'b0}};
       for (ctx = 0; ctx < RFL_NCTX; ctx = ctx + 1) begin
         queue_ctx[ctx] <= {RFL_CTX_W{1'b0}};
         dm_sent[ctx]   <= {RFL_NSYM{1'b0}};
@@ -360,7 +366,7 @@ module rfl_buffers_jobs (
       head_done <= {RFL_NSYM{1'b0}};
     end else if (srst) begin
       buf_job_act <= {RFL_NCTX{1'b0}};
-      queue_cnt <= {QCNT_W{1'b0}};
+      queue_cnt   <= {QCNT_W{1'b0}};
       for (ctx = 0; ctx < RFL_NCTX; ctx = ctx + 1) begin
         queue_ctx[ctx] <= {RFL_CTX_W{1'b0}};
         dm_sent[ctx]   <= {RFL_NSYM{1'b0}};

@@ -32,7 +32,9 @@ module rfl_buffers_rb (
   assign rect_rb0[3] = rb_desc[RFL_D_RM0_RB0_LSB+:RFL_RB_W];
   assign rect_rb0[4] = rb_desc[RFL_D_RM1_RB0_LSB+:RFL_RB_W];
 
-  assign rect_nrb[0] = {{(RFL_RB_W - RFL_D_SSB_NRB_W) {1'b0}}, rb_desc[RFL_D_SSB_NRB_LSB+:RFL_D_SSB_NRB_W]};
+  assign rect_nrb[0] = {
+    {(RFL_RB_W - RFL_D_SSB_NRB_W) {1'b0}}, rb_desc[RFL_D_SSB_NRB_LSB+:RFL_D_SSB_NRB_W]
+  };
   assign rect_nrb[1] = rb_desc[RFL_D_CS0_NRB_LSB+:RFL_RB_W];
   assign rect_nrb[2] = rb_desc[RFL_D_CS1_NRB_LSB+:RFL_RB_W];
   assign rect_nrb[3] = rb_desc[RFL_D_RM0_NRB_LSB+:RFL_RB_W];
@@ -56,17 +58,19 @@ module rfl_buffers_rb (
   endgenerate
 
   // Allocation bit, limited to the carrier
-  wire [RB_SPAN-1:0] alloc_bits = {{(RB_SPAN - RFL_RB_MAX) {1'b0}}, rb_desc[RFL_D_ALLOC_LSB+:RFL_RB_MAX]};
+  wire [RB_SPAN-1:0] alloc_bits = {
+    {(RB_SPAN - RFL_RB_MAX) {1'b0}}, rb_desc[RFL_D_ALLOC_LSB+:RFL_RB_MAX]
+  };
   wire [RFL_RB_W-1:0] carrier_nrb = rb_desc[RFL_D_NRB_LSB+:RFL_RB_W];
 
   assign rb_alloc = alloc_bits[rb_idx] && (rb_idx < carrier_nrb);
 
   // Data subcarriers of a DMRS symbol: CDM groups below the CDM field are removed
-  wire       dmrs_type2 = rb_desc[RFL_D_DMTYPE_BIT];
-  wire [1:0] cdm_groups = rb_desc[RFL_D_CDM_LSB+:2];
+  wire          dmrs_type2 = rb_desc[RFL_D_DMTYPE_BIT];
+  wire    [1:0] cdm_groups = rb_desc[RFL_D_CDM_LSB+:2];
 
-  integer sc;
-  reg [1:0] group;
+  integer       sc;
+  reg     [1:0] group;
   always @(*) begin
     for (sc = 0; sc < SC_PER_RB; sc = sc + 1) begin
       if (dmrs_type2) begin

@@ -172,8 +172,8 @@ module rfl_buffers_slots (
           slot_enum_done[slot] <= 1'b1;
         end
       end
-      slot_ready     <= |free_next;
-      buf_slot_id    <= free_pick;
+      slot_ready  <= |free_next;
+      buf_slot_id <= free_pick;
     end
   end
 

@@ -599,7 +599,11 @@ module tb_buffers;
         if (e - s >= 6 && chance(50)) dm[s+4] = 1'b1;
       end
 
-      for (int r = 0; r < RFL_RB_MAX; r++) d[RFL_D_ALLOC_LSB+r] = alloc[r];
+      // Bits above the carrier are outside the descriptor's meaning and must be ignored
+    if (chance(20)) begin
+      for (int r = nrb; r < RFL_RB_MAX; r++) alloc[r] = chance(50);
+    end
+    for (int r = 0; r < RFL_RB_MAX; r++) d[RFL_D_ALLOC_LSB+r] = alloc[r];
       put(d, RFL_D_PDSYM_LSB, RFL_NSYM, int'(pd));
       put(d, RFL_D_DMSYM_LSB, RFL_NSYM, int'(dm));
       d[RFL_D_DMTYPE_BIT] = chance(50);
@@ -666,10 +670,15 @@ module tb_buffers;
       model::gen_rects(d, nrb);
       j.pd_desc = d;
       model::gen_pd(j.pd_desc, nrb);
+      if (test_name == "directed") begin
+        directed_pd(j.pd_desc, nrb, (j.uid - 1) % 8);
+        d = j.pd_desc;
+      end
       j.pd_desc[RFL_D_PDSCH_BIT] = 1'b1;
       j.pd_desc[RFL_D_PENDING_BIT] = 1'b0;
       if (model::chance(p_pend)) begin
         // The PDSCH part of a pending job holds junk that must be ignored
+        d = j.pd_desc;
         for (int i = RFL_D_PD_LSB; i < RFL_D_W; i++) d[i] = model::chance(50);
         d[RFL_D_PDSCH_BIT] = 1'b1;
         d[RFL_D_PENDING_BIT] = 1'b1;
@@ -687,7 +696,9 @@ module tb_buffers;
       j.t_attach = cycle;
       model::build_expect(j);
     end
-    if (j.has_pd && model::chance(p_abort)) j.plan_abort = slot_t0 + model::urand(0, 16 * sym_period);
+    if (j.has_pd && model::chance(p_abort)) begin
+      j.plan_abort = slot_t0 + model::urand(0, (j.pending ? 6 : 16) * sym_period);
+    end
     desc_ctx[ctx] <= d;
     ctl_ctx_valid[ctx] <= 1'b1;
     ctl_job_start <= 1'b1;
@@ -698,6 +709,87 @@ module tb_buffers;
     if (j.has_pd) expect_q.push_back(j);
     n_started++;
   endtask
+
+  // Corner cases, one per job in turn
+  task automatic directed_pd(ref logic [RFL_D_W-1:0] d, input int nrb, input int which);
+    logic [RFL_D_W-1:0] keep = d;
+    for (int i = RFL_D_SSB_RB0_LSB; i < RFL_D_MU_BIT; i++) d[i] = 1'b0;
+    for (int i = RFL_D_PD_LSB; i < RFL_D_W; i++) d[i] = 1'b0;
+    for (int r = 0; r < nrb; r++) d[RFL_D_ALLOC_LSB+r] = 1'b1;
+    model::put(d, RFL_D_CDM_LSB, 2, 1);
+    model::put(d, RFL_D_NID_LSB, 16, fld_nid(keep));
+    case (which)
+      0: begin
+        // DMRS 5 loses its only users to a rate-matching pattern
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h3fff);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0924);
+        model::put(d, RFL_D_CDM_LSB, 2, 2);
+        model::put(d, RFL_D_RM0_NRB_LSB, RFL_RB_W, nrb);
+        model::put(d, RFL_D_RM0_SYM_LSB, RFL_NSYM, 14'h0050);
+      end
+      1: begin
+        // Every PDSCH RE falls under CORESET 1
+        for (int r = 0; r < nrb; r++) d[RFL_D_ALLOC_LSB+r] = (r >= 2 && r <= 5);
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h03fc);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0004);
+        model::put(d, RFL_D_CS1_NRB_LSB, RFL_RB_W, nrb);
+        model::put(d, RFL_D_CS1_SYM_LSB, RFL_NSYM, 14'h03fc);
+      end
+      2: begin
+        // Both carrier edges with a gap, SSB and CORESET 0 overlaps, data-free DMRS symbols
+        for (int r = 0; r < nrb; r++) d[RFL_D_ALLOC_LSB+r] = (r < 3) || (r >= nrb - 3);
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h3fff);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0808);
+        d[RFL_D_DMTYPE_BIT] = 1'b1;
+        model::put(d, RFL_D_CDM_LSB, 2, 3);
+        model::put(d, RFL_D_SSB_RB0_LSB, RFL_RB_W, 1);
+        model::put(d, RFL_D_SSB_NRB_LSB, RFL_D_SSB_NRB_W, 4);
+        model::put(d, RFL_D_SSB_SYM_LSB, RFL_NSYM, 14'h00f0);
+        model::put(d, RFL_D_CS0_NRB_LSB, RFL_RB_W, 2);
+        model::put(d, RFL_D_CS0_SYM_LSB, RFL_NSYM, 14'h0003);
+      end
+      3: begin
+        // Four stored symbols wait for the first DMRS
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h3fff);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0008);
+      end
+      4: begin
+        // Mapping type B with an additional DMRS and a pattern past the carrier edge
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h0fe0);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0220);
+        d[RFL_D_DMTYPE_BIT] = 1'b1;
+        model::put(d, RFL_D_RM1_RB0_LSB, RFL_RB_W, nrb - 1);
+        model::put(d, RFL_D_RM1_NRB_LSB, RFL_RB_W, 4);
+        model::put(d, RFL_D_RM1_SYM_LSB, RFL_NSYM, 14'h0540);
+      end
+      5: begin
+        // Symbols 9 and 10 wait for DMRS 11, symbols 7 and 8 take DMRS 3
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h3fff);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0808);
+        d[RFL_D_DMTYPE_BIT] = 1'b1;
+        model::put(d, RFL_D_CDM_LSB, 2, 2);
+      end
+      7: begin
+        // DMRS 2 and 5 have no user, so only DMRS 8 needs its set past the job's data
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h3fff);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0124);
+        model::put(d, RFL_D_CDM_LSB, 2, 2);
+        model::put(d, RFL_D_RM0_NRB_LSB, RFL_RB_W, nrb);
+        model::put(d, RFL_D_RM0_SYM_LSB, RFL_NSYM, 14'h001b);
+        model::put(d, RFL_D_RM1_NRB_LSB, RFL_RB_W, nrb);
+        model::put(d, RFL_D_RM1_SYM_LSB, RFL_NSYM, 14'h00c0);
+      end
+      default: begin
+        // A DMRS in every PDSCH symbol
+        model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h01f0);
+        model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h01f0);
+      end
+    endcase
+  endtask
+
+  function automatic int fld_nid(logic [RFL_D_W-1:0] d);
+    return model::fld(d, RFL_D_NID_LSB, 16);
+  endfunction
 
   // A descriptor must keep the flags consistent with its kind
   task automatic gen_pd_check(logic [RFL_D_W-1:0] d);
@@ -772,6 +864,16 @@ module tb_buffers;
             end
           end
         end
+      end
+      // An aborted pending job may still see its expiry pulse, and keeps its abort marker
+      if (j.pending && !j.attached && !j.expired && j.aborted && cycle == j.t_start + 5 * sym_period &&
+          model::chance(50)) begin
+        logic [RFL_D_W-1:0] d = j.desc;
+        d[RFL_D_PDSCH_BIT] = 1'b0;
+        d[RFL_D_PENDING_BIT] = 1'b0;
+        desc_ctx[c] <= d;
+        ctl_attach_expire <= 1'b1;
+        ctl_attach_expire_ctx <= c[0];
       end
       if (j.plan_abort >= 0 && cycle == j.plan_abort) job_abort(j, "control");
       if (j.expired && cycle == j.t_expire + 2) job_free(j);
@@ -966,6 +1068,33 @@ module tb_buffers;
     j.dm_set[l] = set;
   endtask
 
+  // The next DMRS job due, in job order and symbol order
+  function automatic bit dmrs_due();
+    foreach (expect_q[n]) begin
+      job_rec o = expect_q[n];
+      if (o.aborted) continue;
+      if (!o.attached) return 1'b0;
+      for (int d = 0; d < RFL_NSYM; d++) begin
+        if (o.dm_sym[d] && !o.dm_taken[d]) begin
+          return o.syms[d] != null && o.syms[d].t_written >= 0 && cycle - o.t_attach > HOLD_SLACK / 2;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit set_idle();
+    for (int k = 0; k < RFL_NESET; k++) begin
+      job_rec o = set_owner_job[k];
+      if (o == null || set_freed[k]) return 1'b1;
+      if (o.dm_done[set_owner_sym[k]] >= 0 && !o.dm_users[set_owner_sym[k]] && !o.aborted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  int dmrs_starve = 0;
+  int re_starve = 0;
+
   task automatic chest_step(output int es_wr_set, output int es_wr_addr, output bit [RFL_CPLX_W-1:0] es_wr_data);
     dmrs_item q;
     es_wr_set = -1;
@@ -973,6 +1102,11 @@ module tb_buffers;
     es_wr_data = '0;
     che_buf_done <= 1'b0;
     che_rb_req <= 1'b0;
+
+    // A DMRS job must follow once its symbol is stored and a set is free
+    if (!buf_che_valid && dmrs_due() && set_idle()) dmrs_starve++;
+    else dmrs_starve = 0;
+    if (dmrs_starve == HOLD_SLACK) fail("DMRS job not sent although its symbol is stored and a set is free");
 
     // Accept a DMRS job
     if (buf_che_valid && che_buf_ready) begin
@@ -1174,6 +1308,19 @@ module tb_buffers;
     if (buf_re_last) finish_job(j);
   endtask
 
+  function automatic bit item_due();
+    job_rec j;
+    int l;
+    if (expect_q.size() == 0) return 1'b0;
+    j = expect_q[0];
+    if (j.aborted) return cycle - j.t_abort > 4;
+    if (!j.attached || cycle - j.t_attach < HOLD_SLACK / 2) return 1'b0;
+    if (j.re_sym.size() == 0) return 1'b1;
+    if (j.next_re >= j.re_sym.size()) return 1'b0;
+    l = j.re_sym[j.next_re];
+    return j.syms[l] != null && j.syms[l].t_written >= 0 && j.dm_done[j.dmrs_of[l]] >= 0;
+  endfunction
+
   // Estimate words read back one cycle after the request edge
   est_check est_wait[$];
 
@@ -1192,7 +1339,11 @@ module tb_buffers;
     end
     while (est_pipe.size() > 0) est_wait.push_back(est_pipe.pop_front());
 
-    // Drop expired jobs that led the queue
+    // The head job must make progress once its next item can be formed
+    if (!buf_re_valid && item_due()) re_starve++;
+    else re_starve = 0;
+    if (re_starve == HOLD_SLACK) fail("RE stream idle although the next item can be sent");
+
     if (buf_re_valid && che_re_ready) consume_item(es_rd_set, es_rd_addr);
 
     // Set free pulses
@@ -1372,22 +1523,24 @@ module tb_buffers;
     $display("[%0d] leak probe: taking every slot", cycle);
     models_on = 1'b0;
     @(negedge clk);
+    // Hold the request high so that the takes come back to back
+    fft_slot_req = 1'b1;
+    fft_slot_ctx = 1'b1;
+    fft_slot_sym = 4'd13;
     for (int k = 0; k < RFL_NBSLOT; k++) begin
       int waited = 0;
-      fft_slot_req = 1'b1;
-      fft_slot_ctx = 1'b1;
-      fft_slot_sym = 4'd13;
       @(negedge clk);
       while (!probe_take && waited < 8) begin
         waited++;
         @(negedge clk);
       end
-      fft_slot_req = 1'b0;
+      if (k == RFL_NBSLOT - 1) fft_slot_req = 1'b0;
       `CHECK(probe_take, $sformatf("slot %0d of 4 not free after the drain", k));
       foreach (got[n]) `CHECK(got[n] != probe_id, "the same slot given twice");
       got.push_back(probe_id);
-      @(negedge clk);
     end
+    fft_slot_req = 1'b0;
+    @(negedge clk);
     foreach (got[n]) begin
       fft_sym_done = 1'b1;
       fft_done_slot = got[n][RFL_BSLOT_W-1:0];

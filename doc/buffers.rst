@@ -1,0 +1,260 @@
+Buffers
+=======
+
+The buffers unit (``rfl_buffers``) stores demodulated symbols between the FFT
+and channel estimation, owns the two estimate sets, hands DMRS symbols to
+channel estimation and lists the PDSCH resource elements (REs) of every job on
+the RE stream. It has no arithmetic beyond counters and comparators, so it
+uses no multiplier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``rfl_buffers``
+     - RE buffer and estimate-set RAMs, port sharing, chest read return
+   * - ``rfl_buffers_slots``
+     - Slot table, FFT handshake, slot release
+   * - ``rfl_buffers_analyzer``
+     - Per-job analysis of the descriptor: data symbols, DMRS choice, last users
+   * - ``rfl_buffers_jobs``
+     - Job order, estimate-set ownership, DMRS jobs, enumeration commands
+   * - ``rfl_buffers_enum``
+     - RE enumerator, RE buffer reads and the registered RE stream
+   * - ``rfl_buffers_rb``
+     - Rate-matching classification of one RB (combinational)
+
+Storage
+-------
+
+Each of the four slots is two ``rfl_ram_sp`` instances of 1272 words of 24
+bits, one per antenna, with one block exponent per antenna kept in registers.
+The two estimate sets are ``rfl_ram_sp`` instances of the same shape, driven
+only by channel estimation through ``che_es_*``. The unit holds 244,224 bits
+of RE buffer and 61,056 bits of estimate sets. The registers beyond that are
+the slot and set tables, the per-job analysis (about 220 bits) and the RE
+stream queue (six items of 77 bits).
+
+A RAM of slot ``s`` is used by at most one of three requesters in a cycle, in
+this order: an FFT write (``fft_wr_*``, never refused), a chest read
+(``che_rb_*``) and an enumerator read. ``buf_rb_gnt`` is low only when the FFT
+writes the RAM that the chest addresses, which the slot states rule out. The
+chest read data leaves on ``buf_rb_rdata`` with ``buf_rb_rvalid`` two cycles
+after the grant. The enumerator reads both antennas of a slot in one cycle and
+yields for one cycle whenever the chest reads the same slot.
+
+Slot life
+---------
+
+A slot is free, written or stored.
+
+#. ``buf_slot_ready`` is high while a slot is free and ``buf_slot_id`` names
+   the lowest free one. Both are registered. The handshake with
+   ``fft_slot_req`` records the symbol's context and number and the slot
+   becomes written.
+#. ``fft_sym_done`` records the two exponents and the slot becomes stored.
+#. A stored slot is released when its job has no further use for it:
+
+   * at once when its context is aborted, freed, or holds no job that the
+     buffers track (a job whose PDSCH expired, a job that has sent its last
+     item, a job without PDSCH),
+   * otherwise, once the job's analysis is complete and its PDSCH is no longer
+     pending, when channel estimation has finished with it if it is a DMRS
+     symbol (``che_buf_done``) and the enumerator has read its last RE if it
+     has PDSCH REs.
+
+A slot whose DMRS job is with the chest is held until ``che_buf_done``, also
+when the job is aborted, because the chest may still read it. A written slot
+is held until ``fft_sym_done``, so the FFT must finish every slot it takes,
+aborted or not. While a job's PDSCH is pending, all of its stored symbols are
+kept until the attach or the expiry.
+
+Job analysis
+------------
+
+Jobs are tracked per context from ``ctl_job_start``, in start order, when the
+descriptor has PDSCH or PENDING set in that cycle. Once a job is not pending,
+the analyzer walks the descriptor in 122 cycles: one cycle per RB (106) to find
+the symbols in which some allocated RB survives the five rectangles, then one
+cycle per symbol from 13 down to 0 to pick each symbol's DMRS and to mark the
+last symbol that uses each DMRS. A symbol is a data symbol of the job when it
+is a PDSCH symbol with at least one PDSCH RE. An attach or expiry restarts the
+analysis of its context.
+
+The DMRS of data symbol ``l`` follows the rule of the interface specification
+(section "Choice of DMRS"). The count of PDSCH symbols in ``[l, d_n]`` is
+carried down from the later DMRS, so no symbol is visited twice. RBs at or
+above the carrier's NRB are ignored, and a PDSCH part without a DMRS symbol is
+treated as having no RE.
+
+Estimate sets and DMRS jobs
+---------------------------
+
+A set is free, written, ready or draining. DMRS jobs leave on ``buf_che_*`` in
+job order and symbol order. The next DMRS symbol is sent once it is stored and
+a set is free. The set becomes written and is named in the job with the slot's
+exponents. At ``che_buf_done`` (done pulses are taken in the order the jobs
+were sent, at most two outstanding) the set becomes ready, or free when no data
+symbol uses that DMRS or its job was aborted. The enumerator marks the last RE
+that uses a set with ``buf_re_set_last``. The set drains from the moment that
+RE is read from the RE buffer and becomes free at ``che_set_free``. A ready set
+of an aborted job is freed at once.
+
+RE stream
+---------
+
+For the head job, the enumerator takes the lowest data symbol not yet sent,
+waits until that symbol is stored and its DMRS set is ready, and walks it. A
+scanner classifies one RB per cycle and keeps the next non-empty RB in a
+register, so one RE leaves per cycle while the RBs are contiguous and a gap of
+``n`` empty RBs costs at most ``n`` cycles. Each RE carries both antenna words,
+the slot's exponents, the context, symbol, subcarrier and set. The output
+queue holds four items behind the read stage and feeds a registered skid
+stage, and a read is issued only when the queue has room for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - ``buf_re_kind``
+     - Flags
+     - Other fields
+   * - PDSCH RE
+     - 0
+     - ``buf_re_last`` on the job's last RE, ``buf_re_set_last`` on the last RE
+       that uses its set
+     - all fields valid
+   * - End marker of an aborted job
+     - 1
+     - ``buf_re_abort`` high, ``buf_re_last`` low
+     - context only, the rest zero
+   * - End marker of a job without PDSCH RE
+     - 1
+     - ``buf_re_abort`` low, ``buf_re_last`` low
+     - context only, the rest zero
+
+Normal jobs leave in start order. A pending job blocks the jobs behind it until
+its attach or expiry. An expired job sends nothing, because control ends it.
+
+Aborts
+------
+
+When ``ctl_ctx_abort`` rises, the enumerator stops reading the job's symbols in
+the same cycle, its stored slots and ready sets are released, and the job's
+end marker follows in job order. Items already read from the RE buffer are
+still delivered ahead of the marker, so up to seven REs of the job can follow
+the abort. An abort that comes after the job's last RE was read changes
+nothing, since the job is complete at the buffers. Note that an RE of the
+aborted job that is already past the buffers may read estimates from a set that
+has since been given to another DMRS symbol. Only the aborted job's data can be
+affected.
+
+Resets
+------
+
+``rst_n`` and ``srst`` clear every slot, set, job and the RE stream.
+``buf_slot_ready`` is low during a soft reset and high in the first cycle after
+it. After the hardware reset it rises one cycle after ``rst_n`` is released.
+
+Progress
+--------
+
+The four slots and two sets cannot deadlock as long as the chest finishes its
+DMRS jobs and the RE stream is drained:
+
+* The DMRS chosen for a data symbol never decreases with the symbol, so the
+  users of one DMRS are enumerated before the users of a later one.
+* Take the oldest stored data symbol ``l`` that has not been read and its DMRS
+  ``d``. Every set owned by an earlier DMRS has had its last user read, so it
+  is draining or free, and frees without any slot. ``d`` therefore gets a set.
+* If ``d`` is after ``l``, the rule lets at most three PDSCH symbols of
+  ``[l, d]`` wait, ``d`` included (a DMRS symbol is always a PDSCH symbol), so
+  ``d`` finds a slot beside them. Symbols that no consumer needs are released
+  at once.
+* Before the first DMRS there is no cap. With mapping type A the first DMRS is
+  symbol 2 or 3, so at most symbols 0 to 3 are held, which is the first case of
+  the plan's latency table. The attach deadline (end of symbol 4) comes before
+  symbol 4's result needs a slot, so a pending PDSCH never holds more than
+  symbols 0 to 3.
+
+The only remaining waits are on the chest and on the consumer. If the consumer
+stops for several symbols, every slot fills, the FFT drops the next symbol, its
+job is aborted and the slots are released. A descriptor whose first DMRS is
+later than symbol 3 with PDSCH from symbol 0 needs more than four slots and
+ends the same way.
+
+Interface assumptions
+---------------------
+
+* The descriptor is valid, and ``ctl_ctx_valid`` is high, in the cycle of
+  ``ctl_job_start``.
+* The FFT finishes every slot it takes with ``fft_sym_done``.
+* The chest reads only the slot of its current DMRS job, writes only its set,
+  and pulses ``che_set_free`` for every item with ``buf_re_set_last`` that it
+  has taken, also for an aborted job.
+
+Verification
+------------
+
+The unit test (``make test-buffers``, testbench ``dv/unit/buffers``) models
+control with two contexts, the FFT (random words, symbols ready 0.69 symbol
+after their window, dropped after a 0.7-symbol hold) and the chest (DMRS jobs
+with random delays, slot read-back with data check, set writes of a known
+pattern, RE consumption with random backpressure and set free pulses). Its
+reference model lists every PDSCH RE, the DMRS choice and the last user of each
+set from the descriptor. It checks every item field, the words and exponents
+against what the FFT wrote, the set against the DMRS job, the pattern read back
+from the set, the end markers, the order of DMRS jobs, that no slot is given
+again while the reference model still needs it, that no slot or DMRS job is
+held more than 400 cycles after it could have moved, and at the end that all
+four slots can be taken and both sets are free. The bound checker
+(``dv/checkers/rfl_buffers_checker.sv``) asserts the handshakes, slot and set
+ownership, and the release of slots of ended jobs within three cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+   * - ``random_s1`` to ``random_s3``
+     - Random descriptors at 12, 24 and 8 RB, consumer ready 60, 30 and 12 %
+   * - ``pending_s1``
+     - 70 % pending PDSCH, 30 % of them expire, 25 % of jobs aborted, some
+       of them before the attach deadline
+   * - ``abort_s1``
+     - 40 % of jobs aborted at a random time
+   * - ``stall_s1``
+     - Consumer stops for three to six symbols at random, FFT drops
+   * - ``weird_s1``
+     - Arbitrary DMRS subsets and dense rectangles
+   * - ``directed_s1``
+     - Eight corner descriptors in turn (DMRS without users, two of them in
+       a row, PDSCH without RE, both carrier edges with SSB and CORESET
+       overlap, four symbols before the first DMRS, mapping type B, the
+       nearest rule, DMRS in every symbol)
+   * - ``full_s1``
+     - 106 RB at the real symbol length
+   * - ``rate``
+     - 106 RB, full allocation, consumer always ready
+   * - ``srst_s1``, ``rstn_s1``
+     - Soft and hardware reset in mid-traffic, slot request right after
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-buffers``)
+     - Target
+     - Measured
+   * - RE rate with the consumer ready, 106 RB
+     - at least one RE per two cycles
+     - 1.000 cycles per RE in every symbol (``rate``)
+
+Known limitations
+-----------------
+
+* A DMRS symbol that no data symbol uses and that is stored after the job's
+  last RE has been read is released without a DMRS job.
+* The chest-priority path of the enumerator never triggers under the protocol,
+  because the enumerator reads a DMRS slot only after ``che_buf_done``, so the
+  unit test does not exercise it.
