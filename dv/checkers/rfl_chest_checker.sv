@@ -57,18 +57,37 @@ module rfl_chest_checker (
   // Handshakes hold their payload until taken
   a_eq_stable :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      che_eq_valid && !eq_che_ready |=> che_eq_valid && $stable(che_eq_h) && $stable(che_eq_tags) &&
-      $stable(che_eq_sc) && $stable(che_eq_y) && $stable(che_eq_scale));
+      che_eq_valid && !eq_che_ready |=> che_eq_valid && $stable(
+      che_eq_h
+  ) && $stable(
+      che_eq_tags
+  ) && $stable(
+      che_eq_sc
+  ) && $stable(
+      che_eq_y
+  ) && $stable(
+      che_eq_scale
+  ));
 
   a_seq_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      che_seq_req_valid && !seq_req_ready |=> che_seq_req_valid && $stable(che_seq_req_cinit) &&
-      $stable(che_seq_req_start) && $stable(che_seq_req_words));
+      che_seq_req_valid && !seq_req_ready |=> che_seq_req_valid && $stable(
+      che_seq_req_cinit
+  ) && $stable(
+      che_seq_req_start
+  ) && $stable(
+      che_seq_req_words
+  ));
 
   a_rb_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      che_rb_req && !buf_rb_gnt |=> che_rb_req && $stable(che_rb_slot) && $stable(che_rb_ant) &&
-      $stable(che_rb_sc));
+      che_rb_req && !buf_rb_gnt |=> che_rb_req && $stable(
+      che_rb_slot
+  ) && $stable(
+      che_rb_ant
+  ) && $stable(
+      che_rb_sc
+  ));
 
   // Every read word is expected two cycles after its grant
   a_read_return :
@@ -114,7 +133,8 @@ module rfl_chest_checker (
       ctl_wcoef_re && !ctl_wcoef_we |-> ##3 che_wcoef_rvalid);
 
   a_coef_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      che_wcoef_rvalid |-> $past(ctl_wcoef_re && !ctl_wcoef_we, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) che_wcoef_rvalid |-> $past(
+      ctl_wcoef_re && !ctl_wcoef_we, 3
+  ));
 
 endmodule

@@ -173,7 +173,7 @@ module rfl_chest (
   output wire [RFL_NVAR_W-1:0] che_eq_nvar;
   output wire [RFL_NEXP_W-1:0] che_eq_nexp;
 
-  // DMRS job
+  // Track the DMRS job
   reg [STATE_W-1:0] job_state;
   reg job_start;
   reg [RFL_CTX_W-1:0] job_ctx;
@@ -184,8 +184,8 @@ module rfl_chest (
   reg [PEXP_W-1:0] job_pexp0;
   reg [PEXP_W-1:0] job_pexp1;
 
-  // Block exponent per set and antenna; the second port's entries wait for
-  // the two-layer equalizer
+  // Keep block exponents per set and antenna. The second port's entries
+  // stay unused until the two-layer equalizer needs them.
   reg [RFL_NESET*PEXP_SET_W-1:0] set_pexp;
 
   wire job_take = buf_che_valid && che_buf_ready;
@@ -193,7 +193,7 @@ module rfl_chest (
 
   assign che_buf_ready = (job_state == ST_IDLE) && !job_start && !srst;
 
-  // Descriptor of the job's context
+  // Decode the job's descriptor
   wire [RFL_D_W-1:0] desc = ctl_ctx_desc[job_ctx*RFL_D_W+:RFL_D_W];
   wire [RFL_RB_MAX-1:0] job_alloc = desc[RFL_D_ALLOC_LSB+:RFL_RB_MAX];
   wire [RFL_RB_W-1:0] job_nrb = desc[RFL_D_NRB_LSB+:RFL_RB_W];
@@ -210,8 +210,8 @@ module rfl_chest (
   wire [RFL_WSET_W-1:0] job_wleft = desc[RFL_D_WLEFT_LSB+:RFL_WSET_W];
   wire [RFL_WSET_W-1:0] job_wright = desc[RFL_D_WRIGHT_LSB+:RFL_WSET_W];
 
-  // Pilots carry m * 2^(exp + 1) = H / sqrt(n) for one CDM group without
-  // data and m * 2^exp for two or three, see the despreading scale
+  // Set the pilot exponent: m * 2^(exp + 1) is H / sqrt(n) for one CDM
+  // group without data, m * 2^exp for two or three
   wire [RFL_CTX_W-1:0] take_ctx = buf_che_ctx;
   wire [1:0] take_cdm = ctl_ctx_desc[take_ctx*RFL_D_W+RFL_D_CDM_LSB+:2];
   wire take_one = (take_cdm == CDM_ONE);
@@ -279,8 +279,8 @@ module rfl_chest (
   always @(posedge clk) begin
     if (job_take) begin
       job_bslot <= buf_che_slot;
-      job_sym <= buf_che_sym;
-      job_bias <= ctl_act_noise_bias;
+      job_sym   <= buf_che_sym;
+      job_bias  <= ctl_act_noise_bias;
       job_pexp0 <= take_pexp0;
       job_pexp1 <= take_pexp1;
     end
@@ -288,7 +288,7 @@ module rfl_chest (
 
   wire sm_start = (job_state == ST_LS) && ls_done && ls_any && !job_abort;
 
-  // Despreading
+  // Despread the DMRS
   wire ls_we;
   wire [RFL_EST_AW-1:0] ls_addr;
   wire [RFL_CPLX_W-1:0] ls_wdata;
@@ -334,7 +334,7 @@ module rfl_chest (
       .che_ls_wdata     (ls_wdata)
   );
 
-  // Smoothing pass
+  // Smooth the pilots
   wire sm_req_valid;
   wire fir_sm_ready;
   wire sm_req_set;
@@ -385,7 +385,7 @@ module rfl_chest (
       .che_sm_done       (sm_done)
   );
 
-  // Noise per RB group
+  // Form noise per RB group
   wire ip_nz_ren;
   wire [NZ_AW-1:0] ip_nz_addr;
   wire [NZ_W-1:0] nz_rdata;
@@ -410,7 +410,7 @@ module rfl_chest (
       .che_nz_rdata      (nz_rdata)
   );
 
-  // Filter bank shared by smoothing and interpolation
+  // Share the filter bank
   wire ip_req_valid;
   wire fir_ip_ready;
   wire ip_req_set;
@@ -477,7 +477,7 @@ module rfl_chest (
       .che_fir_sq_rbfirst(fir_sq_rbfirst)
   );
 
-  // RE stream
+  // Serve the RE stream
   rfl_chest_interp u_interp (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -536,8 +536,7 @@ module rfl_chest (
       .che_eq_nexp      (che_eq_nexp)
   );
 
-  // Estimate set ports: the despreading writes the job's set, the filter
-  // bank reads the set of its request
+  // Route the estimate set ports
   integer set_index;
 
   always @(*) begin

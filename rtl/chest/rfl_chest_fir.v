@@ -72,8 +72,7 @@ module rfl_chest_fir (
   localparam [RFL_EST_AW-1:0] BASE_RX1_P0 = 11'd636;
   localparam [RFL_EST_AW-1:0] BASE_RX1_P1 = 11'd954;
 
-  // Result scaling: interpolated values keep 10 of the 12 coefficient
-  // fraction bits, residuals keep none
+  // Result shifts: estimates keep two fraction bits, residuals none
   localparam [SH_W-1:0] SH_INTERP = 5'd10;
   localparam [SH_W-1:0] SH_RESID = 5'd12;
   localparam signed [A_W-1:0] UNIT_TAP = 15'sd4096;
@@ -127,13 +126,15 @@ module rfl_chest_fir (
   output reg [GRP_W-1:0] che_fir_sq_group;
   output reg che_fir_sq_rbfirst;
 
-  // Saturate to a narrower two's complement width
+  // Saturate to 16 and 12 bits
   function [RFL_HVAL_W-1:0] sat_h;
     input signed [RND_W-1:0] value;
     begin
       if (value > $signed({{(RND_W - RFL_HVAL_W + 1) {1'b0}}, {(RFL_HVAL_W - 1) {1'b1}}})) begin
         sat_h = {1'b0, {(RFL_HVAL_W - 1) {1'b1}}};
-      end else if (value < $signed({{(RND_W - RFL_HVAL_W + 1) {1'b1}}, {(RFL_HVAL_W - 1) {1'b0}}})) begin
+      end else if (value < $signed(
+              {{(RND_W - RFL_HVAL_W + 1) {1'b1}}, {(RFL_HVAL_W - 1) {1'b0}}}
+          )) begin
         sat_h = {1'b1, {(RFL_HVAL_W - 1) {1'b0}}};
       end else begin
         sat_h = value[RFL_HVAL_W-1:0];
@@ -154,7 +155,7 @@ module rfl_chest_fir (
     end
   endfunction
 
-  // Request in progress
+  // Hold the request in progress
   reg req_active;
   reg req_client;
   reg req_set;
@@ -189,20 +190,20 @@ module rfl_chest_fir (
   reg load_set_s2;
   reg [TAP_W-1:0] load_slot_s2;
 
-  // Coefficient port requests
+  // Register the coefficient port
   reg apb_we_r;
   reg apb_re_r;
   reg apb_rd_s1;
   reg [RFL_WCOEF_AW-1:0] apb_addr_r;
   reg [RFL_WCOEF_W-1:0] apb_wdata_r;
 
-  // Residual waiting for its square
+  // Hold a residual for its square
   reg sq_pend;
   reg [4*B_W-1:0] sq_err;
   reg [GRP_W-1:0] sq_group;
   reg sq_rbfirst;
 
-  // Issue decisions
+  // Decide the issue
   wire coef_busy = apb_we_r || apb_re_r;
   wire tap_ready = req_active && (req_pilot < win_loaded);
   wire tap_fire = tap_ready && !sq_pend && !coef_busy;
@@ -210,25 +211,24 @@ module rfl_chest_fir (
   wire last_issue = tap_fire && tap_last;
   wire can_accept = !req_active || last_issue;
   wire take_sm = can_accept && che_sm_req_valid;
-  wire take_ip = can_accept && !che_sm_req_valid && che_ip_req_valid;
-  wire take_any = take_sm || take_ip;
+  wire take_any = can_accept && (che_sm_req_valid || che_ip_req_valid);
 
   assign che_fir_sm_ready = can_accept;
   assign che_fir_ip_ready = can_accept && !che_sm_req_valid;
-  assign che_fir_ip_busy = req_active && (req_client == CL_INTERP);
-  assign che_fir_ip_done = last_issue && (req_client == CL_INTERP);
+  assign che_fir_ip_busy  = req_active && (req_client == CL_INTERP);
+  assign che_fir_ip_done  = last_issue && (req_client == CL_INTERP);
 
   wire new_set = take_sm ? che_sm_req_set : che_ip_req_set;
   wire new_port = take_sm ? che_sm_req_port : che_ip_req_port;
   wire [PIL_W-1:0] new_start = take_sm ? che_sm_req_start : che_ip_req_start;
   wire [TAPS_W-1:0] new_taps = take_sm ? che_sm_req_taps : che_ip_req_taps;
 
-  // Keep loaded pilots when the new window starts at or after the old one
+  // Keep loaded pilots for a later window
   wire win_flush = che_flush && (che_flush_set == win_set);
   wire win_reuse = win_valid && !win_flush && (win_set == new_set) && (win_port == new_port) &&
       (new_start >= req_start) && ({1'b0, new_start} <= win_loaded);
 
-  // Request registers
+  // Take requests
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_active <= 1'b0;
@@ -270,12 +270,14 @@ module rfl_chest_fir (
     end
   end
 
-  // Window loader, two reads per pilot
+  // Load the window, two reads per pilot
   wire load_go = req_active && (win_next < req_stop);
   reg [RFL_EST_AW-1:0] load_base;
 
   always @(*) begin
-    case ({win_phase, req_port})
+    case ({
+      win_phase, req_port
+    })
       2'b00:   load_base = BASE_RX0_P0;
       2'b01:   load_base = BASE_RX0_P1;
       2'b10:   load_base = BASE_RX1_P0;
@@ -310,11 +312,11 @@ module rfl_chest_fir (
       load_valid_s2 <= load_valid_s1;
       if (take_any) begin
         win_valid <= 1'b1;
-        win_set <= new_set;
-        win_port <= new_port;
+        win_set   <= new_set;
+        win_port  <= new_port;
         win_phase <= 1'b0;
         if (!win_reuse) begin
-          win_next <= {1'b0, new_start};
+          win_next   <= {1'b0, new_start};
           win_loaded <= {1'b0, new_start};
         end
       end else begin
@@ -342,8 +344,8 @@ module rfl_chest_fir (
       load_set_s1 <= req_set;
       load_slot_s1 <= win_next[TAP_W-1:0];
     end
-    load_rx_s2 <= load_rx_s1;
-    load_set_s2 <= load_set_s1;
+    load_rx_s2   <= load_rx_s1;
+    load_set_s2  <= load_set_s1;
     load_slot_s2 <= load_slot_s1;
   end
 
@@ -360,7 +362,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Coefficient store, shared with the register port
+  // Share the coefficient store
   wire [RFL_WCOEF_W-1:0] coef_rdata;
   wire coef_en = tap_fire || apb_we_r || apb_re_r;
   wire [RFL_WCOEF_AW-1:0] coef_addr = coef_busy ? apb_addr_r :
@@ -398,7 +400,7 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (ctl_wcoef_we || ctl_wcoef_re) begin
-      apb_addr_r <= ctl_wcoef_addr;
+      apb_addr_r  <= ctl_wcoef_addr;
       apb_wdata_r <= ctl_wcoef_wdata;
     end
     if (apb_rd_s1) begin
@@ -406,7 +408,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 1: operation issued, coefficient being read
+  // Stage 1: issue one tap or one square
   wire sq_fire = sq_pend;
   wire op_fire = tap_fire || sq_fire;
   wire [TAP_W-1:0] tap_slot = req_pilot[TAP_W-1:0];
@@ -448,7 +450,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 2: multiplier operands
+  // Stage 2: register the operands
   reg op_valid_s2;
   reg op_sq_s2;
   reg op_first_s2;
@@ -459,8 +461,9 @@ module rfl_chest_fir (
   reg [GRP_W-1:0] op_group_s2;
   reg op_rbfirst_s2;
 
-  wire signed [A_W-1:0] coef_tap = $signed({{(A_W - RFL_WCOEF_W - 2) {coef_rdata[RFL_WCOEF_W-1]}},
-                                            coef_rdata, 2'b00});
+  wire signed [A_W-1:0] coef_tap = $signed(
+      {{(A_W - RFL_WCOEF_W - 2) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata, 2'b00}
+  );
   wire signed [A_W-1:0] coef_eff = op_self_s1 ? coef_tap - UNIT_TAP : coef_tap;
 
   always @(posedge clk or negedge rst_n) begin
@@ -486,7 +489,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 3: products
+  // Stage 3: multiply
   reg op_valid_s3;
   reg op_sq_s3;
   reg op_first_s3;
@@ -520,7 +523,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 4: accumulate taps, or add the squares of one residual
+  // Stage 4: accumulate taps or add squares
   reg done_s4;
   reg sq_done_s4;
   reg client_s4;
@@ -547,11 +550,11 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (op_valid_s3) begin
-      client_s4 <= op_client_s3;
-      group_s4 <= op_group_s3;
+      client_s4  <= op_client_s3;
+      group_s4   <= op_group_s3;
       rbfirst_s4 <= op_rbfirst_s3;
-      shift0_s4 <= op_shift0_s3;
-      shift1_s4 <= op_shift1_s3;
+      shift0_s4  <= op_shift0_s3;
+      shift1_s4  <= op_shift1_s3;
     end
     if (op_valid_s3 && op_sq_s3) begin
       sq_rx0_s4 <= lane_sq_s3[0*SQ_W+:SQ_W] + lane_sq_s3[1*SQ_W+:SQ_W];
@@ -559,9 +562,8 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 5: add half an output LSB, align the squares of both antennas.
-  // Squares take the smoothing job's shifts, because an interpolation
-  // request may be in progress when they are issued.
+  // Stage 5: round and align. Squares take the smoothing job's shifts,
+  // because an interpolation request may be in progress when they issue.
   reg done_s5;
   reg sq_done_s5;
   reg client_s5;
@@ -590,8 +592,8 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (done_s4) begin
-      client_s5 <= client_s4;
-      group_s5 <= group_s4;
+      client_s5  <= client_s4;
+      group_s5   <= group_s4;
       rbfirst_s5 <= rbfirst_s4;
     end
     if (sq_done_s4) begin
@@ -602,7 +604,7 @@ module rfl_chest_fir (
     end
   end
 
-  // Lanes: antenna 0 I and Q, antenna 1 I and Q
+  // Build four lanes: antenna 0 I and Q, antenna 1 I and Q
   wire [LANES*RFL_HVAL_W-1:0] lane_h_s6;
   wire [LANES*B_W-1:0] lane_e_s6;
 
@@ -638,18 +640,18 @@ module rfl_chest_fir (
         end
         if (done_s4) begin
           rnd_s5 <= {acc_s4[ACC_W-1], acc_s4} + $signed(half_lane);
-          sh_s5 <= sh_lane;
+          sh_s5  <= sh_lane;
         end
       end
 
-      // A square needs no more than 2*B_W bits
+      // Pass the square's low bits
       assign lane_sq_s3[gl*SQ_W+:SQ_W] = prod_s3[SQ_W-1:0];
       assign lane_h_s6[gl*RFL_HVAL_W+:RFL_HVAL_W] = sat_h(val_s6);
       assign lane_e_s6[gl*B_W+:B_W] = sat_e(val_s6);
     end
   endgenerate
 
-  // Stage 6: results out; a residual goes back in for its square
+  // Stage 6: send results, feed residuals back
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       che_fir_res_valid <= 1'b0;

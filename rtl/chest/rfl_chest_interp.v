@@ -143,8 +143,8 @@ module rfl_chest_interp (
   output reg [RFL_NVAR_W-1:0] che_eq_nvar;
   output reg [RFL_NEXP_W-1:0] che_eq_nexp;
 
-  // RB and position of a subcarrier: k/4 divided by three bit by bit, and
-  // the remainder gives k mod 12
+  // Split k into RB and position: k/4 is divided by three bit by bit,
+  // and the remainder gives k mod 12
   function [RFL_RB_W+1:0] split_sc;
     input [RFL_SC_W-1:0] sc;
     reg [1:0] rem;
@@ -180,8 +180,8 @@ module rfl_chest_interp (
     end
   endfunction
 
-  // Group index by multiplication: floor(r/G) = (r * ceil(2^11/G)) >> 11
-  // holds for every RB number below 128
+  // Look up ceil(2^11/G): (r * ceil(2^11/G)) >> 11 is floor(r/G) for
+  // every RB number below 128
   function [RECIP_W-1:0] group_recip;
     input [RFL_D_RBG_W-1:0] size;
     begin
@@ -205,8 +205,7 @@ module rfl_chest_interp (
     end
   endfunction
 
-  // Stage enables: a stage takes a new item when it is empty or its own
-  // item moves on
+  // Advance a stage when it is empty or its item moves on
   reg v_a;
   reg v_b;
   reg v_c;
@@ -225,7 +224,7 @@ module rfl_chest_interp (
   wire rdy_b = !v_b || rdy_c;
   wire rdy_a = !v_a || rdy_b;
 
-  // Pass-through fields wait in order
+  // Queue the pass-through fields
   wire side_ready;
   wire side_valid;
   wire side_pop;
@@ -242,12 +241,12 @@ module rfl_chest_interp (
       .DEPTH(4),
       .AW   (2)
   ) u_side_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .srst      (srst),
-      .in_valid  (re_take),
-      .in_ready  (side_ready),
-      .in_data   ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .srst(srst),
+      .in_valid(re_take),
+      .in_ready(side_ready),
+      .in_data({
         buf_re_kind,
         buf_re_abort,
         buf_re_last,
@@ -259,13 +258,13 @@ module rfl_chest_interp (
         buf_re_exp0,
         buf_re_exp1
       }),
-      .out_valid (side_valid),
-      .out_ready (side_pop),
-      .out_data  (side_data),
+      .out_valid(side_valid),
+      .out_ready(side_pop),
+      .out_data(side_data),
       .fifo_level(side_level)
   );
 
-  // Valid bits
+  // Move the valid bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_a <= 1'b0;
@@ -297,7 +296,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Stage A: item
+  // Stage A: take the item
   reg kind_a;
   reg set_a;
   reg set_last_a;
@@ -314,7 +313,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Stage B: RB and position
+  // Stage B: find RB and position
   wire [RFL_RB_W+1:0] split_a = split_sc(sc_a);
   wire [RFL_D_RBG_W-1:0] rbg_a = ctl_ctx_desc[ctx_a*RFL_D_W+RFL_D_RBG_LSB+:RFL_D_RBG_W];
 
@@ -338,7 +337,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Stage C: segment, pilot count below the RB, group product, exponents
+  // Stage C: find segment, count chunks, scale group
   wire [RFL_RB_MAX-1:0] alloc_b = ctl_ctx_desc[ctx_b*RFL_D_W+RFL_D_ALLOC_LSB+:RFL_RB_MAX];
   wire [1:0] crb0_lsb_b = ctl_ctx_desc[ctx_b*RFL_D_W+RFL_D_CRB0_LSB+:2];
   wire [1:0] prg_b = ctl_ctx_desc[ctx_b*RFL_D_W+RFL_D_PRG_LSB+:2];
@@ -413,7 +412,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Stage D: partial counts, noise read
+  // Stage D: add counts, read noise
   reg kind_d;
   reg set_d;
   reg set_last_d;
@@ -451,10 +450,10 @@ module rfl_chest_interp (
     end
   end
 
-  assign che_ip_nz_ren = v_d && rdy_e;
+  assign che_ip_nz_ren  = v_d && rdy_e;
   assign che_ip_nz_addr = {set_d, group_d};
 
-  // Stage E: pilot count below the RB
+  // Stage E: total the RBs below
   reg kind_e;
   reg set_e;
   reg set_last_e;
@@ -486,7 +485,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Stage F: first pilot of the RB, coefficient set, noise word
+  // Stage F: find first pilot and set
   wire type_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_DMTYPE_BIT];
   wire [RFL_WSET_W-1:0] wint_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_WIN_LSB+:RFL_WSET_W];
   wire [RFL_WSET_W-1:0] wleft_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_WLEFT_LSB+:RFL_WSET_W];
@@ -514,19 +513,19 @@ module rfl_chest_interp (
       back_f <= back_e;
       taps_f <= taps_e;
       case (sel_e)
-        SEL_LEFT: wset_f <= wleft_e;
+        SEL_LEFT:  wset_f <= wleft_e;
         SEL_RIGHT: wset_f <= wright_e;
-        default: wset_f <= wint_e;
+        default:   wset_f <= wint_e;
       endcase
-      base_f <= type_e ? {1'b0, count_e, 1'b0} : ({1'b0, count_e, 1'b0} + {2'b00, count_e});
+      base_f   <= type_e ? {1'b0, count_e, 1'b0} : ({1'b0, count_e, 1'b0} + {2'b00, count_e});
       shift0_f <= shift0_e;
       shift1_f <= shift1_e;
-      hexp_f <= hexp_e;
-      noise_f <= che_nz_rdata;
+      hexp_f   <= hexp_e;
+      noise_f  <= che_nz_rdata;
     end
   end
 
-  // Stage G: window start and coefficient row
+  // Stage G: place window and row
   reg kind_g;
   reg set_g;
   reg set_last_g;
@@ -553,7 +552,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Issue: one filter request per RE, then the metadata for the output
+  // Issue one filter request per RE
   reg kind_i;
   reg set_i;
   reg set_last_i;
@@ -622,7 +621,7 @@ module rfl_chest_interp (
       .fifo_level(meta_level)
   );
 
-  // Free a set once its last item has read its estimates
+  // Release sets after their last item
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_pend <= 1'b0;
@@ -650,7 +649,7 @@ module rfl_chest_interp (
     end
   end
 
-  // Estimates in order of issue
+  // Queue the estimates
   wire res_valid;
   wire res_pop;
   wire [RES_W-1:0] res_data;
@@ -676,14 +675,14 @@ module rfl_chest_interp (
       .fifo_level(res_level)
   );
 
-  // Output register: pass-through fields joined with estimate and noise
+  // Join fields, estimate and noise
   wire side_is_re = (side_data[SIDE_W-1] == RFL_RE_KIND_RE[0]);
   wire out_load = (!che_eq_valid || eq_che_ready) && side_valid && meta_valid &&
       (!side_is_re || res_valid);
 
   assign side_pop = out_load;
   assign meta_pop = out_load;
-  assign res_pop = out_load && side_is_re;
+  assign res_pop  = out_load && side_is_re;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -114,7 +114,7 @@ module rfl_chest_ls (
   output reg [RFL_EST_AW-1:0] che_ls_addr;
   output reg [RFL_CPLX_W-1:0] che_ls_wdata;
 
-  // Quotient of a small value by three, bit by bit
+  // Divide by three bit by bit
   function [RFL_RB_W-1:0] div3;
     input [RFL_RB_W:0] value;
     reg [1:0] rem;
@@ -140,9 +140,13 @@ module rfl_chest_ls (
   function [RFL_IQ_W-1:0] sat_m;
     input signed [K_W-ROUND_SH-1:0] value;
     begin
-      if (value > $signed({{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b0}}, {(RFL_IQ_W - 1) {1'b1}}})) begin
+      if (value > $signed(
+              {{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b0}}, {(RFL_IQ_W - 1) {1'b1}}}
+          )) begin
         sat_m = {1'b0, {(RFL_IQ_W - 1) {1'b1}}};
-      end else if (value < $signed({{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b1}}, {(RFL_IQ_W - 1) {1'b0}}})) begin
+      end else if (value < $signed(
+              {{(K_W - ROUND_SH - RFL_IQ_W + 1) {1'b1}}, {(RFL_IQ_W - 1) {1'b0}}}
+          )) begin
         sat_m = {1'b1, {(RFL_IQ_W - 1) {1'b0}}};
       end else begin
         sat_m = value[RFL_IQ_W-1:0];
@@ -160,7 +164,7 @@ module rfl_chest_ls (
   reg [RFL_RB_W-1:0] rb_count;
   reg [RFL_CRB_W:0] crb_first;
 
-  // Walk of pairs and reads
+  // Walk pairs and reads
   reg [RFL_RB_W-1:0] walk_rb;
   reg [RFL_SC_W-1:0] walk_sc;
   reg [1:0] walk_pair;
@@ -170,7 +174,7 @@ module rfl_chest_ls (
   reg [BCNT_W-1:0] bit_cnt;
   reg seq_done;
 
-  // Read request register with its tag
+  // Tag the read request
   reg rq_rx;
   reg rq_kp;
   reg rq_ca;
@@ -199,7 +203,7 @@ module rfl_chest_ls (
   assign che_seq_req_valid = (ls_state == ST_REQ);
   assign che_seq_req_cinit = {cinit_prod, che_job_nid, che_job_nscid};
 
-  // Subcarrier of the read: type 1 at 4n'+2k'+lambda, type 2 at 6n'+k'+2*lambda
+  // Place the read: type 1 at 4n'+2k'+lambda, type 2 at 6n'+k'+2*lambda
   reg [3:0] pair_offset;
 
   always @(*) begin
@@ -211,7 +215,7 @@ module rfl_chest_ls (
     end
   end
 
-  // Pilots despread and written so far
+  // Track the stages in flight
   reg desp_v_s1;
   reg desp_v_s2;
   reg tag_v_s1;
@@ -222,7 +226,7 @@ module rfl_chest_ls (
   wire pipe_busy = che_rb_req || tag_v_s1 || tag_v_s2 || desp_v_s1 || desp_v_s2 || sc_v_s1 ||
       sc_v_s2 || sc_v_s3 || che_ls_we;
 
-  // Job sequencing
+  // Sequence the job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_state <= ST_IDLE;
@@ -279,12 +283,12 @@ module rfl_chest_ls (
         end
         ST_REQ: begin
           if (seq_req_ready) begin
-            ls_state <= ST_RUN;
-            seq_done <= 1'b0;
-            bit_cnt <= {BCNT_W{1'b0}};
-            walk_rb <= ls_first;
+            ls_state  <= ST_RUN;
+            seq_done  <= 1'b0;
+            bit_cnt   <= {BCNT_W{1'b0}};
+            walk_rb   <= ls_first;
             walk_pair <= 2'd0;
-            walk_sub <= 2'd0;
+            walk_sub  <= 2'd0;
           end
         end
         ST_RUN: begin
@@ -301,7 +305,7 @@ module rfl_chest_ls (
         default: ls_state <= ST_IDLE;
       endcase
 
-      // Sequence bits: four per pair, words appended above the rest
+      // Count sequence bits, four per pair
       if (seq_take && seq_out_last) begin
         seq_done <= 1'b1;
       end
@@ -309,20 +313,20 @@ module rfl_chest_ls (
         bit_cnt <= bit_cnt - (pair_done ? BITS_PAIR : 6'd0) + (seq_take ? BITS_WORD : 6'd0);
       end
 
-      // Pair walk
+      // Advance the pair walk
       if (read_fire) begin
         walk_sub <= walk_sub + 1'b1;
       end
       if (pair_done) begin
         if (pair_last) begin
           walk_pair <= 2'd0;
-          walk_rb <= walk_rb + 1'b1;
+          walk_rb   <= walk_rb + 1'b1;
         end else begin
           walk_pair <= walk_pair + 1'b1;
         end
       end
 
-      // Read request stays until granted
+      // Hold the read until granted
       if (read_fire) begin
         che_rb_req <= 1'b1;
       end else if (rq_take) begin
@@ -331,7 +335,7 @@ module rfl_chest_ls (
     end
   end
 
-  // Scan for the allocation's ends and form c_init bit by bit
+  // Scan the allocation, form c_init
   always @(posedge clk) begin
     if (che_ls_start) begin
       cinit_a <= {che_job_slot, 4'b0000} - {3'b000, che_job_slot, 1'b0} +
@@ -353,12 +357,12 @@ module rfl_chest_ls (
       end
     end
     if (ls_state == ST_PREP) begin
-      rb_count <= che_ls_last - ls_first + 1'b1;
+      rb_count  <= che_ls_last - ls_first + 1'b1;
       crb_first <= {1'b0, che_job_crb0} + {{(RFL_CRB_W - RFL_RB_W + 1) {1'b0}}, ls_first};
     end
   end
 
-  // Request: 12 bits per RB for type 1 and 8 for type 2
+  // Request 12 bits per RB (type 1) or 8 (type 2)
   wire [START_W-1:0] crb_wide = {{(START_W - RFL_CRB_W - 1) {1'b0}}, crb_first};
   wire [RFL_RB_W-1:0] words_t1 = {1'b0, rb_count[RFL_RB_W-1:1]} + {{(RFL_RB_W - 1) {1'b0}}, rb_count[0]};
 
@@ -372,7 +376,7 @@ module rfl_chest_ls (
     end
   end
 
-  // Bit buffer and walk registers
+  // Append words above the kept bits
   wire [BITS_W-1:0] bits_kept = pair_done ? (bit_buf >> BITS_PAIR) : bit_buf;
   wire [BCNT_W-1:0] cnt_kept = pair_done ? bit_cnt - BITS_PAIR : bit_cnt;
 
@@ -396,7 +400,7 @@ module rfl_chest_ls (
     end
   end
 
-  // Read request fields
+  // Load the read request
   always @(posedge clk) begin
     if (read_fire) begin
       che_rb_slot <= che_job_bslot;
@@ -411,7 +415,7 @@ module rfl_chest_ls (
     end
   end
 
-  // Tags follow the two-cycle read latency
+  // Delay tags by the read latency
   reg tag_rx_s1;
   reg tag_kp_s1;
   reg tag_ca_s1;
@@ -521,8 +525,8 @@ module rfl_chest_ls (
     end
   end
 
-  // Remove the DMRS power offset: m = S/sqrt(2n)/2 as K*S/4 with K in
-  // 1/sqrt(2), 1 and sqrt(2/3) and the rest in the block exponent
+  // Remove the power offset: m = K*S/4 with K = 1/sqrt(2), 1 or sqrt(2/3)
+  // and the rest of 1/sqrt(2n) in the block exponent
   reg signed [K_W-1:0] sc_re_a_s1;
   reg signed [K_W-1:0] sc_re_b_s1;
   reg signed [K_W-1:0] sc_re_c_s1;
@@ -553,19 +557,19 @@ module rfl_chest_ls (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_v_s1 <= 1'b0;
-      sc_v_s2 <= 1'b0;
-      sc_v_s3 <= 1'b0;
+      sc_v_s1   <= 1'b0;
+      sc_v_s2   <= 1'b0;
+      sc_v_s3   <= 1'b0;
       che_ls_we <= 1'b0;
     end else if (srst) begin
-      sc_v_s1 <= 1'b0;
-      sc_v_s2 <= 1'b0;
-      sc_v_s3 <= 1'b0;
+      sc_v_s1   <= 1'b0;
+      sc_v_s2   <= 1'b0;
+      sc_v_s3   <= 1'b0;
       che_ls_we <= 1'b0;
     end else begin
-      sc_v_s1 <= desp_v_s2;
-      sc_v_s2 <= sc_v_s1;
-      sc_v_s3 <= sc_v_s2;
+      sc_v_s1   <= desp_v_s2;
+      sc_v_s2   <= sc_v_s1;
+      sc_v_s3   <= sc_v_s2;
       che_ls_we <= sc_v_s3;
     end
   end

@@ -51,7 +51,8 @@ module rfl_chest_noise (
   localparam [STATE_W-1:0] ST_OUT_SHIFT = 3'd6;
   localparam [STATE_W-1:0] ST_WRITE = 3'd7;
 
-  // Exponent offset of the product chain, see the noise section of the doc
+  // Exponent offset: 15 and 14 from the two normalizations, 12 from the
+  // fraction bits of the bias
   localparam signed [XP_W-1:0] XP_OFFSET = 8'sd41;
   localparam signed [XP_W-1:0] XP_MAX = 8'sd31;
   localparam signed [XP_W-1:0] XP_MIN = -8'sd32;
@@ -76,7 +77,7 @@ module rfl_chest_noise (
   input wire [NZ_AW-1:0] che_ip_nz_addr;
   output wire [NZ_W-1:0] che_nz_rdata;
 
-  // Position of the leading one
+  // Find the leading one
   function [MSB_W-1:0] msb_of;
     input [SUM_W-1:0] value;
     integer i;
@@ -90,7 +91,7 @@ module rfl_chest_noise (
     end
   endfunction
 
-  // Group accumulator
+  // Accumulate one group
   reg acc_open;
   reg [SUM_W-1:0] acc_sum;
   reg [NRB_W-1:0] acc_rbs;
@@ -152,7 +153,7 @@ module rfl_chest_noise (
       .fifo_level(fifo_level)
   );
 
-  // Mean, bias and normalization, one bit per cycle
+  // Scale one group, one bit per cycle
   reg [STATE_W-1:0] fin_state;
   reg [3:0] fin_step;
   reg [SUM_W-1:0] fin_value;
@@ -184,16 +185,16 @@ module rfl_chest_noise (
 
   always @(*) begin
     case (recip_index)
-      5'd0: recip_sel = {3'd2, 12'd2731};
-      5'd1: recip_sel = {3'd3, 12'd2731};
-      5'd2: recip_sel = {3'd4, 12'd3641};
-      5'd3: recip_sel = {3'd4, 12'd2731};
-      5'd4: recip_sel = {3'd4, 12'd2185};
-      5'd5: recip_sel = {3'd5, 12'd3641};
-      5'd6: recip_sel = {3'd5, 12'd3121};
-      5'd7: recip_sel = {3'd5, 12'd2731};
-      5'd8: recip_sel = {3'd5, 12'd2427};
-      5'd9: recip_sel = {3'd5, 12'd2185};
+      5'd0:  recip_sel = {3'd2, 12'd2731};
+      5'd1:  recip_sel = {3'd3, 12'd2731};
+      5'd2:  recip_sel = {3'd4, 12'd3641};
+      5'd3:  recip_sel = {3'd4, 12'd2731};
+      5'd4:  recip_sel = {3'd4, 12'd2185};
+      5'd5:  recip_sel = {3'd5, 12'd3641};
+      5'd6:  recip_sel = {3'd5, 12'd3121};
+      5'd7:  recip_sel = {3'd5, 12'd2731};
+      5'd8:  recip_sel = {3'd5, 12'd2427};
+      5'd9:  recip_sel = {3'd5, 12'd2185};
       5'd10: recip_sel = {3'd6, 12'd3972};
       5'd11: recip_sel = {3'd6, 12'd3641};
       5'd12: recip_sel = {3'd6, 12'd3361};
@@ -220,8 +221,15 @@ module rfl_chest_noise (
   end
 
   wire [SUM_W-1:0] fin_sum = fin_value + (fin_mplier[0] ? fin_mcand : {SUM_W{1'b0}});
-  wire signed [XP_W-1:0] exp_raw = $signed({3'b000, fin_msb_in}) + $signed({3'b000, fin_msb_out}) +
-      $signed({2'b00, che_job_pexp, 1'b0}) - $signed({5'b00000, fin_rsh}) - XP_OFFSET;
+  wire signed [XP_W-1:0] exp_raw = $signed(
+      {3'b000, fin_msb_in}
+  ) + $signed(
+      {3'b000, fin_msb_out}
+  ) + $signed(
+      {2'b00, che_job_pexp, 1'b0}
+  ) - $signed(
+      {5'b00000, fin_rsh}
+  ) - XP_OFFSET;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,10 +248,10 @@ module rfl_chest_noise (
             fin_state <= ST_NORM_POS;
           end
         end
-        ST_NORM_POS: fin_state <= ST_NORM_SHIFT;
+        ST_NORM_POS:  fin_state <= ST_NORM_SHIFT;
         ST_NORM_SHIFT: begin
           fin_state <= ST_MUL_RECIP;
-          fin_step <= 4'd0;
+          fin_step  <= 4'd0;
         end
         ST_MUL_RECIP: begin
           fin_step <= fin_step + 1'b1;
@@ -257,10 +265,10 @@ module rfl_chest_noise (
             fin_state <= ST_OUT_POS;
           end
         end
-        ST_OUT_POS: fin_state <= ST_OUT_SHIFT;
+        ST_OUT_POS:   fin_state <= ST_OUT_SHIFT;
         ST_OUT_SHIFT: fin_state <= ST_WRITE;
         default: begin
-          fin_state <= ST_IDLE;
+          fin_state   <= ST_IDLE;
           che_nz_done <= 1'b1;
         end
       endcase
@@ -272,9 +280,9 @@ module rfl_chest_noise (
       ST_IDLE: begin
         if (fifo_valid) begin
           case (che_job_cdm)
-            CDM_TWO: fin_value <= pop_sum << 1;
+            CDM_TWO:   fin_value <= pop_sum << 1;
             CDM_THREE: fin_value <= pop_sum + (pop_sum << 1);
-            default: fin_value <= pop_sum;
+            default:   fin_value <= pop_sum;
           endcase
           fin_rsh <= recip_sel[RSH_W+RECIP_W-1:RECIP_W];
           fin_mplier <= {{(MANT_W - RECIP_W) {1'b0}}, recip_sel[RECIP_W-1:0]};
@@ -283,7 +291,7 @@ module rfl_chest_noise (
       end
       ST_NORM_POS: begin
         fin_msb_in <= msb_of(fin_value);
-        fin_zero <= (fin_value == {SUM_W{1'b0}});
+        fin_zero   <= (fin_value == {SUM_W{1'b0}});
       end
       ST_NORM_SHIFT: begin
         fin_mcand <= (fin_msb_in >= MANT_TOP) ? (fin_value >> (fin_msb_in - MANT_TOP)) :
@@ -291,18 +299,18 @@ module rfl_chest_noise (
         fin_value <= {SUM_W{1'b0}};
       end
       ST_MUL_RECIP: begin
-        fin_value <= fin_sum;
-        fin_mcand <= fin_mcand << 1;
+        fin_value  <= fin_sum;
+        fin_mcand  <= fin_mcand << 1;
         fin_mplier <= fin_mplier >> 1;
         if (fin_step == STEP_LAST) begin
-          fin_mcand <= {{(SUM_W - MANT_W) {1'b0}}, fin_sum[SUM_W-5:RECIP_W]};
+          fin_mcand  <= {{(SUM_W - MANT_W) {1'b0}}, fin_sum[SUM_W-5:RECIP_W]};
           fin_mplier <= che_job_bias;
-          fin_value <= {SUM_W{1'b0}};
+          fin_value  <= {SUM_W{1'b0}};
         end
       end
       ST_MUL_BIAS: begin
-        fin_value <= fin_sum;
-        fin_mcand <= fin_mcand << 1;
+        fin_value  <= fin_sum;
+        fin_mcand  <= fin_mcand << 1;
         fin_mplier <= fin_mplier >> 1;
       end
       ST_OUT_POS: begin
@@ -311,14 +319,14 @@ module rfl_chest_noise (
       end
       ST_OUT_SHIFT: begin
         fin_mant <= (fin_msb_out >= NV_TOP) ? out_down[NV_MANT_W-1:0] : out_up[NV_MANT_W-1:0];
-        fin_exp <= exp_raw;
+        fin_exp  <= exp_raw;
       end
       default: begin
       end
     endcase
   end
 
-  // Flush to zero below the exponent range, saturate above it
+  // Flush below the range, saturate above
   reg [NZ_W-1:0] nz_word;
 
   always @(*) begin

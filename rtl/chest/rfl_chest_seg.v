@@ -36,7 +36,7 @@ module rfl_chest_seg (
   output reg [TAPS_W-1:0] che_seg_taps;
   output reg [SEL_W-1:0] che_seg_sel;
 
-  // PRG boundary below the RB whose common index ends in lsb
+  // Find a PRG boundary below an RB
   function boundary;
     input [1:0] prg;
     input [1:0] lsb;
@@ -54,7 +54,7 @@ module rfl_chest_seg (
   wire bound_next = boundary(seg_prg, seg_crb_lsb + 2'd1);
   wire bound_next2 = boundary(seg_prg, seg_crb_lsb + 2'd2);
 
-  // Neighbours in the same segment; seg_alloc holds RBs r-2, r-1, r+1, r+2
+  // Check neighbours; seg_alloc holds RBs r-2, r-1, r+1, r+2
   wire prev1 = seg_alloc[1] && !bound_here;
   wire prev2 = prev1 && seg_alloc[0] && !bound_prev;
   wire next1 = seg_alloc[2] && !bound_next;

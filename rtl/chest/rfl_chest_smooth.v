@@ -102,7 +102,7 @@ module rfl_chest_smooth (
   reg [OUT_W-1:0] sm_outstanding;
   reg [CREDIT_W-1:0] sm_credits;
 
-  // Neighbouring RBs, with zeros beyond the carrier
+  // Pick neighbouring RBs
   wire [PAD_W-1:0] alloc_pad = {2'b00, che_job_alloc, 2'b00};
   wire [1:0] near_below = alloc_pad[sm_rb+:2];
   wire [1:0] near_above = alloc_pad[sm_rb+3+:2];
@@ -131,7 +131,7 @@ module rfl_chest_smooth (
   wire close_now = (sm_state == ST_FINISH) && (sm_outstanding == {OUT_W{1'b0}}) && sm_has_group &&
       credit_ok;
 
-  // Pilot position inside the RB: type 1 at 4n'+lambda, type 2 at 6n'+2*lambda
+  // Place the pilot: type 1 at 4n'+lambda, type 2 at 6n'+2*lambda
   wire [1:0] lambda = che_job_lambda;
   wire [3:0] pos = che_job_type ? ({sm_pair, 2'b00} + {1'b0, sm_pair, 1'b0} + {1'b0, lambda, 1'b0}) :
       ({sm_pair, 2'b00} + {2'b00, lambda});
@@ -205,7 +205,7 @@ module rfl_chest_smooth (
             end
           end
         end
-        ST_SEG: sm_state <= ST_ISSUE;
+        ST_SEG:  sm_state <= ST_ISSUE;
         ST_ISSUE: begin
           if (che_job_abort) begin
             sm_state <= ST_FINISH;
@@ -243,15 +243,15 @@ module rfl_chest_smooth (
     end
   end
 
-  // Window of the RB being issued
+  // Latch the RB's window
   always @(posedge clk) begin
     if (sm_state == ST_SEG) begin
       sm_back <= seg_back;
       sm_taps <= seg_taps;
       case (seg_sel)
-        SEL_LEFT: sm_wset <= che_job_wleft;
+        SEL_LEFT:  sm_wset <= che_job_wleft;
         SEL_RIGHT: sm_wset <= che_job_wright;
-        default: sm_wset <= che_job_wint;
+        default:   sm_wset <= che_job_wint;
       endcase
     end
     if (issue_take) begin

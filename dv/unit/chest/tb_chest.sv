@@ -15,85 +15,85 @@ module tb_chest;
   localparam real SQRT2 = 1.4142135623730951;
   // Largest noise value: mantissa 32767 at exponent 31
   localparam real NV_MAX_VALUE = 32767.0 * 2147483648.0;
-  real nv_max = NV_MAX_VALUE;
+  real                             nv_max = NV_MAX_VALUE;
 
   // ------------------------------------------------------------------
   // DUT ports
-  logic                             clk;
-  logic                             rst_n;
-  logic                             srst;
-  logic [    RFL_NCTX*RFL_D_W-1:0]  ctl_ctx_desc;
-  logic [          RFL_NCTX-1:0]    ctl_ctx_abort;
-  logic [                   15:0]   ctl_act_noise_bias;
-  logic                             ctl_wcoef_we;
-  logic                             ctl_wcoef_re;
-  logic [      RFL_WCOEF_AW-1:0]    ctl_wcoef_addr;
-  logic [       RFL_WCOEF_W-1:0]    ctl_wcoef_wdata;
-  logic                             che_wcoef_rvalid;
-  logic [       RFL_WCOEF_W-1:0]    che_wcoef_rdata;
-  logic                             buf_che_valid;
-  logic                             che_buf_ready;
-  logic [       RFL_BSLOT_W-1:0]    buf_che_slot;
-  logic [         RFL_CTX_W-1:0]    buf_che_ctx;
-  logic [         RFL_SYM_W-1:0]    buf_che_sym;
-  logic [        RFL_ESET_W-1:0]    buf_che_set;
-  logic [         RFL_EXP_W-1:0]    buf_che_exp0;
-  logic [         RFL_EXP_W-1:0]    buf_che_exp1;
-  logic                             che_buf_done;
-  logic                             che_rb_req;
-  logic [       RFL_BSLOT_W-1:0]    che_rb_slot;
-  logic                             che_rb_ant;
-  logic [          RFL_SC_W-1:0]    che_rb_sc;
-  logic                             buf_rb_gnt;
-  logic                             buf_rb_rvalid;
-  logic [        RFL_CPLX_W-1:0]    buf_rb_rdata;
-  logic [         RFL_NESET-1:0]    che_es_en;
-  logic [         RFL_NESET-1:0]    che_es_we;
-  logic [RFL_NESET*RFL_EST_AW-1:0]  che_es_addr;
-  logic [RFL_NESET*RFL_CPLX_W-1:0]  che_es_wdata;
-  logic [RFL_NESET*RFL_CPLX_W-1:0]  buf_es_rdata;
-  logic                             buf_re_valid;
-  logic                             che_re_ready;
-  logic                             buf_re_kind;
-  logic                             buf_re_abort;
-  logic                             buf_re_last;
-  logic [         RFL_CTX_W-1:0]    buf_re_ctx;
-  logic [         RFL_SYM_W-1:0]    buf_re_sym;
-  logic [          RFL_SC_W-1:0]    buf_re_sc;
-  logic [        RFL_ESET_W-1:0]    buf_re_set;
-  logic                             buf_re_set_last;
-  logic [        RFL_CPLX_W-1:0]    buf_re_y0;
-  logic [        RFL_CPLX_W-1:0]    buf_re_y1;
-  logic [         RFL_EXP_W-1:0]    buf_re_exp0;
-  logic [         RFL_EXP_W-1:0]    buf_re_exp1;
-  logic                             che_set_free;
-  logic [        RFL_ESET_W-1:0]    che_set_free_id;
-  logic                             che_seq_req_valid;
-  logic                             seq_req_ready;
-  logic [                   30:0]   che_seq_req_cinit;
-  logic [                   16:0]   che_seq_req_start;
-  logic [                    6:0]   che_seq_req_words;
-  logic                             seq_out_valid;
-  logic                             che_seq_out_ready;
-  logic [                   23:0]   seq_out_data;
-  logic                             seq_out_last;
-  logic                             che_eq_valid;
-  logic                             eq_che_ready;
-  logic                             che_eq_kind;
-  logic                             che_eq_abort;
-  logic                             che_eq_last;
-  logic [         RFL_CTX_W-1:0]    che_eq_ctx;
-  logic [         RFL_SYM_W-1:0]    che_eq_sym;
-  logic [          RFL_SC_W-1:0]    che_eq_sc;
-  logic [        RFL_CPLX_W-1:0]    che_eq_y0;
-  logic [        RFL_CPLX_W-1:0]    che_eq_y1;
-  logic [         RFL_EXP_W-1:0]    che_eq_yexp0;
-  logic [         RFL_EXP_W-1:0]    che_eq_yexp1;
-  logic [      2*RFL_HVAL_W-1:0]    che_eq_h0;
-  logic [      2*RFL_HVAL_W-1:0]    che_eq_h1;
-  logic [        RFL_HEXP_W-1:0]    che_eq_hexp;
-  logic [        RFL_NVAR_W-1:0]    che_eq_nvar;
-  logic [        RFL_NEXP_W-1:0]    che_eq_nexp;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            srst;
+  logic [    RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
+  logic [            RFL_NCTX-1:0] ctl_ctx_abort;
+  logic [                    15:0] ctl_act_noise_bias;
+  logic                            ctl_wcoef_we;
+  logic                            ctl_wcoef_re;
+  logic [        RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
+  logic [         RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
+  logic                            che_wcoef_rvalid;
+  logic [         RFL_WCOEF_W-1:0] che_wcoef_rdata;
+  logic                            buf_che_valid;
+  logic                            che_buf_ready;
+  logic [         RFL_BSLOT_W-1:0] buf_che_slot;
+  logic [           RFL_CTX_W-1:0] buf_che_ctx;
+  logic [           RFL_SYM_W-1:0] buf_che_sym;
+  logic [          RFL_ESET_W-1:0] buf_che_set;
+  logic [           RFL_EXP_W-1:0] buf_che_exp0;
+  logic [           RFL_EXP_W-1:0] buf_che_exp1;
+  logic                            che_buf_done;
+  logic                            che_rb_req;
+  logic [         RFL_BSLOT_W-1:0] che_rb_slot;
+  logic                            che_rb_ant;
+  logic [            RFL_SC_W-1:0] che_rb_sc;
+  logic                            buf_rb_gnt;
+  logic                            buf_rb_rvalid;
+  logic [          RFL_CPLX_W-1:0] buf_rb_rdata;
+  logic [           RFL_NESET-1:0] che_es_en;
+  logic [           RFL_NESET-1:0] che_es_we;
+  logic [RFL_NESET*RFL_EST_AW-1:0] che_es_addr;
+  logic [RFL_NESET*RFL_CPLX_W-1:0] che_es_wdata;
+  logic [RFL_NESET*RFL_CPLX_W-1:0] buf_es_rdata;
+  logic                            buf_re_valid;
+  logic                            che_re_ready;
+  logic                            buf_re_kind;
+  logic                            buf_re_abort;
+  logic                            buf_re_last;
+  logic [           RFL_CTX_W-1:0] buf_re_ctx;
+  logic [           RFL_SYM_W-1:0] buf_re_sym;
+  logic [            RFL_SC_W-1:0] buf_re_sc;
+  logic [          RFL_ESET_W-1:0] buf_re_set;
+  logic                            buf_re_set_last;
+  logic [          RFL_CPLX_W-1:0] buf_re_y0;
+  logic [          RFL_CPLX_W-1:0] buf_re_y1;
+  logic [           RFL_EXP_W-1:0] buf_re_exp0;
+  logic [           RFL_EXP_W-1:0] buf_re_exp1;
+  logic                            che_set_free;
+  logic [          RFL_ESET_W-1:0] che_set_free_id;
+  logic                            che_seq_req_valid;
+  logic                            seq_req_ready;
+  logic [                    30:0] che_seq_req_cinit;
+  logic [                    16:0] che_seq_req_start;
+  logic [                     6:0] che_seq_req_words;
+  logic                            seq_out_valid;
+  logic                            che_seq_out_ready;
+  logic [                    23:0] seq_out_data;
+  logic                            seq_out_last;
+  logic                            che_eq_valid;
+  logic                            eq_che_ready;
+  logic                            che_eq_kind;
+  logic                            che_eq_abort;
+  logic                            che_eq_last;
+  logic [           RFL_CTX_W-1:0] che_eq_ctx;
+  logic [           RFL_SYM_W-1:0] che_eq_sym;
+  logic [            RFL_SC_W-1:0] che_eq_sc;
+  logic [          RFL_CPLX_W-1:0] che_eq_y0;
+  logic [          RFL_CPLX_W-1:0] che_eq_y1;
+  logic [           RFL_EXP_W-1:0] che_eq_yexp0;
+  logic [           RFL_EXP_W-1:0] che_eq_yexp1;
+  logic [        2*RFL_HVAL_W-1:0] che_eq_h0;
+  logic [        2*RFL_HVAL_W-1:0] che_eq_h1;
+  logic [          RFL_HEXP_W-1:0] che_eq_hexp;
+  logic [          RFL_NVAR_W-1:0] che_eq_nvar;
+  logic [          RFL_NEXP_W-1:0] che_eq_nexp;
 
   rfl_chest u_dut (
       .clk               (clk),
@@ -291,7 +291,14 @@ module tb_chest;
           int v;
           if (set < 2) v = (t == main_tap) ? 1024 : 0;
           else if (coef_mode == 1) v = $urandom_range(0, 600) - 300;
-          else if (coef_mode == 2) v = ($urandom_range(0, 1) == 1) ? $urandom_range(1500, 2047) : -$urandom_range(1500, 2048);
+          else if (coef_mode == 2)
+            v = ($urandom_range(
+                0, 1
+            ) == 1) ? $urandom_range(
+                1500, 2047
+            ) : -$urandom_range(
+                1500, 2048
+            );
           else if (t == main_tap) v = 1024 - $urandom_range(0, 200);
           else v = $urandom_range(0, 300) - 150;
           coef[set*96+pos*8+t] = v;
@@ -415,7 +422,8 @@ module tb_chest;
       qn = seg_rbs[r];
       m_total = pilots * qn;
       s = pilots * q - 2;
-      if (s > ((m_total - taps > 0) ? m_total - taps : 0)) s = (m_total - taps > 0) ? m_total - taps : 0;
+      if (s > ((m_total - taps > 0) ? m_total - taps : 0))
+        s = (m_total - taps > 0) ? m_total - taps : 0;
       if (s < 0) s = 0;
       seg_base = rb_base[seg_first_rb[r]];
       s = seg_base + s;
@@ -471,9 +479,14 @@ module tb_chest;
       rb_v1 <= che_rb_req && buf_rb_gnt;
       if (che_rb_req && buf_rb_gnt) begin
         rb_reads++;
-        if (che_rb_slot != rb_slot_expect[1:0]) fail($sformatf("read of slot %0d, job slot %0d", che_rb_slot, rb_slot_expect));
-        if (int'(che_rb_sc) >= rb_nsc_expect) fail($sformatf("read of subcarrier %0d outside the carrier", che_rb_sc));
-        rb_pipe1 <= {ybuf_q[che_rb_slot][che_rb_ant][che_rb_sc][11:0], ybuf_i[che_rb_slot][che_rb_ant][che_rb_sc][11:0]};
+        if (che_rb_slot != rb_slot_expect[1:0])
+          fail($sformatf("read of slot %0d, job slot %0d", che_rb_slot, rb_slot_expect));
+        if (int'(che_rb_sc) >= rb_nsc_expect)
+          fail($sformatf("read of subcarrier %0d outside the carrier", che_rb_sc));
+        rb_pipe1 <= {
+          ybuf_q[che_rb_slot][che_rb_ant][che_rb_sc][11:0],
+          ybuf_i[che_rb_slot][che_rb_ant][che_rb_sc][11:0]
+        };
       end
       rb_v2 <= rb_v1;
       rb_pipe2 <= rb_pipe1;
@@ -481,7 +494,7 @@ module tb_chest;
   end
 
   assign buf_rb_rvalid = rb_v2;
-  assign buf_rb_rdata = rb_pipe2;
+  assign buf_rb_rdata  = rb_pipe2;
 
   // ------------------------------------------------------------------
   // Estimate set RAMs and who may use them
@@ -500,7 +513,8 @@ module tb_chest;
         addr = int'(che_es_addr[s*RFL_EST_AW+:RFL_EST_AW]);
         if (addr >= RFL_EST_DEPTH) fail($sformatf("estimate address %0d out of range", addr));
         else if (che_es_we[s]) begin
-          if (set_state[s] != SET_DMRS) fail($sformatf("write to set %0d in state %0d", s, set_state[s]));
+          if (set_state[s] != SET_DMRS)
+            fail($sformatf("write to set %0d in state %0d", s, set_state[s]));
           est_mem[s][addr] <= che_es_wdata[s*RFL_CPLX_W+:RFL_CPLX_W];
           set_writes[s]++;
         end else begin
@@ -540,9 +554,15 @@ module tb_chest;
         if (!seq_expect_valid) fail("sequence request without a DMRS job");
         if (che_seq_req_cinit != seq_cinit_expect || int'(che_seq_req_start) != seq_start_expect ||
             int'(che_seq_req_words) != seq_words_expect)
-          fail($sformatf("sequence request cinit %h start %0d words %0d, expected %h %0d %0d",
-                         che_seq_req_cinit, che_seq_req_start, che_seq_req_words, seq_cinit_expect,
-                         seq_start_expect, seq_words_expect));
+          fail($sformatf(
+               "sequence request cinit %h start %0d words %0d, expected %h %0d %0d",
+               che_seq_req_cinit,
+               che_seq_req_start,
+               che_seq_req_words,
+               seq_cinit_expect,
+               seq_start_expect,
+               seq_words_expect
+               ));
         gold(che_seq_req_cinit, int'(che_seq_req_start) + 24 * int'(che_seq_req_words), seq_bits);
         seq_active <= (che_seq_req_words != 0);
         seq_left <= int'(che_seq_req_words);
@@ -551,9 +571,11 @@ module tb_chest;
       end
       if (seq_out_valid && che_seq_out_ready) begin
         seq_out_valid <= 1'b0;
-        seq_out_last <= 1'b0;
+        seq_out_last  <= 1'b0;
         if (seq_out_last) seq_active <= 1'b0;
-      end else if (seq_active && !seq_out_valid && seq_left > 0 && $urandom_range(0, 99) < seq_pct) begin
+      end else if (seq_active && !seq_out_valid && seq_left > 0 && $urandom_range(
+              0, 99
+          ) < seq_pct) begin
         for (int i = 0; i < 24; i++) seq_word_next[i] = seq_bits[seq_pos+i];
         seq_out_data <= seq_word_next;
         seq_out_valid <= 1'b1;
@@ -625,7 +647,9 @@ module tb_chest;
         if (cur.set_last) set_last_sent[cur.set]++;
         last_progress = cycle;
       end
-      if ((!buf_re_valid || che_re_ready) && drive_q.size() > 0 && $urandom_range(0, 99) < re_pct) begin
+      if ((!buf_re_valid || che_re_ready) && drive_q.size() > 0 && $urandom_range(
+              0, 99
+          ) < re_pct) begin
         item_c it;
         it = drive_q.pop_front();
         cur <= it;
@@ -658,17 +682,48 @@ module tb_chest;
     got_re = real'(hi) * lsb;
     got_im = real'(hq) * lsb;
     checks += 3;
-    if (hexp > e.pexp_max - 2) fail($sformatf("hexp %0d coarser than pilot exponent %0d allows", hexp, e.pexp_max));
-    if (abs_r(got_re - e.h1_re[rx]) > e.b1[rx] + 0.5 * lsb || abs_r(got_im - e.h1_im[rx]) > e.b1[rx] + 0.5 * lsb)
-      fail($sformatf("sym %0d sc %0d rx %0d: H (%f,%f) model (%f,%f) bound %f", e.sym, e.sc, rx, got_re, got_im,
-                     e.h1_re[rx], e.h1_im[rx], e.b1[rx] + 0.5 * lsb));
+    if (hexp > e.pexp_max - 2)
+      fail($sformatf("hexp %0d coarser than pilot exponent %0d allows", hexp, e.pexp_max));
+    if (abs_r(
+            got_re - e.h1_re[rx]
+        ) > e.b1[rx] + 0.5 * lsb || abs_r(
+            got_im - e.h1_im[rx]
+        ) > e.b1[rx] + 0.5 * lsb)
+      fail($sformatf(
+           "sym %0d sc %0d rx %0d: H (%f,%f) model (%f,%f) bound %f",
+           e.sym,
+           e.sc,
+           rx,
+           got_re,
+           got_im,
+           e.h1_re[rx],
+           e.h1_im[rx],
+           e.b1[rx] + 0.5 * lsb
+           ));
     d2 = abs_r(got_re - e.h2_re[rx]);
     if (d2 > 0.5 * lsb * 1.000001 || abs_r(got_im - e.h2_im[rx]) > 0.5 * lsb * 1.000001)
-      fail($sformatf("sym %0d sc %0d rx %0d: H (%f,%f) from stored pilots (%f,%f) lsb %f", e.sym, e.sc, rx, got_re,
-                     got_im, e.h2_re[rx], e.h2_im[rx], lsb));
+      fail($sformatf(
+           "sym %0d sc %0d rx %0d: H (%f,%f) from stored pilots (%f,%f) lsb %f",
+           e.sym,
+           e.sc,
+           rx,
+           got_re,
+           got_im,
+           e.h2_re[rx],
+           e.h2_im[rx],
+           lsb
+           ));
     if (e.exact && (got_re != e.h2_re[rx] || got_im != e.h2_im[rx]))
-      fail($sformatf("sym %0d sc %0d rx %0d: identity taps not exact (%f,%f) vs (%f,%f)", e.sym, e.sc, rx, got_re,
-                     got_im, e.h2_re[rx], e.h2_im[rx]));
+      fail($sformatf(
+           "sym %0d sc %0d rx %0d: identity taps not exact (%f,%f) vs (%f,%f)",
+           e.sym,
+           e.sc,
+           rx,
+           got_re,
+           got_im,
+           e.h2_re[rx],
+           e.h2_im[rx]
+           ));
   endtask
 
   always @(posedge clk) begin
@@ -678,7 +733,7 @@ module tb_chest;
       eq_che_ready <= ($urandom_range(0, 99) < eq_pct);
       if (che_eq_valid && eq_che_ready) begin
         item_c e;
-        last_progress = cycle;
+        last_progress  = cycle;
         last_out_cycle = cycle;
         if (expect_q.size() == 0) begin
           fail("output item with none expected");
@@ -690,8 +745,15 @@ module tb_chest;
               int'(che_eq_sym) != e.sym || int'(che_eq_sc) != e.sc ||
               che_eq_y0 != {e.yq0[11:0], e.yi0[11:0]} || che_eq_y1 != {e.yq1[11:0], e.yi1[11:0]} ||
               int'(che_eq_yexp0) != e.e0 || int'(che_eq_yexp1) != e.e1)
-            fail($sformatf("pass-through fields differ: sym %0d sc %0d kind %0d, got sym %0d sc %0d kind %0d",
-                           e.sym, e.sc, e.kind, che_eq_sym, che_eq_sc, che_eq_kind));
+            fail($sformatf(
+                 "pass-through fields differ: sym %0d sc %0d kind %0d, got sym %0d sc %0d kind %0d",
+                 e.sym,
+                 e.sc,
+                 e.kind,
+                 che_eq_sym,
+                 che_eq_sc,
+                 che_eq_kind
+                 ));
           if (e.kind == 1'b0) begin
             int hexp, nexp;
             real nv;
@@ -700,11 +762,26 @@ module tb_chest;
             check_h(e, 1, che_eq_h1, hexp);
             res_checked++;
             nexp = sext(int'(che_eq_nexp), RFL_NEXP_W);
-            nv = real'(che_eq_nvar) * pow2(nexp);
+            nv   = real'(che_eq_nvar) * pow2(nexp);
             if (res_checked <= show_items)
-              $display("  sym %0d sc %4d: h0 (%0d,%0d)*2^%0d model (%0.1f,%0.1f) stored (%0.1f,%0.1f), noise %g model %g",
-                       e.sym, e.sc, sext(int'(che_eq_h0[15:0]), 16), sext(int'(che_eq_h0[31:16]), 16), hexp,
-                       e.h1_re[0], e.h1_im[0], e.h2_re[0], e.h2_im[0], nv, e.nv1);
+              $display(
+                  "  sym %0d sc %4d: h0 (%0d,%0d)*2^%0d model (%0.1f,%0.1f) stored (%0.1f,%0.1f), noise %g model %g",
+                  e.sym,
+                  e.sc,
+                  sext(
+                      int'(che_eq_h0[15:0]), 16
+                  ),
+                  sext(
+                      int'(che_eq_h0[31:16]), 16
+                  ),
+                  hexp,
+                  e.h1_re[0],
+                  e.h1_im[0],
+                  e.h2_re[0],
+                  e.h2_im[0],
+                  nv,
+                  e.nv1
+              );
             // The noise format saturates at its largest exponent
             if (e.nv1 > nv_max) e.nv1 = nv_max;
             if (e.nv2 > nv_max) e.nv2 = nv_max;
@@ -714,10 +791,17 @@ module tb_chest;
               checks += 2;
               if (che_eq_nvar[15]) fail("noise variance mantissa negative");
               if (abs_r(nv - e.nv1) > e.nb1)
-                fail($sformatf("sym %0d sc %0d: noise %g, model %g bound %g", e.sym, e.sc, nv, e.nv1, e.nb1));
+                fail($sformatf(
+                     "sym %0d sc %0d: noise %g, model %g bound %g", e.sym, e.sc, nv, e.nv1, e.nb1));
               if (abs_r(nv - e.nv2) > e.nb2)
-                fail($sformatf("sym %0d sc %0d: noise %g, from stored pilots %g bound %g", e.sym, e.sc, nv, e.nv2,
-                               e.nb2));
+                fail($sformatf(
+                     "sym %0d sc %0d: noise %g, from stored pilots %g bound %g",
+                     e.sym,
+                     e.sc,
+                     nv,
+                     e.nv2,
+                     e.nb2
+                     ));
             end
           end
         end
@@ -730,14 +814,31 @@ module tb_chest;
 
   always @(posedge clk) begin
     if (debug_noise && u_dut.fir_sq_valid)
-      $display("[%0d]   DUT square group %0d rbfirst %0d value %0d", cycle, u_dut.fir_sq_group, u_dut.fir_sq_rbfirst,
-               u_dut.fir_sq_sum);
+      $display(
+          "[%0d]   DUT square group %0d rbfirst %0d value %0d",
+          cycle,
+          u_dut.fir_sq_group,
+          u_dut.fir_sq_rbfirst,
+          u_dut.fir_sq_sum
+      );
     if (debug_noise && u_dut.u_fir.take_sm)
-      $display("[%0d]   DUT smoothing request start %0d taps %0d coef %0d self %0d group %0d", cycle,
-               u_dut.sm_req_start, u_dut.sm_req_taps, u_dut.sm_req_coef, u_dut.sm_req_self, u_dut.sm_req_group);
+      $display(
+          "[%0d]   DUT smoothing request start %0d taps %0d coef %0d self %0d group %0d",
+          cycle,
+          u_dut.sm_req_start,
+          u_dut.sm_req_taps,
+          u_dut.sm_req_coef,
+          u_dut.sm_req_self,
+          u_dut.sm_req_group
+      );
     if (debug_noise && u_dut.u_noise.push)
-      $display("[%0d] DUT group %0d rbs %0d sum %0d", cycle, u_dut.u_noise.acc_group, u_dut.u_noise.acc_rbs,
-               u_dut.u_noise.acc_sum);
+      $display(
+          "[%0d] DUT group %0d rbs %0d sum %0d",
+          cycle,
+          u_dut.u_noise.acc_group,
+          u_dut.u_noise.acc_rbs,
+          u_dut.u_noise.acc_sum
+      );
   end
 
   // Set frees and job completions
@@ -750,8 +851,10 @@ module tb_chest;
         s = int'(che_set_free_id);
         frees_seen[s]++;
         checks++;
-        if (set_state[s] != SET_READY) fail($sformatf("free of set %0d in state %0d", s, set_state[s]));
-        if (frees_seen[s] > set_last_sent[s]) fail($sformatf("free of set %0d before its last item", s));
+        if (set_state[s] != SET_READY)
+          fail($sformatf("free of set %0d in state %0d", s, set_state[s]));
+        if (frees_seen[s] > set_last_sent[s])
+          fail($sformatf("free of set %0d before its last item", s));
         set_state[s] = SET_FREE;
       end
       if (che_buf_done) dones_seen++;
@@ -772,7 +875,7 @@ module tb_chest;
   task automatic coef_read_check(input int addr);
     int waited;
     @(posedge clk);
-    ctl_wcoef_re <= 1'b1;
+    ctl_wcoef_re   <= 1'b1;
     ctl_wcoef_addr <= addr[9:0];
     @(posedge clk);
     ctl_wcoef_re <= 1'b0;
@@ -784,7 +887,9 @@ module tb_chest;
     checks++;
     if (!che_wcoef_rvalid) fail($sformatf("coefficient read of %0d not answered", addr));
     else if (sext(int'(che_wcoef_rdata), 12) != coef[addr])
-      fail($sformatf("coefficient %0d reads %0d, wrote %0d", addr, sext(int'(che_wcoef_rdata), 12), coef[addr]));
+      fail($sformatf(
+           "coefficient %0d reads %0d, wrote %0d", addr, sext(int'(che_wcoef_rdata), 12), coef[addr]
+           ));
   endtask
 
   bit coef_poke_en;
@@ -820,7 +925,7 @@ module tb_chest;
   // Random jobs
   function automatic job_c new_job(input int id);
     job_c j;
-    int pattern;
+    int   pattern;
     j = new();
     j.id = id;
     j.ctx = id % 2;
@@ -864,11 +969,13 @@ module tb_chest;
           r += $urandom_range(1, 3);
         end
       end
-      4: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r == 0 || r == j.nrb - 1 || $urandom_range(0, 99) < 50);
+      4:
+      for (int r = 0; r < j.nrb; r++)
+      j.alloc[r] = (r == 0 || r == j.nrb - 1 || $urandom_range(0, 99) < 50);
       5: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r % 2 == 0);
       default: for (int r = 0; r < j.nrb; r++) j.alloc[r] = (r % 3 != 2);
     endcase
-    j.alloc[$urandom_range(0, j.nrb - 1)] = 1'b1;
+    j.alloc[$urandom_range(0, j.nrb-1)] = 1'b1;
     j.setup();
     return j;
   endfunction
@@ -880,7 +987,7 @@ module tb_chest;
     last_group = -1;
     for (int k = 0; k < 12 * j.nrb; k++) begin
       int crb, group;
-      crb = j.crb0 + k / 12;
+      crb   = j.crb0 + k / 12;
       group = (j.prg == 0) ? crb / 2 : (j.prg == 1) ? crb / 4 : 0;
       if (group != last_group) begin
         for (int rx = 0; rx < 2; rx++) begin
@@ -936,7 +1043,7 @@ module tb_chest;
           real acc_re, acc_im, scale;
           acc_re = 0.0;
           acc_im = 0.0;
-          scale = pow2(d.expo[rx]);
+          scale  = pow2(d.expo[rx]);
           for (int kp = 0; kp < 2; kp++) begin
             int k, m;
             real wf, r_re, r_im, v_re, v_im, y_re, y_im;
@@ -966,8 +1073,9 @@ module tb_chest;
 
   // Interpolated estimate of RB r at position pos from the model pilots or
   // from the stored ones
-  function automatic void interp_at(job_c j, dmrs_c d, bit stored, int r, int pos, int rx, output real h_re,
-                                    output real h_im, output real csum, output bit ident);
+  function automatic void interp_at(job_c j, dmrs_c d, bit stored, int r, int pos, int rx,
+                                    output real h_re, output real h_im, output real csum,
+                                    output bit ident);
     int s, m_total, wset;
     j.window(r, s, m_total, wset);
     h_re = 0.0;
@@ -992,7 +1100,7 @@ module tb_chest;
   task automatic model_after_done(job_c j, dmrs_c d);
     real sum1[64], sum2[64], err2[64], cnt[64], slack1[64];
     real bscale;
-    int ngroups;
+    int  ngroups;
     d.pexp_max = (d.pexp[0] > d.pexp[1]) ? d.pexp[0] : d.pexp[1];
     for (int rx = 0; rx < 2; rx++)
       for (int p = 0; p < d.npil; p++) begin
@@ -1015,15 +1123,28 @@ module tb_chest;
         d.pilc_im[rx*MAXPIL+p] = ex_im * lsb;
         bound = 0.5 + 2.5e-4 * (abs_r(ex_re) + abs_r(ex_im)) + 1e-6;
         checks += 2;
-        if (abs_r(real'(d.m_re[rx*MAXPIL+p]) - ex_re) > bound || abs_r(real'(d.m_im[rx*MAXPIL+p]) - ex_im) > bound)
-          fail($sformatf("job %0d pilot %0d rx %0d: stored (%0d,%0d) model (%f,%f)", j.id, p, rx,
-                         d.m_re[rx*MAXPIL+p], d.m_im[rx*MAXPIL+p], ex_re, ex_im));
+        if (abs_r(
+                real'(d.m_re[rx*MAXPIL+p]) - ex_re
+            ) > bound || abs_r(
+                real'(d.m_im[rx*MAXPIL+p]) - ex_im
+            ) > bound)
+          fail($sformatf(
+               "job %0d pilot %0d rx %0d: stored (%0d,%0d) model (%f,%f)",
+               j.id,
+               p,
+               rx,
+               d.m_re[rx*MAXPIL+p],
+               d.m_im[rx*MAXPIL+p],
+               ex_re,
+               ex_im
+               ));
       end
 
     // Every pilot written once, nothing else
     checks++;
     if (set_writes[d.set] != 2 * d.npil)
-      fail($sformatf("job %0d: %0d estimate writes for %0d pilots", j.id, set_writes[d.set], 2 * d.npil));
+      fail($sformatf(
+           "job %0d: %0d estimate writes for %0d pilots", j.id, set_writes[d.set], 2 * d.npil));
 
     // Residual power per group, from model and from stored pilots
     ngroups = (j.nrb + j.rbg - 1) / j.rbg;
@@ -1039,8 +1160,8 @@ module tb_chest;
       if (!j.alloc[r]) continue;
       for (int np = 0; np < j.pilots; np++) begin
         int p, g, pos;
-        p = j.rb_base[r] + np;
-        g = r / j.rbg;
+        p   = j.rb_base[r] + np;
+        g   = r / j.rbg;
         pos = j.pilot_offset(np, 0);
         for (int rx = 0; rx < 2; rx++) begin
           real hs_re, hs_im, cs, e_re, e_im, lsb, q1, em_re, em_im, dsh;
@@ -1061,8 +1182,9 @@ module tb_chest;
           if (debug_noise) begin
             int s_dbg, m_dbg, w_dbg;
             j.window(r, s_dbg, m_dbg, w_dbg);
-            $display("  model rb %0d pilot %0d rx %0d group %0d: start %0d end %0d set %0d pos %0d e^2 %0.1f", r, p, rx, g,
-                     s_dbg, m_dbg, w_dbg, pos, em_re * em_re + em_im * em_im);
+            $display(
+                "  model rb %0d pilot %0d rx %0d group %0d: start %0d end %0d set %0d pos %0d e^2 %0.1f",
+                r, p, rx, g, s_dbg, m_dbg, w_dbg, pos, em_re * em_re + em_im * em_im);
           end
           // Residual rounded to a pilot LSB, then aligned to the larger
           // exponent with the low bits dropped
@@ -1077,8 +1199,14 @@ module tb_chest;
     if (debug_noise)
       for (int g = 0; g < ngroups; g++)
         if (cnt[g] > 0.0)
-          $display("model group %0d count %0.0f sum %0.1f (pilot LSB^2 of the larger exponent)", g, cnt[g],
-                   sum2[g] / pow2(2 * d.pexp_max));
+          $display(
+              "model group %0d count %0.0f sum %0.1f (pilot LSB^2 of the larger exponent)",
+              g,
+              cnt[g],
+              sum2[g] / pow2(
+                  2 * d.pexp_max
+              )
+          );
     for (int g = 0; g < ngroups; g++) begin
       if (cnt[g] == 0.0) continue;
       d.nv1[g] = bscale * sum1[g] / cnt[g];
@@ -1100,7 +1228,7 @@ module tb_chest;
   task automatic run_dmrs(job_c j, dmrs_c d);
     int waited;
     while (set_state[d.set] != SET_FREE) @(posedge clk);
-    set_state[d.set] = SET_DMRS;
+    set_state[d.set]  = SET_DMRS;
     set_writes[d.set] = 0;
     build_dmrs(j, d);
     rb_slot_expect = d.bslot;
@@ -1112,12 +1240,12 @@ module tb_chest;
     ctl_act_noise_bias <= j.bias[15:0];
     @(posedge clk);
     buf_che_valid <= 1'b1;
-    buf_che_slot <= d.bslot[1:0];
-    buf_che_ctx <= j.ctx[0];
-    buf_che_sym <= d.sym[3:0];
-    buf_che_set <= d.set[0];
-    buf_che_exp0 <= d.expo[0][3:0];
-    buf_che_exp1 <= d.expo[1][3:0];
+    buf_che_slot  <= d.bslot[1:0];
+    buf_che_ctx   <= j.ctx[0];
+    buf_che_sym   <= d.sym[3:0];
+    buf_che_set   <= d.set[0];
+    buf_che_exp0  <= d.expo[0][3:0];
+    buf_che_exp1  <= d.expo[1][3:0];
     @(posedge clk);
     while (!che_buf_ready) @(posedge clk);
     buf_che_valid <= 1'b0;
@@ -1142,8 +1270,9 @@ module tb_chest;
     end
     set_state[d.set] = SET_READY;
     d.done = 1'b1;
-    $display("[%0d] job %0d DMRS symbol %0d on set %0d done%s (%0d pilots, type %0d, cdm %0d, prg %0d)", cycle, j.id,
-             d.sym, d.set, d.aborted ? ", aborted" : "", d.npil, j.dtype + 1, j.cdm, j.prg);
+    $display(
+        "[%0d] job %0d DMRS symbol %0d on set %0d done%s (%0d pilots, type %0d, cdm %0d, prg %0d)",
+        cycle, j.id, d.sym, d.set, d.aborted ? ", aborted" : "", d.npil, j.dtype + 1, j.cdm, j.prg);
   endtask
 
   int next_bslot;
@@ -1214,7 +1343,7 @@ module tb_chest;
           if (!j.alloc[r] || $urandom_range(0, 99) >= keep_pct) continue;
           for (int i = 0; i < 12; i++) begin
             int k, s, m_total, wset, g;
-            bit ident;
+            bit  ident;
             real cs;
             k = 12 * r + i;
             if (!full_items && $urandom_range(0, 99) < 15) continue;
@@ -1300,7 +1429,7 @@ module tb_chest;
   task automatic stream_thread();
     foreach (jobs[i]) begin
       job_c j;
-      bit all_done;
+      bit   all_done;
       j = jobs[i];
       do begin
         @(posedge clk);
@@ -1339,7 +1468,9 @@ module tb_chest;
         j.dm.push_back(d);
       end
       j.abort_job = (test_name == "abort") && ($urandom_range(0, 1) == 1);
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: j.abort_delay = $urandom_range(1, 150);
         1: j.abort_delay = $urandom_range(150, 1500);
         default: j.abort_delay = $urandom_range(1500, 3500);
@@ -1354,10 +1485,11 @@ module tb_chest;
   int set_rr;
 
   task automatic assign_sets();
-    foreach (jobs[i]) foreach (jobs[i].dm[k]) begin
-      jobs[i].dm[k].set = set_rr;
-      if (!one_set) set_rr = (set_rr + 1) % NSET;
-    end
+    foreach (jobs[i])
+      foreach (jobs[i].dm[k]) begin
+        jobs[i].dm[k].set = set_rr;
+        if (!one_set) set_rr = (set_rr + 1) % NSET;
+      end
   endtask
 
   task automatic reset_models();
@@ -1384,7 +1516,7 @@ module tb_chest;
 
   // Throughput: one full allocation, then a long RE run without stalls
   task automatic run_throughput(input int dtype);
-    job_c j;
+    job_c  j;
     dmrs_c d;
     int n_before, t0, t1, n;
     real per_re;
@@ -1409,8 +1541,8 @@ module tb_chest;
     jobs.push_back(j);
     gnt_pct = 100;
     seq_pct = 100;
-    re_pct = 100;
-    eq_pct = 100;
+    re_pct  = 100;
+    eq_pct  = 100;
     assign_sets();
     n_before = items_sent;
     full_items = 1'b1;
@@ -1421,12 +1553,13 @@ module tb_chest;
     join
     n = items_sent - n_before;
     full_items = 1'b0;
-    $display("DMRS JOB type %0d: %0d pilots per antenna, %0d cycles from job taken to done", dtype + 1, d.npil,
-             last_dmrs_cycles);
+    $display("DMRS JOB type %0d: %0d pilots per antenna, %0d cycles from job taken to done",
+             dtype + 1, d.npil, last_dmrs_cycles);
     t0 = first_take_cycle;
     t1 = last_out_cycle;
     per_re = real'(t1 - t0) / real'(n);
-    $display("THROUGHPUT type %0d: %0d items in %0d cycles, %0.2f cycles per RE", dtype + 1, n, t1 - t0, per_re);
+    $display("THROUGHPUT type %0d: %0d items in %0d cycles, %0.2f cycles per RE", dtype + 1, n,
+             t1 - t0, per_re);
     checks++;
     if (per_re > 13.0) fail($sformatf("throughput %0.2f cycles per RE is above 13", per_re));
   endtask
@@ -1464,17 +1597,20 @@ module tb_chest;
     else srst <= 1'b0;
     // First cycle after the reset: both input ports take a transfer and a
     // coefficient read is answered
-    ctl_wcoef_re <= 1'b1;
+    ctl_wcoef_re   <= 1'b1;
     ctl_wcoef_addr <= COEF_PROBE;
     @(posedge clk);
     ctl_wcoef_re <= 1'b0;
     checks += 2;
-    if (che_eq_valid || che_set_free || che_seq_req_valid || che_rb_req) fail("output active right after reset");
-    if (!che_buf_ready || !che_re_ready) fail("input port not ready in the first cycle after reset");
+    if (che_eq_valid || che_set_free || che_seq_req_valid || che_rb_req)
+      fail("output active right after reset");
+    if (!che_buf_ready || !che_re_ready)
+      fail("input port not ready in the first cycle after reset");
     repeat (3) @(posedge clk);
     checks++;
     if (!che_wcoef_rvalid) fail("coefficient read in the first cycle after reset not answered");
-    else if (!hard && sext(int'(che_wcoef_rdata), 12) != coef[COEF_PROBE]) fail("coefficient lost in soft reset");
+    else if (!hard && sext(int'(che_wcoef_rdata), 12) != coef[COEF_PROBE])
+      fail("coefficient lost in soft reset");
     if (hard) load_coefficients();
     coef_poke_en = 1'b1;
   endtask
@@ -1549,13 +1685,17 @@ module tb_chest;
     coef_poke_en = 1'b0;
     repeat (100) @(posedge clk);
     checks++;
-    if (expect_q.size() != 0 || drive_q.size() != 0) fail($sformatf("%0d items never came out", expect_q.size() + drive_q.size()));
+    if (expect_q.size() != 0 || drive_q.size() != 0)
+      fail($sformatf("%0d items never came out", expect_q.size() + drive_q.size()));
     for (int s = 0; s < NSET; s++) begin
       checks++;
-      if (frees_seen[s] != set_last_sent[s]) fail($sformatf("set %0d: %0d frees for %0d last items", s, frees_seen[s], set_last_sent[s]));
+      if (frees_seen[s] != set_last_sent[s])
+        fail($sformatf("set %0d: %0d frees for %0d last items", s, frees_seen[s], set_last_sent[s]
+             ));
     end
-    $display("tb_chest: %0d DMRS jobs (%0d aborted), %0d items, %0d estimates checked, %0d noise checks skipped, %0d checks, %0d errors",
-             dmrs_jobs, dmrs_aborted, items_checked, res_checked, skipped_noise, checks, errors);
+    $display(
+        "tb_chest: %0d DMRS jobs (%0d aborted), %0d items, %0d estimates checked, %0d noise checks skipped, %0d checks, %0d errors",
+        dmrs_jobs, dmrs_aborted, items_checked, res_checked, skipped_noise, checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
