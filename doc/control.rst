@@ -142,7 +142,7 @@ The boundary sequence runs in these cycles after ``sym_slot_start`` in cycle
    lies ahead stays, and the sequence ends.
 
 A drop waits while the previous drop of the sequence has not yet been posted.
-Without such waits the sequence ends by cycle ``t + 10``. A new
+Without such waits the sequence ends by cycle ``t + 9``. A new
 ``sym_slot_start`` restarts it. Lateness uses the specification's modular
 distance with the slots per frame of the active numerology at the time of the
 test. A target slot at or above the slots per frame, which a queued job can
@@ -191,8 +191,8 @@ Status posting
 An ending job and a boundary drop each load a holding register, and one entry
 is posted per cycle in the next cycle or later: context 0's end first, then
 context 1's, then the boundary's drop. A post that finds the FIFO full is
-lost and sets STATUS_LOST, unless STATUS_POP completes in that cycle. Then the
-pop is made and the post waits one cycle, so it is kept. A post sets
+lost and sets STATUS_LOST only, unless STATUS_POP completes in that cycle.
+Then the pop is made and the post waits one cycle, so it is kept. A post sets
 STATUS_POSTED.
 
 Soft reset
@@ -211,8 +211,8 @@ Storage
 
 The unit keeps its state in flip-flops. By count of the RTL declarations it
 holds 1,364 bits of job FIFO, 722 of contexts, 341 of staging registers, 233 of
-attach window, 196 of status FIFO and holding registers and about 450 of other
-registers and control state, about 3,300 bits in all. No multiplier is used.
+attach window, 196 of status FIFO and holding registers and about 300 of other
+registers and control state, about 3,150 bits in all. No multiplier is used.
 These counts are read from the RTL and were not measured by ``make synth``.
 
 Verification

@@ -756,25 +756,42 @@
     rd_expect(RFL_REG_STATUS, 0, "empty");
 
     $display("status: two contexts end in one cycle");
+    stage_pd(RFL_REG_ATT_BASE, 106, 1);
+    for (int k = 0; k < 2; k++) begin
+      next_slot_pos(2, f, s);
+      stage_job(8'hE2 + 8'(2 * k), f, s, 2);
+      wr(RFL_REG_JOB_PUSH, 0);
+      next_slot_pos(3, f, s);
+      stage_job(8'hE3 + 8'(2 * k), f, s, 1);
+      wr(RFL_REG_JOB_PUSH, 0);
+      while (ctl_ctx_valid != 2'b11) step();
+      steps(5);
+      // Context 0 ends by the equalizer, context 1 by a drop on its pending job
+      eq_sched_cycle.push_back(cyc + 3);
+      eq_sched_ctx.push_back(0);
+      eq_sched_abort.push_back(k[0]);
+      drop_sched_cycle.push_back(cyc + 2);
+      drop_sched_ctx.push_back(1);
+      steps(10);
+      status_expect(8'hE2 + 8'(2 * k), k == 0 ? 0 : 3, "context 0 posts first");
+      status_expect(8'hE3 + 8'(2 * k), 3, "context 1 posts second");
+    end
+
+    $display("status: a job end and a boundary drop in one cycle");
     next_slot_pos(2, f, s);
-    stage_job(8'hE2, f, s, 2);
+    stage_job(8'hE6, f, s, 2);
     wr(RFL_REG_JOB_PUSH, 0);
-    next_slot_pos(3, f, s);
-    stage_job(8'hE3, f, s, 2);
+    while (!ctl_slot_job) step();
+    next_slot_pos(-1, f, s);
+    stage_job(8'hE7, f, s, 0);
     wr(RFL_REG_JOB_PUSH, 0);
-    while (ctl_ctx_valid != 2'b11) step();
-    eq_sched_cycle.push_back(cyc + 2);
-    eq_sched_ctx.push_back(1);
+    align_slot_start(1);
+    eq_sched_cycle.push_back(cyc + 3);
+    eq_sched_ctx.push_back(ctl_slot_ctx);
     eq_sched_abort.push_back(0);
-    drop_sched_cycle.push_back(cyc + 1);
-    drop_sched_ctx.push_back(0);
-    steps(10);
-    eq_sched_cycle.push_back(cyc + 2);
-    eq_sched_ctx.push_back(0);
-    eq_sched_abort.push_back(0);
-    steps(10);
-    status_expect(8'hE3, 0, "ctx 1 first");
-    status_expect(8'hE2, 3, "ctx 0 aborted");
+    steps(12);
+    status_expect(8'hE6, 0, "job end posts first");
+    status_expect(8'hE7, 1, "boundary drop posts second");
     eq_auto = 1;
 
     $display("status: random pops");
@@ -968,29 +985,36 @@
     bit [4:0] s;
     bit [31:0] r;
     bit e;
+    bit [11:0] a;
     int slots;
     int mu;
+    int nrb;
     bit [11:0] addrs[$];
     foreach (model.acc[x]) addrs.push_back(x);
     mu = $urandom_range(1, 0);
-    start_clean(mu[0], mu ? $urandom_range(51, 20) : $urandom_range(106, 40));
-    stage_pd(RFL_REG_PD_BASE, mu ? 51 : 106, 1);
-    stage_pd(RFL_REG_ATT_BASE, mu ? 51 : 106, 1);
+    nrb = mu ? $urandom_range(51, 20) : $urandom_range(106, 40);
+    start_clean(mu[0], nrb);
+    stage_pd(RFL_REG_PD_BASE, nrb, 1);
+    stage_pd(RFL_REG_ATT_BASE, nrb, 1);
     grid_go(10'($urandom), 5'($urandom_range(mu ? 19 : 9, 0)));
-    drop_rate = 3000;
+    drop_rate = 1500;
     pulse_rate = 500;
+    eq_min = 20;
+    eq_max = $urandom_range(3000, 300);
     slots = n_slot_starts + 250;
     while (n_slot_starts < slots) begin
       case ($urandom_range(19, 0))
         0, 1, 2, 3: begin
-          next_slot_pos($urandom_range(5, 0) - 1, f, s);
-          stage_job(8'($urandom), f, s, $urandom_range(2, 0));
-          if ($urandom_range(3, 0) == 0) stage_pd(RFL_REG_PD_BASE, 106, $urandom_range(3, 0) != 0);
-          wr(RFL_REG_JOB_PUSH, 0);
+          if (model.fifo.size() < 3 || $urandom_range(7, 0) == 0) begin
+            next_slot_pos($urandom_range(5, 0) - 1, f, s);
+            stage_job(8'($urandom), f, s, $urandom_range(7, 0) < 2 ? 0 : $urandom_range(2, 1));
+            if ($urandom_range(3, 0) == 0) stage_pd(RFL_REG_PD_BASE, nrb, $urandom_range(5, 0) != 0);
+            wr(RFL_REG_JOB_PUSH, 0);
+          end
         end
         4, 5: begin
-          if (ctl_slot_job) begin
-            if ($urandom_range(3, 0) == 0) stage_pd(RFL_REG_ATT_BASE, 106, $urandom_range(4, 0) != 0);
+          if (ctl_slot_job && (ctl_slot_need == 14'h3FFF || $urandom_range(3, 0) == 0)) begin
+            if ($urandom_range(5, 0) == 0) stage_pd(RFL_REG_ATT_BASE, nrb, $urandom_range(5, 0) != 0);
             wr(RFL_REG_ATTACH, {24'd0, $urandom_range(7, 0) == 0 ? 8'($urandom)
                                 : dut_desc(ctl_slot_ctx)[7:0]});
           end
@@ -1006,7 +1030,7 @@
         11: begin
           wr(RFL_REG_WINDOW, $urandom_range(70, 0));
           wr(RFL_REG_NOISE_BIAS, $urandom);
-          if ($urandom_range(3, 0) == 0) wr(RFL_REG_CARRIER, $urandom & 32'h0FFF_7F01);
+          if ($urandom_range(7, 0) == 0) wr(RFL_REG_CARRIER, $urandom & 32'h0FFF_7F01);
           wr(RFL_REG_CTRL, 32'h2);
         end
         12: begin
@@ -1016,7 +1040,7 @@
         end
         13: wr(RFL_REG_SLIP, $urandom);
         14: begin
-          if ($urandom_range(15, 0) == 0) begin
+          if ($urandom_range(63, 0) == 0) begin
             idle_low = $urandom_range(40, 0);
             wr(RFL_REG_CTRL, 32'h1);
             step();
@@ -1024,11 +1048,13 @@
               if ($urandom_range(3, 0) == 0) wr(RFL_REG_JOB_PUSH, 0);
               else step();
             end
-            grid_go(10'($urandom), 5'($urandom_range(ctl_act_mu ? 19 : 9, 0)));
           end
         end
-        15: apb_xfer(1, 12'($urandom), $urandom, 4'($urandom), r, e);
-        16: apb_xfer(0, 12'($urandom), 0, 0, r, e);
+        15, 16: begin
+          a = 12'($urandom);
+          if (a[11:2] == RFL_REG_CTRL[11:2]) a = RFL_REG_ID;
+          apb_xfer($urandom_range(1, 0), a, $urandom, 4'($urandom), r, e);
+        end
         default: steps($urandom_range(60, 1));
       endcase
       if (!g_run && !g_armed && !ctl_srst && !model.srst) begin
@@ -1038,7 +1064,8 @@
     drop_rate = 0;
     pulse_rate = 0;
     steps(3000);
-    if (model.n_start == 0 || model.n_attach == 0 || model.n_late == 0 || model.n_posted == 0) begin
-      tb_check::fail("random run did not reach starts, attaches, late jobs and posts");
+    if (model.n_start == 0 || model.n_attach == 0 || model.n_late == 0 || model.n_posted == 0
+        || model.n_expire == 0) begin
+      tb_check::fail("random run did not reach starts, attaches, expiries, late jobs and posts");
     end
   endtask
