@@ -259,10 +259,20 @@ timing.
      - Type 1
      - Type 2
      - Target
-   * - Cycles per RE, one layer
+   * - Cycles per RE, one layer, 106 RBs
      - 8.10
      - 7.09
      - 13 or fewer
+   * - Cycles from a DMRS job taken to ``che_buf_done``, 106 RBs, no read or
+       sequence gaps
+     - 4,325
+     - 2,521
+     - none set (the plan allows 0.15 of a 32,880-cycle symbol for smoothing)
+
+The whole test list runs in about 15 s on one core. The unit's coarse netlist
+(the ``make synth`` flow applied to ``rfl_chest`` alone) has 4 multipliers with
+both operands 12 bits or wider, 13,480 bits in memories and tables and 2,413
+flip-flops.
 
 Limitations
 -----------

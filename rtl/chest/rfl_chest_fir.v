@@ -225,7 +225,7 @@ module rfl_chest_fir (
 
   // Keep loaded pilots for a later window
   wire win_flush = che_flush && (che_flush_set == win_set);
-  wire win_reuse = win_valid && !win_flush && (win_set == new_set) && (win_port == new_port) &&
+  wire win_reuse = win_valid && (win_set == new_set) && (win_port == new_port) &&
       (new_start >= req_start) && ({1'b0, new_start} <= win_loaded);
 
   // Take requests

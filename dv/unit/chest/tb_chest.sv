@@ -505,6 +505,11 @@ module tb_chest;
   logic [RFL_CPLX_W-1:0] est_rdata[NSET];
   int set_state[NSET];
   int set_writes[NSET];
+  int ready_reads;
+  int window_reads;
+  bit win_model_valid;
+  int win_model_low;
+  int win_model_loaded;
 
   always @(posedge clk) begin
     for (int s = 0; s < NSET; s++) begin
@@ -519,6 +524,7 @@ module tb_chest;
           set_writes[s]++;
         end else begin
           if (set_state[s] == SET_FREE) fail($sformatf("read of free set %0d", s));
+          if (set_state[s] == SET_READY) ready_reads++;
           est_rdata[s] <= est_mem[s][addr];
         end
       end
@@ -1297,6 +1303,32 @@ module tb_chest;
 
   // ------------------------------------------------------------------
   // RE streams
+  // Reads of a sliding window: two per pilot that enters it, a full load
+  // when a window starts below the previous one or beyond what is loaded
+  function automatic void window_model(int s, int n);
+    int e;
+    e = s + n;
+    if (win_model_valid && s >= win_model_low && s <= win_model_loaded) begin
+      if (e > win_model_loaded) begin
+        window_reads += 2 * (e - win_model_loaded);
+        win_model_loaded = e;
+      end
+    end else begin
+      window_reads += 2 * n;
+      win_model_loaded = e;
+    end
+    win_model_low   = s;
+    win_model_valid = 1'b1;
+  endfunction
+
+  // Usable taps of the window of RB r
+  function automatic int window_taps(job_c j, int r, output int s);
+    int m_total, wset, n;
+    j.window(r, s, m_total, wset);
+    n = m_total - s;
+    return (n < j.taps) ? n : j.taps;
+  endfunction
+
   task automatic push_items(job_c j);
     item_c it;
     int first_item;
@@ -1331,6 +1363,13 @@ module tb_chest;
       return;
     end
     nsym = full_items ? 2 : $urandom_range(1, 3);
+    begin
+      int s0, n0;
+      n0 = window_taps(j, j.last_rb, s0);
+      win_model_valid = 1'b1;
+      win_model_low = s0;
+      win_model_loaded = s0 + n0;
+    end
     for (int ds = 0; ds < j.dm.size(); ds++) begin
       dmrs_c d;
       int sym_here;
@@ -1380,6 +1419,7 @@ module tb_chest;
               it.exact = ident && (d.pexp[0] == d.pexp[1]);
             end
             j.window(r, s, m_total, wset);
+            window_model(s, window_taps(j, r, s));
             g = r / j.rbg;
             it.nv1 = d.nv1[g];
             it.nb1 = d.nb1[g];
@@ -1410,6 +1450,11 @@ module tb_chest;
     if (j.stream_abort && j.dm.size() == 1) begin
       int keep;
       keep = $urandom_range(0, drive_q.size() - first_item);
+      // Often cut just after the first RE of an RB, while its pilots load
+      if ($urandom_range(0, 1) == 1) begin
+        while (keep > 1 && drive_q[first_item+keep-1].sc / 12 == drive_q[first_item+keep-2].sc / 12)
+        keep--;
+      end
       while (drive_q.size() > first_item + keep) void'(drive_q.pop_back());
       if (drive_q.size() > first_item) begin
         drive_q[drive_q.size()-1].last = 1'b0;
@@ -1687,6 +1732,17 @@ module tb_chest;
     checks++;
     if (expect_q.size() != 0 || drive_q.size() != 0)
       fail($sformatf("%0d items never came out", expect_q.size() + drive_q.size()));
+    if (one_set && test_name == "random") begin
+      checks++;
+      $display("tb_chest: %0d estimate reads by the interpolator, %0d expected", ready_reads,
+               window_reads);
+      if (ready_reads != window_reads)
+        fail($sformatf(
+             "%0d estimate reads by the interpolator, %0d for a sliding window",
+             ready_reads,
+             window_reads
+             ));
+    end
     for (int s = 0; s < NSET; s++) begin
       checks++;
       if (frees_seen[s] != set_last_sent[s])
