@@ -333,7 +333,18 @@ module rfl_equalizer (
 
   assign eq_che_ready = !srst && eq_period_end && eq_room;
 
-  wire [RFL_TAG_W-1:0] eq_ctx_tag = ctl_ctx_desc[che_eq_ctx*RFL_D_W+RFL_D_TAG_LSB+:RFL_TAG_W];
+  // Tag of the item's context
+  reg [RFL_TAG_W-1:0] eq_ctx_tag;
+  integer ctx_index;
+
+  always @(*) begin
+    eq_ctx_tag = {RFL_TAG_W{1'b0}};
+    for (ctx_index = 0; ctx_index < RFL_NCTX; ctx_index = ctx_index + 1) begin
+      if (che_eq_ctx == ctx_index[RFL_CTX_W-1:0]) begin
+        eq_ctx_tag = ctl_ctx_desc[ctx_index*RFL_D_W+RFL_D_TAG_LSB+:RFL_TAG_W];
+      end
+    end
+  end
 
   // Slot counter and item valids
   always @(posedge clk or negedge rst_n) begin

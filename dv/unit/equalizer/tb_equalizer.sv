@@ -17,6 +17,11 @@ module tb_equalizer;
   localparam real SINR_ABS_TOL = 0.75;
   localparam real SINR_REL_TOL = 1.5e-4;
   localparam real PERIOD_TARGET = 13.0;
+  // Reciprocal unit: latency of the mantissa and of the result, and its
+  // relative error bound (largest error over all mantissas 4.27e-5)
+  localparam int RECIP_MANT_LAT = 2;
+  localparam int RECIP_LAT = 7;
+  localparam real RECIP_REL_TOL = 4.5e-5;
 
   typedef struct {
     bit kind;
@@ -360,7 +365,7 @@ module tb_equalizer;
     item_t it;
     it = gen_realistic();
     case ($urandom_range(
-        0, 9
+        0, 10
     ))
       0: begin
         it.h0i = 0;
@@ -409,8 +414,35 @@ module tb_equalizer;
         it.yexp0 = 15;
         it.yexp1 = 0;
       end
-      default: begin
+      9: begin
         it.hexp = ($urandom_range(0, 1) == 0) ? -32 : 31;
+      end
+      default: begin
+        // Tiny integers, scaled so that x lands between 4 and 8: the matched
+        // filter then needs no mantissa shift
+        real gain, peak, quad;
+        it.h0i = $urandom_range(0, 6) - 3;
+        it.h0q = $urandom_range(0, 6) - 3;
+        it.h1i = $urandom_range(0, 6) - 3;
+        it.h1q = $urandom_range(0, 6) - 3;
+        it.y0i = $urandom_range(0, 6) - 3;
+        it.y0q = $urandom_range(0, 6) - 3;
+        it.y1i = $urandom_range(0, 6) - 3;
+        it.y1q = $urandom_range(0, 6) - 3;
+        it.yexp0 = $urandom_range(0, 2);
+        it.yexp1 = it.yexp0;
+        gain = it.h0i * it.h0i + it.h0q * it.h0q + it.h1i * it.h1i + it.h1q * it.h1q;
+        peak = absr(it.h0i * it.y0i + it.h0q * it.y0q + it.h1i * it.y1i + it.h1q * it.y1q);
+        quad = absr(it.h0i * it.y0q - it.h0q * it.y0i + it.h1i * it.y1q - it.h1q * it.y1i);
+        if (quad > peak) peak = quad;
+        it.hexp = 0;
+        if (gain > 0.0 && peak > 0.0) begin
+          peak = peak * pow2(it.yexp0) / gain;
+          while (peak < 4.0 && it.hexp > -32) begin
+            peak = peak * 2.0;
+            it.hexp--;
+          end
+        end
       end
     endcase
     return it;
@@ -517,12 +549,23 @@ module tb_equalizer;
     run_job(count, abort_after, empty_abort, mode);
   endtask
 
-  // Output ready
+  // Output ready: random per cycle, high, stalls between bursts, or driven
+  // by the test
   int ready_mode;
+  int ready_hold;
   always @(negedge clk) begin
     case (ready_mode)
       0: m_data_tready <= ($urandom_range(0, 99) < ready_percent);
       1: m_data_tready <= 1'b1;
+      3: begin
+        if (ready_hold == 0) begin
+          m_data_tready <= !m_data_tready;
+          ready_hold = m_data_tready ? $urandom_range(20, 200) : $urandom_range(1, 60);
+        end else begin
+          ready_hold--;
+        end
+      end
+      4: ;
       default: m_data_tready <= 1'b0;
     endcase
   end
@@ -719,6 +762,67 @@ module tb_equalizer;
     end
   end
 
+  function automatic int leading_one(logic [32:0] value);
+    /* verilator no_inline_task */
+    int position;
+    position = -1;
+    for (int i = 0; i < 33; i++) if (value[i]) position = i;
+    return position;
+  endfunction
+
+  // Reciprocal unit against 2^30 / m on every cycle, whatever the item
+  logic [32:0] recip_args[$];
+  int recip_checked;
+  real recip_worst;
+
+  always @(posedge clk) begin
+    logic [32:0] arg;
+    int lead;
+    longint mant;
+    real ideal, err;
+    recip_args.push_back(u_dut.eq_recip_arg);
+    if (recip_args.size() > RECIP_MANT_LAT) begin
+      arg = recip_args[recip_args.size()-1-RECIP_MANT_LAT];
+      if (arg != 0) begin
+        lead = leading_one(arg);
+        mant = (longint'(arg) << (32 - lead)) >> 17;
+        if (u_dut.eq_recip_mant !== 15'(mant >> 1))
+          fail($sformatf(
+               "reciprocal mantissa %0d of %0d, expected %0d", u_dut.eq_recip_mant, arg, mant >> 1
+               ));
+      end
+    end
+    if (recip_args.size() > RECIP_LAT) begin
+      arg = recip_args.pop_front();
+      recip_checked++;
+      checks++;
+      if (arg == 0) begin
+        if (u_dut.eq_recip_zero !== 1'b1 || u_dut.eq_recip_value !== 16'd32767)
+          fail($sformatf(
+               "reciprocal of zero: zero flag %0b value %0d",
+               u_dut.eq_recip_zero,
+               u_dut.eq_recip_value
+               ));
+      end else begin
+        lead  = leading_one(arg);
+        mant  = (longint'(arg) << (32 - lead)) >> 17;
+        ideal = 1073741824.0 / real'(mant);
+        if (ideal > 32767.0) ideal = 32767.0;
+        err = absr(real'(u_dut.eq_recip_value) - ideal) / ideal;
+        if (err > recip_worst) recip_worst = err;
+        if (u_dut.eq_recip_zero !== 1'b0 || u_dut.eq_recip_lead !== 6'(lead) || err > RECIP_REL_TOL)
+          fail($sformatf(
+               "reciprocal of %0d: lead %0d value %0d, expected lead %0d value %.2f",
+               arg,
+               u_dut.eq_recip_lead,
+               u_dut.eq_recip_value,
+               lead,
+               ideal
+               ));
+      end
+    end
+  end
+
   task automatic wait_drained();
     int guard;
     guard = 0;
@@ -810,10 +914,18 @@ module tb_equalizer;
     bit taken;
     int n;
     real per_re;
+    int latency;
     gap_percent = 0;
     ready_mode = 1;
     n = 2000;
     accept_count = 0;
+    fork
+      begin
+        wait (accept_count != 0);
+        wait (m_data_tvalid);
+        latency = cycle - accept_first;
+      end
+    join_none
     for (int k = 0; k < n; k++) begin
       it = gen_re(1);
       it.ctx = 1;
@@ -827,6 +939,7 @@ module tb_equalizer;
     per_re = real'(accept_last - accept_first) / real'(accept_count - 1);
     $display("THROUGHPUT cycles_per_re=%.2f over %0d REs with TREADY high (target %.0f or fewer)",
              per_re, accept_count, PERIOD_TARGET);
+    $display("LATENCY accept to beat presented: %0d cycles", latency);
     checks++;
     if (per_re > PERIOD_TARGET)
       fail($sformatf("%.2f cycles per RE exceeds %.0f", per_re, PERIOD_TARGET));
@@ -861,6 +974,7 @@ module tb_equalizer;
     item_t it;
     int taken_before;
     int closes_before;
+    int reports_before;
     ready_mode  = 0;
     gap_percent = 0;
     fork
@@ -897,6 +1011,54 @@ module tb_equalizer;
     // New job in the first cycle after the soft reset
     run_job(12, -1, 1'b0, 1);
     wait_drained();
+
+    // Soft reset while the job's TLAST beat waits: it completes, with no
+    // closing beat and no job report
+    ready_mode = 4;
+    m_data_tready = 1'b0;
+    fork
+      run_job(6, -1, 1'b0, 1);
+    join_none
+    while (!(m_data_tvalid && m_data_tlast)) begin
+      @(negedge clk);
+      if (m_data_tvalid && !m_data_tlast) begin
+        m_data_tready = 1'b1;
+        @(negedge clk);
+        m_data_tready = 1'b0;
+      end
+    end
+    taken_before = beats_seen;
+    closes_before = closing_seen;
+    reports_before = jobs_done;
+    srst = 1'b1;
+    in_reset = 1'b1;
+    repeat (5) @(negedge clk);
+    ready_mode = 1;
+    while (!eq_out_idle) @(negedge clk);
+    repeat (10) @(negedge clk);
+    checks += 3;
+    if (beats_seen - taken_before != 1) fail("TLAST beat in soft reset not sent alone");
+    if (closing_seen != closes_before) fail("closing beat after a complete packet");
+    if (jobs_done != reports_before) fail("job report for a job cut by the soft reset");
+    disable fork;
+    che_eq_valid = 1'b0;
+    srst = 1'b0;
+    in_reset = 1'b0;
+    $display("srst: TLAST beat sent without closing beat or report");
+
+    // Soft reset with nothing open: no beat at all
+    taken_before = beats_seen;
+    @(negedge clk);
+    srst = 1'b1;
+    in_reset = 1'b1;
+    repeat (10) @(negedge clk);
+    checks += 2;
+    if (!eq_out_idle) fail("not idle in a soft reset with no packet open");
+    if (beats_seen != taken_before) fail("beat in a soft reset with no packet open");
+    srst = 1'b0;
+    in_reset = 1'b0;
+    run_job(5, -1, 1'b0, 1);
+    wait_drained();
   endtask
 
   // Hardware reset in mid-traffic
@@ -931,6 +1093,8 @@ module tb_equalizer;
     $display(
         "equalizer: worst error over bound x %.3f SINR %.3f, worst error beyond rounding relative to the value x %.2e SINR %.2e",
         worst_x, worst_sinr, worst_x_rel, worst_sinr_rel);
+    $display("equalizer: %0d reciprocals checked, worst relative error %.2e", recip_checked,
+             recip_worst);
     $display("equalizer: %0d checks, %0d errors", checks, errors);
     if (tolerance_beats == 0 && test_name != "srst_directed")
       fail("no beat was checked against the model");
@@ -947,6 +1111,8 @@ module tb_equalizer;
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 20;
     if (!$value$plusargs("REAL=%d", mix_real)) mix_real = 60;
     if (!$value$plusargs("WILD=%d", mix_wild)) mix_wild = 25;
+    if (!$value$plusargs("READYMODE=%d", ready_mode)) ready_mode = 0;
+    ready_hold = 0;
     process::self().srandom(seed);
     $display("equalizer: test %s seed %0d, ready %0d%%, input gaps %0d%%", test_name, seed,
              ready_percent, gap_percent);
@@ -954,9 +1120,10 @@ module tb_equalizer;
     checks = 0;
     cycle = 0;
     last_progress = 0;
-    ready_mode = 0;
     in_reset = 1'b0;
     accept_count = 0;
+    recip_checked = 0;
+    recip_worst = 0.0;
     ctl_ctx_desc = {($bits(ctl_ctx_desc) + 31) / 32{$urandom()}};
     che_eq_kind = 1'b0;
     che_eq_abort = 1'b0;

@@ -74,6 +74,12 @@ module tb_seqgen;
   int                    words_checked;
   int                    last_grant;
   int                    max_start_seen;
+  int                    accept_cycle       [  NUSER];
+  bit                    first_pending      [  NUSER];
+  int                    first_take         [  NUSER];
+  real                   rate_min;
+  int                    latency_min;
+  int                    latency_max;
   int                    zero_word_requests;
 
   initial clk = 1'b0;
@@ -202,9 +208,16 @@ module tb_seqgen;
             write_vector(pending[u], got_q[u]);
           end
           served[u]++;
+          accept_cycle[u] = cycle;
+          first_pending[u] = (pending[u].words != 0);
           last_progress = cycle;
           pending_valid[u] = 1'b0;
           usr_req_valid[u] <= 1'b0;
+        end
+        if (seq_out_valid[u] && first_pending[u]) begin
+          first_pending[u] = 1'b0;
+          if (cycle - accept_cycle[u] < latency_min) latency_min = cycle - accept_cycle[u];
+          if (cycle - accept_cycle[u] > latency_max) latency_max = cycle - accept_cycle[u];
         end
         if (seq_out_valid[u] && expect_q[u].size() == 0) begin
           fail($sformatf("user %0d: word without an outstanding request", u));
@@ -235,7 +248,13 @@ module tb_seqgen;
                  expect_q[u].size() == 0
                  ));
           end
+          if (got_q[u].size() == 0) first_take[u] = cycle;
           got_q[u].push_back(seq_out_data);
+          if (expect_q[u].size() == 0 && got_q[u].size() > 1) begin
+            real rate;
+            rate = real'(got_q[u].size()) / real'(cycle - first_take[u] + 1);
+            if (rate < rate_min) rate_min = rate;
+          end
           if (expect_q[u].size() == 0) begin
             write_vector(active_req[u], got_q[u]);
             got_q[u].delete();
@@ -254,6 +273,7 @@ module tb_seqgen;
     for (int u = 0; u < NUSER; u++) begin
       expect_q[u].delete();
       got_q[u].delete();
+      first_pending[u] = 1'b0;
     end
   endtask
 
@@ -369,6 +389,12 @@ module tb_seqgen;
              served[0] + served[1], served[0], served[1], words_checked);
     $display("seqgen: largest start %0d, %0d requests of zero words, vectors in %s",
              max_start_seen, zero_word_requests, vec_path);
+    $display("LATENCY request to first word: %0d to %0d cycles", latency_min, latency_max);
+    $display("RATE words per cycle within a request: lowest %.3f", rate_min);
+    if (ready_percent == 100) begin
+      checks++;
+      if (rate_min != 1.0) fail("fewer than one word per cycle with ready always high");
+    end
     $display("seqgen: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED %s seed %0d", test_name, seed);
@@ -394,8 +420,12 @@ module tb_seqgen;
     words_checked = 0;
     max_start_seen = 0;
     zero_word_requests = 0;
+    latency_min = 1 << 30;
+    rate_min = 1.0;
+    latency_max = 0;
     for (int u = 0; u < NUSER; u++) begin
       pending_valid[u] = 1'b0;
+      first_pending[u] = 1'b0;
       served[u] = 0;
     end
     usr_req_cinit = '0;
