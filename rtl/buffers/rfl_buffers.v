@@ -189,7 +189,7 @@ module rfl_buffers (
   reg [RFL_CPLX_W-1:0] buf_rd_y0_s1;
   reg [RFL_CPLX_W-1:0] buf_rd_y1_s1;
 
-  // Slot manager
+  // Manage the slots
   rfl_buffers_slots u_slots (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -222,7 +222,7 @@ module rfl_buffers (
       .buf_slot_exp1    (buf_slot_exp1)
   );
 
-  // Symbol analysis per job
+  // Analyse each job
   rfl_buffers_analyzer u_analyzer (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -238,7 +238,7 @@ module rfl_buffers (
       .buf_ana_map    (buf_ana_map)
   );
 
-  // Job order, estimate sets and DMRS jobs
+  // Order jobs, own sets, send DMRS jobs
   rfl_buffers_jobs u_jobs (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -302,7 +302,7 @@ module rfl_buffers (
       .buf_enum_fin_joblast (buf_enum_fin_joblast)
   );
 
-  // RE enumerator
+  // Enumerate the REs
   rfl_buffers_enum u_enum (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -355,7 +355,7 @@ module rfl_buffers (
   assign buf_rb_gnt = !(fft_wr_valid && fft_wr_slot == che_rb_slot && fft_wr_ant == che_rb_ant);
   wire rb_take = che_rb_req && buf_rb_gnt;
 
-  // RE buffer RAMs, one per slot and antenna
+  // Share each slot RAM between FFT, chest and enumerator
   wire [RFL_CPLX_W-1:0] slot_rdata[0:RFL_NBSLOT*NANT-1];
 
   genvar slot;
@@ -384,7 +384,7 @@ module rfl_buffers (
     end
   endgenerate
 
-  // Chest read return, two cycles after the grant
+  // Return chest reads two cycles after the grant
   reg rb_valid_s1;
   reg [RFL_BSLOT_W-1:0] rb_slot_s1;
   reg rb_ant_s1;
@@ -412,13 +412,13 @@ module rfl_buffers (
     end
   end
 
-  // Enumerator words
+  // Select the enumerator words
   always @(*) begin
     buf_rd_y0_s1 = slot_rdata[{buf_rd_slot_s1, 1'b0}];
     buf_rd_y1_s1 = slot_rdata[{buf_rd_slot_s1, 1'b1}];
   end
 
-  // Estimate sets, driven by the chest alone
+  // Give the estimate sets to the chest alone
   genvar set;
   generate
     for (set = 0; set < RFL_NESET; set = set + 1) begin : g_set

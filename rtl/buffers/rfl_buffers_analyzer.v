@@ -52,7 +52,7 @@ module rfl_buffers_analyzer (
   reg trail_valid;
   reg [RFL_SYM_W-1:0] trail_dmrs;
 
-  // Descriptor of the context under analysis
+  // Select the descriptor under analysis
   wire [RFL_D_W-1:0] desc = ctl_ctx_desc[ana_ctx*RFL_D_W+:RFL_D_W];
   wire [RFL_NSYM-1:0] pd_syms = desc[RFL_D_PDSYM_LSB+:RFL_NSYM];
   wire [RFL_NSYM-1:0] dm_syms = desc[RFL_D_DMSYM_LSB+:RFL_NSYM];
@@ -73,7 +73,7 @@ module rfl_buffers_analyzer (
       .rb_dmrs_keep(dmrs_keep)
   );
 
-  // Symbols in which this RB carries data
+  // Mark the symbols in which this RB carries data
   reg [RFL_NSYM-1:0] rb_data;
   integer sym;
   integer rect;
@@ -88,7 +88,7 @@ module rfl_buffers_analyzer (
     end
   end
 
-  // Neighbouring DMRS symbols of the current symbol
+  // Find the neighbouring DMRS symbols
   reg prev_ok;
   reg next_ok;
   reg [RFL_SYM_W-1:0] prev_dmrs;
@@ -112,7 +112,7 @@ module rfl_buffers_analyzer (
     end
   end
 
-  // Nearest-DMRS choice for the current symbol
+  // Choose the nearest DMRS
   wire [SYM_SPAN-1:0] pd_span = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, pd_syms};
   wire [SYM_SPAN-1:0] dm_span = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, dm_syms};
   wire [SYM_SPAN-1:0] rb_span = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, sym_has_rb};
@@ -199,7 +199,7 @@ module rfl_buffers_analyzer (
     end
   end
 
-  // Results, written while the context's done flag is low
+  // Write results while the context's done flag is low
   reg [RFL_NSYM-1:0] res_use[0:RFL_NCTX-1];
   reg [RFL_NSYM-1:0] res_dm[0:RFL_NCTX-1];
   reg [RFL_NSYM-1:0] res_user[0:RFL_NCTX-1];
@@ -237,14 +237,14 @@ module rfl_buffers_analyzer (
     end
   end
 
-  // The map is read only where the use flag is set
+  // Keep the map without reset, since it is read only where the use flag is set
   always @(posedge clk) begin
     if (fsm == FSM_SYM) begin
       res_map[{ana_ctx, ana_sym}] <= pick;
     end
   end
 
-  // Flattened results
+  // Flatten the results
   genvar entry;
   genvar place;
   generate

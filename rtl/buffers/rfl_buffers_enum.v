@@ -203,7 +203,7 @@ module rfl_buffers_enum (
   wire [RFL_RB_W-1:0] carrier_nrb = desc[RFL_D_NRB_LSB+:RFL_RB_W];
   wire scan_last = (scan_rb + 1'b1 >= carrier_nrb) || (scan_rb == RB_LAST);
 
-  // Lowest subcarrier left in the current RB
+  // Pick the lowest subcarrier left in the RB
   reg [SC_IDX_W-1:0] pick;
   integer sc;
   always @(*) begin
@@ -218,7 +218,7 @@ module rfl_buffers_enum (
   wire [SC_PER_RB-1:0] cur_rest = cur_mask & ~pick_bit;
   wire rb_done = (cur_rest == {SC_PER_RB{1'b0}});
 
-  // Candidate issue, after chest reads of the same slot and within the output credit
+  // Issue the candidate unless the chest reads its slot or the queue is full
   wire act_live = buf_job_live[act_ctx];
   wire cand_kill = cand_valid && (cand_kind == KIND_RE) && !buf_job_live[cand_ctx];
   wire cand_clash = (cand_kind == KIND_RE) && che_rb_req && (che_rb_slot == cand_slot);
@@ -250,7 +250,7 @@ module rfl_buffers_enum (
   assign buf_rd_sc = cand_sc;
 
 
-  // Walk control
+  // Sequence the walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act        <= 1'b0;
@@ -287,14 +287,14 @@ module rfl_buffers_enum (
         next_valid <= 1'b0;
       end
 
-      // Current RB
+      // Load or empty the current RB
       if (next_take) begin
         cur_valid <= 1'b1;
       end else if (cur_step && rb_done) begin
         cur_valid <= 1'b0;
       end
 
-      // Candidate
+      // Fill or empty the candidate
       if (cur_step || mark_go) begin
         cand_valid <= 1'b1;
       end else if (cand_issue || cand_kill) begin
@@ -304,7 +304,7 @@ module rfl_buffers_enum (
         mark_valid <= 1'b0;
       end
 
-      // Symbol complete or abandoned
+      // End the symbol, or abandon it on abort
       if ((cur_step && sym_end) || sym_empty) begin
         act <= 1'b0;
       end
@@ -316,7 +316,7 @@ module rfl_buffers_enum (
     end
   end
 
-  // Walk data
+  // Carry the walk data
   always @(posedge clk) begin
     if (cmd_take && buf_cmd_marker) begin
       mark_abort <= buf_cmd_abort;
@@ -376,7 +376,7 @@ module rfl_buffers_enum (
     end
   end
 
-  // Read stage: the RAM word arrives one cycle after the issue
+  // Tag the read, whose word arrives one cycle after the issue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -419,7 +419,7 @@ module rfl_buffers_enum (
     is_re_s1 ? buf_rd_y1_s1 : {RFL_CPLX_W{1'b0}}
   };
 
-  // Output queue and registered stream
+  // Queue items and register the stream
   wire queue_valid;
   wire [ITEM_W-1:0] queue_item;
   wire [ITEM_W-1:0] out_item;

@@ -142,7 +142,7 @@ module rfl_buffers_jobs (
   integer set;
   integer sym;
 
-  // Descriptor flags per context
+  // Extract descriptor flags per context
   reg [RFL_NCTX-1:0] desc_pdsch;
   reg [RFL_NCTX-1:0] desc_pending;
   always @(*) begin
@@ -152,7 +152,7 @@ module rfl_buffers_jobs (
     end
   end
 
-  // Job events per context
+  // Decode job events per context
   reg [RFL_NCTX-1:0] job_start;
   reg [RFL_NCTX-1:0] job_attach;
   reg [RFL_NCTX-1:0] job_expire;
@@ -189,7 +189,7 @@ module rfl_buffers_jobs (
   wire head_abort = ctl_ctx_abort[head];
   wire head_ready = buf_ana_done[head] && !head_abort;
 
-  // Next data symbol of the head job
+  // Find the head job's next data symbol
   reg [RFL_NSYM-1:0] head_done;
   wire [RFL_NSYM-1:0] head_left = head_use & ~head_done;
   reg [RFL_SYM_W-1:0] next_sym;
@@ -264,7 +264,7 @@ module rfl_buffers_jobs (
     end
   end
 
-  // Command to the enumerator
+  // Command the enumerator
   wire run_marker = head_valid && (head_abort || (buf_ana_done[head] && head_use == {RFL_NSYM{1'b0}}));
   wire run_symbol = head_valid && head_ready && (head_left != {RFL_NSYM{1'b0}}) && data_slot[RFL_BSLOT_W] &&
       data_set_ok;
@@ -285,7 +285,7 @@ module rfl_buffers_jobs (
   wire cmd_take = buf_cmd_valid && buf_cmd_ready;
   wire head_retire = (cmd_take && run_marker) || (buf_enum_fin && buf_enum_fin_joblast);
 
-  // DMRS job candidate, in job order and symbol order
+  // Pick the next DMRS job, in job order and symbol order
   reg [RFL_NSYM-1:0] dm_sent[0:RFL_NCTX-1];
   wire [RFL_NSYM-1:0] head_dm_left = head_dm & ~dm_sent[head];
   wire [RFL_NSYM-1:0] second_dm = buf_ana_dm[second*RFL_NSYM+:RFL_NSYM];
@@ -317,7 +317,7 @@ module rfl_buffers_jobs (
   wire dm_load = (head_dm_go || second_dm_go) && dm_slot[RFL_BSLOT_W] && free_set_ok &&
       (!buf_che_valid || che_buf_ready);
 
-  // Outstanding DMRS jobs, finished in order
+  // Track outstanding DMRS jobs, which finish in order
   reg [RFL_BSLOT_W-1:0] pend_slot[0:RFL_NESET-1];
   reg [RFL_ESET_W-1:0] pend_set[0:RFL_NESET-1];
   reg [1:0] pend_cnt;
@@ -330,7 +330,7 @@ module rfl_buffers_jobs (
   assign buf_che_fin = che_buf_done;
   assign buf_che_fin_slot = pend_slot[0];
 
-  // Job records and queue
+  // Remove ended jobs and append started ones
   reg [RFL_NCTX-1:0] keep;
   reg [RFL_CTX_W-1:0] next_queue[0:RFL_NCTX-1];
   reg [QCNT_W-1:0] next_cnt;
@@ -396,7 +396,7 @@ module rfl_buffers_jobs (
     end
   end
 
-  // DMRS job output and outstanding list
+  // Drive DMRS jobs and the outstanding list
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_che_valid <= 1'b0;
@@ -450,7 +450,7 @@ module rfl_buffers_jobs (
     end
   end
 
-  // Estimate set ownership
+  // Track estimate set ownership
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (set = 0; set < RFL_NESET; set = set + 1) begin

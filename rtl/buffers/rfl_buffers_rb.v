@@ -57,7 +57,7 @@ module rfl_buffers_rb (
     end
   endgenerate
 
-  // Allocation bit, limited to the carrier
+  // Look up the allocation bit within the carrier
   wire [RB_SPAN-1:0] alloc_bits = {
     {(RB_SPAN - RFL_RB_MAX) {1'b0}}, rb_desc[RFL_D_ALLOC_LSB+:RFL_RB_MAX]
   };
@@ -65,7 +65,7 @@ module rfl_buffers_rb (
 
   assign rb_alloc = alloc_bits[rb_idx] && (rb_idx < carrier_nrb);
 
-  // Data subcarriers of a DMRS symbol: CDM groups below the CDM field are removed
+  // Drop the CDM groups below the CDM field from a DMRS symbol
   wire          dmrs_type2 = rb_desc[RFL_D_DMTYPE_BIT];
   wire    [1:0] cdm_groups = rb_desc[RFL_D_CDM_LSB+:2];
 

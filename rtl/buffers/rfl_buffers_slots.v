@@ -85,7 +85,7 @@ module rfl_buffers_slots (
 
   wire slot_take = fft_slot_req && buf_slot_ready;
 
-  // Release decision per slot
+  // Decide the release of each slot
   reg [RFL_NBSLOT-1:0] slot_release;
   reg [RFL_NBSLOT-1:0] free_next;
   reg [RFL_CTX_W-1:0] owner;
@@ -111,7 +111,7 @@ module rfl_buffers_slots (
     end
   end
 
-  // Lowest free slot for the next request
+  // Offer the lowest free slot
   reg [RFL_BSLOT_W-1:0] free_pick;
   always @(*) begin
     free_pick = {RFL_BSLOT_W{1'b0}};
@@ -122,7 +122,7 @@ module rfl_buffers_slots (
     end
   end
 
-  // Slot states and consumer flags
+  // Update slot states and consumer flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (slot = 0; slot < RFL_NBSLOT; slot = slot + 1) begin
@@ -177,7 +177,7 @@ module rfl_buffers_slots (
     end
   end
 
-  // Block exponents
+  // Store the block exponents
   always @(posedge clk) begin
     if (fft_sym_done) begin
       slot_exp0[fft_done_slot] <= fft_done_exp0;
@@ -185,7 +185,7 @@ module rfl_buffers_slots (
     end
   end
 
-  // Flattened table
+  // Flatten the table
   genvar entry;
   generate
     for (entry = 0; entry < RFL_NBSLOT; entry = entry + 1) begin : g_table

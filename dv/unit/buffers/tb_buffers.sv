@@ -304,6 +304,7 @@ module tb_buffers;
   int n_est = 0;
   int n_regrant = 0;
   int n_stalls = 0;
+  int n_abort_expire = 0;
 
   // FFT
   fft_item fft_q[$];
@@ -866,14 +867,14 @@ module tb_buffers;
         end
       end
       // An aborted pending job may still see its expiry pulse, and keeps its abort marker
-      if (j.pending && !j.attached && !j.expired && j.aborted && cycle == j.t_start + 5 * sym_period &&
-          model::chance(50)) begin
+      if (j.pending && !j.attached && !j.expired && j.aborted && cycle == j.t_start + 5 * sym_period) begin
         logic [RFL_D_W-1:0] d = j.desc;
         d[RFL_D_PDSCH_BIT] = 1'b0;
         d[RFL_D_PENDING_BIT] = 1'b0;
         desc_ctx[c] <= d;
         ctl_attach_expire <= 1'b1;
         ctl_attach_expire_ctx <= c[0];
+        n_abort_expire++;
       end
       if (j.plan_abort >= 0 && cycle == j.plan_abort) job_abort(j, "control");
       if (j.expired && cycle == j.t_expire + 2) job_free(j);
@@ -1644,8 +1645,9 @@ module tb_buffers;
     end
     $display("summary: %0d jobs, %0d done, %0d aborted, %0d expired, %0d drops, %0d REs, %0d markers, %0d DMRS jobs",
              n_started, n_complete, n_aborted, n_expired, n_drops, n_res, n_markers, n_dmrs);
-    $display("summary: %0d chest reads, %0d estimate checks, %0d slot reuses, %0d stalls, %0d checks, %0d errors",
-             n_reads, n_est, n_regrant, n_stalls, checks, errors);
+    $display("summary: %0d chest reads, %0d estimate checks, %0d slot reuses, %0d stalls, %0d expiries after abort",
+             n_reads, n_est, n_regrant, n_stalls, n_abort_expire);
+    $display("summary: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (n_res == 0 && !rate_test) $fatal(1, "TEST FAILED: no RE was checked");
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
