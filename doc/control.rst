@@ -278,3 +278,94 @@ the contexts, the soft reset and the interrupt.
        this unit
    * - random
      - Random traffic on every register, job kind, attach time, drop and event
+
+Results
+~~~~~~~
+
+``make test-control`` runs the nineteen lines of ``dv/unit/control/tests.txt``
+in about 15 s of simulation, after a build of about two minutes. All of them
+pass. The random runs each cover 250 slots with job starts, attaches,
+expiries, late and NO_CONTEXT drops, aborts, lost status entries, soft resets,
+commits and coefficient reads, and each fails if it reaches no start, attach,
+expiry, late drop or status post.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20
+
+   * - Run
+     - Checks
+     - Cycles
+   * - regs_s1
+     - 155,394
+     - 4,909
+   * - strobes_s1
+     - 70,350
+     - 2,265
+   * - jobs_s1
+     - 195,615
+     - 6,241
+   * - late_s1
+     - 510,321
+     - 16,250
+   * - no_context_s1
+     - 243,244
+     - 7,636
+   * - attach_s1
+     - 1,538,161
+     - 49,070
+   * - abort_s1
+     - 315,330
+     - 10,016
+   * - commit_s1
+     - 748,867
+     - 23,724
+   * - soft_reset_s1
+     - 312,775
+     - 9,958
+   * - hw_reset_s1
+     - 191,494
+     - 6,175
+   * - status_s1
+     - 706,833
+     - 22,549
+   * - irq_s1
+     - 66,193
+     - 2,135
+   * - wcoef_s1
+     - 40,908
+     - 1,304
+   * - grid_s1
+     - 77,094
+     - 2,486
+   * - concurrent_s1
+     - 203,905
+     - 6,570
+   * - random_s1 to random_s4
+     - about 2,270,000 each
+     - about 72,000 each
+
+The cycle figures given on this page (a coefficient read held for the
+store's latency plus two cycles, the boundary sequence, the post latency, the
+soft reset of at least eight cycles) are those the reference model predicts
+and the runs of ``make test-control`` confirm cycle by cycle.
+
+Limits of the test
+~~~~~~~~~~~~~~~~~~
+
+* The reference model encodes the cycle rules of this page, which were
+  written together with the RTL. A misreading of the interface specification
+  shared by both would pass. The directed checks, written from the interface
+  specification alone, cover the main outcomes of each test but not every
+  cycle.
+* The environment follows the unit contract of the microarchitecture
+  document: it pulses ``sym_commit_take`` and ``sym_carrier_take`` only while
+  the request is high, sends ``eq_job_done`` only for attached jobs and
+  ``fft_drop`` only for contexts with a PDSCH part. Behaviour outside that
+  contract is not exercised.
+* A JOB_PUSH cannot complete in the first cycle of a soft reset, because APB
+  transfers are two cycles apart, so the soft-reset term of PUSH_REFUSED is
+  never decisive in any test.
+* The testbench's coefficient store is cleared by the hardware reset, which
+  the interface specification implies but does not state for the coefficient
+  sets.

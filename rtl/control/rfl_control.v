@@ -227,8 +227,7 @@ module rfl_control (
 
   wire apb_setup = apb_psel && !apb_penable;
   wire apb_access = apb_psel && apb_penable;
-  wire coef_read = apb_access && apb_addr_ok && !apb_write_q
-      && (apb_addr_q == RFL_REG_WCOEF_DATA);
+  wire coef_read = apb_access && apb_addr_ok && !apb_write_q && (apb_addr_q == RFL_REG_WCOEF_DATA);
   wire coef_stall = coef_read && (coef_state != COEF_DONE);
   wire apb_done = apb_access && apb_addr_ok && !coef_stall;
   wire reg_wr = apb_done && apb_write_q;
@@ -258,7 +257,9 @@ module rfl_control (
     end
   end
 
-  wire [31:0] wmask = {{8{apb_strb_q[3]}}, {8{apb_strb_q[2]}}, {8{apb_strb_q[1]}}, {8{apb_strb_q[0]}}};
+  wire [31:0] wmask = {
+    {8{apb_strb_q[3]}}, {8{apb_strb_q[2]}}, {8{apb_strb_q[1]}}, {8{apb_strb_q[0]}}
+  };
   wire [31:0] wdata_m = apb_wdata_q & wmask;
 
   // Register decode
@@ -698,9 +699,7 @@ module rfl_control (
   wire [31:0] state_rdata = {
     21'd0, ctl_carrier_req, ctl_ctx_valid, st_level, job_level, sym_grid_armed, sym_grid_run
   };
-  wire [31:0] position_rdata = {
-    6'd0, sym_frame, 4'd0, sym_sym, 3'd0, sym_slot
-  };
+  wire [31:0] position_rdata = {6'd0, sym_frame, 4'd0, sym_sym, 3'd0, sym_slot};
   wire [31:0] status_rdata = st_head_valid ? {
     1'b1, 19'd0, st_head[RFL_TAG_W+:RFL_STAT_W], st_head[0+:RFL_TAG_W]
   } : 32'd0;
@@ -737,7 +736,8 @@ module rfl_control (
       if (hit_pwr1) apb_prdata = ing_pwr1;
       if (hit_clip) apb_prdata = {ing_clip1, ing_clip0};
       if (hit_wcoef_addr) apb_prdata = {22'd0, wcoef_addr};
-      if (hit_wcoef_data) apb_prdata = {{(32 - RFL_WCOEF_W) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata};
+      if (hit_wcoef_data)
+        apb_prdata = {{(32 - RFL_WCOEF_W) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata};
       if (hit_status) apb_prdata = status_rdata;
       if (hit_status_beats) apb_prdata = status_beats_rdata;
       if (hit_stage) apb_prdata = stg_rdata;

@@ -204,9 +204,7 @@ module rfl_control_jobs (
         end_code  = ctl_ctx_abort[c] ? RFL_STAT_ABORTED : RFL_STAT_DONE;
         end_beats = {RFL_BEAT_CNT_W{1'b0}};
       end
-      end_entry[c*ENTRY_W+:ENTRY_W] = {
-        end_beats, end_code, ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W]
-      };
+      end_entry[c*ENTRY_W+:ENTRY_W] = {end_beats, end_code, ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W]};
     end
   end
 
@@ -218,7 +216,7 @@ module rfl_control_jobs (
   wire attach_now = jb_att_req && jb_att_ok && !srst;
 
   assign jb_ev_missed = !srst && |end_expire;
-  assign jb_ev_rebuf = !srst && |drop_now;
+  assign jb_ev_rebuf  = !srst && |drop_now;
 
   // Slot boundary sequence
   reg [BND_W-1:0] bnd_state;
