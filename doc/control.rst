@@ -350,6 +350,63 @@ store's latency plus two cycles, the boundary sequence, the post latency, the
 soft reset of at least eight cycles) are those the reference model predicts
 and the runs of ``make test-control`` confirm cycle by cycle.
 
+Fault probes
+~~~~~~~~~~~~
+
+These are deliberate test bugs. Each one-line fault below was applied to a
+copy of the RTL, never to the product, and the copy was run against the test
+list until the first failing run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Fault
+     - First failing run
+   * - Late test ``bnd_df < HALF_FRAMES`` becomes ``<=``
+     - late_s1
+   * - Free context picked from context 1 first
+     - jobs_s1
+   * - Status post priority reversed
+     - status_s1
+   * - Soft reset released after seven cycles
+     - jobs_s1
+   * - CDM check for type 1 uses ``>=``
+     - jobs_s1
+   * - WINDOW range check uses ``>=``
+     - regs_s1
+   * - Attach deadline at symbol 5
+     - late_s1
+   * - Every aborted job ends at once as if pending
+     - abort_s1
+   * - STATUS code field read one bit off
+     - jobs_s1
+   * - JOB_SSB keeps one bit too many
+     - regs_s1
+   * - Slot job kept after its context is freed
+     - late_s1
+   * - A post to a full FIFO is lost despite a pop
+     - status_s1
+   * - Attach accepted in the cycle of a drop
+     - abort_s1
+   * - Attach accepted in the deadline cycle
+     - attach_s1
+   * - PREADY high during reset
+     - regs_s1
+   * - Target slot wrap tested with ``>``
+     - random_s3
+   * - Soft reset does not apply a waiting CARRIER copy
+     - commit_s1
+   * - PUSH_REFUSED also during a soft reset
+     - none, see below
+   * - COMMIT during a soft reset waits for the grid
+     - none, see below
+
+The two faults that survive change the unit only in the first cycle of a soft
+reset, when no APB transfer can complete and ``sym_grid_run`` is still high.
+They are equivalent as long as APB completions are two cycles apart and the
+symbol timing unit stops the grid under ``ctl_srst``.
+
 Limits of the test
 ~~~~~~~~~~~~~~~~~~
 
@@ -363,9 +420,6 @@ Limits of the test
   the request is high, sends ``eq_job_done`` only for attached jobs and
   ``fft_drop`` only for contexts with a PDSCH part. Behaviour outside that
   contract is not exercised.
-* A JOB_PUSH cannot complete in the first cycle of a soft reset, because APB
-  transfers are two cycles apart, so the soft-reset term of PUSH_REFUSED is
-  never decisive in any test.
 * The testbench's coefficient store is cleared by the hardware reset, which
   the interface specification implies but does not state for the coefficient
   sets.
