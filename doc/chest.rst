@@ -220,8 +220,11 @@ specification:
 * every pass-through field, end markers, set releases (one per last item, never
   early) and ownership of the set RAMs (no write outside the DMRS job, no read
   of a released set),
-* coefficient writes and read-back, including reads in the middle of traffic
-  and in the first cycle after each reset.
+* coefficient writes and read-back, including reads in the middle of traffic,
+  a write during a soft reset and a read in the first cycle after each reset,
+* in the single-set tests, the number of estimate reads of the interpolator,
+  which must be two per pilot that enters the window (a window that starts
+  below the previous one, or beyond what is loaded, loads in full).
 
 Concurrent assertions in ``rfl_chest_checker`` cover the stream handshakes,
 the read return timing, one user per set port, no RE for a set being written,
@@ -246,7 +249,12 @@ timing.
      - small random taps, near full-scale inputs, taps that saturate the
        output (noise checks are skipped where a residual saturates)
    * - ``abort_*``
-     - DMRS jobs aborted during the scan, the despreading or the smoothing
+     - DMRS jobs aborted during the scan, the despreading or the smoothing,
+       and RE streams cut by an abort marker, often just after the first RE
+       of an RB
+   * - ``one_set_*``
+     - every job on one estimate set, small and large allocations, with the
+       read count check
    * - ``srst_*``, ``rst_*``
      - soft and hardware reset in the middle of traffic, then new jobs
    * - ``throughput``
@@ -269,7 +277,7 @@ timing.
      - 2,521
      - none set (the plan allows 0.15 of a 32,880-cycle symbol for smoothing)
 
-The whole test list runs in about 15 s on one core. The unit's coarse netlist
+The whole test list takes about 20 s of processor time. The unit's coarse netlist
 (the ``make synth`` flow applied to ``rfl_chest`` alone) has 4 multipliers with
 both operands 12 bits or wider, 13,480 bits in memories and tables and 2,413
 flip-flops.

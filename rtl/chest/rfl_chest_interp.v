@@ -169,14 +169,19 @@ module rfl_chest_interp (
     end
   endfunction
 
+  // Count the ones of a byte as an adder tree
   function [3:0] count8;
     input [7:0] bits;
-    integer i;
+    reg [1:0] pair0;
+    reg [1:0] pair1;
+    reg [1:0] pair2;
+    reg [1:0] pair3;
     begin
-      count8 = 4'd0;
-      for (i = 0; i < 8; i = i + 1) begin
-        count8 = count8 + {3'b000, bits[i]};
-      end
+      pair0  = {1'b0, bits[0]} + {1'b0, bits[1]};
+      pair1  = {1'b0, bits[2]} + {1'b0, bits[3]};
+      pair2  = {1'b0, bits[4]} + {1'b0, bits[5]};
+      pair3  = {1'b0, bits[6]} + {1'b0, bits[7]};
+      count8 = ({2'b00, pair0} + {2'b00, pair1}) + ({2'b00, pair2} + {2'b00, pair3});
     end
   endfunction
 

@@ -77,19 +77,26 @@ module rfl_chest_noise (
   input wire [NZ_AW-1:0] che_ip_nz_addr;
   output wire [NZ_W-1:0] che_nz_rdata;
 
-  // Find the leading one
+  // Find the leading one, halving the range each step. The lowest bit of
+  // each half cannot move the result, so it is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [MSB_W-1:0] msb_of;
     input [SUM_W-1:0] value;
-    integer i;
+    reg [15:0] half16;
+    reg [ 7:0] half8;
+    reg [ 3:0] half4;
     begin
-      msb_of = {MSB_W{1'b0}};
-      for (i = 0; i < SUM_W; i = i + 1) begin
-        if (value[i]) begin
-          msb_of = i[MSB_W-1:0];
-        end
-      end
+      msb_of[4] = |value[31:16];
+      half16 = msb_of[4] ? value[31:16] : value[15:0];
+      msb_of[3] = |half16[15:8];
+      half8 = msb_of[3] ? half16[15:8] : half16[7:0];
+      msb_of[2] = |half8[7:4];
+      half4 = msb_of[2] ? half8[7:4] : half8[3:0];
+      msb_of[1] = |half4[3:2];
+      msb_of[0] = msb_of[1] ? half4[3] : half4[1];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Accumulate one group
   reg acc_open;
