@@ -243,6 +243,77 @@ ownership, and the release of slots of ended jobs within three cycles.
 .. list-table::
    :header-rows: 1
 
+   * - Test (``make test-buffers``)
+     - Jobs
+     - Aborted, of them after a drop
+     - PDSCH REs checked
+     - Result
+   * - ``random_s1``
+     - 23
+     - 0
+     - 9,702
+     - pass
+   * - ``random_s2``
+     - 12
+     - 1
+     - 12,544
+     - pass
+   * - ``random_s3``
+     - 34
+     - 1
+     - 9,740
+     - pass
+   * - ``pending_s1``
+     - 28
+     - 8
+     - 5,206
+     - pass
+   * - ``abort_s1``
+     - 28
+     - 8
+     - 8,712
+     - pass
+   * - ``stall_s1``
+     - 29
+     - 13, 13
+     - 2,708
+     - pass
+   * - ``weird_s1``
+     - 25
+     - 0
+     - 5,054
+     - pass
+   * - ``directed_s1``
+     - 12
+     - 1
+     - 20,742
+     - pass
+   * - ``full_s1``
+     - 3
+     - 0
+     - 15,300
+     - pass
+   * - ``rate``
+     - 2
+     - 0
+     - 34,344
+     - pass
+   * - ``srst_s1``
+     - 11
+     - 0
+     - 4,644
+     - pass
+   * - ``rstn_s1``
+     - 11
+     - 3
+     - 1,488
+     - pass
+
+The whole list takes about 67 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
    * - Figure (``make test-buffers``)
      - Target
      - Measured
