@@ -473,6 +473,7 @@ module rfl_control (
       : RFL_RB_MAX[RFL_RB_W-1:0];
   wire carrier_bad = (carrier_new_nrb == {RFL_RB_W{1'b0}}) || (carrier_new_nrb > carrier_new_max);
   wire [31:0] irq_mask_new = merge(irq_mask, apb_wdata_q, wmask, MASK_IRQ);
+  wire [31:0] prog_noise_bias_new = merge(prog_noise_bias, apb_wdata_q, wmask, MASK_NOISE_BIAS);
   wire window_bad = (window_new[RFL_WIN_W-1:0] > RFL_WIN_MAX[RFL_WIN_W-1:0]);
   wire wcoef_addr_bad = (wcoef_addr_new > WCOEF_LAST);
 
@@ -566,10 +567,15 @@ module rfl_control (
       if (wr_ok && hit_carrier) prog_carrier <= carrier_new;
       if (wr_ok && hit_window) prog_window <= window_new;
       if (wr_ok && hit_noise_bias) begin
-        prog_noise_bias <= merge(prog_noise_bias, apb_wdata_q, wmask, MASK_NOISE_BIAS);
+        prog_noise_bias <= prog_noise_bias_new;
       end
     end
   end
+
+  wire [31:0] grid_time_new = merge(grid_time, apb_wdata_q, wmask, MASK_WORD);
+  wire [31:0] grid_pos_new = merge(grid_pos, apb_wdata_q, wmask, MASK_GRID_POS);
+  wire [31:0] ing_ctrl_new = merge(ing_ctrl, apb_wdata_q, wmask, MASK_ING);
+  wire [31:0] nco_freq_new = merge(nco_freq, apb_wdata_q, wmask, MASK_WORD);
 
   // Plain read-write registers
   always @(posedge clk or negedge rst_n) begin
@@ -582,10 +588,10 @@ module rfl_control (
       wcoef_addr <= {RFL_WCOEF_AW{1'b0}};
     end else begin
       if (wr_ok && hit_irq_mask) irq_mask <= irq_mask_new;
-      if (wr_ok && hit_grid_time) grid_time <= merge(grid_time, apb_wdata_q, wmask, MASK_WORD);
-      if (wr_ok && hit_grid_pos) grid_pos <= merge(grid_pos, apb_wdata_q, wmask, MASK_GRID_POS);
-      if (wr_ok && hit_ing_ctrl) ing_ctrl <= merge(ing_ctrl, apb_wdata_q, wmask, MASK_ING);
-      if (wr_ok && hit_nco_freq) nco_freq <= merge(nco_freq, apb_wdata_q, wmask, MASK_WORD);
+      if (wr_ok && hit_grid_time) grid_time <= grid_time_new;
+      if (wr_ok && hit_grid_pos) grid_pos <= grid_pos_new;
+      if (wr_ok && hit_ing_ctrl) ing_ctrl <= ing_ctrl_new;
+      if (wr_ok && hit_nco_freq) nco_freq <= nco_freq_new;
       if (wr_ok && hit_wcoef_addr) begin
         wcoef_addr <= wcoef_addr_new;
       end else if (wr_ok && hit_wcoef_data) begin

@@ -85,6 +85,17 @@ module rfl_control_pdregs (
     end
   endfunction
 
+  wire [31:0] pd_alloc0_new = merge(pd_alloc0, pd_wdata, pd_wmask, MASK_ALLOC);
+  wire [31:0] pd_alloc1_new = merge(pd_alloc1, pd_wdata, pd_wmask, MASK_ALLOC);
+  wire [31:0] pd_alloc2_new = merge(pd_alloc2, pd_wdata, pd_wmask, MASK_ALLOC);
+  wire [31:0] pd_alloc3_new = merge(pd_alloc3, pd_wdata, pd_wmask, MASK_ALLOC3);
+  wire [31:0] pd_symbols_new = merge(pd_symbols, pd_wdata, pd_wmask, MASK_SYMBOLS);
+  wire [31:0] pd_dmrs_new = merge(pd_dmrs, pd_wdata, pd_wmask, MASK_DMRS);
+  wire [31:0] pd_nid_new = merge(pd_nid, pd_wdata, pd_wmask, MASK_NID);
+  wire [31:0] pd_wiener_new = merge(pd_wiener, pd_wdata, pd_wmask, MASK_WIENER);
+  wire [31:0] pd_rm0_new = merge(pd_rm0, pd_wdata, pd_wmask, MASK_RECT);
+  wire [31:0] pd_rm1_new = merge(pd_rm1, pd_wdata, pd_wmask, MASK_RECT);
+
   // Register writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,16 +111,16 @@ module rfl_control_pdregs (
       pd_rm1     <= 32'd0;
     end else if (pd_we) begin
       case (pd_word)
-        W_ALLOC0:  pd_alloc0 <= merge(pd_alloc0, pd_wdata, pd_wmask, MASK_ALLOC);
-        W_ALLOC1:  pd_alloc1 <= merge(pd_alloc1, pd_wdata, pd_wmask, MASK_ALLOC);
-        W_ALLOC2:  pd_alloc2 <= merge(pd_alloc2, pd_wdata, pd_wmask, MASK_ALLOC);
-        W_ALLOC3:  pd_alloc3 <= merge(pd_alloc3, pd_wdata, pd_wmask, MASK_ALLOC3);
-        W_SYMBOLS: pd_symbols <= merge(pd_symbols, pd_wdata, pd_wmask, MASK_SYMBOLS);
-        W_DMRS:    pd_dmrs <= merge(pd_dmrs, pd_wdata, pd_wmask, MASK_DMRS);
-        W_NID:     pd_nid <= merge(pd_nid, pd_wdata, pd_wmask, MASK_NID);
-        W_WIENER:  pd_wiener <= merge(pd_wiener, pd_wdata, pd_wmask, MASK_WIENER);
-        W_RM0:     pd_rm0 <= merge(pd_rm0, pd_wdata, pd_wmask, MASK_RECT);
-        W_RM1:     pd_rm1 <= merge(pd_rm1, pd_wdata, pd_wmask, MASK_RECT);
+        W_ALLOC0:  pd_alloc0 <= pd_alloc0_new;
+        W_ALLOC1:  pd_alloc1 <= pd_alloc1_new;
+        W_ALLOC2:  pd_alloc2 <= pd_alloc2_new;
+        W_ALLOC3:  pd_alloc3 <= pd_alloc3_new;
+        W_SYMBOLS: pd_symbols <= pd_symbols_new;
+        W_DMRS:    pd_dmrs <= pd_dmrs_new;
+        W_NID:     pd_nid <= pd_nid_new;
+        W_WIENER:  pd_wiener <= pd_wiener_new;
+        W_RM0:     pd_rm0 <= pd_rm0_new;
+        W_RM1:     pd_rm1 <= pd_rm1_new;
         default:   ;
       endcase
     end

@@ -88,6 +88,12 @@ module rfl_control_stage (
 
   assign stg_hit = hit_target || hit_flags || hit_ssb || hit_cs0 || hit_cs1 || hit_pd || hit_att;
 
+  wire [31:0] job_target_new = merge(job_target, stg_wdata, stg_wmask, MASK_TARGET);
+  wire [31:0] job_flags_new = merge(job_flags, stg_wdata, stg_wmask, MASK_FLAGS);
+  wire [31:0] job_ssb_new = merge(job_ssb, stg_wdata, stg_wmask, MASK_SSB);
+  wire [31:0] job_coreset0_new = merge(job_coreset0, stg_wdata, stg_wmask, MASK_CORESET);
+  wire [31:0] job_coreset1_new = merge(job_coreset1, stg_wdata, stg_wmask, MASK_CORESET);
+
   // Job words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,11 +103,11 @@ module rfl_control_stage (
       job_coreset0 <= 32'd0;
       job_coreset1 <= 32'd0;
     end else if (stg_we) begin
-      if (hit_target) job_target <= merge(job_target, stg_wdata, stg_wmask, MASK_TARGET);
-      if (hit_flags) job_flags <= merge(job_flags, stg_wdata, stg_wmask, MASK_FLAGS);
-      if (hit_ssb) job_ssb <= merge(job_ssb, stg_wdata, stg_wmask, MASK_SSB);
-      if (hit_cs0) job_coreset0 <= merge(job_coreset0, stg_wdata, stg_wmask, MASK_CORESET);
-      if (hit_cs1) job_coreset1 <= merge(job_coreset1, stg_wdata, stg_wmask, MASK_CORESET);
+      if (hit_target) job_target <= job_target_new;
+      if (hit_flags) job_flags <= job_flags_new;
+      if (hit_ssb) job_ssb <= job_ssb_new;
+      if (hit_cs0) job_coreset0 <= job_coreset0_new;
+      if (hit_cs1) job_coreset1 <= job_coreset1_new;
     end
   end
 
