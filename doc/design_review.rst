@@ -24,14 +24,14 @@ specification.
      - Serious
      - At each slot boundary every late head is dropped before the next head
        is tested.
-     - ``test-control`` (late and on-time mix), top test ``late_jobs``
+     - ``test-control`` (late and on-time mix), top test ``late``
    * - R2
      - Long backpressure aborts a job whose earlier symbols wait for an
        estimate forever, and each later dropped symbol sends another TLAST.
      - Serious
      - An abort releases all the job's slots, the FFT discards its later
        symbols, and the packet gets exactly one closing abort beat.
-     - ``test-buffers``, ``test-fft``, top test ``overrun_recovery``
+     - ``test-buffers``, ``test-fft``, top test ``overrun`` (a listed known issue, see the README)
    * - R3
      - A soft reset with TREADY low cuts a packet without TLAST, and cleared
        counters lose the committed timing base.
@@ -39,7 +39,7 @@ specification.
      - Output stages close an open packet with one abort beat before leaving
        reset, the sample-time counter is kept, the grid must be started again,
        and flushed jobs post no status.
-     - ``test-equalizer``, ``test-control``, top test ``soft_reset_packet``
+     - ``test-equalizer``, ``test-control``, top test ``soft_reset`` (a listed known issue, see the README)
    * - R4
      - Slips that only move the window offset run out after 64 samples of
        drift, and slot boundaries drift away from the air interface.
@@ -47,7 +47,7 @@ specification.
      - A slip moves the whole grid by one sample. The window placement inside
        the CP is fixed.
      - ``test-symbol_timing`` (hundreds of slips both ways), top test
-       ``window_slip``
+       ``slip_window``
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
        overwritten before the busy FFT can take the SSB symbols.
@@ -90,7 +90,7 @@ specification.
      - Serious
      - Nearest DMRS with ties to the earlier, waiting runs capped at three
        stored symbols, and an equalizer at 13 cycles per RE or fewer.
-     - ``test-buffers`` (assignment), top test ``latency``
+     - ``test-buffers`` (assignment), top tests ``latency_dmrs3`` and ``latency_dmrs3_11``
    * - R11
      - The multiplier table counted the ingress complex multiply as fewer
        than four multipliers.
@@ -118,7 +118,7 @@ specification.
      - Nothing said what happens to a job that finds both contexts busy.
      - Minor
      - The job is dropped with a status.
-     - ``test-control``, top test ``no_context``
+     - ``test-control``, top test ``no_context`` (a listed known issue, see the README)
    * - R16
      - PBCH output had no buffer, so control-stream backpressure could reach
        the FFT.
@@ -132,7 +132,7 @@ specification.
      - Minor
      - Applied at the next 1 ms boundary, with jobs in flight keeping their
        own copy.
-     - ``test-symbol_timing``, ``test-control``, top test ``carrier_change``
+     - ``test-symbol_timing``, ``test-control``, top test ``carrier``
    * - R18
      - With butterflies in natural order no four-bank map is conflict-free.
      - Minor
