@@ -245,7 +245,7 @@ ownership, and the release of slots of ended jobs within three cycles.
 
    * - Test (``make test-buffers``)
      - Jobs
-     - Aborted, of them after a drop
+     - Aborted
      - PDSCH REs checked
      - Result
    * - ``random_s1``
@@ -275,7 +275,7 @@ ownership, and the release of slots of ended jobs within three cycles.
      - pass
    * - ``stall_s1``
      - 29
-     - 13, 13
+     - 13 (all after FFT drops)
      - 2,708
      - pass
    * - ``weird_s1``

@@ -75,9 +75,9 @@ module rfl_buffers_analyzer (
 
   // Mark the symbols in which this RB carries data
   reg [RFL_NSYM-1:0] rb_data;
-  integer sym;
-  integer rect;
-  always @(*) begin
+  always @(*) begin : rb_symbols
+    integer sym;
+    integer rect;
     for (sym = 0; sym < RFL_NSYM; sym = sym + 1) begin
       rb_data[sym] = rb_alloc;
       for (rect = 0; rect < NRECT; rect = rect + 1) begin
@@ -93,7 +93,8 @@ module rfl_buffers_analyzer (
   reg next_ok;
   reg [RFL_SYM_W-1:0] prev_dmrs;
   reg [RFL_SYM_W-1:0] next_dmrs;
-  always @(*) begin
+  always @(*) begin : neighbours
+    integer sym;
     prev_ok   = 1'b0;
     prev_dmrs = {RFL_SYM_W{1'b0}};
     next_ok   = 1'b0;
@@ -205,9 +206,9 @@ module rfl_buffers_analyzer (
   reg [RFL_NSYM-1:0] res_user[0:RFL_NCTX-1];
   reg [RFL_NSYM-1:0] res_setlast[0:RFL_NCTX-1];
   reg [RFL_SYM_W-1:0] res_map[0:RFL_NCTX*SYM_SPAN-1];
-  integer ctx;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : results
+    integer ctx;
     if (!rst_n) begin
       for (ctx = 0; ctx < RFL_NCTX; ctx = ctx + 1) begin
         res_use[ctx]     <= {RFL_NSYM{1'b0}};

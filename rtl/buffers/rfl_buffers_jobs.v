@@ -138,14 +138,12 @@ module rfl_buffers_jobs (
   input wire buf_enum_fin_setlast;
   input wire buf_enum_fin_joblast;
 
-  integer ctx;
-  integer set;
-  integer sym;
 
   // Extract descriptor flags per context
   reg [RFL_NCTX-1:0] desc_pdsch;
   reg [RFL_NCTX-1:0] desc_pending;
-  always @(*) begin
+  always @(*) begin : desc_flags
+    integer ctx;
     for (ctx = 0; ctx < RFL_NCTX; ctx = ctx + 1) begin
       desc_pdsch[ctx]   = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_PDSCH_BIT];
       desc_pending[ctx] = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_PENDING_BIT];
@@ -157,7 +155,8 @@ module rfl_buffers_jobs (
   reg [RFL_NCTX-1:0] job_attach;
   reg [RFL_NCTX-1:0] job_expire;
   reg [RFL_NCTX-1:0] job_drop;
-  always @(*) begin
+  always @(*) begin : job_events
+    integer ctx;
     for (ctx = 0; ctx < RFL_NCTX; ctx = ctx + 1) begin
       job_start[ctx] = ctl_job_start && (ctl_job_ctx == ctx[RFL_CTX_W-1:0]);
       job_attach[ctx] = ctl_attach && (ctl_attach_ctx == ctx[RFL_CTX_W-1:0]);
@@ -193,7 +192,8 @@ module rfl_buffers_jobs (
   reg [RFL_NSYM-1:0] head_done;
   wire [RFL_NSYM-1:0] head_left = head_use & ~head_done;
   reg [RFL_SYM_W-1:0] next_sym;
-  always @(*) begin
+  always @(*) begin : next_data
+    integer sym;
     next_sym = {RFL_SYM_W{1'b0}};
     for (sym = RFL_NSYM - 1; sym >= 0; sym = sym - 1) begin
       if (head_left[sym]) begin
@@ -203,7 +203,8 @@ module rfl_buffers_jobs (
   end
   wire [RFL_NSYM*RFL_SYM_W-1:0] head_map = buf_ana_map[head*RFL_NSYM*RFL_SYM_W+:RFL_NSYM*RFL_SYM_W];
   reg [RFL_SYM_W-1:0] next_dmrs;
-  always @(*) begin
+  always @(*) begin : next_map
+    integer sym;
     next_dmrs = {RFL_SYM_W{1'b0}};
     for (sym = 0; sym < RFL_NSYM; sym = sym + 1) begin
       if (next_sym == sym[RFL_SYM_W-1:0]) begin
@@ -247,7 +248,8 @@ module rfl_buffers_jobs (
   reg [RFL_ESET_W-1:0] data_set;
   reg free_set_ok;
   reg [RFL_ESET_W-1:0] free_set;
-  always @(*) begin
+  always @(*) begin : set_lookup
+    integer set;
     data_set_ok = 1'b0;
     data_set    = {RFL_ESET_W{1'b0}};
     free_set_ok = 1'b0;
@@ -299,7 +301,8 @@ module rfl_buffers_jobs (
   wire [RFL_CTX_W-1:0] dm_ctx = head_dm_go ? head : second;
   wire [RFL_NSYM-1:0] dm_left = head_dm_go ? head_dm_left : second_dm_left;
   reg [RFL_SYM_W-1:0] dm_sym;
-  always @(*) begin
+  always @(*) begin : next_dmrs_job
+    integer sym;
     dm_sym = {RFL_SYM_W{1'b0}};
     for (sym = RFL_NSYM - 1; sym >= 0; sym = sym - 1) begin
       if (dm_left[sym]) begin
@@ -355,7 +358,8 @@ module rfl_buffers_jobs (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : job_records
+    integer ctx;
     if (!rst_n) begin
       buf_job_act <= {RFL_NCTX{1'b0}};
       queue_cnt   <= {QCNT_W{1'b0}};
@@ -397,7 +401,8 @@ module rfl_buffers_jobs (
   end
 
   // Drive DMRS jobs and the outstanding list
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : dmrs_out
+    integer set;
     if (!rst_n) begin
       buf_che_valid <= 1'b0;
       buf_che_slot  <= {RFL_BSLOT_W{1'b0}};
@@ -451,7 +456,8 @@ module rfl_buffers_jobs (
   end
 
   // Track estimate set ownership
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : set_owner
+    integer set;
     if (!rst_n) begin
       for (set = 0; set < RFL_NESET; set = set + 1) begin
         set_state[set] <= SET_FREE;

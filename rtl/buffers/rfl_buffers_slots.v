@@ -94,9 +94,9 @@ module rfl_buffers_slots (
   reg owner_gone;
   reg che_clear;
   reg enum_clear;
-  integer slot;
 
-  always @(*) begin
+  always @(*) begin : decide_release
+    integer slot;
     for (slot = 0; slot < RFL_NBSLOT; slot = slot + 1) begin
       owner = slot_ctx[slot];
       owner_dm = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_job_dm[owner*RFL_NSYM+:RFL_NSYM]};
@@ -113,7 +113,8 @@ module rfl_buffers_slots (
 
   // Offer the lowest free slot
   reg [RFL_BSLOT_W-1:0] free_pick;
-  always @(*) begin
+  always @(*) begin : pick_free
+    integer slot;
     free_pick = {RFL_BSLOT_W{1'b0}};
     for (slot = RFL_NBSLOT - 1; slot >= 0; slot = slot - 1) begin
       if (free_next[slot]) begin
@@ -123,7 +124,8 @@ module rfl_buffers_slots (
   end
 
   // Update slot states and consumer flags
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : update_slots
+    integer slot;
     if (!rst_n) begin
       for (slot = 0; slot < RFL_NBSLOT; slot = slot + 1) begin
         slot_state[slot] <= SLOT_FREE;
