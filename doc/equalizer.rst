@@ -99,10 +99,11 @@ A free-running slot counter divides time into periods of eight cycles, and
 into the input registers, which the bank reads during the following period.
 Every later step of that item happens at a fixed slot of one of the next two
 periods, so the item's registers move on at each period end and no stage
-needs a valid of its own. Each multiply lane has its operands selected by the
-microprogram word of the current slot and a register after the product. One
-adder after the product registers forms the sum or difference of the two
-lanes into the register that the word names.
+needs a valid of its own. Each multiply lane loads its operand registers from the
+sources that the microprogram word of the current slot selects, so the product
+stage holds the multiplier alone, and has a register after the product. One
+adder after the product registers forms the sum or difference of the two lanes
+into the register that the word names.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +150,7 @@ fixed-function stages do the following.
    The term with the smaller exponent is shifted right with one guard bit, and
    the sum is rounded.
 2. The gain ``g = |h0|^2 + |h1|^2`` (33 bits) and ``nvar`` go through the
-   reciprocal unit in slots 4 and 1.
+   reciprocal unit in slots 5 and 1.
 3. The I and Q parts of the matched filter ``z`` are each brought to a 16-bit
    mantissa ``zm`` by their own right shift ``a``, rounded.
 4. The output scale is collected in shift amounts,
@@ -160,7 +161,7 @@ fixed-function stages do the following.
    when the shift is to the left, because a nonzero product then lies beyond
    the output range.
 
-The result is written into a four-entry output queue in slot 2, 19 cycles after
+The result is written into a four-entry output queue in slot 3, 20 cycles after
 the item was accepted.
 
 Reciprocal unit
@@ -304,7 +305,7 @@ Results
      - 8.00 (target 13 or fewer)
      - ``make test-equalizer``
    * - Accepted item to beat presented
-     - 21 cycles
+     - 22 cycles
      - ``make test-equalizer``
    * - Largest error over its bound
      - 0.67 for ``x`` and for the SINR

@@ -121,25 +121,24 @@ module rfl_equalizer (
   // Fixed-function steps, by slot; an item's cycle c falls in slot c mod 8,
   // and the comment gives c
   localparam [SLOT_W-1:0] SLOT_EXP = 3'd0;  // c0
-  localparam [SLOT_W-1:0] SLOT_NVAR = 3'd1;  // c1, reciprocal of the noise
-  localparam [SLOT_W-1:0] SLOT_GSUM = 3'd3;  // c3
-  localparam [SLOT_W-1:0] SLOT_GAIN = 3'd4;  // c4, reciprocal of the gain
-  localparam [SLOT_W-1:0] SLOT_ALIGN0 = 3'd5;  // c5
-  localparam [SLOT_W-1:0] SLOT_GM = 3'd6;  // c6
-  localparam [SLOT_W-1:0] SLOT_ALIGN1 = 3'd7;  // c7
-  localparam [SLOT_W-1:0] SLOT_ZSUM = 3'd0;  // c8
-  localparam [SLOT_W-1:0] SLOT_RN = 3'd0;  // c8
-  localparam [SLOT_W-1:0] SLOT_ZLEAD = 3'd1;  // c9
-  localparam [SLOT_W-1:0] SLOT_ZSHIFT = 3'd2;  // c10
-  localparam [SLOT_W-1:0] SLOT_ZROUND = 3'd3;  // c11
-  localparam [SLOT_W-1:0] SLOT_RG = 3'd3;  // c11
-  localparam [SLOT_W-1:0] SLOT_SHIFT = 3'd4;  // c12
-  localparam [SLOT_W-1:0] SLOT_LIMIT = 3'd5;  // c13
-  localparam [SLOT_W-1:0] SLOT_SSHIFT = 3'd7;  // c15
-  localparam [SLOT_W-1:0] SLOT_SROUND = 3'd0;  // c16
-  localparam [SLOT_W-1:0] SLOT_XSHIFT = 3'd0;  // c16
-  localparam [SLOT_W-1:0] SLOT_XROUND = 3'd1;  // c17
-  localparam [SLOT_W-1:0] SLOT_PUSH = 3'd2;  // c18
+  localparam [SLOT_W-1:0] SLOT_GSUM = 3'd4;  // c4
+  localparam [SLOT_W-1:0] SLOT_GAIN = 3'd5;  // c5
+  localparam [SLOT_W-1:0] SLOT_ALIGN0 = 3'd6;  // c6
+  localparam [SLOT_W-1:0] SLOT_GM = 3'd7;  // c7
+  localparam [SLOT_W-1:0] SLOT_ALIGN1 = 3'd0;  // c8
+  localparam [SLOT_W-1:0] SLOT_RN = 3'd0;  // c8, noise presented at c1
+  localparam [SLOT_W-1:0] SLOT_ZSUM = 3'd1;  // c9
+  localparam [SLOT_W-1:0] SLOT_ZLEAD = 3'd2;  // c10
+  localparam [SLOT_W-1:0] SLOT_ZSHIFT = 3'd3;  // c11
+  localparam [SLOT_W-1:0] SLOT_ZROUND = 3'd4;  // c12
+  localparam [SLOT_W-1:0] SLOT_RG = 3'd4;  // c12
+  localparam [SLOT_W-1:0] SLOT_SHIFT = 3'd5;  // c13
+  localparam [SLOT_W-1:0] SLOT_LIMIT = 3'd6;  // c14
+  localparam [SLOT_W-1:0] SLOT_SSHIFT = 3'd0;  // c16
+  localparam [SLOT_W-1:0] SLOT_SROUND = 3'd1;  // c17
+  localparam [SLOT_W-1:0] SLOT_XSHIFT = 3'd1;  // c17
+  localparam [SLOT_W-1:0] SLOT_XROUND = 3'd2;  // c18
+  localparam [SLOT_W-1:0] SLOT_PUSH = 3'd3;  // c19
 
   input wire clk;
   input wire rst_n;
@@ -215,7 +214,9 @@ module rfl_equalizer (
   reg eq_valid_s8;
   reg eq_valid_s16;
   reg eq_uc_sub_d1;
+  reg eq_uc_sub_d2;
   reg [DEST_W-1:0] eq_uc_dest_d1;
+  reg [DEST_W-1:0] eq_uc_dest_d2;
 
   // Item registers, one set per period
   reg [RFL_CPLX_W-1:0] eq_y0_s0;
@@ -257,12 +258,12 @@ module rfl_equalizer (
 
   // Bank products and sum destinations
   reg signed [PROD_W-1:0] eq_prod[0:NLANE-1];
-  reg [GAIN_W-1:0] eq_g0_s2;
-  reg [GAIN_W-1:0] eq_g1_s3;
-  reg signed [CORR_W-1:0] eq_re0_s4;
-  reg signed [CORR_W-1:0] eq_im0_s5;
-  reg signed [CORR_W-1:0] eq_re1_s6;
-  reg signed [CORR_W-1:0] eq_im1_s7;
+  reg [GAIN_W-1:0] eq_g0_s3;
+  reg [GAIN_W-1:0] eq_g1_s4;
+  reg signed [CORR_W-1:0] eq_re0_s5;
+  reg signed [CORR_W-1:0] eq_im0_s6;
+  reg signed [CORR_W-1:0] eq_re1_s7;
+  reg signed [CORR_W-1:0] eq_im1_s8;
 
   // Exponents
   reg [RFL_EXP_W-1:0] eq_d0_s1;
@@ -273,49 +274,49 @@ module rfl_equalizer (
   reg signed [SH_W-1:0] eq_sbase_s8;
 
   // Gain, combined matched filter and its mantissa
-  reg [GSUM_W-1:0] eq_gsum_s4;
-  reg signed [ALIGN_W-1:0] eq_are_s6;
-  reg signed [ALIGN_W-1:0] eq_aim_s6;
-  reg signed [ALIGN_W-1:0] eq_bre_s8;
-  reg signed [ALIGN_W-1:0] eq_bim_s8;
-  reg signed [Z_W-1:0] eq_zre_s9;
-  reg signed [Z_W-1:0] eq_zim_s9;
-  reg [ZSH_W-1:0] eq_zshre_s10;
-  reg [ZSH_W-1:0] eq_zshim_s10;
-  reg signed [ZQ_W-1:0] eq_zqre_s11;
-  reg signed [ZQ_W-1:0] eq_zqim_s11;
-  reg [OP_W-1:0] eq_zmre_s12;
-  reg [OP_W-1:0] eq_zmim_s12;
+  reg [GSUM_W-1:0] eq_gsum_s5;
+  reg signed [ALIGN_W-1:0] eq_are_s7;
+  reg signed [ALIGN_W-1:0] eq_aim_s7;
+  reg signed [ALIGN_W-1:0] eq_bre_s9;
+  reg signed [ALIGN_W-1:0] eq_bim_s9;
+  reg signed [Z_W-1:0] eq_zre_s10;
+  reg signed [Z_W-1:0] eq_zim_s10;
+  reg [ZSH_W-1:0] eq_zshre_s11;
+  reg [ZSH_W-1:0] eq_zshim_s11;
+  reg signed [ZQ_W-1:0] eq_zqre_s12;
+  reg signed [ZQ_W-1:0] eq_zqim_s12;
+  reg [OP_W-1:0] eq_zmre_s13;
+  reg [OP_W-1:0] eq_zmim_s13;
 
   // Reciprocals
   reg [OP_W-1:0] eq_rn_s9;
   reg [LEAD_W-1:0] eq_kn_s9;
   reg eq_nzero_s9;
-  reg [OP_W-1:0] eq_gm_s7;
-  reg [OP_W-1:0] eq_rg_s12;
-  reg [LEAD_W-1:0] eq_kg_s12;
+  reg [OP_W-1:0] eq_gm_s8;
+  reg [OP_W-1:0] eq_rg_s13;
+  reg [LEAD_W-1:0] eq_kg_s13;
 
   // Output scaling
-  reg signed [SH_W-1:0] eq_sxre_s13;
-  reg signed [SH_W-1:0] eq_sxim_s13;
-  reg signed [SH_W-1:0] eq_ss_s13;
-  reg eq_xsatre_s14;
-  reg eq_xsatim_s14;
-  reg [RSH_W-1:0] eq_xrre_s14;
-  reg [RSH_W-1:0] eq_xrim_s14;
-  reg eq_ssat_s14;
-  reg [RSH_W-1:0] eq_sr_s14;
-  reg [FQ_W-1:0] eq_sq_s16;
-  reg eq_szero_s16;
-  reg [SINR_W-1:0] eq_sinr_s17;
-  reg signed [FQ_W-1:0] eq_xqre_s17;
-  reg signed [FQ_W-1:0] eq_xqim_s17;
-  reg eq_xzre_s17;
-  reg eq_xzim_s17;
-  reg eq_xnre_s17;
-  reg eq_xnim_s17;
-  reg [X_W-1:0] eq_xre_s18;
-  reg [X_W-1:0] eq_xim_s18;
+  reg signed [SH_W-1:0] eq_sxre_s14;
+  reg signed [SH_W-1:0] eq_sxim_s14;
+  reg signed [SH_W-1:0] eq_ss_s14;
+  reg eq_xsatre_s15;
+  reg eq_xsatim_s15;
+  reg [RSH_W-1:0] eq_xrre_s15;
+  reg [RSH_W-1:0] eq_xrim_s15;
+  reg eq_ssat_s15;
+  reg [RSH_W-1:0] eq_sr_s15;
+  reg [FQ_W-1:0] eq_sq_s17;
+  reg eq_szero_s17;
+  reg [SINR_W-1:0] eq_sinr_s18;
+  reg signed [FQ_W-1:0] eq_xqre_s18;
+  reg signed [FQ_W-1:0] eq_xqim_s18;
+  reg eq_xzre_s18;
+  reg eq_xzim_s18;
+  reg eq_xnre_s18;
+  reg eq_xnim_s18;
+  reg [X_W-1:0] eq_xre_s19;
+  reg [X_W-1:0] eq_xim_s19;
 
   wire [OUT_AW:0] eq_out_level;
   wire [MANT_W-2:0] eq_recip_mant;
@@ -354,14 +355,18 @@ module rfl_equalizer (
       eq_valid_s8 <= 1'b0;
       eq_valid_s16 <= 1'b0;
       eq_uc_sub_d1 <= 1'b0;
+      eq_uc_sub_d2 <= 1'b0;
       eq_uc_dest_d1 <= DEST_NONE;
+      eq_uc_dest_d2 <= DEST_NONE;
     end else if (srst) begin
       eq_slot <= {SLOT_W{1'b0}};
       eq_valid_s0 <= 1'b0;
       eq_valid_s8 <= 1'b0;
       eq_valid_s16 <= 1'b0;
       eq_uc_sub_d1 <= 1'b0;
+      eq_uc_sub_d2 <= 1'b0;
       eq_uc_dest_d1 <= DEST_NONE;
+      eq_uc_dest_d2 <= DEST_NONE;
     end else begin
       eq_slot <= eq_slot + 1'b1;
       if (eq_period_end) begin
@@ -370,7 +375,9 @@ module rfl_equalizer (
         eq_valid_s16 <= eq_valid_s8;
       end
       eq_uc_sub_d1  <= eq_uc_sub;
+      eq_uc_sub_d2  <= eq_uc_sub_d1;
       eq_uc_dest_d1 <= eq_uc_dest;
+      eq_uc_dest_d2 <= eq_uc_dest_d1;
     end
   end
 
@@ -457,7 +464,7 @@ module rfl_equalizer (
         eq_uc_a = {SRC_ZERO, SRC_GM};
         eq_uc_b = {SRC_ZERO, SRC_RN};
       end
-      default: begin
+      SLOT_X: begin
         eq_uc_a = {SRC_ZMQ, SRC_ZMI};
         eq_uc_b = {SRC_RG, SRC_RG};
       end
@@ -480,20 +487,22 @@ module rfl_equalizer (
   assign eq_src[SRC_Y1Q] = {
     {(OP_W - RFL_IQ_W) {eq_y1_s0[RFL_CPLX_W-1]}}, eq_y1_s0[RFL_IQ_W+:RFL_IQ_W]
   };
-  assign eq_src[SRC_ZMI] = eq_zmre_s12;
-  assign eq_src[SRC_ZMQ] = eq_zmim_s12;
-  assign eq_src[SRC_RG] = eq_rg_s12;
-  assign eq_src[SRC_GM] = eq_gm_s7;
+  assign eq_src[SRC_ZMI] = eq_zmre_s13;
+  assign eq_src[SRC_ZMQ] = eq_zmim_s13;
+  assign eq_src[SRC_RG] = eq_rg_s13;
+  assign eq_src[SRC_GM] = eq_gm_s8;
   assign eq_src[SRC_RN] = eq_rn_s9;
 
-  // Multiply lanes, nothing else in the product stage
+  // Multiply lanes: operand registers, then nothing else in the product stage
   genvar lane;
   generate
     for (lane = 0; lane < NLANE; lane = lane + 1) begin : g_lane
-      wire signed [OP_W-1:0] eq_op_a = eq_src[eq_uc_a[lane*SRC_W+:SRC_W]];
-      wire signed [OP_W-1:0] eq_op_b = eq_src[eq_uc_b[lane*SRC_W+:SRC_W]];
+      reg signed [OP_W-1:0] eq_op_a;
+      reg signed [OP_W-1:0] eq_op_b;
 
       always @(posedge clk) begin
+        eq_op_a <= eq_src[eq_uc_a[lane*SRC_W+:SRC_W]];
+        eq_op_b <= eq_src[eq_uc_b[lane*SRC_W+:SRC_W]];
         eq_prod[lane] <= eq_op_a * eq_op_b;
       end
     end
@@ -501,16 +510,16 @@ module rfl_equalizer (
 
   // Lane sum into its destination; every sum fits its destination, so the
   // adder needs no carry out
-  wire signed [PROD_W-1:0] eq_sum = eq_uc_sub_d1 ? (eq_prod[0] - eq_prod[1]) : (eq_prod[0] + eq_prod[1]);
+  wire signed [PROD_W-1:0] eq_sum = eq_uc_sub_d2 ? (eq_prod[0] - eq_prod[1]) : (eq_prod[0] + eq_prod[1]);
 
   always @(posedge clk) begin
-    case (eq_uc_dest_d1)
-      DEST_G0:  eq_g0_s2 <= eq_sum[GAIN_W-1:0];
-      DEST_G1:  eq_g1_s3 <= eq_sum[GAIN_W-1:0];
-      DEST_RE0: eq_re0_s4 <= eq_sum[CORR_W-1:0];
-      DEST_IM0: eq_im0_s5 <= eq_sum[CORR_W-1:0];
-      DEST_RE1: eq_re1_s6 <= eq_sum[CORR_W-1:0];
-      DEST_IM1: eq_im1_s7 <= eq_sum[CORR_W-1:0];
+    case (eq_uc_dest_d2)
+      DEST_G0:  eq_g0_s3 <= eq_sum[GAIN_W-1:0];
+      DEST_G1:  eq_g1_s4 <= eq_sum[GAIN_W-1:0];
+      DEST_RE0: eq_re0_s5 <= eq_sum[CORR_W-1:0];
+      DEST_IM0: eq_im0_s6 <= eq_sum[CORR_W-1:0];
+      DEST_RE1: eq_re1_s7 <= eq_sum[CORR_W-1:0];
+      DEST_IM1: eq_im1_s8 <= eq_sum[CORR_W-1:0];
       default:  ;
     endcase
   end
@@ -537,13 +546,13 @@ module rfl_equalizer (
   // Gain |h0|^2 + |h1|^2
   always @(posedge clk) begin
     if (eq_slot == SLOT_GSUM) begin
-      eq_gsum_s4 <= {1'b0, eq_g0_s2} + {1'b0, eq_g1_s3};
+      eq_gsum_s5 <= {1'b0, eq_g0_s3} + {1'b0, eq_g1_s4};
     end
   end
 
-  // Shared reciprocal, noise variance then gain
-  wire [GSUM_W-1:0] eq_recip_arg = (eq_slot == SLOT_NVAR) ?
-      {{(GSUM_W - RFL_NVAR_W) {1'b0}}, eq_nvar_s0} : eq_gsum_s4;
+  // Shared reciprocal, the gain in its slot and the noise variance otherwise
+  wire [GSUM_W-1:0] eq_recip_arg = (eq_slot == SLOT_GAIN) ?
+      eq_gsum_s5 : {{(GSUM_W - RFL_NVAR_W) {1'b0}}, eq_nvar_s0};
 
   rfl_eq_recip #(
       .ARG_W  (GSUM_W),
@@ -566,127 +575,127 @@ module rfl_equalizer (
       eq_nzero_s9 <= eq_recip_zero;
     end
     if (eq_slot == SLOT_GM) begin
-      eq_gm_s7 <= {1'b0, eq_recip_mant};
+      eq_gm_s8 <= {1'b0, eq_recip_mant};
     end
     if (eq_slot == SLOT_RG) begin
-      eq_rg_s12 <= eq_recip_value;
-      eq_kg_s12 <= eq_recip_lead;
+      eq_rg_s13 <= eq_recip_value;
+      eq_kg_s13 <= eq_recip_lead;
     end
   end
 
   // Matched filter conj(h0) y0 + conj(h1) y1, rounding the shifted term
   always @(posedge clk) begin
     if (eq_slot == SLOT_ALIGN0) begin
-      eq_are_s6 <= $signed({eq_re0_s4, 1'b0}) >>> eq_d0_s1;
-      eq_aim_s6 <= $signed({eq_im0_s5, 1'b0}) >>> eq_d0_s1;
+      eq_are_s7 <= $signed({eq_re0_s5, 1'b0}) >>> eq_d0_s1;
+      eq_aim_s7 <= $signed({eq_im0_s6, 1'b0}) >>> eq_d0_s1;
     end
     if (eq_slot == SLOT_ALIGN1) begin
-      eq_bre_s8 <= $signed({eq_re1_s6, 1'b0}) >>> eq_d1_s1;
-      eq_bim_s8 <= $signed({eq_im1_s7, 1'b0}) >>> eq_d1_s1;
+      eq_bre_s9 <= $signed({eq_re1_s7, 1'b0}) >>> eq_d1_s1;
+      eq_bim_s9 <= $signed({eq_im1_s8, 1'b0}) >>> eq_d1_s1;
     end
   end
 
   // The sums carry one fraction bit, dropped after rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ALIGN_W:0] eq_zre_sum = {eq_are_s6[ALIGN_W-1], eq_are_s6} +
-      {eq_bre_s8[ALIGN_W-1], eq_bre_s8} + 1'b1;
-  wire signed [ALIGN_W:0] eq_zim_sum = {eq_aim_s6[ALIGN_W-1], eq_aim_s6} +
-      {eq_bim_s8[ALIGN_W-1], eq_bim_s8} + 1'b1;
+  wire signed [ALIGN_W:0] eq_zre_sum = {eq_are_s7[ALIGN_W-1], eq_are_s7} +
+      {eq_bre_s9[ALIGN_W-1], eq_bre_s9} + 1'b1;
+  wire signed [ALIGN_W:0] eq_zim_sum = {eq_aim_s7[ALIGN_W-1], eq_aim_s7} +
+      {eq_bim_s9[ALIGN_W-1], eq_bim_s9} + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (eq_slot == SLOT_ZSUM) begin
-      eq_zre_s9 <= eq_zre_sum[ALIGN_W:1];
-      eq_zim_s9 <= eq_zim_sum[ALIGN_W:1];
+      eq_zre_s10 <= eq_zre_sum[ALIGN_W:1];
+      eq_zim_s10 <= eq_zim_sum[ALIGN_W:1];
     end
   end
 
   // Mantissas of the matched filter, I and Q each on its own shift
-  wire signed [ZQ_W-1:0] eq_zqre_round = (eq_zqre_s11 + ZQ_HALF) >>> 1;
-  wire signed [ZQ_W-1:0] eq_zqim_round = (eq_zqim_s11 + ZQ_HALF) >>> 1;
+  wire signed [ZQ_W-1:0] eq_zqre_round = (eq_zqre_s12 + ZQ_HALF) >>> 1;
+  wire signed [ZQ_W-1:0] eq_zqim_round = (eq_zqim_s12 + ZQ_HALF) >>> 1;
 
   always @(posedge clk) begin
     if (eq_slot == SLOT_ZLEAD) begin
-      eq_zshre_s10 <= mant_shift(eq_zre_s9);
-      eq_zshim_s10 <= mant_shift(eq_zim_s9);
+      eq_zshre_s11 <= mant_shift(eq_zre_s10);
+      eq_zshim_s11 <= mant_shift(eq_zim_s10);
     end
     if (eq_slot == SLOT_ZSHIFT) begin
-      eq_zqre_s11 <= $signed({eq_zre_s9, 1'b0}) >>> eq_zshre_s10;
-      eq_zqim_s11 <= $signed({eq_zim_s9, 1'b0}) >>> eq_zshim_s10;
+      eq_zqre_s12 <= $signed({eq_zre_s10, 1'b0}) >>> eq_zshre_s11;
+      eq_zqim_s12 <= $signed({eq_zim_s10, 1'b0}) >>> eq_zshim_s11;
     end
     if (eq_slot == SLOT_ZROUND) begin
-      eq_zmre_s12 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqre_round[ZQ_W-1]}}, eq_zqre_round});
-      eq_zmim_s12 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqim_round[ZQ_W-1]}}, eq_zqim_round});
+      eq_zmre_s13 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqre_round[ZQ_W-1]}}, eq_zqre_round});
+      eq_zmim_s13 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqim_round[ZQ_W-1]}}, eq_zqim_round});
     end
   end
 
   // Output scale: x = zm rg 2^sx and SINR = gm rn 2^ss
-  wire signed [SH_W-1:0] eq_zshre_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshre_s10});
-  wire signed [SH_W-1:0] eq_zshim_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshim_s10});
-  wire signed [SH_W-1:0] eq_kg_ext = $signed({{(SH_W - LEAD_W) {1'b0}}, eq_kg_s12});
+  wire signed [SH_W-1:0] eq_zshre_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshre_s11});
+  wire signed [SH_W-1:0] eq_zshim_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshim_s11});
+  wire signed [SH_W-1:0] eq_kg_ext = $signed({{(SH_W - LEAD_W) {1'b0}}, eq_kg_s13});
   wire signed [SH_W-1:0] eq_kn_ext = $signed({{(SH_W - LEAD_W) {1'b0}}, eq_kn_s9});
-  wire signed [SH_W-1:0] eq_xrightre = -eq_sxre_s13;
-  wire signed [SH_W-1:0] eq_xrightim = -eq_sxim_s13;
-  wire signed [SH_W-1:0] eq_sright = -eq_ss_s13;
+  wire signed [SH_W-1:0] eq_xrightre = -eq_sxre_s14;
+  wire signed [SH_W-1:0] eq_xrightim = -eq_sxim_s14;
+  wire signed [SH_W-1:0] eq_sright = -eq_ss_s14;
 
   always @(posedge clk) begin
     if (eq_slot == SLOT_SHIFT) begin
-      eq_sxre_s13 <= eq_zshre_ext + eq_xbase_s8 - eq_kg_ext;
-      eq_sxim_s13 <= eq_zshim_ext + eq_xbase_s8 - eq_kg_ext;
-      eq_ss_s13   <= eq_kg_ext - eq_kn_ext + eq_sbase_s8;
+      eq_sxre_s14 <= eq_zshre_ext + eq_xbase_s8 - eq_kg_ext;
+      eq_sxim_s14 <= eq_zshim_ext + eq_xbase_s8 - eq_kg_ext;
+      eq_ss_s14   <= eq_kg_ext - eq_kn_ext + eq_sbase_s8;
     end
     if (eq_slot == SLOT_LIMIT) begin
-      eq_xsatre_s14 <= (eq_sxre_s13 > 0);
-      eq_xsatim_s14 <= (eq_sxim_s13 > 0);
-      eq_xrre_s14 <= (eq_xrightre > RSH_MAX) ? RSH_LIMIT : eq_xrightre[RSH_W-1:0];
-      eq_xrim_s14 <= (eq_xrightim > RSH_MAX) ? RSH_LIMIT : eq_xrightim[RSH_W-1:0];
-      eq_ssat_s14 <= (eq_ss_s13 >= 0) || eq_nzero_s9;
-      eq_sr_s14 <= (eq_sright > RSH_MAX) ? RSH_LIMIT : eq_sright[RSH_W-1:0];
+      eq_xsatre_s15 <= (eq_sxre_s14 > 0);
+      eq_xsatim_s15 <= (eq_sxim_s14 > 0);
+      eq_xrre_s15 <= (eq_xrightre > RSH_MAX) ? RSH_LIMIT : eq_xrightre[RSH_W-1:0];
+      eq_xrim_s15 <= (eq_xrightim > RSH_MAX) ? RSH_LIMIT : eq_xrightim[RSH_W-1:0];
+      eq_ssat_s15 <= (eq_ss_s14 >= 0) || eq_nzero_s9;
+      eq_sr_s15 <= (eq_sright > RSH_MAX) ? RSH_LIMIT : eq_sright[RSH_W-1:0];
     end
   end
 
   // Post-SINR, rounded and saturated
-  wire [FQ_W-1:0] eq_sq_round = (eq_sq_s16 + 1'b1) >> 1;
+  wire [FQ_W-1:0] eq_sq_round = (eq_sq_s17 + 1'b1) >> 1;
 
   always @(posedge clk) begin
     if (eq_slot == SLOT_SSHIFT) begin
-      eq_sq_s16 <= {eq_prod[0], 1'b0} >> eq_sr_s14;
-      eq_szero_s16 <= (eq_prod[0] == {PROD_W{1'b0}});
+      eq_sq_s17 <= {eq_prod[0], 1'b0} >> eq_sr_s15;
+      eq_szero_s17 <= (eq_prod[0] == {PROD_W{1'b0}});
     end
     if (eq_slot == SLOT_SROUND) begin
-      if (eq_ssat_s14) begin
-        eq_sinr_s17 <= eq_szero_s16 ? {SINR_W{1'b0}} : SINR_MAX;
+      if (eq_ssat_s15) begin
+        eq_sinr_s18 <= eq_szero_s17 ? {SINR_W{1'b0}} : SINR_MAX;
       end else if (|eq_sq_round[FQ_W-1:SINR_W]) begin
-        eq_sinr_s17 <= SINR_MAX;
+        eq_sinr_s18 <= SINR_MAX;
       end else begin
-        eq_sinr_s17 <= eq_sq_round[SINR_W-1:0];
+        eq_sinr_s18 <= eq_sq_round[SINR_W-1:0];
       end
     end
   end
 
   // Equalized symbol, rounded and saturated
-  wire signed [FQ_W-1:0] eq_xqre_round = (eq_xqre_s17 + FQ_HALF) >>> 1;
-  wire signed [FQ_W-1:0] eq_xqim_round = (eq_xqim_s17 + FQ_HALF) >>> 1;
+  wire signed [FQ_W-1:0] eq_xqre_round = (eq_xqre_s18 + FQ_HALF) >>> 1;
+  wire signed [FQ_W-1:0] eq_xqim_round = (eq_xqim_s18 + FQ_HALF) >>> 1;
 
   always @(posedge clk) begin
     if (eq_slot == SLOT_XSHIFT) begin
-      eq_xqre_s17 <= $signed({eq_prod[0], 1'b0}) >>> eq_xrre_s14;
-      eq_xqim_s17 <= $signed({eq_prod[1], 1'b0}) >>> eq_xrim_s14;
-      eq_xzre_s17 <= (eq_prod[0] == {PROD_W{1'b0}});
-      eq_xzim_s17 <= (eq_prod[1] == {PROD_W{1'b0}});
-      eq_xnre_s17 <= eq_prod[0][PROD_W-1];
-      eq_xnim_s17 <= eq_prod[1][PROD_W-1];
+      eq_xqre_s18 <= $signed({eq_prod[0], 1'b0}) >>> eq_xrre_s15;
+      eq_xqim_s18 <= $signed({eq_prod[1], 1'b0}) >>> eq_xrim_s15;
+      eq_xzre_s18 <= (eq_prod[0] == {PROD_W{1'b0}});
+      eq_xzim_s18 <= (eq_prod[1] == {PROD_W{1'b0}});
+      eq_xnre_s18 <= eq_prod[0][PROD_W-1];
+      eq_xnim_s18 <= eq_prod[1][PROD_W-1];
     end
     if (eq_slot == SLOT_XROUND) begin
-      if (eq_xsatre_s14) begin
-        eq_xre_s18 <= eq_xzre_s17 ? {X_W{1'b0}} : (eq_xnre_s17 ? X_MIN : X_MAX);
+      if (eq_xsatre_s15) begin
+        eq_xre_s19 <= eq_xzre_s18 ? {X_W{1'b0}} : (eq_xnre_s18 ? X_MIN : X_MAX);
       end else begin
-        eq_xre_s18 <= clip_signed(eq_xqre_round);
+        eq_xre_s19 <= clip_signed(eq_xqre_round);
       end
-      if (eq_xsatim_s14) begin
-        eq_xim_s18 <= eq_xzim_s17 ? {X_W{1'b0}} : (eq_xnim_s17 ? X_MIN : X_MAX);
+      if (eq_xsatim_s15) begin
+        eq_xim_s19 <= eq_xzim_s18 ? {X_W{1'b0}} : (eq_xnim_s18 ? X_MIN : X_MAX);
       end else begin
-        eq_xim_s18 <= clip_signed(eq_xqim_round);
+        eq_xim_s19 <= clip_signed(eq_xqim_round);
       end
     end
   end
@@ -695,7 +704,7 @@ module rfl_equalizer (
   wire eq_push = eq_valid_s16 && (eq_slot == SLOT_PUSH);
   wire eq_push_re = (eq_kind_s16 == RFL_RE_KIND_RE[0]);
   wire [RFL_AXIS_W-1:0] eq_push_data = eq_push_re ?
-      {1'b0, eq_sc_s16, eq_sym_s16, eq_sinr_s17, eq_xim_s18, eq_xre_s18} : {RFL_AXIS_W{1'b0}};
+      {1'b0, eq_sc_s16, eq_sym_s16, eq_sinr_s18, eq_xim_s19, eq_xre_s19} : {RFL_AXIS_W{1'b0}};
 
   rfl_eq_out #(
       .DEPTH(OUT_DEPTH),

@@ -849,8 +849,8 @@ module tb_equalizer;
     @(negedge clk);
     srst = 1'b1;
     in_reset = 1'b1;
+    @(negedge clk);
     if (short_pulse) begin
-      @(negedge clk);
       srst = 1'b0;
       repeat (stall_cycles) @(negedge clk);
       ready_mode = 0;
