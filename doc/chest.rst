@@ -131,8 +131,8 @@ The noise store holds one word per set and group (2 x 64 words of 21 bits):
 a 15-bit mantissa, normalized so that its bit 14 is set, and a 6-bit two's
 complement exponent. ``che_eq_nvar`` carries the mantissa with bit 15 clear,
 ``che_eq_nexp`` the exponent, and ``nvar * 2^nexp`` is the noise variance per
-RE in FFT units squared. A value above ``32767 * 2^31`` saturates there and a
-value below ``2^-18`` reads as zero. A residual beyond 2047 pilot LSBs is
+RE in FFT units squared. A value above ``32767 * 2^31`` saturates there, and
+zero, or a value below ``2^-18``, reads as mantissa and exponent zero. A residual beyond 2047 pilot LSBs is
 saturated before it is squared.
 
 The store is sized for one layer. The two-layer equalizer needs the 2 x 2
@@ -186,7 +186,8 @@ use it during a soft reset, and the soft reset keeps the coefficients.
 Abort and reset
 ---------------
 
-When ``ctl_ctx_abort`` rises for the job's context, the despreading stops
+A job whose context is aborted before its allocation scan ends asks for no
+sequence. When ``ctl_ctx_abort`` rises later, the despreading stops
 issuing reads, takes the words of the sequence request that are still due and
 waits for its reads to return, and the smoothing pass stops issuing requests
 and closes its open group. ``che_buf_done`` then pulses. A soft reset returns

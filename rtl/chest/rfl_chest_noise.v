@@ -105,7 +105,7 @@ module rfl_chest_noise (
   reg [GRP_W-1:0] acc_group;
 
   wire sq_new_group = acc_open && (che_fir_sq_group != acc_group);
-  wire push = (che_fir_sq_valid && sq_new_group) || (che_sm_close && acc_open);
+  wire push = (che_fir_sq_valid && sq_new_group) || che_sm_close;
   wire fifo_valid;
   wire fifo_pop;
   wire [FIFO_W-1:0] fifo_data;

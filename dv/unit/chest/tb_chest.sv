@@ -796,6 +796,8 @@ module tb_chest;
             end else begin
               checks += 2;
               if (che_eq_nvar[15]) fail("noise variance mantissa negative");
+              if (che_eq_nvar == 0 && nexp != 0)
+                fail("zero noise variance with a nonzero exponent");
               if (abs_r(nv - e.nv1) > e.nb1)
                 fail($sformatf(
                      "sym %0d sc %0d: noise %g, model %g bound %g", e.sym, e.sc, nv, e.nv1, e.nb1));
@@ -1233,6 +1235,7 @@ module tb_chest;
 
   task automatic run_dmrs(job_c j, dmrs_c d);
     int waited;
+    int requests_before;
     while (set_state[d.set] != SET_FREE) @(posedge clk);
     set_state[d.set]  = SET_DMRS;
     set_writes[d.set] = 0;
@@ -1257,6 +1260,7 @@ module tb_chest;
     buf_che_valid <= 1'b0;
     ctl_act_noise_bias <= 16'($urandom_range(0, 65535));
     dmrs_jobs++;
+    requests_before = seq_requests;
     waited = 0;
     while (!che_buf_done) begin
       @(posedge clk);
@@ -1266,6 +1270,13 @@ module tb_chest;
     last_progress = cycle;
     seq_expect_valid = 1'b0;
     last_dmrs_cycles = waited;
+    // A job aborted during its allocation scan (106 cycles) asks for no
+    // sequence
+    if (j.abort_job && j.abort_delay <= 100) begin
+      checks++;
+      if (seq_requests != requests_before)
+        fail($sformatf("job %0d aborted in its scan asked for a sequence", j.id));
+    end
     if (ctl_ctx_abort[j.ctx] || (j.abort_job && waited >= j.abort_delay)) begin
       d.aborted = 1'b1;
       ctl_ctx_abort[j.ctx] <= 1'b1;
