@@ -210,7 +210,10 @@ again while the reference model still needs it, that no slot or DMRS job is
 held more than 400 cycles after it could have moved, and at the end that all
 four slots can be taken and both sets are free. The bound checker
 (``dv/checkers/rfl_buffers_checker.sv``) asserts the handshakes, slot and set
-ownership, and the release of slots of ended jobs within three cycles.
+ownership, and the release of slots of ended jobs within three cycles. The
+abort test fails unless some abort hits a job with stored symbols and some
+hits a job whose DMRS job the chest is working on, and the stall test fails
+unless the FFT drops at least one symbol for want of a slot.
 
 .. list-table::
    :header-rows: 1
@@ -261,22 +264,22 @@ ownership, and the release of slots of ended jobs within three cycles.
    * - ``random_s3``
      - 34
      - 1
-     - 9,740
+     - 10,242
      - pass
    * - ``pending_s1``
-     - 28
-     - 8
-     - 5,206
+     - 26
+     - 6
+     - 5,640
      - pass
    * - ``abort_s1``
-     - 28
+     - 26
      - 8
-     - 8,712
+     - 4,398
      - pass
    * - ``stall_s1``
      - 29
-     - 13 (all after FFT drops)
-     - 2,708
+     - 12 (11 after FFT drops)
+     - 2,647
      - pass
    * - ``weird_s1``
      - 25
@@ -304,12 +307,12 @@ ownership, and the release of slots of ended jobs within three cycles.
      - 4,644
      - pass
    * - ``rstn_s1``
-     - 11
-     - 3
-     - 1,488
+     - 10
+     - 2
+     - 1,338
      - pass
 
-The whole list takes about 67 s of processor time.
+The whole list takes about 66 s of processor time.
 
 .. list-table::
    :header-rows: 1

@@ -185,6 +185,7 @@ module tb_buffers;
     logic [RFL_D_W-1:0] pd_desc;
     longint plan_attach = -1;
     longint plan_abort = -1;
+    bit abort_on_dmrs;
     // expected stream
     int re_sym[$];
     int re_sc[$];
@@ -305,6 +306,8 @@ module tb_buffers;
   int n_regrant = 0;
   int n_stalls = 0;
   int n_abort_expire = 0;
+  int n_abort_chest = 0;
+  int n_abort_wait = 0;
 
   // FFT
   fft_item fft_q[$];
@@ -623,6 +626,13 @@ module tb_buffers;
     j.aborted = 1'b1;
     j.t_abort = cycle;
     n_aborted++;
+    foreach (che_q[n]) if (che_q[n].job == j) n_abort_chest++;
+    for (int s = 0; s < RFL_NBSLOT; s++) begin
+      if (slot_occ[s] != null && slot_occ[s].job == j && slot_occ[s].t_written >= 0) begin
+        n_abort_wait++;
+        break;
+      end
+    end
     ctl_ctx_abort[j.ctx] <= 1'b1;
     if (test_name != "rate") $display("  [%0d] job %0d aborted (%s)", cycle, j.uid, why);
   endtask
@@ -698,7 +708,8 @@ module tb_buffers;
       model::build_expect(j);
     end
     if (j.has_pd && model::chance(p_abort)) begin
-      j.plan_abort = slot_t0 + model::urand(0, (j.pending ? 6 : 16) * sym_period);
+      if (!j.pending && model::chance(40)) j.abort_on_dmrs = 1'b1;
+      else j.plan_abort = slot_t0 + model::urand(0, (j.pending ? 6 : 16) * sym_period);
     end
     desc_ctx[ctx] <= d;
     ctl_ctx_valid[ctx] <= 1'b1;
@@ -1117,6 +1128,7 @@ module tb_buffers;
       end else begin
         dmrs_item it = new();
         expect_dmrs(j, buf_che_sym, buf_che_slot, buf_che_set);
+        if (j.abort_on_dmrs && j.plan_abort < 0) j.plan_abort = cycle + model::urand(1, sym_period / 10);
         it.job = j;
         it.l = buf_che_sym;
         it.slot = buf_che_slot;
@@ -1647,7 +1659,15 @@ module tb_buffers;
              n_started, n_complete, n_aborted, n_expired, n_drops, n_res, n_markers, n_dmrs);
     $display("summary: %0d chest reads, %0d estimate checks, %0d slot reuses, %0d stalls, %0d expiries after abort",
              n_reads, n_est, n_regrant, n_stalls, n_abort_expire);
+    $display("summary: %0d aborts with stored symbols, %0d aborts while the chest works on the job",
+             n_abort_wait, n_abort_chest);
     $display("summary: %0d checks, %0d errors", checks, errors);
+    if (test_name == "abort") begin
+      `CHECK(n_abort_wait > 0 && n_abort_chest > 0, "the abort test missed an abort case");
+    end
+    if (test_name == "stall") begin
+      `CHECK(n_drops > 0, "the stall test never filled the RE buffer");
+    end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (n_res == 0 && !rate_test) $fatal(1, "TEST FAILED: no RE was checked");
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
