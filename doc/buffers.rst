@@ -33,7 +33,7 @@ bits, one per antenna, with one block exponent per antenna kept in registers.
 The two estimate sets are ``rfl_ram_sp`` instances of the same shape, driven
 only by channel estimation through ``che_es_*``. The unit holds 244,224 bits
 of RE buffer and 61,056 bits of estimate sets. The registers beyond that are
-the slot and set tables, the per-job analysis (about 220 bits) and the RE
+the slot and set tables, the per-job analysis (about 240 bits) and the RE
 stream queue (six items of 77 bits).
 
 A RAM of slot ``s`` is used by at most one of three requesters in a cycle, in
@@ -75,7 +75,7 @@ Job analysis
 
 Jobs are tracked per context from ``ctl_job_start``, in start order, when the
 descriptor has PDSCH or PENDING set in that cycle. Once a job is not pending,
-the analyzer walks the descriptor in 122 cycles: one cycle per RB (106) to find
+the analyzer walks the descriptor in about 120 cycles: one cycle per RB (106) to find
 the symbols in which some allocated RB survives the five rectangles, then one
 cycle per symbol from 13 down to 0 to pick each symbol's DMRS and to mark the
 last symbol that uses each DMRS. A symbol is a data symbol of the job when it
