@@ -75,7 +75,8 @@ Here ``exp`` is the RE buffer exponent of the antenna. A stored pilot word
 ``m`` (12-bit I and Q) with block exponent ``p`` therefore stands for
 ``m * 2^p = h / sqrt(n)``, the PDSCH channel at the pilot in FFT units. Both
 constants are within 1.1e-4 of their exact values. The unit keeps one block
-exponent per set, antenna and port.
+exponent per set and antenna. Both ports of a job come from the same symbol and
+power offset, so that exponent serves the second port too.
 
 Filter bank
 -----------

@@ -184,8 +184,8 @@ module rfl_chest (
   reg [PEXP_W-1:0] job_pexp0;
   reg [PEXP_W-1:0] job_pexp1;
 
-  // Keep block exponents per set and antenna. The second port's entries
-  // stay unused until the two-layer equalizer needs them.
+  // Keep block exponents per set and antenna. Both ports of a job come from
+  // the same symbol and power offset, so one entry serves both.
   reg [RFL_NESET*PEXP_SET_W-1:0] set_pexp;
 
   wire job_take = buf_che_valid && che_buf_ready;

@@ -949,7 +949,7 @@ module tb_chest;
     j.wint = $urandom_range(0, 7);
     j.wleft = $urandom_range(0, 7);
     j.wright = $urandom_range(0, 7);
-    j.bias = $urandom_range(2048, 12288);
+    j.bias = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(2048, 12288);
     j.nrb = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 24) : $urandom_range(24, RFL_RB_MAX);
     if (j.nrb > nrb_max) j.nrb = $urandom_range(1, nrb_max);
     j.crb0 = $urandom_range(0, 274 - j.nrb);
