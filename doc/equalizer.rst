@@ -274,7 +274,9 @@ empty jobs end with an end marker with or without the abort flag.
      - Soft reset with TREADY low in mid-packet: the presented beat and one
        closing beat, then idle and nothing more, then a job in the first cycle
        after the reset. Then a soft reset while a TLAST beat waits (no closing
-       beat, no report) and one with no packet open (no beat)
+       beat, no report), one while the first beat of a new job waits (the
+       closing beat carries that job's tag) and one with no packet open (no
+       beat)
    * - ``srst_s9``
      - 60 soft resets at random points, often with TREADY low, some a single
        cycle long

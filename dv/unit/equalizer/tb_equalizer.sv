@@ -1046,6 +1046,31 @@ module tb_equalizer;
     in_reset = 1'b0;
     $display("srst: TLAST beat sent without closing beat or report");
 
+    // Soft reset while the first beat of a new job waits: the closing beat
+    // carries the new job's tag, not the one of the packet before
+    ready_mode = 1;
+    run_job(3, -1, 1'b0, 1);
+    wait_drained();
+    ready_mode = 4;
+    m_data_tready = 1'b0;
+    fork
+      run_job(8, -1, 1'b0, 1);
+    join_none
+    while (!m_data_tvalid) @(negedge clk);
+    closes_before = closing_seen;
+    srst = 1'b1;
+    in_reset = 1'b1;
+    repeat (3) @(negedge clk);
+    ready_mode = 1;
+    while (!eq_out_idle) @(negedge clk);
+    checks++;
+    if (closing_seen - closes_before != 1) fail("no closing beat after the first beat of a job");
+    disable fork;
+    che_eq_valid = 1'b0;
+    srst = 1'b0;
+    in_reset = 1'b0;
+    $display("srst: closing beat after the first beat of a new job");
+
     // Soft reset with nothing open: no beat at all
     taken_before = beats_seen;
     @(negedge clk);

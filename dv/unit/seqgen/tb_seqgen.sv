@@ -368,9 +368,18 @@ module tb_seqgen;
         checks += 2;
       end
       flush_scoreboard();
-      // A request is waiting in the first cycle after the reset ends
+      // A request is waiting in the first cycle after the reset ends; every
+      // other time it is already up during the reset and must not be taken
       req = random_request(1);
       present(k % NUSER, req);
+      if (k % 2 == 1) begin
+        repeat (3) begin
+          @(negedge clk);
+          checks++;
+          if (!hard && (seq_req_ready & usr_req_valid) != '0)
+            fail("request taken during soft reset");
+        end
+      end
       if (hard) rst_n = 1'b1;
       else srst = 1'b0;
       wait_drained();
