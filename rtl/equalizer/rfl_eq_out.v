@@ -65,8 +65,8 @@ module rfl_eq_out #(
   wire [ENT_W-1:0] eq_head;
   wire eq_pop;
 
-  // The equalizer admits an item only when the queue has room for it, so
-  // the queue is never full at a push; the checker asserts it
+  // The equalizer admits an item only when the queue has room for it, so the
+  // queue is never full at a push. The checker asserts this.
   /* verilator lint_off UNUSEDSIGNAL */
   wire eq_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -102,8 +102,8 @@ module rfl_eq_out #(
   wire eq_slot_free = !m_data_tvalid || eq_take;
   wire eq_open_next = eq_take ? !m_data_tlast : eq_open;
 
-  // An entry without a beat closes an empty job; it waits for an empty
-  // register so its report never meets the report of a TLAST beat
+  // An entry without a beat closes an empty job. It waits for an empty
+  // register, so its report never meets the report of a TLAST beat.
   wire eq_drain = eq_close_pend || srst;
   assign eq_pop = !eq_drain && eq_head_valid && (eq_head_beat ? eq_slot_free : !m_data_tvalid);
   wire eq_load_beat = eq_pop && eq_head_beat;

@@ -43,7 +43,7 @@ module rfl_equalizer (
   localparam integer OP_W = 16;
   localparam integer PROD_W = 2 * OP_W;
 
-  // Output queue; its depth covers every item in flight
+  // Output queue, deep enough for every item in flight
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_AW = 2;
   localparam integer FLIGHT_W = OUT_AW + 2;
@@ -64,8 +64,8 @@ module rfl_equalizer (
   localparam integer X_W = 16;
   localparam integer SINR_W = RFL_SINR_W;
 
-  // Constants of the scale: 2^12 for Q3.12 with a 2^15 mantissa and a
-  // 2^15 reciprocal gives -3; 2^4 for Q12.4 with 2^14 and 2^15 gives -25
+  // Scale constants. Q3.12 with a 2^15 mantissa and a 2^15 reciprocal gives
+  // -3, and Q12.4 with a 2^14 mantissa and a 2^15 reciprocal gives -25.
   localparam signed [SH_W-1:0] X_BIAS = -10'sd3;
   localparam signed [SH_W-1:0] SINR_BIAS = -10'sd25;
   localparam signed [SH_W-1:0] RSH_MAX = 10'sd31;
@@ -118,8 +118,8 @@ module rfl_equalizer (
   localparam integer SLOT_LAST_INT = PERIOD - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[SLOT_W-1:0];
 
-  // Fixed-function steps, by slot; an item's cycle c falls in slot c mod 8,
-  // and the comment gives c
+  // Fixed-function steps by slot. Cycle c of an item falls in slot c mod 8,
+  // and the comment gives c.
   localparam [SLOT_W-1:0] SLOT_EXP = 3'd0;  // c0
   localparam [SLOT_W-1:0] SLOT_GSUM = 3'd4;  // c4
   localparam [SLOT_W-1:0] SLOT_GAIN = 3'd5;  // c5
@@ -508,8 +508,8 @@ module rfl_equalizer (
     end
   endgenerate
 
-  // Lane sum into its destination; every sum fits its destination, so the
-  // adder needs no carry out
+  // Lane sum into its destination. Every sum fits its destination, so the
+  // adder needs no carry out.
   wire signed [PROD_W-1:0] eq_sum = eq_uc_sub_d2 ? (eq_prod[0] - eq_prod[1]) : (eq_prod[0] + eq_prod[1]);
 
   always @(posedge clk) begin

@@ -119,7 +119,7 @@ module rfl_seqgen #(
     end
   endfunction
 
-  // Window moved on by one word; every new bit depends on the old window only
+  // Window moved on by one word, each new bit from the old window only
   function [LFSR_W-1:0] advance;
     input [LFSR_W-1:0] state;
     input [LFSR_W-1:0] taps;

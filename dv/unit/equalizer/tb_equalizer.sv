@@ -462,7 +462,7 @@ module tb_equalizer;
     return it;
   endfunction
 
-  // Present one item; returns 0 when a reset cut it off
+  // Present one item, taken is 0 when a reset cut it off
   task automatic present(item_t it, output bit taken);
     logic [RFL_D_W-1:0] desc;
     while ($urandom_range(

@@ -164,7 +164,7 @@ module tb_seqgen;
     pending_valid[user] = 1'b0;
   endtask
 
-  // Requester, one per user; a request stays up until it is taken
+  // Requester per user, a request stays up until it is taken
   task automatic requester(int user, int count, int mode);
     request_t req;
     for (int k = 0; k < count; k++) begin
@@ -368,8 +368,8 @@ module tb_seqgen;
         checks += 2;
       end
       flush_scoreboard();
-      // A request is waiting in the first cycle after the reset ends; every
-      // other time it is already up during the reset and must not be taken
+      // A request waits in the first cycle after the reset ends. Every other
+      // time it is already up during the reset and must not be taken.
       req = random_request(1);
       present(k % NUSER, req);
       if (k % 2 == 1) begin
