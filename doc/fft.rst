@@ -230,8 +230,8 @@ request can be aborted, which also cancels the writebacks in flight.
 Verification
 ------------
 
-``make test-fft`` builds ``tb_fft`` with the bound checker ``rfl_fft_checker``
-and runs the tests below. The testbench drives windows the way symbol timing
+You run the unit test with ``make test-fft``. It builds ``tb_fft`` with the
+bound checker ``rfl_fft_checker`` and runs the tests below. The testbench drives windows the way symbol timing
 does: pairs arrive every 15 cycles on average with jitter, never closer than 8
 cycles, and windows are separated by the CP of the next symbol (144 or 160
 samples at 15 kHz, 72 or 88 at 30 kHz, long on symbols 0 and 7 at 15 kHz and
@@ -240,8 +240,12 @@ delays, and the control's descriptors and aborts.
 
 Its own reference model follows the symbol flow above one cycle behind the
 unit, using only the unit's ports. It predicts every drop and discard, checks
-every slot request and every drop pulse, and checks that each needed window
-ends written, dropped or discarded as the test expects. Every written word is
+every drop pulse, and checks that each needed window ends written, dropped or
+discarded as the test expects. A slot request must name the oldest symbol
+without a slot, must not come before that symbol's antenna-0 transform can be
+done, and must come within 32 cycles of the time its antenna-0 transform ends,
+at the transform rate above and with transforms in window order, or of the
+older symbol taking its slot. Every written word is
 compared with a bit-exact model of the arithmetic above and, through its
 exponent, with an exact DFT in real arithmetic against the accuracy bound.
 Every subcarrier must be written exactly once and into the slot its symbol
@@ -261,10 +265,20 @@ took.
        constant -2048, zero, tiny and full-scale inputs, NRB 106, 51 and 1
    * - ``nrb``, ``sizes``
      - NRB 1, 24, 51 and 106, both sizes back to back with long and normal CPs
-   * - ``hold_ok``, ``hold_late``, ``hold_edge``
-     - Slot withheld until before the deadline (written), past it (dropped,
-       and once aborted in the deadline cycle) and until just before it
-       (written, the new window dropped)
+   * - ``hold_ok``
+     - Slot withheld until shortly before the deadline (written), once while
+       the next symbol is discarded in collection, so that the window after
+       it takes the freed memories
+   * - ``hold_late``
+     - Slot withheld past the deadline (dropped), also with the new window in
+       another context. Once the held job is aborted in the deadline cycle
+       (discarded, no drop), and once the window at the deadline belongs to an
+       aborted job (no drop, the held symbol is written later)
+   * - ``hold_edge``
+     - Slot taken 300 cycles before the deadline (written, the new window
+       dropped). The slot is also timed so that the last write, or the taking
+       of the slot, falls one cycle before, in or one cycle after the deadline
+       cycle, and once the new window belongs to an aborted job
    * - ``abort``, ``stale``
      - Abort or context reuse at window start, in collection, in the transform,
        while held, in the cycle the slot is taken and after it

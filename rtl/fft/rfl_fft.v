@@ -109,7 +109,7 @@ module rfl_fft (
     end
   endfunction
 
-  // Window samples
+  // Register window samples
 
   reg                  win_valid_s1;
   reg                  win_first_s1;
@@ -156,7 +156,7 @@ module rfl_fft (
     win_a1_s2    <= win_a1_s1;
   end
 
-  // Symbol records, one per memory pair
+  // Keep one symbol record per memory pair
 
   wire [FFT_PAIRS-1:0] rec_busy;
   wire [FFT_PAIRS-1:0] rec_coll;
@@ -189,15 +189,15 @@ module rfl_fft (
   wire ro_pair = ro_rd_mem[1];
   wire ro_ant = ro_rd_mem[0];
 
-  // Age order: the pair not collected last is the older one
+  // Take the pair not collected last as the older one
   wire old_pair = rec_busy[~last_pair] ? ~last_pair : last_pair;
   wire young_pair = ~old_pair;
 
-  // Slot handshake
+  // Take the slot
   wire grant_any = fft_slot_req && buf_slot_ready;
   wire [FFT_PAIRS-1:0] grant = {grant_any && slot_req_pair, grant_any && !slot_req_pair};
 
-  // Silent discard of an aborted or stale symbol that holds no slot
+  // Discard an aborted or stale symbol that holds no slot
   wire [FFT_PAIRS-1:0] rec_stale;
   wire [FFT_PAIRS-1:0] rec_kill;
 
@@ -211,7 +211,7 @@ module rfl_fft (
     end
   endgenerate
 
-  // Readout done with antenna 1 frees the pair this cycle
+  // Free the pair when antenna 1 is read out
   wire [FFT_PAIRS-1:0] rec_finish = {ro_done && ro_ant && ro_pair, ro_done && ro_ant && !ro_pair};
 
   // Window start: pick the memory pair, discard, or drop
@@ -229,11 +229,11 @@ module rfl_fft (
   wire drop_old = coll_start && rec_busy[coll_tgt] && !rec_kill[coll_tgt] && !rec_finish[coll_tgt];
   wire [FFT_PAIRS-1:0] rec_replace = {coll_start && coll_tgt, coll_start && !coll_tgt};
 
-  // Collection into the pair last started
-  wire coll_wr = win_valid_s2 && rec_busy[last_pair] && rec_coll[last_pair];
+  // Collect into the pair started last
+  wire coll_wr = win_valid_s2 && rec_coll[last_pair];
   wire coll_end = coll_wr && win_last_s2;
 
-  // Transform requests, older symbol first
+  // Request transforms, older symbol first
   wire [FFT_PAIRS-1:0] xf_cand;
 
   generate
@@ -250,13 +250,13 @@ module rfl_fft (
   wire seq_running = !seq_req_ready && !seq_done;
   wire seq_abort = seq_running && (rec_kill[seq_pair] || rec_replace[seq_pair]);
 
-  // Slot request for the oldest symbol without a slot, once antenna 0 is done
+  // Request a slot for the oldest symbol without one, once antenna 0 is done
   wire req_pair = (rec_busy[old_pair] && !rec_slot[old_pair]) ? old_pair : young_pair;
   wire req_want = rec_busy[req_pair] && !rec_slot[req_pair] && rec_xf0[req_pair] &&
       !rec_kill[req_pair] && !rec_replace[req_pair] && !grant_any;
 
-  // Readout of the oldest symbol, antenna 0 then 1
-  wire ro_can0 = rec_busy[old_pair] && rec_slot[old_pair] && !rec_ro0[old_pair] && rec_xf0[old_pair];
+  // Read out the oldest symbol, antenna 0 then 1
+  wire ro_can0 = rec_busy[old_pair] && rec_slot[old_pair] && !rec_ro0[old_pair];
   wire ro_can1 = rec_busy[old_pair] && rec_slot[old_pair] && rec_ro0[old_pair] && rec_xf1[old_pair];
   wire ro_start = !ro_busy && (ro_can0 || ro_can1);
   wire [FFT_MEM_W-1:0] ro_start_mem = {old_pair, rec_ro0[old_pair]};
@@ -265,7 +265,7 @@ module rfl_fft (
   wire [FFT_SHIFT_W-1:0] ro_shift = !ro_exp[FFT_XEXP_W-1] ? {FFT_SHIFT_W{1'b0}} :
       (ro_exp_neg[FFT_XEXP_W-1:FFT_SHIFT_W] != 0) ? FFT_SHIFT_MAX : ro_exp_neg[FFT_SHIFT_W-1:0];
 
-  // Reported exponent, never below zero since the readout folds it in
+  // Report the exponent, never below zero since the readout folds it in
   function [RFL_EXP_W-1:0] out_exp;
     input [FFT_XEXP_W-1:0] value;
     begin
@@ -273,7 +273,7 @@ module rfl_fft (
     end
   endfunction
 
-  // Record state
+  // Update the record state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pair <= 1'b0;
@@ -349,7 +349,7 @@ module rfl_fft (
     end
   endgenerate
 
-  // Record contents
+  // Store the record contents
   always @(posedge clk) begin
     if (coll_start) begin
       rec_ctx[coll_tgt]   <= win_ctx_s1;
@@ -372,7 +372,7 @@ module rfl_fft (
     end
   end
 
-  // Slot request, drop and done pulses
+  // Drive the slot request, drop and done pulses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_slot_req  <= 1'b0;
@@ -401,7 +401,7 @@ module rfl_fft (
     fft_done_exp1 <= out_exp(rec_exp[{ro_pair, 1'b1}]);
   end
 
-  // Engine, readout and memories
+  // Connect engine, readout and memories
 
   wire                   seq_rd_en;
   wire [     FFT_AW-1:0] seq_rd_addr_a;
@@ -489,7 +489,7 @@ module rfl_fft (
       .fft_wr_data   (fft_wr_data)
   );
 
-  // Memory lanes: collection, engine and readout never share a memory
+  // Steer collection, engine and readout lanes, never two on one memory
   wire [FFT_MEMS-1:0] mem_l0_en;
   wire [FFT_MEMS-1:0] mem_l0_we;
   wire [FFT_MEMS*FFT_AW-1:0] mem_l0_addr;

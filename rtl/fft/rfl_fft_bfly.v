@@ -24,7 +24,7 @@ module rfl_fft_bfly (
   localparam integer BF_K_W = 5;
   localparam integer BF_MAG_W = BF_W - 1;
 
-  // Operands
+  // Register operands
   reg signed [BF_W-1:0] a_re_s2;
   reg signed [BF_W-1:0] a_im_s2;
   reg signed [BF_W-1:0] b_re_s2;
@@ -37,7 +37,7 @@ module rfl_fft_bfly (
     b_im_s2 <= bf_rd_b[2*BF_W-1:BF_W];
   end
 
-  // Sum and difference
+  // Form sum and difference
   reg signed [BF_SUM_W-1:0] u_re_s3;
   reg signed [BF_SUM_W-1:0] u_im_s3;
   reg signed [BF_SUM_W-1:0] d_re_s3;
@@ -50,7 +50,7 @@ module rfl_fft_bfly (
     d_im_s3 <= a_im_s2 - b_im_s2;
   end
 
-  // Products of the difference and W = cos - j sin
+  // Multiply the difference by W = cos - j sin
   reg signed  [BF_PROD_W-1:0] p_re_cos_s4;
   reg signed  [BF_PROD_W-1:0] p_im_sin_s4;
   reg signed  [BF_PROD_W-1:0] p_im_cos_s4;
@@ -70,7 +70,7 @@ module rfl_fft_bfly (
     u_im_s4     <= u_im_s3;
   end
 
-  // Sums of products
+  // Add the products
   reg signed [BF_ACC_W-1:0] v_re_s5;
   reg signed [BF_ACC_W-1:0] v_im_s5;
   reg signed [BF_ACC_W-1:0] u_re_s5;
@@ -140,7 +140,7 @@ module rfl_fft_bfly (
     };
   end
 
-  // Ones' complement magnitudes for the stage peak
+  // Collect ones' complement magnitudes for the stage peak
   function [BF_MAG_W-1:0] magnitude;
     input [BF_W-1:0] value;
     begin

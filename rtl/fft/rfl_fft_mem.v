@@ -31,7 +31,7 @@ module rfl_fft_mem (
   localparam integer BANK_DEPTH = 1 << BANK_AW;
   localparam [MEM_AW-1:0] EVEN_BITS = 11'b101_0101_0101;
 
-  // Bank of each lane: {parity of all bits, parity of even bits}
+  // Find the bank of each lane, {parity of all bits, parity of even bits}
   wire [BANK_SEL_W-1:0] l0_bank = {^l0_addr, ^(l0_addr & EVEN_BITS)};
   wire [BANK_SEL_W-1:0] l1_bank = {^l1_addr, ^(l1_addr & EVEN_BITS)};
   wire [BANK_SEL_W-1:0] l2_bank = {^l2_addr, ^(l2_addr & EVEN_BITS)};

@@ -60,7 +60,7 @@ module rfl_fft_readout (
   assign ro_done = ro_busy && !ro_setup && (ro_k == ro_k_end) &&
       !ro_valid_s1 && !ro_valid_s2 && !ro_valid_s3;
 
-  // Antenna setup, K = 12 NRB and K/2 = 6 NRB
+  // Set up an antenna, K = 12 NRB and K/2 = 6 NRB
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ro_busy  <= 1'b0;
@@ -101,7 +101,7 @@ module rfl_fft_readout (
     end
   end
 
-  // Subcarrier k is bin (k - K/2) mod N
+  // Map subcarrier k to bin (k - K/2) mod N
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ro_valid_s1  <= 1'b0;
@@ -129,7 +129,7 @@ module rfl_fft_readout (
     fft_wr_sc <= ro_sc_s3;
   end
 
-  // Bit-reversed address of the bin
+  // Address the bin bit-reversed
   function [RO_AW-1:0] reverse;
     input [RO_AW-1:0] value;
     integer bit_index;

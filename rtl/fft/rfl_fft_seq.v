@@ -90,7 +90,7 @@ module rfl_fft_seq (
   wire [SEQ_AW-1:0]    x_addr = toggle_in_x1 ? (x_base | {{(SEQ_AW - 2) {1'b0}}, x_toggle, 1'b0}) :
       (x_base | {{(SEQ_AW - 1) {1'b0}}, x_toggle});
 
-  // Stage scaling from the peak of the previous stage
+  // Scale each stage from the peak of the previous one
   wire [SEQ_SHIFT_W-1:0] peak_shift = stage_shift(seq_peak);
 
   function [SEQ_SHIFT_W-1:0] stage_shift;
@@ -112,7 +112,7 @@ module rfl_fft_seq (
     end
   endfunction
 
-  // Counter, stages and bubbles
+  // Count butterflies, stages and bubbles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_busy    <= 1'b0;
@@ -157,7 +157,7 @@ module rfl_fft_seq (
     end
   end
 
-  // Per-transform settings
+  // Latch per-transform settings
   always @(posedge clk) begin
     if (seq_accept) begin
       seq_mem      <= seq_req_mem;
@@ -165,7 +165,7 @@ module rfl_fft_seq (
     end
   end
 
-  // Issue registers
+  // Issue a butterfly
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_rd_en <= 1'b0;
@@ -190,7 +190,7 @@ module rfl_fft_seq (
 
   assign seq_tw_idx = tw_low << (SEQ_TW_TOP - seq_iss_bit);
 
-  // Peak, shift and exponent
+  // Track peak, shift and exponent
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_peak     <= {SEQ_PEAK_W{1'b0}};
@@ -220,7 +220,7 @@ module rfl_fft_seq (
     end
   end
 
-  // Writeback valid and address delay
+  // Delay writeback valid and address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_wb_valid <= {SEQ_WB_LAT{1'b0}};

@@ -15,7 +15,7 @@ module tb_fft;
   localparam int SYMBOL_15K = 32880;
   localparam int SYMBOL_30K = 16440;
   localparam int NBSLOT = RFL_NBSLOT;
-  localparam int HIST = 4;
+  localparam int REQUEST_SLACK = 32;
 
   // Accuracy limits: every component within 2^-7 of full scale 2^(11+e),
   // RMS error within 2^-6 of the RMS output plus one output LSB
@@ -70,6 +70,8 @@ module tb_fft;
     longint   t_write_last;
     longint   t_request;
     longint   t_grant;
+    longint   t_resolve;
+    tb_symbol prev;
     longint   unblock;
     bit       edge_timed;
     int       edge_offset;
@@ -632,6 +634,7 @@ module tb_fft;
   bit                      pp_valid = 1'b0;
   tb_symbol                pp_first;
   tb_symbol                driving_first;
+  tb_symbol                last_collected;
 
   function automatic bit stale(tb_symbol s);
     return p_abort[s.ctx] || (p_desc_slot[s.ctx] != s.slot);
@@ -644,6 +647,48 @@ module tb_fft;
     return 1'b0;
   endfunction
 
+  // Transforms of one symbol, in cycles
+  function automatic longint transform_cycles(tb_symbol s);
+    return longint'(s.log2n * (s.n / 2 + 7));
+  endfunction
+
+  // Latest cycle at which the engine is done with a symbol and those before it
+  function automatic longint engine_end(tb_symbol s);
+    longint done_at;
+    if (s == null) return 0;
+    if (s.t_request != 0) begin
+      done_at = s.t_request + transform_cycles(s);
+      if (s.outcome != OUT_NONE && s.outcome != OUT_WRITTEN && s.t_resolve < done_at) begin
+        done_at = s.t_resolve;
+      end
+      return done_at;
+    end
+    done_at = engine_end(s.prev);
+    if (s.outcome != OUT_NONE && s.t_resolve > done_at) done_at = s.t_resolve;
+    return done_at;
+  endfunction
+
+  // A symbol asks for its slot once its antenna 0 is transformed and every
+  // older symbol holds a slot or is gone
+  task automatic check_request_latency(tb_symbol s);
+    longint start = s.t_last;
+    longint limit;
+    tb_symbol older = s.prev;
+    if (engine_end(older) > start) start = engine_end(older);
+    limit = start + transform_cycles(s) + REQUEST_SLACK;
+    if (older != null) begin
+      if (older.granted && older.t_grant + 2 > limit) limit = older.t_grant + 2;
+      if (older.outcome != OUT_NONE && older.outcome != OUT_WRITTEN && older.t_resolve + 2 > limit) begin
+        limit = older.t_resolve + 2;
+      end
+    end
+    checks++;
+    if (s.t_request > limit) begin
+      fail($sformatf("slot request for symbol %0d at cycle %0d, expected by %0d", s.id,
+                     s.t_request, limit));
+    end
+  endtask
+
   function automatic int oldest_ungranted();
     foreach (inflight[i]) begin
       if (!inflight[i].granted) return i;
@@ -653,6 +698,7 @@ module tb_fft;
 
   function automatic void resolve(tb_symbol s, outcome_t outcome);
     s.outcome = outcome;
+    s.t_resolve = cycle - 1;
     foreach (inflight[i]) begin
       if (inflight[i] == s) begin
         inflight.delete(i);
@@ -702,6 +748,7 @@ module tb_fft;
                        inflight[g].id));
       end else if (inflight[g].t_request == 0) begin
         inflight[g].t_request = cycle - 1;
+        check_request_latency(inflight[g]);
       end
     end
 
@@ -754,7 +801,11 @@ module tb_fft;
     end else if (done_now) begin
       fail("symbol done with no symbol in flight");
     end
-    if (fresh != null) inflight.push_back(fresh);
+    if (fresh != null) begin
+      fresh.prev = last_collected;
+      last_collected = fresh;
+      inflight.push_back(fresh);
+    end
 
     // Drop pulse
     checks++;
@@ -834,7 +885,11 @@ module tb_fft;
     bit reset_now;
     reset_now = !rst_n || srst;
     if (reset_now) begin
-      foreach (inflight[i]) inflight[i].outcome = OUT_FLUSHED;
+      foreach (inflight[i]) begin
+        inflight[i].outcome = OUT_FLUSHED;
+        inflight[i].t_resolve = cycle;
+      end
+      last_collected = null;
       inflight.delete();
       for (int i = 0; i < NBSLOT; i++) slot_busy[i] = 1'b0;
       if (rst_n && p_valid && p_reset && (fft_slot_req || fft_wr_valid || fft_sym_done || fft_drop)) begin
@@ -973,7 +1028,7 @@ module tb_fft;
         bit aborted_once = 1'b0;
         for (int i = 0; i < plan.size(); i++) begin
           tb_symbol late = needed_after(i, 2);
-          if (!plan[i].needed || late == null) continue;
+          if (!plan[i].needed || late == null || plan[i].want != WANT_WRITTEN) continue;
           if (!aborted_once && late.ctx != plan[i].ctx && plan[i+1].ctx == plan[i].ctx &&
               plan[i+1].needed) begin
             // Job aborted in the very cycle the deadline is decided: discarded, no drop
@@ -983,6 +1038,14 @@ module tb_fft;
             plan[i].want = WANT_DISCARDED;
             plan[i+1].want = WANT_DISCARDED;
             aborted_once = 1'b1;
+            i++;
+          end else if (late.ctx != plan[i].ctx && plan[i+1].ctx == plan[i].ctx) begin
+            // The window at the deadline belongs to an aborted job: no drop, and
+            // the held symbol gets its slot before the next deadline
+            plan[i].unblock = late.t_first + 500;
+            add_action(late.t_first - 20, ACT_ABORT, late.ctx, 0, 0);
+            add_action(late.t_first + 180, ACT_UNABORT, late.ctx, 0, 0);
+            late.want = WANT_DISCARDED;
             i++;
           end else if ((i % 4) == 1 || late.ctx != plan[i].ctx) begin
             plan[i].unblock = late.t_first + 500;
@@ -1000,18 +1063,30 @@ module tb_fft;
           tb_symbol late = needed_after(i, 2);
           if (!plan[i].needed || late == null || i < last + 4) continue;
           if (late.ctx != plan[i].ctx) begin
+            // New window of another, aborted job while the memories are written
             plan[i].unblock = late.t_first - 300;
-            late.want = WANT_DROPPED;
+            add_action(late.t_first - 20, ACT_ABORT, late.ctx, 0, 0);
+            add_action(late.t_first + 180, ACT_UNABORT, late.ctx, 0, 0);
+            late.want = WANT_DISCARDED;
             last = i;
           end else if ((i % 5) == 1) begin
+            int offset = (timed % 3) - 1;
             last = i;
             plan[i].unblock = late.t_first - 300;
             late.want = WANT_DROPPED;
-            if (timed > 0) begin
+            if (timed >= 1 && timed <= 3) begin
+              // Last write one cycle before, in or after the deadline cycle
               plan[i].edge_timed = 1'b1;
-              plan[i].edge_offset = (timed % 3) - 1;
+              plan[i].edge_offset = offset;
               plan[i].deadline = late.t_first + 1;
-              late.want = (plan[i].edge_offset > 0) ? WANT_DROPPED : WANT_WRITTEN;
+              late.want = (offset > 0) ? WANT_DROPPED : WANT_WRITTEN;
+            end else if (timed > 3) begin
+              // Slot taken one cycle before, in or after the deadline cycle
+              plan[i].unblock = late.t_first + 1 + offset;
+              if (offset > 0) begin
+                plan[i].want = WANT_DROPPED;
+                late.want = WANT_WRITTEN;
+              end
             end
             timed++;
           end
