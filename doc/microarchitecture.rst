@@ -146,8 +146,9 @@ Equalizer
 The equalizer turns every RE into one data beat per layer and every end
 marker with ``che_eq_abort`` into one closing beat with TLAST and the abort
 flag. It pulses ``eq_job_done`` with the context, the abort flag and the
-number of beats sent, in the cycle the job's TLAST beat is taken, or when an
-end marker without abort arrives for a job without REs. ``eq_out_idle`` is high
+number of beats sent, in the cycle the job's TLAST beat is taken. An end marker
+without abort (a job without REs) is reported with a count of 0 when it reaches
+the output stage, in order with the jobs ahead of it. ``eq_out_idle`` is high
 when no packet is open at the output; during a soft reset the output stage
 first closes an open packet with one aborted beat.
 
