@@ -179,16 +179,20 @@ Accuracy
 
 Every stage adds rounding noise of at most half an LSB of its own scale, the
 twiddles are within 2^-12 of exact, and the normalization keeps each stage's
-peak between 256 and 1,449, so each stage's noise is small against the signal
-it carries. The unit is specified to the following bound, which the unit test
-checks on every written subcarrier against an exact DFT:
+input peak between 256 and 512 after scaling, so each stage's noise is small
+against the signal it carries. The unit is specified to the following bound,
+which the unit test checks on every written subcarrier against an exact DFT:
 
 * every I and Q part is within ``2^-7 * 2^(11+e)`` of the exact value (2^-7 of
   the output full scale), and
 * the RMS error over the carrier's subcarriers is at most 2^-6 of their RMS
   value plus ``2^e``, one LSB of the output.
 
-The worst cases measured by ``make test-fft`` are listed under Verification.
+The bound is statistical. It holds with a wide margin for noise-like inputs,
+tones, impulses, constants and inputs of a few LSB, which the test uses. It is
+not a worst case over every input, since rounding errors that add up
+coherently over all stages could in principle exceed it. The worst cases
+measured by ``make test-fft`` are listed under Verification.
 
 Resets
 ------
