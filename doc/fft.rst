@@ -269,6 +269,9 @@ took.
        constant -2048, zero, tiny and full-scale inputs, NRB 106, 51 and 1
    * - ``nrb``, ``sizes``
      - NRB 1, 24, 51 and 106, both sizes back to back with long and normal CPs
+   * - ``fast``
+     - Pairs every 8 cycles throughout, so that transforms fall behind the
+       windows and symbols are dropped in the middle of their transform
    * - ``hold_ok``
      - Slot withheld until shortly before the deadline (written), once while
        the next symbol is discarded in collection, so that the window after

@@ -283,6 +283,7 @@ module tb_fft;
   bit       ready_random = 1'b0;
   int       release_max = 200;
   int       jitter_max = 40;
+  int       pair_period = PAIR_CYCLES;
   longint   rng_state;
 
   tb_symbol plan                [$];
@@ -473,7 +474,7 @@ module tb_fft;
 
   function automatic longint next_sample_time();
     longint t;
-    arrival += PAIR_CYCLES;
+    arrival += pair_period;
     t = arrival + longint'(rnd_range(0, jitter_max));
     if (t < last_out + PAIR_GAP_MIN) t = last_out + PAIR_GAP_MIN;
     last_out = t;
@@ -500,7 +501,7 @@ module tb_fft;
       if (plan[i].slot != last_slot) begin
         action_t a;
         last_slot = plan[i].slot;
-        a.at = plan[i].t_first - longint'(plan[i].cp * PAIR_CYCLES);
+        a.at = plan[i].t_first - longint'(plan[i].cp * pair_period) - 10;
         a.kind = ACT_DESC;
         a.ctx = plan[i].ctx;
         a.slot = plan[i].slot;
@@ -984,6 +985,14 @@ module tb_fft;
         add_slot(0, 1, 24, 14'h3003, 1'b1);
         add_slot(1, 4, 51, 14'h0003, 1'b1, 4);
       end
+      "fast": begin
+        // Pairs every 8 cycles throughout: transforms fall behind the windows
+        pair_period = PAIR_GAP_MIN;
+        jitter_max  = 0;
+        add_slot(0, 4, 106, 14'h3FFF, 1'b0, 7);
+        add_slot(1, 5, 51, 14'h3FFF, 1'b0, 7);
+        add_slot(0, 6, 24, 14'h3FFF, 1'b0, 7);
+      end
       "abort", "stale": begin
         add_slot(0, 4, 106, 14'h1111, 1'b0);
         add_slot(1, 7, 51, 14'h1111, 1'b0);
@@ -1178,6 +1187,9 @@ module tb_fft;
             step++;
           end
         end
+      end
+      "fast": begin
+        foreach (plan[i]) plan[i].want = WANT_ANY;
       end
       "random_ready": begin
         // Random readiness, long slot use and random holds
