@@ -326,3 +326,15 @@ Results of ``make test-fft``:
    * - Worst RMS error, fraction of its bound
      - 0.38
      - 1 (bound)
+
+Known issues
+~~~~~~~~~~~~
+
+* ``change_s5`` fails as described under Change of numerology, and stays in
+  the test list as a known issue.
+* When both memory pairs wait for the engine, the older symbol is served
+  first. No test reaches that state, which needs windows faster than the
+  average sample rate together with a change of numerology, so a fault that
+  serves the younger symbol first goes unnoticed.
+* The unit has been linted (Verilator, slang) and elaborated in Yosys on its
+  own. Its timing at 460.8 MHz has not been checked by synthesis.
