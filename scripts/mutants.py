@@ -9,6 +9,7 @@ The table (dv/mutants/mutants.tsv) is committed before any run. Lines are
 drawn with shuf from a fixed random source, so a draw can be repeated.
 """
 import os
+import random
 import re
 import shutil
 import subprocess
@@ -61,7 +62,7 @@ def candidate_lines(unit):
         with open(os.path.join(ROOT, path)) as f:
             for number, text in enumerate(f, 1):
                 code = text.split("//")[0]
-                if not code.strip() or re.match(r"\s*(localparam|parameter|input|output|wire|reg|`)", code):
+                if not code.strip() or re.match(r"\s*(localparam|parameter|input|output|wire|reg|for\b|`)", code):
                     continue
                 if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                     lines.append(f"{path}:{number}")
@@ -82,8 +83,7 @@ def draw(unit, count):
     rows = read_table()
     taken = {(r[2], r[3]) for r in rows}
     pool = "\n".join(candidate_lines(unit)) + "\n"
-    source = subprocess.run(["sh", "-c", f"yes {SEED} | head -c 65536"],
-                            capture_output=True).stdout
+    source = random.Random(f"{SEED}-{unit}").randbytes(1 << 16)
     with open(os.path.join(ROOT, "build", "shuf_source"), "wb") as f:
         f.write(source)
     shuffled = subprocess.run(
@@ -131,10 +131,14 @@ def run_one(row):
     target = os.path.join(copy, path)
     with open(target) as f:
         lines = f.read().splitlines(keepends=True)
-    line = lines[int(number) - 1]
-    if old not in line:
-        return ident, "line gone", note
-    lines[int(number) - 1] = line.replace(old, new, 1)
+    # Follow a line that moved; it is gone when its text is not found once
+    index = int(number) - 1
+    if index >= len(lines) or old not in lines[index]:
+        found = [i for i, text in enumerate(lines) if old in text]
+        if len(found) != 1:
+            return ident, "line gone", note
+        index = found[0]
+    lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as f:
         f.writelines(lines)
     env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2")
