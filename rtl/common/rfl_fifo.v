@@ -14,7 +14,7 @@ module rfl_fifo #(
     output wire             out_valid,
     input  wire             out_ready,
     output wire [WIDTH-1:0] out_data,
-    output reg  [   AW:0]   fifo_level
+    output reg  [     AW:0] fifo_level
 );
 
   reg [WIDTH-1:0] fifo_mem[0:DEPTH-1];
@@ -24,9 +24,9 @@ module rfl_fifo #(
   wire fifo_push = in_valid && in_ready;
   wire fifo_pop = out_valid && out_ready;
 
-  assign in_ready = (fifo_level != DEPTH[AW:0]);
+  assign in_ready  = (fifo_level != DEPTH[AW:0]);
   assign out_valid = (fifo_level != {(AW + 1) {1'b0}});
-  assign out_data = fifo_mem[fifo_rptr];
+  assign out_data  = fifo_mem[fifo_rptr];
 
   // Pointers and level
   always @(posedge clk or negedge rst_n) begin

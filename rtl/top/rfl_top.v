@@ -74,7 +74,7 @@ module rfl_top (
   wire                            ctl_slot_job;
   wire [           RFL_CTX_W-1:0] ctl_slot_ctx;
   wire [            RFL_NSYM-1:0] ctl_slot_need;
-  wire [  RFL_NCTX*RFL_D_W-1:0]   ctl_ctx_desc;
+  wire [    RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
   wire [            RFL_NCTX-1:0] ctl_ctx_valid;
   wire [            RFL_NCTX-1:0] ctl_ctx_abort;
   wire                            ctl_job_start;
@@ -85,8 +85,8 @@ module rfl_top (
   wire [           RFL_CTX_W-1:0] ctl_attach_expire_ctx;
   wire                            ctl_wcoef_we;
   wire                            ctl_wcoef_re;
-  wire [         RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
-  wire [          RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
+  wire [        RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
+  wire [         RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
 
   // Ingress outputs
   wire                            ing_smp_valid;
@@ -189,7 +189,7 @@ module rfl_top (
   wire                            che_set_free;
   wire [          RFL_ESET_W-1:0] che_set_free_id;
   wire                            che_wcoef_rvalid;
-  wire [          RFL_WCOEF_W-1:0] che_wcoef_rdata;
+  wire [         RFL_WCOEF_W-1:0] che_wcoef_rdata;
   wire                            che_eq_valid;
   wire                            che_eq_kind;
   wire                            che_eq_abort;
