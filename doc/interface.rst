@@ -230,7 +230,8 @@ status LATE and the JOB_LATE event. Then, if the head's target is the new slot,
 the job starts. At most one job starts per slot. A target is earlier when
 ``(current - target) mod (1024 * S)`` lies between 1 and ``512 * S - 1``, with
 slots counted as ``frame * S + slot`` and ``S`` the slots per frame of the
-active numerology. A job whose target lies ahead stays in the FIFO.
+active numerology. A job whose target lies ahead stays in the FIFO. The slot at which the grid
+starts is a slot boundary like any other for the job FIFO.
 
 A starting job needs one of two in-flight contexts. It copies its descriptor and
 the active CARRIER into the context, so that later changes to the registers
@@ -285,7 +286,7 @@ STATUS_POP removes it.
    * - 3
      - ABORTED
      - A symbol found no RE-buffer slot in time. The packet ends with an abort
-       beat.
+       beat, and STATUS_BEATS counts every beat sent including that one.
    * - 4
      - ATTACH_MISSED
      - The pending PDSCH was not attached before its deadline.
@@ -475,7 +476,8 @@ Registers
 
 All registers are 32 bits wide at word addresses. A read of an unmapped address
 and a write to an unmapped address or to a read-only register complete with
-PSLVERR and change nothing. Write-only registers read as zero. Fields not listed
+PSLVERR and change nothing. A refused write to CTRL changes none of its bits.
+On write-only registers a byte whose strobe is clear is written as zero. Write-only registers read as zero. Fields not listed
 read as zero and ignore writes. Every register resets to zero except where the
 table says otherwise, and the active bank resets to the values of the
 programmed bank.
@@ -589,7 +591,8 @@ programmed bank.
    * - 0x0A0
      - WCOEF_ADDR
      - RW
-     - Coefficient address (9:0), 0 to 767
+     - Coefficient address (9:0), 0 to 767. A write above 767 is refused
+       with PSLVERR
    * - 0x0A4
      - WCOEF_DATA
      - RW
@@ -693,7 +696,8 @@ Events
      - an input pair is dropped
    * - 1
      - REBUF_OVERRUN
-     - a symbol finds no RE-buffer slot in time and its job is aborted
+     - a symbol is dropped because no RE-buffer slot, or no FFT memory at a
+       numerology change, was free in time, and its job is aborted
    * - 2
      - JOB_LATE
      - a job is dropped as late
@@ -744,7 +748,9 @@ It keeps every RW register, the active bank, EVENTS, the coefficient sets and
 the sample-time counter. A COMMIT pending at the soft reset is applied at once.
 Jobs queued or in flight post no status. During the soft reset no input pair is
 accepted (none is counted as dropped), and APB stays usable, except that
-JOB_PUSH, ATTACH and GRID_START are refused with PSLVERR.
+JOB_PUSH, ATTACH and GRID_START are refused with PSLVERR (a refused ATTACH also
+sets ATTACH_REFUSED). Coefficient writes are stored, and a coefficient read
+waits until the soft reset ends.
 
 The data stream output finishes cleanly: a beat already presented stays until
 it is taken, and if a packet is open (beats of a job sent without TLAST), one
