@@ -99,7 +99,8 @@ were sent, at most two outstanding) the set becomes ready, or free when no data
 symbol uses that DMRS or its job was aborted. The enumerator marks the last RE
 that uses a set with ``buf_re_set_last``. The set drains from the moment that
 RE is read from the RE buffer and becomes free at ``che_set_free``. A ready set
-of an aborted job is freed at once.
+of an aborted job is freed at once, unless the job's REs had started to read
+it (see Aborts).
 
 RE stream
 ---------
@@ -127,8 +128,9 @@ stage, and a read is issued only when the queue has room for it.
      - all fields valid
    * - End marker of an aborted job
      - 1
-     - ``buf_re_abort`` high, ``buf_re_last`` low
-     - context only, the rest zero
+     - ``buf_re_abort`` high, ``buf_re_last`` low, ``buf_re_set_last`` when
+       the job's REs had started to read a set
+     - context, and that set in ``buf_re_set``, the rest zero
    * - End marker of a job without PDSCH RE
      - 1
      - ``buf_re_abort`` low, ``buf_re_last`` low
@@ -141,14 +143,15 @@ Aborts
 ------
 
 When ``ctl_ctx_abort`` rises, the enumerator stops reading the job's symbols in
-the same cycle, its stored slots and ready sets are released, and the job's
-end marker follows in job order. Items already read from the RE buffer are
-still delivered ahead of the marker, so up to seven REs of the job can follow
-the abort. An abort that comes after the job's last RE was read changes
-nothing, since the job is complete at the buffers. Note that an RE of the
-aborted job that is already past the buffers may read estimates from a set that
-has since been given to another DMRS symbol. Only the aborted job's data can be
-affected.
+the same cycle, its stored slots are released, and the job's end marker follows
+in job order. Items already read from the RE buffer are still delivered ahead
+of the marker, so up to seven REs of the job can follow the abort. These REs
+still need their estimates, so the ready set that the job's REs had started to
+read is kept. The end marker carries that set with ``buf_re_set_last``, the set
+drains from the moment the marker is issued, and it becomes free at the chest's
+``che_set_free`` for the marker. The job's other ready sets are released at
+once. An abort that comes after the job's last RE was read changes nothing,
+since the job is complete at the buffers.
 
 Resets
 ------

@@ -44,6 +44,7 @@ bind rfl_buffers rfl_buffers_checker u_checker (
     .set_state1     (u_jobs.set_state[1]),
     .set_ctx0       (u_jobs.set_ctx[0]),
     .set_ctx1       (u_jobs.set_ctx[1]),
+    .set_open       (u_jobs.set_open),
     .set_sym0       (u_jobs.set_sym[0]),
     .set_sym1       (u_jobs.set_sym[1]),
     .pend_cnt       (u_jobs.pend_cnt),

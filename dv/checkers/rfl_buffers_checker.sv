@@ -43,6 +43,7 @@ module rfl_buffers_checker (
     input wire [1:0] set_state1,
     input wire set_ctx0,
     input wire set_ctx1,
+    input wire [1:0] set_open,
     input wire [3:0] set_sym0,
     input wire [3:0] set_sym1,
     input wire [1:0] pend_cnt,
@@ -159,12 +160,14 @@ module rfl_buffers_checker (
 
   a_set_ready_live0 :
   assert property (@(posedge clk) disable iff (in_reset)
-      set_state0 == SET_READY && (!job_act[set_ctx0] || ctl_ctx_abort[set_ctx0]) |=> set_state0 != SET_READY)
+      set_state0 == SET_READY && (!job_act[set_ctx0] || ctl_ctx_abort[set_ctx0]) && !set_open[0]
+      |=> set_state0 != SET_READY)
   else $error("estimate set 0 kept for a job that ended");
 
   a_set_ready_live1 :
   assert property (@(posedge clk) disable iff (in_reset)
-      set_state1 == SET_READY && (!job_act[set_ctx1] || ctl_ctx_abort[set_ctx1]) |=> set_state1 != SET_READY)
+      set_state1 == SET_READY && (!job_act[set_ctx1] || ctl_ctx_abort[set_ctx1]) && !set_open[1]
+      |=> set_state1 != SET_READY)
   else $error("estimate set 1 kept for a job that ended");
 
   // Jobs

@@ -496,6 +496,9 @@ class rfl_test_soft_reset extends rfl_test;
     else if (victim.beats[beats_before].tdata[31:0] != held_data ||
              !victim.beats[beats_before + 1].abort())
       rfl_log::error("the held beat and then the abort beat were expected");
+
+    // Wait for the pair to leave the input FIFO and update the DC estimate
+    env.wait_cycles(16);
     env.apb.read(REG_DC_EST0, value);
     if ($signed(value[15:0]) < 2046 || $signed(value[15:0]) > 2048) begin
       rfl_log::error($sformatf("DC_EST0 0x%08h after %0d polls: the pair in the first cycle after the soft reset was not taken alone",

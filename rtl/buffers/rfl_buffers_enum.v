@@ -136,6 +136,8 @@ module rfl_buffers_enum (
   reg mark_valid;
   reg mark_abort;
   reg [RFL_CTX_W-1:0] mark_ctx;
+  reg [RFL_ESET_W-1:0] mark_set;
+  reg mark_setlast;
 
   // Candidate item
   reg cand_valid;
@@ -319,8 +321,10 @@ module rfl_buffers_enum (
   // Carry the walk data
   always @(posedge clk) begin
     if (cmd_take && buf_cmd_marker) begin
-      mark_abort <= buf_cmd_abort;
-      mark_ctx   <= buf_cmd_ctx;
+      mark_abort   <= buf_cmd_abort;
+      mark_ctx     <= buf_cmd_ctx;
+      mark_set     <= buf_cmd_set;
+      mark_setlast <= buf_cmd_setlast;
     end
     if (cmd_take && !buf_cmd_marker) begin
       act_ctx     <= buf_cmd_ctx;
@@ -368,8 +372,8 @@ module rfl_buffers_enum (
       cand_ctx     <= mark_ctx;
       cand_sym     <= {RFL_SYM_W{1'b0}};
       cand_sc      <= {RFL_SC_W{1'b0}};
-      cand_set     <= {RFL_ESET_W{1'b0}};
-      cand_setlast <= 1'b0;
+      cand_set     <= mark_set;
+      cand_setlast <= mark_setlast;
       cand_joblast <= 1'b0;
       cand_exp0    <= {RFL_EXP_W{1'b0}};
       cand_exp1    <= {RFL_EXP_W{1'b0}};

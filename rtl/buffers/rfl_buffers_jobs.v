@@ -243,6 +243,7 @@ module rfl_buffers_jobs (
   reg [RFL_CTX_W-1:0] set_ctx[0:RFL_NESET-1];
   reg [RFL_SYM_W-1:0] set_sym[0:RFL_NESET-1];
   reg [RFL_NESET-1:0] set_user;
+  reg [RFL_NESET-1:0] set_open;
 
   reg data_set_ok;
   reg [RFL_ESET_W-1:0] data_set;
@@ -266,6 +267,21 @@ module rfl_buffers_jobs (
     end
   end
 
+  // Find the set that the head job's REs in flight still read
+  reg open_set_ok;
+  reg [RFL_ESET_W-1:0] open_set;
+  always @(*) begin : open_lookup
+    integer set;
+    open_set_ok = 1'b0;
+    open_set    = {RFL_ESET_W{1'b0}};
+    for (set = RFL_NESET - 1; set >= 0; set = set - 1) begin
+      if (set_state[set] == SET_READY && set_ctx[set] == head && set_open[set]) begin
+        open_set_ok = 1'b1;
+        open_set    = set[RFL_ESET_W-1:0];
+      end
+    end
+  end
+
   // Command the enumerator
   wire run_marker = head_valid && (head_abort || (buf_ana_done[head] && head_use == {RFL_NSYM{1'b0}}));
   wire run_symbol = head_valid && head_ready && (head_left != {RFL_NSYM{1'b0}}) && data_slot[RFL_BSLOT_W] &&
@@ -277,8 +293,10 @@ module rfl_buffers_jobs (
   assign buf_cmd_ctx = head;
   assign buf_cmd_sym = next_sym;
   assign buf_cmd_slot = data_slot[RFL_BSLOT_W-1:0];
-  assign buf_cmd_set = data_set;
-  assign buf_cmd_setlast = head_setlast[next_sym];
+  // Send the open set with an abort marker, so that the chest frees it behind
+  // the REs that were read before the abort
+  assign buf_cmd_set = run_marker ? open_set : data_set;
+  assign buf_cmd_setlast = run_marker ? (head_abort && open_set_ok) : head_setlast[next_sym];
   assign buf_cmd_joblast = (head_left == next_bit);
   assign buf_cmd_dmrs = head_dm[next_sym];
   assign buf_cmd_exp0 = buf_slot_exp0[data_slot[RFL_BSLOT_W-1:0]*RFL_EXP_W+:RFL_EXP_W];
@@ -465,6 +483,7 @@ module rfl_buffers_jobs (
         set_sym[set]   <= {RFL_SYM_W{1'b0}};
       end
       set_user <= {RFL_NESET{1'b0}};
+      set_open <= {RFL_NESET{1'b0}};
     end else if (srst) begin
       for (set = 0; set < RFL_NESET; set = set + 1) begin
         set_state[set] <= SET_FREE;
@@ -472,11 +491,20 @@ module rfl_buffers_jobs (
         set_sym[set]   <= {RFL_SYM_W{1'b0}};
       end
       set_user <= {RFL_NESET{1'b0}};
+      set_open <= {RFL_NESET{1'b0}};
     end else begin
       for (set = 0; set < RFL_NESET; set = set + 1) begin
-        // Drop an estimate that no live job will read
-        if (set_state[set] == SET_READY && !buf_job_live[set_ctx[set]]) begin
+        // Drop an estimate that no live job and no RE in flight will read
+        if (set_state[set] == SET_READY && !buf_job_live[set_ctx[set]] && !set_open[set]) begin
           set_state[set] <= SET_FREE;
+        end
+        if (cmd_take && run_symbol && data_set == set[RFL_ESET_W-1:0]) begin
+          set_open[set] <= 1'b1;
+        end
+
+        // Drain the open set behind the abort marker
+        if (cmd_take && buf_cmd_marker && buf_cmd_setlast && open_set == set[RFL_ESET_W-1:0]) begin
+          set_state[set] <= SET_DRAIN;
         end
         if (che_buf_done && fin_set == set[RFL_ESET_W-1:0]) begin
           set_state[set] <= (set_user[set] && buf_job_live[fin_ctx]) ? SET_READY : SET_FREE;
@@ -492,6 +520,7 @@ module rfl_buffers_jobs (
           set_ctx[set]   <= dm_ctx;
           set_sym[set]   <= dm_sym;
           set_user[set]  <= dm_user[dm_sym];
+          set_open[set]  <= 1'b0;
         end
       end
     end

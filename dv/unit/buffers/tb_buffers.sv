@@ -328,6 +328,7 @@ module tb_buffers;
   job_rec set_owner_job[RFL_NESET];
   int set_owner_sym[RFL_NESET];
   bit set_freed[RFL_NESET];
+  bit set_read[RFL_NESET];
   longint stall_until = 0;
 
   // Rate measurement
@@ -1069,13 +1070,14 @@ module tb_buffers;
     if (set_owner_job[set] != null) begin
       job_rec o = set_owner_job[set];
       int d = set_owner_sym[set];
-      bit ok = set_freed[set] || (o.dm_done[d] >= 0 && (!o.dm_users[d] || o.aborted));
+      bit ok = set_freed[set] || (o.dm_done[d] >= 0 && (!o.dm_users[d] || o.aborted) && !set_read[set]);
       `CHECK(ok, $sformatf("set %0d given to job %0d sym %0d while job %0d sym %0d still uses it", set, j.uid,
                           l, o.uid, d));
     end
     set_owner_job[set] = j;
     set_owner_sym[set] = l;
     set_freed[set] = 1'b0;
+    set_read[set] = 1'b0;
     j.dm_taken[l] = 1'b1;
     j.dm_set[l] = set;
   endtask
@@ -1245,9 +1247,18 @@ module tb_buffers;
     end
     if (buf_re_kind == RFL_RE_KIND_END[0]) begin
       n_markers++;
-      `CHECK(!buf_re_last && !buf_re_set_last, "end marker with last flags");
+      `CHECK(!buf_re_last, "end marker with the last flag");
+      `CHECK(!buf_re_set_last || buf_re_abort, "set release on an end marker without abort");
       if (buf_re_abort) begin
         `CHECK(j.aborted, $sformatf("abort marker for job %0d that was not aborted", j.uid));
+
+        // Release the set that the job's REs before the abort still read
+        if (buf_re_set_last) begin
+          free_item f = new();
+          f.set = buf_re_set;
+          f.t_due = cycle + model::urand(1, 12);
+          free_q.push_back(f);
+        end
       end else begin
         `CHECK(j.attached && j.re_sym.size() == 0,
               $sformatf("end marker for job %0d that has %0d REs", j.uid, j.re_sym.size()));
@@ -1280,6 +1291,7 @@ module tb_buffers;
       `CHECK(set_owner_job[buf_re_set] == j && set_owner_sym[buf_re_set] == d,
             $sformatf("job %0d sym %0d reads set %0d that now belongs to another DMRS", j.uid, l, buf_re_set));
     end
+    set_read[buf_re_set] = 1'b1;
     if (s == null) begin
       fail($sformatf("RE of job %0d sym %0d that was never stored", j.uid, l));
     end else begin
@@ -1429,6 +1441,7 @@ module tb_buffers;
     for (int s = 0; s < RFL_NESET; s++) begin /*verilator unroll_disable*/
       set_owner_job[s] = null;
       set_freed[s] = 1'b1;
+      set_read[s] = 1'b0;
     end
     ctl_ctx_valid <= '0;
     ctl_ctx_abort <= '0;
@@ -1614,6 +1627,7 @@ module tb_buffers;
     for (int s = 0; s < RFL_NESET; s++) begin /*verilator unroll_disable*/
       set_owner_job[s] = null;
       set_freed[s] = 1'b1;
+      set_read[s] = 1'b0;
     end
     for (int l = 0; l < RFL_NSYM; l++) begin
       rate_cnt[l] = 0;
