@@ -5,6 +5,10 @@
   mutants.py run               apply every row of an enabled unit to a copy
                                of the tree and run the unit's test on it
 
+A row whose note starts with "waived:" may survive (at most two, each with
+its reason). A row whose note reads "equivalent: COMMAND" may survive only
+if COMMAND, an equivalence proof, passes.
+
 The table (dv/mutants/mutants.tsv) is committed before any run. Lines are
 drawn with shuf from a fixed random source, so a draw can be repeated.
 """
@@ -154,6 +158,15 @@ def run_one(row):
     return ident, "survived", note
 
 
+def prove(ident, note):
+    """Run the equivalence proof that the row's note names."""
+    command = note[len("equivalent:"):].strip()
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    with open(os.path.join(WORK, f"{ident}.proof.log"), "w") as f:
+        f.write(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
 def run():
     if not os.path.exists(ENABLED):
         print("mutants: no enabled units list")
@@ -171,7 +184,9 @@ def run():
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, outcome, note in pool.map(run_one, rows):
             waived = note.startswith("waived:")
-            ok = outcome == "killed" or (outcome == "survived" and waived)
+            if outcome == "survived" and note.startswith("equivalent:"):
+                outcome = "equivalent" if prove(ident, note) else "survived, proof failed"
+            ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
             failures += not ok
             print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}")
     killed = len(rows) - failures
