@@ -2,7 +2,8 @@
 # Run every unit test, the cross-checks and the top-level tests
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build
+build=${BUILD:-build}
+mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
 units="control ingress symbol_timing fft buffers seqgen chest equalizer"
 pass=0
@@ -11,11 +12,11 @@ fail=0
 # Unit tests in parallel, one log each
 echo "test: unit tests ($units)"
 printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
-  'make --no-print-directory test-{} > build/test_{}.log 2>&1; echo $? > build/test_{}.rc'
+  "make --no-print-directory BUILD=$build test-{} > $build/test_{}.log 2>&1; echo \$? > $build/test_{}.rc"
 for u in $units; do
-  rc=$(cat "build/test_$u.rc" 2>/dev/null || echo 1)
-  if [[ -f build/unit_$u/summary ]]; then
-    read -r p f k < "build/unit_$u/summary"
+  rc=$(cat "$build/test_$u.rc" 2>/dev/null || echo 1)
+  if [[ -f $build/unit_$u/summary ]]; then
+    read -r p f k < "$build/unit_$u/summary"
   else
     p=0; f=1; k=0
   fi
@@ -24,32 +25,32 @@ for u in $units; do
   fi
   pass=$((pass + p)); fail=$((fail + f))
   echo "test: unit $u: $p passed, $f failed, $k known"
-  [[ $f != 0 ]] && tail -30 "build/test_$u.log" | sed 's/^/      /'
+  [[ $f != 0 ]] && tail -30 "$build/test_$u.log" | sed 's/^/      /'
 done
 
 # Cross-checks outside the simulator
 run_check() {
   local name=$1; shift
-  if "$@" > "build/check_$name.log" 2>&1; then
+  if "$@" > "$build/check_$name.log" 2>&1; then
     pass=$((pass + 1)); echo "test: check $name passed"
   else
-    fail=$((fail + 1)); echo "test: check $name FAILED"; tail -20 "build/check_$name.log" | sed 's/^/      /'
+    fail=$((fail + 1)); echo "test: check $name FAILED"; tail -20 "$build/check_$name.log" | sed 's/^/      /'
   fi
 }
 run_check reg_header python3 scripts/check_reg_header.py
-run_check seqgen_py3gpp python3 dv/py/check_seqgen_py3gpp.py build/unit_seqgen
+run_check seqgen_py3gpp python3 dv/py/check_seqgen_py3gpp.py "$build/unit_seqgen"
 run_check model_py3gpp scripts/check_model.sh
 
 # Top-level tests
 echo "test: top-level tests"
-if make --no-print-directory test-top > build/test_top.log 2>&1; then :; fi
-if [[ -f build/top/summary ]]; then
-  read -r p f k < build/top/summary
+if make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1; then :; fi
+if [[ -f $build/top/summary ]]; then
+  read -r p f k < $build/top/summary
 else
   p=0; f=1; k=0
-  tail -30 build/test_top.log | sed 's/^/      /'
+  tail -30 $build/test_top.log | sed 's/^/      /'
 fi
-grep -E "^(PASS|FAIL|KNOWN) " build/test_top.log | sed 's/^/      /'
+grep -E "^(PASS|FAIL|KNOWN) " $build/test_top.log | sed 's/^/      /'
 pass=$((pass + p)); fail=$((fail + f))
 echo "test: top: $p passed, $f failed, $k known"
 
