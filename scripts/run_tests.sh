@@ -3,7 +3,8 @@
 #
 # A list line is "name plusargs..."; lines starting with # are skipped.
 # A line whose name ends in ":known" is a listed known issue: it runs, its
-# result is reported, and a failure does not fail the run. Runs go in
+# result is reported, and a failure does not fail the run. Each run gets
+# +OUTDIR with the folder for any files it writes. Runs go in
 # parallel (RUN_JOBS, default the core count); STOP_ON_FAIL=1 runs them one
 # by one and stops at the first failure.
 set -u
@@ -25,7 +26,8 @@ run_one() {
   local log="$out/$name.log" start result
   start=$(date +%s)
   # shellcheck disable=SC2086
-  if timeout 900 "$bin" +verilator+rand+reset+2 $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log"; then
+  if timeout 900 "$bin" +verilator+rand+reset+2 +OUTDIR="$out" $args > "$log" 2>&1 \
+    && grep -q "^TEST PASSED" "$log"; then
     result=pass
   else
     result=fail
