@@ -47,3 +47,93 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 | `make test-top` | the top-level tests |
 | `make synth` | storage bits per array and every multiplier with its operand widths |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
+
+## Features in this release
+
+- Ingress: 16-entry input FIFO with overrun counting, per-antenna DC removal,
+  power and clip statistics for the AGC firmware, one NCO derotating both
+  antennas with a continuous phase, gain with saturation to 12 bits, and a
+  sample-time counter.
+- Symbol timing: grid placed at a programmed sample time, long and normal CPs
+  at 15 and 30 kHz, FFT window at a fixed advance into the CP, slips of one
+  sample per symbol that move the whole grid, numerology and window changes
+  through the commit protocol, and only the needed symbols sent on.
+- FFT: one radix-2 butterfly with one registered complex multiply, four
+  banked one-port memories scheduled without bank conflicts, block floating
+  point, bit-reversed readout of the carrier's subcarriers, holding and
+  dropping of symbols when the RE buffer is full.
+- Buffers: four-slot RE buffer, two estimate sets, slot manager with holding
+  for a pending PDSCH and release on abort, RE enumeration with DMRS CDM
+  groups, SSB, CORESET and rate-matching rectangles, and the nearest-DMRS rule.
+- Sequence generator: Gold sequence with GF(2) jump-ahead, 24 bits per cycle,
+  round-robin between users.
+- Channel estimation: LS with FD-OCC despreading for DMRS types 1 and 2,
+  smoothing and noise variance per RB group, Wiener interpolation from eight
+  programmable coefficient sets with edge sets at allocation and PRG
+  boundaries, and removal of the DMRS power offset.
+- Equalizer: one-layer MRC with a shared pipelined reciprocal, post-SINR, and
+  the data stream with full backpressure, abort beats and a clean soft reset.
+- Control: APB4 registers, programmed and active banks, four-deep job FIFO,
+  two in-flight contexts, late-job dropping, PDSCH attach, status FIFO, sticky
+  events with a masked interrupt, and the soft reset.
+
+The specification is `doc/interface.rst`. Each unit's microarchitecture is in
+`doc/<unit>.rst`, the unit-to-unit interfaces in `doc/microarchitecture.rst`,
+the review findings in `doc/design_review.rst`, the reference model in
+`doc/verification_model.rst` and the top-level test plan in
+`doc/verification.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Storage | at most 640,000 bits | 540,177 bits (530,972 in memories, 9,205 in flip-flops, all counted) | `make synth` |
+| Real multipliers of 12 bits or wider | at most 32 | 14 | `make synth` |
+| Last equalized element after the slot's last sample, 106 RB, both worst cases of the plan | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
+| Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
+| Cell ID and timing at -3 dB | 95 % of 100 captures | not measured: cell search is not built | none |
+| FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from the plan | 23,966 and 11,004 | `make test-fft` |
+| Equalizer cycles per RE | 13 or fewer | 8.00 | `make test-equalizer` |
+| Interpolator cycles per RE, one layer | 13 or fewer | 8.10 (type 1), 7.09 (type 2) | `make test-chest` |
+| RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
+
+Timing at 460.8 MHz has not been run through the place-and-route flow
+(`make pnr` does not exist yet), so the pipelining is by design only.
+
+## Known issues
+
+Each line is a missing feature, a failing test kept in the suite, or a
+weakness found by a test or by reasoning.
+
+- Two layers and MMSE-IRC are not built. A descriptor asking for two layers is
+  refused, and the two-layer SINR target is not measured.
+- Cell search (PSS search, SSS and PBCH-DMRS detection), tracking, the
+  per-symbol phase rotation and the carrier phase compensation are not built.
+  The grid and the NCO frequency are programmed by firmware (known timing).
+- The control stream carries nothing: PDCCH and PBCH output are not built, so
+  CORESET and SSB rectangles only take part in rate matching, and the PBCH
+  flag of a job has no effect.
+- Top-level test `overrun` fails (listed known issue): in a faded RB the FFT
+  rounding noise on Y, within the FFT's own accuracy bound, exceeds the fixed
+  bound on x of the specification. The bound on x needs to allow for the
+  channel power of the RE, or the FFT needs more precision.
+- FFT unit test `change_s5` fails (listed known issue): at a change from 15 to
+  30 kHz with the last 15 kHz symbol and the first two 30 kHz symbols all
+  needed, the second 30 kHz window finds no free FFT memory and its job is
+  aborted.
+- The window advance into the CP puts a phase ramp across the subcarriers that
+  real Wiener taps do not follow, which costs estimation accuracy at large
+  WINDOW values (the model lost about 5 dB at 30 dB SNR between WINDOW 0 and
+  16 at 30 kHz). Keep WINDOW small until the ramp is removed before
+  interpolation.
+- NOISE_BIAS is one value for all jobs. With the default coefficient sets it
+  fits DMRS type 1 interior RBs, so the reported SINR is off by about 1 dB for
+  type 2 and by more in two-RB segments.
+- The chest flushes its pilot window only on a set release that passes through
+  the RE stream. A set released otherwise (an aborted DMRS job, a DMRS symbol
+  no data symbol uses) could leave stale pilots for the next smoothing pass of
+  a short segment. Found by reasoning, not by a test.
+- While a smoothing pass runs (up to about 4,300 cycles per DMRS symbol) the
+  interpolator gets no multiplier cycles.
+- Coverage, formal proofs and the place-and-route flow are not yet set up;
+  they join once every unit runs at the top level.
