@@ -256,10 +256,8 @@ The lists were cut to one or two slots of traffic around each event.
 Known issues
 ------------
 
-Three tests fail and are listed with ``:known`` in ``dv/tb/tests.txt`` and in
-``dv/tb/known_issues.txt``. Each is a failure of the block against the
-specification as far as the testbench can tell, and none of their checks was
-loosened.
+One test fails and is listed with ``:known`` in ``dv/tb/tests.txt`` and in
+``dv/tb/known_issues.txt``. None of its checks was loosened.
 
 .. list-table::
    :header-rows: 1
@@ -268,33 +266,38 @@ loosened.
    * - Test
      - Stimulus and expected outcome
      - Seen
-   * - ``soft_reset``
-     - A soft reset held by a data beat with TREADY low. CTRL is then read
-       back to back with an input pair in the access cycle of every read, and
-       the pair presented with the first read of 0 must be taken.
-     - DC_EST0 reads 0 afterwards and one more pair gives 2047, so that pair
-       was dropped.
-   * - ``no_context``
-     - TREADY low across two slot boundaries. Every data beat within the
-       bounds.
-     - Beats 8 to 15 of symbol 3 of an aborted job far outside the bounds at
-       the right positions, and 368 of 2,756 beats of the next DONE job with
-       an SINR about 13 times below the model's.
    * - ``overrun``
      - TREADY low for 1.2 slots. The job started after the release within
        the bounds.
-     - 4 of 7,836 beats just outside the bounds.
+     - 4 of 7,836 beats just outside the bounds. The same beats fail when
+       TREADY is never held low: they lie in a faded RB, where the FFT
+       rounding noise on Y is larger than the fixed bound on x allows.
 
-Open questions on the specification
------------------------------------
+The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
+list. The first read DC_EST0 before the pair had passed the ingress pipeline,
+which was a testbench fault. The second showed an estimate set of an aborted
+job given to the next DMRS symbol while that job's REs were still in the
+channel estimator, which was fixed in the buffers.
 
-* STATUS_BEATS is defined for DONE only. The block counts the abort beat in
-  an ABORTED job's figure, and the scoreboard accepts the data beats with or
-  without it.
-* Whether a job whose target is the slot at which the grid starts is started
-  there is not stated, so no test pushes one.
-* Which NOISE_BIAS applies to a job whose estimation runs after the next slot
-  boundary is not stated, so no test changes NOISE_BIAS with jobs in flight.
+The specification now settles the earlier open questions: STATUS_BEATS of an
+ABORTED job counts the abort beat, and the slot at which the grid starts is a
+slot boundary like any other. Which NOISE_BIAS applies to a job whose
+estimation runs after the next slot boundary is still not stated, so no test
+changes NOISE_BIAS with jobs in flight.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the unit test list of that row's unit, stopping at the first
+failing run. The 30 rows were drawn once with shuf by ``scripts/mutants.py
+draw`` from a seeded source, 15 from the units that are mostly control logic
+(control 8, buffers 4, symbol timing 3) and 15 from the datapath units
+(ingress 3, FFT 4, sequence generator 2, channel estimation 3, equalizer 3).
+Each row's fault is the first operator of a fixed list that applies to its
+line. A row passes when its mutant is killed, or when its note names an
+equivalence proof that passes, or when its note is a waiver with its reason
+(at most two).
 
 Not covered here
 ----------------
