@@ -241,10 +241,11 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
      - 8.82e-2 and 8.80e-2 over 93,500 bits
    * - Run time of the test list on one core, tests run one after another
      - about 5 minutes
-     - 7 minutes 15 seconds (missed)
+     - 7 minutes 15 seconds (missed). ``make test`` runs the list in
+       parallel, about a minute on eight cores
    * - Result of the test list
      - every test passes
-     - 12 pass, 3 fail as listed known issues
+     - 14 pass, 1 fails as a listed known issue
 
 The latency cases are run with one layer because this release carries no
 second layer, so they are a lower bound on the two-layer figure the
