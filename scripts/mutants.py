@@ -2,8 +2,9 @@
 """Draw one-line RTL faults and run each against its unit's test.
 
   mutants.py draw UNIT COUNT   append COUNT rows for UNIT to the table
-  mutants.py run               apply every row of an enabled unit to a copy
-                               of the tree and run the unit's test on it
+  mutants.py run [ID ...]      apply every row (or the named rows) of an
+                               enabled unit to a copy of the tree and run
+                               the unit's test on it
 
 A row whose note starts with "waived:" may survive (at most two, each with
 its reason). A row whose note reads "equivalent: COMMAND" may survive only
@@ -93,7 +94,7 @@ def draw(unit, count):
     shuffled = subprocess.run(
         ["shuf", "--random-source", os.path.join(ROOT, "build", "shuf_source")],
         input=pool, capture_output=True, text=True, check=True).stdout.split()
-    next_id = len(rows) + 1
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
     added = 0
     for entry in shuffled:
         if added == count:
@@ -167,13 +168,13 @@ def prove(ident, note):
     return result.returncode == 0
 
 
-def run():
+def run(only=None):
     if not os.path.exists(ENABLED):
         print("mutants: no enabled units list")
         return 1
     with open(ENABLED) as f:
         enabled = {u.strip() for u in f if u.strip() and not u.startswith("#")}
-    rows = [r for r in read_table() if r[1] in enabled]
+    rows = [r for r in read_table() if r[1] in enabled and (not only or r[0] in only)]
     if not rows:
         print("mutants: no rows for the enabled units")
         return 1
@@ -199,7 +200,7 @@ def main():
         draw(sys.argv[2], int(sys.argv[3]))
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        return run()
+        return run(sys.argv[2:])
     print(__doc__)
     return 2
 
