@@ -300,6 +300,39 @@ line. A row passes when its mutant is killed, or when its note names an
 equivalence proof that passes, or when its note is a waiver with its reason
 (at most two).
 
+Planned tests for units not yet built
+-------------------------------------
+
+These cases from the design review wait for their units. Each becomes a
+directed top-level test when the unit lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Test
+   * - C1
+     - A transmitter model that restarts the carrier phase at every symbol for
+       a 3.5 GHz carrier at 30 kHz, with DMRS at 3 and 11. The symbol after
+       each DMRS must equalize within the bounds and the NCO frequency must
+       stay within its error bound.
+   * - C3
+     - The control stream held low in the middle of a PBCH packet until the
+       next PBCH symbol arrives. Exactly one abort beat closes the packet,
+       PDCCH packets follow, and the job ends.
+   * - C4
+     - A neighbour's SSB symbol ready just as a 30 kHz data symbol ends. No
+       SSB job may start in the CP gap, and every data and SSB result must be
+       correct.
+   * - C5
+     - A weak cell whose PSS ends 40 microseconds before the strongest cell's.
+       The strongest cell must be detected with its N_ID and timing.
+   * - C6
+     - Four synchronous neighbours at 30 kHz with the SSB in symbols 2 to 5 of
+       monitored slots. Every neighbour must be measured within the programmed
+       number of occasions.
+
 Not covered here
 ----------------
 
