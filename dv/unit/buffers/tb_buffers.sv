@@ -186,6 +186,7 @@ module tb_buffers;
     longint plan_attach = -1;
     longint plan_abort = -1;
     bit abort_on_dmrs;
+    bit lookahead;
     // expected stream
     int re_sym[$];
     int re_sc[$];
@@ -275,6 +276,7 @@ module tb_buffers;
   int srst_slot = -1;
   int rstn_slot = -1;
   bit rate_test = 0;
+  bit lookahead_test = 0;
   longint watchdog;
 
   // ---------------------------------------------------------------------------
@@ -308,6 +310,8 @@ module tb_buffers;
   int n_abort_expire = 0;
   int n_abort_chest = 0;
   int n_abort_wait = 0;
+  int n_lookahead = 0;
+  int n_lookahead_want = 0;
 
   // FFT
   fft_item fft_q[$];
@@ -674,6 +678,17 @@ module tb_buffers;
       model::put(d, RFL_D_CDM_LSB, 2, 1);
       d[RFL_D_PDSCH_BIT]   = 1'b1;
       d[RFL_D_PENDING_BIT] = 1'b0;
+    end else if (lookahead_test) begin
+      // Use two PDSCH symbols with DMRS 2, so that a held job leaves two slots for the next one
+      for (int r = 0; r < nrb; r++) d[RFL_D_ALLOC_LSB+r] = 1'b1;
+      model::put(d, RFL_D_PDSYM_LSB, RFL_NSYM, 14'h000c);
+      model::put(d, RFL_D_DMSYM_LSB, RFL_NSYM, 14'h0004);
+      d[RFL_D_DMTYPE_BIT] = model::chance(50);
+      model::put(d, RFL_D_CDM_LSB, 2, 1);
+      d[RFL_D_PDSCH_BIT]   = 1'b1;
+      d[RFL_D_PENDING_BIT] = 1'b0;
+      j.lookahead = (air_slot % 2 == 1);
+      if (j.lookahead) n_lookahead_want++;
     end else if (model::chance(p_nopd)) begin
       model::gen_rects(d, nrb);
       d[RFL_D_PDSCH_BIT]   = 1'b0;
@@ -1074,6 +1089,19 @@ module tb_buffers;
       `CHECK(ok, $sformatf("set %0d given to job %0d sym %0d while job %0d sym %0d still uses it", set, j.uid,
                           l, o.uid, d));
     end
+
+    // Count DMRS jobs sent while an earlier job still has REs to deliver
+    if (expect_q.size() > 0 && expect_q[0] != j) begin
+      n_lookahead++;
+      if (lookahead_test) begin
+        $display("  [%0d] DMRS job of job %0d sym %0d sent ahead of job %0d", cycle, j.uid, l, expect_q[0].uid);
+      end
+    end
+    if (j.lookahead) begin
+      `CHECK(expect_q.size() > 0 && expect_q[0] != j,
+            $sformatf("DMRS job of job %0d sym %0d held until the earlier job finished", j.uid, l));
+    end
+
     set_owner_job[set] = j;
     set_owner_sym[set] = l;
     set_freed[set] = 1'b0;
@@ -1333,6 +1361,14 @@ module tb_buffers;
     if (buf_re_last) finish_job(j);
   endtask
 
+  // Block the consumer for a whole even slot and the first seven symbols of
+  // the next one, so that the second job's DMRS symbol is stored behind a
+  // head job whose REs cannot leave
+  function automatic bit lookahead_hold();
+    if (!lookahead_test || !traffic_on) return 1'b0;
+    return (air_slot % 2 == 0) || (cycle < slot_t0 + 7 * sym_period);
+  endfunction
+
   function automatic bit item_due();
     job_rec j;
     int l;
@@ -1385,7 +1421,7 @@ module tb_buffers;
       n_stalls++;
       $display("  [%0d] consumer stalls for %0d cycles", cycle, stall_until - cycle);
     end
-    che_re_ready <= (cycle >= stall_until) && model::chance(ready_pct);
+    che_re_ready <= (cycle >= stall_until) && !lookahead_hold() && model::chance(ready_pct);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1606,9 +1642,16 @@ module tb_buffers;
     model::p_rect = p_rect;
     model::p_weird = p_weird;
     rate_test = (test_name == "rate");
+    lookahead_test = (test_name == "lookahead");
     if (rate_test) begin
       ready_pct = 100;
       chest_pct = 100;
+      p_abort = 0;
+    end
+    if (lookahead_test) begin
+      p_job = 100;
+      p_nopd = 0;
+      p_pend = 0;
       p_abort = 0;
     end
     if (cfg_nrb < 4) cfg_nrb = 4;
@@ -1675,9 +1718,14 @@ module tb_buffers;
              n_reads, n_est, n_regrant, n_stalls, n_abort_expire);
     $display("summary: %0d aborts with stored symbols, %0d aborts while the chest works on the job",
              n_abort_wait, n_abort_chest);
+    $display("summary: %0d DMRS jobs sent ahead of an earlier job's REs", n_lookahead);
     $display("summary: %0d checks, %0d errors", checks, errors);
     if (test_name == "abort") begin
       `CHECK(n_abort_wait > 0 && n_abort_chest > 0, "the abort test missed an abort case");
+    end
+    if (lookahead_test) begin
+      `CHECK(n_lookahead_want > 0 && n_lookahead >= n_lookahead_want,
+             $sformatf("%0d of %0d DMRS jobs went ahead of the earlier job's REs", n_lookahead, n_lookahead_want));
     end
     if (test_name == "stall") begin
       `CHECK(n_drops > 0, "the stall test never filled the RE buffer");
