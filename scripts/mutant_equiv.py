@@ -1,0 +1,311 @@
+#!/usr/bin/env python3
+"""Prove a surviving mutant equivalent to the original design.
+
+  mutant_equiv.py ID [--table PATH]
+
+The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
+builds a miter of the unit's top module from the original and the mutated
+copy, and SymbiYosys proves with PDR that the outputs of the two never differ
+once a reset has been applied in the first cycle. Both copies start from the
+same arbitrary power-up state. The soft reset and every other input stay free.
+
+The result is PASS only on a full unbounded proof. A failed, undecided or
+timed-out proof, a missing tool or a vacuous set of assumptions is FAIL.
+"""
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
+WORK = os.path.join(ROOT, "build", "mutant_equiv")
+TIMEOUT = 300
+
+
+def say(text):
+    print(f"mutant_equiv: {text}", flush=True)
+
+
+def find_row(ident, table):
+    with open(table) as f:
+        for text in f.read().splitlines()[1:]:
+            fields = text.split("\t")
+            if fields and fields[0] == ident:
+                return fields
+    return None
+
+
+def apply_mutant(tree, path, number, old, new):
+    """Apply the row to the copy the way the mutant run does; False if the line is gone."""
+    target = os.path.join(tree, path)
+    with open(target) as f:
+        lines = f.read().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or old not in lines[index]:
+        found = [i for i, text in enumerate(lines) if old in text]
+        if len(found) != 1:
+            return False
+        index = found[0]
+    lines[index] = lines[index].replace(old, new, 1)
+    with open(target, "w") as f:
+        f.writelines(lines)
+    return True
+
+
+def run(command, cwd, log):
+    """Run a tool; on a time-out stop it with every process it started."""
+    with open(log, "w") as f:
+        process = subprocess.Popen(command, cwd=cwd, stdout=f, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=TIMEOUT) == 0
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            raise
+
+
+def build_side(tree, unit, top, name, output):
+    script = (f"read_slang -Irtl/include -f rtl/{unit}/rfl_{unit}.f --top {top}; "
+              f"proc; flatten; memory -nomap; memory_map; opt_clean; "
+              f"rename {top} {name}; write_rtlil {output}")
+    return run(["yosys", "-q", "-m", "slang", "-p", script], tree,
+               os.path.join(os.path.dirname(output), f"{name}.log"))
+
+
+def parse_cells(lines):
+    """Split the miter module into plain lines and cells (type, name, parameters, connections)."""
+    items = []
+    cell = None
+    for text in lines:
+        match = re.match(r"  cell (\S+) (\S+)$", text)
+        if match:
+            cell = {"type": match.group(1), "name": match.group(2), "params": {}, "conns": {}}
+            continue
+        if cell is None:
+            items.append(text)
+            continue
+        match = re.match(r"    parameter (\S+) (.+)$", text)
+        if match:
+            cell["params"][match.group(1)] = match.group(2)
+        match = re.match(r"    connect (\S+) (.+)$", text)
+        if match:
+            cell["conns"][match.group(1)] = match.group(2)
+        if text == "  end":
+            items.append(cell)
+            cell = None
+    return items
+
+
+def cell_text(kind, name, params, conns):
+    text = [f"  cell {kind} {name}"]
+    text += [f"    parameter {key} {value}" for key, value in params.items()]
+    text += [f"    connect {key} {value}" for key, value in conns.items()]
+    return text + ["  end"]
+
+
+def wire_text(name, width, zero=False):
+    text = [f"  attribute \\init {width}'{'0' * width}"] if zero else []
+    return text + [f"  wire width {width} {name}"]
+
+
+def held_reset(text):
+    """Route a use of the reset input through the first-cycle hold."""
+    return re.sub(r"\\in_rst_n(?=\s|$|\s*\[)", r"\\equiv_rst_n", text)
+
+
+def constrain_miter(source, target):
+    """Rewrite the miter so that both sides share their power-up state and see a reset first.
+
+    Every flip-flop keeps a zero-initialized raw register. The value seen in the
+    first cycle comes from a mux: a free start value shared by the two copies of
+    a register without reset, or the reset value for a register with an
+    asynchronous load, which is asserted to be active in that cycle. The raw
+    initial value is therefore never observed, and nothing is assumed.
+    """
+    with open(source) as f:
+        lines = f.read().splitlines()
+    start = lines.index("module \\miter")
+    end = start + lines[start:].index("end")
+    items = parse_cells(lines[start + 1:end])
+    cells = [item for item in items if isinstance(item, dict)]
+
+    unknown = sorted({cell["type"] for cell in cells
+                      if re.search(r"ff|latch|\$mem|\$anyinit", cell["type"])
+                      and cell["type"] not in ("$dff", "$aldff")})
+    if unknown:
+        raise RuntimeError(f"unhandled storage cells {', '.join(unknown)}")
+
+    # Pair the registers without reset by name
+    plain = {cell["conns"]["\\Q"]: cell for cell in cells if cell["type"] == "$dff"}
+    start_of = {}
+    pairs = 0
+    for q_text in plain:
+        if "\\gold." in q_text:
+            partner = q_text.replace("\\gold.", "\\gate.")
+            if partner in plain and plain[partner]["params"]["\\WIDTH"] == plain[q_text]["params"]["\\WIDTH"]:
+                start_of[q_text] = start_of[partner] = f"\\equiv_start_{pairs}"
+                pairs += 1
+    unmatched = len(plain) - 2 * pairs
+    for number, q_text in enumerate(q for q in plain if q not in start_of):
+        start_of[q_text] = f"\\equiv_alone_{number}"
+
+    # Rewrite every register, declaring the new wires ahead of all cells
+    wires = []
+    body = []
+    made = set()
+    loads = 0
+    for item in items:
+        if not isinstance(item, dict):
+            body.append(held_reset(item) if item.startswith("  connect ") else item)
+            continue
+        conns = {key: held_reset(value) for key, value in item["conns"].items()}
+        width = int(item["params"].get("\\WIDTH", "0"))
+        if item["type"] == "$dff":
+            raw = f"\\equiv_raw_{len(made)}"
+            shared = start_of[item["conns"]["\\Q"]]
+            made.add(raw)
+            wires += wire_text(raw, width, zero=True)
+            if shared not in made:
+                made.add(shared)
+                wires += wire_text(shared, width)
+                body += cell_text("$anyseq", shared + "_free", {"\\WIDTH": str(width)}, {"\\Y": shared})
+            body += cell_text("$dff", item["name"], item["params"], dict(conns, **{"\\Q": raw}))
+            body += cell_text("$mux", raw + "_first", {"\\WIDTH": str(width)},
+                              {"\\A": raw, "\\B": shared, "\\S": "\\equiv_init", "\\Y": conns["\\Q"]})
+        elif item["type"] == "$aldff":
+            raw = f"\\equiv_raw_{len(made)}"
+            made.add(raw)
+            load, following = raw + "_load", raw + "_next"
+            polarity = item["params"]["\\ALOAD_POLARITY"]
+            wires += wire_text(raw, width, zero=True)
+            wires += wire_text(load, 1)
+            wires += wire_text(following, width)
+            body += cell_text("$eq", load + "_active", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                       "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                              {"\\A": conns["\\ALOAD"], "\\B": f"1'{polarity}", "\\Y": load})
+            body += cell_text("$mux", following + "_mux", {"\\WIDTH": str(width)},
+                              {"\\A": conns["\\D"], "\\B": conns["\\AD"], "\\S": load, "\\Y": following})
+            body += cell_text("$dff", item["name"], {"\\CLK_POLARITY": item["params"]["\\CLK_POLARITY"],
+                                                     "\\WIDTH": str(width)},
+                              {"\\CLK": conns["\\CLK"], "\\D": following, "\\Q": raw})
+            body += cell_text("$mux", raw + "_out", {"\\WIDTH": str(width)},
+                              {"\\A": raw, "\\B": conns["\\AD"], "\\S": load, "\\Y": conns["\\Q"]})
+            body += cell_text("$assert", load + "_at_start", {}, {"\\A": load, "\\EN": "\\equiv_init"})
+            loads += 1
+        else:
+            body += cell_text(item["type"], item["name"], item["params"], conns)
+
+    # Reset held in the first cycle and outputs compared after it
+    wires += [
+        "  wire \\equiv_init",
+        "  wire \\equiv_later",
+        "  wire \\equiv_rst_n",
+        "  wire \\equiv_match",
+    ]
+    body += cell_text("$initstate", "\\equiv_initstate", {}, {"\\Y": "\\equiv_init"})
+    body += cell_text("$not", "\\equiv_later_not", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\Y_WIDTH": "1"},
+                      {"\\A": "\\equiv_init", "\\Y": "\\equiv_later"})
+    body += cell_text("$and", "\\equiv_rst_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                  "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                      {"\\A": "\\in_rst_n", "\\B": "\\equiv_later", "\\Y": "\\equiv_rst_n"})
+    body += cell_text("$not", "\\equiv_match_not", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\Y_WIDTH": "1"},
+                      {"\\A": "\\trigger", "\\Y": "\\equiv_match"})
+    body += cell_text("$assert", "\\equiv_outputs_match", {},
+                      {"\\A": "\\equiv_match", "\\EN": "\\equiv_later"})
+
+    lines[start + 1:end] = wires + body
+    with open(target, "w") as f:
+        f.write("\n".join(lines) + "\n")
+    return pairs, unmatched, loads // 2
+
+
+def prove(workdir):
+    """Run the proof; return its status word."""
+    shutil.copy(os.path.join(PROOFS, "equiv.sby"), os.path.join(workdir, "equiv.sby"))
+    try:
+        run(["sby", "-f", "equiv.sby"], workdir, os.path.join(workdir, "sby.log"))
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    status = os.path.join(workdir, "equiv", "status")
+    if not os.path.exists(status):
+        return "MISSING"
+    with open(status) as f:
+        words = f.read().split()
+    return words[0] if words else "ERROR"
+
+
+def main():
+    args = sys.argv[1:]
+    table = TABLE
+    if "--table" in args:
+        position = args.index("--table")
+        table = os.path.abspath(args[position + 1])
+        del args[position:position + 2]
+    if len(args) != 1:
+        print(__doc__)
+        return 2
+    ident = args[0]
+
+    row = find_row(ident, table)
+    if row is None or len(row) < 6:
+        say(f"{ident} FAIL (no such row)")
+        return 1
+    _, unit, path, number, old, new = row[:6]
+    top = f"rfl_{unit}"
+    for tool in ("yosys", "sby", "yosys-abc"):
+        if shutil.which(tool) is None:
+            say(f"{ident} FAIL ({tool} not found)")
+            return 1
+
+    # Copy the unit's sources twice and mutate one
+    workdir = os.path.join(WORK, ident)
+    shutil.rmtree(workdir, ignore_errors=True)
+    os.makedirs(workdir)
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(workdir, side, "rtl"))
+    if not apply_mutant(os.path.join(workdir, "gate"), path, number, old, new):
+        say(f"{ident} FAIL (line gone)")
+        return 1
+    say(f"{ident}: {path}:{number} '{old}' -> '{new}' in {top}")
+
+    started = time.monotonic()
+
+    # Build both sides and the miter
+    for side in ("gold", "gate"):
+        if not build_side(os.path.join(workdir, side), unit, top, side,
+                          os.path.join(workdir, f"{side}.il")):
+            say(f"{ident} FAIL (Yosys could not build the {side} side, see {side}.log)")
+            return 1
+    script = ("read_rtlil gold.il; read_rtlil gate.il; "
+              "miter -equiv -flatten -make_outputs gold gate miter; "
+              "hierarchy -top miter; write_rtlil miter_raw.il")
+    if not run(["yosys", "-q", "-p", script], workdir, os.path.join(workdir, "miter.log")):
+        say(f"{ident} FAIL (Yosys could not build the miter, see miter.log)")
+        return 1
+    try:
+        pairs, unmatched, resets = constrain_miter(os.path.join(workdir, "miter_raw.il"),
+                                                   os.path.join(workdir, "miter.il"))
+    except (RuntimeError, ValueError, KeyError) as error:
+        say(f"{ident} FAIL ({error})")
+        return 1
+    say(f"{ident}: {resets} registers reset in the first cycle, {pairs} without reset "
+        f"start equal, {unmatched} start independently")
+
+    # Prove
+    result = prove(workdir)
+    say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
+    if result == "PASS":
+        say(f"{ident} PASS")
+        return 0
+    say(f"{ident} FAIL")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
