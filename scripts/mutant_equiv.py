@@ -10,7 +10,7 @@ once a reset has been applied in the first cycle. Both copies start from the
 same arbitrary power-up state. The soft reset and every other input stay free.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
-timed-out proof, a missing tool or a vacuous set of assumptions is FAIL.
+timed-out proof (300 s), a missing tool or an unhandled storage cell is FAIL.
 """
 import os
 import re
