@@ -300,6 +300,43 @@ line. A row passes when its mutant is killed, or when its note names an
 equivalence proof that passes, or when its note is a waiver with its reason
 (at most two).
 
+The first run left nine survivors. Rows m01, m16 and m20 mutated resets of
+registers whose reset values are never observed (``pd_alloc_top``, the NCO
+cosine tags and the FFT stage shift). Those resets were removed as
+unnecessary, so the rows left the table with their lines, and m31 to m33 were
+drawn in their place. Row m11 was killed once the buffers kept an aborted
+job's estimate set, and a directed buffers test (``lookahead_s1``) now checks
+the behaviour it breaks. The remaining survivors are settled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Outcome
+   * - m19
+     - Equivalent. The assignment it changes in the bit-reverse function is
+       always overwritten. Proved by ``scripts/mutant_equiv_comb.py``
+       (Yosys ``equiv_make`` and ``equiv_simple`` on the readout module).
+   * - m23, m24
+     - Equivalent. Reset values of sequence generator registers that are
+       loaded before every use. Proved by ``scripts/mutant_equiv.py``, an
+       unbounded PDR proof of a miter of the whole unit after reset.
+   * - m29
+     - Equivalent. The enable of the post-SINR register only saves
+       switching, because its inputs do not change between the slots that
+       load it. Proved by ``scripts/mutant_equiv.py``.
+   * - m22
+     - Waived. The two FFT memory pairs are identical, so the reset value of
+       the last-pair record only decides which pair takes the first symbol,
+       and no port carries the pair index.
+   * - m32
+     - Waived. The extra loads of the NCO cosine register are overwritten by
+       the cosine cycle before the derotator reads it. The miter proof could
+       not be run on the ingress, whose netlist holds undefined bits.
+
+The proofs run as part of ``make mutants``.
+
 Planned tests for units not yet built
 -------------------------------------
 

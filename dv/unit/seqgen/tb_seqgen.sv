@@ -59,6 +59,7 @@ module tb_seqgen;
   int                    last_progress;
   int                    vec_fd;
   string                 vec_path;
+  string                 out_dir;
 
   // Serial reference: x1 is the same for every request
   bit                    x1_seq             [SEQ_LEN];
@@ -415,8 +416,9 @@ module tb_seqgen;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("REQUESTS=%d", requests_per_user)) requests_per_user = 150;
     if (!$value$plusargs("READY=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = "build/unit_seqgen";
     if (!$value$plusargs("VECFILE=%s", vec_path))
-      vec_path = $sformatf("build/unit_seqgen/seqgen_vectors_%s_%0d.txt", test_name, seed);
+      vec_path = $sformatf("%s/seqgen_vectors_%s_%0d.txt", out_dir, test_name, seed);
     process::self().srandom(seed);
     vec_fd = $fopen(vec_path, "w");
     if (vec_fd == 0) $fatal(1, "TEST FAILED: cannot write %s", vec_path);

@@ -97,6 +97,10 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Interpolator cycles per RE, one layer | 13 or fewer | 8.10 (type 1), 7.09 (type 2) | `make test-chest` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
 
+`make mutants` kills 24 of the 30 one-line faults of `dv/mutants/mutants.tsv`;
+four are proved equivalent and two are waived with their reasons (see the
+mutants section of `doc/verification.rst`).
+
 Timing at 460.8 MHz has not been run through the place-and-route flow
 (`make pnr` does not exist yet), so the pipelining is by design only.
 
