@@ -89,10 +89,10 @@ the review findings in `doc/design_review.rst`, the reference model in
 |---|---|---|---|
 | Storage | at most 640,000 bits | 540,177 bits (530,972 in memories, 9,205 in flip-flops, all counted) | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 14 | `make synth` |
-| Last equalized element after the slot's last sample, 106 RB, both worst cases of the plan | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
+| Last equalized element after the slot's last sample, 106 RB, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
 | Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
 | Cell ID and timing at -3 dB | 95 % of 100 captures | not measured: cell search is not built | none |
-| FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from the plan | 23,966 and 11,004 | `make test-fft` |
+| FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004 | `make test-fft` |
 | Equalizer cycles per RE | 13 or fewer | 8.00 | `make test-equalizer` |
 | Interpolator cycles per RE, one layer | 13 or fewer | 8.10 (type 1), 7.09 (type 2) | `make test-chest` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
