@@ -36,6 +36,9 @@ make check
 
 which runs `make lint`, `make elab`, `make test` and `make mutants` in turn.
 CI runs it through `.ci/run`, which first installs the Python packages it needs.
+On a clean clone with eight cores `make check` takes about 16 minutes (lint and
+elab about a minute, `make test` about 9 minutes, `make mutants` about 6
+minutes), which misses the aim of 10 minutes.
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
 | Target | What it does |
