@@ -98,8 +98,8 @@ Ports
        ``m_ctrl_tlast``, ``m_ctrl_tuser``
      - out, in
      - 1, 1, 64, 1, 16
-     - Control stream (PDCCH and PBCH REs with estimates). Not carried in this
-       release: ``m_ctrl_tvalid`` stays low.
+     - Control stream (PBCH and PDCCH REs with estimates), see
+       `Control stream`_.
    * - ``irq``
      - out
      - 1
@@ -202,14 +202,15 @@ Demodulation
 
 The subcarriers of a carrier of NRB resource blocks are numbered
 ``k = 0 .. 12*NRB - 1``. Subcarrier ``k`` sits at ``(k - 6*NRB)`` times the
-subcarrier spacing from the centre of the sample stream, so the demodulated
-value of a symbol with window samples ``r[0 .. N-1]`` is
+subcarrier spacing from the centre of the sample stream. With ``r[0 .. N-1]``
+the window samples, the demodulated value is
 
-``Y[k] = sum over n of r[n] * exp(-j 2 pi (k - 6*NRB) n / N)``.
+``Y[k] = sum over n of r[n] * exp(-j 2 pi (k - 6*NRB) (n - w) / N)``,
 
-The window advance ``w`` appears as the same phase ramp on every symbol and is
-absorbed by the channel estimate. Only the symbols that a job needs are
-demodulated.
+which is the transform of the symbol's useful part, because the ``w`` samples
+taken from the end of the CP repeat the end of the useful part. The window
+advance therefore puts no phase ramp across the subcarriers. Only the symbols
+that a job needs are demodulated.
 
 Jobs
 ----
@@ -259,11 +260,13 @@ its stored symbols are released.
 Job end and status
 ~~~~~~~~~~~~~~~~~~
 
-A job with an attached PDSCH ends when the TLAST beat of its packet is taken,
-or, when its PDSCH has no RE, once its symbols have been processed. It posts
-status DONE, or ABORTED when it was aborted. A job without a PDSCH part ends at
-the next slot boundary, before that boundary's FIFO processing, with status
-DONE. Each ending or dropped job posts one entry (tag, status code and beat
+A job ends when its output on both streams has finished. Its data output has
+finished when the TLAST beat of its packet is taken, or, when its PDSCH has no
+RE, once its symbols have been processed, or, for a job without a PDSCH part,
+at the next slot boundary, before that boundary's FIFO processing. With
+JOB_FLAGS.PBCH set, its control-stream output has finished when its last PBCH
+packet's TLAST beat is taken or its PBCH output has finished without one (see
+`PBCH output`_). It posts status DONE, or ABORTED when it was aborted. Each ending or dropped job posts one entry (tag, status code and beat
 count) into a four-deep status FIFO and sets STATUS_POSTED. An entry that finds
 the FIFO full is lost and sets STATUS_LOST. STATUS reads the oldest entry and
 STATUS_POP removes it.
@@ -303,9 +306,10 @@ A PDSCH part is invalid when
 * the allocation is empty or has an RB at or above the active NRB,
 * the PDSCH or the DMRS symbol mask is empty, or a DMRS symbol is not a PDSCH
   symbol,
-* LAYERS asks for two layers (not supported in this release),
-* the port is above 3 for DMRS type 1 or above 5 for type 2, CDM is 0, CDM is 3
-  for type 1, or the port's CDM group (port / 2) is not below CDM,
+* a port in use (PORT0, and PORT1 when LAYERS is set) is above 3 for DMRS
+  type 1 or above 5 for type 2, CDM is 0, CDM is 3 for type 1, or the port's
+  CDM group (port / 2) is not below CDM,
+* LAYERS is set and PORT1 equals PORT0,
 * PRG is 3, or RBG is below 2 or above 16.
 
 JOB_PUSH is refused with PSLVERR and the PUSH_REFUSED event when the FIFO is
@@ -354,10 +358,12 @@ where ``n`` is the CDM field.
 Channel estimate
 ~~~~~~~~~~~~~~~~
 
-For each DMRS symbol and receive antenna, the block despreads each pair ``n`` of
-the port into a pilot ``h = 1/2 sum over k' of w_f(k') conj(r(2n+k')) Y[kc(k')]``.
-There are 3 pilots per RB for type 1 and 2 for type 2, numbered from the
-allocation's lowest subcarrier.
+Layer 0 is sent on PORT0 and, with LAYERS set, layer 1 on PORT1. For each
+DMRS symbol, receive antenna ``a`` and port ``p`` in use, the block despreads
+each pair ``n`` of the port into a pilot
+``h_ap(n) = 1/2 sum over k' of w_f(k') conj(r(2n+k')) Y_a[kc(k')]``, with the
+port's own ``delta`` and ``w_f``. There are 3 pilots per RB for type 1 and 2
+for type 2, numbered from the allocation's lowest subcarrier.
 
 The allocation is cut into segments: runs of contiguous allocated RBs that do
 not cross a PRG boundary. PRG boundaries lie where the common RB number
@@ -369,25 +375,31 @@ its segment, ``T = 8`` for type 1 and 6 for type 2. With ``q`` the RB's index in
 its segment, ``Q`` the segment's RBs, ``P`` the pilots per RB and ``M = PQ``,
 the window starts at pilot ``s = clamp(Pq - 2, 0, max(M - T, 0))``, and
 
-``H(k) = sum over t < T, s + t < M of c[set][k mod 12][t] h(s + t)``.
+``H_ap(k) = sum over t < T, s + t < M of c[set][k mod 12][t] h_ap(s + t)``.
 
 The set is the left edge set when ``q = 0``, otherwise the right edge set when
 ``q = Q - 1``, otherwise the interior set, all three from PD_WIENER. The eight
 sets of 12 x 8 coefficients are written through WCOEF_ADDR and WCOEF_DATA as
 12-bit two's complement values with 10 fractional bits, at address
-``set*96 + (k mod 12)*8 + t``. You must not rewrite a set while a job in flight
-uses it.
+``set*96 + (k mod 12)*8 + t``. You must not rewrite a set or its noise bias
+while a job in flight uses it.
 
 The same filter evaluated at each pilot's own position (the first subcarrier of
-its pair) gives a smoothed pilot, and the residual ``e`` is the difference. The
-noise variance of RB group ``g`` (carrier RBs ``g*G`` to ``g*G + G - 1``, ``G``
-the RBG field) is NOISE_BIAS times the mean of ``|e|^2`` over the group's pilots
-on both antennas. NOISE_BIAS is unsigned with 12 fractional bits. It must fold
-in the factor between the residual power of a despread pilot and the noise per
-RE, which depends on the coefficient sets.
+its pair) gives a smoothed pilot, and the residual ``e_ap(n)`` is the
+difference. With ``e_p(n) = (e_0p(n), e_1p(n))`` the residual vector of both
+antennas, the noise covariance of RB group ``g`` (carrier RBs ``g*G`` to
+``g*G + G - 1``, ``G`` the RBG field) is
 
-The channel used for the PDSCH is ``H(k) / sqrt(n)``, which removes the DMRS
-power offset.
+``R = mean over the group's pilots n and the ports p in use of b(n) e_p(n) e_p(n)^H``,
+
+where ``b(n)`` is the noise bias NBIAS of the set that smoothed pilot ``n``
+(unsigned, 12 fractional bits). The bias folds in the factor between the
+residual power of a despread pilot and the noise per RE, which depends on the
+coefficient set. The noise variance of one layer is ``sigma^2 = (R00 + R11) / 2``.
+Each DMRS symbol has its own ``R`` per RB group, used with its estimate.
+
+The channel used for the PDSCH is ``H_ap(k) / sqrt(n)``, which removes the DMRS
+power offset for one and two layers alike.
 
 Choice of DMRS
 ~~~~~~~~~~~~~~
@@ -402,15 +414,34 @@ for a later DMRS are held in the RE buffer.
 Equalization
 ~~~~~~~~~~~~
 
-With ``H0`` and ``H1`` the PDSCH channel of the RE at antennas 0 and 1, ``Y0``
-and ``Y1`` its demodulated values and ``sigma^2`` the noise variance of its RB
-group, the block sends
+For an RE, let ``Y = (Y0, Y1)`` be its demodulated values, ``H`` the 2 x L
+PDSCH channel (``H[a][l]`` from antenna ``a`` and layer ``l``'s port), ``R``
+the noise covariance and ``sigma^2`` the noise variance of its RB group, from
+the DMRS symbol that the RE uses.
 
-* ``x = (conj(H0) Y0 + conj(H1) Y1) / (|H0|^2 + |H1|^2)``,
-* ``SINR = (|H0|^2 + |H1|^2) / sigma^2``.
+With one layer (``h`` the one column of ``H``) the block sends
+
+* ``x = h^H Y / |h|^2``,
+* ``SINR = |h|^2 / sigma^2``.
+
+With two layers it uses MMSE-IRC. With ``A = H H^H + R``,
+``nu_l = (H^H A^-1 H)[l][l]`` and the unbiased equalizer
+``G = diag(1/nu_0, 1/nu_1) H^H A^-1``, it sends for layer ``l``
+
+* ``x_l = (G Y)[l]``,
+* ``SINR_l = nu_l / (1 - nu_l)``.
+
+The block forms ``A^-1`` as ``adj(A) / det(A)`` and ``SINR_l`` as
+``nu'_l / (det(A) - nu'_l)`` with ``nu'_l = det(A) nu_l``.
 
 Every value on the stream is held to these definitions within the bounds below,
-which cover the fixed-point datapath.
+which cover the fixed-point datapath. ``g`` is the norm of the RE's row of
+the unbiased equalizer (``h^H / |h|^2`` for one layer, row ``l`` of ``G`` for
+two), and ``q`` is the FFT rounding step of the RE's symbol: the larger over
+both antennas of ``P_a / 256``, where ``P_a`` is the largest I or Q part, in
+FFT units, of the exact N-point transform of antenna ``a``'s window. The term
+``4 q g`` allows for the FFT's own output rounding (FFT, section Accuracy),
+which the equalizer divides by the channel gain.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +449,7 @@ which cover the fixed-point datapath.
    * - Quantity
      - Bound against the reference model
    * - I and Q of ``x``
-     - ``0.02 + 0.02 |x|`` per component
+     - ``0.02 + 0.02 |x| + 4 q g`` per component
    * - SINR
      - 10 % of the model's value plus 0.25
 
@@ -453,7 +484,7 @@ started. TLAST is set on the job's last beat.
      - 0 to 1271
    * - 63
      - layer
-     - 0 in this release
+     - 0 or 1
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +501,308 @@ started. TLAST is set on the job's last beat.
 When a job is aborted, its REs stop and its packet ends with exactly one beat
 that has TLAST and the abort flag, the job's tag and zero data. This beat is
 sent even when no RE of the job had left, and nothing more of that job follows.
+
+Control stream
+--------------
+
+The control stream carries PBCH and PDCCH resource elements with their
+channel estimates to the decoders. Each RE takes two beats, and the REs of one
+symbol of one channel form one packet, subcarriers ascending, with TLAST on
+the packet's last beat. Packets of the two sources are merged at packet
+boundaries, so the beats of one packet are never interleaved with another's.
+The order between packets of different sources is free. Within one source,
+packets leave in the order of their symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - first
+     - 23:0, 47:24
+     - ``y0`` and ``y1``, the RE's values at antennas 0 and 1, 12-bit I (low
+       half) and Q (high half)
+   * -
+     - 51:48
+     - symbol (PDCCH: 0 to 13 of the slot, PBCH: 1 to 3 of the SSB)
+   * -
+     - 62:52
+     - subcarrier (PDCCH: ``k`` of the carrier, PBCH: 0 to 239 of the SSB)
+   * -
+     - 63
+     - 0
+   * - second
+     - 23:0, 47:24
+     - ``h0`` and ``h1``, the channel estimates at antennas 0 and 1, in the
+       format of ``y``
+   * -
+     - 62:48
+     - noise variance ``v``, unsigned
+   * -
+     - 63
+     - 1
+
+A word ``w`` of ``y`` or ``h`` stands for ``w * 2^E``, and the noise variance
+for ``v * 2^(2E) / 64``, where ``E`` is the packet's common exponent in TUSER.
+PBCH values are in the units of the SSB transform (`SSB transform`_), PDCCH
+values in FFT units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Field
+   * - 7:0
+     - job tag
+   * - 8
+     - abort
+   * - 10:9
+     - kind: 0 PDCCH of CORESET 0, 1 PDCCH of CORESET 1, 2 PBCH
+   * - 15:11
+     - common exponent ``E``, two's complement
+
+A packet whose output is dropped or aborted after its first beat ends with
+exactly one beat that has TLAST, the abort flag, the packet's kind and tag,
+and zero data. A packet that has not started is not sent. The control stream
+never stalls the FFT or the SSB path: REs that cannot wait are dropped as
+`PBCH output`_ describes.
+
+SSB path
+--------
+
+The SSB path finds cells and measures them. It takes the ingress output,
+shifts the SSB to the centre with a mixer, decimates it through a half-band
+chain and keeps it in a capture buffer. A PSS correlator searches the
+decimated stream, and SSB detection demodulates the SSB symbols of a
+candidate with the FFT and identifies the cell. In connected mode the same
+path measures the serving cell and up to four neighbours at known times and
+sends the serving cell's PBCH on the control stream.
+
+SSB_CFG selects the SSB subcarrier spacing (MU, independent of the carrier's),
+the SSB pattern (CASE, A for 15 kHz, B or C for 30 kHz), the largest number of
+SSBs in a burst (L8 for 8, else 4) and the mixer shift SHIFT. The SSB's
+subcarrier 120 is expected at ``SHIFT * 7.5 kHz`` from the centre of the
+sample stream, which the mixer moves to 0 Hz. SSB subcarrier ``k`` (0 to 239)
+then lies at ``(k - 120)`` SSB spacings, and the PSS, SSS and PBCH occupy the
+subcarriers of TS 38.211 section 7.4.3.
+
+SSB transform
+~~~~~~~~~~~~~
+
+The decimated stream ``s_a[n]`` of antenna ``a`` has 256 samples per SSB
+symbol (3.84 Msps for a 15 kHz SSB, 7.68 Msps for 30 kHz) and the gain of
+the ingress output in its passband. The half-band chain passes SSB
+subcarriers 8 to 231 with a loss of at most 0.5 dB, and the PSS correlator's
+stream (128 samples per PSS symbol) passes the PSS within 1 dB except its four
+outermost subcarriers on each side, which are attenuated by up to 6 dB. A
+symbol of the SSB whose useful part starts with decimated sample ``n0`` is
+transformed as
+
+``Y_a[k] = sum over n < 256 of s_a[n0 + n] exp(-j 2 pi (f t(n) + (k - 120) n / 256))``
+
+where the term ``f t(n)`` removes the candidate's frequency offset ``f``
+continuously from the candidate's PSS on (``t(n)`` the time of the sample).
+The SSB path works on these values, and SS-RSRP is given per RE in
+``|s|^2`` units: ``RSRP = mean over the SSS REs and both antennas of |H_a[k]|^2 / 256``,
+where ``H_a[k]`` is the channel of SSB RE ``k`` in ``Y`` units. SS-SINR is the
+ratio of RSRP to the noise and interference power per RE in the same units.
+
+Cell search
+~~~~~~~~~~~
+
+You start a search by writing SEARCH.START. It looks for SSBs of SSB_CFG's
+spacing during the next SEARCH_LEN sample pairs, whether or not the grid runs.
+Connected-mode measurement pauses during a search. SEARCH.START reads 1 until
+the search has ended, its last candidate has been detected and the results
+are in the PEAK registers, and SEARCH_DONE is then set.
+
+The correlator forms, for each PSS-rate sample ``t`` and each N_ID2 ``m``,
+four segment sums per antenna over the 128 samples from ``t``,
+``S_ams(t) = sum over i < 32 of r_a[t + 32s + i] conj(p_m[32s + i])``, with
+``p_m`` the block's 4-bit replica of PSS ``m``, and from them the normalized
+metric
+
+``M_m(t) = 4 sum over a, s of |S_ams(t)|^2 / (E(t) P_m)``,
+
+with ``E(t)`` the energy of both antennas' 128 samples from ``t`` and ``P_m``
+the replica's energy. ``M`` is 1 for a clean PSS and about 1/32 for noise. A
+sample is a peak when its metric exceeds THRESH / 2^16 and is the largest of
+its hypothesis within SPACING PSS-rate samples on either side. The block keeps
+the four best peaks of the window, ranked by ``M``. Every sample of the window
+is tested.
+
+The frequency offset of a peak comes from the phase of
+``sum over a, s < 3 of S_a,m,s+1 conj(S_ams)``, which spans 32 PSS-rate
+samples, so it is unambiguous to plus or minus 30 kHz for a 15 kHz SSB (60 kHz
+for 30 kHz) and an offset near half a subcarrier is measured directly.
+
+Each peak that passes the threshold is offered to detection. If detection is
+idle, it starts on the peak. If it is busy and the new peak has a larger
+metric while the new peak's PSS is still in the capture buffer, the new peak
+replaces the candidate and detection restarts from it. Detection demodulates
+the candidate's PSS, SSS and PBCH symbols with its frequency offset removed,
+correlates the SSS coherently with every N_ID1 using the PSS as the channel
+reference, and declares the cell detected when the best normalized SSS
+correlation ``Re(sum z_k d(k)) / sum |z_k|``, with
+``z_k = sum over a of Y_a,SSS[k] conj(Y_a,PSS[k] d_PSS(k))``, exceeds
+DET_THRESH / 2^16. It then tests the 8 PBCH-DMRS hypotheses ``i`` (the
+``i_SSB`` bits of TS 38.211 section 7.4.1.4.1) coherently against the SSS
+channel and takes the best. With L8 clear, the SSB index is ``i mod 4`` and the
+half-frame bit is ``i / 4``. With L8 set, the index is ``i`` and the half frame
+is not known. The frequency offset is then refined from the PBCH-DMRS phase
+between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
+and SSS channel across subcarriers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result (PEAKn registers)
+     - Definition
+   * - TIME
+     - Sample time of the first useful sample of the peak's PSS, at the
+       PSS rate's resolution
+   * - CELL
+     - N_ID2 always. N_ID (``3 N_ID1 + N_ID2``), SSB index and half-frame
+       bit once detected
+   * - HF_TIME
+     - Sample time of the first sample of the SSB's half frame, within
+       plus or minus 2 samples of the arrival through the channel's
+       power-weighted mean delay, once detected
+   * - FFO
+     - Frequency offset in NCO_FREQ units. Adding it to NCO_FREQ removes the
+       offset
+   * - RSRP, SINR
+     - SS-RSRP and SS-SINR of the candidate's SSB, once detected
+   * - METRIC
+     - ``M`` of the peak
+
+The symbol times of an SSB follow TS 38.213 section 4.1: with the half frame
+starting at ``T``, the first symbol of SSB ``i`` starts at symbol ``2, 8`` plus
+``14 j`` (case A and C) or ``4, 8, 16, 20`` plus ``28 j`` (case B) of the SSB
+spacing, counting the long CP of the first symbol of every half subframe.
+
+Connected mode
+~~~~~~~~~~~~~~
+
+With the grid running and SSB_SERV.EN set, the serving cell's SSB index INDEX
+is measured in its occasions: half frame HF of the frames whose number is a
+multiple of PERIOD / 10 ms, or every half frame when PERIOD is 5 ms. The
+serving cell is the cell of the grid, so its half frame starts at the grid's
+slot boundary of slot ``5 HF 2^MU`` of that frame (``MU`` the carrier's).
+Neighbour ``j`` (NBRj_CELL.EN) has its PSS NBRj_OFFSET sample pairs after the
+serving cell's, within plus or minus 1024.
+
+Per occasion the serving cell's four symbols are taken first. Its results are
+its SS-RSRP and SS-SINR, a phase and timing reference for tracking and, with a
+job that asks for it, its PBCH. Each neighbour's PSS and SSS are taken in
+rotation, as many as the FFT's SSB capacity allows, and give its SS-RSRP and
+SS-SINR. On every SHAREth occasion (SSB_SHARE, 0 for never) the next
+neighbour in rotation is taken ahead of the serving cell. A cell whose symbols
+were overwritten in the capture buffer before they were taken is reported
+skipped for that occasion. Each result goes to the MEAS registers of its cell
+with the sample time of its PSS, and sets SSB_MEAS, or SSB_SKIPPED when
+skipped. With SHARE not 0, every enabled neighbour is measured at least once
+in any ``4 SHARE`` consecutive occasions that the serving cell does not skip.
+
+The FFT takes SSB symbols between its main symbols: up to two per data symbol
+at 15 kHz, one at 30 kHz, and as many as needed in a slot without a job.
+
+PBCH output
+~~~~~~~~~~~
+
+A job with JOB_FLAGS.PBCH set sends the PBCH of the serving cell's occasion
+whose PSS lies in the job's slot, as three packets of kind 2, one per SSB
+symbol 1, 2 and 3. The PBCH REs are those of TS 38.211 section 7.4.3.1 without
+the PBCH DMRS (``k mod 4 = N_ID mod 4``). An RE's estimate ``h`` is the mean of
+the LS estimates at the three PBCH-DMRS REs of its RB in its symbol, and the
+packet's noise variance is ``3/2`` times the mean of the squared differences
+between those LS estimates and their RB's mean, over the symbol and both
+antennas.
+
+A packet waits in the SSB path's store until the control stream takes it. If
+the next PBCH symbol is ready before the previous packet has been sent, or the
+serving cell is skipped, the rest of the occasion's PBCH is dropped: an open
+packet ends with one abort beat, the remaining packets are not sent, and
+PBCH_DROP is set. A job whose slot holds no occasion, or whose PBCH was
+dropped, has finished its PBCH output.
+
+Carrier phase
+-------------
+
+NR restarts the carrier phase at the start of each symbol's useful part, so a
+receiver that downconverts with a free-running oscillator sees every symbol
+rotated by a phase that depends on the carrier frequency. The block
+accumulates CARRIER_PHASE over the sample stream from the hardware reset on,
+``theta(t) = CARRIER_PHASE * t mod 2^32`` for sample time ``t``, records
+``theta`` at the first sample after each symbol's CP, and rotates the symbol's
+REs by ``exp(+j 2 pi theta / 2^32)`` before equalization and before every DMRS
+or SSB phase comparison. With CARRIER_PHASE 0 nothing is rotated.
+
+Tracking
+--------
+
+Tracking keeps the block locked once the grid runs. A frequency loop of
+second order (frequency and drift) takes the CP correlation of every
+transformed symbol, the phase between DMRS symbols of one job with the same
+ports, and the PBCH-DMRS phase within one SSB of the serving cell. It never
+compares a phase across jobs or slots. It adds its frequency TRK_FREQ to
+NCO_FREQ at symbol boundaries, so the NCO phase stays continuous. A timing
+loop takes the phase slope of the DMRS and serving SSB estimates across
+subcarriers, keeps the sample-clock drift, issues slips of one sample as a
+SLIP write would, and keeps the fractional remainder. Every symbol's residual
+phase and timing are recorded, and each RE is rotated by the difference
+between its symbol's record and its DMRS symbol's record (common phase plus
+the subcarrier ramp of the timing difference) before equalization.
+
+Without a DMRS or SSB reference the loops hold their frequency and drift.
+After TRK_HOLD slots without one, TRACK_LOST is set and TRK_STATE.LOST reads
+1 until a reference arrives. A timing error beyond TRK_TLIMIT sets
+TIMING_UNLOCK, and slips continue at one per symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x300
+     - TRK_CTRL
+     - RW
+     - FREQ_EN (0), TIME_EN (1), PHASE_EN (2), frequency loop shifts KF_P
+       (11:8) and KF_I (15:12), timing loop shifts KT_P (19:16) and KT_I
+       (23:20). Reset value: shifts 4, 8, 4 and 8, enables 0
+   * - 0x304
+     - TRK_HOLD
+     - RW
+     - Hold-over limit (15:0) in slots. Reset value 20
+   * - 0x308
+     - TRK_TLIMIT
+     - RW
+     - Timing error limit (15:0) in 1/256 sample pairs. Reset value 1024
+   * - 0x310
+     - TRK_FREQ
+     - RO
+     - Frequency loop output in NCO_FREQ units, two's complement
+   * - 0x314
+     - TRK_DRIFT
+     - RO
+     - Frequency drift in NCO_FREQ units per slot, two's complement
+   * - 0x318
+     - TRK_TIME
+     - RO
+     - Timing error in 1/256 sample pairs, two's complement
+   * - 0x31C
+     - TRK_TDRIFT
+     - RO
+     - Sample-clock drift in 2^-16 sample pairs per symbol, two's complement
+   * - 0x320
+     - TRK_STATE
+     - RO
+     - HOLD (1), LOST (2), UNLOCK (3), slips issued by tracking (31:16,
+       wrapping)
 
 Registers
 ---------
@@ -538,9 +871,10 @@ programmed bank.
      - RW, banked
      - W (6:0), window advance into the CP, 0 to 64. Reset value 16
    * - 0x048
-     - NOISE_BIAS
+     - CARRIER_PHASE
      - RW, banked
-     - Noise bias (15:0), unsigned, 12 fractional bits. Reset value 0x1000
+     - Carrier frequency divided by 30.72 MHz, in turns per sample pair times
+       2^32, see `Carrier phase`_
    * - 0x050
      - GRID_TIME
      - RW
@@ -563,9 +897,9 @@ programmed bank.
      - RO
      - Active WINDOW
    * - 0x068
-     - NOISE_BIAS_ACT
+     - CARRIER_PHASE_ACT
      - RO
-     - Active NOISE_BIAS
+     - Active CARRIER_PHASE
    * - 0x080
      - ING_CTRL
      - RW
@@ -626,7 +960,7 @@ programmed bank.
    * - 0x104
      - JOB_FLAGS
      - RW
-     - PDSCH (0), PENDING (1), PBCH (2, no effect in this release)
+     - PDSCH (0), PENDING (1), PBCH (2)
    * - 0x108
      - JOB_SSB
      - RW
@@ -665,6 +999,103 @@ programmed bank.
      - ATT_ALLOC0 to ATT_RM1
      - RW
      - Attach window, the layout of 0x120 to 0x144
+   * - 0x1C0 to 0x1DC
+     - NBIAS0 to NBIAS7
+     - RW
+     - Noise bias (15:0) of coefficient set 0 to 7, unsigned, 12 fractional
+       bits. Reset value 0x1000
+   * - 0x200
+     - SSB_CFG
+     - RW
+     - MU (0), CASE (2:1, 0 A, 1 B, 2 C), L8 (3), SHIFT (31:16, two's
+       complement, 7.5 kHz steps)
+   * - 0x204
+     - SEARCH
+     - RW1S
+     - START (0) starts a search and reads 1 until it has ended
+   * - 0x208
+     - SEARCH_LEN
+     - RW
+     - Search window (23:0) in sample pairs. Reset value 61440 (2 ms)
+   * - 0x20C
+     - SEARCH_THRESH
+     - RW
+     - THRESH (15:0), PSS metric threshold, 16 fractional bits. SPACING
+       (23:16), PSS-rate samples. Reset value: THRESH 0x1800, SPACING 16
+   * - 0x210
+     - SEARCH_DET
+     - RW
+     - DET_THRESH (15:0), SSS correlation threshold, 16 fractional bits.
+       Reset value 0x4000
+   * - 0x214
+     - SSB_SERV
+     - RW
+     - N_ID (9:0), INDEX (18:16), HF (19), PERIOD (22:20, 0 to 5 for 5, 10,
+       20, 40, 80 and 160 ms), EN (31)
+   * - 0x218
+     - SSB_SHARE
+     - RW
+     - SHARE (3:0), neighbour priority on every SHAREth occasion, 0 for never
+   * - 0x220, 0x228, 0x230, 0x238
+     - NBR0_CELL to NBR3_CELL
+     - RW
+     - N_ID (9:0), EN (31)
+   * - 0x224, 0x22C, 0x234, 0x23C
+     - NBR0_OFFSET to NBR3_OFFSET
+     - RW
+     - PSS offset from the serving cell's (15:0), two's complement sample
+       pairs, plus or minus 1024
+   * - 0x240 + 0x20 n
+     - PEAKn_TIME
+     - RO
+     - Search result ``n`` (0 best to 3), see `Cell search`_: PSS sample time
+   * - 0x244 + 0x20 n
+     - PEAKn_CELL
+     - RO
+     - N_ID2 (1:0), SSB index (6:4), half-frame bit (7), N_ID (25:16), VALID
+       (30, a peak is present), DETECTED (31)
+   * - 0x248 + 0x20 n
+     - PEAKn_HF_TIME
+     - RO
+     - Half-frame start sample time, once detected
+   * - 0x24C + 0x20 n
+     - PEAKn_FFO
+     - RO
+     - Frequency offset in NCO_FREQ units, two's complement
+   * - 0x250 + 0x20 n
+     - PEAKn_RSRP
+     - RO
+     - SS-RSRP, unsigned, 8 fractional bits, saturated
+   * - 0x254 + 0x20 n
+     - PEAKn_SINR
+     - RO
+     - SS-SINR (15:0), unsigned linear ratio, 6 fractional bits, saturated
+   * - 0x258 + 0x20 n
+     - PEAKn_METRIC
+     - RO
+     - PSS metric ``M`` (15:0), 16 fractional bits, saturated
+   * - 0x300 to 0x33C
+     - tracking registers
+     - 
+     - See `Tracking`_
+   * - 0x400 + 0x10 c
+     - MEASc_TIME
+     - RO
+     - Cell ``c`` (0 serving, 1 to 4 neighbours 0 to 3): PSS sample time of
+       the last result
+   * - 0x404 + 0x10 c
+     - MEASc_RSRP
+     - RO
+     - SS-RSRP, format of PEAKn_RSRP
+   * - 0x408 + 0x10 c
+     - MEASc_SINR
+     - RO
+     - SS-SINR, format of PEAKn_SINR
+   * - 0x40C + 0x10 c
+     - MEASc_STATUS
+     - RO
+     - Results posted (15:0, wrapping), SKIPPED (16, the last occasion was
+       skipped), VALID (31)
 
 Writes to CARRIER with NRB 0 or above the largest carrier of its numerology, and
 to WINDOW above 64, are refused with PSLVERR.
@@ -672,9 +1103,9 @@ to WINDOW above 64, are refused with PSLVERR.
 Banked registers
 ~~~~~~~~~~~~~~~~
 
-CARRIER, WINDOW and NOISE_BIAS are written to a programmed bank. Setting
-CTRL.COMMIT copies WINDOW and NOISE_BIAS to the active bank at the first slot
-boundary after the commit, and CARRIER at the first subframe boundary (1 ms)
+CARRIER, CARRIER_PHASE and WINDOW are written to a programmed bank. Setting
+CTRL.COMMIT copies WINDOW to the active bank at the first slot boundary after
+the commit, and CARRIER and CARRIER_PHASE at the first subframe boundary (1 ms)
 after it. The copy takes the programmed values present at that boundary.
 STATE.CARRIER_PEND is high while the CARRIER copy waits, and CTRL.COMMIT reads
 1 until every copy is done. While the grid is not running, COMMIT copies the
@@ -728,6 +1159,24 @@ Events
    * - 11
      - GRID_STARTED
      - the grid starts
+   * - 12
+     - SEARCH_DONE
+     - a search has ended and its results are in the PEAK registers
+   * - 13
+     - SSB_MEAS
+     - a connected-mode result is posted to a MEAS register set
+   * - 14
+     - SSB_SKIPPED
+     - a cell's SSB symbols were overwritten before they were taken
+   * - 15
+     - PBCH_DROP
+     - PBCH output of an occasion is dropped
+   * - 16
+     - TRACK_LOST
+     - tracking has had no reference for TRK_HOLD slots
+   * - 17
+     - TIMING_UNLOCK
+     - the timing error exceeds TRK_TLIMIT
 
 An event raised in the same cycle as a write that clears it stays set.
 
@@ -744,18 +1193,21 @@ presented in the cycle after that second edge is taken.
 Setting CTRL.SOFT_RESET starts a soft reset. It clears the datapath, the job
 FIFO, both contexts, the status FIFO, the NCO phase, the DC estimates, the power
 statistics and INPUT_DROPS, and it stops the grid, which you must start again.
-It keeps every RW register, the active bank, EVENTS, the coefficient sets and
-the sample-time counter. A COMMIT pending at the soft reset is applied at once.
+It also ends a running search without SEARCH_DONE, clears the PEAK and MEAS
+results and the tracking loops, and drops PBCH output in progress. It keeps
+every RW register, the active bank, EVENTS, the coefficient sets and noise
+biases and the sample-time counter. A COMMIT pending at the soft reset is applied at once.
 Jobs queued or in flight post no status. During the soft reset no input pair is
 accepted (none is counted as dropped), and APB stays usable, except that
 JOB_PUSH, ATTACH and GRID_START are refused with PSLVERR (a refused ATTACH also
 sets ATTACH_REFUSED). Coefficient writes are stored, and a coefficient read
 waits until the soft reset ends.
 
-The data stream output finishes cleanly: a beat already presented stays until
-it is taken, and if a packet is open (beats of a job sent without TLAST), one
-closing beat with TLAST, the abort flag and that job's tag follows. The soft
-reset lasts at least eight cycles and ends once that is done. CTRL.SOFT_RESET
+Both stream outputs finish cleanly: a beat already presented stays until it is
+taken, and if a packet is open (beats sent without TLAST), one closing beat
+with TLAST, the abort flag and that packet's tag (and kind, on the control
+stream) follows. The soft reset lasts at least eight cycles and ends once both
+streams have done so. CTRL.SOFT_RESET
 reads 1 until it ends. A read of CTRL in the first cycle after the end returns
 0, and an input pair or a JOB_PUSH in that cycle is taken.
 
@@ -788,31 +1240,9 @@ Concurrent requests
        beat. No beat is cut.
    * - A slip request and a symbol start
      - Order free: the slip is taken at that symbol or the next one.
-
-Rules for units not yet built
------------------------------
-
-The following rules bind the units of later releases and are stated here so
-that firmware and tests can be planned.
-
-* Carrier phase. NR restarts the carrier phase at the start of each symbol's
-  useful part, so a receiver with a free-running oscillator sees a phase step
-  between symbols that depends on the carrier frequency. A carrier phase word
-  (the carrier frequency divided by 30.72 MHz, as a fraction of a turn per
-  sample) will be programmed with CARRIER. The block will accumulate it over
-  the sample stream, record its value at the end of each symbol's CP, and
-  rotate every symbol by the recorded phase before equalization and before any
-  DMRS or SSB phase comparison. The transmitter model applies the same phase.
-* PBCH drops. When PBCH output of an occasion is dropped or skipped, an open
-  PBCH packet is closed with one beat that has TLAST and the abort flag, and the
-  PBCH output counts as finished for the job's end.
-* SSB jobs in the FFT. An SSB job is started only when it will also finish,
-  readout included, before sample collection into its memory begins. The CP
-  gap before a symbol is not a starting point for a full SSB job.
-* Cell search. A peak with a better normalized metric replaces the candidate
-  under detection while the new peak's PSS is still in the capture buffer, and
-  detection restarts from it.
-* Neighbour measurement. On a programmed share of SSB occasions one neighbour's
-  PSS and SSS jobs take priority over the serving cell, rotating through the
-  neighbours, so that every neighbour is measured within a bounded number of
-  occasions.
+   * - A SLIP write and a tracking slip
+     - Both are added to the pending count.
+   * - SEARCH.START while a search runs
+     - No effect.
+   * - A write to NCO_FREQ and a tracking update
+     - Both apply. The increment is NCO_FREQ plus TRK_FREQ.

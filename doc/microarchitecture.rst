@@ -160,3 +160,88 @@ A user asks for ``words`` 24-bit words of the Gold sequence with
 ``c(start + 24*w + i)``. Requests are served one at a time in round-robin
 order, and the words come back on ``seq_out_*`` with the user's valid bit,
 ``seq_out_last`` on the last word.
+
+Two layers
+----------
+
+With two layers the chest adds ``h2`` (rx 0) and ``h3`` (rx 1) of layer 1 on
+``che_eq_h2`` and ``che_eq_h3``, in the format and exponent of ``h0`` and
+``h1``. It also hands over the noise covariance of the RE's RB group,
+``che_eq_r00`` and ``che_eq_r11`` (real, unsigned) and ``che_eq_r01``
+(complex), all with the exponent ``che_eq_nexp`` of ``che_eq_nvar``, which
+stays the one-layer noise variance ``(R00 + R11) / 2``. The equalizer reads
+the layer count from the context's descriptor. ``che_eq_dsym`` names the DMRS
+symbol whose estimate the RE uses, for the phase correction.
+
+The noise biases of the eight coefficient sets reach the chest as
+``ctl_nbias``, set ``s`` in bits ``[s*16 +: 16]``.
+
+SSB path
+--------
+
+PSS search takes the ingress samples (``ing_smp_*``) and the SSB settings from
+control: ``ctl_ssb_mu``, ``ctl_ssb_shift``, ``ctl_search_start`` (pulse),
+``ctl_search_len``, ``ctl_search_thresh``, ``ctl_search_spacing``. It writes
+one capture-buffer entry per SSB-rate sample and announces it with
+``pss_cap_wr`` (strobe), ``pss_cap_wr_addr`` (0 to 767, wrapping) and
+``pss_cap_wr_time``, the sample time that the entry stands for with the
+chain's delay removed. The FFT reads the buffer through ``fft_cap_rd_en`` and
+``fft_cap_rd_addr``; ``pss_cap_rd_data`` holds both antennas, antenna 0 in
+bits 19:0 as ``{Q[9:0], I[9:0]}``, one cycle later. The FFT is the only
+reader.
+
+Every peak that passes the threshold is offered to SSB detection with the
+strobe ``pss_cand_valid``, which cannot be refused: ``pss_cand_entry`` (the
+peak-list entry it occupies), ``pss_cand_time``, ``pss_cand_pos`` (capture
+address of the PSS's first useful sample), ``pss_cand_nid2``,
+``pss_cand_rot`` (the rotation per SSB-rate sample that removes the offset,
+in 2^-16 turns) and ``pss_cand_metric``. The peak list is read by control on
+``pss_peak_valid``, ``pss_peak_time``, ``pss_peak_nid2``, ``pss_peak_ffo``
+(NCO_FREQ units) and ``pss_peak_metric``, four entries packed entry-major.
+``pss_peak_new[e]`` pulses when entry ``e`` is written with a new peak, and
+detection drops any result it holds for that entry. ``pss_search_busy`` is
+high from the start until the window ends, and ``pss_search_end`` pulses at
+its end.
+
+SSB detection asks the FFT for one symbol at a time with
+``ssb_fft_req_valid``/``fft_ssb_req_ready``: ``ssb_fft_req_pos`` (capture
+address of the first useful sample), ``ssb_fft_req_rot`` and
+``ssb_fft_req_phase`` (rotation per sample and start phase, 2^-16 turns, the
+FFT multiplies sample ``n`` by ``exp(-j 2 pi (phase + n rot) / 2^16)``). A
+request is made no earlier than the cycle in which the symbol's last sample
+is written. The FFT takes the request into its one-entry queue at once when
+the queue is empty, starts it when it can also finish it before its memory is
+needed for collection, and copies the 256 samples before the entry at
+``pos`` is overwritten (768 entries later), or else drops it and pulses
+``fft_ssb_skip``. The result comes back without flow control on
+``fft_ssb_valid`` with ``fft_ssb_ant``, ``fft_ssb_sc`` (0 to 239, ascending,
+antenna 0 first), ``fft_ssb_data`` (12-bit I/Q), ``fft_ssb_exp`` (the
+antenna's block exponent) and ``fft_ssb_last`` on the last word of antenna 1.
+At most one word per cycle arrives.
+
+SSB detection uses sequence generator user 1 (``ssb_seq_*``) for the PBCH
+DMRS. It reads the job of the current slot from ``ctl_slot_job``,
+``ctl_slot_ctx`` and the context descriptors, and the grid from
+``sym_slot_start``, ``sym_frame``, ``sym_slot`` and ``sym_slot_time``. Its
+results go to control as packed buses (``ssb_res_*`` per peak entry,
+``ssb_meas_*`` per cell) with the event strobes ``ssb_search_done``,
+``ssb_meas_post``, ``ssb_skipped`` and ``ssb_pbch_drop``. For tracking it
+pulses ``ssb_trk_valid`` per serving occasion with the PBCH-DMRS phase
+product ``ssb_trk_phase`` and the subcarrier slope product ``ssb_trk_slope``.
+
+Control stream
+--------------
+
+The control-stream output stage ``rfl_buffers_cstream`` takes RE items from
+two sources with valid/ready handshakes: PBCH from SSB detection (``ssb_cs_*``)
+and PDCCH from the chest (``che_cs_*``). An item carries ``kind``, ``tag``,
+``ctx``, ``exp``, ``sym``, ``sc``, ``y0``, ``y1``, ``h0``, ``h1`` and
+``nvar``, with ``last`` on the packet's last RE, ``abort`` on a closing item
+that carries no RE, and ``final`` on the last packet of the job from that
+source. The stage turns each RE into two beats, switches source only after a
+packet's last beat, and pulses ``cs_final_done`` with ``cs_final_ctx`` and
+``cs_final_kind`` when the TLAST beat of a final packet is taken.
+``ssb_pbch_none`` with ``ssb_pbch_none_ctx`` tells control that a job with
+PBCH set has finished its PBCH output without a final packet.
+``cs_out_idle`` is high when no control packet is open; during a soft reset
+the stage first closes an open packet with one aborted beat.

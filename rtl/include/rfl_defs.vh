@@ -79,7 +79,45 @@ localparam integer RFL_BEAT_LAYER_LSB = 63;
 localparam integer RFL_TUSER_TAG_LSB = 0;
 localparam integer RFL_TUSER_ABORT_BIT = 8;
 localparam integer RFL_TUSER_KIND_LSB = 9;
+localparam integer RFL_TUSER_KIND_W = 2;
 localparam integer RFL_TUSER_EXP_LSB = 11;
+localparam integer RFL_TUSER_EXP_W = 5;
+
+// Control stream beats and packet kinds
+localparam integer RFL_CS_Y0_LSB = 0;
+localparam integer RFL_CS_Y1_LSB = 24;
+localparam integer RFL_CS_SYM_LSB = 48;
+localparam integer RFL_CS_SC_LSB = 52;
+localparam integer RFL_CS_NVAR_LSB = 48;
+localparam integer RFL_CS_NVAR_W = 15;
+localparam integer RFL_CS_SECOND_BIT = 63;
+localparam [1:0] RFL_CS_KIND_PDCCH0 = 2'd0;
+localparam [1:0] RFL_CS_KIND_PDCCH1 = 2'd1;
+localparam [1:0] RFL_CS_KIND_PBCH = 2'd2;
+
+// Two-layer channel and noise covariance to the equalizer
+localparam integer RFL_NLAYER = 2;
+localparam integer RFL_NCOV_W = 16;
+
+// SSB path
+localparam integer RFL_SSB_IQ_W = 10;
+localparam integer RFL_SSB_CPLX_W = 20;
+localparam integer RFL_CAP_DEPTH = 768;
+localparam integer RFL_CAP_AW = 10;
+localparam integer RFL_SSB_N = 256;
+localparam integer RFL_SSB_NSC = 240;
+localparam integer RFL_SSB_SC_W = 8;
+localparam integer RFL_SSB_ROT_W = 16;
+localparam integer RFL_NID_W = 10;
+localparam integer RFL_NID2_W = 2;
+localparam integer RFL_SSB_IDX_W = 3;
+localparam integer RFL_METRIC_W = 16;
+localparam integer RFL_RSRP_W = 32;
+localparam integer RFL_SSINR_W = 16;
+
+// Tracking records
+localparam integer RFL_TRK_PHASE_W = 16;
+localparam integer RFL_TRK_TIME_W = 16;
 
 // Job status codes
 localparam integer RFL_STAT_W = 4;

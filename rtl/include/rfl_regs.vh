@@ -20,6 +20,7 @@ localparam [11:0] RFL_REG_INPUT_DROPS = 12'h020;
 // Programmed bank
 localparam [11:0] RFL_REG_CARRIER = 12'h040;
 localparam [11:0] RFL_REG_WINDOW = 12'h044;
+localparam [11:0] RFL_REG_CARRIER_PHASE = 12'h048;
 localparam [11:0] RFL_REG_NOISE_BIAS = 12'h048;
 
 // Grid placement and slips
@@ -30,6 +31,7 @@ localparam [11:0] RFL_REG_SLIP = 12'h058;
 // Active bank, read only
 localparam [11:0] RFL_REG_CARRIER_ACT = 12'h060;
 localparam [11:0] RFL_REG_WINDOW_ACT = 12'h064;
+localparam [11:0] RFL_REG_CARRIER_PHASE_ACT = 12'h068;
 localparam [11:0] RFL_REG_NOISE_BIAS_ACT = 12'h068;
 
 // Ingress, applied at once
@@ -74,6 +76,55 @@ localparam [11:0] RFL_PD_RM0 = 12'h020;
 localparam [11:0] RFL_PD_RM1 = 12'h024;
 localparam integer RFL_PD_WORDS = 10;
 
+// Noise bias per coefficient set
+localparam [11:0] RFL_REG_NBIAS_BASE = 12'h1C0;
+localparam [31:0] RFL_NBIAS_RESET = 32'h0000_1000;
+
+// SSB path configuration
+localparam [11:0] RFL_REG_SSB_CFG = 12'h200;
+localparam [11:0] RFL_REG_SEARCH = 12'h204;
+localparam [11:0] RFL_REG_SEARCH_LEN = 12'h208;
+localparam [11:0] RFL_REG_SEARCH_THRESH = 12'h20C;
+localparam [11:0] RFL_REG_SEARCH_DET = 12'h210;
+localparam [11:0] RFL_REG_SSB_SERV = 12'h214;
+localparam [11:0] RFL_REG_SSB_SHARE = 12'h218;
+localparam [11:0] RFL_REG_NBR_BASE = 12'h220;
+localparam [11:0] RFL_NBR_STRIDE = 12'h008;
+localparam [11:0] RFL_NBR_CELL = 12'h000;
+localparam [11:0] RFL_NBR_OFFSET = 12'h004;
+localparam integer RFL_NNBR = 4;
+
+// Search results, one block per peak
+localparam [11:0] RFL_REG_PEAK_BASE = 12'h240;
+localparam [11:0] RFL_PEAK_STRIDE = 12'h020;
+localparam [11:0] RFL_PEAK_TIME = 12'h000;
+localparam [11:0] RFL_PEAK_CELL = 12'h004;
+localparam [11:0] RFL_PEAK_HF_TIME = 12'h008;
+localparam [11:0] RFL_PEAK_FFO = 12'h00C;
+localparam [11:0] RFL_PEAK_RSRP = 12'h010;
+localparam [11:0] RFL_PEAK_SINR = 12'h014;
+localparam [11:0] RFL_PEAK_METRIC = 12'h018;
+localparam integer RFL_NPEAK = 4;
+
+// Tracking
+localparam [11:0] RFL_REG_TRK_CTRL = 12'h300;
+localparam [11:0] RFL_REG_TRK_HOLD = 12'h304;
+localparam [11:0] RFL_REG_TRK_TLIMIT = 12'h308;
+localparam [11:0] RFL_REG_TRK_FREQ = 12'h310;
+localparam [11:0] RFL_REG_TRK_DRIFT = 12'h314;
+localparam [11:0] RFL_REG_TRK_TIME = 12'h318;
+localparam [11:0] RFL_REG_TRK_TDRIFT = 12'h31C;
+localparam [11:0] RFL_REG_TRK_STATE = 12'h320;
+
+// Connected-mode results, cell 0 serving, 1 to 4 neighbours
+localparam [11:0] RFL_REG_MEAS_BASE = 12'h400;
+localparam [11:0] RFL_MEAS_STRIDE = 12'h010;
+localparam [11:0] RFL_MEAS_TIME = 12'h000;
+localparam [11:0] RFL_MEAS_RSRP = 12'h004;
+localparam [11:0] RFL_MEAS_SINR = 12'h008;
+localparam [11:0] RFL_MEAS_STATUS = 12'h00C;
+localparam integer RFL_NMEAS = 5;
+
 // CTRL bits
 localparam integer RFL_CTRL_SOFT_RESET = 0;
 localparam integer RFL_CTRL_COMMIT = 1;
@@ -100,7 +151,13 @@ localparam integer RFL_EV_STATUS_POSTED = 8;
 localparam integer RFL_EV_STATUS_LOST = 9;
 localparam integer RFL_EV_POWER_READY = 10;
 localparam integer RFL_EV_GRID_STARTED = 11;
-localparam integer RFL_EV_N = 12;
+localparam integer RFL_EV_SEARCH_DONE = 12;
+localparam integer RFL_EV_SSB_MEAS = 13;
+localparam integer RFL_EV_SSB_SKIPPED = 14;
+localparam integer RFL_EV_PBCH_DROP = 15;
+localparam integer RFL_EV_TRACK_LOST = 16;
+localparam integer RFL_EV_TIMING_UNLOCK = 17;
+localparam integer RFL_EV_N = 18;
 
 // CARRIER fields
 localparam integer RFL_CARRIER_MU = 0;
@@ -160,3 +217,55 @@ localparam integer RFL_PDW_RIGHT_LSB = 8;
 localparam integer RFL_STATUS_TAG_LSB = 0;
 localparam integer RFL_STATUS_CODE_LSB = 8;
 localparam integer RFL_STATUS_VALID = 31;
+
+// SSB_CFG fields
+localparam integer RFL_SSBC_MU = 0;
+localparam integer RFL_SSBC_CASE_LSB = 1;
+localparam integer RFL_SSBC_L8 = 3;
+localparam integer RFL_SSBC_SHIFT_LSB = 16;
+
+// SEARCH bits and threshold fields
+localparam integer RFL_SEARCH_START = 0;
+localparam integer RFL_SRT_THRESH_LSB = 0;
+localparam integer RFL_SRT_SPACING_LSB = 16;
+localparam [31:0] RFL_SEARCH_LEN_RESET = 32'd61440;
+localparam [31:0] RFL_SEARCH_THRESH_RESET = 32'h0010_1800;
+localparam [31:0] RFL_SEARCH_DET_RESET = 32'h0000_4000;
+
+// SSB_SERV and NBRn_CELL fields
+localparam integer RFL_SERV_NID_LSB = 0;
+localparam integer RFL_SERV_INDEX_LSB = 16;
+localparam integer RFL_SERV_HF = 19;
+localparam integer RFL_SERV_PERIOD_LSB = 20;
+localparam integer RFL_SERV_EN = 31;
+localparam integer RFL_NBR_NID_LSB = 0;
+localparam integer RFL_NBR_EN = 31;
+
+// PEAKn_CELL fields
+localparam integer RFL_PKC_NID2_LSB = 0;
+localparam integer RFL_PKC_INDEX_LSB = 4;
+localparam integer RFL_PKC_HALF = 7;
+localparam integer RFL_PKC_NID_LSB = 16;
+localparam integer RFL_PKC_VALID = 30;
+localparam integer RFL_PKC_DETECTED = 31;
+
+// MEASc_STATUS fields
+localparam integer RFL_MST_COUNT_LSB = 0;
+localparam integer RFL_MST_SKIPPED = 16;
+localparam integer RFL_MST_VALID = 31;
+
+// TRK_CTRL fields and TRK_STATE bits
+localparam integer RFL_TRC_FREQ_EN = 0;
+localparam integer RFL_TRC_TIME_EN = 1;
+localparam integer RFL_TRC_PHASE_EN = 2;
+localparam integer RFL_TRC_KF_P_LSB = 8;
+localparam integer RFL_TRC_KF_I_LSB = 12;
+localparam integer RFL_TRC_KT_P_LSB = 16;
+localparam integer RFL_TRC_KT_I_LSB = 20;
+localparam [31:0] RFL_TRK_CTRL_RESET = 32'h0084_8400;
+localparam [31:0] RFL_TRK_HOLD_RESET = 32'd20;
+localparam [31:0] RFL_TRK_TLIMIT_RESET = 32'd1024;
+localparam integer RFL_TRS_HOLD = 1;
+localparam integer RFL_TRS_LOST = 2;
+localparam integer RFL_TRS_UNLOCK = 3;
+localparam integer RFL_TRS_SLIPS_LSB = 16;
