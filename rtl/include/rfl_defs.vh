@@ -115,6 +115,22 @@ localparam integer RFL_METRIC_W = 16;
 localparam integer RFL_RSRP_W = 32;
 localparam integer RFL_SSINR_W = 16;
 
+// SSB detection
+localparam integer RFL_NPEAK = 4;
+localparam integer RFL_PEAK_W = 2;
+localparam integer RFL_NNBR = 4;
+localparam integer RFL_NCELL = RFL_NNBR + 1;
+localparam integer RFL_NBR_OFF_W = 16;
+localparam integer RFL_SSB_PERIOD_W = 3;
+localparam integer RFL_SSB_SHARE_W = 4;
+localparam integer RFL_SSB_THRESH_W = 16;
+localparam integer RFL_MEAS_CNT_W = 16;
+localparam integer RFL_TRK_REF_W = 32;
+localparam integer RFL_SEQ_CINIT_W = 31;
+localparam integer RFL_SEQ_START_W = 17;
+localparam integer RFL_SEQ_WORDS_W = 7;
+localparam integer RFL_SEQ_WORD_W = 24;
+
 // Tracking records
 localparam integer RFL_TRK_PHASE_W = 16;
 localparam integer RFL_TRK_TIME_W = 16;
