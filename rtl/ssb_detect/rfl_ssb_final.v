@@ -1,0 +1,394 @@
+// SSB detection results: SSS test, timing, frequency, RSRP and SINR
+
+module rfl_ssb_final (
+    clk,
+    rst_n,
+    srst,
+    fin_sss,
+    fin_search,
+    fin_meas,
+    fin_coarse_take,
+    ctl_search_det,
+    ssb_mu,
+    ssb_case,
+    ssb_l8,
+    sss_best_corr,
+    sss_norm,
+    stats_pow,
+    stats_noise,
+    stats_slope_re,
+    stats_slope_im,
+    dm_best_i,
+    dm_best_a1_re,
+    dm_best_a1_im,
+    dm_best_a3_re,
+    dm_best_a3_im,
+    fin_sym3_ok,
+    fin_eref,
+    fin_t_win,
+    fin_rot,
+    fin_done,
+    fin_detected,
+    fin_index,
+    fin_half,
+    fin_hf_time,
+    fin_ffo,
+    fin_rsrp,
+    fin_sinr
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer SSS_W = 29;
+  localparam integer POW_W = 28;
+  localparam integer NOISE_W = 29;
+  localparam integer SLOPE_W = 30;
+  localparam integer ACC_W = 29;
+  localparam integer CORDIC_W = 32;
+  localparam integer DIV_NUM_W = 48;
+  localparam integer DIV_DEN_W = 32;
+  localparam integer ANG_W = 16;
+  localparam integer TAU_W = 20;
+  localparam integer PWR_W = 40;
+
+  // Window advance of 4 SSB samples into the CP, its phase at the coarse
+  // lag of 8 subcarriers and at the fine lag of 32 (A D / 256 turns)
+  localparam signed [ANG_W-1:0] COARSE_ADVANCE = 16'sd8192;
+  localparam signed [ANG_W-1:0] FINE_ADVANCE = -16'sd32768;
+  localparam signed [TAU_W-1:0] TAU_ADVANCE = 20'sd8192;
+
+  // 2^24 / 254 SSS REs; 2^24 / (6 * 250) second differences of the SSS,
+  // or 2^24 / (6 * 500) of the PSS and SSS
+  localparam [16:0] POW_SCALE = 17'd66052;
+  localparam [16:0] NOISE_SCALE_SSS = 17'd11185;
+  localparam [16:0] NOISE_SCALE_BOTH = 17'd5592;
+  // 64 * 2^16 / 548, the phase over two SSB symbols to NCO_FREQ units
+  localparam [12:0] FFO_SCALE = 13'd7654;
+
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_SSS_DIV = 4'd1;
+  localparam [STATE_W-1:0] ST_ANGLE = 4'd2;
+  localparam [STATE_W-1:0] ST_TIME = 4'd3;
+  localparam [STATE_W-1:0] ST_TIME2 = 4'd4;
+  localparam [STATE_W-1:0] ST_POWER = 4'd5;
+  localparam [STATE_W-1:0] ST_POWER2 = 4'd6;
+  localparam [STATE_W-1:0] ST_POWER3 = 4'd7;
+  localparam [STATE_W-1:0] ST_SINR = 4'd8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire fin_sss;
+  input wire fin_search;
+  input wire fin_meas;
+  input wire fin_coarse_take;
+  input wire [15:0] ctl_search_det;
+  input wire ssb_mu;
+  input wire [1:0] ssb_case;
+  input wire ssb_l8;
+  input wire signed [SSS_W-1:0] sss_best_corr;
+  input wire [SSS_W-1:0] sss_norm;
+  input wire [POW_W-1:0] stats_pow;
+  input wire [NOISE_W-1:0] stats_noise;
+  input wire signed [SLOPE_W-1:0] stats_slope_re;
+  input wire signed [SLOPE_W-1:0] stats_slope_im;
+  input wire [RFL_SSB_IDX_W-1:0] dm_best_i;
+  input wire signed [ACC_W-1:0] dm_best_a1_re;
+  input wire signed [ACC_W-1:0] dm_best_a1_im;
+  input wire signed [ACC_W-1:0] dm_best_a3_re;
+  input wire signed [ACC_W-1:0] dm_best_a3_im;
+  input wire fin_sym3_ok;
+  input wire [RFL_EXP_W-1:0] fin_eref;
+  input wire [RFL_TIME_W-1:0] fin_t_win;
+  input wire [RFL_SSB_ROT_W-1:0] fin_rot;
+  output reg fin_done;
+  output reg fin_detected;
+  output reg [RFL_SSB_IDX_W-1:0] fin_index;
+  output reg fin_half;
+  output reg [RFL_TIME_W-1:0] fin_hf_time;
+  output reg [RFL_TIME_W-1:0] fin_ffo;
+  output reg [RFL_RSRP_W-1:0] fin_rsrp;
+  output reg [RFL_SSINR_W-1:0] fin_sinr;
+
+  reg [STATE_W-1:0] fin_state;
+  reg fin_full;
+  reg [1:0] fin_angle_idx;
+  reg fin_angle_busy;
+  reg signed [SLOPE_W-1:0] coarse_re;
+  reg signed [SLOPE_W-1:0] coarse_im;
+  reg signed [ANG_W-1:0] ang_coarse;
+  reg signed [ANG_W-1:0] ang_fine;
+  reg signed [ANG_W-1:0] ang_sym1;
+  reg signed [ANG_W-1:0] ang_sym3;
+
+  // Shared serial units
+  reg div_start;
+  reg [DIV_NUM_W-1:0] div_num;
+  reg [DIV_DEN_W-1:0] div_den;
+  wire div_done;
+  wire [RFL_SSINR_W-1:0] div_quot;
+
+  rfl_ssb_div #(
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(DIV_DEN_W),
+      .Q_W  (RFL_SSINR_W)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .srst     (srst),
+      .div_start(div_start),
+      .div_num  (div_num),
+      .div_den  (div_den),
+      .div_done (div_done),
+      .div_quot (div_quot)
+  );
+
+  reg cordic_start;
+  reg signed [CORDIC_W-1:0] cordic_x;
+  reg signed [CORDIC_W-1:0] cordic_y;
+  wire cordic_done;
+  wire signed [ANG_W-1:0] cordic_angle;
+
+  rfl_ssb_cordic #(
+      .IN_W(CORDIC_W)
+  ) u_cordic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .cordic_start(cordic_start),
+      .cordic_x    (cordic_x),
+      .cordic_y    (cordic_y),
+      .cordic_done (cordic_done),
+      .cordic_angle(cordic_angle)
+  );
+
+  // Operands of the four angles: coarse slope, fine slope, symbol 1, symbol 3
+  always @(*) begin
+    case (fin_angle_idx)
+      2'd0: begin
+        cordic_x = {{(CORDIC_W - SLOPE_W) {coarse_re[SLOPE_W-1]}}, coarse_re};
+        cordic_y = {{(CORDIC_W - SLOPE_W) {coarse_im[SLOPE_W-1]}}, coarse_im};
+      end
+      2'd1: begin
+        cordic_x = {{(CORDIC_W - SLOPE_W) {stats_slope_re[SLOPE_W-1]}}, stats_slope_re};
+        cordic_y = {{(CORDIC_W - SLOPE_W) {stats_slope_im[SLOPE_W-1]}}, stats_slope_im};
+      end
+      2'd2: begin
+        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a1_re[ACC_W-1]}}, dm_best_a1_re};
+        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a1_im[ACC_W-1]}}, dm_best_a1_im};
+      end
+      default: begin
+        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a3_re[ACC_W-1]}}, dm_best_a3_re};
+        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a3_im[ACC_W-1]}}, dm_best_a3_im};
+      end
+    endcase
+  end
+
+  // Timing in 2^-11 SSB samples, ambiguity of the fine lag resolved by the
+  // coarse one
+  wire signed [ANG_W-1:0] res_coarse = ang_coarse - COARSE_ADVANCE;
+  wire signed [ANG_W-1:0] res_fine = ang_fine - FINE_ADVANCE;
+  wire signed [TAU_W-1:0] res_fine_q = {{(TAU_W - ANG_W + 2) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:2]};
+  wire signed [TAU_W-1:0] tau_diff = {{(TAU_W - ANG_W) {res_coarse[ANG_W-1]}}, res_coarse} -
+      res_fine_q + 20'sd8192;
+  wire signed [TAU_W-1:0] tau_wrap = {{14{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:14]};
+  wire signed [TAU_W-1:0] tau_units = TAU_ADVANCE + res_fine_q + {tau_wrap[TAU_W-15:0], 14'b0};
+  reg signed [TAU_W-1:0] tau_reg;
+
+  // Rounded to 30.72 Msps samples, 8 per SSB sample at 15 kHz and 4 at 30 kHz
+  wire signed [TAU_W-1:0] tau_round = ssb_mu ? tau_reg + 20'sd256 : tau_reg + 20'sd128;
+  wire signed [TAU_W-1:0] tau_full = ssb_mu ? (tau_round >>> 9) : (tau_round >>> 8);
+
+  // SSB start symbol within the half frame, TS 38.213 section 4.1
+  function [5:0] ssb_start_symbol;
+    input [1:0] pattern;
+    input [2:0] index;
+    begin
+      if (pattern == 2'd1) begin
+        case (index)
+          3'd0: ssb_start_symbol = 6'd4;
+          3'd1: ssb_start_symbol = 6'd8;
+          3'd2: ssb_start_symbol = 6'd16;
+          3'd3: ssb_start_symbol = 6'd20;
+          3'd4: ssb_start_symbol = 6'd32;
+          3'd5: ssb_start_symbol = 6'd36;
+          3'd6: ssb_start_symbol = 6'd44;
+          default: ssb_start_symbol = 6'd48;
+        endcase
+      end else begin
+        case (index)
+          3'd0: ssb_start_symbol = 6'd2;
+          3'd1: ssb_start_symbol = 6'd8;
+          3'd2: ssb_start_symbol = 6'd16;
+          3'd3: ssb_start_symbol = 6'd22;
+          3'd4: ssb_start_symbol = 6'd30;
+          3'd5: ssb_start_symbol = 6'd36;
+          3'd6: ssb_start_symbol = 6'd44;
+          default: ssb_start_symbol = 6'd50;
+        endcase
+      end
+    end
+  endfunction
+
+  // Long CPs before the start symbol: one per 0.5 ms, so index + 1 for
+  // case A and index / 2 + 1 at 30 kHz
+  wire [RFL_SSB_IDX_W-1:0] res_index = ssb_l8 ? dm_best_i : {1'b0, dm_best_i[1:0]};
+  wire [5:0] start_sym = ssb_start_symbol(ssb_case, res_index);
+  wire [3:0] long_cps = ssb_mu ? {2'b0, res_index[2:1]} + 4'd1 : {1'b0, res_index} + 4'd1;
+
+  // Samples from the half-frame start to the PSS's first useful sample
+  wire [RFL_TIME_W-1:0] pss_offset = ssb_mu ?
+      {26'd0, start_sym} * 32'd1096 + {24'd0, long_cps, 4'd0} + 32'd72 :
+      {26'd0, start_sym} * 32'd2192 + {24'd0, long_cps, 4'd0} + 32'd144;
+
+  // Frequency offset in NCO_FREQ units
+  wire signed [ANG_W-1:0] ffo_phase = fin_sym3_ok ? ang_sym3 - ang_sym1 : {ANG_W{1'b0}};
+  wire signed [RFL_TIME_W-1:0] ffo_refine_wide = ffo_phase * $signed({1'b0, FFO_SCALE});
+  wire signed [RFL_TIME_W-1:0] ffo_refine = ssb_mu ? (ffo_refine_wide >>> 8) :
+      (ffo_refine_wide >>> 9);
+  wire signed [RFL_TIME_W-1:0] ffo_rot = ssb_mu ? {{2{fin_rot[15]}}, fin_rot, 14'b0} :
+      {{3{fin_rot[15]}}, fin_rot, 13'b0};
+
+  // Signal and noise per RE with 8 fractional bits, internal units
+  reg [PWR_W-1:0] pow8;
+  reg [PWR_W-1:0] noise8;
+  reg [PWR_W-1:0] signal8;
+  wire [PWR_W+16:0] pow_wide = stats_pow * POW_SCALE;
+  wire [PWR_W+16:0] noise_wide = stats_noise * (fin_full ? NOISE_SCALE_SSS : NOISE_SCALE_BOTH);
+
+  // RSRP register value S 2^(2 eref + 6) / 2^8, saturated
+  wire [5:0] rsrp_shift = {1'b0, fin_eref, 1'b0};
+  wire [PWR_W+31:0] rsrp_wide = {32'd0, signal8} << rsrp_shift;
+  wire [PWR_W+31:0] rsrp_scaled = rsrp_wide >> 2;
+  wire rsrp_over = (rsrp_scaled[PWR_W+31:RFL_RSRP_W] != 0);
+
+  wire [SSS_W+15:0] sss_num = sss_best_corr[SSS_W-1] ? {(SSS_W + 16) {1'b0}} :
+      {sss_best_corr, 16'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_state <= ST_IDLE;
+      fin_full <= 1'b0;
+      fin_angle_idx <= 2'd0;
+      fin_angle_busy <= 1'b0;
+      fin_done <= 1'b0;
+      div_start <= 1'b0;
+      cordic_start <= 1'b0;
+      fin_detected <= 1'b0;
+    end else if (srst) begin
+      fin_state <= ST_IDLE;
+      fin_full <= 1'b0;
+      fin_angle_idx <= 2'd0;
+      fin_angle_busy <= 1'b0;
+      fin_done <= 1'b0;
+      div_start <= 1'b0;
+      cordic_start <= 1'b0;
+      fin_detected <= 1'b0;
+    end else begin
+      fin_done <= 1'b0;
+      div_start <= 1'b0;
+      cordic_start <= 1'b0;
+      case (fin_state)
+        ST_IDLE: begin
+          if (fin_sss) begin
+            fin_state <= ST_SSS_DIV;
+            div_start <= 1'b1;
+          end else if (fin_search) begin
+            fin_state <= ST_ANGLE;
+            fin_full <= 1'b1;
+            fin_angle_idx <= 2'd0;
+            fin_angle_busy <= 1'b0;
+          end else if (fin_meas) begin
+            fin_state <= ST_POWER;
+            fin_full <= 1'b0;
+          end
+        end
+        ST_SSS_DIV: begin
+          if (div_done) begin
+            fin_detected <= !sss_best_corr[SSS_W-1] && (div_quot >= ctl_search_det);
+            fin_state <= ST_IDLE;
+            fin_done <= 1'b1;
+          end
+        end
+        ST_ANGLE: begin
+          if (!fin_angle_busy) begin
+            cordic_start <= 1'b1;
+            fin_angle_busy <= 1'b1;
+          end else if (cordic_done) begin
+            fin_angle_busy <= 1'b0;
+            fin_angle_idx <= fin_angle_idx + 1'b1;
+            if (fin_angle_idx == 2'd3) begin
+              fin_state <= ST_TIME;
+            end
+          end
+        end
+        ST_TIME: fin_state <= ST_TIME2;
+        ST_TIME2: fin_state <= ST_POWER;
+        ST_POWER: fin_state <= ST_POWER2;
+        ST_POWER2: fin_state <= ST_POWER3;
+        ST_POWER3: begin
+          fin_state <= ST_SINR;
+          div_start <= 1'b1;
+        end
+        ST_SINR: begin
+          if (div_done) begin
+            fin_state <= ST_IDLE;
+            fin_done <= 1'b1;
+          end
+        end
+        default: fin_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Result arithmetic
+  always @(posedge clk) begin
+    if (fin_coarse_take) begin
+      coarse_re <= stats_slope_re;
+      coarse_im <= stats_slope_im;
+    end
+    if ((fin_state == ST_ANGLE) && cordic_done) begin
+      case (fin_angle_idx)
+        2'd0: ang_coarse <= cordic_angle;
+        2'd1: ang_fine <= cordic_angle;
+        2'd2: ang_sym1 <= cordic_angle;
+        default: ang_sym3 <= cordic_angle;
+      endcase
+    end
+    if (fin_state == ST_TIME) begin
+      tau_reg <= tau_units;
+      fin_index <= res_index;
+      fin_half <= !ssb_l8 && dm_best_i[2];
+      fin_ffo <= ffo_rot + ffo_refine;
+    end
+    if (fin_state == ST_TIME2) begin
+      fin_hf_time <= fin_t_win + {{(RFL_TIME_W - TAU_W) {tau_full[TAU_W-1]}}, tau_full} -
+          pss_offset;
+    end
+    if (fin_state == ST_POWER) begin
+      pow8 <= pow_wide[PWR_W+15:16];
+      noise8 <= noise_wide[PWR_W+15:16];
+    end
+    if (fin_state == ST_POWER2) begin
+      signal8 <= (pow8 > noise8) ? pow8 - noise8 : {PWR_W{1'b0}};
+    end
+    if (fin_state == ST_POWER3) begin
+      fin_rsrp <= rsrp_over ? {RFL_RSRP_W{1'b1}} : rsrp_scaled[RFL_RSRP_W-1:0];
+    end
+    if ((fin_state == ST_SINR) && div_done) begin
+      fin_sinr <= div_quot;
+    end
+  end
+
+  always @(*) begin
+    if (fin_state == ST_SSS_DIV) begin
+      div_num = {{(DIV_NUM_W - SSS_W - 16) {1'b0}}, sss_num};
+      div_den = {{(DIV_DEN_W - SSS_W) {1'b0}}, sss_norm};
+    end else begin
+      div_num = {2'b0, signal8, 6'd0};
+      div_den = noise8[DIV_DEN_W-1:0];
+    end
+  end
+
+endmodule

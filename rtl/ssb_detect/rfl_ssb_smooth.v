@@ -1,0 +1,195 @@
+// In-place smoothing of a stored channel reference
+
+module rfl_ssb_smooth (
+    clk,
+    rst_n,
+    srst,
+    sm_start,
+    sm_sign,
+    sm_m0,
+    sm_m1,
+    sm_busy,
+    sm_ren,
+    sm_raddr,
+    sm_rdata,
+    sm_wen,
+    sm_waddr,
+    sm_wdata
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer IQ_W = RFL_SSB_IQ_W;
+  localparam integer TAPS = 7;
+  localparam integer HALF = 3;
+  localparam integer SUM_W = IQ_W + 3;
+  localparam [7:0] STEP_LAST = 8'd129;
+  localparam [6:0] N_LAST = 7'd126;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire sm_start;
+  input wire sm_sign;
+  input wire [6:0] sm_m0;
+  input wire [6:0] sm_m1;
+  output wire sm_busy;
+  output wire sm_ren;
+  output wire [7:0] sm_raddr;
+  input wire [RFL_SSB_CPLX_W-1:0] sm_rdata;
+  output reg sm_wen;
+  output reg [7:0] sm_waddr;
+  output reg [RFL_SSB_CPLX_W-1:0] sm_wdata;
+
+  // Steps 0 to 129 per antenna: 127 reads, then three more to write the
+  // last centres
+  reg sm_run;
+  reg sm_ant;
+  reg [7:0] sm_step;
+  wire [6:0] sm_n = sm_step[6:0];
+  wire sm_read = sm_run && (sm_step <= {1'b0, N_LAST});
+  assign sm_ren   = sm_read;
+  assign sm_raddr = {sm_ant, sm_n};
+
+  wire x0_bit;
+  wire x1_bit;
+
+  rfl_ssb_mseq #(
+      .KIND(1)
+  ) u_x0_seq (
+      .mseq_n    (sm_n),
+      .mseq_shift(sm_m0),
+      .mseq_bit  (x0_bit)
+  );
+
+  rfl_ssb_mseq #(
+      .KIND(2)
+  ) u_x1_seq (
+      .mseq_n    (sm_n),
+      .mseq_shift(sm_m1),
+      .mseq_bit  (x1_bit)
+  );
+
+  // Stage 1: word read, sign of d pending
+  reg s1_valid;
+  reg s1_step;
+  reg s1_neg;
+  reg s1_ant;
+  reg [6:0] s1_center;
+  reg s1_write;
+
+  // Window of the last seven references of the antenna, newest first
+  reg [RFL_SSB_CPLX_W-1:0] win[0:TAPS-1];
+
+  function [RFL_SSB_CPLX_W-1:0] neg_iq;
+    input [RFL_SSB_CPLX_W-1:0] value;
+    reg [IQ_W-1:0] re;
+    reg [IQ_W-1:0] im;
+    begin
+      re = (value[IQ_W-1:0] == 10'h200) ? 10'h1FF : -value[IQ_W-1:0];
+      im = (value[RFL_SSB_CPLX_W-1:IQ_W] == 10'h200) ? 10'h1FF : -value[RFL_SSB_CPLX_W-1:IQ_W];
+      neg_iq = {im, re};
+    end
+  endfunction
+
+  wire [RFL_SSB_CPLX_W-1:0] s1_word = s1_neg ? neg_iq(sm_rdata) : sm_rdata;
+
+  // Stage 2: partial sums; stage 3: total, scaled by 1/8
+  reg s2_write;
+  reg s2_full;
+  reg [7:0] s2_addr;
+  reg [RFL_SSB_CPLX_W-1:0] s2_center;
+  reg signed [SUM_W-1:0] s2_re[0:3];
+  reg signed [SUM_W-1:0] s2_im[0:3];
+
+  function signed [SUM_W-1:0] ext_re;
+    input [RFL_SSB_CPLX_W-1:0] value;
+    begin
+      ext_re = {{(SUM_W - IQ_W) {value[IQ_W-1]}}, value[IQ_W-1:0]};
+    end
+  endfunction
+
+  function signed [SUM_W-1:0] ext_im;
+    input [RFL_SSB_CPLX_W-1:0] value;
+    begin
+      ext_im = {{(SUM_W - IQ_W) {value[RFL_SSB_CPLX_W-1]}}, value[RFL_SSB_CPLX_W-1:IQ_W]};
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] tot_re = s2_re[0] + s2_re[1] + s2_re[2] + s2_re[3] + 13'sd4;
+  wire signed [SUM_W-1:0] tot_im = s2_im[0] + s2_im[1] + s2_im[2] + s2_im[3] + 13'sd4;
+
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sm_run   <= 1'b0;
+      sm_ant   <= 1'b0;
+      sm_step  <= 8'd0;
+      s1_valid <= 1'b0;
+      s1_write <= 1'b0;
+      s2_write <= 1'b0;
+      sm_wen   <= 1'b0;
+    end else if (srst) begin
+      sm_run   <= 1'b0;
+      sm_ant   <= 1'b0;
+      sm_step  <= 8'd0;
+      s1_valid <= 1'b0;
+      s1_write <= 1'b0;
+      s2_write <= 1'b0;
+      sm_wen   <= 1'b0;
+    end else begin
+      if (sm_start && !sm_run) begin
+        sm_run  <= 1'b1;
+        sm_ant  <= 1'b0;
+        sm_step <= 8'd0;
+      end else if (sm_run) begin
+        if (sm_step == STEP_LAST) begin
+          sm_step <= 8'd0;
+          sm_ant  <= 1'b1;
+          sm_run  <= !sm_ant;
+        end else begin
+          sm_step <= sm_step + 1'b1;
+        end
+      end
+      s1_valid <= sm_read;
+      s1_write <= sm_run && (sm_step >= 8'd3);
+      s2_write <= s1_write;
+      sm_wen   <= s2_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_step <= (sm_step == 8'd0);
+    s1_neg <= sm_sign && (x0_bit ^ x1_bit);
+    s1_ant <= sm_ant;
+    s1_center <= sm_step[6:0] - 7'd3;
+
+    // Shift the window on every step; flush steps shift in zero
+    if (s1_valid || s1_write) begin
+      win[0] <= s1_valid ? s1_word : {RFL_SSB_CPLX_W{1'b0}};
+      for (t = 1; t < TAPS; t = t + 1) begin
+        win[t] <= win[t-1];
+      end
+    end
+
+    // The window is full for centres 3 to 123; the edges keep their value
+    s2_full   <= (s1_center >= 7'd3) && (s1_center <= 7'd123);
+    s2_addr   <= {s1_ant, s1_center};
+    s2_center <= win[HALF-1];
+    s2_re[0]  <= ext_re(s1_word) + ext_re(win[0]);
+    s2_re[1]  <= ext_re(win[1]) + ext_re(win[2]);
+    s2_re[2]  <= ext_re(win[3]) + ext_re(win[4]);
+    s2_re[3]  <= ext_re(win[5]);
+    s2_im[0]  <= ext_im(s1_word) + ext_im(win[0]);
+    s2_im[1]  <= ext_im(win[1]) + ext_im(win[2]);
+    s2_im[2]  <= ext_im(win[3]) + ext_im(win[4]);
+    s2_im[3]  <= ext_im(win[5]);
+
+    sm_waddr  <= s2_addr;
+    sm_wdata  <= s2_full ? {tot_im[SUM_W-1:3], tot_re[SUM_W-1:3]} : s2_center;
+  end
+
+  assign sm_busy = sm_run || s1_valid || s1_write || s2_write || sm_wen;
+
+endmodule

@@ -1,0 +1,290 @@
+// SSB channel power, noise and phase slope
+
+module rfl_ssb_stats #(
+    parameter integer NCELL  = 5,
+    parameter integer CELL_W = 3
+) (
+    clk,
+    rst_n,
+    srst,
+    s_valid,
+    s_cell,
+    s_first,
+    s_h,
+    s_pow,
+    s_noise,
+    s_slope,
+    s_lag_fine,
+    stats_clear,
+    stats_clear_cell,
+    stats_clear_slope,
+    stats_busy,
+    stats_pow,
+    stats_noise,
+    stats_slope_re,
+    stats_slope_im
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer IQ_W = RFL_SSB_IQ_W;
+  localparam integer PROD_W = 2 * IQ_W;
+  localparam integer POW_W = 28;
+  localparam integer NOISE_W = 29;
+  localparam integer SLOPE_W = 30;
+  localparam integer LINE_DEPTH = 32;
+  localparam integer LINE_AW = 5;
+  localparam integer N_W = 7;
+  localparam integer DIFF_W = IQ_W + 2;
+  localparam [N_W-1:0] LAG_FINE = 7'd32;
+  localparam [N_W-1:0] LAG_COARSE = 7'd8;
+  localparam signed [DIFF_W-1:0] DIFF_MAX = 12'sd511;
+  localparam signed [DIFF_W-1:0] DIFF_MIN = -12'sd512;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire s_valid;
+  input wire [CELL_W-1:0] s_cell;
+  input wire s_first;
+  input wire [RFL_SSB_CPLX_W-1:0] s_h;
+  input wire s_pow;
+  input wire s_noise;
+  input wire s_slope;
+  input wire s_lag_fine;
+  input wire stats_clear;
+  input wire [CELL_W-1:0] stats_clear_cell;
+  input wire stats_clear_slope;
+  output wire stats_busy;
+  output wire [NCELL*POW_W-1:0] stats_pow;
+  output wire [NCELL*NOISE_W-1:0] stats_noise;
+  output reg signed [SLOPE_W-1:0] stats_slope_re;
+  output reg signed [SLOPE_W-1:0] stats_slope_im;
+
+  // Stage 1: neighbours, second difference and delay-line read
+  reg [N_W-1:0] in_n;
+  reg [RFL_SSB_CPLX_W-1:0] h_prev1;
+  reg [RFL_SSB_CPLX_W-1:0] h_prev2;
+  wire [N_W-1:0] cur_n = s_first ? {N_W{1'b0}} : in_n;
+  wire [N_W-1:0] cur_lag = s_lag_fine ? LAG_FINE : LAG_COARSE;
+  wire [N_W-1:0] cur_back = cur_n - cur_lag;
+
+  function [IQ_W-1:0] second_diff;
+    input [IQ_W-1:0] older;
+    input [IQ_W-1:0] middle;
+    input [IQ_W-1:0] newer;
+    reg signed [DIFF_W-1:0] value;
+    begin
+      value = $signed({{2{older[IQ_W-1]}}, older}) - $signed({{1{middle[IQ_W-1]}}, middle, 1'b0}) +
+          $signed({{2{newer[IQ_W-1]}}, newer});
+      if (value > DIFF_MAX) begin
+        second_diff = DIFF_MAX[IQ_W-1:0];
+      end else if (value < DIFF_MIN) begin
+        second_diff = DIFF_MIN[IQ_W-1:0];
+      end else begin
+        second_diff = value[IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  reg p1_valid;
+  reg [CELL_W-1:0] p1_cell;
+  reg p1_pow;
+  reg p1_noise;
+  reg p1_slope;
+  reg [RFL_SSB_CPLX_W-1:0] p1_h;
+  reg [RFL_SSB_CPLX_W-1:0] p1_diff;
+
+  wire line_wen = s_valid;
+  wire line_ren = s_valid;
+  wire [RFL_SSB_CPLX_W-1:0] line_rdata;
+
+  rfl_ram_1r1w #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(RFL_SSB_CPLX_W),
+      .AW   (LINE_AW)
+  ) u_line (
+      .clk      (clk),
+      .ram_wen  (line_wen),
+      .ram_waddr(cur_n[LINE_AW-1:0]),
+      .ram_wdata(s_h),
+      .ram_ren  (line_ren),
+      .ram_raddr(cur_back[LINE_AW-1:0]),
+      .ram_rdata(line_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      in_n <= {N_W{1'b0}};
+    end else if (srst) begin
+      p1_valid <= 1'b0;
+      in_n <= {N_W{1'b0}};
+    end else begin
+      p1_valid <= s_valid;
+      if (s_valid) begin
+        in_n <= cur_n + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      h_prev1 <= s_h;
+      h_prev2 <= h_prev1;
+      p1_cell <= s_cell;
+      p1_pow <= s_pow;
+      p1_noise <= s_noise && (cur_n >= 7'd2);
+      p1_slope <= s_slope && (cur_n >= cur_lag);
+      p1_h <= s_h;
+      p1_diff <= {
+        second_diff(
+            h_prev2[RFL_SSB_CPLX_W-1:IQ_W],
+            h_prev1[RFL_SSB_CPLX_W-1:IQ_W],
+            s_h[RFL_SSB_CPLX_W-1:IQ_W]
+        ),
+        second_diff(h_prev2[IQ_W-1:0], h_prev1[IQ_W-1:0], s_h[IQ_W-1:0])
+      };
+    end
+  end
+
+  // Stage 2: products, registered
+  wire signed [IQ_W-1:0] p1_hi = p1_h[IQ_W-1:0];
+  wire signed [IQ_W-1:0] p1_hq = p1_h[RFL_SSB_CPLX_W-1:IQ_W];
+  wire signed [IQ_W-1:0] p1_di = p1_diff[IQ_W-1:0];
+  wire signed [IQ_W-1:0] p1_dq = p1_diff[RFL_SSB_CPLX_W-1:IQ_W];
+  wire signed [IQ_W-1:0] p1_li = line_rdata[IQ_W-1:0];
+  wire signed [IQ_W-1:0] p1_lq = line_rdata[RFL_SSB_CPLX_W-1:IQ_W];
+
+  reg p2_valid;
+  reg [CELL_W-1:0] p2_cell;
+  reg p2_pow;
+  reg p2_noise;
+  reg p2_slope;
+  reg signed [PROD_W-1:0] p2_pow_i;
+  reg signed [PROD_W-1:0] p2_pow_q;
+  reg signed [PROD_W-1:0] p2_diff_i;
+  reg signed [PROD_W-1:0] p2_diff_q;
+  reg signed [PROD_W-1:0] p2_ll;
+  reg signed [PROD_W-1:0] p2_qq;
+  reg signed [PROD_W-1:0] p2_ql;
+  reg signed [PROD_W-1:0] p2_lq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+    end else if (srst) begin
+      p2_valid <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid;
+    end
+  end
+
+  // The slope term is h(n-D) conj(h(n)), whose angle grows with a later
+  // arrival
+  always @(posedge clk) begin
+    if (p1_valid) begin
+      p2_cell <= p1_cell;
+      p2_pow <= p1_pow;
+      p2_noise <= p1_noise;
+      p2_slope <= p1_slope;
+      p2_pow_i <= p1_hi * p1_hi;
+      p2_pow_q <= p1_hq * p1_hq;
+      p2_diff_i <= p1_di * p1_di;
+      p2_diff_q <= p1_dq * p1_dq;
+      p2_ll <= p1_li * p1_hi;
+      p2_qq <= p1_lq * p1_hq;
+      p2_ql <= p1_lq * p1_hi;
+      p2_lq <= p1_li * p1_hq;
+    end
+  end
+
+  // Stage 3: sums, registered
+  reg p3_valid;
+  reg [CELL_W-1:0] p3_cell;
+  reg p3_pow;
+  reg p3_noise;
+  reg p3_slope;
+  reg [PROD_W:0] p3_pow_sum;
+  reg [PROD_W:0] p3_diff_sum;
+  reg signed [PROD_W:0] p3_re;
+  reg signed [PROD_W:0] p3_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid <= 1'b0;
+    end else if (srst) begin
+      p3_valid <= 1'b0;
+    end else begin
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid) begin
+      p3_cell <= p2_cell;
+      p3_pow <= p2_pow;
+      p3_noise <= p2_noise;
+      p3_slope <= p2_slope;
+      p3_pow_sum <= $unsigned(p2_pow_i) + $unsigned(p2_pow_q);
+      p3_diff_sum <= $unsigned(p2_diff_i) + $unsigned(p2_diff_q);
+      p3_re <= p2_ll + p2_qq;
+      p3_im <= p2_ql - p2_lq;
+    end
+  end
+
+  // Stage 4: per-cell sums
+  reg [POW_W-1:0] acc_pow[0:NCELL-1];
+  reg [NOISE_W-1:0] acc_noise[0:NCELL-1];
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NCELL; c = c + 1) begin
+        acc_pow[c]   <= {POW_W{1'b0}};
+        acc_noise[c] <= {NOISE_W{1'b0}};
+      end
+      stats_slope_re <= {SLOPE_W{1'b0}};
+      stats_slope_im <= {SLOPE_W{1'b0}};
+    end else if (srst) begin
+      for (c = 0; c < NCELL; c = c + 1) begin
+        acc_pow[c]   <= {POW_W{1'b0}};
+        acc_noise[c] <= {NOISE_W{1'b0}};
+      end
+      stats_slope_re <= {SLOPE_W{1'b0}};
+      stats_slope_im <= {SLOPE_W{1'b0}};
+    end else begin
+      for (c = 0; c < NCELL; c = c + 1) begin
+        if (stats_clear && (stats_clear_cell == c[CELL_W-1:0])) begin
+          acc_pow[c]   <= {POW_W{1'b0}};
+          acc_noise[c] <= {NOISE_W{1'b0}};
+        end else if (p3_valid && (p3_cell == c[CELL_W-1:0])) begin
+          if (p3_pow) begin
+            acc_pow[c] <= acc_pow[c] + p3_pow_sum;
+          end
+          if (p3_noise) begin
+            acc_noise[c] <= acc_noise[c] + p3_diff_sum;
+          end
+        end
+      end
+      if (stats_clear_slope) begin
+        stats_slope_re <= {SLOPE_W{1'b0}};
+        stats_slope_im <= {SLOPE_W{1'b0}};
+      end else if (p3_valid && p3_slope) begin
+        stats_slope_re <= stats_slope_re + p3_re;
+        stats_slope_im <= stats_slope_im + p3_im;
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NCELL; g = g + 1) begin : g_out
+      assign stats_pow[g*POW_W+:POW_W] = acc_pow[g];
+      assign stats_noise[g*NOISE_W+:NOISE_W] = acc_noise[g];
+    end
+  endgenerate
+
+  assign stats_busy = p1_valid || p2_valid || p3_valid;
+
+endmodule
