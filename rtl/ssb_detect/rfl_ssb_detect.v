@@ -455,6 +455,9 @@ module rfl_ssb_detect (
   );
 
   // Statistics passes over the stored PSS and SSS channels
+  // Subcarrier lag of the slope: 8 for the coarse pass, 32 at 15 kHz and 16
+  // at 30 kHz for the fine one
+  wire [5:0] pass_lag = (pass_kind != PASS_FINE) ? 6'd8 : ctl_ssb_mu ? 6'd16 : 6'd32;
   wire pass_active = (seq_state == ST_PASS);
   wire [6:0] pass_n = pass_step[6:0];
   wire pass_ant = pass_step[7];
@@ -523,7 +526,7 @@ module rfl_ssb_detect (
       .s_pow            (pass_kind == PASS_POWER),
       .s_noise          (pass_kind == PASS_POWER),
       .s_slope          (pass_kind != PASS_POWER),
-      .s_lag_fine       (pass_kind == PASS_FINE),
+      .s_lag            (pass_lag),
       .stats_clear      (stats_clear),
       .stats_clear_cell ({CELL_W{1'b0}}),
       .stats_clear_slope(stats_clear_slope),
@@ -980,7 +983,12 @@ module rfl_ssb_detect (
     end
   end
 
-  // RAM ports by phase
+  // RAM ports by phase: the search stores H0, then the symbol 3 centre
+  // DMRS REs in A, Y2 in B and Y1 in C
+  wire stream_a_wen = w_valid && w_band && ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
+  wire stream_b_wen = w_valid && w_band && (w_sym == 2'd2);
+  wire stream_c_wen = w_valid && w_band && (w_sym == 2'd1);
+
   always @(*) begin
     ram_a_wen   = 1'b0;
     ram_a_waddr = {RAM_AW{1'b0}};
@@ -999,21 +1007,13 @@ module rfl_ssb_detect (
     ram_c_raddr = {RAM_AW{1'b0}};
 
     // Stream writes
-    if (w_valid && w_band) begin
-      case (w_sym)
-        2'd0: begin
-          ram_a_wen   = 1'b1;
-          ram_a_waddr = {w_ant, w_n};
-          ram_a_wdata = w_pss_neg ? neg_iq(w_y) : w_y;
-        end
-        2'd1: ram_c_wen = 1'b1;
-        2'd2: ram_b_wen = 1'b1;
-        default: begin
-          ram_a_wen   = w_dm;
-          ram_a_waddr = {w_ant, 2'b00, w_n[6:2]};
-        end
-      endcase
+    if (stream_a_wen) begin
+      ram_a_wen   = 1'b1;
+      ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
+      ram_a_wdata = ((w_sym == 2'd0) && w_pss_neg) ? neg_iq(w_y) : w_y;
     end
+    ram_b_wen = stream_b_wen;
+    ram_c_wen = stream_c_wen;
 
     // In-place smoothing
     if (sm_wen) begin

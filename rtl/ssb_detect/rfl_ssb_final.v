@@ -52,9 +52,10 @@ module rfl_ssb_final (
   localparam integer PWR_W = 40;
 
   // Window advance of 4 SSB samples into the CP, its phase at the coarse
-  // lag of 8 subcarriers and at the fine lag of 32 (A D / 256 turns)
+  // lag of 8 subcarriers and at the fine lags of 32 and 16 (A D / 256 turns)
   localparam signed [ANG_W-1:0] COARSE_ADVANCE = 16'sd8192;
-  localparam signed [ANG_W-1:0] FINE_ADVANCE = -16'sd32768;
+  localparam signed [ANG_W-1:0] FINE_ADVANCE_15 = -16'sd32768;
+  localparam signed [ANG_W-1:0] FINE_ADVANCE_30 = 16'sd16384;
   localparam signed [TAU_W-1:0] TAU_ADVANCE = 20'sd8192;
 
   // 2^24 / 254 SSS REs; 2^24 / (6 * 250) second differences of the SSS,
@@ -87,17 +88,17 @@ module rfl_ssb_final (
   input wire ssb_mu;
   input wire [1:0] ssb_case;
   input wire ssb_l8;
-  input wire signed [SSS_W-1:0] sss_best_corr;
+  input wire [SSS_W-1:0] sss_best_corr;
   input wire [SSS_W-1:0] sss_norm;
   input wire [POW_W-1:0] stats_pow;
   input wire [NOISE_W-1:0] stats_noise;
-  input wire signed [SLOPE_W-1:0] stats_slope_re;
-  input wire signed [SLOPE_W-1:0] stats_slope_im;
+  input wire [SLOPE_W-1:0] stats_slope_re;
+  input wire [SLOPE_W-1:0] stats_slope_im;
   input wire [RFL_SSB_IDX_W-1:0] dm_best_i;
-  input wire signed [ACC_W-1:0] dm_best_a1_re;
-  input wire signed [ACC_W-1:0] dm_best_a1_im;
-  input wire signed [ACC_W-1:0] dm_best_a3_re;
-  input wire signed [ACC_W-1:0] dm_best_a3_im;
+  input wire [ACC_W-1:0] dm_best_a1_re;
+  input wire [ACC_W-1:0] dm_best_a1_im;
+  input wire [ACC_W-1:0] dm_best_a3_re;
+  input wire [ACC_W-1:0] dm_best_a3_im;
   input wire fin_sym3_ok;
   input wire [RFL_EXP_W-1:0] fin_eref;
   input wire [RFL_TIME_W-1:0] fin_t_win;
@@ -110,6 +111,15 @@ module rfl_ssb_final (
   output reg [RFL_TIME_W-1:0] fin_ffo;
   output reg [RFL_RSRP_W-1:0] fin_rsrp;
   output reg [RFL_SSINR_W-1:0] fin_sinr;
+
+  // Signed views of the sums
+  wire signed [SSS_W-1:0] sss_best_corr_s = sss_best_corr;
+  wire signed [SLOPE_W-1:0] stats_slope_re_s = stats_slope_re;
+  wire signed [SLOPE_W-1:0] stats_slope_im_s = stats_slope_im;
+  wire signed [ACC_W-1:0] dm_best_a1_re_s = dm_best_a1_re;
+  wire signed [ACC_W-1:0] dm_best_a1_im_s = dm_best_a1_im;
+  wire signed [ACC_W-1:0] dm_best_a3_re_s = dm_best_a3_re;
+  wire signed [ACC_W-1:0] dm_best_a3_im_s = dm_best_a3_im;
 
   reg [STATE_W-1:0] fin_state;
   reg fin_full;
@@ -171,16 +181,16 @@ module rfl_ssb_final (
         cordic_y = {{(CORDIC_W - SLOPE_W) {coarse_im[SLOPE_W-1]}}, coarse_im};
       end
       2'd1: begin
-        cordic_x = {{(CORDIC_W - SLOPE_W) {stats_slope_re[SLOPE_W-1]}}, stats_slope_re};
-        cordic_y = {{(CORDIC_W - SLOPE_W) {stats_slope_im[SLOPE_W-1]}}, stats_slope_im};
+        cordic_x = {{(CORDIC_W - SLOPE_W) {stats_slope_re_s[SLOPE_W-1]}}, stats_slope_re_s};
+        cordic_y = {{(CORDIC_W - SLOPE_W) {stats_slope_im_s[SLOPE_W-1]}}, stats_slope_im_s};
       end
       2'd2: begin
-        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a1_re[ACC_W-1]}}, dm_best_a1_re};
-        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a1_im[ACC_W-1]}}, dm_best_a1_im};
+        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a1_re_s[ACC_W-1]}}, dm_best_a1_re_s};
+        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a1_im_s[ACC_W-1]}}, dm_best_a1_im_s};
       end
       default: begin
-        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a3_re[ACC_W-1]}}, dm_best_a3_re};
-        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a3_im[ACC_W-1]}}, dm_best_a3_im};
+        cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a3_re_s[ACC_W-1]}}, dm_best_a3_re_s};
+        cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a3_im_s[ACC_W-1]}}, dm_best_a3_im_s};
       end
     endcase
   end
@@ -188,12 +198,19 @@ module rfl_ssb_final (
   // Timing in 2^-11 SSB samples, ambiguity of the fine lag resolved by the
   // coarse one
   wire signed [ANG_W-1:0] res_coarse = ang_coarse - COARSE_ADVANCE;
-  wire signed [ANG_W-1:0] res_fine = ang_fine - FINE_ADVANCE;
-  wire signed [TAU_W-1:0] res_fine_q = {{(TAU_W - ANG_W + 2) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:2]};
+  // The fine lag is 32 subcarriers at 15 kHz (8 SSB samples per turn) and
+  // 16 at 30 kHz (16 per turn)
+  wire signed [ANG_W-1:0] res_fine = ang_fine - (ssb_mu ? FINE_ADVANCE_30 : FINE_ADVANCE_15);
+  wire signed [TAU_W-1:0] res_fine_q = ssb_mu ?
+      {{(TAU_W - ANG_W + 1) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:1]} :
+      {{(TAU_W - ANG_W + 2) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:2]};
   wire signed [TAU_W-1:0] tau_diff = {{(TAU_W - ANG_W) {res_coarse[ANG_W-1]}}, res_coarse} -
-      res_fine_q + 20'sd8192;
-  wire signed [TAU_W-1:0] tau_wrap = {{14{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:14]};
-  wire signed [TAU_W-1:0] tau_units = TAU_ADVANCE + res_fine_q + {tau_wrap[TAU_W-15:0], 14'b0};
+      res_fine_q + (ssb_mu ? 20'sd16384 : 20'sd8192);
+  wire signed [TAU_W-1:0] tau_turns = ssb_mu ? {{15{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:15]} :
+      {{14{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:14]};
+  wire signed [TAU_W-1:0] tau_period = ssb_mu ? {tau_turns[TAU_W-16:0], 15'b0} :
+      {tau_turns[TAU_W-15:0], 14'b0};
+  wire signed [TAU_W-1:0] tau_units = TAU_ADVANCE + res_fine_q + tau_period;
   reg signed [TAU_W-1:0] tau_reg;
 
   // Rounded to 30.72 Msps samples, 8 per SSB sample at 15 kHz and 4 at 30 kHz
@@ -263,8 +280,8 @@ module rfl_ssb_final (
   wire [PWR_W+31:0] rsrp_scaled = rsrp_wide >> 2;
   wire rsrp_over = (rsrp_scaled[PWR_W+31:RFL_RSRP_W] != 0);
 
-  wire [SSS_W+15:0] sss_num = sss_best_corr[SSS_W-1] ? {(SSS_W + 16) {1'b0}} :
-      {sss_best_corr, 16'd0};
+  wire [SSS_W+15:0] sss_num = sss_best_corr_s[SSS_W-1] ? {(SSS_W + 16) {1'b0}} :
+      {sss_best_corr_s, 16'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,31 +318,31 @@ module rfl_ssb_final (
             fin_angle_busy <= 1'b0;
           end else if (fin_meas) begin
             fin_state <= ST_POWER;
-            fin_full <= 1'b0;
+            fin_full  <= 1'b0;
           end
         end
         ST_SSS_DIV: begin
           if (div_done) begin
-            fin_detected <= !sss_best_corr[SSS_W-1] && (div_quot >= ctl_search_det);
+            fin_detected <= !sss_best_corr_s[SSS_W-1] && (div_quot >= ctl_search_det);
             fin_state <= ST_IDLE;
             fin_done <= 1'b1;
           end
         end
         ST_ANGLE: begin
           if (!fin_angle_busy) begin
-            cordic_start <= 1'b1;
+            cordic_start   <= 1'b1;
             fin_angle_busy <= 1'b1;
           end else if (cordic_done) begin
             fin_angle_busy <= 1'b0;
-            fin_angle_idx <= fin_angle_idx + 1'b1;
+            fin_angle_idx  <= fin_angle_idx + 1'b1;
             if (fin_angle_idx == 2'd3) begin
               fin_state <= ST_TIME;
             end
           end
         end
-        ST_TIME: fin_state <= ST_TIME2;
-        ST_TIME2: fin_state <= ST_POWER;
-        ST_POWER: fin_state <= ST_POWER2;
+        ST_TIME:   fin_state <= ST_TIME2;
+        ST_TIME2:  fin_state <= ST_POWER;
+        ST_POWER:  fin_state <= ST_POWER2;
         ST_POWER2: fin_state <= ST_POWER3;
         ST_POWER3: begin
           fin_state <= ST_SINR;
@@ -334,10 +351,10 @@ module rfl_ssb_final (
         ST_SINR: begin
           if (div_done) begin
             fin_state <= ST_IDLE;
-            fin_done <= 1'b1;
+            fin_done  <= 1'b1;
           end
         end
-        default: fin_state <= ST_IDLE;
+        default:   fin_state <= ST_IDLE;
       endcase
     end
   end
@@ -345,8 +362,8 @@ module rfl_ssb_final (
   // Result arithmetic
   always @(posedge clk) begin
     if (fin_coarse_take) begin
-      coarse_re <= stats_slope_re;
-      coarse_im <= stats_slope_im;
+      coarse_re <= stats_slope_re_s;
+      coarse_im <= stats_slope_im_s;
     end
     if ((fin_state == ST_ANGLE) && cordic_done) begin
       case (fin_angle_idx)
@@ -357,17 +374,17 @@ module rfl_ssb_final (
       endcase
     end
     if (fin_state == ST_TIME) begin
-      tau_reg <= tau_units;
+      tau_reg   <= tau_units;
       fin_index <= res_index;
-      fin_half <= !ssb_l8 && dm_best_i[2];
-      fin_ffo <= ffo_rot + ffo_refine;
+      fin_half  <= !ssb_l8 && dm_best_i[2];
+      fin_ffo   <= ffo_rot + ffo_refine;
     end
     if (fin_state == ST_TIME2) begin
       fin_hf_time <= fin_t_win + {{(RFL_TIME_W - TAU_W) {tau_full[TAU_W-1]}}, tau_full} -
           pss_offset;
     end
     if (fin_state == ST_POWER) begin
-      pow8 <= pow_wide[PWR_W+15:16];
+      pow8   <= pow_wide[PWR_W+15:16];
       noise8 <= noise_wide[PWR_W+15:16];
     end
     if (fin_state == ST_POWER2) begin

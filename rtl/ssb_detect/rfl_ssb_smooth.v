@@ -20,10 +20,13 @@ module rfl_ssb_smooth (
   `include "rfl_defs.vh"
 
   localparam integer IQ_W = RFL_SSB_IQ_W;
-  localparam integer TAPS = 7;
   localparam integer HALF = 3;
-  localparam integer SUM_W = IQ_W + 3;
-  localparam [7:0] STEP_LAST = 8'd129;
+  localparam integer TAPS = 2 * HALF + 1;
+  localparam integer PARTS = HALF + 1;
+  localparam integer SCALE = 3;
+  localparam integer SUM_W = IQ_W + SCALE;
+  localparam [7:0] STEP_LAST = 8'd126 + HALF[7:0];
+  localparam [6:0] CENTER_LAST = 7'd126 - HALF[6:0];
   localparam [6:0] N_LAST = 7'd126;
 
   input wire clk;
@@ -41,8 +44,7 @@ module rfl_ssb_smooth (
   output reg [7:0] sm_waddr;
   output reg [RFL_SSB_CPLX_W-1:0] sm_wdata;
 
-  // Steps 0 to 129 per antenna: 127 reads, then three more to write the
-  // last centres
+  // Steps per antenna: 127 reads, then HALF more to write the last centres
   reg sm_run;
   reg sm_ant;
   reg [7:0] sm_step;
@@ -78,8 +80,8 @@ module rfl_ssb_smooth (
   reg [6:0] s1_center;
   reg s1_write;
 
-  // Window of the last seven references of the antenna, newest first
-  reg [RFL_SSB_CPLX_W-1:0] win[0:TAPS-1];
+  // Window of the antenna's last references, newest first
+  reg [RFL_SSB_CPLX_W-1:0] win[0:TAPS-2];
 
   function [RFL_SSB_CPLX_W-1:0] neg_iq;
     input [RFL_SSB_CPLX_W-1:0] value;
@@ -94,13 +96,13 @@ module rfl_ssb_smooth (
 
   wire [RFL_SSB_CPLX_W-1:0] s1_word = s1_neg ? neg_iq(sm_rdata) : sm_rdata;
 
-  // Stage 2: partial sums; stage 3: total, scaled by 1/8
+  // Stage 2: sums of pairs; stage 3: total, scaled by 2^-SCALE
   reg s2_write;
   reg s2_full;
   reg [7:0] s2_addr;
   reg [RFL_SSB_CPLX_W-1:0] s2_center;
-  reg signed [SUM_W-1:0] s2_re[0:3];
-  reg signed [SUM_W-1:0] s2_im[0:3];
+  reg signed [SUM_W-1:0] s2_re[0:PARTS-1];
+  reg signed [SUM_W-1:0] s2_im[0:PARTS-1];
 
   function signed [SUM_W-1:0] ext_re;
     input [RFL_SSB_CPLX_W-1:0] value;
@@ -116,10 +118,18 @@ module rfl_ssb_smooth (
     end
   endfunction
 
-  wire signed [SUM_W-1:0] tot_re = s2_re[0] + s2_re[1] + s2_re[2] + s2_re[3] + 13'sd4;
-  wire signed [SUM_W-1:0] tot_im = s2_im[0] + s2_im[1] + s2_im[2] + s2_im[3] + 13'sd4;
-
   integer t;
+  reg signed [SUM_W-1:0] tot_re;
+  reg signed [SUM_W-1:0] tot_im;
+
+  always @(*) begin
+    tot_re = $signed({{(SUM_W - SCALE) {1'b0}}, 1'b1, {(SCALE - 1) {1'b0}}});
+    tot_im = tot_re;
+    for (t = 0; t < PARTS; t = t + 1) begin
+      tot_re = tot_re + s2_re[t];
+      tot_im = tot_im + s2_im[t];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +163,7 @@ module rfl_ssb_smooth (
         end
       end
       s1_valid <= sm_read;
-      s1_write <= sm_run && (sm_step >= 8'd3);
+      s1_write <= sm_run && (sm_step >= HALF[7:0]);
       s2_write <= s1_write;
       sm_wen   <= s2_write;
     end
@@ -163,31 +173,31 @@ module rfl_ssb_smooth (
     s1_step <= (sm_step == 8'd0);
     s1_neg <= sm_sign && (x0_bit ^ x1_bit);
     s1_ant <= sm_ant;
-    s1_center <= sm_step[6:0] - 7'd3;
+    s1_center <= sm_step[6:0] - HALF[6:0];
 
     // Shift the window on every step; flush steps shift in zero
     if (s1_valid || s1_write) begin
       win[0] <= s1_valid ? s1_word : {RFL_SSB_CPLX_W{1'b0}};
-      for (t = 1; t < TAPS; t = t + 1) begin
+      for (t = 1; t < TAPS - 1; t = t + 1) begin
         win[t] <= win[t-1];
       end
     end
 
-    // The window is full for centres 3 to 123; the edges keep their value
-    s2_full   <= (s1_center >= 7'd3) && (s1_center <= 7'd123);
+    // The window is full away from the band edges, which keep their value
+    s2_full   <= (s1_center >= HALF[6:0]) && (s1_center <= CENTER_LAST);
     s2_addr   <= {s1_ant, s1_center};
     s2_center <= win[HALF-1];
     s2_re[0]  <= ext_re(s1_word) + ext_re(win[0]);
-    s2_re[1]  <= ext_re(win[1]) + ext_re(win[2]);
-    s2_re[2]  <= ext_re(win[3]) + ext_re(win[4]);
-    s2_re[3]  <= ext_re(win[5]);
     s2_im[0]  <= ext_im(s1_word) + ext_im(win[0]);
-    s2_im[1]  <= ext_im(win[1]) + ext_im(win[2]);
-    s2_im[2]  <= ext_im(win[3]) + ext_im(win[4]);
-    s2_im[3]  <= ext_im(win[5]);
+    for (t = 1; t < PARTS - 1; t = t + 1) begin
+      s2_re[t] <= ext_re(win[2*t-1]) + ext_re(win[2*t]);
+      s2_im[t] <= ext_im(win[2*t-1]) + ext_im(win[2*t]);
+    end
+    s2_re[PARTS-1] <= ext_re(win[TAPS-2]);
+    s2_im[PARTS-1] <= ext_im(win[TAPS-2]);
 
-    sm_waddr  <= s2_addr;
-    sm_wdata  <= s2_full ? {tot_im[SUM_W-1:3], tot_re[SUM_W-1:3]} : s2_center;
+    sm_waddr <= s2_addr;
+    sm_wdata <= s2_full ? {tot_im[SUM_W-1:SCALE], tot_re[SUM_W-1:SCALE]} : s2_center;
   end
 
   assign sm_busy = sm_run || s1_valid || s1_write || s2_write || sm_wen;

@@ -14,7 +14,7 @@ module rfl_ssb_stats #(
     s_pow,
     s_noise,
     s_slope,
-    s_lag_fine,
+    s_lag,
     stats_clear,
     stats_clear_cell,
     stats_clear_slope,
@@ -36,8 +36,6 @@ module rfl_ssb_stats #(
   localparam integer LINE_AW = 5;
   localparam integer N_W = 7;
   localparam integer DIFF_W = IQ_W + 2;
-  localparam [N_W-1:0] LAG_FINE = 7'd32;
-  localparam [N_W-1:0] LAG_COARSE = 7'd8;
   localparam signed [DIFF_W-1:0] DIFF_MAX = 12'sd511;
   localparam signed [DIFF_W-1:0] DIFF_MIN = -12'sd512;
 
@@ -51,7 +49,7 @@ module rfl_ssb_stats #(
   input wire s_pow;
   input wire s_noise;
   input wire s_slope;
-  input wire s_lag_fine;
+  input wire [5:0] s_lag;
   input wire stats_clear;
   input wire [CELL_W-1:0] stats_clear_cell;
   input wire stats_clear_slope;
@@ -66,7 +64,7 @@ module rfl_ssb_stats #(
   reg [RFL_SSB_CPLX_W-1:0] h_prev1;
   reg [RFL_SSB_CPLX_W-1:0] h_prev2;
   wire [N_W-1:0] cur_n = s_first ? {N_W{1'b0}} : in_n;
-  wire [N_W-1:0] cur_lag = s_lag_fine ? LAG_FINE : LAG_COARSE;
+  wire [N_W-1:0] cur_lag = {1'b0, s_lag};
   wire [N_W-1:0] cur_back = cur_n - cur_lag;
 
   function [IQ_W-1:0] second_diff;

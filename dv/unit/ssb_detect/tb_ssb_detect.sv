@@ -271,6 +271,8 @@ module tb_ssb_detect;
   int cap_period;
   int fft_min;
   int fft_max;
+  real max_delay_full;
+  real snr_db_arg;
   int errors;
   int checks;
   longint cycle;
@@ -480,6 +482,342 @@ module tb_ssb_detect;
     end
   end
   assign usr_out_ready[0] = 1'b1;
+
+
+  // ---------------------------------------------------------------------
+  // Control-stream stage: fed by the DUT, or by two testbench sources in
+  // the cstream tests
+  typedef struct packed {
+    logic final_pkt;
+    logic abort;
+    logic last;
+    logic [14:0] nvar;
+    logic [23:0] h1;
+    logic [23:0] h0;
+    logic [23:0] y1;
+    logic [23:0] y0;
+    logic [10:0] sc;
+    logic [3:0] sym;
+    logic [4:0] exp;
+    logic [0:0] ctx;
+    logic [7:0] tag;
+    logic [1:0] kind;
+  } cs_item_t;
+
+  bit cs_tb_mode;
+  cs_item_t src_item[2];
+  logic src_valid[2];
+  logic cs_che_ready;
+  logic cs_ssb_in_ready;
+  logic m_ctrl_tvalid;
+  logic m_ctrl_tready;
+  logic [63:0] m_ctrl_tdata;
+  logic m_ctrl_tlast;
+  logic [15:0] m_ctrl_tuser;
+  logic cs_final_done;
+  logic [0:0] cs_final_ctx;
+  logic [1:0] cs_final_kind;
+  logic cs_out_idle;
+
+  wire cs_item_t dut_item = '{
+      final_pkt: ssb_cs_final,
+      abort: ssb_cs_abort,
+      last: ssb_cs_last,
+      nvar: ssb_cs_nvar,
+      h1: ssb_cs_h1,
+      h0: ssb_cs_h0,
+      y1: ssb_cs_y1,
+      y0: ssb_cs_y0,
+      sc: ssb_cs_sc,
+      sym: ssb_cs_sym,
+      exp: ssb_cs_exp,
+      ctx: ssb_cs_ctx,
+      tag: ssb_cs_tag,
+      kind: ssb_cs_kind
+  };
+  wire cs_item_t ssb_side = cs_tb_mode ? src_item[0] : dut_item;
+  wire ssb_side_valid = cs_tb_mode ? src_valid[0] : ssb_cs_valid;
+  assign cs_ssb_ready = cs_ssb_in_ready && !cs_tb_mode;
+
+  rfl_buffers_cstream u_cs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .ssb_cs_valid (ssb_side_valid),
+      .cs_ssb_ready (cs_ssb_in_ready),
+      .ssb_cs_kind  (ssb_side.kind),
+      .ssb_cs_tag   (ssb_side.tag),
+      .ssb_cs_ctx   (ssb_side.ctx),
+      .ssb_cs_exp   (ssb_side.exp),
+      .ssb_cs_sym   (ssb_side.sym),
+      .ssb_cs_sc    (ssb_side.sc),
+      .ssb_cs_y0    (ssb_side.y0),
+      .ssb_cs_y1    (ssb_side.y1),
+      .ssb_cs_h0    (ssb_side.h0),
+      .ssb_cs_h1    (ssb_side.h1),
+      .ssb_cs_nvar  (ssb_side.nvar),
+      .ssb_cs_last  (ssb_side.last),
+      .ssb_cs_abort (ssb_side.abort),
+      .ssb_cs_final (ssb_side.final_pkt),
+      .che_cs_valid (src_valid[1]),
+      .cs_che_ready (cs_che_ready),
+      .che_cs_kind  (src_item[1].kind),
+      .che_cs_tag   (src_item[1].tag),
+      .che_cs_ctx   (src_item[1].ctx),
+      .che_cs_exp   (src_item[1].exp),
+      .che_cs_sym   (src_item[1].sym),
+      .che_cs_sc    (src_item[1].sc),
+      .che_cs_y0    (src_item[1].y0),
+      .che_cs_y1    (src_item[1].y1),
+      .che_cs_h0    (src_item[1].h0),
+      .che_cs_h1    (src_item[1].h1),
+      .che_cs_nvar  (src_item[1].nvar),
+      .che_cs_last  (src_item[1].last),
+      .che_cs_abort (src_item[1].abort),
+      .che_cs_final (src_item[1].final_pkt),
+      .m_ctrl_tvalid(m_ctrl_tvalid),
+      .m_ctrl_tready(m_ctrl_tready),
+      .m_ctrl_tdata (m_ctrl_tdata),
+      .m_ctrl_tlast (m_ctrl_tlast),
+      .m_ctrl_tuser (m_ctrl_tuser),
+      .cs_final_done(cs_final_done),
+      .cs_final_ctx (cs_final_ctx),
+      .cs_final_kind(cs_final_kind),
+      .cs_out_idle  (cs_out_idle)
+  );
+
+  // Expected beats per source, in order
+  typedef struct {
+    logic [63:0] data;
+    logic last;
+    logic [15:0] user;
+    bit final_pkt;
+    int ctx;
+  } beat_exp_t;
+
+  beat_exp_t cs_expect[2][$];
+  int cs_ready_percent;
+  int cs_beats;
+  int cs_packets;
+  int cs_aborts;
+  int cs_finals_expected;
+  int cs_finals_seen;
+  int cs_cur_src;  // source of the open output packet, -1 at a boundary
+  bit cs_flush;  // soft reset: the queued beats are gone
+  bit cs_stop;  // sources abandon their packets
+  int cs_gen;
+
+  function automatic beat_exp_t beat_of(input cs_item_t it, input bit second);
+    beat_exp_t b;
+    b.user = {it.abort ? 5'd0 : it.exp, it.kind, it.abort, it.tag};
+    b.final_pkt = it.final_pkt;
+    b.ctx = int'(it.ctx);
+    if (it.abort) begin
+      b.data = 64'd0;
+      b.last = 1'b1;
+    end else if (!second) begin
+      b.data = {1'b0, it.sc, it.sym, it.y1, it.y0};
+      b.last = 1'b0;
+    end else begin
+      b.data = {1'b1, it.nvar, it.h1, it.h0};
+      b.last = it.last;
+    end
+    return b;
+  endfunction
+
+  // Output monitor: every beat must be the next one of the packet's source.
+  // During a soft reset only the beat presented when it started and one
+  // closing abort beat may follow.
+  bit cs_open;
+  logic [7:0] cs_open_tag;
+  logic [1:0] cs_open_kind;
+  bit flush_pres;
+  logic [63:0] flush_data;
+  logic [15:0] flush_user;
+  logic flush_last;
+  int flush_closes;
+
+  always @(posedge clk) begin
+    if (rst_n && m_ctrl_tvalid && m_ctrl_tready) begin
+      int src;
+      beat_exp_t e;
+      cs_beats++;
+      if (cs_flush) begin
+        if (flush_pres && m_ctrl_tdata == flush_data && m_ctrl_tuser == flush_user &&
+            m_ctrl_tlast == flush_last) begin
+          flush_pres = 1'b0;
+        end else if (cs_open && m_ctrl_tlast && m_ctrl_tdata == 64'd0 &&
+                     m_ctrl_tuser == {5'd0, cs_open_kind, 1'b1, cs_open_tag}) begin
+          flush_closes++;
+        end else begin
+          fail($sformatf("control beat %h/%h during the soft reset", m_ctrl_tdata, m_ctrl_tuser));
+        end
+      end else begin
+        src = cs_cur_src;
+        if (src < 0) begin
+          for (int q = 0; q < 2; q++) begin
+            if (cs_expect[q].size() > 0 && cs_expect[q][0].data == m_ctrl_tdata &&
+                cs_expect[q][0].user == m_ctrl_tuser && cs_expect[q][0].last == m_ctrl_tlast)
+              src = q;
+          end
+        end
+        if (src < 0 || cs_expect[src].size() == 0) begin
+          fail($sformatf("control beat %h/%h matches no source", m_ctrl_tdata, m_ctrl_tuser));
+        end else begin
+          e = cs_expect[src].pop_front();
+          if (e.data != m_ctrl_tdata || e.user != m_ctrl_tuser || e.last != m_ctrl_tlast)
+            fail($sformatf("control beat %h/%h/%0d, expected %h/%h/%0d", m_ctrl_tdata,
+                           m_ctrl_tuser, m_ctrl_tlast, e.data, e.user, e.last));
+          if (m_ctrl_tlast && e.final_pkt) begin
+            cs_finals_expected++;
+            if (!cs_final_done || cs_final_ctx != e.ctx[0] || cs_final_kind != e.user[10:9])
+              fail("final packet not reported with its context and kind");
+          end else if (cs_final_done) begin
+            fail("final report without a final packet");
+          end
+        end
+        cs_cur_src = m_ctrl_tlast ? -1 : src;
+      end
+      if (m_ctrl_tuser[8]) cs_aborts++;
+      if (m_ctrl_tlast) cs_packets++;
+      cs_open = !m_ctrl_tlast;
+      cs_open_tag = m_ctrl_tuser[7:0];
+      cs_open_kind = m_ctrl_tuser[10:9];
+      last_progress <= cycle;
+    end
+    if (rst_n && cs_final_done) begin
+      cs_finals_seen++;
+      if (srst) fail("final packet reported during a soft reset");
+    end
+    if (rst_n && srst && (cs_ssb_in_ready || cs_che_ready)) fail("control stage ready during soft reset");
+  end
+
+  // Stability of a presented beat
+  logic [63:0] cs_hold_data;
+  logic [15:0] cs_hold_user;
+  logic cs_hold_last;
+  logic cs_hold;
+  always @(posedge clk) begin
+    if (rst_n && cs_hold) begin
+      if (!m_ctrl_tvalid) fail("TVALID dropped without a handshake");
+      else if (m_ctrl_tdata != cs_hold_data || m_ctrl_tuser != cs_hold_user ||
+               m_ctrl_tlast != cs_hold_last)
+        fail("control beat changed while waiting");
+    end
+    cs_hold <= rst_n && m_ctrl_tvalid && !m_ctrl_tready;
+    cs_hold_data <= m_ctrl_tdata;
+    cs_hold_user <= m_ctrl_tuser;
+    cs_hold_last <= m_ctrl_tlast;
+  end
+
+  // Handshakes of the testbench sources as the stage saw them
+  logic src_took[2];
+  always @(posedge clk) begin
+    src_took[0] <= src_valid[0] && cs_ssb_in_ready;
+    src_took[1] <= src_valid[1] && cs_che_ready;
+  end
+
+  // TREADY with stalls
+  always @(negedge clk) begin
+    m_ctrl_tready = (cs_ready_percent >= 100) ? 1'b1 : rng.chance(cs_ready_percent);
+  end
+
+  // One testbench source: packets of random REs, some aborted after their
+  // first RE
+  task automatic cs_source(input int s, input int packets);
+    int gen = cs_gen;
+    for (int p = 0; p < packets; p++) begin
+      int n = rng.range(1, 12);
+      int abort_at = rng.chance(15) ? rng.range(1, n) : -1;
+      cs_item_t it;
+      if (gen != cs_gen) return;
+      it.kind = (s == 0) ? 2'd2 : 2'(rng.range(0, 1));
+      it.tag = 8'(rng.range(0, 255));
+      it.ctx = 1'(rng.range(0, 1));
+      it.exp = 5'(rng.range(0, 31));
+      it.sym = 4'(rng.range(0, 13));
+      it.nvar = 15'(rng.next32());
+      it.final_pkt = rng.chance(30);
+      for (int r = 0; r < n; r++) begin
+        it.abort = (r == abort_at);
+        it.last = (r == n - 1) && !it.abort;
+        it.sc = 11'(rng.range(0, 1271));
+        it.y0 = 24'(rng.next32());
+        it.y1 = 24'(rng.next32());
+        it.h0 = 24'(rng.next32());
+        it.h1 = 24'(rng.next32());
+        src_item[s] = it;
+        src_valid[s] = 1'b1;
+        do @(negedge clk); while (!src_took[s] && !cs_stop);
+        if (!src_took[s] || gen != cs_gen) begin
+          src_valid[s] = 1'b0;
+          return;
+        end
+        cs_expect[s].push_back(beat_of(it, 1'b0));
+        if (!it.abort) cs_expect[s].push_back(beat_of(it, 1'b1));
+        src_valid[s] = 1'b0;
+        if (rng.chance(30)) repeat (rng.range(1, 4)) @(negedge clk);
+        if (it.abort) break;
+      end
+    end
+  endtask
+
+
+  // Soft reset of the control stage in mid-traffic
+  task automatic cs_soft_reset();
+    @(negedge clk);
+    cs_stop = 1'b1;
+    cs_flush = 1'b1;
+    flush_pres = m_ctrl_tvalid;
+    flush_data = m_ctrl_tdata;
+    flush_user = m_ctrl_tuser;
+    flush_last = m_ctrl_tlast;
+    flush_closes = 0;
+    cs_expect[0].delete();
+    cs_expect[1].delete();
+    cs_cur_src = -1;
+    srst = 1'b1;
+    if (debug) $display("%0d: control soft reset, beat presented %0d, open %0d", cycle, flush_pres, cs_open);
+    repeat (8) @(negedge clk);
+    while (!cs_out_idle) @(negedge clk);
+    srst = 1'b0;
+    if (flush_pres) fail("beat presented at the soft reset was not completed");
+    if (cs_open) fail("packet left open by the soft reset");
+    cs_flush = 1'b0;
+    cs_stop = 1'b0;
+    cs_gen++;
+    checks++;
+
+    // An item presented in the first cycle after the reset is taken
+    if (cs_tb_mode) begin
+      cs_item_t it;
+      it = '0;
+      it.kind = 2'd2;
+      it.tag = 8'(rng.range(0, 255));
+      it.last = 1'b1;
+      it.sc = 11'(rng.range(0, 239));
+      src_item[0] = it;
+      src_valid[0] = 1'b1;
+      @(negedge clk);
+      src_valid[0] = 1'b0;
+      if (!src_took[0]) fail("item in the first cycle after the reset was refused");
+      else begin
+        cs_expect[0].push_back(beat_of(it, 1'b0));
+        cs_expect[0].push_back(beat_of(it, 1'b1));
+      end
+    end
+  endtask
+
+  task automatic cs_drain_wait();
+    int waited = 0;
+    while (cs_expect[0].size() > 0 || cs_expect[1].size() > 0 || m_ctrl_tvalid) begin
+      @(negedge clk);
+      if (++waited > 20000) begin
+        fail("control stream did not drain");
+        return;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------
   // SSB reference of TS 38.211 sections 7.4.2, 7.4.1.4 and 7.4.3
@@ -791,8 +1129,8 @@ module tb_ssb_detect;
       sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
       sinr_count++;
     end
-    $display("trial %0d: nid %0d ibar %0d snr %.1f cfo %.0f taps %0d: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
-             trial, cl.nid, cl.ibar, snr_db, cfo_hz, cl.ntaps, (why == "") ? "ok" : why,
+    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
+             trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
              hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
     if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
     checks++;
@@ -839,6 +1177,9 @@ module tb_ssb_detect;
     if (!$value$plusargs("FFT_MIN=%d", fft_min)) fft_min = 20;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
+    if (!$value$plusargs("MAXDELAY=%f", max_delay_full)) max_delay_full = 8.0;
+    if (!$value$plusargs("SNR=%f", snr_db_arg)) snr_db_arg = -3.0;
+    if (!$value$plusargs("READY=%d", cs_ready_percent)) cs_ready_percent = 70;
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
     debug = $test$plusargs("DEBUG");
     rng = new(seed);
@@ -891,11 +1232,20 @@ module tb_ssb_detect;
     sym_slot = 5'd0;
     sym_slot_time = 32'd0;
     sym_mu = 1'b0;
-    cs_ssb_ready = 1'b1;
     usr_req_cinit[30:0] = 31'd0;
     usr_req_start[16:0] = 17'd0;
     usr_req_words[6:0] = 7'd1;
     cap_rate = 8;
+    cs_tb_mode = 1'b0;
+    cs_stop = 1'b0;
+    cs_gen = 0;
+    cs_flush = 1'b0;
+    cs_cur_src = -1;
+    cs_open = 1'b0;
+    src_valid[0] = 1'b0;
+    src_valid[1] = 1'b0;
+    src_item[0] = '0;
+    src_item[1] = '0;
 
     hw_reset();
     cap_run = 1'b1;
@@ -907,17 +1257,65 @@ module tb_ssb_detect;
         setup(rng.range(0, 1), 0, 0);
         if (ctl_ssb_mu) ctl_ssb_case = rng.chance(50) ? 2'd1 : 2'd2;
         ctl_ssb_l8 = rng.chance(50);
+        // A single path, so that the arrival time is exact
         for (int t = 0; t < trials; t++) begin
-          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 3.0, 1'b1);
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
         end
       end
       "sensitivity": begin
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) begin
-          search_trial(t, -3.0, real'(rng.range(-20000, 20000)), 3.0, 1'b0);
+          search_trial(t, snr_db_arg, real'(rng.range(-20000, 20000)), max_delay_full / cap_rate,
+                       1'b0);
         end
         $display("sensitivity: %0d of %0d detected with N_ID, index and timing within 2 samples", det_ok,
                  det_total);
+        // Regression floor of this unit-level run, not the cell-search target
+        if (det_ok * 100 < det_total * 85) fail("detection rate below the 85 % floor of this test");
+      end
+      "cstream": begin
+        cs_tb_mode = 1'b1;
+        fork
+          cs_source(0, trials);
+          cs_source(1, trials);
+        join
+        cs_drain_wait();
+        if (cs_finals_seen != cs_finals_expected)
+          fail($sformatf("%0d final reports, %0d expected", cs_finals_seen, cs_finals_expected));
+        $display("cstream: %0d packets, %0d beats, %0d abort beats, %0d final reports", cs_packets,
+                 cs_beats, cs_aborts, cs_finals_seen);
+        checks += cs_packets;
+      end
+      "cstream_srst": begin
+        cs_tb_mode = 1'b1;
+        for (int r = 0; r < trials; r++) begin
+          int saved;
+          saved = cs_ready_percent;
+          fork
+            cs_source(0, 1000);
+            cs_source(1, 1000);
+            begin
+              repeat (rng.range(20, 400)) @(negedge clk);
+              if (rng.chance(50)) cs_ready_percent = 0;
+              repeat (rng.range(0, 20)) @(negedge clk);
+              fork
+                begin
+                  repeat (rng.range(2, 30)) @(negedge clk);
+                  cs_ready_percent = saved;
+                end
+              join_none
+              cs_soft_reset();
+            end
+          join
+          cs_ready_percent = saved;
+        end
+        fork
+          cs_source(0, 20);
+          cs_source(1, 20);
+        join
+        cs_drain_wait();
+        $display("cstream_srst: %0d packets, %0d abort beats after %0d resets", cs_packets,
+                 cs_aborts, trials);
       end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
