@@ -286,6 +286,7 @@ module tb_ssb_detect;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n || srst) reset_gen <= reset_gen + 1;
     if (cycle - last_progress > WATCHDOG) begin
       $display("ERROR: watchdog, no progress for %0d cycles", WATCHDOG);
       $fatal(1, "TEST FAILED: watchdog");
@@ -362,6 +363,7 @@ module tb_ssb_detect;
   // ---------------------------------------------------------------------
   // FFT model: one-entry queue, random start delay, skip when overwritten
   bit fft_busy;
+  int reset_gen;
   int fft_requests;
   int fft_skips;
   int fft_force_skip;  // skip the request with this number, -1 for none
@@ -377,12 +379,13 @@ module tb_ssb_detect;
     real peak;
     int exp_a;
     int my_number = fft_requests;
+    int gen = reset_gen;
     last_abs = cap_count - 1;
     a0 = last_abs - ((longint'(last_abs % CAP_N) - pos + CAP_N) % CAP_N);
     if (a0 + 255 > last_abs) fail($sformatf("SSB request at pos %0d before its last sample", pos));
     delay = rng.range(fft_min, fft_max);
     repeat (delay) @(negedge clk);
-    if (srst || !rst_n) return;
+    if (gen != reset_gen) return;
     last_abs = cap_count - 1;
     if (a0 <= last_abs - CAP_N + (300 / cap_period) + 1 || my_number == fft_force_skip) begin
       fft_skips++;
@@ -406,6 +409,7 @@ module tb_ssb_detect;
     if (debug) $display("%0d: fft start a0 %0d last %0d", cycle, a0, last_abs);
     // Transform time, then the words of antenna 0 and 1 with random gaps
     repeat (rng.range(200, 600)) @(negedge clk);
+    if (gen != reset_gen) return;
     for (int a = 0; a < 2; a++) begin
       peak = 0.0;
       for (int k = 0; k < NSC; k++) begin
@@ -420,7 +424,7 @@ module tb_ssb_detect;
         int bin = (k - 120 + NFFT) % NFFT;
         int wr = int'($floor(re[a][bin] / (2.0 ** exp_a) + 0.5));
         int wi = int'($floor(im[a][bin] / (2.0 ** exp_a) + 0.5));
-        if (srst || !rst_n) begin
+        if (gen != reset_gen) begin
           fft_ssb_valid = 1'b0;
           return;
         end
@@ -942,7 +946,8 @@ module tb_ssb_detect;
   endfunction
 
   // Random fading channel: up to four taps over max_delay SSB samples
-  function automatic void random_channel(ref cell_t cl, input real max_delay);
+  function automatic cell_t random_channel(input cell_t cl_in, input real max_delay);
+    cell_t cl = cl_in;
     real total = 0.0;
     cl.ntaps = (max_delay > 0.0) ? rng.range(1, 4) : 1;
     for (int l = 0; l < cl.ntaps; l++) begin
@@ -961,6 +966,7 @@ module tb_ssb_detect;
         cl.tap_im[a][l] /= $sqrt(total);
       end
     end
+    return cl;
   endfunction
 
   // Mean |H|^2 over the SSS REs of both antennas, in SSB transform units
@@ -1039,6 +1045,50 @@ module tb_ssb_detect;
   real sinr_err_sum;
   int sinr_count;
 
+  // Compare one peak entry with the truth of its cell
+  task automatic check_entry(input int trial, input int entry, input cell_t cl, input real sigma,
+                             input real snr_db, input bit strict);
+    bit [31:0] hf_expect;
+    int hf_err;
+    int got_nid, got_idx, got_half;
+    bit got_det;
+    real rsrp_true, rsrp_got, sinr_true, sinr_got;
+    string why;
+    // Expected results
+    got_det = ssb_res_detected[entry];
+    got_nid = int'(ssb_res_nid[entry*10+:10]);
+    got_idx = int'(ssb_res_index[entry*3+:3]);
+    got_half = int'(ssb_res_half[entry]);
+    hf_expect = entry_time(cl.pss_abs) + 32'(int'($floor((cl.frac + mean_delay(cl)) * cap_rate + 0.5))) -
+        32'(pss_offset(cl.ibar));
+    hf_err = int'($signed(ssb_res_hf_time[entry*32+:32] - hf_expect));
+    rsrp_true = true_rsrp_reg(cl);
+    rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
+    sinr_true = rsrp_true / (256.0 * sigma * sigma);
+    sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+
+    det_total++;
+    why = "";
+    if (!got_det) why = "not detected";
+    else if (got_nid != cl.nid) why = $sformatf("N_ID %0d", got_nid);
+    else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
+    else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
+    else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
+    if (why == "") begin
+      det_ok++;
+      time_ok++;
+      rsrp_err_max = (fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) > rsrp_err_max) ?
+          fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) : rsrp_err_max;
+      sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
+      sinr_count++;
+    end
+    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
+             trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cl.cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
+             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
+    if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
+    checks++;
+  endtask
+
   task automatic search_trial(input int trial, input real snr_db, input real cfo_hz,
                               input real max_delay, input bit strict);
     cell_t cl;
@@ -1052,12 +1102,6 @@ module tb_ssb_detect;
     real rot_err;
     real sigma;
     int entry = rng.range(0, 3);
-    bit [31:0] hf_expect;
-    int hf_err;
-    int got_nid, got_idx, got_half;
-    bit got_det;
-    real rsrp_true, rsrp_got, sinr_true, sinr_got;
-    string why;
 
     cl.nid = rng.range(0, 1007);
     cl.ibar = rng.range(0, 7);
@@ -1065,7 +1109,7 @@ module tb_ssb_detect;
     cl.cfo_hz = cfo_hz;
     cl.gain = 1.0;
     cl.frac = rng.uniform();
-    random_channel(cl, max_delay);
+    cl = random_channel(cl, max_delay);
 
     // Noise per sample for the SNR per RE of a unit-gain channel
     sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
@@ -1101,38 +1145,139 @@ module tb_ssb_detect;
     pss_search_end = 1'b0;
     wait_done(600000);
 
-    // Expected results
-    got_det = ssb_res_detected[entry];
-    got_nid = int'(ssb_res_nid[entry*10+:10]);
-    got_idx = int'(ssb_res_index[entry*3+:3]);
-    got_half = int'(ssb_res_half[entry]);
-    hf_expect = entry_time(cl.pss_abs) + 32'(int'($floor((cl.frac + mean_delay(cl)) * cap_rate + 0.5))) -
-        32'(pss_offset(cl.ibar));
-    hf_err = int'($signed(ssb_res_hf_time[entry*32+:32] - hf_expect));
-    rsrp_true = true_rsrp_reg(cl);
-    rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
-    sinr_true = rsrp_true / (256.0 * sigma * sigma);
-    sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+    check_entry(trial, entry, cl, sigma, snr_db, strict);
+  endtask
 
-    det_total++;
-    why = "";
-    if (!got_det) why = "not detected";
-    else if (got_nid != cl.nid) why = $sformatf("N_ID %0d", got_nid);
-    else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
-    else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
-    else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
-    if (why == "") begin
-      det_ok++;
-      time_ok++;
-      rsrp_err_max = (fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) > rsrp_err_max) ?
-          fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) : rsrp_err_max;
-      sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
-      sinr_count++;
+
+  // Two cells: the first candidate is offered, then the second while the
+  // first is being detected. With replace set the second has the larger
+  // metric and must replace the first, whose entry then has no result.
+  task automatic two_cell_trial(input int trial, input bit replace);
+    cell_t cl[2];
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 2200;
+    real sigma;
+    int entry[2];
+    int metric[2];
+    real snr[2];
+    int keep;
+
+    snr[0] = replace ? 3.0 : 15.0;
+    snr[1] = replace ? 15.0 : 3.0;
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (3.0 / 10.0));
+    first = cap_count + 50;
+    for (int c = 0; c < 2; c++) begin
+      cl[c].nid = rng.range(0, 1007);
+      cl[c].ibar = rng.range(0, 7);
+      cl[c].cfo_hz = real'(rng.range(-5000, 5000));
+      cl[c].gain = $sqrt(10.0 ** ((snr[c] - 3.0) / 10.0));
+      cl[c].frac = 0.0;
+      cl[c] = random_channel(cl[c], 0.0);
+      cl[c].pss_abs = first + 100 + c * rng.range(150, 400);
     end
-    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
-             trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
-             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
-    if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
+    if (cl[1].nid % 3 == cl[0].nid % 3) cl[1].nid = (cl[1].nid + 1) % 1008;
+    entry[0] = 1;
+    entry[1] = 0;
+    metric[0] = replace ? 2000 : 40000;
+    metric[1] = replace ? 30000 : 1000;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    add_ssb(cl[0], first, sig_re, sig_im);
+    add_ssb(cl[1], first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      offer(entry[c], cl[c].pss_abs, cl[c].nid % 3,
+            int'($floor(cl[c].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), metric[c]);
+    end
+    while (cap_count < first + len) @(negedge clk);
+    pss_search_end = 1'b1;
+    pss_search_busy = 1'b0;
+    @(negedge clk);
+    pss_search_end = 1'b0;
+    wait_done(600000);
+
+    keep = replace ? 1 : 0;
+    if (ssb_res_detected[entry[1-keep]])
+      fail($sformatf("trial %0d: the %s candidate has a result", trial,
+                     replace ? "replaced" : "refused"));
+    check_entry(trial, entry[keep], cl[keep], sigma, snr[keep], 1'b1);
+  endtask
+
+  // Soft or hardware reset at a random point of a detection; the next
+  // search must run normally
+  task automatic reset_trial(input int trial, input bit hard);
+    cell_t cl;
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 1700;
+    real sigma;
+    int wait_cycles;
+    bit done_seen;
+
+    cl.nid = rng.range(0, 1007);
+    cl.ibar = rng.range(0, 7);
+    cl.cfo_hz = 0.0;
+    cl.gain = 1.0;
+    cl.frac = 0.0;
+    cl = random_channel(cl, 0.0);
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0);
+    first = cap_count + 50;
+    cl.pss_abs = first + 150;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    add_ssb(cl, first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    offer(0, cl.pss_abs, cl.nid % 3, 0, 20000);
+    wait_cycles = rng.range(10, 30000);
+    done_seen = 1'b0;
+    repeat (wait_cycles) begin
+      @(negedge clk);
+      if (ssb_search_done) done_seen = 1'b1;
+    end
+    if (debug) $display("%0d: reset in state %0d", cycle, u_dut.seq_state);
+    if (hard) begin
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+    end else begin
+      srst = 1'b1;
+      repeat (rng.range(1, 12)) begin
+        @(negedge clk);
+        if (ssb_search_done) fail("search done during a soft reset");
+      end
+      srst = 1'b0;
+    end
+    pss_search_busy = 1'b0;
+    if (ssb_res_detected != 4'd0) fail("results survive the reset");
+    if (ssb_fft_req_valid || ssb_seq_req_valid) fail("request pending after the reset");
+    // Let the testbench's own FFT and sequence traffic of the old search end
+    repeat (4000) begin
+      @(negedge clk);
+      if (ssb_search_done) fail("search done after the reset");
+    end
     checks++;
   endtask
 
@@ -1190,6 +1335,7 @@ module tb_ssb_detect;
     fft_requests = 0;
     fft_skips = 0;
     fft_force_skip = -1;
+    reset_gen = 0;
     amp_scale = SIG_RMS * real'(NFFT) / $sqrt(real'(NSC));
     time_base = rng.next32();
     cap_count = 0;
@@ -1272,6 +1418,33 @@ module tb_ssb_detect;
                  det_total);
         // Regression floor of this unit-level run, not the cell-search target
         if (det_ok * 100 < det_total * 85) fail("detection rate below the 85 % floor of this test");
+      end
+      "replace": begin
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) two_cell_trial(t, (t % 2) == 0);
+      end
+      "skip": begin
+        // Lose each symbol of the SSB in turn: symbols 0 to 2 end the
+        // detection without a result, symbol 3 leaves symbol 1 for the index
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) begin
+          int lost;
+          lost = t % 4;
+          fft_force_skip = fft_requests + 1 + lost;
+          search_trial(t, 10.0, 0.0, 0.0, lost == 3);
+          if (lost != 3 && ssb_res_detected != 4'd0) fail("detected without all of PSS, symbol 1 and SSS");
+          fft_force_skip = -1;
+        end
+        if (fft_skips < trials) fail("skips were not made");
+      end
+      "reset": begin
+        setup(rng.range(0, 1), 0, 0);
+        if (ctl_ssb_mu) ctl_ssb_case = 2'd2;
+        for (int t = 0; t < trials; t++) begin
+          reset_trial(t, (t % 3) == 2);
+          // In the first cycle after the reset a candidate is taken
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
+        end
       end
       "cstream": begin
         cs_tb_mode = 1'b1;
