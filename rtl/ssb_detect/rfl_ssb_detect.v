@@ -140,11 +140,11 @@ module rfl_ssb_detect (
   input wire [RFL_SLOT_W-1:0] sym_slot;
   input wire [RFL_TIME_W-1:0] sym_slot_time;
   input wire sym_mu;
-  output reg ssb_fft_req_valid;
+  output wire ssb_fft_req_valid;
   input wire fft_ssb_req_ready;
-  output reg [RFL_CAP_AW-1:0] ssb_fft_req_pos;
-  output reg [RFL_SSB_ROT_W-1:0] ssb_fft_req_rot;
-  output reg [RFL_SSB_ROT_W-1:0] ssb_fft_req_phase;
+  output wire [RFL_CAP_AW-1:0] ssb_fft_req_pos;
+  output wire [RFL_SSB_ROT_W-1:0] ssb_fft_req_rot;
+  output wire [RFL_SSB_ROT_W-1:0] ssb_fft_req_phase;
   input wire fft_ssb_skip;
   input wire fft_ssb_valid;
   input wire fft_ssb_ant;
@@ -203,31 +203,14 @@ module rfl_ssb_detect (
   output wire ssb_cs_final;
 
   localparam integer CELL_W = 3;
+  localparam integer ORDER_W = RFL_NCELL * CELL_W;
   localparam integer RAM_DEPTH = 256;
   localparam integer RAM_AW = 8;
-  localparam integer CNT_W = 12;
-  localparam [CNT_W-1:0] SYM_STEP = 12'd274;
-  localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
-  localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
-
-  localparam integer STATE_W = 4;
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_WAIT = 4'd1;
-  localparam [STATE_W-1:0] ST_REQ = 4'd2;
-  localparam [STATE_W-1:0] ST_RX = 4'd3;
-  localparam [STATE_W-1:0] ST_SETTLE = 4'd4;
-  localparam [STATE_W-1:0] ST_SSS = 4'd5;
-  localparam [STATE_W-1:0] ST_SSS_TEST = 4'd6;
-  localparam [STATE_W-1:0] ST_PASS = 4'd7;
-  localparam [STATE_W-1:0] ST_PASS_END = 4'd8;
-  localparam [STATE_W-1:0] ST_DMRS = 4'd9;
-  localparam [STATE_W-1:0] ST_RESULT = 4'd10;
-  localparam [STATE_W-1:0] ST_FINISH = 4'd11;
-  localparam [STATE_W-1:0] ST_SMOOTH = 4'd12;
-
-  // Passes over the stored references
+  localparam integer POW_W = 28;
+  localparam integer NOISE_W = 29;
+  localparam integer SLOPE_W = 30;
+  localparam integer SUM_W = 29;
   localparam [1:0] PASS_POWER = 2'd0;
-  localparam [1:0] PASS_COARSE = 2'd1;
   localparam [1:0] PASS_FINE = 2'd2;
 
   // Capture buffer writes, the reference for every window
@@ -247,43 +230,54 @@ module rfl_ssb_detect (
     end
   end
 
-  // Sequencer state
-  reg [STATE_W-1:0] seq_state;
-  reg [1:0] job_sym;
-  reg job_pending;
-  reg job_replace;
-  reg [RFL_TIME_W-1:0] job_t_win;
-  reg [RFL_SSB_ROT_W-1:0] job_rot;
-  reg [RFL_SSB_ROT_W-1:0] job_phase;
-  reg [RFL_NID2_W-1:0] job_nid2;
-  reg job_eref_set;
-  reg [RFL_EXP_W-1:0] job_eref;
-  reg job_lost;
-  reg job_sym3_ok;
-  reg job_detected;
-  reg [1:0] job_q;
-  reg [6:0] job_m1;
-  reg [1:0] pass_kind;
-  reg pass_ram_b;
-  reg smooth_b;
-  reg [7:0] pass_step;
-
-  wire cand_start;
-  wire cand_abort;
-  wire cand_active;
-  wire [RFL_NID2_W-1:0] cand_nid2;
-  wire [RFL_SSB_ROT_W-1:0] cand_rot;
-  wire [RFL_TIME_W-1:0] cand_t_win;
-  wire det_finish = (seq_state == ST_FINISH);
-  wire det_idle = (seq_state == ST_IDLE) && !job_pending;
+  // Sequencer and its job
+  wire job_conn;
+  wire [CELL_W-1:0] job_cell;
+  wire [1:0] job_sym;
+  wire [RFL_NID_W-1:0] job_nid;
+  wire [RFL_NID2_W-1:0] job_nid2;
+  wire [6:0] job_m0;
+  wire [6:0] job_m1;
+  wire job_eref_set;
+  wire [RFL_EXP_W-1:0] job_eref;
+  wire job_detected;
+  wire job_sym3_ok;
+  wire [RFL_TIME_W-1:0] job_t_win;
+  wire [RFL_SSB_ROT_W-1:0] job_rot;
+  wire [RFL_TIME_W-1:0] job_pss_time;
+  wire [1:0] job_v = job_nid[1:0];
+  wire [6:0] job_pss_shift = (job_nid2 == 2'd1) ? 7'd43 : (job_nid2 == 2'd2) ? 7'd86 : 7'd0;
+  wire rx_take;
+  wire sss_start;
+  wire sss_abort;
+  wire sm_start;
+  wire smooth_b;
+  wire pass_active;
+  wire [1:0] pass_kind;
+  wire pass_ram_b;
+  wire [7:0] pass_step;
+  wire stats_clear;
+  wire stats_clear_slope;
+  wire dm_search;
+  wire dm_load;
+  wire [RFL_SEQ_CINIT_W-1:0] dm_load_cinit;
+  wire fin_sss;
+  wire fin_search;
+  wire fin_meas;
+  wire fin_coarse_take;
+  wire det_finish;
+  wire det_idle;
+  wire meas_post;
+  wire meas_skip;
+  wire trk_post;
+  wire pb_occ_start;
+  wire pb_skip;
+  wire pb_occ_end;
+  wire occ_end;
+  wire occ_share_measured;
+  wire occ_lost;
 
   // Front stage
-  wire [6:0] job_pss_shift = (job_nid2 == 2'd1) ? 7'd43 : (job_nid2 == 2'd2) ? 7'd86 : 7'd0;
-  wire [6:0] job_m0 = {job_q, 4'b0} - {5'b0, job_q} + {job_nid2, 2'b0} + {5'b0, job_nid2};
-  wire [RFL_NID_W-1:0] job_nid1 = {1'b0, job_q, 7'b0} - {3'b0, job_q, 4'b0} + {3'b0, job_m1};
-  wire [RFL_NID_W-1:0] job_nid = {job_nid1[8:0], 1'b0} + job_nid1 + {8'b0, job_nid2};
-  wire [1:0] job_v = job_nid[1:0];
-
   wire front_eref_take;
   wire [RFL_EXP_W-1:0] front_eref;
   wire front_busy;
@@ -304,9 +298,6 @@ module rfl_ssb_detect (
   wire [3:0] w_kin;
   wire [5:0] w_m;
   wire [7:0] w_di;
-
-  // Words of a dropped or replaced request are not for the current job
-  wire rx_take = fft_ssb_valid && (seq_state == ST_RX) && !job_replace;
 
   rfl_ssb_front u_front (
       .clk            (clk),
@@ -361,9 +352,6 @@ module rfl_ssb_detect (
   endfunction
 
   // Working store: three 256-word RAMs of 10-bit I/Q
-  //   A: PSS channel H0 per (antenna, n), later symbol 3 centre DMRS REs
-  //   B: SSS symbol Y2 per (antenna, n)
-  //   C: symbol 1 centre band Y1 per (antenna, n)
   reg ram_a_wen;
   reg [RAM_AW-1:0] ram_a_waddr;
   reg [RFL_SSB_CPLX_W-1:0] ram_a_wdata;
@@ -426,15 +414,13 @@ module rfl_ssb_detect (
   );
 
   // SSS correlation
-  reg sss_start;
-  wire sss_abort;
   wire sss_ren;
   wire [RAM_AW-1:0] sss_raddr;
   wire sss_done;
   wire [1:0] sss_best_q;
   wire [6:0] sss_best_m1;
-  wire signed [28:0] sss_best_corr;
-  wire [28:0] sss_norm;
+  wire [SUM_W-1:0] sss_best_corr;
+  wire [SUM_W-1:0] sss_norm;
 
   rfl_ssb_sss u_sss (
       .clk          (clk),
@@ -454,11 +440,7 @@ module rfl_ssb_detect (
       .sss_norm     (sss_norm)
   );
 
-  // Statistics passes over the stored PSS and SSS channels
-  // Subcarrier lag of the slope: 8 for the coarse pass, 32 at 15 kHz and 16
-  // at 30 kHz for the fine one
-  wire [5:0] pass_lag = (pass_kind != PASS_FINE) ? 6'd8 : ctl_ssb_mu ? 6'd16 : 6'd32;
-  wire pass_active = (seq_state == ST_PASS);
+  // Search passes over the stored PSS and SSS channels
   wire [6:0] pass_n = pass_step[6:0];
   wire pass_ant = pass_step[7];
   wire pass_x0;
@@ -504,13 +486,24 @@ module rfl_ssb_detect (
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_word = pass_rd_ram_b ? ram_b_rdata : ram_a_rdata;
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_h = pass_rd_neg ? neg_iq(pass_rd_word) : pass_rd_word;
 
-  reg stats_clear;
-  reg stats_clear_slope;
+  // Connected mode streams the PSS and SSS channels of every cell; the slope
+  // is kept for the serving cell only
+  wire conn_stat = job_conn && w_valid && w_band && ((w_sym == 2'd0) || (w_sym == 2'd2));
+  wire conn_neg = (w_sym == 2'd0) ? w_pss_neg : w_sss_neg;
+  wire [5:0] fine_lag = ctl_ssb_mu ? 6'd16 : 6'd32;
+  wire s_valid = job_conn ? conn_stat : pass_rd_valid;
+  wire s_first = job_conn ? (w_n == 7'd0) : pass_rd_first;
+  wire [RFL_SSB_CPLX_W-1:0] s_h = job_conn ? (conn_neg ? neg_iq(w_y) : w_y) : pass_rd_h;
+  wire s_pow = job_conn ? (w_sym == 2'd2) : (pass_kind == PASS_POWER);
+  wire s_noise = job_conn ? 1'b1 : (pass_kind == PASS_POWER);
+  wire s_slope = job_conn ? (job_cell == 3'd0) : (pass_kind != PASS_POWER);
+  wire [5:0] s_lag = (job_conn || (pass_kind == PASS_FINE)) ? fine_lag : 6'd8;
+
   wire stats_busy;
-  wire [RFL_NCELL*28-1:0] stats_pow;
-  wire [RFL_NCELL*29-1:0] stats_noise;
-  wire signed [29:0] stats_slope_re;
-  wire signed [29:0] stats_slope_im;
+  wire [RFL_NCELL*POW_W-1:0] stats_pow;
+  wire [RFL_NCELL*NOISE_W-1:0] stats_noise;
+  wire [SLOPE_W-1:0] stats_slope_re;
+  wire [SLOPE_W-1:0] stats_slope_im;
 
   rfl_ssb_stats #(
       .NCELL (RFL_NCELL),
@@ -519,15 +512,16 @@ module rfl_ssb_detect (
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
-      .s_valid          (pass_rd_valid),
-      .s_cell           ({CELL_W{1'b0}}),
-      .s_first          (pass_rd_first),
-      .s_h              (pass_rd_h),
-      .s_pow            (pass_kind == PASS_POWER),
-      .s_noise          (pass_kind == PASS_POWER),
-      .s_slope          (pass_kind != PASS_POWER),
-      .s_lag            (pass_lag),
+      .s_valid          (s_valid),
+      .s_cell           (job_conn ? job_cell : {CELL_W{1'b0}}),
+      .s_first          (s_first),
+      .s_h              (s_h),
+      .s_pow            (s_pow),
+      .s_noise          (s_noise),
+      .s_slope          (s_slope),
+      .s_lag            (s_lag),
       .stats_clear      (stats_clear),
+      .stats_clear_all  (job_conn),
       .stats_clear_cell ({CELL_W{1'b0}}),
       .stats_clear_slope(stats_clear_slope),
       .stats_busy       (stats_busy),
@@ -539,7 +533,6 @@ module rfl_ssb_detect (
 
   // Reference smoothing, PSS channel after symbol 0 and SSS channel after
   // the N_ID1 decision
-  reg sm_start;
   wire sm_busy;
   wire sm_ren;
   wire [RAM_AW-1:0] sm_raddr;
@@ -565,27 +558,29 @@ module rfl_ssb_detect (
       .sm_wdata(sm_wdata)
   );
 
-  // PBCH DMRS hypotheses
-  reg dm_search;
+  // PBCH DMRS: hypotheses in search, the serving cell's sequence otherwise
   wire dm_done;
   wire dm_loaded;
+  wire dm_idle;
   wire [RFL_SSB_IDX_W-1:0] dm_best_i;
-  wire signed [28:0] dm_best_a1_re;
-  wire signed [28:0] dm_best_a1_im;
-  wire signed [28:0] dm_best_a3_re;
-  wire signed [28:0] dm_best_a3_im;
+  wire [SUM_W-1:0] dm_best_a1_re;
+  wire [SUM_W-1:0] dm_best_a1_im;
+  wire [SUM_W-1:0] dm_best_a3_re;
+  wire [SUM_W-1:0] dm_best_a3_im;
   wire dm_ren;
   wire [RAM_AW-1:0] dm_raddr_a;
   wire [RAM_AW-1:0] dm_raddr_bc;
+  wire [7:0] dm_look_q;
   wire [1:0] dm_look_bits;
 
   rfl_ssb_dmrs u_dmrs (
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
-      .dm_load          (1'b0),
-      .dm_load_cinit    ({RFL_SEQ_CINIT_W{1'b0}}),
+      .dm_load          (dm_load),
+      .dm_load_cinit    (dm_load_cinit),
       .dm_loaded        (dm_loaded),
+      .dm_idle          (dm_idle),
       .dm_search        (dm_search),
       .dm_nid           (job_nid),
       .dm_v             (job_v),
@@ -601,7 +596,7 @@ module rfl_ssb_detect (
       .ram_a_rdata      (ram_a_rdata),
       .ram_b_rdata      (ram_b_rdata),
       .ram_c_rdata      (ram_c_rdata),
-      .dm_look_q        (8'd0),
+      .dm_look_q        (dm_look_q),
       .dm_look_bits     (dm_look_bits),
       .ssb_seq_req_valid(ssb_seq_req_valid),
       .seq_req_ready    (seq_req_ready),
@@ -614,10 +609,7 @@ module rfl_ssb_detect (
       .seq_out_last     (seq_out_last)
   );
 
-  // Results
-  reg fin_sss;
-  reg fin_search;
-  reg fin_coarse_take;
+  // Results: the statistics of the job's cell
   wire fin_done;
   wire fin_detected;
   wire [RFL_SSB_IDX_W-1:0] fin_index;
@@ -633,7 +625,7 @@ module rfl_ssb_detect (
       .srst           (srst),
       .fin_sss        (fin_sss),
       .fin_search     (fin_search),
-      .fin_meas       (1'b0),
+      .fin_meas       (fin_meas),
       .fin_coarse_take(fin_coarse_take),
       .ctl_search_det (ctl_search_det),
       .ssb_mu         (ctl_ssb_mu),
@@ -641,8 +633,8 @@ module rfl_ssb_detect (
       .ssb_l8         (ctl_ssb_l8),
       .sss_best_corr  (sss_best_corr),
       .sss_norm       (sss_norm),
-      .stats_pow      (stats_pow[27:0]),
-      .stats_noise    (stats_noise[28:0]),
+      .stats_pow      (stats_pow[job_cell*POW_W+:POW_W]),
+      .stats_noise    (stats_noise[job_cell*NOISE_W+:NOISE_W]),
       .stats_slope_re (stats_slope_re),
       .stats_slope_im (stats_slope_im),
       .dm_best_i      (dm_best_i),
@@ -663,6 +655,14 @@ module rfl_ssb_detect (
       .fin_rsrp       (fin_rsrp),
       .fin_sinr       (fin_sinr)
   );
+
+  // Search candidates and peak results
+  wire cand_start;
+  wire cand_abort;
+  wire cand_active;
+  wire [RFL_NID2_W-1:0] cand_nid2;
+  wire [RFL_SSB_ROT_W-1:0] cand_rot;
+  wire [RFL_TIME_W-1:0] cand_t_win;
 
   rfl_ssb_cand u_cand (
       .clk             (clk),
@@ -707,287 +707,326 @@ module rfl_ssb_detect (
       .ssb_search_done (ssb_search_done)
   );
 
-  // Window of the requested symbol in the capture buffer
-  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win;
-  wire [RFL_TIME_W-1:0] cap_entries = ctl_ssb_mu ? {2'b0, cap_since[RFL_TIME_W-1:2]} :
-      {3'b0, cap_since[RFL_TIME_W-1:3]};
-  wire cap_behind = cap_since[RFL_TIME_W-1];
-  wire [CNT_W-1:0] sym_first = (job_sym == 2'd0) ? 12'd0 : (job_sym == 2'd1) ? SYM_STEP :
-      (job_sym == 2'd2) ? 12'd548 : 12'd822;
-  wire [RFL_TIME_W-1:0] sym_ahead = cap_entries - {20'd0, sym_first};
-  wire sym_ready = !cap_behind && !sym_ahead[RFL_TIME_W-1] && (sym_ahead >= {20'd0, SYM_TAIL});
-  wire sym_gone = sym_ready && (sym_ahead >= {20'd0, CAP_DEPTH});
-  wire [RFL_CAP_AW:0] pos_diff = {1'b0, cap_last_addr} - {1'b0, sym_ahead[RFL_CAP_AW-1:0]};
-  wire [RFL_CAP_AW-1:0] sym_pos = pos_diff[RFL_CAP_AW] ? pos_diff[RFL_CAP_AW-1:0] + CAP_DEPTH[RFL_CAP_AW-1:0] :
-      pos_diff[RFL_CAP_AW-1:0];
-  wire [RFL_SSB_ROT_W-1:0] rot_step = {job_rot[7:0], 8'b0} + {job_rot[11:0], 4'b0} +
-      {job_rot[14:0], 1'b0};
+  // Connected-mode occasions
+  wire occ_start;
+  wire [RFL_TIME_W-1:0] occ_t_pss;
+  wire [RFL_SSB_IDX_W-1:0] occ_ibar;
+  wire [RFL_NCELL-1:0] occ_cells;
+  wire [ORDER_W-1:0] occ_order;
+  wire occ_pbch;
+  wire [RFL_CTX_W-1:0] occ_pbch_ctx;
+  wire [RFL_TAG_W-1:0] occ_pbch_tag;
+  wire sched_none;
+  wire [RFL_CTX_W-1:0] sched_none_ctx;
 
-  // A replaced job drains its request, then the new candidate starts
-  wire drain_safe = (seq_state != ST_RX) && !((seq_state == ST_SETTLE) && front_busy) &&
-      !((seq_state == ST_REQ) && fft_ssb_req_ready) && (seq_state != ST_DMRS) &&
-      (seq_state != ST_SSS_TEST) && (seq_state != ST_RESULT) && !stats_busy;
-  assign sss_abort = job_replace && drain_safe && !cand_start && (seq_state == ST_SSS);
+  rfl_ssb_sched u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .sched_pause       (pss_search_busy || cand_active),
+      .ctl_ssb_mu        (ctl_ssb_mu),
+      .ctl_ssb_case      (ctl_ssb_case),
+      .ctl_ssb_l8        (ctl_ssb_l8),
+      .ctl_serv_en       (ctl_serv_en),
+      .ctl_serv_index    (ctl_serv_index),
+      .ctl_serv_hf       (ctl_serv_hf),
+      .ctl_serv_period   (ctl_serv_period),
+      .ctl_nbr_en        (ctl_nbr_en),
+      .ctl_ssb_share     (ctl_ssb_share),
+      .ctl_slot_job      (ctl_slot_job),
+      .ctl_slot_ctx      (ctl_slot_ctx),
+      .ctl_ctx_desc      (ctl_ctx_desc),
+      .sym_slot_start    (sym_slot_start),
+      .sym_frame         (sym_frame),
+      .sym_slot          (sym_slot),
+      .sym_slot_time     (sym_slot_time),
+      .sym_mu            (sym_mu),
+      .occ_start         (occ_start),
+      .occ_t_pss         (occ_t_pss),
+      .occ_ibar          (occ_ibar),
+      .occ_cells         (occ_cells),
+      .occ_order         (occ_order),
+      .occ_pbch          (occ_pbch),
+      .occ_pbch_ctx      (occ_pbch_ctx),
+      .occ_pbch_tag      (occ_pbch_tag),
+      .occ_end           (occ_end),
+      .occ_share_measured(occ_share_measured),
+      .ssb_pbch_none     (sched_none),
+      .ssb_pbch_none_ctx (sched_none_ctx)
+  );
+
+  wire pb_busy;
+
+  rfl_ssb_seq u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .ctl_ssb_mu        (ctl_ssb_mu),
+      .ctl_serv_nid      (ctl_serv_nid),
+      .ctl_nbr_nid       (ctl_nbr_nid),
+      .ctl_nbr_offset    (ctl_nbr_offset),
+      .pss_search_busy   (pss_search_busy),
+      .cand_start        (cand_start),
+      .cand_abort        (cand_abort),
+      .cand_nid2         (cand_nid2),
+      .cand_rot          (cand_rot),
+      .cand_t_win        (cand_t_win),
+      .occ_start         (occ_start),
+      .occ_t_pss         (occ_t_pss),
+      .occ_ibar          (occ_ibar),
+      .occ_cells         (occ_cells),
+      .occ_order         (occ_order),
+      .occ_end           (occ_end),
+      .occ_share_measured(occ_share_measured),
+      .occ_lost          (occ_lost),
+      .cap_last_addr     (cap_last_addr),
+      .cap_last_time     (cap_last_time),
+      .ssb_fft_req_valid (ssb_fft_req_valid),
+      .fft_ssb_req_ready (fft_ssb_req_ready),
+      .ssb_fft_req_pos   (ssb_fft_req_pos),
+      .ssb_fft_req_rot   (ssb_fft_req_rot),
+      .ssb_fft_req_phase (ssb_fft_req_phase),
+      .fft_ssb_skip      (fft_ssb_skip),
+      .fft_ssb_valid     (fft_ssb_valid),
+      .fft_ssb_last      (fft_ssb_last),
+      .rx_take           (rx_take),
+      .front_eref_take   (front_eref_take),
+      .front_eref        (front_eref),
+      .front_busy        (front_busy),
+      .job_conn          (job_conn),
+      .job_cell          (job_cell),
+      .job_sym           (job_sym),
+      .job_nid           (job_nid),
+      .job_nid2          (job_nid2),
+      .job_m0            (job_m0),
+      .job_m1            (job_m1),
+      .job_eref_set      (job_eref_set),
+      .job_eref          (job_eref),
+      .job_detected      (job_detected),
+      .job_sym3_ok       (job_sym3_ok),
+      .job_t_win         (job_t_win),
+      .job_rot           (job_rot),
+      .job_pss_time      (job_pss_time),
+      .sss_start         (sss_start),
+      .sss_abort         (sss_abort),
+      .sss_done          (sss_done),
+      .sss_best_q        (sss_best_q),
+      .sss_best_m1       (sss_best_m1),
+      .sm_start          (sm_start),
+      .smooth_b          (smooth_b),
+      .sm_busy           (sm_busy),
+      .pass_active       (pass_active),
+      .pass_kind         (pass_kind),
+      .pass_ram_b        (pass_ram_b),
+      .pass_step         (pass_step),
+      .pass_rd_busy      (pass_rd_valid),
+      .stats_busy        (stats_busy),
+      .stats_clear       (stats_clear),
+      .stats_clear_slope (stats_clear_slope),
+      .dm_search         (dm_search),
+      .dm_load           (dm_load),
+      .dm_load_cinit     (dm_load_cinit),
+      .dm_done           (dm_done),
+      .dm_loaded         (dm_loaded),
+      .dm_idle           (dm_idle),
+      .fin_sss           (fin_sss),
+      .fin_search        (fin_search),
+      .fin_meas          (fin_meas),
+      .fin_coarse_take   (fin_coarse_take),
+      .fin_done          (fin_done),
+      .fin_detected      (fin_detected),
+      .det_finish        (det_finish),
+      .det_idle          (det_idle),
+      .meas_post         (meas_post),
+      .meas_skip         (meas_skip),
+      .trk_post          (trk_post),
+      .pb_occ_start      (pb_occ_start),
+      .pb_skip           (pb_skip),
+      .pb_occ_end        (pb_occ_end),
+      .pb_busy           (pb_busy)
+  );
+
+  // Serving-cell PBCH, its store and its output
+  wire pb_a_wen;
+  wire [RAM_AW-1:0] pb_a_waddr;
+  wire pb_b_wen;
+  wire [RAM_AW-1:0] pb_b_waddr;
+  wire [RFL_SSB_CPLX_W-1:0] pb_wdata_a;
+  wire [RFL_SSB_CPLX_W-1:0] pb_wdata_b;
+  wire pb_ab_ren;
+  wire [RAM_AW-1:0] pb_ab_raddr;
+  wire pb_c_wen;
+  wire [RAM_AW-1:0] pb_c_waddr;
+  wire [RFL_SSB_CPLX_W-1:0] pb_c_wdata;
+  wire pb_c_ren;
+  wire [RAM_AW-1:0] pb_c_raddr;
+  wire [31:0] pb_trk_re;
+  wire [31:0] pb_trk_im;
+  wire pb_none;
+  wire [RFL_CTX_W-1:0] pb_none_ctx;
+
+  rfl_ssb_pbch u_pbch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .pb_occ_start (pb_occ_start),
+      .pb_bound     (occ_pbch),
+      .pb_ctx       (occ_pbch_ctx),
+      .pb_tag       (occ_pbch_tag),
+      .pb_eref      (job_eref),
+      .pb_active    (job_conn && (job_cell == 3'd0)),
+      .pb_skip      (pb_skip),
+      .pb_occ_end   (pb_occ_end),
+      .w_valid      (w_valid),
+      .w_ant        (w_ant),
+      .w_sym        (w_sym),
+      .w_y          (w_y),
+      .w_dm         (w_dm),
+      .w_data       (w_data),
+      .w_rb         (w_rb),
+      .w_kin        (w_kin),
+      .w_m          (w_m),
+      .w_di         (w_di),
+      .w_last       (w_last),
+      .w_first      (w_first),
+      .dm_look_q    (dm_look_q),
+      .dm_look_bits (dm_look_bits),
+      .job_v        (job_v),
+      .pb_a_wen     (pb_a_wen),
+      .pb_a_waddr   (pb_a_waddr),
+      .pb_b_wen     (pb_b_wen),
+      .pb_b_waddr   (pb_b_waddr),
+      .pb_wdata_a   (pb_wdata_a),
+      .pb_wdata_b   (pb_wdata_b),
+      .pb_ab_ren    (pb_ab_ren),
+      .pb_ab_raddr  (pb_ab_raddr),
+      .ram_a_rdata  (ram_a_rdata),
+      .ram_b_rdata  (ram_b_rdata),
+      .pb_c_wen     (pb_c_wen),
+      .pb_c_waddr   (pb_c_waddr),
+      .pb_c_wdata   (pb_c_wdata),
+      .pb_c_ren     (pb_c_ren),
+      .pb_c_raddr   (pb_c_raddr),
+      .ram_c_rdata  (ram_c_rdata),
+      .pb_trk_re    (pb_trk_re),
+      .pb_trk_im    (pb_trk_im),
+      .pb_busy      (pb_busy),
+      .ssb_pbch_drop(ssb_pbch_drop),
+      .pb_none      (pb_none),
+      .pb_none_ctx  (pb_none_ctx),
+      .ssb_cs_valid (ssb_cs_valid),
+      .cs_ssb_ready (cs_ssb_ready),
+      .ssb_cs_kind  (ssb_cs_kind),
+      .ssb_cs_tag   (ssb_cs_tag),
+      .ssb_cs_ctx   (ssb_cs_ctx),
+      .ssb_cs_exp   (ssb_cs_exp),
+      .ssb_cs_sym   (ssb_cs_sym),
+      .ssb_cs_sc    (ssb_cs_sc),
+      .ssb_cs_y0    (ssb_cs_y0),
+      .ssb_cs_y1    (ssb_cs_y1),
+      .ssb_cs_h0    (ssb_cs_h0),
+      .ssb_cs_h1    (ssb_cs_h1),
+      .ssb_cs_nvar  (ssb_cs_nvar),
+      .ssb_cs_last  (ssb_cs_last),
+      .ssb_cs_abort (ssb_cs_abort),
+      .ssb_cs_final (ssb_cs_final)
+  );
+
+  // PBCH jobs that end without a final packet: no occasion in the slot, an
+  // occasion that could not be taken, or a dropped or incomplete one. The
+  // first two never meet; a third report that meets them waits a cycle.
+  reg none_out;
+  reg [RFL_CTX_W-1:0] none_out_ctx;
+  reg none_pend_pb;
+  reg [RFL_CTX_W-1:0] none_pend_pb_ctx;
+  reg none_pend_sl;
+  reg [RFL_CTX_W-1:0] none_pend_sl_ctx;
+  wire none_new_sl = sched_none || (occ_lost && occ_pbch);
+  wire [RFL_CTX_W-1:0] none_new_sl_ctx = sched_none ? sched_none_ctx : occ_pbch_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_state <= ST_IDLE;
-      job_sym <= 2'd0;
-      job_pending <= 1'b0;
-      job_replace <= 1'b0;
-      job_t_win <= {RFL_TIME_W{1'b0}};
-      job_rot <= {RFL_SSB_ROT_W{1'b0}};
-      job_phase <= {RFL_SSB_ROT_W{1'b0}};
-      job_nid2 <= {RFL_NID2_W{1'b0}};
-      job_eref_set <= 1'b0;
-      job_eref <= {RFL_EXP_W{1'b0}};
-      job_lost <= 1'b0;
-      job_sym3_ok <= 1'b0;
-      job_detected <= 1'b0;
-      job_q <= 2'd0;
-      job_m1 <= 7'd0;
-      pass_kind <= PASS_POWER;
-      pass_ram_b <= 1'b0;
-      smooth_b <= 1'b0;
-      stats_clear_slope <= 1'b0;
-      sm_start <= 1'b0;
-      pass_step <= 8'd0;
-      ssb_fft_req_valid <= 1'b0;
-      ssb_fft_req_pos <= {RFL_CAP_AW{1'b0}};
-      ssb_fft_req_rot <= {RFL_SSB_ROT_W{1'b0}};
-      ssb_fft_req_phase <= {RFL_SSB_ROT_W{1'b0}};
-      sss_start <= 1'b0;
-      dm_search <= 1'b0;
-      fin_sss <= 1'b0;
-      fin_search <= 1'b0;
-      fin_coarse_take <= 1'b0;
-      stats_clear <= 1'b0;
+      none_out <= 1'b0;
+      none_out_ctx <= {RFL_CTX_W{1'b0}};
+      none_pend_pb <= 1'b0;
+      none_pend_pb_ctx <= {RFL_CTX_W{1'b0}};
+      none_pend_sl <= 1'b0;
+      none_pend_sl_ctx <= {RFL_CTX_W{1'b0}};
     end else if (srst) begin
-      seq_state <= ST_IDLE;
-      job_sym <= 2'd0;
-      job_pending <= 1'b0;
-      job_replace <= 1'b0;
-      job_t_win <= {RFL_TIME_W{1'b0}};
-      job_rot <= {RFL_SSB_ROT_W{1'b0}};
-      job_phase <= {RFL_SSB_ROT_W{1'b0}};
-      job_nid2 <= {RFL_NID2_W{1'b0}};
-      job_eref_set <= 1'b0;
-      job_eref <= {RFL_EXP_W{1'b0}};
-      job_lost <= 1'b0;
-      job_sym3_ok <= 1'b0;
-      job_detected <= 1'b0;
-      job_q <= 2'd0;
-      job_m1 <= 7'd0;
-      pass_kind <= PASS_POWER;
-      pass_ram_b <= 1'b0;
-      smooth_b <= 1'b0;
-      stats_clear_slope <= 1'b0;
-      sm_start <= 1'b0;
-      pass_step <= 8'd0;
-      ssb_fft_req_valid <= 1'b0;
-      ssb_fft_req_pos <= {RFL_CAP_AW{1'b0}};
-      ssb_fft_req_rot <= {RFL_SSB_ROT_W{1'b0}};
-      ssb_fft_req_phase <= {RFL_SSB_ROT_W{1'b0}};
-      sss_start <= 1'b0;
-      dm_search <= 1'b0;
-      fin_sss <= 1'b0;
-      fin_search <= 1'b0;
-      fin_coarse_take <= 1'b0;
-      stats_clear <= 1'b0;
+      none_out <= 1'b0;
+      none_out_ctx <= {RFL_CTX_W{1'b0}};
+      none_pend_pb <= 1'b0;
+      none_pend_pb_ctx <= {RFL_CTX_W{1'b0}};
+      none_pend_sl <= 1'b0;
+      none_pend_sl_ctx <= {RFL_CTX_W{1'b0}};
     end else begin
-      sss_start <= 1'b0;
-      dm_search <= 1'b0;
-      fin_sss <= 1'b0;
-      fin_search <= 1'b0;
-      fin_coarse_take <= 1'b0;
-      stats_clear <= 1'b0;
-      stats_clear_slope <= 1'b0;
-      sm_start <= 1'b0;
-
-      if (front_eref_take) begin
-        job_eref_set <= 1'b1;
-        job_eref <= front_eref;
-      end
-
-      // A new or replacing candidate waits for a safe point
-      if (cand_start) begin
-        job_pending <= 1'b1;
-        job_replace <= (seq_state != ST_IDLE);
-      end else if (cand_abort) begin
-        job_pending <= 1'b0;
-        job_replace <= (seq_state != ST_IDLE);
-      end
-
-      if (job_replace && drain_safe && !cand_start) begin
-        seq_state <= ST_IDLE;
-        job_replace <= 1'b0;
-        ssb_fft_req_valid <= 1'b0;
+      none_out <= none_pend_pb || none_pend_sl || none_new_sl || pb_none;
+      if (none_pend_pb) begin
+        none_out_ctx <= none_pend_pb_ctx;
+        none_pend_pb <= pb_none;
+        none_pend_sl <= none_pend_sl || none_new_sl;
+      end else if (none_pend_sl) begin
+        none_out_ctx <= none_pend_sl_ctx;
+        none_pend_pb <= pb_none;
+        none_pend_sl <= none_new_sl;
+      end else if (none_new_sl) begin
+        none_out_ctx <= none_new_sl_ctx;
+        none_pend_pb <= pb_none;
       end else begin
-        case (seq_state)
-          ST_IDLE: begin
-            if (job_pending && !cand_start) begin
-              job_pending <= 1'b0;
-              seq_state <= ST_WAIT;
-              job_sym <= 2'd0;
-              job_t_win <= cand_t_win;
-              job_rot <= cand_rot;
-              job_phase <= {RFL_SSB_ROT_W{1'b0}};
-              job_nid2 <= cand_nid2;
-              job_eref_set <= 1'b0;
-              job_lost <= 1'b0;
-              job_sym3_ok <= 1'b0;
-              job_detected <= 1'b0;
-              job_q <= 2'd0;
-              job_m1 <= 7'd0;
-            end
-          end
-          ST_WAIT: begin
-            if (sym_gone) begin
-              if (job_sym == 2'd3) begin
-                seq_state <= ST_DMRS;
-                dm_search <= 1'b1;
-              end else begin
-                seq_state <= ST_RESULT;
-              end
-            end else if (sym_ready) begin
-              seq_state <= ST_REQ;
-              ssb_fft_req_valid <= 1'b1;
-              ssb_fft_req_pos <= sym_pos;
-              ssb_fft_req_rot <= job_rot;
-              ssb_fft_req_phase <= job_phase;
-            end
-          end
-          ST_REQ: begin
-            if (fft_ssb_req_ready) begin
-              ssb_fft_req_valid <= 1'b0;
-              seq_state <= ST_RX;
-            end
-          end
-          ST_RX: begin
-            if (fft_ssb_skip) begin
-              job_lost  <= 1'b1;
-              seq_state <= ST_SETTLE;
-            end else if (fft_ssb_valid && fft_ssb_last) begin
-              seq_state <= ST_SETTLE;
-            end
-          end
-          ST_SETTLE: begin
-            // Let the front and the RAM writes drain
-            if (!front_busy) begin
-              job_phase <= job_phase + rot_step;
-              if (job_lost && (job_sym != 2'd3)) begin
-                seq_state <= ST_RESULT;
-              end else if (job_sym == 2'd0) begin
-                seq_state <= ST_SMOOTH;
-                smooth_b  <= 1'b0;
-                sm_start  <= 1'b1;
-              end else if (job_sym == 2'd2) begin
-                seq_state <= ST_SSS;
-                sss_start <= 1'b1;
-              end else if (job_sym == 2'd3) begin
-                job_sym3_ok <= !job_lost;
-                seq_state   <= ST_DMRS;
-                dm_search   <= 1'b1;
-              end else begin
-                job_sym   <= job_sym + 1'b1;
-                seq_state <= ST_WAIT;
-              end
-            end
-          end
-          ST_SSS: begin
-            if (sss_done) begin
-              job_q <= sss_best_q;
-              job_m1 <= sss_best_m1;
-              fin_sss <= 1'b1;
-              seq_state <= ST_SSS_TEST;
-            end
-          end
-          ST_SSS_TEST: begin
-            if (fin_done) begin
-              job_detected <= fin_detected;
-              if (fin_detected) begin
-                seq_state <= ST_PASS;
-                pass_kind <= PASS_POWER;
-                pass_ram_b <= 1'b1;
-                pass_step <= 8'd0;
-                stats_clear <= 1'b1;
-                stats_clear_slope <= 1'b1;
-              end else begin
-                seq_state <= ST_FINISH;
-              end
-            end
-          end
-          ST_PASS: begin
-            pass_step <= pass_step + 1'b1;
-            if (pass_step == 8'hFF) begin
-              if (pass_ram_b) begin
-                seq_state <= ST_PASS_END;
-              end else begin
-                pass_ram_b <= 1'b1;
-              end
-            end
-          end
-          ST_PASS_END: begin
-            if (!pass_rd_valid && !stats_busy) begin
-              case (pass_kind)
-                PASS_POWER: begin
-                  seq_state <= ST_SMOOTH;
-                  smooth_b  <= 1'b1;
-                  sm_start  <= 1'b1;
-                end
-                PASS_COARSE: begin
-                  fin_coarse_take <= 1'b1;
-                  stats_clear_slope <= 1'b1;
-                  pass_kind <= PASS_FINE;
-                  pass_ram_b <= 1'b0;
-                  pass_step <= 8'd0;
-                  seq_state <= ST_PASS;
-                end
-                default: begin
-                  job_sym   <= 2'd3;
-                  seq_state <= ST_WAIT;
-                end
-              endcase
-            end
-          end
-          ST_SMOOTH: begin
-            if (!sm_start && !sm_busy) begin
-              if (smooth_b) begin
-                pass_kind  <= PASS_COARSE;
-                pass_ram_b <= 1'b0;
-                pass_step  <= 8'd0;
-                seq_state  <= ST_PASS;
-              end else begin
-                job_sym   <= 2'd1;
-                seq_state <= ST_WAIT;
-              end
-            end
-          end
-          ST_DMRS: begin
-            if (dm_done) begin
-              fin_search <= 1'b1;
-              seq_state  <= ST_RESULT;
-            end
-          end
-          ST_RESULT: begin
-            if (!job_detected || fin_done) begin
-              seq_state <= ST_FINISH;
-            end
-          end
-          ST_FINISH: begin
-            seq_state <= ST_IDLE;
-          end
-          default: seq_state <= ST_IDLE;
-        endcase
+        none_out_ctx <= pb_none_ctx;
+      end
+      if (pb_none) begin
+        none_pend_pb_ctx <= pb_none_ctx;
+      end
+      if (none_new_sl && (none_pend_pb || none_pend_sl)) begin
+        none_pend_sl_ctx <= none_new_sl_ctx;
       end
     end
   end
 
-  // RAM ports by phase: the search stores H0, then the symbol 3 centre
-  // DMRS REs in A, Y2 in B and Y1 in C
-  wire stream_a_wen = w_valid && w_band && ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
-  wire stream_b_wen = w_valid && w_band && (w_sym == 2'd2);
-  wire stream_c_wen = w_valid && w_band && (w_sym == 2'd1);
+  assign ssb_pbch_none = none_out;
+  assign ssb_pbch_none_ctx = none_out_ctx;
+
+  // MEAS results and tracking references
+  rfl_ssb_meas #(
+      .REF_IN_W(32)
+  ) u_meas (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .srst            (srst),
+      .meas_post       (meas_post),
+      .meas_cell       (job_cell),
+      .meas_skip       (meas_skip),
+      .meas_time       (job_pss_time),
+      .meas_rsrp       (fin_rsrp),
+      .meas_sinr       (fin_sinr),
+      .trk_post        (trk_post),
+      .trk_time        (job_pss_time),
+      .trk_phase_re    (pb_trk_re),
+      .trk_phase_im    (pb_trk_im),
+      .trk_slope_re    ({{2{stats_slope_re[SLOPE_W-1]}}, stats_slope_re}),
+      .trk_slope_im    ({{2{stats_slope_im[SLOPE_W-1]}}, stats_slope_im}),
+      .ssb_meas_valid  (ssb_meas_valid),
+      .ssb_meas_time   (ssb_meas_time),
+      .ssb_meas_rsrp   (ssb_meas_rsrp),
+      .ssb_meas_sinr   (ssb_meas_sinr),
+      .ssb_meas_count  (ssb_meas_count),
+      .ssb_meas_skipped(ssb_meas_skipped),
+      .ssb_meas_post   (ssb_meas_post),
+      .ssb_skipped     (ssb_skipped),
+      .ssb_trk_valid   (ssb_trk_valid),
+      .ssb_trk_phase   (ssb_trk_phase),
+      .ssb_trk_slope   (ssb_trk_slope),
+      .ssb_trk_time    (ssb_trk_time)
+  );
+
+  // RAM ports: the search stores H0, then symbol 3's centre DMRS REs in A,
+  // Y2 in B and Y1 in C; connected mode keeps PBCH y and h of antenna 0 in
+  // A and of antenna 1 in B, and symbol 1's DMRS estimates in C
+  wire stream_a_wen = !job_conn && w_valid && w_band &&
+      ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
+  wire stream_b_wen = !job_conn && w_valid && w_band && (w_sym == 2'd2);
+  wire stream_c_wen = !job_conn && w_valid && w_band && (w_sym == 2'd1);
 
   always @(*) begin
     ram_a_wen   = 1'b0;
@@ -1006,84 +1045,65 @@ module rfl_ssb_detect (
     ram_c_ren   = 1'b0;
     ram_c_raddr = {RAM_AW{1'b0}};
 
-    // Stream writes
-    if (stream_a_wen) begin
-      ram_a_wen   = 1'b1;
-      ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
-      ram_a_wdata = ((w_sym == 2'd0) && w_pss_neg) ? neg_iq(w_y) : w_y;
-    end
-    ram_b_wen = stream_b_wen;
-    ram_c_wen = stream_c_wen;
-
-    // In-place smoothing
-    if (sm_wen) begin
-      if (smooth_b) begin
-        ram_b_wen   = 1'b1;
-        ram_b_waddr = sm_waddr;
-        ram_b_wdata = sm_wdata;
-      end else begin
+    if (job_conn) begin
+      ram_a_wen   = pb_a_wen;
+      ram_a_waddr = pb_a_waddr;
+      ram_a_wdata = pb_wdata_a;
+      ram_b_wen   = pb_b_wen;
+      ram_b_waddr = pb_b_waddr;
+      ram_b_wdata = pb_wdata_b;
+      ram_c_wen   = pb_c_wen;
+      ram_c_waddr = pb_c_waddr;
+      ram_c_wdata = pb_c_wdata;
+      ram_a_ren   = pb_ab_ren;
+      ram_a_raddr = pb_ab_raddr;
+      ram_b_ren   = pb_ab_ren;
+      ram_b_raddr = pb_ab_raddr;
+      ram_c_ren   = pb_c_ren;
+      ram_c_raddr = pb_c_raddr;
+    end else begin
+      if (stream_a_wen) begin
         ram_a_wen   = 1'b1;
-        ram_a_waddr = sm_waddr;
-        ram_a_wdata = sm_wdata;
+        ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
+        ram_a_wdata = ((w_sym == 2'd0) && w_pss_neg) ? neg_iq(w_y) : w_y;
+      end
+      ram_b_wen = stream_b_wen;
+      ram_c_wen = stream_c_wen;
+      if (sm_wen) begin
+        if (smooth_b) begin
+          ram_b_wen   = 1'b1;
+          ram_b_waddr = sm_waddr;
+          ram_b_wdata = sm_wdata;
+        end else begin
+          ram_a_wen   = 1'b1;
+          ram_a_waddr = sm_waddr;
+          ram_a_wdata = sm_wdata;
+        end
+      end
+      if (sm_ren) begin
+        ram_a_ren   = !smooth_b;
+        ram_a_raddr = sm_raddr;
+        ram_b_ren   = smooth_b;
+        ram_b_raddr = sm_raddr;
+      end else if (sss_ren) begin
+        ram_a_ren   = 1'b1;
+        ram_a_raddr = sss_raddr;
+        ram_b_ren   = 1'b1;
+        ram_b_raddr = sss_raddr;
+      end else if (pass_active) begin
+        ram_a_ren   = !pass_ram_b;
+        ram_a_raddr = {pass_ant, pass_n};
+        ram_b_ren   = pass_ram_b;
+        ram_b_raddr = {pass_ant, pass_n};
+      end else if (dm_ren) begin
+        ram_a_ren   = 1'b1;
+        ram_a_raddr = dm_raddr_a;
+        ram_b_ren   = 1'b1;
+        ram_b_raddr = dm_raddr_bc;
+        ram_c_ren   = 1'b1;
+        ram_c_raddr = dm_raddr_bc;
       end
     end
-
-    // Reads of the SSS search, the passes, the smoothing and the DMRS search
-    if (sm_ren) begin
-      ram_a_ren   = !smooth_b;
-      ram_a_raddr = sm_raddr;
-      ram_b_ren   = smooth_b;
-      ram_b_raddr = sm_raddr;
-    end else if (sss_ren) begin
-      ram_a_ren   = 1'b1;
-      ram_a_raddr = sss_raddr;
-      ram_b_ren   = 1'b1;
-      ram_b_raddr = sss_raddr;
-    end else if (pass_active) begin
-      ram_a_ren   = !pass_ram_b;
-      ram_a_raddr = {pass_ant, pass_n};
-      ram_b_ren   = pass_ram_b;
-      ram_b_raddr = {pass_ant, pass_n};
-    end else if (dm_ren) begin
-      ram_a_ren   = 1'b1;
-      ram_a_raddr = dm_raddr_a;
-      ram_b_ren   = 1'b1;
-      ram_b_raddr = dm_raddr_bc;
-      ram_c_ren   = 1'b1;
-      ram_c_raddr = dm_raddr_bc;
-    end
   end
-
-  // Connected mode is not yet built: no occasion is measured
-  assign ssb_meas_valid = {RFL_NCELL{1'b0}};
-  assign ssb_meas_time = {(RFL_NCELL * RFL_TIME_W) {1'b0}};
-  assign ssb_meas_rsrp = {(RFL_NCELL * RFL_RSRP_W) {1'b0}};
-  assign ssb_meas_sinr = {(RFL_NCELL * RFL_SSINR_W) {1'b0}};
-  assign ssb_meas_count = {(RFL_NCELL * RFL_MEAS_CNT_W) {1'b0}};
-  assign ssb_meas_skipped = {RFL_NCELL{1'b0}};
-  assign ssb_meas_post = 1'b0;
-  assign ssb_skipped = 1'b0;
-  assign ssb_trk_valid = 1'b0;
-  assign ssb_trk_phase = {RFL_TRK_REF_W{1'b0}};
-  assign ssb_trk_slope = {RFL_TRK_REF_W{1'b0}};
-  assign ssb_trk_time = {RFL_TIME_W{1'b0}};
-  assign ssb_pbch_drop = 1'b0;
-  assign ssb_pbch_none = 1'b0;
-  assign ssb_pbch_none_ctx = {RFL_CTX_W{1'b0}};
-  assign ssb_cs_valid = 1'b0;
-  assign ssb_cs_kind = RFL_CS_KIND_PBCH;
-  assign ssb_cs_tag = {RFL_TAG_W{1'b0}};
-  assign ssb_cs_ctx = {RFL_CTX_W{1'b0}};
-  assign ssb_cs_exp = {RFL_TUSER_EXP_W{1'b0}};
-  assign ssb_cs_sym = {RFL_SYM_W{1'b0}};
-  assign ssb_cs_sc = {RFL_SC_W{1'b0}};
-  assign ssb_cs_y0 = {RFL_CPLX_W{1'b0}};
-  assign ssb_cs_y1 = {RFL_CPLX_W{1'b0}};
-  assign ssb_cs_h0 = {RFL_CPLX_W{1'b0}};
-  assign ssb_cs_h1 = {RFL_CPLX_W{1'b0}};
-  assign ssb_cs_nvar = {RFL_CS_NVAR_W{1'b0}};
-  assign ssb_cs_last = 1'b0;
-  assign ssb_cs_abort = 1'b0;
-  assign ssb_cs_final = 1'b0;
 
 endmodule

@@ -7,6 +7,7 @@ module rfl_ssb_dmrs (
     dm_load,
     dm_load_cinit,
     dm_loaded,
+    dm_idle,
     dm_search,
     dm_nid,
     dm_v,
@@ -69,6 +70,7 @@ module rfl_ssb_dmrs (
   input wire dm_load;
   input wire [CINIT_W-1:0] dm_load_cinit;
   output reg dm_loaded;
+  output wire dm_idle;
   input wire dm_search;
   input wire [RFL_NID_W-1:0] dm_nid;
   input wire [1:0] dm_v;
@@ -106,6 +108,8 @@ module rfl_ssb_dmrs (
   reg dm_ant;
   reg dm_best_valid;
   reg [BITS_N-1:0] dm_bits;
+
+  assign dm_idle = (dm_state == ST_IDLE);
 
   // Sequence requests: one for a load, eight for a search
   assign ssb_seq_req_valid = (dm_state == ST_REQ);

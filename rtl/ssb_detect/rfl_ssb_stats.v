@@ -16,6 +16,7 @@ module rfl_ssb_stats #(
     s_slope,
     s_lag,
     stats_clear,
+    stats_clear_all,
     stats_clear_cell,
     stats_clear_slope,
     stats_busy,
@@ -51,6 +52,7 @@ module rfl_ssb_stats #(
   input wire s_slope;
   input wire [5:0] s_lag;
   input wire stats_clear;
+  input wire stats_clear_all;
   input wire [CELL_W-1:0] stats_clear_cell;
   input wire stats_clear_slope;
   output wire stats_busy;
@@ -253,7 +255,7 @@ module rfl_ssb_stats #(
       stats_slope_im <= {SLOPE_W{1'b0}};
     end else begin
       for (c = 0; c < NCELL; c = c + 1) begin
-        if (stats_clear && (stats_clear_cell == c[CELL_W-1:0])) begin
+        if (stats_clear && (stats_clear_all || (stats_clear_cell == c[CELL_W-1:0]))) begin
           acc_pow[c]   <= {POW_W{1'b0}};
           acc_noise[c] <= {NOISE_W{1'b0}};
         end else if (p3_valid && (p3_cell == c[CELL_W-1:0])) begin

@@ -253,9 +253,9 @@ module tb_ssb_detect;
 
   bit debug;
   always @(posedge clk) begin
-    if (debug && u_dut.seq_state != $past(u_dut.seq_state))
-      $display("%0d: seq state %0d sym %0d replace %0d pending %0d", cycle, u_dut.seq_state,
-               u_dut.job_sym, u_dut.job_replace, u_dut.job_pending);
+    if (debug && u_dut.u_seq.seq_state != $past(u_dut.u_seq.seq_state))
+      $display("%0d: seq state %0d sym %0d replace %0d pending %0d", cycle, u_dut.u_seq.seq_state,
+               u_dut.u_seq.job_sym, u_dut.u_seq.job_replace, u_dut.u_seq.job_pending);
     if (debug && fft_ssb_valid && fft_ssb_last) $display("%0d: fft last word", cycle);
     if (debug && ssb_fft_req_valid && fft_ssb_req_ready)
       $display("%0d: fft request pos %0d rot %0d phase %0d", cycle, ssb_fft_req_pos,
@@ -1257,7 +1257,7 @@ module tb_ssb_detect;
       @(negedge clk);
       if (ssb_search_done) done_seen = 1'b1;
     end
-    if (debug) $display("%0d: reset in state %0d", cycle, u_dut.seq_state);
+    if (debug) $display("%0d: reset in state %0d", cycle, u_dut.u_seq.seq_state);
     if (hard) begin
       rst_n = 1'b0;
       repeat (3) @(negedge clk);

@@ -1,0 +1,699 @@
+// SSB detection sequencer: search candidates and connected-mode occasions
+
+module rfl_ssb_seq (
+    clk,
+    rst_n,
+    srst,
+    ctl_ssb_mu,
+    ctl_serv_nid,
+    ctl_nbr_nid,
+    ctl_nbr_offset,
+    pss_search_busy,
+    cand_start,
+    cand_abort,
+    cand_nid2,
+    cand_rot,
+    cand_t_win,
+    occ_start,
+    occ_t_pss,
+    occ_ibar,
+    occ_cells,
+    occ_order,
+    occ_end,
+    occ_share_measured,
+    occ_lost,
+    cap_last_addr,
+    cap_last_time,
+    ssb_fft_req_valid,
+    fft_ssb_req_ready,
+    ssb_fft_req_pos,
+    ssb_fft_req_rot,
+    ssb_fft_req_phase,
+    fft_ssb_skip,
+    fft_ssb_valid,
+    fft_ssb_last,
+    rx_take,
+    front_eref_take,
+    front_eref,
+    front_busy,
+    job_conn,
+    job_cell,
+    job_sym,
+    job_nid,
+    job_nid2,
+    job_m0,
+    job_m1,
+    job_eref_set,
+    job_eref,
+    job_detected,
+    job_sym3_ok,
+    job_t_win,
+    job_rot,
+    job_pss_time,
+    sss_start,
+    sss_abort,
+    sss_done,
+    sss_best_q,
+    sss_best_m1,
+    sm_start,
+    smooth_b,
+    sm_busy,
+    pass_active,
+    pass_kind,
+    pass_ram_b,
+    pass_step,
+    pass_rd_busy,
+    stats_busy,
+    stats_clear,
+    stats_clear_slope,
+    dm_search,
+    dm_load,
+    dm_load_cinit,
+    dm_done,
+    dm_loaded,
+    dm_idle,
+    fin_sss,
+    fin_search,
+    fin_meas,
+    fin_coarse_take,
+    fin_done,
+    fin_detected,
+    det_finish,
+    det_idle,
+    meas_post,
+    meas_skip,
+    trk_post,
+    pb_occ_start,
+    pb_skip,
+    pb_occ_end,
+    pb_busy
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer CELL_W = 3;
+  localparam integer ORDER_W = RFL_NCELL * CELL_W;
+  localparam integer ADVANCE = 4;
+  localparam integer CNT_W = 12;
+  localparam [CNT_W-1:0] SYM_STEP = 12'd274;
+  localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
+  localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
+  localparam [CELL_W-1:0] CELL_NONE = 3'd7;
+
+  localparam [1:0] PASS_POWER = 2'd0;
+  localparam [1:0] PASS_COARSE = 2'd1;
+  localparam [1:0] PASS_FINE = 2'd2;
+
+  localparam integer STATE_W = 5;
+  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 5'd1;
+  localparam [STATE_W-1:0] ST_REQ = 5'd2;
+  localparam [STATE_W-1:0] ST_RX = 5'd3;
+  localparam [STATE_W-1:0] ST_SETTLE = 5'd4;
+  localparam [STATE_W-1:0] ST_SSS = 5'd5;
+  localparam [STATE_W-1:0] ST_SSS_TEST = 5'd6;
+  localparam [STATE_W-1:0] ST_PASS = 5'd7;
+  localparam [STATE_W-1:0] ST_PASS_END = 5'd8;
+  localparam [STATE_W-1:0] ST_DMRS = 5'd9;
+  localparam [STATE_W-1:0] ST_RESULT = 5'd10;
+  localparam [STATE_W-1:0] ST_FINISH = 5'd11;
+  localparam [STATE_W-1:0] ST_SMOOTH = 5'd12;
+  localparam [STATE_W-1:0] ST_PICK = 5'd13;
+  localparam [STATE_W-1:0] ST_NEXT = 5'd14;
+  localparam [STATE_W-1:0] ST_CELL_FIN = 5'd15;
+  localparam [STATE_W-1:0] ST_CELL_POST = 5'd16;
+  localparam [STATE_W-1:0] ST_OCC_END = 5'd17;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire ctl_ssb_mu;
+  input wire [RFL_NID_W-1:0] ctl_serv_nid;
+  input wire [RFL_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
+  input wire [RFL_NNBR*RFL_NBR_OFF_W-1:0] ctl_nbr_offset;
+  input wire pss_search_busy;
+  input wire cand_start;
+  input wire cand_abort;
+  input wire [RFL_NID2_W-1:0] cand_nid2;
+  input wire [RFL_SSB_ROT_W-1:0] cand_rot;
+  input wire [RFL_TIME_W-1:0] cand_t_win;
+  input wire occ_start;
+  input wire [RFL_TIME_W-1:0] occ_t_pss;
+  input wire [RFL_SSB_IDX_W-1:0] occ_ibar;
+  input wire [RFL_NCELL-1:0] occ_cells;
+  input wire [ORDER_W-1:0] occ_order;
+  output reg occ_end;
+  output reg occ_share_measured;
+  output wire occ_lost;
+  input wire [RFL_CAP_AW-1:0] cap_last_addr;
+  input wire [RFL_TIME_W-1:0] cap_last_time;
+  output reg ssb_fft_req_valid;
+  input wire fft_ssb_req_ready;
+  output reg [RFL_CAP_AW-1:0] ssb_fft_req_pos;
+  output reg [RFL_SSB_ROT_W-1:0] ssb_fft_req_rot;
+  output reg [RFL_SSB_ROT_W-1:0] ssb_fft_req_phase;
+  input wire fft_ssb_skip;
+  input wire fft_ssb_valid;
+  input wire fft_ssb_last;
+  output wire rx_take;
+  input wire front_eref_take;
+  input wire [RFL_EXP_W-1:0] front_eref;
+  input wire front_busy;
+  output reg job_conn;
+  output reg [CELL_W-1:0] job_cell;
+  output reg [1:0] job_sym;
+  output reg [RFL_NID_W-1:0] job_nid;
+  output wire [RFL_NID2_W-1:0] job_nid2;
+  output wire [6:0] job_m0;
+  output wire [6:0] job_m1;
+  output wire job_eref_set;
+  output wire [RFL_EXP_W-1:0] job_eref;
+  output reg job_detected;
+  output reg job_sym3_ok;
+  output reg [RFL_TIME_W-1:0] job_t_win;
+  output reg [RFL_SSB_ROT_W-1:0] job_rot;
+  output wire [RFL_TIME_W-1:0] job_pss_time;
+  output reg sss_start;
+  output wire sss_abort;
+  input wire sss_done;
+  input wire [1:0] sss_best_q;
+  input wire [6:0] sss_best_m1;
+  output reg sm_start;
+  output reg smooth_b;
+  input wire sm_busy;
+  output wire pass_active;
+  output reg [1:0] pass_kind;
+  output reg pass_ram_b;
+  output reg [7:0] pass_step;
+  input wire pass_rd_busy;
+  input wire stats_busy;
+  output reg stats_clear;
+  output reg stats_clear_slope;
+  output reg dm_search;
+  output reg dm_load;
+  output reg [RFL_SEQ_CINIT_W-1:0] dm_load_cinit;
+  input wire dm_done;
+  input wire dm_loaded;
+  input wire dm_idle;
+  output reg fin_sss;
+  output reg fin_search;
+  output reg fin_meas;
+  output reg fin_coarse_take;
+  input wire fin_done;
+  input wire fin_detected;
+  output wire det_finish;
+  output wire det_idle;
+  output reg meas_post;
+  output reg meas_skip;
+  output reg trk_post;
+  output reg pb_occ_start;
+  output reg pb_skip;
+  output reg pb_occ_end;
+  input wire pb_busy;
+
+  reg [STATE_W-1:0] seq_state;
+  reg job_pending;
+  reg job_replace;
+  reg job_lost;
+  reg [RFL_SSB_ROT_W-1:0] job_phase;
+  reg [RFL_NID2_W-1:0] search_nid2;
+  reg [RFL_TIME_W-1:0] occ_pss;
+  reg [RFL_SSB_IDX_W-1:0] occ_ibar_r;
+  reg [ORDER_W-1:0] order;
+  reg [RFL_NCELL-1:0] cell_on;
+  reg [RFL_NCELL-1:0] cell_skip;
+  reg [RFL_NCELL-1:0] cell_eref_set;
+  reg [RFL_EXP_W-1:0] cell_eref[0:RFL_NCELL-1];
+  reg [1:0] pick_sym;
+  reg [2:0] pick_slot;
+  reg shared_first;
+  integer c;
+
+  assign det_finish = (seq_state == ST_FINISH);
+  assign det_idle   = (seq_state == ST_IDLE) && !job_pending;
+
+  // N_ID1 and N_ID2 of the job's cell: N_ID / 3 as (N_ID * 683) >> 11,
+  // exact below 1008
+  wire [20:0] nid_third = job_nid * 11'd683;
+  wire [8:0] job_nid1 = nid_third[19:11];
+  wire [RFL_NID_W-1:0] nid_rest = job_nid - {job_nid1, 1'b0} - {1'b0, job_nid1};
+  wire [1:0] nid_q = (job_nid1 >= 9'd224) ? 2'd2 : (job_nid1 >= 9'd112) ? 2'd1 : 2'd0;
+  assign job_nid2 = job_conn ? nid_rest[1:0] : search_nid2;
+  wire [8:0] nid_q112 = {nid_q, 7'b0} - {3'b0, nid_q, 4'b0};
+  wire [8:0] nid_m1 = job_nid1 - nid_q112;
+  assign job_m1 = nid_m1[6:0];
+  assign job_m0 = {nid_q, 4'b0} - {5'b0, nid_q} + {job_nid2, 2'b0} + {5'b0, job_nid2};
+  assign job_eref_set = cell_eref_set[job_cell];
+  assign job_eref = cell_eref[job_cell];
+
+  // Order slot of the pick, the cell it names and whether the cell needs
+  // the symbol: all four for the serving cell, PSS and SSS for a neighbour
+  wire [CELL_W-1:0] pick_cell = order[pick_slot*CELL_W+:CELL_W];
+  wire pick_valid = (pick_cell != CELL_NONE) && cell_on[pick_cell] && !cell_skip[pick_cell];
+  wire pick_needs = (pick_cell == 3'd0) || !pick_sym[0];
+  wire [1:0] cell_last_sym = (job_cell == 3'd0) ? 2'd3 : 2'd2;
+
+  // PSS time of a cell: the serving cell's plus the neighbour's offset
+  wire [1:0] nbr_idx = pick_cell[1:0] - 2'd1;
+  wire [RFL_NBR_OFF_W-1:0] nbr_off = ctl_nbr_offset[nbr_idx*RFL_NBR_OFF_W+:RFL_NBR_OFF_W];
+  wire [RFL_NID_W-1:0] nbr_nid = ctl_nbr_nid[nbr_idx*RFL_NID_W+:RFL_NID_W];
+  wire [RFL_TIME_W-1:0] pick_pss = (pick_cell == 3'd0) ? occ_pss :
+      occ_pss + {{(RFL_TIME_W - RFL_NBR_OFF_W) {nbr_off[RFL_NBR_OFF_W-1]}}, nbr_off};
+  wire [RFL_TIME_W-1:0] advance_back = ctl_ssb_mu ? ADVANCE * 4 : ADVANCE * 8;
+  assign job_pss_time = job_t_win + advance_back;
+
+  // Window of the requested symbol in the capture buffer
+  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win;
+  wire [RFL_TIME_W-1:0] cap_entries = ctl_ssb_mu ? {2'b0, cap_since[RFL_TIME_W-1:2]} :
+      {3'b0, cap_since[RFL_TIME_W-1:3]};
+  wire cap_behind = cap_since[RFL_TIME_W-1];
+  wire [CNT_W-1:0] sym_first = (job_sym == 2'd0) ? 12'd0 : (job_sym == 2'd1) ? SYM_STEP :
+      (job_sym == 2'd2) ? 12'd548 : 12'd822;
+  wire [RFL_TIME_W-1:0] sym_ahead = cap_entries - {20'd0, sym_first};
+  wire sym_ready = !cap_behind && !sym_ahead[RFL_TIME_W-1] && (sym_ahead >= {20'd0, SYM_TAIL});
+  wire sym_gone = sym_ready && (sym_ahead >= {20'd0, CAP_DEPTH});
+  wire [RFL_CAP_AW:0] pos_diff = {1'b0, cap_last_addr} - {1'b0, sym_ahead[RFL_CAP_AW-1:0]};
+  wire [RFL_CAP_AW-1:0] sym_pos = pos_diff[RFL_CAP_AW] ?
+      pos_diff[RFL_CAP_AW-1:0] + CAP_DEPTH[RFL_CAP_AW-1:0] : pos_diff[RFL_CAP_AW-1:0];
+  wire [RFL_SSB_ROT_W-1:0] rot_step = {job_rot[7:0], 8'b0} + {job_rot[11:0], 4'b0} +
+      {job_rot[14:0], 1'b0};
+
+  // c_init of the serving cell's PBCH DMRS with i_SSB-bar of the occasion
+  wire [3:0] ibar_one = {1'b0, occ_ibar} + 4'd1;
+  wire [8:0] nid_quarter = {1'b0, ctl_serv_nid[9:2]} + 9'd1;
+  wire [12:0] cinit_prod = ibar_one * nid_quarter;
+  wire [RFL_SEQ_CINIT_W-1:0] serv_cinit = {7'd0, cinit_prod, 11'd0} + {21'd0, ibar_one, 6'd0} +
+      {29'd0, ctl_serv_nid[1:0]};
+
+  // Words of a dropped or replaced request are not for the current job
+  assign rx_take = fft_ssb_valid && (seq_state == ST_RX) && !job_replace;
+
+  // A replaced search or a paused occasion stops at a safe point
+  wire pause = job_conn && pss_search_busy;
+  wire stop = job_replace || pause;
+  wire drain_safe = (seq_state != ST_RX) && !((seq_state == ST_SETTLE) && front_busy) &&
+      !((seq_state == ST_REQ) && fft_ssb_req_ready) && (seq_state != ST_DMRS) &&
+      (seq_state != ST_SSS_TEST) && (seq_state != ST_RESULT) && (seq_state != ST_CELL_FIN) &&
+      !stats_busy && !pb_busy && dm_idle && !dm_search && !dm_load;
+  assign sss_abort = stop && drain_safe && !cand_start && (seq_state == ST_SSS);
+  assign pass_active = (seq_state == ST_PASS);
+  assign occ_lost = occ_start && !((seq_state == ST_IDLE) && !job_pending && !cand_start &&
+      !pss_search_busy);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= ST_IDLE;
+      job_conn <= 1'b0;
+      job_cell <= 3'd0;
+      job_sym <= 2'd0;
+      job_nid <= {RFL_NID_W{1'b0}};
+      job_pending <= 1'b0;
+      job_replace <= 1'b0;
+      job_lost <= 1'b0;
+      job_detected <= 1'b0;
+      job_sym3_ok <= 1'b0;
+      job_t_win <= {RFL_TIME_W{1'b0}};
+      job_rot <= {RFL_SSB_ROT_W{1'b0}};
+      job_phase <= {RFL_SSB_ROT_W{1'b0}};
+      search_nid2 <= {RFL_NID2_W{1'b0}};
+      occ_pss <= {RFL_TIME_W{1'b0}};
+      occ_ibar_r <= {RFL_SSB_IDX_W{1'b0}};
+      order <= {ORDER_W{1'b1}};
+      cell_on <= {RFL_NCELL{1'b0}};
+      cell_skip <= {RFL_NCELL{1'b0}};
+      cell_eref_set <= {RFL_NCELL{1'b0}};
+      for (c = 0; c < RFL_NCELL; c = c + 1) begin
+        cell_eref[c] <= {RFL_EXP_W{1'b0}};
+      end
+      pick_sym <= 2'd0;
+      pick_slot <= 3'd0;
+      shared_first <= 1'b0;
+      pass_kind <= PASS_POWER;
+      pass_ram_b <= 1'b0;
+      pass_step <= 8'd0;
+      smooth_b <= 1'b0;
+      ssb_fft_req_valid <= 1'b0;
+      ssb_fft_req_pos <= {RFL_CAP_AW{1'b0}};
+      ssb_fft_req_rot <= {RFL_SSB_ROT_W{1'b0}};
+      ssb_fft_req_phase <= {RFL_SSB_ROT_W{1'b0}};
+      sss_start <= 1'b0;
+      sm_start <= 1'b0;
+      stats_clear <= 1'b0;
+      stats_clear_slope <= 1'b0;
+      dm_search <= 1'b0;
+      dm_load <= 1'b0;
+      dm_load_cinit <= {RFL_SEQ_CINIT_W{1'b0}};
+      fin_sss <= 1'b0;
+      fin_search <= 1'b0;
+      fin_meas <= 1'b0;
+      fin_coarse_take <= 1'b0;
+      meas_post <= 1'b0;
+      meas_skip <= 1'b0;
+      trk_post <= 1'b0;
+      pb_occ_start <= 1'b0;
+      pb_skip <= 1'b0;
+      pb_occ_end <= 1'b0;
+      occ_end <= 1'b0;
+      occ_share_measured <= 1'b0;
+    end else if (srst) begin
+      seq_state <= ST_IDLE;
+      job_conn <= 1'b0;
+      job_cell <= 3'd0;
+      job_sym <= 2'd0;
+      job_nid <= {RFL_NID_W{1'b0}};
+      job_pending <= 1'b0;
+      job_replace <= 1'b0;
+      job_lost <= 1'b0;
+      job_detected <= 1'b0;
+      job_sym3_ok <= 1'b0;
+      job_t_win <= {RFL_TIME_W{1'b0}};
+      job_rot <= {RFL_SSB_ROT_W{1'b0}};
+      job_phase <= {RFL_SSB_ROT_W{1'b0}};
+      search_nid2 <= {RFL_NID2_W{1'b0}};
+      occ_pss <= {RFL_TIME_W{1'b0}};
+      occ_ibar_r <= {RFL_SSB_IDX_W{1'b0}};
+      order <= {ORDER_W{1'b1}};
+      cell_on <= {RFL_NCELL{1'b0}};
+      cell_skip <= {RFL_NCELL{1'b0}};
+      cell_eref_set <= {RFL_NCELL{1'b0}};
+      for (c = 0; c < RFL_NCELL; c = c + 1) begin
+        cell_eref[c] <= {RFL_EXP_W{1'b0}};
+      end
+      pick_sym <= 2'd0;
+      pick_slot <= 3'd0;
+      shared_first <= 1'b0;
+      pass_kind <= PASS_POWER;
+      pass_ram_b <= 1'b0;
+      pass_step <= 8'd0;
+      smooth_b <= 1'b0;
+      ssb_fft_req_valid <= 1'b0;
+      ssb_fft_req_pos <= {RFL_CAP_AW{1'b0}};
+      ssb_fft_req_rot <= {RFL_SSB_ROT_W{1'b0}};
+      ssb_fft_req_phase <= {RFL_SSB_ROT_W{1'b0}};
+      sss_start <= 1'b0;
+      sm_start <= 1'b0;
+      stats_clear <= 1'b0;
+      stats_clear_slope <= 1'b0;
+      dm_search <= 1'b0;
+      dm_load <= 1'b0;
+      dm_load_cinit <= {RFL_SEQ_CINIT_W{1'b0}};
+      fin_sss <= 1'b0;
+      fin_search <= 1'b0;
+      fin_meas <= 1'b0;
+      fin_coarse_take <= 1'b0;
+      meas_post <= 1'b0;
+      meas_skip <= 1'b0;
+      trk_post <= 1'b0;
+      pb_occ_start <= 1'b0;
+      pb_skip <= 1'b0;
+      pb_occ_end <= 1'b0;
+      occ_end <= 1'b0;
+      occ_share_measured <= 1'b0;
+    end else begin
+      sss_start <= 1'b0;
+      sm_start <= 1'b0;
+      stats_clear <= 1'b0;
+      stats_clear_slope <= 1'b0;
+      dm_search <= 1'b0;
+      dm_load <= 1'b0;
+      fin_sss <= 1'b0;
+      fin_search <= 1'b0;
+      fin_meas <= 1'b0;
+      fin_coarse_take <= 1'b0;
+      meas_post <= 1'b0;
+      trk_post <= 1'b0;
+      pb_occ_start <= 1'b0;
+      pb_skip <= 1'b0;
+      pb_occ_end <= 1'b0;
+      occ_end <= 1'b0;
+
+      if (front_eref_take) begin
+        cell_eref_set[job_cell] <= 1'b1;
+        cell_eref[job_cell] <= front_eref;
+      end
+
+      // A new or replacing candidate waits for a safe point
+      if (cand_start) begin
+        job_pending <= 1'b1;
+        job_replace <= (seq_state != ST_IDLE);
+      end else if (cand_abort) begin
+        job_pending <= 1'b0;
+        job_replace <= (seq_state != ST_IDLE) && !job_conn;
+      end
+
+      if (stop && drain_safe && !cand_start && (seq_state != ST_IDLE)) begin
+        seq_state <= ST_IDLE;
+        job_replace <= 1'b0;
+        ssb_fft_req_valid <= 1'b0;
+        if (job_conn) begin
+          pb_skip <= 1'b1;
+          pb_occ_end <= 1'b1;
+          occ_end <= 1'b1;
+          occ_share_measured <= 1'b0;
+        end
+      end else begin
+        case (seq_state)
+          ST_IDLE: begin
+            if (job_pending && !cand_start) begin
+              job_pending <= 1'b0;
+              job_conn <= 1'b0;
+              job_cell <= 3'd0;
+              seq_state <= ST_WAIT;
+              job_sym <= 2'd0;
+              job_t_win <= cand_t_win;
+              job_rot <= cand_rot;
+              job_phase <= {RFL_SSB_ROT_W{1'b0}};
+              search_nid2 <= cand_nid2;
+              job_nid <= {RFL_NID_W{1'b0}};
+              cell_eref_set <= {RFL_NCELL{1'b0}};
+              job_lost <= 1'b0;
+              job_sym3_ok <= 1'b0;
+              job_detected <= 1'b0;
+            end else if (occ_start && !cand_start && !pss_search_busy) begin
+              job_conn <= 1'b1;
+              job_rot <= {RFL_SSB_ROT_W{1'b0}};
+              job_phase <= {RFL_SSB_ROT_W{1'b0}};
+              occ_pss <= occ_t_pss;
+              occ_ibar_r <= occ_ibar;
+              order <= occ_order;
+              cell_on <= occ_cells;
+              cell_skip <= {RFL_NCELL{1'b0}};
+              cell_eref_set <= {RFL_NCELL{1'b0}};
+              shared_first <= (occ_order[CELL_W-1:0] != 3'd0);
+              pick_sym <= 2'd0;
+              pick_slot <= 3'd0;
+              stats_clear <= 1'b1;
+              stats_clear_slope <= 1'b1;
+              dm_load <= 1'b1;
+              dm_load_cinit <= serv_cinit;
+              pb_occ_start <= 1'b1;
+              seq_state <= ST_PICK;
+            end
+          end
+
+          // Connected mode: the next (symbol, cell) in round order
+          ST_PICK: begin
+            if (pick_valid && pick_needs) begin
+              job_cell  <= pick_cell;
+              job_sym   <= pick_sym;
+              job_nid   <= (pick_cell == 3'd0) ? ctl_serv_nid : nbr_nid;
+              job_t_win <= pick_pss - advance_back;
+              seq_state <= ST_WAIT;
+            end else begin
+              seq_state <= ST_NEXT;
+            end
+          end
+          ST_NEXT: begin
+            if (pick_slot == RFL_NCELL[2:0] - 3'd1) begin
+              pick_slot <= 3'd0;
+              pick_sym  <= pick_sym + 1'b1;
+              seq_state <= (pick_sym == 2'd3) ? ST_OCC_END : ST_PICK;
+            end else begin
+              pick_slot <= pick_slot + 1'b1;
+              seq_state <= ST_PICK;
+            end
+          end
+          ST_OCC_END: begin
+            if (!pb_busy) begin
+              pb_occ_end <= 1'b1;
+              occ_end <= 1'b1;
+              occ_share_measured <= shared_first && !cell_skip[order[CELL_W-1:0]];
+              job_conn <= 1'b0;
+              seq_state <= ST_IDLE;
+            end
+          end
+
+          // Both modes: wait for the symbol, request it, receive it
+          ST_WAIT: begin
+            if (sym_gone) begin
+              if (job_conn) begin
+                seq_state <= ST_CELL_POST;
+                cell_skip[job_cell] <= 1'b1;
+                pb_skip <= (job_cell == 3'd0);
+              end else if (job_sym == 2'd3) begin
+                seq_state <= ST_DMRS;
+                dm_search <= 1'b1;
+              end else begin
+                seq_state <= ST_RESULT;
+              end
+            end else if (sym_ready && (!job_conn || (job_sym != 2'd1) || dm_loaded)) begin
+              seq_state <= ST_REQ;
+              ssb_fft_req_valid <= 1'b1;
+              ssb_fft_req_pos <= sym_pos;
+              ssb_fft_req_rot <= job_rot;
+              ssb_fft_req_phase <= job_phase;
+            end
+          end
+          ST_REQ: begin
+            if (fft_ssb_req_ready) begin
+              ssb_fft_req_valid <= 1'b0;
+              seq_state <= ST_RX;
+              job_lost <= 1'b0;
+            end
+          end
+          ST_RX: begin
+            if (fft_ssb_skip) begin
+              job_lost  <= 1'b1;
+              seq_state <= ST_SETTLE;
+            end else if (fft_ssb_valid && fft_ssb_last) begin
+              seq_state <= ST_SETTLE;
+            end
+          end
+          ST_SETTLE: begin
+            if (!front_busy && !stats_busy) begin
+              job_phase <= job_phase + rot_step;
+              if (job_conn) begin
+                if (job_lost) begin
+                  cell_skip[job_cell] <= 1'b1;
+                  pb_skip <= (job_cell == 3'd0);
+                  seq_state <= ST_CELL_POST;
+                end else if (job_sym == cell_last_sym) begin
+                  seq_state <= ST_CELL_FIN;
+                  fin_meas  <= 1'b1;
+                end else begin
+                  seq_state <= ST_NEXT;
+                end
+              end else if (job_lost && (job_sym != 2'd3)) begin
+                seq_state <= ST_RESULT;
+              end else if (job_sym == 2'd0) begin
+                seq_state <= ST_SMOOTH;
+                smooth_b  <= 1'b0;
+                sm_start  <= 1'b1;
+              end else if (job_sym == 2'd2) begin
+                seq_state <= ST_SSS;
+                sss_start <= 1'b1;
+              end else if (job_sym == 2'd3) begin
+                job_sym3_ok <= !job_lost;
+                seq_state   <= ST_DMRS;
+                dm_search   <= 1'b1;
+              end else begin
+                job_sym   <= job_sym + 1'b1;
+                seq_state <= ST_WAIT;
+              end
+            end
+          end
+
+          // Connected mode: results of a finished or skipped cell
+          ST_CELL_FIN: begin
+            if (fin_done) begin
+              seq_state <= ST_CELL_POST;
+            end
+          end
+          ST_CELL_POST: begin
+            meas_post <= 1'b1;
+            meas_skip <= cell_skip[job_cell];
+            trk_post  <= (job_cell == 3'd0) && !cell_skip[0];
+            seq_state <= ST_NEXT;
+          end
+
+          // Search: SSS test, passes, smoothing, DMRS hypotheses, result
+          ST_SSS: begin
+            if (sss_done) begin
+              job_nid <= {sss_best_q, 8'b0} + {2'b0, sss_best_q, 6'b0} + {4'b0, sss_best_q, 4'b0} +
+                  {2'b0, sss_best_m1, 1'b0} + {3'b0, sss_best_m1} + {8'b0, search_nid2};
+              fin_sss <= 1'b1;
+              seq_state <= ST_SSS_TEST;
+            end
+          end
+          ST_SSS_TEST: begin
+            if (fin_done) begin
+              job_detected <= fin_detected;
+              if (fin_detected) begin
+                seq_state <= ST_PASS;
+                pass_kind <= PASS_POWER;
+                pass_ram_b <= 1'b1;
+                pass_step <= 8'd0;
+                stats_clear <= 1'b1;
+                stats_clear_slope <= 1'b1;
+              end else begin
+                seq_state <= ST_FINISH;
+              end
+            end
+          end
+          ST_PASS: begin
+            pass_step <= pass_step + 1'b1;
+            if (pass_step == 8'hFF) begin
+              if (pass_ram_b) begin
+                seq_state <= ST_PASS_END;
+              end else begin
+                pass_ram_b <= 1'b1;
+              end
+            end
+          end
+          ST_PASS_END: begin
+            if (!pass_rd_busy && !stats_busy) begin
+              case (pass_kind)
+                PASS_POWER: begin
+                  seq_state <= ST_SMOOTH;
+                  smooth_b  <= 1'b1;
+                  sm_start  <= 1'b1;
+                end
+                PASS_COARSE: begin
+                  fin_coarse_take <= 1'b1;
+                  stats_clear_slope <= 1'b1;
+                  pass_kind <= PASS_FINE;
+                  pass_ram_b <= 1'b0;
+                  pass_step <= 8'd0;
+                  seq_state <= ST_PASS;
+                end
+                default: begin
+                  job_sym   <= 2'd3;
+                  seq_state <= ST_WAIT;
+                end
+              endcase
+            end
+          end
+          ST_SMOOTH: begin
+            if (!sm_start && !sm_busy) begin
+              if (smooth_b) begin
+                pass_kind  <= PASS_COARSE;
+                pass_ram_b <= 1'b0;
+                pass_step  <= 8'd0;
+                seq_state  <= ST_PASS;
+              end else begin
+                job_sym   <= 2'd1;
+                seq_state <= ST_WAIT;
+              end
+            end
+          end
+          ST_DMRS: begin
+            if (dm_done) begin
+              fin_search <= 1'b1;
+              seq_state  <= ST_RESULT;
+            end
+          end
+          ST_RESULT: begin
+            if (!job_detected || fin_done) begin
+              seq_state <= ST_FINISH;
+            end
+          end
+          ST_FINISH: begin
+            seq_state <= ST_IDLE;
+          end
+          default: seq_state <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+endmodule
