@@ -756,6 +756,9 @@ module rfl_ssb_detect (
   );
 
   wire pb_busy;
+  wire pb_release;
+  wire pb_store_busy;
+  wire [RFL_EXP_W-1:0] serv_eref;
 
   rfl_ssb_seq u_seq (
       .clk               (clk),
@@ -843,6 +846,9 @@ module rfl_ssb_detect (
       .pb_occ_start      (pb_occ_start),
       .pb_skip           (pb_skip),
       .pb_occ_end        (pb_occ_end),
+      .pb_release        (pb_release),
+      .pb_store_busy     (pb_store_busy),
+      .serv_eref         (serv_eref),
       .pb_busy           (pb_busy)
   );
 
@@ -873,7 +879,7 @@ module rfl_ssb_detect (
       .pb_bound     (occ_pbch),
       .pb_ctx       (occ_pbch_ctx),
       .pb_tag       (occ_pbch_tag),
-      .pb_eref      (job_eref),
+      .pb_eref      (serv_eref),
       .pb_active    (job_conn && (job_cell == 3'd0)),
       .pb_skip      (pb_skip),
       .pb_occ_end   (pb_occ_end),
@@ -891,7 +897,9 @@ module rfl_ssb_detect (
       .w_first      (w_first),
       .dm_look_q    (dm_look_q),
       .dm_look_bits (dm_look_bits),
-      .job_v        (job_v),
+      .pb_v         (ctl_serv_nid[1:0]),
+      .pb_release   (pb_release),
+      .pb_store_busy(pb_store_busy),
       .pb_a_wen     (pb_a_wen),
       .pb_a_waddr   (pb_a_waddr),
       .pb_b_wen     (pb_b_wen),
@@ -1045,7 +1053,7 @@ module rfl_ssb_detect (
     ram_c_ren   = 1'b0;
     ram_c_raddr = {RAM_AW{1'b0}};
 
-    if (job_conn) begin
+    if (job_conn || pb_store_busy) begin
       ram_a_wen   = pb_a_wen;
       ram_a_waddr = pb_a_waddr;
       ram_a_wdata = pb_wdata_a;

@@ -26,7 +26,9 @@ module rfl_ssb_pbch (
     w_first,
     dm_look_q,
     dm_look_bits,
-    job_v,
+    pb_v,
+    pb_release,
+    pb_store_busy,
     pb_a_wen,
     pb_a_waddr,
     pb_b_wen,
@@ -118,7 +120,9 @@ module rfl_ssb_pbch (
   input wire w_first;
   output wire [Q_W-1:0] dm_look_q;
   input wire [1:0] dm_look_bits;
-  input wire [1:0] job_v;
+  input wire [1:0] pb_v;
+  input wire pb_release;
+  output wire pb_store_busy;
   output reg pb_a_wen;
   output reg [7:0] pb_a_waddr;
   output reg pb_b_wen;
@@ -167,6 +171,7 @@ module rfl_ssb_pbch (
   reg [RFL_CTX_W-1:0] job_ctx;
   reg [RFL_TAG_W-1:0] job_tag;
   reg [RFL_TUSER_EXP_W-1:0] job_exp;
+  reg [1:0] occ_v;
 
   // Stage 0: DMRS bits and, at symbol 3, the symbol 1 estimate are read
   wire in_pbch = pb_active && w_valid && (w_sym != 2'd0) && (w_dm || w_data);
@@ -309,8 +314,8 @@ module rfl_ssb_pbch (
   reg [4:0] h_calc_rb;
   reg signed [S_W+10:0] h_calc_re;
   reg signed [S_W+10:0] h_calc_im;
-  wire signed [S_W+10:0] h_round_re = h_calc_re + 24'sd2048;
-  wire signed [S_W+10:0] h_round_im = h_calc_im + 24'sd2048;
+  wire signed [S_W+10:0] h_round_re = (h_calc_re + 24'sd2048) >>> 12;
+  wire signed [S_W+10:0] h_round_im = (h_calc_im + 24'sd2048) >>> 12;
 
   // Symbol end and the packet's noise variance
   reg sym_end;
@@ -466,7 +471,7 @@ module rfl_ssb_pbch (
     if (h_calc) begin
       h_pend_ant <= h_calc_ant;
       h_pend_rb <= h_calc_rb;
-      h_pend_value <= {sat_iq(h_round_im[S_W+10:12]), sat_iq(h_round_re[S_W+10:12])};
+      h_pend_value <= {sat_iq(h_round_im[S_W-1:0]), sat_iq(h_round_re[S_W-1:0])};
     end
     if (rbf_valid && (rbf_step == 2'd0)) begin
       h_calc_re <= h_re_wide;
@@ -528,14 +533,14 @@ module rfl_ssb_pbch (
   assign ro_running = (ro_state != RO_IDLE);
 
   wire [4:0] ro_rb_last = 5'd19;
-  wire ro_kin_dm = (ro_kin[1:0] == job_v);
+  wire ro_kin_dm = (ro_kin[1:0] == occ_v);
   wire ro_kin_end = (ro_kin == 4'd11);
   wire ro_room = ({1'b0, fifo_level} + {1'b0, ro_inflight}) < 3'd2;
   wire ro_issue = (ro_state == RO_RE) && !ro_kin_dm && ro_room;
   wire [4:0] ro_rb_next = ((ro_sym == 2'd2) && (ro_rb == 5'd3)) ? 5'd16 : ro_rb + 1'b1;
   wire ro_rb_final = (ro_rb == ro_rb_last);
   wire ro_last_re = ro_rb_final && ((ro_kin == 4'd11) ? 1'b1 :
-      ((ro_kin == 4'd10) && (job_v == 2'd3)));
+      ((ro_kin == 4'd10) && (occ_v == 2'd3)));
   assign pb_ab_ren   = (ro_state == RO_H) || ro_issue;
   assign pb_ab_raddr = (ro_state == RO_H) ? H_BASE + {3'b0, ro_rb} : ro_di;
 
@@ -600,7 +605,7 @@ module rfl_ssb_pbch (
   assign {ssb_cs_abort, ssb_cs_last, ssb_cs_final, ssb_cs_nvar, ssb_cs_h1, ssb_cs_h0, ssb_cs_y1, ssb_cs_y0, ssb_cs_sc, ssb_cs_sym, ssb_cs_exp, ssb_cs_ctx, ssb_cs_tag, ssb_cs_kind} =
       fifo_head;
 
-  wire drop_event = drop_now || (live && pb_skip);
+  wire drop_event = drop_now || (live && pb_skip) || (pb_release && ro_running);
   wire end_event = end_pend && !ro_running && (ro_inflight == 2'd0) && !abort_pend && !fifo_valid &&
       !pkt_ready;
 
@@ -613,6 +618,7 @@ module rfl_ssb_pbch (
       job_ctx <= {RFL_CTX_W{1'b0}};
       job_tag <= {RFL_TAG_W{1'b0}};
       job_exp <= {RFL_TUSER_EXP_W{1'b0}};
+      occ_v <= 2'd0;
       ro_state <= RO_IDLE[1:0];
       ro_sym <= 2'd0;
       ro_rb <= 5'd0;
@@ -634,6 +640,7 @@ module rfl_ssb_pbch (
       job_ctx <= {RFL_CTX_W{1'b0}};
       job_tag <= {RFL_TAG_W{1'b0}};
       job_exp <= {RFL_TUSER_EXP_W{1'b0}};
+      occ_v <= 2'd0;
       ro_state <= RO_IDLE[1:0];
       ro_sym <= 2'd0;
       ro_rb <= 5'd0;
@@ -658,6 +665,7 @@ module rfl_ssb_pbch (
         end_pend <= 1'b0;
         job_ctx <= pb_ctx;
         job_tag <= pb_tag;
+        occ_v <= pb_v;
       end else begin
         if (drop_event) begin
           live <= 1'b0;
@@ -743,6 +751,7 @@ module rfl_ssb_pbch (
     end
   end
 
+  assign pb_store_busy = ro_running || abort_pend || (ro_inflight != 2'd0) || ro_y_rd;
   assign pb_busy = p1_valid || rbf_valid || sq_valid || sq_p_valid || h_calc || h_pend || sym_end ||
       trk_p_valid || trk_s_valid;
 

@@ -86,6 +86,9 @@ module rfl_ssb_seq (
     pb_occ_start,
     pb_skip,
     pb_occ_end,
+    pb_release,
+    pb_store_busy,
+    serv_eref,
     pb_busy
 );
 
@@ -209,6 +212,9 @@ module rfl_ssb_seq (
   output reg pb_occ_start;
   output reg pb_skip;
   output reg pb_occ_end;
+  output reg pb_release;
+  input wire pb_store_busy;
+  output wire [RFL_EXP_W-1:0] serv_eref;
   input wire pb_busy;
 
   reg [STATE_W-1:0] seq_state;
@@ -227,6 +233,7 @@ module rfl_ssb_seq (
   reg [1:0] pick_sym;
   reg [2:0] pick_slot;
   reg shared_first;
+  reg occ_pend;
   integer c;
 
   assign det_finish = (seq_state == ST_FINISH);
@@ -244,6 +251,7 @@ module rfl_ssb_seq (
   assign job_m1 = nid_m1[6:0];
   assign job_m0 = {nid_q, 4'b0} - {5'b0, nid_q} + {job_nid2, 2'b0} + {5'b0, job_nid2};
   assign job_eref_set = cell_eref_set[job_cell];
+  assign serv_eref = cell_eref[0];
   assign job_eref = cell_eref[job_cell];
 
   // Order slot of the pick, the cell it names and whether the cell needs
@@ -297,8 +305,7 @@ module rfl_ssb_seq (
       !stats_busy && !pb_busy && dm_idle && !dm_search && !dm_load;
   assign sss_abort = stop && drain_safe && !cand_start && (seq_state == ST_SSS);
   assign pass_active = (seq_state == ST_PASS);
-  assign occ_lost = occ_start && !((seq_state == ST_IDLE) && !job_pending && !cand_start &&
-      !pss_search_busy);
+  assign occ_lost = occ_start && occ_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,6 +362,8 @@ module rfl_ssb_seq (
       pb_occ_end <= 1'b0;
       occ_end <= 1'b0;
       occ_share_measured <= 1'b0;
+      occ_pend <= 1'b0;
+      pb_release <= 1'b0;
     end else if (srst) begin
       seq_state <= ST_IDLE;
       job_conn <= 1'b0;
@@ -409,6 +418,8 @@ module rfl_ssb_seq (
       pb_occ_end <= 1'b0;
       occ_end <= 1'b0;
       occ_share_measured <= 1'b0;
+      occ_pend <= 1'b0;
+      pb_release <= 1'b0;
     end else begin
       sss_start <= 1'b0;
       sm_start <= 1'b0;
@@ -426,6 +437,13 @@ module rfl_ssb_seq (
       pb_skip <= 1'b0;
       pb_occ_end <= 1'b0;
       occ_end <= 1'b0;
+      pb_release <= 1'b0;
+
+      // An occasion waits for the end of the previous one; a search pauses
+      // occasions before they start
+      if (occ_start) begin
+        occ_pend <= 1'b1;
+      end
 
       if (front_eref_take) begin
         cell_eref_set[job_cell] <= 1'b1;
@@ -454,8 +472,13 @@ module rfl_ssb_seq (
       end else begin
         case (seq_state)
           ST_IDLE: begin
-            if (job_pending && !cand_start) begin
+            // A PBCH packet still being read from the store is dropped when
+            // another job needs the store
+            if ((job_pending || occ_pend) && pb_store_busy) begin
+              pb_release <= 1'b1;
+            end else if (job_pending && !cand_start) begin
               job_pending <= 1'b0;
+              occ_pend <= 1'b0;
               job_conn <= 1'b0;
               job_cell <= 3'd0;
               seq_state <= ST_WAIT;
@@ -469,7 +492,8 @@ module rfl_ssb_seq (
               job_lost <= 1'b0;
               job_sym3_ok <= 1'b0;
               job_detected <= 1'b0;
-            end else if (occ_start && !cand_start && !pss_search_busy) begin
+            end else if (occ_pend && !cand_start && !pss_search_busy && !occ_start) begin
+              occ_pend <= 1'b0;
               job_conn <= 1'b1;
               job_rot <= {RFL_SSB_ROT_W{1'b0}};
               job_phase <= {RFL_SSB_ROT_W{1'b0}};
@@ -488,6 +512,8 @@ module rfl_ssb_seq (
               dm_load_cinit <= serv_cinit;
               pb_occ_start <= 1'b1;
               seq_state <= ST_PICK;
+            end else if (occ_pend && pss_search_busy) begin
+              occ_pend <= 1'b0;
             end
           end
 

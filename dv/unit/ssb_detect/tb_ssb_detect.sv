@@ -364,6 +364,12 @@ module tb_ssb_detect;
   // FFT model: one-entry queue, random start delay, skip when overwritten
   bit fft_busy;
   int reset_gen;
+  typedef struct {
+    int re[2][NSC];
+    int im[2][NSC];
+    int e[2];
+  } sent_t;
+  sent_t sent[longint];
   int fft_requests;
   int fft_skips;
   int fft_force_skip;  // skip the request with this number, -1 for none
@@ -407,7 +413,8 @@ module tb_ssb_detect;
       rfl_fft::run(re[a], im[a], 1'b0);
     end
     if (debug) $display("%0d: fft start a0 %0d last %0d", cycle, a0, last_abs);
-    // Transform time, then the words of antenna 0 and 1 with random gaps
+    // Transform time, then the words of antenna 0 and 1 with random gaps;
+    // the words are kept for the PBCH checks
     repeat (rng.range(200, 600)) @(negedge clk);
     if (gen != reset_gen) return;
     for (int a = 0; a < 2; a++) begin
@@ -420,10 +427,13 @@ module tb_ssb_detect;
       exp_a = 0;
       while (peak / (2.0 ** exp_a) > 1449.0) exp_a++;
       if (rng.chance(30) && peak / (2.0 ** (exp_a + 1)) > 256.0) exp_a++;
+      sent[a0].e[a] = exp_a;
       for (int k = 0; k < NSC; k++) begin
         int bin = (k - 120 + NFFT) % NFFT;
         int wr = int'($floor(re[a][bin] / (2.0 ** exp_a) + 0.5));
         int wi = int'($floor(im[a][bin] / (2.0 ** exp_a) + 0.5));
+        sent[a0].re[a][k] = wr;
+        sent[a0].im[a][k] = wi;
         if (gen != reset_gen) begin
           fft_ssb_valid = 1'b0;
           return;
@@ -465,6 +475,7 @@ module tb_ssb_detect;
         @(negedge clk);
         fft_busy = 1'b1;
         fft_requests++;
+        last_progress = cycle;
         fft_serve(pos, rot, phase);
         fft_busy = 1'b0;
       end
@@ -642,7 +653,7 @@ module tb_ssb_detect;
   int flush_closes;
 
   always @(posedge clk) begin
-    if (rst_n && m_ctrl_tvalid && m_ctrl_tready) begin
+    if (rst_n && cs_tb_mode && m_ctrl_tvalid && m_ctrl_tready) begin
       int src;
       beat_exp_t e;
       cs_beats++;
@@ -689,7 +700,7 @@ module tb_ssb_detect;
       cs_open_kind = m_ctrl_tuser[10:9];
       last_progress <= cycle;
     end
-    if (rst_n && cs_final_done) begin
+    if (rst_n && cs_tb_mode && cs_final_done) begin
       cs_finals_seen++;
       if (srst) fail("final packet reported during a soft reset");
     end
@@ -1281,6 +1292,420 @@ module tb_ssb_detect;
     checks++;
   endtask
 
+  // ---------------------------------------------------------------------
+  // Connected mode: a running grid, the serving cell and neighbours in every
+  // occasion, PBCH jobs, and the records of everything the unit reports
+  localparam int NOCC_MAX = 16;
+
+  bit grid_on;
+  longint grid_first;  // absolute entry of the first slot boundary
+  int slot_entries;
+  int slots_per_frame;
+  int grid_frame0;
+  longint grid_next;
+  int grid_count;
+
+  // Jobs by slot count from the first boundary
+  bit job_pbch[int];
+  int job_tag[int];
+  int job_ctx[int];
+
+  always @(negedge clk) begin
+    sym_slot_start = 1'b0;
+    if (grid_on && cap_count > grid_first + longint'(grid_count) * slot_entries) begin
+      int frame_n;
+      int slot_n;
+      frame_n = (grid_frame0 + grid_count / slots_per_frame) % 1024;
+      slot_n = grid_count % slots_per_frame;
+      sym_slot_start = 1'b1;
+      sym_frame = 10'(frame_n);
+      sym_slot = 5'(slot_n);
+      sym_slot_time = entry_time(grid_first + longint'(grid_count) * slot_entries);
+      ctl_slot_job = job_pbch.exists(grid_count);
+      if (job_pbch.exists(grid_count)) begin
+        ctl_slot_ctx = 1'(job_ctx[grid_count]);
+        ctl_ctx_desc = '0;
+        ctl_ctx_desc[job_ctx[grid_count]*RFL_D_W+RFL_D_PBCH_BIT] = job_pbch[grid_count];
+        ctl_ctx_desc[job_ctx[grid_count]*RFL_D_W+RFL_D_TAG_LSB+:8] = 8'(job_tag[grid_count]);
+      end
+      grid_count++;
+    end
+  end
+
+  // Records
+  typedef struct {
+    int cidx;
+    bit skip;
+    bit [31:0] time_v;
+    real rsrp;
+    real sinr;
+  } meas_rec_t;
+  meas_rec_t meas_log[$];
+  typedef struct {
+    bit [31:0] time_v;
+    real phase;
+    real slope;
+  } trk_rec_t;
+  trk_rec_t trk_log[$];
+  typedef struct {
+    logic [15:0] user;
+    logic [63:0] data[$];
+  } pkt_t;
+  pkt_t pkt_log[$];
+  pkt_t pkt_cur;
+  int none_log[$];
+  int drop_count;
+  int nv_saturated;
+  int final_ctx_log[$];
+
+  function automatic real angle_of(input logic [31:0] v);
+    real re = real'($signed(v[15:0]));
+    real im = real'($signed(v[31:16]));
+    return $atan2(im, re);
+  endfunction
+
+  // The cell of a posted result, one cycle ahead of the result strobes
+  int post_cell;
+  always @(posedge clk) begin
+    if (u_dut.meas_post) post_cell <= int'(u_dut.job_cell);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !srst && !cs_tb_mode) begin
+      if (ssb_meas_post || ssb_skipped) begin
+        meas_rec_t m;
+        m.cidx = post_cell;
+        m.skip = ssb_skipped;
+        m.time_v = ssb_meas_time[m.cidx*32+:32];
+        m.rsrp = real'(ssb_meas_rsrp[m.cidx*32+:32]);
+        m.sinr = real'(ssb_meas_sinr[m.cidx*16+:16]) / 64.0;
+        meas_log.push_back(m);
+        last_progress <= cycle;
+      end
+      if (ssb_trk_valid) begin
+        trk_rec_t t;
+        t.time_v = ssb_trk_time;
+        t.phase = angle_of(ssb_trk_phase);
+        t.slope = angle_of(ssb_trk_slope);
+        trk_log.push_back(t);
+      end
+      if (m_ctrl_tvalid && m_ctrl_tready) begin
+        pkt_cur.user = m_ctrl_tuser;
+        pkt_cur.data.push_back(m_ctrl_tdata);
+        if (m_ctrl_tlast) begin
+          pkt_log.push_back(pkt_cur);
+          pkt_cur.data.delete();
+        end
+        last_progress <= cycle;
+      end
+      if (ssb_pbch_none) none_log.push_back(int'(ssb_pbch_none_ctx));
+      if (ssb_pbch_drop) drop_count++;
+      if (cs_final_done) begin
+        final_ctx_log.push_back(int'(cs_final_ctx));
+        if (cs_final_kind != 2'd2) fail("final report of another kind");
+      end
+    end
+  end
+
+  // One connected-mode run: nocc occasions of the serving cell (every half
+  // frame), nnbr neighbours, PBCH jobs in the PSS slots of pbch_mask
+  cell_t occ_cell[NOCC_MAX][5];
+  int occ_nbr_off[4];
+
+  task automatic connected_run(input int nocc, input int nnbr, input int share,
+                               input int pbch_mask, input real snr_db, input int serv_index,
+                               input real nbr_db);
+    longint first;
+    int len;
+    real sig_re[2][];
+    real sig_im[2][];
+    real sigma;
+    int half_entries;
+    int off_entries;
+    int slot_q;
+    int nid_serv;
+    int nids[5];
+    real gains[5];
+    cell_t cl;
+
+    meas_log.delete();
+    trk_log.delete();
+    pkt_log.delete();
+    none_log.delete();
+    final_ctx_log.delete();
+    drop_count = 0;
+    job_pbch.delete();
+    job_tag.delete();
+    job_ctx.delete();
+
+    // Grid: the first slot boundary a little after now, frame 4 slot 0
+    slot_entries = 30720 / cap_rate;
+    slots_per_frame = 10;
+    half_entries = 5 * slot_entries;
+    grid_first = cap_count + 400;
+    grid_frame0 = 4;
+    grid_count = 0;
+    off_entries = pss_offset(serv_index) / cap_rate;
+    slot_q = pss_offset(serv_index) / 30720;
+
+    // Cells: serving plus neighbours at offsets of whole entries
+    nid_serv = rng.range(0, 1007);
+    nids[0] = nid_serv;
+    gains[0] = 1.0;
+    for (int j = 0; j < 4; j++) begin
+      nids[j+1] = (nid_serv + 1 + rng.range(0, 300) + 301 * j) % 1008;
+      gains[j+1] = $sqrt(10.0 ** ((nbr_db - real'(rng.range(0, 4))) / 10.0));
+      occ_nbr_off[j] = rng.range(-1024 / cap_rate, 1024 / cap_rate) * cap_rate;
+    end
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
+    first = grid_first - 100;
+    len = (nocc - 1) * half_entries + off_entries + 2 * 1024 / cap_rate + 1600;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    for (int o = 0; o < nocc; o++) begin
+      for (int c = 0; c <= nnbr; c++) begin
+        cl.nid = nids[c];
+        cl.ibar = (serv_index % 4) + 4 * (o % 2);
+        cl.cfo_hz = (c == 0) ? real'(rng.range(-150, 150)) : real'(rng.range(-400, 400));
+        cl.gain = gains[c];
+        cl.frac = 0.0;
+        cl = random_channel(cl, 0.0);
+        cl.pss_abs = grid_first + longint'(o) * half_entries + off_entries +
+            ((c == 0) ? 0 : occ_nbr_off[c-1] / cap_rate);
+        occ_cell[o][c] = cl;
+        add_ssb(cl, first, sig_re, sig_im);
+      end
+      if ((pbch_mask >> o) & 1) begin
+        int slot_count = o * 5 + slot_q;
+        job_pbch[slot_count] = 1'b1;
+        job_tag[slot_count] = 16 + o;
+        job_ctx[slot_count] = o % 2;
+      end
+    end
+    // A PBCH job in a slot without an occasion ends without a packet
+    job_pbch[2] = 1'b1;
+    job_tag[2] = 200;
+    job_ctx[2] = 1;
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    // Registers
+    @(negedge clk);
+    ctl_serv_nid = 10'(nid_serv);
+    ctl_serv_index = 3'(serv_index);
+    ctl_serv_hf = 1'b0;
+    ctl_serv_period = 3'd0;
+    ctl_nbr_en = 4'((1 << nnbr) - 1);
+    for (int j = 0; j < 4; j++) begin
+      ctl_nbr_nid[j*10+:10] = 10'(nids[j+1]);
+      ctl_nbr_offset[j*16+:16] = 16'(occ_nbr_off[j]);
+    end
+    ctl_ssb_share = 4'(share);
+    ctl_serv_en = 1'b1;
+    grid_on = 1'b1;
+    // The run has a fixed length; missing results show up in the checks
+    while (cap_count < first + len) begin
+      @(negedge clk);
+      last_progress = cycle;
+    end
+    repeat (20000) @(negedge clk);
+    grid_on = 1'b0;
+    ctl_serv_en = 1'b0;
+  endtask
+
+  // Checks of a connected run against the truth
+  task automatic connected_check(input int nocc, input int nnbr, input int pbch_mask,
+                                 input bit expect_all, input real snr_db);
+    real sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
+    int pk = 0;
+    int seen[5];
+    for (int c = 0; c < 5; c++) seen[c] = 0;
+    foreach (meas_log[i]) begin
+      meas_rec_t m = meas_log[i];
+      int o = -1;
+      for (int q = 0; q < nocc; q++) begin
+        if (m.time_v == entry_time(occ_cell[q][m.cidx].pss_abs)) o = q;
+      end
+      if (o < 0) begin
+        if (!m.skip) fail($sformatf("cell %0d result with a PSS time of no occasion", m.cidx));
+        continue;
+      end
+      if (!m.skip) begin
+        real rsrp_true = true_rsrp_reg(occ_cell[o][m.cidx]);
+        real interf = 256.0 * sigma * sigma;
+        real sinr_true;
+        real err = 10.0 * $log10((m.rsrp + 1.0) / rsrp_true);
+        real rsrp_tol = (m.cidx == 0) ? 1.0 : 3.0;
+        real sinr_tol = (m.cidx == 0) ? 1.6 : 2.5;
+        // The other cells' SSBs overlap in time and count as interference
+        for (int c = 0; c <= nnbr; c++) if (c != m.cidx) interf += true_rsrp_reg(occ_cell[o][c]);
+        sinr_true = rsrp_true / interf;
+        seen[m.cidx]++;
+        // A cell far below the others is counted, its values are not checked
+        if (sinr_true < 0.25) continue;
+        if (err > rsrp_tol || err < -rsrp_tol)
+          fail($sformatf("occasion %0d cell %0d RSRP %.0f, true %.0f", o, m.cidx, m.rsrp, rsrp_true));
+        if (sinr_true < 300.0 && (m.sinr < sinr_true / sinr_tol || m.sinr > sinr_true * sinr_tol))
+          fail($sformatf("occasion %0d cell %0d SINR %.2f, true %.2f", o, m.cidx, m.sinr, sinr_true));
+        checks++;
+      end
+    end
+    for (int c = 0; c <= nnbr; c++) begin
+      $display("cell %0d: %0d results over %0d occasions", c, seen[c], nocc);
+      if (expect_all && seen[c] != nocc) fail($sformatf("cell %0d measured %0d times", c, seen[c]));
+    end
+
+    // Tracking references: phase over two symbols of the serving CFO, and
+    // the slope of the window advance (4 SSB samples at lag D)
+    foreach (trk_log[i]) begin
+      int o = -1;
+      real dphi;
+      real slope_exp;
+      int lag = ctl_ssb_mu ? 16 : 32;
+      for (int q = 0; q < nocc; q++) if (trk_log[i].time_v == entry_time(occ_cell[q][0].pss_abs)) o = q;
+      if (o < 0) begin
+        fail("tracking reference with a PSS time of no occasion");
+        continue;
+      end
+      dphi = TWO_PI * occ_cell[o][0].cfo_hz * 548.0 / ssb_rate_hz();
+      slope_exp = TWO_PI * real'(lag) * 4.0 / 256.0;
+      if ($cos(trk_log[i].phase - dphi) < 0.97)
+        fail($sformatf("occasion %0d tracking phase %.3f, expected %.3f", o, trk_log[i].phase, dphi));
+      if ($cos(trk_log[i].slope - slope_exp) < 0.97)
+        fail($sformatf("occasion %0d tracking slope %.3f, expected %.3f", o, trk_log[i].slope, slope_exp));
+      checks++;
+    end
+    if (expect_all && trk_log.size() != nocc) fail($sformatf("%0d tracking references", trk_log.size()));
+
+    // PBCH packets: three per occasion with a job, checked against the words
+    // the FFT model sent
+    for (int o = 0; o < nocc; o++) begin
+      if (!((pbch_mask >> o) & 1)) continue;
+      for (int sym = 1; sym <= 3; sym++) begin
+        if (pk >= pkt_log.size()) begin
+          if (expect_all) fail($sformatf("occasion %0d: PBCH packet of symbol %0d missing", o, sym));
+          break;
+        end
+        check_pbch_packet(o, sym, pkt_log[pk]);
+        pk++;
+      end
+    end
+    if (pk != pkt_log.size()) fail($sformatf("%0d PBCH packets, %0d expected", pkt_log.size(), pk));
+    foreach (none_log[i]) begin
+      if (none_log[i] != 1) fail("PBCH none for a job with an occasion");
+    end
+    if (none_log.size() != 1) fail($sformatf("%0d PBCH none reports, 1 expected", none_log.size()));
+  endtask
+
+  // One PBCH packet: header, RE set and order, y, h and the noise variance
+  task automatic check_pbch_packet(input int o, input int sym, input pkt_t pkt);
+    cell_t cl = occ_cell[o][0];
+    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN) - 4;
+    int v = cl.nid % 4;
+    int e_pkt = int'($signed(pkt.user[15:11]));
+    real unit = 2.0 ** e_pkt;
+    bit c[];
+    int m0;
+    int beat = 0;
+    real ls_re[2][20][3];
+    real ls_im[2][20][3];
+    real h_re[2][20];
+    real h_im[2][20];
+    real nv_sum = 0.0;
+    int nv_n = 0;
+    real nvar_true;
+    int nrb = 0;
+    if (!sent.exists(a0)) begin
+      fail($sformatf("occasion %0d symbol %0d was not transformed", o, sym));
+      return;
+    end
+    if (pkt.user[10:9] != 2'd2 || pkt.user[7:0] != 8'(16 + o) || pkt.user[8])
+      fail($sformatf("occasion %0d symbol %0d packet user %h", o, sym, pkt.user));
+    rfl_gold(rfl_pbch_dmrs_cinit(cl.nid, cl.ibar), 0, 288, c);
+    m0 = (sym == 1) ? 0 : (sym == 2) ? 60 : 84;
+
+    // LS estimates at the DMRS REs, their RB means and the noise variance
+    for (int a = 0; a < 2; a++) begin
+      int m = m0;
+      for (int k = 0; k < NSC; k++) begin
+        if (sym == 2 && k >= 48 && k < 192) continue;
+        if (k % 4 == v) begin
+          real yr = real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+          real yi = real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+          real rr, ri;
+          rfl_qpsk(c[2*m], c[2*m+1], rr, ri);
+          ls_re[a][k/12][(k%12)/4] = yr * rr + yi * ri;
+          ls_im[a][k/12][(k%12)/4] = yi * rr - yr * ri;
+          m++;
+        end
+      end
+      for (int rb = 0; rb < 20; rb++) begin
+        if (sym == 2 && rb >= 4 && rb < 16) continue;
+        h_re[a][rb] = (ls_re[a][rb][0] + ls_re[a][rb][1] + ls_re[a][rb][2]) / 3.0;
+        h_im[a][rb] = (ls_im[a][rb][0] + ls_im[a][rb][1] + ls_im[a][rb][2]) / 3.0;
+        for (int i = 0; i < 3; i++) begin
+          nv_sum += (ls_re[a][rb][i] - h_re[a][rb]) ** 2 + (ls_im[a][rb][i] - h_im[a][rb]) ** 2;
+          nv_n++;
+        end
+      end
+    end
+    nvar_true = 1.5 * nv_sum / nv_n;
+
+    // Beats: two per data RE, subcarriers ascending
+    for (int k = 0; k < NSC; k++) begin
+      logic [63:0] b1, b2;
+      real tol = 1.05 * 2.0 * unit;
+      if (sym == 2 && k >= 48 && k < 192) continue;
+      if (k % 4 == v) continue;
+      if (beat + 1 >= pkt.data.size()) begin
+        fail($sformatf("occasion %0d symbol %0d packet too short", o, sym));
+        return;
+      end
+      b1 = pkt.data[beat];
+      b2 = pkt.data[beat+1];
+      beat += 2;
+      if (b1[63] || !b2[63] || b1[51:48] != 4'(sym) || b1[62:52] != 11'(k))
+        fail($sformatf("occasion %0d symbol %0d beat of subcarrier %0d: %h %h", o, sym, k, b1, b2));
+      for (int a = 0; a < 2; a++) begin
+        real yr = real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+        real yi = real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+        real gr = real'($signed(b1[a*24+:12])) * unit;
+        real gi = real'($signed(b1[a*24+12+:12])) * unit;
+        real hr = real'($signed(b2[a*24+:12])) * unit;
+        real hi = real'($signed(b2[a*24+12+:12])) * unit;
+        if (fabs(gr - yr) > tol || fabs(gi - yi) > tol)
+          fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d y (%.0f,%.0f), sent (%.0f,%.0f)",
+                         o, sym, k, a, gr, gi, yr, yi));
+        if (fabs(hr - h_re[a][k/12]) > 2.0 * tol || fabs(hi - h_im[a][k/12]) > 2.0 * tol)
+          fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d h (%.0f,%.0f), expected (%.0f,%.0f)",
+                         o, sym, k, a, hr, hi, h_re[a][k/12], h_im[a][k/12]));
+      end
+      if (k == 0 || k == 1) begin
+        real nv = real'(b2[62:48]) * (2.0 ** (2 * e_pkt)) / 64.0;
+        real nv_max = 32767.0 * (2.0 ** (2 * e_pkt)) / 64.0;
+        // The field saturates for a noise variance above its range
+        if (nvar_true > nv_max) begin
+          if (b2[62:48] != 15'h7FFF)
+            fail($sformatf("occasion %0d symbol %0d noise variance %.1f not saturated", o, sym, nv));
+          nv_saturated++;
+        end else if (fabs(nv - nvar_true) > 0.1 * nvar_true + 16.0 * unit * unit) begin
+          fail($sformatf("occasion %0d symbol %0d noise variance %.1f, expected %.1f", o, sym, nv,
+                         nvar_true));
+        end
+      end
+    end
+    if (beat != pkt.data.size())
+      fail($sformatf("occasion %0d symbol %0d packet of %0d beats, %0d expected", o, sym,
+                     pkt.data.size(), beat));
+    checks++;
+  endtask
+
   // Samples from the half-frame start to the PSS, TS 38.213 section 4.1,
   // counted independently of the design
   function automatic int pss_offset(input int ibar);
@@ -1383,6 +1808,7 @@ module tb_ssb_detect;
     usr_req_words[6:0] = 7'd1;
     cap_rate = 8;
     cs_tb_mode = 1'b0;
+    grid_on = 1'b0;
     cs_stop = 1'b0;
     cs_gen = 0;
     cs_flush = 1'b0;
@@ -1445,6 +1871,16 @@ module tb_ssb_detect;
           // In the first cycle after the reset a candidate is taken
           search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
         end
+      end
+      "connected": begin
+        int nocc;
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        setup(0, 0, 0);
+        connected_run(nocc, 2, 0, (1 << nocc) - 1, 20.0, 1, -12.0);
+        connected_check(nocc, 2, (1 << nocc) - 1, 1'b1, 20.0);
+        $display("connected: %0d noise variances saturated, %0d drops, %0d packets", nv_saturated,
+                 drop_count, pkt_log.size());
+        if (final_ctx_log.size() != nocc) fail($sformatf("%0d final PBCH packets", final_ctx_log.size()));
       end
       "cstream": begin
         cs_tb_mode = 1'b1;
