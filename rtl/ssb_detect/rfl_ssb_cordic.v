@@ -127,7 +127,10 @@ module rfl_ssb_cordic #(
   end
 
   // Round to 2^-16 turns
+  // The low four bits are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ANG_W-1:0] angle_round = rot_z + 20'd8;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign cordic_angle = angle_round[ANG_W-1:ANG_W-16];
 
 endmodule

@@ -108,7 +108,11 @@ module rfl_ssb_detect (
   input wire srst;
   input wire pss_cand_valid;
   input wire [RFL_PEAK_W-1:0] pss_cand_entry;
+  // The candidate's time is not needed: windows are placed from the capture
+  // writes, which give the same time at the capture's resolution
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RFL_TIME_W-1:0] pss_cand_time;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RFL_CAP_AW-1:0] pss_cand_pos;
   input wire [RFL_NID2_W-1:0] pss_cand_nid2;
   input wire [RFL_SSB_ROT_W-1:0] pss_cand_rot;
@@ -283,7 +287,6 @@ module rfl_ssb_detect (
   wire front_busy;
   wire w_valid;
   wire w_ant;
-  wire [RFL_SSB_SC_W-1:0] w_k;
   wire w_first;
   wire w_last;
   wire [1:0] w_sym;
@@ -295,7 +298,6 @@ module rfl_ssb_detect (
   wire w_dm;
   wire w_data;
   wire [4:0] w_rb;
-  wire [3:0] w_kin;
   wire [5:0] w_m;
   wire [7:0] w_di;
 
@@ -321,7 +323,6 @@ module rfl_ssb_detect (
       .front_busy     (front_busy),
       .w_valid        (w_valid),
       .w_ant          (w_ant),
-      .w_k            (w_k),
       .w_first        (w_first),
       .w_last         (w_last),
       .w_sym          (w_sym),
@@ -333,7 +334,6 @@ module rfl_ssb_detect (
       .w_dm           (w_dm),
       .w_data         (w_data),
       .w_rb           (w_rb),
-      .w_kin          (w_kin),
       .w_m            (w_m),
       .w_di           (w_di)
   );
@@ -890,7 +890,6 @@ module rfl_ssb_detect (
       .w_dm         (w_dm),
       .w_data       (w_data),
       .w_rb         (w_rb),
-      .w_kin        (w_kin),
       .w_m          (w_m),
       .w_di         (w_di),
       .w_last       (w_last),

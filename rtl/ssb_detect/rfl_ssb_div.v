@@ -28,7 +28,7 @@ module rfl_ssb_div #(
   // One quotient bit per cycle, numerator bits from the top
   wire [DEN_W+1:0] rem_next = {div_rem, div_shift[NUM_W-1]};
   wire rem_ge = rem_next >= {2'b0, div_d};
-  wire [DEN_W+1:0] rem_sub = rem_next - {2'b0, div_d};
+  wire [DEN_W:0] rem_sub = rem_next[DEN_W:0] - {1'b0, div_d};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +64,7 @@ module rfl_ssb_div #(
       div_over <= (div_den == {DEN_W{1'b0}});
     end else if (div_busy) begin
       div_shift <= {div_shift[NUM_W-2:0], 1'b0};
-      div_rem <= rem_ge ? rem_sub[DEN_W:0] : rem_next[DEN_W:0];
+      div_rem <= rem_ge ? rem_sub : rem_next[DEN_W:0];
       div_q <= {div_q[Q_W-2:0], rem_ge};
       div_over <= div_over || div_q[Q_W-1];
     end

@@ -119,7 +119,8 @@ module rfl_ssb_dmrs (
   assign ssb_seq_out_ready = (dm_state == ST_WORDS);
 
   // c_init of hypothesis i is 2^11 (i+1)(N_ID/4+1) + 2^6 (i+1) + N_ID mod 4
-  wire [CINIT_W-1:0] cinit_step = {12'b0, dm_nid[9:2] + 9'd1, 11'b0} + 31'd64;
+  wire [8:0] nid_quarter = {1'b0, dm_nid[9:2]} + 9'd1;
+  wire [CINIT_W-1:0] cinit_step = {11'b0, nid_quarter, 11'b0} + 31'd64;
   wire [CINIT_W-1:0] cinit_first = cinit_step + {29'b0, dm_nid[1:0]};
 
   // Hypothesis run: RE j of the centre band, n = 4 j + v
@@ -249,7 +250,7 @@ module rfl_ssb_dmrs (
       abs_im = im[ACC_W-1] ? -im : im;
       mag_large = (abs_re > abs_im) ? abs_re : abs_im;
       mag_small = (abs_re > abs_im) ? abs_im : abs_re;
-      blend = {1'b0, mag_large} - {4'b0, mag_large[ACC_W-1:3]} + {2'b0, mag_small[ACC_W-1:1]};
+      blend = {1'b0, mag_large} - ({1'b0, mag_large} >> 3) + ({1'b0, mag_small} >> 1);
       mag_approx = (blend > {1'b0, mag_large}) ? blend[ACC_W-1:0] : mag_large;
     end
   endfunction

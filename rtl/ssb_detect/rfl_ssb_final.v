@@ -204,12 +204,13 @@ module rfl_ssb_final (
   wire signed [TAU_W-1:0] res_fine_q = ssb_mu ?
       {{(TAU_W - ANG_W + 1) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:1]} :
       {{(TAU_W - ANG_W + 2) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:2]};
+  // Only the whole periods of the difference are used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TAU_W-1:0] tau_diff = {{(TAU_W - ANG_W) {res_coarse[ANG_W-1]}}, res_coarse} -
       res_fine_q + (ssb_mu ? 20'sd16384 : 20'sd8192);
-  wire signed [TAU_W-1:0] tau_turns = ssb_mu ? {{15{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:15]} :
-      {{14{tau_diff[TAU_W-1]}}, tau_diff[TAU_W-1:14]};
-  wire signed [TAU_W-1:0] tau_period = ssb_mu ? {tau_turns[TAU_W-16:0], 15'b0} :
-      {tau_turns[TAU_W-15:0], 14'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [TAU_W-1:0] tau_period = ssb_mu ? {tau_diff[TAU_W-1:15], 15'b0} :
+      {tau_diff[TAU_W-1:14], 14'b0};
   wire signed [TAU_W-1:0] tau_units = TAU_ADVANCE + res_fine_q + tau_period;
   reg signed [TAU_W-1:0] tau_reg;
 
@@ -271,8 +272,13 @@ module rfl_ssb_final (
   reg [PWR_W-1:0] pow8;
   reg [PWR_W-1:0] noise8;
   reg [PWR_W-1:0] signal8;
+  // The low 16 bits of both products are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PWR_W+16:0] pow_wide = stats_pow * POW_SCALE;
-  wire [PWR_W+16:0] noise_wide = stats_noise * (fin_full ? NOISE_SCALE_SSS : NOISE_SCALE_BOTH);
+  wire [PWR_W+16:0] noise_wide_sss = stats_noise * NOISE_SCALE_SSS;
+  wire [PWR_W+16:0] noise_wide_both = stats_noise * NOISE_SCALE_BOTH;
+  wire [PWR_W+16:0] noise_wide = fin_full ? noise_wide_sss : noise_wide_both;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RSRP register value S 2^(2 eref + 6) / 2^8, saturated
   wire [5:0] rsrp_shift = {1'b0, fin_eref, 1'b0};

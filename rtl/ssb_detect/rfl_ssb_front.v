@@ -22,7 +22,6 @@ module rfl_ssb_front (
     front_busy,
     w_valid,
     w_ant,
-    w_k,
     w_first,
     w_last,
     w_sym,
@@ -34,7 +33,6 @@ module rfl_ssb_front (
     w_dm,
     w_data,
     w_rb,
-    w_kin,
     w_m,
     w_di
 );
@@ -79,7 +77,6 @@ module rfl_ssb_front (
   output wire front_busy;
   output reg w_valid;
   output reg w_ant;
-  output reg [RFL_SSB_SC_W-1:0] w_k;
   output reg w_first;
   output reg w_last;
   output reg [1:0] w_sym;
@@ -91,7 +88,6 @@ module rfl_ssb_front (
   output reg w_dm;
   output reg w_data;
   output reg [RB_W-1:0] w_rb;
-  output reg [KIN_W-1:0] w_kin;
   output reg [M_W-1:0] w_m;
   output reg [DI_W-1:0] w_di;
 
@@ -108,8 +104,9 @@ module rfl_ssb_front (
   ) - $signed(
       {3'b0, fft_ssb_exp}
   );
-  wire [SHIFT_W-1:0] in_shift_clip = (in_shift > SHIFT_MAX) ? SHIFT_MAX[SHIFT_W-1:0] :
-      in_shift[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] in_shift_clip = (in_shift > $signed(
+      SHIFT_MAX[SHIFT_W+1:0]
+  )) ? SHIFT_MAX[SHIFT_W-1:0] : in_shift[SHIFT_W-1:0];
 
   // Position counters of the antenna's subcarriers
   wire in_first = (fft_ssb_sc == {RFL_SSB_SC_W{1'b0}});
@@ -206,7 +203,6 @@ module rfl_ssb_front (
   reg b_data_re;
   reg [M_W-1:0] b_m;
   reg [DI_W-1:0] b_di;
-  reg [KIN_W-1:0] b_kin;
   reg [RB_W-1:0] b_rb;
 
   always @(posedge clk or negedge rst_n) begin
@@ -233,7 +229,6 @@ module rfl_ssb_front (
       b_data_re <= a_data_re;
       b_m <= a_m;
       b_di <= a_di;
-      b_kin <= a_kin;
       b_rb <= a_rb;
     end
   end
@@ -242,9 +237,9 @@ module rfl_ssb_front (
   function [RFL_SSB_IQ_W-1:0] sat_iq;
     input signed [WIDE_W-1:0] value;
     begin
-      if (value > IQ_MAX) begin
+      if (value > $signed({{(WIDE_W - RFL_SSB_IQ_W) {1'b0}}, IQ_MAX})) begin
         sat_iq = IQ_MAX;
-      end else if (value < IQ_MIN) begin
+      end else if (value < $signed({{(WIDE_W - RFL_SSB_IQ_W) {1'b1}}, IQ_MIN})) begin
         sat_iq = IQ_MIN;
       end else begin
         sat_iq = value[RFL_SSB_IQ_W-1:0];
@@ -255,7 +250,7 @@ module rfl_ssb_front (
   wire signed [WIDE_W-1:0] b_re_sh = b_re >>> b_shift;
   wire signed [WIDE_W-1:0] b_im_sh = b_im >>> b_shift;
   wire b_band = (b_sc >= BAND_LO) && (b_sc <= BAND_HI);
-  wire [7:0] b_n_full = b_sc - BAND_LO;
+  wire [6:0] b_n_full = b_sc[6:0] - BAND_LO[6:0];
   wire b_pss_bit;
   wire b_x0_bit;
   wire b_x1_bit;
@@ -263,7 +258,7 @@ module rfl_ssb_front (
   rfl_ssb_mseq #(
       .KIND(0)
   ) u_pss_seq (
-      .mseq_n    (b_n_full[6:0]),
+      .mseq_n    (b_n_full),
       .mseq_shift(job_pss_shift),
       .mseq_bit  (b_pss_bit)
   );
@@ -271,7 +266,7 @@ module rfl_ssb_front (
   rfl_ssb_mseq #(
       .KIND(1)
   ) u_x0_seq (
-      .mseq_n    (b_n_full[6:0]),
+      .mseq_n    (b_n_full),
       .mseq_shift(job_m0),
       .mseq_bit  (b_x0_bit)
   );
@@ -279,7 +274,7 @@ module rfl_ssb_front (
   rfl_ssb_mseq #(
       .KIND(2)
   ) u_x1_seq (
-      .mseq_n    (b_n_full[6:0]),
+      .mseq_n    (b_n_full),
       .mseq_shift(job_m1),
       .mseq_bit  (b_x1_bit)
   );
@@ -297,19 +292,17 @@ module rfl_ssb_front (
   always @(posedge clk) begin
     if (b_valid) begin
       w_ant <= b_ant;
-      w_k <= b_sc;
       w_first <= b_first;
       w_last <= b_last;
       w_sym <= b_sym;
       w_y <= {sat_iq(b_im_sh), sat_iq(b_re_sh)};
       w_band <= b_band;
-      w_n <= b_n_full[6:0];
+      w_n <= b_n_full;
       w_pss_neg <= b_pss_bit;
       w_sss_neg <= b_x0_bit ^ b_x1_bit;
       w_dm <= b_dm;
       w_data <= b_data_re;
       w_rb <= b_rb;
-      w_kin <= b_kin;
       w_m <= b_m;
       w_di <= b_di;
     end

@@ -150,10 +150,13 @@ module rfl_ssb_meas #(
   reg [REF_IN_W-1:0] slope_im_d;
   reg [SHIFT_W-1:0] phase_shift;
   reg [SHIFT_W-1:0] slope_shift;
+  // Only the low 16 bits of each scaled part are sent
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [REF_IN_W-1:0] phase_re_sh = $signed(phase_re_d) >>> phase_shift;
   wire [REF_IN_W-1:0] phase_im_sh = $signed(phase_im_d) >>> phase_shift;
   wire [REF_IN_W-1:0] slope_re_sh = $signed(slope_re_d) >>> slope_shift;
   wire [REF_IN_W-1:0] slope_im_sh = $signed(slope_im_d) >>> slope_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

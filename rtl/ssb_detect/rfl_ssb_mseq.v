@@ -41,8 +41,8 @@ module rfl_ssb_mseq #(
 
   // Look up x((n + shift) mod 127), both below 127
   wire [7:0] mseq_sum = {1'b0, mseq_n} + {1'b0, mseq_shift};
-  wire [7:0] mseq_wrap = mseq_sum - 8'd127;
-  wire [6:0] mseq_idx = mseq_sum[7] || (mseq_sum[6:0] == 7'd127) ? mseq_wrap[6:0] : mseq_sum[6:0];
+  wire [6:0] mseq_wrap = mseq_sum[6:0] - 7'd127;
+  wire [6:0] mseq_idx = mseq_sum[7] || (mseq_sum[6:0] == 7'd127) ? mseq_wrap : mseq_sum[6:0];
   wire [MSEQ_LEN:0] mseq_ext = {1'b0, MSEQ_BITS};
   assign mseq_bit = mseq_ext[mseq_idx];
 

@@ -19,7 +19,6 @@ module rfl_ssb_pbch (
     w_dm,
     w_data,
     w_rb,
-    w_kin,
     w_m,
     w_di,
     w_last,
@@ -113,7 +112,6 @@ module rfl_ssb_pbch (
   input wire w_dm;
   input wire w_data;
   input wire [4:0] w_rb;
-  input wire [3:0] w_kin;
   input wire [5:0] w_m;
   input wire [7:0] w_di;
   input wire w_last;
@@ -314,8 +312,13 @@ module rfl_ssb_pbch (
   reg [4:0] h_calc_rb;
   reg signed [S_W+10:0] h_calc_re;
   reg signed [S_W+10:0] h_calc_im;
-  wire signed [S_W+10:0] h_round_re = (h_calc_re + 24'sd2048) >>> 12;
-  wire signed [S_W+10:0] h_round_im = (h_calc_im + 24'sd2048) >>> 12;
+  // The low 12 bits of the sums are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [S_W+10:0] h_sum_re = h_calc_re + 24'sd2048;
+  wire signed [S_W+10:0] h_sum_im = h_calc_im + 24'sd2048;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [S_W-1:0] h_round_re = {h_sum_re[S_W+10], h_sum_re[S_W+10:12]};
+  wire signed [S_W-1:0] h_round_im = {h_sum_im[S_W+10], h_sum_im[S_W+10:12]};
 
   // Symbol end and the packet's noise variance
   reg sym_end;
@@ -324,7 +327,18 @@ module rfl_ssb_pbch (
   reg pkt_ready;
   reg [1:0] pkt_sym;
   reg [RFL_CS_NVAR_W-1:0] pkt_nvar;
-  wire [NV_W+12:0] nv_wide = nv_sum * ((pkt_sym == 2'd2) ? NV_SCALE_8 : NV_SCALE_20);
+  // The low 12 bits of the product are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NV_W+12:0] nv_wide_8 = nv_sum * NV_SCALE_8;
+  wire [NV_W+12:0] nv_wide_20 = nv_sum * NV_SCALE_20;
+  wire [NV_W+12:0] nv_wide = (pkt_sym == 2'd2) ? nv_wide_8 : nv_wide_20;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Packet steps after the symbol's last word, and the y writes
+  wire pkt_ready_set = sym_end && (sym_end_wait == 3'd6);
+  wire pkt_nvar_load = sym_end && (sym_end_wait == 3'd7);
+  wire pb_a_y_wen = p1_valid && p1_data && p1_store && !p1_ant;
+  wire pb_b_y_wen = p1_valid && p1_data && p1_store && p1_ant;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,7 +485,7 @@ module rfl_ssb_pbch (
     if (h_calc) begin
       h_pend_ant <= h_calc_ant;
       h_pend_rb <= h_calc_rb;
-      h_pend_value <= {sat_iq(h_round_im[S_W-1:0]), sat_iq(h_round_re[S_W-1:0])};
+      h_pend_value <= {sat_iq(h_round_im), sat_iq(h_round_re)};
     end
     if (rbf_valid && (rbf_step == 2'd0)) begin
       h_calc_re <= h_re_wide;
@@ -486,12 +500,8 @@ module rfl_ssb_pbch (
     end
   end
 
-  wire pkt_ready_set = sym_end && (sym_end_wait == 3'd6);
-  wire pkt_nvar_load = sym_end && (sym_end_wait == 3'd7);
 
   // RAM writes: y of data REs, h of finished RBs, symbol 1 LS for tracking
-  wire pb_a_y_wen = p1_valid && p1_data && p1_store && !p1_ant;
-  wire pb_b_y_wen = p1_valid && p1_data && p1_store && p1_ant;
 
   always @(*) begin
     pb_a_wen   = pb_a_y_wen || (h_pend && !h_pend_ant && !pb_a_y_wen && p1_store);
@@ -507,9 +517,9 @@ module rfl_ssb_pbch (
 
   // ---------------------------------------------------------------------
   // Readout: per RB one cycle for h, then its nine data REs
-  localparam integer RO_IDLE = 0;
-  localparam integer RO_H = 1;
-  localparam integer RO_RE = 2;
+  localparam [1:0] RO_IDLE = 2'd0;
+  localparam [1:0] RO_H = 2'd1;
+  localparam [1:0] RO_RE = 2'd2;
 
   reg [1:0] ro_state;
   reg [1:0] ro_sym;
@@ -619,7 +629,7 @@ module rfl_ssb_pbch (
       job_tag <= {RFL_TAG_W{1'b0}};
       job_exp <= {RFL_TUSER_EXP_W{1'b0}};
       occ_v <= 2'd0;
-      ro_state <= RO_IDLE[1:0];
+      ro_state <= RO_IDLE;
       ro_sym <= 2'd0;
       ro_rb <= 5'd0;
       ro_kin <= 4'd0;
@@ -641,7 +651,7 @@ module rfl_ssb_pbch (
       job_tag <= {RFL_TAG_W{1'b0}};
       job_exp <= {RFL_TUSER_EXP_W{1'b0}};
       occ_v <= 2'd0;
-      ro_state <= RO_IDLE[1:0];
+      ro_state <= RO_IDLE;
       ro_sym <= 2'd0;
       ro_rb <= 5'd0;
       ro_kin <= 4'd0;
@@ -700,13 +710,13 @@ module rfl_ssb_pbch (
 
       // A drop stops the reads; an opened packet is closed by an abort item
       if (drop_event && ro_running) begin
-        ro_state   <= RO_IDLE[1:0];
+        ro_state   <= RO_IDLE;
         abort_pend <= ro_pushed || ro_y_rd || ro_issue;
       end else begin
         case (ro_state)
-          RO_IDLE[1:0]: begin
+          RO_IDLE: begin
             if (pkt_ready && live) begin
-              ro_state <= RO_H[1:0];
+              ro_state <= RO_H;
               job_exp <= {1'b0, pb_eref} + 5'd1;
               ro_sym <= pkt_sym;
               ro_rb <= 5'd0;
@@ -715,10 +725,10 @@ module rfl_ssb_pbch (
               ro_pushed <= 1'b0;
             end
           end
-          RO_H[1:0]: begin
-            ro_state <= RO_RE[1:0];
+          RO_H: begin
+            ro_state <= RO_RE;
           end
-          RO_RE[1:0]: begin
+          RO_RE: begin
             if (ro_kin_dm || ro_issue) begin
               if (ro_issue) begin
                 ro_di <= ro_di + 1'b1;
@@ -726,15 +736,15 @@ module rfl_ssb_pbch (
               ro_kin <= ro_kin_end ? 4'd0 : ro_kin + 1'b1;
               if (ro_kin_end) begin
                 if (ro_rb_final) begin
-                  ro_state <= RO_IDLE[1:0];
+                  ro_state <= RO_IDLE;
                 end else begin
                   ro_rb <= ro_rb_next;
-                  ro_state <= RO_H[1:0];
+                  ro_state <= RO_H;
                 end
               end
             end
           end
-          default: ro_state <= RO_IDLE[1:0];
+          default: ro_state <= RO_IDLE;
         endcase
       end
     end

@@ -164,14 +164,16 @@ module rfl_ssb_sched (
   function [1:0] next_enabled;
     input [1:0] from;
     input [RFL_NNBR-1:0] enabled;
-    integer k;
+    integer step;
     reg found;
+    reg [1:0] idx;
     begin
       next_enabled = from;
       found = 1'b0;
-      for (k = 0; k < RFL_NNBR; k = k + 1) begin
-        if (!found && enabled[(from+k)%RFL_NNBR]) begin
-          next_enabled = (from + k) % RFL_NNBR;
+      for (step = 0; step < RFL_NNBR; step = step + 1) begin
+        idx = from + step[1:0];
+        if (!found && enabled[idx]) begin
+          next_enabled = idx;
           found = 1'b1;
         end
       end

@@ -224,7 +224,6 @@ module rfl_ssb_seq (
   reg [RFL_SSB_ROT_W-1:0] job_phase;
   reg [RFL_NID2_W-1:0] search_nid2;
   reg [RFL_TIME_W-1:0] occ_pss;
-  reg [RFL_SSB_IDX_W-1:0] occ_ibar_r;
   reg [ORDER_W-1:0] order;
   reg [RFL_NCELL-1:0] cell_on;
   reg [RFL_NCELL-1:0] cell_skip;
@@ -241,15 +240,17 @@ module rfl_ssb_seq (
 
   // N_ID1 and N_ID2 of the job's cell: N_ID / 3 as (N_ID * 683) >> 11,
   // exact below 1008
+  // The low bits of the product are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [20:0] nid_third = job_nid * 11'd683;
-  wire [8:0] job_nid1 = nid_third[19:11];
-  wire [RFL_NID_W-1:0] nid_rest = job_nid - {job_nid1, 1'b0} - {1'b0, job_nid1};
-  wire [1:0] nid_q = (job_nid1 >= 9'd224) ? 2'd2 : (job_nid1 >= 9'd112) ? 2'd1 : 2'd0;
-  assign job_nid2 = job_conn ? nid_rest[1:0] : search_nid2;
-  wire [8:0] nid_q112 = {nid_q, 7'b0} - {3'b0, nid_q, 4'b0};
-  wire [8:0] nid_m1 = job_nid1 - nid_q112;
-  assign job_m1 = nid_m1[6:0];
-  assign job_m0 = {nid_q, 4'b0} - {5'b0, nid_q} + {job_nid2, 2'b0} + {5'b0, job_nid2};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 8:0] job_nid1 = nid_third[19:11];
+  wire [ 1:0] nid_rest = job_nid[1:0] - {job_nid1[0], 1'b0} - job_nid1[1:0];
+  wire [ 1:0] nid_q = (job_nid1 >= 9'd224) ? 2'd2 : (job_nid1 >= 9'd112) ? 2'd1 : 2'd0;
+  assign job_nid2 = job_conn ? nid_rest : search_nid2;
+  wire [6:0] nid_q112 = 7'd0 - {1'b0, nid_q, 4'b0};
+  assign job_m1 = job_nid1[6:0] - nid_q112;
+  assign job_m0 = {1'b0, nid_q, 4'b0} - {5'b0, nid_q} + {3'b0, job_nid2, 2'b0} + {5'b0, job_nid2};
   assign job_eref_set = cell_eref_set[job_cell];
   assign serv_eref = cell_eref[0];
   assign job_eref = cell_eref[job_cell];
@@ -324,7 +325,6 @@ module rfl_ssb_seq (
       job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
-      occ_ibar_r <= {RFL_SSB_IDX_W{1'b0}};
       order <= {ORDER_W{1'b1}};
       cell_on <= {RFL_NCELL{1'b0}};
       cell_skip <= {RFL_NCELL{1'b0}};
@@ -380,7 +380,6 @@ module rfl_ssb_seq (
       job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
-      occ_ibar_r <= {RFL_SSB_IDX_W{1'b0}};
       order <= {ORDER_W{1'b1}};
       cell_on <= {RFL_NCELL{1'b0}};
       cell_skip <= {RFL_NCELL{1'b0}};
@@ -498,7 +497,6 @@ module rfl_ssb_seq (
               job_rot <= {RFL_SSB_ROT_W{1'b0}};
               job_phase <= {RFL_SSB_ROT_W{1'b0}};
               occ_pss <= occ_t_pss;
-              occ_ibar_r <= occ_ibar;
               order <= occ_order;
               cell_on <= occ_cells;
               cell_skip <= {RFL_NCELL{1'b0}};

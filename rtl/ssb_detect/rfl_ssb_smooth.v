@@ -74,7 +74,6 @@ module rfl_ssb_smooth (
 
   // Stage 1: word read, sign of d pending
   reg s1_valid;
-  reg s1_step;
   reg s1_neg;
   reg s1_ant;
   reg [6:0] s1_center;
@@ -170,7 +169,6 @@ module rfl_ssb_smooth (
   end
 
   always @(posedge clk) begin
-    s1_step <= (sm_step == 8'd0);
     s1_neg <= sm_sign && (x0_bit ^ x1_bit);
     s1_ant <= sm_ant;
     s1_center <= sm_step[6:0] - HALF[6:0];

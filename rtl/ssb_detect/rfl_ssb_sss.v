@@ -69,7 +69,7 @@ module rfl_ssb_sss (
   assign sss_raddr = {step_ant, step_n};
 
   // m0 = 15 q + 5 N_ID2, m1 = base + lane
-  wire [6:0] pass_m0 = {sss_q, 4'b0} - {5'b0, sss_q} + {sss_nid2, 2'b0} + {5'b0, sss_nid2};
+  wire [6:0] pass_m0 = {1'b0, sss_q, 4'b0} - {5'b0, sss_q} + {3'b0, sss_nid2, 2'b0} + {5'b0, sss_nid2};
   wire x0_bit;
   wire [LANES-1:0] x1_bits;
 
@@ -133,11 +133,11 @@ module rfl_ssb_sss (
   reg mag_reg_valid;
 
   // |z| is approximated by max(L, 7/8 L + S/2), within -3.0 % and +0.8 %
-  wire [TERM_W+1:0] mag_blend = {1'b0, mag_large} - {4'b0, mag_large[TERM_W:3]} +
-      {2'b0, mag_small[TERM_W:1]};
+  wire [TERM_W+1:0] mag_blend = {1'b0, mag_large} - ({1'b0, mag_large} >> 3) + ({1'b0, mag_small} >> 1);
   wire [TERM_W+1:0] mag_value = (mag_blend > {1'b0, mag_large}) ? mag_blend : {1'b0, mag_large};
 
   reg signed [ACC_W-1:0] lane_acc[0:LANES-1];
+  wire signed [ACC_W-1:0] term_ext = {{(ACC_W - TERM_W) {term_re[TERM_W-1]}}, term_re};
   integer l;
 
   always @(posedge clk or negedge rst_n) begin
@@ -226,11 +226,11 @@ module rfl_ssb_sss (
 
       if (pipe_valid[2]) begin
         for (l = 0; l < LANES; l = l + 1) begin
-          lane_acc[l] <= neg_d3[l] ? lane_acc[l] - term_re : lane_acc[l] + term_re;
+          lane_acc[l] <= neg_d3[l] ? lane_acc[l] - term_ext : lane_acc[l] + term_ext;
         end
       end
       if (mag_reg_valid) begin
-        sss_norm <= sss_norm + mag_reg[NORM_W-1:0];
+        sss_norm <= sss_norm + {{(NORM_W - TERM_W - 2) {1'b0}}, mag_reg};
       end
 
       case (sss_state)

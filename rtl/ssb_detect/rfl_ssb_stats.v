@@ -67,7 +67,7 @@ module rfl_ssb_stats #(
   reg [RFL_SSB_CPLX_W-1:0] h_prev2;
   wire [N_W-1:0] cur_n = s_first ? {N_W{1'b0}} : in_n;
   wire [N_W-1:0] cur_lag = {1'b0, s_lag};
-  wire [N_W-1:0] cur_back = cur_n - cur_lag;
+  wire [LINE_AW-1:0] cur_back = cur_n[LINE_AW-1:0] - cur_lag[LINE_AW-1:0];
 
   function [IQ_W-1:0] second_diff;
     input [IQ_W-1:0] older;
@@ -109,7 +109,7 @@ module rfl_ssb_stats #(
       .ram_waddr(cur_n[LINE_AW-1:0]),
       .ram_wdata(s_h),
       .ram_ren  (line_ren),
-      .ram_raddr(cur_back[LINE_AW-1:0]),
+      .ram_raddr(cur_back),
       .ram_rdata(line_rdata)
   );
 
@@ -260,10 +260,10 @@ module rfl_ssb_stats #(
           acc_noise[c] <= {NOISE_W{1'b0}};
         end else if (p3_valid && (p3_cell == c[CELL_W-1:0])) begin
           if (p3_pow) begin
-            acc_pow[c] <= acc_pow[c] + p3_pow_sum;
+            acc_pow[c] <= acc_pow[c] + {{(POW_W - PROD_W - 1) {1'b0}}, p3_pow_sum};
           end
           if (p3_noise) begin
-            acc_noise[c] <= acc_noise[c] + p3_diff_sum;
+            acc_noise[c] <= acc_noise[c] + {{(NOISE_W - PROD_W - 1) {1'b0}}, p3_diff_sum};
           end
         end
       end
@@ -271,8 +271,8 @@ module rfl_ssb_stats #(
         stats_slope_re <= {SLOPE_W{1'b0}};
         stats_slope_im <= {SLOPE_W{1'b0}};
       end else if (p3_valid && p3_slope) begin
-        stats_slope_re <= stats_slope_re + p3_re;
-        stats_slope_im <= stats_slope_im + p3_im;
+        stats_slope_re <= stats_slope_re + {{(SLOPE_W - PROD_W - 1) {p3_re[PROD_W]}}, p3_re};
+        stats_slope_im <= stats_slope_im + {{(SLOPE_W - PROD_W - 1) {p3_im[PROD_W]}}, p3_im};
       end
     end
   end

@@ -733,8 +733,10 @@ module tb_ssb_detect;
   end
 
   // TREADY with stalls
+  bit cs_hold_low;
   always @(negedge clk) begin
-    m_ctrl_tready = (cs_ready_percent >= 100) ? 1'b1 : rng.chance(cs_ready_percent);
+    m_ctrl_tready = cs_hold_low ? 1'b0 :
+        (cs_ready_percent >= 100) ? 1'b1 : rng.chance(cs_ready_percent);
   end
 
   // One testbench source: packets of random REs, some aborted after their
@@ -1348,6 +1350,7 @@ module tb_ssb_detect;
   } trk_rec_t;
   trk_rec_t trk_log[$];
   typedef struct {
+    logic [15:0] first_user;
     logic [15:0] user;
     logic [63:0] data[$];
   } pkt_t;
@@ -1356,6 +1359,7 @@ module tb_ssb_detect;
   int none_log[$];
   int drop_count;
   int nv_saturated;
+  int aborted_pkts;
   int final_ctx_log[$];
 
   function automatic real angle_of(input logic [31:0] v);
@@ -1390,6 +1394,7 @@ module tb_ssb_detect;
         trk_log.push_back(t);
       end
       if (m_ctrl_tvalid && m_ctrl_tready) begin
+        if (pkt_cur.data.size() == 0) pkt_cur.first_user = m_ctrl_tuser;
         pkt_cur.user = m_ctrl_tuser;
         pkt_cur.data.push_back(m_ctrl_tdata);
         if (m_ctrl_tlast) begin
@@ -1414,7 +1419,7 @@ module tb_ssb_detect;
 
   task automatic connected_run(input int nocc, input int nnbr, input int share,
                                input int pbch_mask, input real snr_db, input int serv_index,
-                               input real nbr_db);
+                               input real nbr_db, input int hold_mask);
     longint first;
     int len;
     real sig_re[2][];
@@ -1509,11 +1514,20 @@ module tb_ssb_detect;
     ctl_ssb_share = 4'(share);
     ctl_serv_en = 1'b1;
     grid_on = 1'b1;
-    // The run has a fixed length; missing results show up in the checks
+    // The run has a fixed length; missing results show up in the checks.
+    // The control stream is held low from the slot before a held occasion's
+    // PSS until after its SSB.
     while (cap_count < first + len) begin
+      int o_now;
+      longint rel;
       @(negedge clk);
       last_progress = cycle;
+      rel = cap_count - grid_first;
+      o_now = (rel < 0) ? -1 : int'(rel / half_entries);
+      cs_hold_low = (o_now >= 0) && ((hold_mask >> o_now) & 1) &&
+          (rel % half_entries < longint'(off_entries + 1400));
     end
+    cs_hold_low = 1'b0;
     repeat (20000) @(negedge clk);
     grid_on = 1'b0;
     ctl_serv_en = 1'b0;
@@ -1521,7 +1535,8 @@ module tb_ssb_detect;
 
   // Checks of a connected run against the truth
   task automatic connected_check(input int nocc, input int nnbr, input int pbch_mask,
-                                 input bit expect_all, input real snr_db);
+                                 input bit expect_all, input real snr_db, input int hold_mask,
+                                 input bit strict);
     real sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
     int pk = 0;
     int seen[5];
@@ -1541,8 +1556,8 @@ module tb_ssb_detect;
         real interf = 256.0 * sigma * sigma;
         real sinr_true;
         real err = 10.0 * $log10((m.rsrp + 1.0) / rsrp_true);
-        real rsrp_tol = (m.cidx == 0) ? 1.0 : 3.0;
-        real sinr_tol = (m.cidx == 0) ? 1.6 : 2.5;
+        real rsrp_tol = (m.cidx == 0 && strict) ? 1.0 : 3.0;
+        real sinr_tol = (m.cidx == 0 && strict) ? 1.6 : 2.5;
         // The other cells' SSBs overlap in time and count as interference
         for (int c = 0; c <= nnbr; c++) if (c != m.cidx) interf += true_rsrp_reg(occ_cell[o][c]);
         sinr_true = rsrp_true / interf;
@@ -1575,6 +1590,7 @@ module tb_ssb_detect;
       end
       dphi = TWO_PI * occ_cell[o][0].cfo_hz * 548.0 / ssb_rate_hz();
       slope_exp = TWO_PI * real'(lag) * 4.0 / 256.0;
+      if (!strict) continue;
       if ($cos(trk_log[i].phase - dphi) < 0.97)
         fail($sformatf("occasion %0d tracking phase %.3f, expected %.3f", o, trk_log[i].phase, dphi));
       if ($cos(trk_log[i].slope - slope_exp) < 0.97)
@@ -1594,6 +1610,12 @@ module tb_ssb_detect;
         end
         check_pbch_packet(o, sym, pkt_log[pk]);
         pk++;
+        // A held occasion loses its PBCH from symbol 2 on; symbol 1's packet
+        // ends with one abort beat
+        if ((hold_mask >> o) & 1) begin
+          if (!pkt_log[pk-1].user[8]) fail($sformatf("occasion %0d: PBCH not dropped", o));
+          break;
+        end
       end
     end
     if (pk != pkt_log.size()) fail($sformatf("%0d PBCH packets, %0d expected", pkt_log.size(), pk));
@@ -1608,7 +1630,9 @@ module tb_ssb_detect;
     cell_t cl = occ_cell[o][0];
     longint a0 = cl.pss_abs + longint'(sym * SYM_LEN) - 4;
     int v = cl.nid % 4;
-    int e_pkt = int'($signed(pkt.user[15:11]));
+    // An aborted packet carries no exponent in its closing beat; its beats
+    // before it are checked with the exponent the unit used
+    int e_pkt = int'($signed(pkt.first_user[15:11]));
     real unit = 2.0 ** e_pkt;
     bit c[];
     int m0;
@@ -1625,8 +1649,9 @@ module tb_ssb_detect;
       fail($sformatf("occasion %0d symbol %0d was not transformed", o, sym));
       return;
     end
-    if (pkt.user[10:9] != 2'd2 || pkt.user[7:0] != 8'(16 + o) || pkt.user[8])
-      fail($sformatf("occasion %0d symbol %0d packet user %h", o, sym, pkt.user));
+    if (pkt.first_user[10:9] != 2'd2 || pkt.first_user[7:0] != 8'(16 + o) || pkt.first_user[8] ||
+        pkt.user[10:9] != 2'd2 || pkt.user[7:0] != 8'(16 + o))
+      fail($sformatf("occasion %0d symbol %0d packet user %h %h", o, sym, pkt.first_user, pkt.user));
     rfl_gold(rfl_pbch_dmrs_cinit(cl.nid, cl.ibar), 0, 288, c);
     m0 = (sym == 1) ? 0 : (sym == 2) ? 60 : 84;
 
@@ -1657,12 +1682,25 @@ module tb_ssb_detect;
     end
     nvar_true = 1.5 * nv_sum / nv_n;
 
+    // An aborted packet: its last beat is the closing abort beat, zero data
+    if (pkt.user[8]) begin
+      if (pkt.data[pkt.data.size()-1] != 64'd0 || pkt.user[15:11] != 5'd0 ||
+          pkt.data.size() % 2 != 1)
+        fail($sformatf("occasion %0d symbol %0d abort beat %h user %h", o, sym,
+                       pkt.data[pkt.data.size()-1], pkt.user));
+      aborted_pkts++;
+    end
+
     // Beats: two per data RE, subcarriers ascending
     for (int k = 0; k < NSC; k++) begin
       logic [63:0] b1, b2;
       real tol = 1.05 * 2.0 * unit;
       if (sym == 2 && k >= 48 && k < 192) continue;
       if (k % 4 == v) continue;
+      if (pkt.user[8] && beat + 1 >= pkt.data.size()) begin
+        checks++;
+        return;
+      end
       if (beat + 1 >= pkt.data.size()) begin
         fail($sformatf("occasion %0d symbol %0d packet too short", o, sym));
         return;
@@ -1809,6 +1847,7 @@ module tb_ssb_detect;
     cap_rate = 8;
     cs_tb_mode = 1'b0;
     grid_on = 1'b0;
+    cs_hold_low = 1'b0;
     cs_stop = 1'b0;
     cs_gen = 0;
     cs_flush = 1'b0;
@@ -1876,11 +1915,52 @@ module tb_ssb_detect;
         int nocc;
         nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
         setup(0, 0, 0);
-        connected_run(nocc, 2, 0, (1 << nocc) - 1, 20.0, 1, -12.0);
-        connected_check(nocc, 2, (1 << nocc) - 1, 1'b1, 20.0);
+        connected_run(nocc, 2, 0, (1 << nocc) - 1, 20.0, 1, -12.0, 0);
+        connected_check(nocc, 2, (1 << nocc) - 1, 1'b1, 20.0, 0, 1'b1);
         $display("connected: %0d noise variances saturated, %0d drops, %0d packets", nv_saturated,
                  drop_count, pkt_log.size());
         if (final_ctx_log.size() != nocc) fail($sformatf("%0d final PBCH packets", final_ctx_log.size()));
+      end
+      "pbch_drop": begin
+        int nocc;
+        nocc = 3;
+        setup(0, 0, 0);
+        connected_run(nocc, 0, 0, 7, 20.0, 0, -12.0, 2);
+        connected_check(nocc, 0, 7, 1'b1, 20.0, 2, 1'b1);
+        if (drop_count != 1) fail($sformatf("%0d PBCH drops, 1 expected", drop_count));
+        if (aborted_pkts != 1) fail($sformatf("%0d aborted packets, 1 expected", aborted_pkts));
+        if (final_ctx_log.size() != nocc) fail($sformatf("%0d final PBCH packets", final_ctx_log.size()));
+        $display("pbch_drop: %0d packets, %0d aborted", pkt_log.size(), aborted_pkts);
+      end
+      "neighbours": begin
+        // Four neighbours close to the serving cell's level and a slow FFT,
+        // so that not every cell fits an occasion; the share rule must reach
+        // each neighbour within 4 SHARE occasions
+        int nocc;
+        int share;
+        int last_seen[4];
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        share = 2;
+        setup(0, 0, 0);
+        connected_run(nocc, 4, share, 0, 20.0, 1, -2.0, 0);
+        connected_check(nocc, 4, 0, 1'b0, 20.0, 0, 1'b0);
+        for (int j = 0; j < 4; j++) last_seen[j] = -1;
+        foreach (meas_log[i]) begin
+          int o = -1;
+          for (int q = 0; q < nocc; q++)
+            if (meas_log[i].time_v == entry_time(occ_cell[q][meas_log[i].cidx].pss_abs)) o = q;
+          if (meas_log[i].cidx > 0 && !meas_log[i].skip && o >= 0) begin
+            if (o - last_seen[meas_log[i].cidx-1] > 4 * share)
+              fail($sformatf("neighbour %0d not measured in occasions %0d to %0d",
+                             meas_log[i].cidx - 1, last_seen[meas_log[i].cidx-1] + 1, o - 1));
+            last_seen[meas_log[i].cidx-1] = o;
+          end
+        end
+        for (int j = 0; j < 4; j++) begin
+          if (nocc - 1 - last_seen[j] >= 4 * share)
+            fail($sformatf("neighbour %0d not measured after occasion %0d", j, last_seen[j]));
+        end
+        checks++;
       end
       "cstream": begin
         cs_tb_mode = 1'b1;

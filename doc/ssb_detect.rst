@@ -1,0 +1,513 @@
+SSB detection
+=============
+
+SSB detection (``rfl_ssb_detect``) identifies and measures cells from the
+SSB symbols that the FFT transforms out of the capture buffer. In a search it
+takes the PSS candidates of PSS search one at a time, asks the FFT for the
+candidate's four SSB symbols, finds N_ID1 from the SSS and the SSB index from
+the PBCH DMRS, and reports the cell, its half-frame timing, frequency offset,
+SS-RSRP and SS-SINR per peak-list entry. With the grid running it measures the
+serving cell and up to four neighbours in every SSB occasion, gives tracking
+its phase and timing references, and sends the serving cell's PBCH resource
+elements with their channel estimates on the control stream.
+
+All arithmetic works on 10-bit I/Q. Every product has both operands of 10
+bits or fewer, so the unit adds no multiplier to the budget of 12-bit
+multipliers. Long accumulations are add-only, and the few divisions run
+through one serial divider.
+
+The unit is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``rfl_ssb_seq``
+     - Sequencer: one job at a time (a search candidate or a connected-mode
+       occasion), SSB requests to the FFT, the order of the search steps
+   * - ``rfl_ssb_cand``
+     - Candidate acceptance and replacement, peak-list results, search end
+   * - ``rfl_ssb_sched``
+     - Occasions of the serving cell on the grid, neighbour order, PBCH jobs
+   * - ``rfl_ssb_front``
+     - Exponent alignment to 10 bits, RE classification, PSS and SSS signs
+   * - ``rfl_ssb_sss``
+     - Correlation over the 336 N_ID1 hypotheses
+   * - ``rfl_ssb_smooth``
+     - In-place smoothing of a stored channel reference
+   * - ``rfl_ssb_stats``
+     - Channel power, noise and phase slope per cell
+   * - ``rfl_ssb_dmrs``
+     - PBCH DMRS sequences and the search over the 8 SSB-index hypotheses
+   * - ``rfl_ssb_final``
+     - SSS test, timing, frequency offset, RSRP and SINR (one CORDIC, one
+       serial divider)
+   * - ``rfl_ssb_pbch``
+     - Serving-cell PBCH store, RB estimates, noise variance, output items,
+       tracking phase
+   * - ``rfl_ssb_meas``
+     - MEAS result sets and tracking references
+   * - ``rfl_ssb_mseq``
+     - Lookup of the PSS and SSS m-sequences, computed at elaboration
+
+The control-stream output stage ``rfl_buffers_cstream`` is described at the
+end of this page.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 54
+
+   * - Port
+     - Width
+     - Function
+   * - ``pss_cand_valid``, ``pss_cand_entry``, ``pss_cand_pos``,
+       ``pss_cand_nid2``, ``pss_cand_rot``, ``pss_cand_metric``
+     - 1, 2, 10, 2, 16, 16
+     - Candidate strobe, cannot be refused. ``pss_cand_time`` is not used:
+       windows are placed from the capture writes
+   * - ``pss_peak_new``
+     - 4
+     - Entry written with a new peak; its result is cleared
+   * - ``pss_cap_wr``, ``pss_cap_wr_addr``, ``pss_cap_wr_time``
+     - 1, 10, 32
+     - Capture writes, the time base of every window
+   * - ``pss_search_busy``, ``pss_search_end``
+     - 1
+     - Search window; a rising ``pss_search_busy`` clears all results
+   * - ``ctl_search_det``
+     - 16
+     - DET_THRESH
+   * - ``ctl_ssb_mu``, ``ctl_ssb_case``, ``ctl_ssb_l8``
+     - 1, 2, 1
+     - SSB_CFG
+   * - ``ctl_serv_*``, ``ctl_nbr_*``, ``ctl_ssb_share``
+     - see SSB_SERV, NBRj
+     - Connected-mode cells
+   * - ``ctl_slot_job``, ``ctl_slot_ctx``, ``ctl_ctx_desc``
+     - 1, 1, 2 descriptors
+     - Job of the current slot, for its PBCH flag and tag
+   * - ``sym_slot_start``, ``sym_frame``, ``sym_slot``, ``sym_slot_time``,
+       ``sym_mu``
+     - 1, 10, 5, 32, 1
+     - Grid
+   * - ``ssb_fft_req_*``, ``fft_ssb_req_ready``
+     - 1, 10, 16, 16
+     - SSB request: position, rotation and start phase
+   * - ``fft_ssb_skip``, ``fft_ssb_valid``, ``fft_ssb_ant``, ``fft_ssb_sc``,
+       ``fft_ssb_data``, ``fft_ssb_exp``, ``fft_ssb_last``
+     - 1, 1, 1, 8, 24, 4, 1
+     - SSB result words; ``fft_ssb_exp`` is unsigned, a word ``w`` stands
+       for ``w * 2^exp`` in units of the SSB transform
+   * - ``ssb_seq_req_*``, ``seq_req_ready``, ``seq_out_*``,
+       ``ssb_seq_out_ready``
+     - 31, 17, 7, 24
+     - Sequence generator user 1
+   * - ``ssb_res_detected``, ``ssb_res_nid``, ``ssb_res_index``,
+       ``ssb_res_half``, ``ssb_res_hf_time``, ``ssb_res_rsrp``,
+       ``ssb_res_sinr``, ``ssb_res_ffo``
+     - per entry: 1, 10, 3, 1, 32, 32, 16, 32
+     - Peak results, entry ``e`` at ``[e*W +: W]``; fields other than
+       DETECTED are valid only with DETECTED
+   * - ``ssb_search_done``
+     - 1
+     - The window has ended and its last candidate is finished
+   * - ``ssb_meas_valid``, ``ssb_meas_time``, ``ssb_meas_rsrp``,
+       ``ssb_meas_sinr``, ``ssb_meas_count``, ``ssb_meas_skipped``
+     - per cell: 1, 32, 32, 16, 16, 1
+     - MEAS sets, cell 0 serving and 1 to 4 neighbours
+   * - ``ssb_meas_post``, ``ssb_skipped``
+     - 1
+     - A result was posted, or a cell was skipped
+   * - ``ssb_trk_valid``, ``ssb_trk_phase``, ``ssb_trk_slope``,
+       ``ssb_trk_time``
+     - 1, 32, 32, 32
+     - Tracking references of a serving occasion
+   * - ``ssb_pbch_drop``, ``ssb_pbch_none``, ``ssb_pbch_none_ctx``
+     - 1, 1, 1
+     - PBCH_DROP event; a PBCH job ended without a final packet
+   * - ``ssb_cs_*``, ``cs_ssb_ready``
+     - item
+     - PBCH items to the control-stream stage
+
+Scale and the input stage
+-------------------------
+
+The first word that a cell returns sets the cell's reference exponent
+``eref``. Every word ``w`` of that cell (12-bit I and Q, exponent ``e``) is
+brought to the cell's common scale as
+
+``v = round(w * 2^(e - eref - 3))``, saturated to 10 bits,
+
+so ``v`` stands for ``v * 2^(eref + 3)`` in SSB transform units. The three
+bits of headroom keep an antenna or symbol that comes back with a larger
+exponent from saturating. The stage also gives each word its band index
+``n = k - 56`` (PSS and SSS on ``k`` = 56 to 182), its RB, its PBCH DMRS flag
+(``k mod 4 = N_ID mod 4`` in the PBCH region) and its PBCH data index, and the
+signs of the PSS and SSS sequences at ``n``.
+
+Windows
+-------
+
+Every request names the capture address of the symbol's first window sample.
+The window starts 4 SSB samples into the CP (the advance ``A``), which keeps
+it clear of the next symbol for timing errors of up to 4 samples. The symbols
+of one SSB are 274 SSB samples apart: the long CP of the first symbol of each
+half subframe never falls inside an SSB of case A, B or C (case A SSBs start
+at symbol 2 or 1 modulo 7, case B and C ones at 2, 4, 6 or 8 modulo 14, and
+each spans four symbols), so symbols 1 to 3 are always at 274, 548 and 822
+samples from the PSS.
+
+With ``t_win`` the sample time of the window start of symbol 0, a symbol
+``j`` is requested once the capture has written the entry 274 ``j`` + 255
+after it, and is not requested when the entry 274 ``j`` has been overwritten
+(768 entries later). The entry count comes from the newest capture write:
+``(time - t_win)`` divided by 8 at 15 kHz and by 4 at 30 kHz. Requests carry
+``rot`` and the start phase ``274 j rot``, so the rotation is continuous from
+the PSS on; connected-mode requests use zero rotation.
+
+Search
+------
+
+Candidates
+~~~~~~~~~~
+
+A candidate is taken when detection is idle. While a candidate is under
+detection, a new one replaces it when its metric is larger and its window's
+first entry is still in the capture buffer. A candidate whose entry receives
+another peak (``pss_peak_new``) loses its result and is abandoned. A replaced
+or abandoned job stops at the next safe point: a request the FFT has taken is
+drained (its words are ignored), the SSS correlation is stopped, and a running
+DMRS search or result step is finished and discarded.
+
+Steps of one candidate
+~~~~~~~~~~~~~~~~~~~~~~
+
+The working store is three RAMs of 256 words of 20 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Step
+     - Work
+   * - Symbol 0
+     - ``H0 = d_PSS(n) v`` into RAM A, then smoothed in place
+   * - Symbol 1
+     - ``v`` of the centre band into RAM C
+   * - Symbol 2
+     - ``Y2 = v`` of the centre band into RAM B
+   * - SSS correlation
+     - 42 passes over RAM A and B, N_ID1 and the SSS test
+   * - Power pass
+     - RAM B with the detected ``d_SSS``: power and noise
+   * - Smoothing
+     - ``H2 = d_SSS Y2`` smoothed in place in RAM B
+   * - Slope passes
+     - RAM A then B at lag 8, then at the fine lag
+   * - Symbol 3
+     - Centre-band DMRS REs into RAM A
+   * - DMRS search
+     - 8 hypotheses over RAM A, B and C
+   * - Results
+     - Angles, timing, offset, RSRP, SINR
+
+A candidate ends without a result when symbol 0, 1 or 2 is lost or the SSS
+test fails. When symbol 3 is lost, the index comes from symbol 1 alone and the
+frequency offset is not refined.
+
+Smoothing
+~~~~~~~~~
+
+A stored reference is replaced by the sum of the 7 references centred on it
+over 8, per antenna, reading ahead and writing 3 positions behind. The three
+references at each band edge keep their value. Averaging seven subcarriers
+divides the noise of the channel reference by about seven and costs under
+0.3 dB of signal for timing errors up to 6 samples.
+
+SSS correlation
+~~~~~~~~~~~~~~~
+
+With ``z_n = sum over a of Y2_a[n] conj(H0_a[n])`` (smoothed ``H0``), the unit
+forms ``C = sum over n of Re(z_n) d(n)`` for every N_ID1. A pass reads all 254
+``(n, a)`` pairs and serves 8 hypotheses of one ``m0`` (``m1`` = base to
+base + 7) with one adder each; 3 values of ``m0`` and 14 bases make 42 passes
+of 254 cycles plus a scan of the 8 lanes. The first pass also sums
+``|z_n|``, with ``|z|`` approximated by ``max(L, 7/8 L + 1/2 S)`` (``L`` and
+``S`` the larger and smaller part), which lies within -3.0 % and +0.8 % of
+``|z|``. The cell is detected when the best ``C`` is positive and
+``floor(2^16 C / sum |z_n|)``, from the serial divider, is at least
+DET_THRESH.
+
+Timing
+~~~~~~
+
+The slope passes sum ``P(D) = sum h(n-D) conj(h(n))`` over the smoothed PSS
+and SSS channels of both antennas, at ``D = 8`` and at the fine lag ``D = 32``
+(15 kHz) or 16 (30 kHz). A delay of ``tau`` SSB samples after the window start
+turns ``P(D)`` by ``2 pi D tau / 256``. With the angles in turns from the
+CORDIC, the advance's turn ``A D / 256`` removed, the coarse lag gives ``tau``
+within plus or minus 16 samples and selects the period of the fine one:
+
+``tau = A + (256 / D) (angle_fine + p)``, ``p`` the integer nearest to
+``(angle_coarse - angle_fine D_coarse / D)``, scaled to whole periods.
+
+The PSS time is ``t_win + tau`` (8 samples per SSB sample at 15 kHz, 4 at
+30 kHz, rounded), and the half-frame start is the PSS time minus the PSS
+offset of the SSB index: the start symbol of TS 38.213 section 4.1 (case A and
+C: 2, 8, 16, 22, 30, 36, 44, 50; case B: 4, 8, 16, 20, 32, 36, 44, 48) times
+2192 (1096 at 30 kHz), plus 16 per long CP before it, plus the symbol's CP of
+144 (72).
+
+The fine lag is a trade between noise and multipath. With unresolved paths the
+phase slope follows the group delay of the composite channel, which departs
+from the power-weighted mean delay of the paths in deep fades (see Results).
+
+SSB index and frequency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each of the 8 hypotheses the unit requests 12 words of the Gold sequence
+(``c_init`` of TS 38.211 section 7.4.1.4.1) and sums, over the centre-band
+DMRS REs of symbols 1 and 3 and both antennas,
+``A_s = sum Y_s conj(H2) conj(r)`` with the smoothed SSS channel ``H2``. The
+best hypothesis has the largest ``|A_1| + |A_3|`` (same magnitude
+approximation), which tolerates the residual frequency offset between the
+symbols. The offset is refined from ``angle(A_3) - angle(A_1)``, two symbols
+of 274 samples, and reported with the candidate's rotation in NCO_FREQ units:
+``rot 2^16 / R + dphi 2^16 / (548 R)``, with ``R`` 8 or 4.
+
+With L8 clear, the index is ``i mod 4`` and the half-frame bit ``i / 4``; with
+L8 set, the index is ``i`` and the half-frame bit reads 0.
+
+RSRP and SINR
+~~~~~~~~~~~~~
+
+The noise per RE is estimated from second differences of the SSS channel
+(before smoothing), ``N = mean |H(n-1) - 2 H(n) + H(n+1)|^2 / 6``, which
+removes a linear phase across subcarriers. The signal is
+``S = mean |H2|^2 - N`` over the 254 SSS REs, at least 0. The results are
+
+* RSRP register ``= S`` in SSB transform units (``RSRP = S / 256``, 8
+  fractional bits), saturated to 32 bits,
+* SINR register ``= floor(64 S / N)``, saturated to 65535.
+
+Connected mode
+--------------
+
+Occasions
+~~~~~~~~~
+
+At every slot start, while no search runs, the scheduler tests whether the
+serving cell's PSS lies in the new slot: the frame is a multiple of
+PERIOD / 10 ms (every half frame at 5 ms), and the slot is the half frame's
+first slot (``5 HF 2^mu``) plus the whole slots of the PSS offset. The PSS time
+is the slot time plus the rest of the offset. Sixteen cycles later it samples
+the slot's job. A job with the PBCH flag is bound to the occasion, or, when
+the slot has none, reported with ``ssb_pbch_none``.
+
+Order of the cells
+~~~~~~~~~~~~~~~~~~
+
+The occasion lists the cells in priority order: on every SHAREth occasion the
+share neighbour first, then the serving cell, then the other enabled
+neighbours from the rotation pointer on. The rotation pointer moves to the
+next enabled neighbour after every occasion, the share pointer after an
+occasion in which its neighbour was measured. Requests go in rounds of
+symbols: symbol 0 of every cell in order, then symbol 1 (serving cell only),
+symbol 2, symbol 3. A neighbour needs symbols 0 and 2, the serving cell all
+four. A symbol that is lost (skipped by the FFT or overwritten before its
+request) marks its cell skipped: its later symbols are not requested, and
+``ssb_skipped`` pulses with the cell's SKIPPED bit set.
+
+Measurement
+~~~~~~~~~~~
+
+The PSS and SSS channels of every cell stream through the statistics unit as
+they arrive (power of the SSS, second-difference noise of the PSS and SSS, 500
+terms), with the same formulas as a search. A cell's result is posted after
+its last symbol, with the sample time of its PSS. The serving cell's tracking
+references follow its result:
+
+* ``ssb_trk_phase``, the sum over the 60 DMRS REs of symbols 1 and 3 and both
+  antennas of ``LS_3 conj(LS_1)``,
+* ``ssb_trk_slope``, ``P(D)`` of the unsmoothed PSS and SSS channels at
+  ``D = 32`` (15 kHz) or 16 (30 kHz),
+
+each shifted right by a common power of two until both parts fit 16 bits.
+
+PBCH output
+~~~~~~~~~~~
+
+The serving cell's symbols 1 to 3 are stored as they arrive: y of the data
+REs of antenna 0 in RAM A and of antenna 1 in RAM B at the data index, the RB
+estimate ``h`` (mean of the three LS estimates of the RB) at word 192 + RB, and
+symbol 1's DMRS LS estimates in RAM C for the tracking phase. The noise
+variance sums ``|3 U_i - sum U|^2`` over the DMRS REs, with
+``U = sqrt(2) LS``, so that ``nvar = sum / (72 NRB)``.
+
+Once a symbol is stored, its packet is read out: per RB one cycle for ``h``,
+then its nine data REs, at most one read in flight beyond the two-item output
+queue. Items carry ``E = eref + 1``, ``y`` and ``h`` as the 10-bit words shifted
+up by two, ``v = nvar 1024`` (saturated to 15 bits), symbol 1 to 3, ``k`` and
+FINAL on symbol 3's packet.
+
+The next PBCH symbol overtakes a packet that is still being read: the reads
+stop, the items already queued are sent, an abort item closes the packet if
+any item of it was queued, the later symbols are not stored, and
+``ssb_pbch_drop`` pulses. A skipped serving cell drops the same way. A packet
+still being read when another job needs the store (a search, or the next
+occasion) is dropped as well. A job whose PBCH ends without a final item gets
+``ssb_pbch_none`` once its items have left the queue.
+
+Working store
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - RAM
+     - Search
+     - Connected mode
+   * - A
+     - ``H0`` at ``{a, n}``, later symbol 3's DMRS at ``{a, 00, j}``
+     - y of antenna 0 at the data index, ``h`` at 192 + RB
+   * - B
+     - ``Y2``, later the smoothed ``H2``, at ``{a, n}``
+     - y and ``h`` of antenna 1
+   * - C
+     - ``Y1`` at ``{a, n}``
+     - symbol 1's DMRS LS at ``{a, 0, m}``
+
+The three RAMs hold 15,360 bits. A search and an occasion never overlap.
+
+Resets
+------
+
+``srst`` and ``rst_n`` return every module to idle and clear the results, the
+MEAS sets and the occasion state. No request is made and no item is offered
+from the cycle after ``srst`` rises, and nothing pulses during it. A request
+taken by the FFT before the reset is not waited for, since the FFT is reset
+with the unit.
+
+Control-stream output stage
+---------------------------
+
+``rfl_buffers_cstream`` merges PBCH items from this unit and PDCCH items from
+channel estimation into the control stream. It picks a source only at a
+packet boundary (round robin when both offer) and keeps it until that source's
+item with LAST or ABORT. Items go through a two-entry queue, so the sources'
+ready depends on registered state only. Each RE becomes two beats, and a
+closing item one beat with TLAST, the abort flag, the packet's kind and tag,
+and zero data and exponent. An abort item for a packet that has not started is
+taken and makes no beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Function
+   * - ``ssb_cs_*``, ``che_cs_*``
+     - Items: valid, ready, kind, tag, ctx, exp, sym, sc, y0, y1, h0, h1,
+       nvar, last, abort, final
+   * - ``m_ctrl_*``
+     - Control stream, full backpressure
+   * - ``cs_final_done``, ``cs_final_ctx``, ``cs_final_kind``
+     - The TLAST beat of a FINAL packet was taken
+   * - ``cs_out_idle``
+     - No packet open and no beat presented
+
+During a soft reset neither source is ready and the queue is cleared. A beat
+already presented stays until it is taken; if a packet is then open, one
+closing abort beat follows. ``cs_out_idle`` goes high after that, and no final
+report is made for a packet cut by the reset. Control must hold the soft reset
+until both ``eq_out_idle`` and ``cs_out_idle`` are high.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/ssb_detect`` drives the real sequence generator
+and the real control-stream stage around the unit, with a capture-buffer model
+and an FFT model that transforms the captured samples in real arithmetic. Its
+SSB reference uses the PSS, SSS, Gold sequence and PBCH DMRS functions of the
+project's reference model, with random PBCH data, a per-antenna Rayleigh
+channel of up to four paths (fractional delays, power-weighted mean delay
+known), a frequency offset and white noise. The FFT model starts each request
+after a random delay, skips it when the window has been overwritten, and
+returns the words with a random block exponent. A candidate is offered within
+2 SSB samples of the true PSS and with a rotation error of 300 Hz rms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``search``
+     - 12 cells at 10 dB, random spacing, case, L8, offset up to 20 kHz, one
+       path. N_ID, index, half frame exactly, half-frame time within 2
+       samples; RSRP and SINR reported against the truth
+   * - ``sensitivity``
+     - 100 cells at -3 dB per antenna, 15 kHz, offset up to 20 kHz, fading
+       with paths up to 8 samples. Prints the rate and each miss; fails below
+       85 %, a floor of this test, not the cell-search target
+   * - ``replace``
+     - A weak candidate replaced by a stronger one, and a strong one kept
+       against a weaker later one. The replaced or refused entry has no
+       result; the kept one is checked
+   * - ``skip``
+     - Symbol 0, 1, 2 or 3 lost in turn. No result without symbols 0 to 2; a
+       full result without symbol 3
+   * - ``reset``
+     - Soft or hardware reset at a random point of a detection, results
+       cleared, no stray done or request, then a normal search
+   * - ``connected``
+     - Serving cell and two weaker neighbours over several occasions, PBCH
+       jobs in every occasion and one in a slot without an occasion. Every
+       result's time, RSRP and SINR (interference of the other cells
+       included), tracking phase and slope, every PBCH beat (RE set, order,
+       y, h and noise variance against the words the FFT model sent), the
+       final reports and the PBCH-none report
+   * - ``pbch_drop``
+     - Control stream held through one occasion: exactly one packet closed
+       by an abort beat, one drop, the other occasions complete
+   * - ``neighbours``
+     - Four neighbours near the serving level, SHARE 2 and a slow FFT; every
+       neighbour measured within any 8 occasions
+   * - ``cstream``, ``cstream_srst``
+     - The stage alone with two random sources and random TREADY: beat
+       format, no interleaving, abort beats, final reports, soft resets with
+       TREADY low, an item in the first cycle after the reset
+
+The checkers ``rfl_ssb_detect_checker`` and ``rfl_buffers_cstream_checker``
+assert one outstanding SSB request, held requests and items, no words without
+a request, quiet outputs after a soft reset starts, one user per port of the
+working store, and for the stage held beats, abort beats with TLAST and zero
+data, one ready source, no ready or final report in reset and no queue
+overflow.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Cells detected with N_ID, index and half-frame time within 2 samples,
+       -3 dB, fading, ideal candidates (``sensitivity_s4``)
+     - see the README
+     - ``make test-ssb_detect``
+   * - Working store
+     - 15,360 bits
+     - ``make synth``
+   * - Multipliers with both operands 12 bits or wider
+     - 0
+     - ``make synth``
