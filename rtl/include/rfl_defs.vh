@@ -116,10 +116,10 @@ localparam integer RFL_RSRP_W = 32;
 localparam integer RFL_SSINR_W = 16;
 
 // SSB detection
-localparam integer RFL_NPEAK = 4;
+localparam integer RFL_SSB_NPEAK = 4;
 localparam integer RFL_PEAK_W = 2;
-localparam integer RFL_NNBR = 4;
-localparam integer RFL_NCELL = RFL_NNBR + 1;
+localparam integer RFL_SSB_NNBR = 4;
+localparam integer RFL_NCELL = RFL_SSB_NNBR + 1;
 localparam integer RFL_NBR_OFF_W = 16;
 localparam integer RFL_SSB_PERIOD_W = 3;
 localparam integer RFL_SSB_SHARE_W = 4;
