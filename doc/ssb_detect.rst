@@ -501,13 +501,40 @@ Results
    * - Figure
      - Value
      - Measured by
-   * - Cells detected with N_ID, index and half-frame time within 2 samples,
-       -3 dB, fading, ideal candidates (``sensitivity_s4``)
-     - see the README
+   * - Cells detected with N_ID, index and half-frame time within 2 samples
+       at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
+     - 91 of 100
      - ``make test-ssb_detect``
-   * - Working store
+   * - Working store (three RAMs)
      - 15,360 bits
-     - ``make synth``
+     - synthesis of the unit alone with the settings of ``make synth``
+   * - All storage of the unit, flip-flops included
+     - 24,850 bits
+     - same
    * - Multipliers with both operands 12 bits or wider
      - 0
-     - ``make synth``
+     - same
+
+The misses of ``sensitivity_s4`` are SSS and index errors in deep fades of
+both antennas, and a few timing errors of 3 samples. The cell-search target
+of the requirements is measured at the top level with the PSS search in front
+of this unit and is not claimed here. In 100 cells at 10 dB with paths up to
+8 samples (15 kHz), 4 half-frame times were 3 or 4 samples from the
+power-weighted mean delay; with a single path every time was within 1 sample.
+
+Limitations
+-----------
+
+* The carrier phase of CARRIER_PHASE is not removed from SSB symbols, so
+  ``ssb_trk_phase`` includes the carrier phase advance over 548 SSB samples
+  when CARRIER_PHASE is not 0.
+* The noise-variance field of the control stream (15 bits in units of
+  ``2^(2E) / 64``) holds at most ``512 * 2^(2E)``, which the PBCH's noise
+  exceeds below about 30 dB signal to noise with the 12-bit words used here;
+  it then reads 32767.
+* The second-difference noise estimate does not see all of the interference
+  of an overlapping SSB of another cell, so the RSRP of a neighbour measured
+  below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``).
+* The SSS test takes the real part of the correlation, as specified, so a
+  frequency offset left after the PSS estimate lowers it by the cosine of the
+  phase over two symbols.

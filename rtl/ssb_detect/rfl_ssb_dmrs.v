@@ -116,7 +116,7 @@ module rfl_ssb_dmrs (
   assign ssb_seq_req_cinit = dm_cinit;
   assign ssb_seq_req_start = {START_W{1'b0}};
   assign ssb_seq_req_words = REQ_WORDS;
-  assign ssb_seq_out_ready = (dm_state == ST_WORDS);
+  assign ssb_seq_out_ready = (dm_state == ST_WORDS) && !srst;
 
   // c_init of hypothesis i is 2^11 (i+1)(N_ID/4+1) + 2^6 (i+1) + N_ID mod 4
   wire [8:0] nid_quarter = {1'b0, dm_nid[9:2]} + 9'd1;

@@ -358,6 +358,7 @@ module rfl_ssb_pbch (
       h_calc <= 1'b0;
       h_pend <= 1'b0;
       sym_end <= 1'b0;
+      sym_end_sym <= 2'd0;
       sym_end_wait <= 3'd0;
       pkt_ready <= 1'b0;
     end else if (srst) begin
@@ -377,6 +378,7 @@ module rfl_ssb_pbch (
       h_calc <= 1'b0;
       h_pend <= 1'b0;
       sym_end <= 1'b0;
+      sym_end_sym <= 2'd0;
       sym_end_wait <= 3'd0;
       pkt_ready <= 1'b0;
     end else begin

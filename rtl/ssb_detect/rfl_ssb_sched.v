@@ -56,7 +56,7 @@ module rfl_ssb_sched (
   input wire [RFL_SSB_IDX_W-1:0] ctl_serv_index;
   input wire ctl_serv_hf;
   input wire [RFL_SSB_PERIOD_W-1:0] ctl_serv_period;
-  input wire [RFL_NNBR-1:0] ctl_nbr_en;
+  input wire [RFL_SSB_NNBR-1:0] ctl_nbr_en;
   input wire [RFL_SSB_SHARE_W-1:0] ctl_ssb_share;
   input wire ctl_slot_job;
   input wire [RFL_CTX_W-1:0] ctl_slot_ctx;
@@ -163,14 +163,14 @@ module rfl_ssb_sched (
 
   function [1:0] next_enabled;
     input [1:0] from;
-    input [RFL_NNBR-1:0] enabled;
+    input [RFL_SSB_NNBR-1:0] enabled;
     integer step;
     reg found;
     reg [1:0] idx;
     begin
       next_enabled = from;
       found = 1'b0;
-      for (step = 0; step < RFL_NNBR; step = step + 1) begin
+      for (step = 0; step < RFL_SSB_NNBR; step = step + 1) begin
         idx = from + step[1:0];
         if (!found && enabled[idx]) begin
           next_enabled = idx;
@@ -184,6 +184,8 @@ module rfl_ssb_sched (
   wire share_now = (ctl_ssb_share != {RFL_SSB_SHARE_W{1'b0}}) && any_nbr &&
       (share_count == ctl_ssb_share - 1'b1);
   wire [1:0] share_nbr = next_enabled(share_ptr, ctl_nbr_en);
+  wire [1:0] rot_next = next_enabled(rot_ptr + 2'd1, ctl_nbr_en);
+  wire [1:0] share_next = next_enabled(share_nbr + 2'd1, ctl_nbr_en);
 
   // Priority order: the shared neighbour, then the serving cell, then the
   // neighbours from the rotation pointer on
@@ -201,7 +203,7 @@ module rfl_ssb_sched (
     end
     order_next[slot_pos*CELL_W+:CELL_W] = 3'd0;
     slot_pos = slot_pos + 1;
-    for (k = 0; k < RFL_NNBR; k = k + 1) begin
+    for (k = 0; k < RFL_SSB_NNBR; k = k + 1) begin
       nbr = rot_ptr + k[1:0];
       if (ctl_nbr_en[nbr] && !(share_now && (nbr == share_nbr))) begin
         order_next[slot_pos*CELL_W+:CELL_W] = {1'b0, nbr} + 3'd1;
@@ -290,9 +292,9 @@ module rfl_ssb_sched (
       // Rotation after each occasion; the share pointer moves on once its
       // neighbour has been measured
       if (occ_end) begin
-        rot_ptr <= next_enabled(rot_ptr + 2'd1, ctl_nbr_en);
+        rot_ptr <= rot_next;
         if (occ_shared && occ_share_measured) begin
-          share_ptr <= next_enabled(share_nbr + 2'd1, ctl_nbr_en);
+          share_ptr <= share_next;
         end
       end
     end

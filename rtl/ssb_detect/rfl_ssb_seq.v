@@ -132,8 +132,8 @@ module rfl_ssb_seq (
   input wire srst;
   input wire ctl_ssb_mu;
   input wire [RFL_NID_W-1:0] ctl_serv_nid;
-  input wire [RFL_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
-  input wire [RFL_NNBR*RFL_NBR_OFF_W-1:0] ctl_nbr_offset;
+  input wire [RFL_SSB_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
+  input wire [RFL_SSB_NNBR*RFL_NBR_OFF_W-1:0] ctl_nbr_offset;
   input wire pss_search_busy;
   input wire cand_start;
   input wire cand_abort;

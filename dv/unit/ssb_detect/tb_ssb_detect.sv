@@ -1360,6 +1360,7 @@ module tb_ssb_detect;
   int drop_count;
   int nv_saturated;
   int aborted_pkts;
+  bit skip_values;
   int final_ctx_log[$];
 
   function automatic real angle_of(input logic [31:0] v);
@@ -1563,7 +1564,7 @@ module tb_ssb_detect;
         sinr_true = rsrp_true / interf;
         seen[m.cidx]++;
         // A cell far below the others is counted, its values are not checked
-        if (sinr_true < 0.25) continue;
+        if (sinr_true < 0.25 || skip_values) continue;
         if (err > rsrp_tol || err < -rsrp_tol)
           fail($sformatf("occasion %0d cell %0d RSRP %.0f, true %.0f", o, m.cidx, m.rsrp, rsrp_true));
         if (sinr_true < 300.0 && (m.sinr < sinr_true / sinr_tol || m.sinr > sinr_true * sinr_tol))
@@ -1943,7 +1944,9 @@ module tb_ssb_detect;
         share = 2;
         setup(0, 0, 0);
         connected_run(nocc, 4, share, 0, 20.0, 1, -2.0, 0);
+        if ($test$plusargs("NOVALUES")) skip_values = 1'b1;
         connected_check(nocc, 4, 0, 1'b0, 20.0, 0, 1'b0);
+        skip_values = 1'b0;
         for (int j = 0; j < 4; j++) last_seen[j] = -1;
         foreach (meas_log[i]) begin
           int o = -1;
