@@ -732,12 +732,14 @@ Carrier phase
 
 NR restarts the carrier phase at the start of each symbol's useful part, so a
 receiver that downconverts with a free-running oscillator sees every symbol
-rotated by a phase that depends on the carrier frequency. The block
-accumulates CARRIER_PHASE over the sample stream from the hardware reset on,
-``theta(t) = CARRIER_PHASE * t mod 2^32`` for sample time ``t``, records
+rotated by a phase that depends on the carrier frequency. The block keeps a
+32-bit carrier phase ``theta`` that is 0 after the hardware reset and advances
+by the active CARRIER_PHASE with every sample time, so with a constant word
+``theta(t) = CARRIER_PHASE * t mod 2^32`` at sample time ``t``. It records
 ``theta`` at the first sample after each symbol's CP, and rotates the symbol's
 REs by ``exp(+j 2 pi theta / 2^32)`` before equalization and before every DMRS
-or SSB phase comparison. With CARRIER_PHASE 0 nothing is rotated.
+or SSB phase comparison. The soft reset keeps ``theta``, like the sample time.
+With CARRIER_PHASE 0 nothing is rotated.
 
 Tracking
 --------
