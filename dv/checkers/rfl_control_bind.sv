@@ -13,9 +13,10 @@ bind rfl_control rfl_control_checker u_checker (
     .apb_pslverr      (apb_pslverr),
     .irq              (irq),
     .events           (events),
-    .irq_mask         (irq_mask[11:0]),
+    .irq_mask         (irq_mask[17:0]),
     .ctl_srst         (ctl_srst),
     .eq_out_idle      (eq_out_idle),
+    .cs_out_idle      (cs_out_idle),
     .job_push         (job_push),
     .job_full         (job_full),
     .job_level        (job_level),
@@ -33,5 +34,13 @@ bind rfl_control rfl_control_checker u_checker (
     .ctl_attach_expire(ctl_attach_expire),
     .ctl_wcoef_we     (ctl_wcoef_we),
     .ctl_wcoef_re     (ctl_wcoef_re),
-    .ctl_wcoef_addr   (ctl_wcoef_addr)
+    .ctl_wcoef_addr   (ctl_wcoef_addr),
+    .ctx_pbch         ({ctl_ctx_desc[RFL_D_W+RFL_D_PBCH_BIT], ctl_ctx_desc[RFL_D_PBCH_BIT]}),
+    .data_fin         (u_jobs.data_fin),
+    .pbch_fin         (u_jobs.pbch_fin),
+    .pbch_seen        (u_jobs.pbch_seen),
+    .search_run       (u_ssb.search_run),
+    .ctl_search_start (ctl_search_start),
+    .pss_search_busy  (pss_search_busy),
+    .ssb_search_done  (ssb_search_done)
 );

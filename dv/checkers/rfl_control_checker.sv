@@ -12,10 +12,11 @@ module rfl_control_checker (
     input logic        apb_pready,
     input logic        apb_pslverr,
     input logic        irq,
-    input logic [11:0] events,
-    input logic [11:0] irq_mask,
+    input logic [17:0] events,
+    input logic [17:0] irq_mask,
     input logic        ctl_srst,
     input logic        eq_out_idle,
+    input logic        cs_out_idle,
     input logic        job_push,
     input logic        job_full,
     input logic [ 2:0] job_level,
@@ -33,7 +34,15 @@ module rfl_control_checker (
     input logic        ctl_attach_expire,
     input logic        ctl_wcoef_we,
     input logic        ctl_wcoef_re,
-    input logic [ 9:0] ctl_wcoef_addr
+    input logic [ 9:0] ctl_wcoef_addr,
+    input logic [ 1:0] ctx_pbch,
+    input logic [ 1:0] data_fin,
+    input logic [ 1:0] pbch_fin,
+    input logic [ 1:0] pbch_seen,
+    input logic        search_run,
+    input logic        ctl_search_start,
+    input logic        pss_search_busy,
+    input logic        ssb_search_done
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -103,7 +112,28 @@ module rfl_control_checker (
   a_srst_min : assert property (@(posedge clk) disable iff (!rst_n)
       $fell(ctl_srst) |-> chk_srst_cycles >= SRST_MIN);
   a_srst_idle : assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(ctl_srst) |-> $past(eq_out_idle));
+      $fell(ctl_srst) |-> $past(eq_out_idle && cs_out_idle));
+
+  // Job end with PBCH output
+  for (genvar c = 0; c < 2; c++) begin : g_pbch
+    a_fin_on_valid : assert property (@(posedge clk) disable iff (!rst_n)
+        (data_fin[c] || pbch_fin[c]) |-> ctl_ctx_valid[c]);
+    a_no_wait_without_pbch : assert property (@(posedge clk) disable iff (!rst_n)
+        data_fin[c] |-> ctx_pbch[c] && !pbch_fin[c]);
+    a_freed_after_pbch : assert property (@(posedge clk) disable iff (!rst_n)
+        ($fell(ctl_ctx_valid[c]) && !$past(ctl_srst) && $past(ctx_pbch[c]))
+        |-> $past(pbch_fin[c] || pbch_seen[c]));
+  end
+
+  // Search start and running flag
+  a_search_start_once : assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_search_start |-> search_run && !$past(search_run));
+  a_search_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_search_start |=> !ctl_search_start);
+  a_search_busy : assert property (@(posedge clk) disable iff (!rst_n)
+      pss_search_busy |-> search_run || ctl_srst);
+  a_search_end : assert property (@(posedge clk) disable iff (!rst_n)
+      (search_run && ssb_search_done && !ctl_srst) |=> !search_run);
 
   // Coefficient port
   a_wcoef_one : assert property (@(posedge clk) disable iff (!rst_n)

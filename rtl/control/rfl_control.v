@@ -26,7 +26,8 @@ module rfl_control (
     ctl_grid_slot,
     ctl_act_mu,
     ctl_act_win,
-    ctl_act_noise_bias,
+    ctl_act_carrier_phase,
+    ctl_nbias,
     ctl_commit_req,
     ctl_prog_win,
     ctl_carrier_req,
@@ -81,7 +82,73 @@ module rfl_control (
     eq_job_ctx,
     eq_job_aborted,
     eq_job_beats,
-    eq_out_idle
+    eq_out_idle,
+    ctl_trk_freq_en,
+    ctl_trk_time_en,
+    ctl_trk_phase_en,
+    ctl_trk_kf_p,
+    ctl_trk_kf_i,
+    ctl_trk_kt_p,
+    ctl_trk_kt_i,
+    ctl_trk_hold,
+    ctl_trk_tlimit,
+    trk_freq,
+    trk_drift,
+    trk_time,
+    trk_tdrift,
+    trk_hold,
+    trk_lost,
+    trk_unlock,
+    trk_slips,
+    trk_lost_ev,
+    trk_unlock_ev,
+    ctl_ssb_mu,
+    ctl_ssb_case,
+    ctl_ssb_l8,
+    ctl_ssb_shift,
+    ctl_search_start,
+    ctl_search_len,
+    ctl_search_thresh,
+    ctl_search_spacing,
+    ctl_search_det,
+    ctl_serv_en,
+    ctl_serv_nid,
+    ctl_serv_index,
+    ctl_serv_hf,
+    ctl_serv_period,
+    ctl_ssb_share,
+    ctl_nbr_en,
+    ctl_nbr_nid,
+    ctl_nbr_offset,
+    pss_peak_valid,
+    pss_peak_time,
+    pss_peak_nid2,
+    pss_peak_ffo,
+    pss_peak_metric,
+    pss_search_busy,
+    ssb_res_detected,
+    ssb_res_nid,
+    ssb_res_index,
+    ssb_res_half,
+    ssb_res_hf_time,
+    ssb_res_rsrp,
+    ssb_res_sinr,
+    ssb_search_done,
+    ssb_meas_valid,
+    ssb_meas_time,
+    ssb_meas_rsrp,
+    ssb_meas_sinr,
+    ssb_meas_count,
+    ssb_meas_skipped,
+    ssb_meas_post,
+    ssb_skipped,
+    ssb_pbch_drop,
+    ssb_pbch_none,
+    ssb_pbch_none_ctx,
+    cs_final_done,
+    cs_final_ctx,
+    cs_final_kind,
+    cs_out_idle
 );
 
   `include "rfl_defs.vh"
@@ -96,10 +163,9 @@ module rfl_control (
   localparam [SRST_CNT_W-1:0] SRST_LAST = 3'd7;
 
   // Defined bits of the general registers
-  localparam [31:0] MASK_IRQ = 32'h0000_0FFF;
+  localparam [31:0] MASK_IRQ = 32'h0003_FFFF;
   localparam [31:0] MASK_CARRIER = 32'h0FFF_7F01;
   localparam [31:0] MASK_WINDOW = 32'h0000_007F;
-  localparam [31:0] MASK_NOISE_BIAS = 32'h0000_FFFF;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
   localparam [31:0] MASK_GRID_POS = 32'h03FF_001F;
   localparam [31:0] MASK_ING = 32'h001F_071F;
@@ -107,7 +173,6 @@ module rfl_control (
   // Reset values
   localparam [31:0] RESET_CARRIER = 32'h0000_6A00;
   localparam [31:0] RESET_WINDOW = 32'h0000_0010;
-  localparam [31:0] RESET_NOISE_BIAS = 32'h0000_1000;
   localparam [31:0] RESET_ING = 32'h000C_040A;
 
   localparam [RFL_SLOT_W-1:0] SLOTS_15K = 5'd10;
@@ -119,6 +184,11 @@ module rfl_control (
   localparam [COEF_W-1:0] COEF_IDLE = 2'd0;
   localparam [COEF_W-1:0] COEF_WAIT = 2'd1;
   localparam [COEF_W-1:0] COEF_DONE = 2'd2;
+
+  localparam integer NBIAS_W = 16;
+  localparam integer NBIAS_AW = 3;
+  localparam integer NBIAS_SPAN_INT = 4 * RFL_WSET_N;
+  localparam [RFL_APB_AW-1:0] NBIAS_SPAN = NBIAS_SPAN_INT[RFL_APB_AW-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -133,6 +203,8 @@ module rfl_control (
   input wire [2:0] apb_pprot;
   // The grid numerology equals the active bank's, which is used instead
   input wire sym_mu;
+  // Only the bound checker looks at the search unit's busy flag
+  input wire pss_search_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [31:0] apb_prdata;
   output wire apb_pready;
@@ -150,7 +222,8 @@ module rfl_control (
   output wire [RFL_SLOT_W-1:0] ctl_grid_slot;
   output wire ctl_act_mu;
   output wire [RFL_WIN_W-1:0] ctl_act_win;
-  output wire [15:0] ctl_act_noise_bias;
+  output wire [31:0] ctl_act_carrier_phase;
+  output wire [RFL_WSET_N*NBIAS_W-1:0] ctl_nbias;
   output reg ctl_commit_req;
   output wire [RFL_WIN_W-1:0] ctl_prog_win;
   output reg ctl_carrier_req;
@@ -205,6 +278,71 @@ module rfl_control (
   input wire eq_job_aborted;
   input wire [RFL_BEAT_CNT_W-1:0] eq_job_beats;
   input wire eq_out_idle;
+  output wire ctl_trk_freq_en;
+  output wire ctl_trk_time_en;
+  output wire ctl_trk_phase_en;
+  output wire [3:0] ctl_trk_kf_p;
+  output wire [3:0] ctl_trk_kf_i;
+  output wire [3:0] ctl_trk_kt_p;
+  output wire [3:0] ctl_trk_kt_i;
+  output wire [15:0] ctl_trk_hold;
+  output wire [15:0] ctl_trk_tlimit;
+  input wire [31:0] trk_freq;
+  input wire [31:0] trk_drift;
+  input wire [31:0] trk_time;
+  input wire [31:0] trk_tdrift;
+  input wire trk_hold;
+  input wire trk_lost;
+  input wire trk_unlock;
+  input wire [15:0] trk_slips;
+  input wire trk_lost_ev;
+  input wire trk_unlock_ev;
+  output wire ctl_ssb_mu;
+  output wire [1:0] ctl_ssb_case;
+  output wire ctl_ssb_l8;
+  output wire [15:0] ctl_ssb_shift;
+  output wire ctl_search_start;
+  output wire [23:0] ctl_search_len;
+  output wire [15:0] ctl_search_thresh;
+  output wire [7:0] ctl_search_spacing;
+  output wire [15:0] ctl_search_det;
+  output wire ctl_serv_en;
+  output wire [RFL_NID_W-1:0] ctl_serv_nid;
+  output wire [RFL_SSB_IDX_W-1:0] ctl_serv_index;
+  output wire ctl_serv_hf;
+  output wire [2:0] ctl_serv_period;
+  output wire [3:0] ctl_ssb_share;
+  output wire [RFL_NNBR-1:0] ctl_nbr_en;
+  output wire [RFL_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
+  output wire [RFL_NNBR*16-1:0] ctl_nbr_offset;
+  input wire [RFL_NPEAK-1:0] pss_peak_valid;
+  input wire [RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_time;
+  input wire [RFL_NPEAK*RFL_NID2_W-1:0] pss_peak_nid2;
+  input wire [RFL_NPEAK*32-1:0] pss_peak_ffo;
+  input wire [RFL_NPEAK*RFL_METRIC_W-1:0] pss_peak_metric;
+  input wire [RFL_NPEAK-1:0] ssb_res_detected;
+  input wire [RFL_NPEAK*RFL_NID_W-1:0] ssb_res_nid;
+  input wire [RFL_NPEAK*RFL_SSB_IDX_W-1:0] ssb_res_index;
+  input wire [RFL_NPEAK-1:0] ssb_res_half;
+  input wire [RFL_NPEAK*RFL_TIME_W-1:0] ssb_res_hf_time;
+  input wire [RFL_NPEAK*RFL_RSRP_W-1:0] ssb_res_rsrp;
+  input wire [RFL_NPEAK*RFL_SSINR_W-1:0] ssb_res_sinr;
+  input wire ssb_search_done;
+  input wire [RFL_NMEAS-1:0] ssb_meas_valid;
+  input wire [RFL_NMEAS*RFL_TIME_W-1:0] ssb_meas_time;
+  input wire [RFL_NMEAS*RFL_RSRP_W-1:0] ssb_meas_rsrp;
+  input wire [RFL_NMEAS*RFL_SSINR_W-1:0] ssb_meas_sinr;
+  input wire [RFL_NMEAS*16-1:0] ssb_meas_count;
+  input wire [RFL_NMEAS-1:0] ssb_meas_skipped;
+  input wire ssb_meas_post;
+  input wire ssb_skipped;
+  input wire ssb_pbch_drop;
+  input wire ssb_pbch_none;
+  input wire [RFL_CTX_W-1:0] ssb_pbch_none_ctx;
+  input wire cs_final_done;
+  input wire [RFL_CTX_W-1:0] cs_final_ctx;
+  input wire [1:0] cs_final_kind;
+  input wire cs_out_idle;
 
   function [31:0] merge;
     input [31:0] old_value;
@@ -275,13 +413,13 @@ module rfl_control (
   wire hit_input_drops = aligned && (apb_addr_q == RFL_REG_INPUT_DROPS);
   wire hit_carrier = aligned && (apb_addr_q == RFL_REG_CARRIER);
   wire hit_window = aligned && (apb_addr_q == RFL_REG_WINDOW);
-  wire hit_noise_bias = aligned && (apb_addr_q == RFL_REG_NOISE_BIAS);
+  wire hit_carrier_phase = aligned && (apb_addr_q == RFL_REG_CARRIER_PHASE);
   wire hit_grid_time = aligned && (apb_addr_q == RFL_REG_GRID_TIME);
   wire hit_grid_pos = aligned && (apb_addr_q == RFL_REG_GRID_POS);
   wire hit_slip = aligned && (apb_addr_q == RFL_REG_SLIP);
   wire hit_carrier_act = aligned && (apb_addr_q == RFL_REG_CARRIER_ACT);
   wire hit_window_act = aligned && (apb_addr_q == RFL_REG_WINDOW_ACT);
-  wire hit_noise_bias_act = aligned && (apb_addr_q == RFL_REG_NOISE_BIAS_ACT);
+  wire hit_carrier_phase_act = aligned && (apb_addr_q == RFL_REG_CARRIER_PHASE_ACT);
   wire hit_ing_ctrl = aligned && (apb_addr_q == RFL_REG_ING_CTRL);
   wire hit_nco_freq = aligned && (apb_addr_q == RFL_REG_NCO_FREQ);
   wire hit_dc_est0 = aligned && (apb_addr_q == RFL_REG_DC_EST0);
@@ -296,16 +434,23 @@ module rfl_control (
   wire hit_status = aligned && (apb_addr_q == RFL_REG_STATUS);
   wire hit_status_beats = aligned && (apb_addr_q == RFL_REG_STATUS_BEATS);
   wire hit_status_pop = aligned && (apb_addr_q == RFL_REG_STATUS_POP);
+  wire [RFL_APB_AW-1:0] nbias_offset = apb_addr_q - RFL_REG_NBIAS_BASE;
+  wire hit_nbias = aligned && (apb_addr_q >= RFL_REG_NBIAS_BASE) && (nbias_offset < NBIAS_SPAN);
+  wire [NBIAS_AW-1:0] nbias_sel = nbias_offset[2+:NBIAS_AW];
   wire hit_stage;
+  wire ssb_hit_rw;
+  wire ssb_hit_ro;
+  wire trk_hit_rw;
+  wire trk_hit_ro;
 
   wire hit_read_only = hit_id || hit_state || hit_sample_time || hit_slot_time || hit_position
-      || hit_input_drops || hit_carrier_act || hit_window_act || hit_noise_bias_act
+      || hit_input_drops || hit_carrier_act || hit_window_act || hit_carrier_phase_act
       || hit_dc_est0 || hit_dc_est1 || hit_pwr0 || hit_pwr1 || hit_clip || hit_status
-      || hit_status_beats;
+      || hit_status_beats || ssb_hit_ro || trk_hit_ro;
   wire hit_writable = hit_ctrl || hit_events || hit_irq_mask || hit_carrier || hit_window
-      || hit_noise_bias || hit_grid_time || hit_grid_pos || hit_slip || hit_ing_ctrl
+      || hit_carrier_phase || hit_grid_time || hit_grid_pos || hit_slip || hit_ing_ctrl
       || hit_nco_freq || hit_wcoef_addr || hit_wcoef_data || hit_job_push || hit_attach
-      || hit_status_pop || hit_stage;
+      || hit_status_pop || hit_stage || hit_nbias || ssb_hit_rw || trk_hit_rw;
   wire hit_any = hit_read_only || hit_writable;
 
   // Register state
@@ -313,10 +458,11 @@ module rfl_control (
   reg [31:0] irq_mask;
   reg [31:0] prog_carrier;
   reg [31:0] prog_window;
-  reg [31:0] prog_noise_bias;
+  reg [31:0] prog_carrier_phase;
   reg [31:0] act_carrier;
   reg [31:0] act_window;
-  reg [31:0] act_noise_bias;
+  reg [31:0] act_carrier_phase;
+  reg [NBIAS_W-1:0] nbias[0:RFL_WSET_N-1];
   reg [31:0] grid_time;
   reg [31:0] grid_pos;
   reg [31:0] ing_ctrl;
@@ -423,6 +569,11 @@ module rfl_control (
       .eq_job_ctx           (eq_job_ctx),
       .eq_job_aborted       (eq_job_aborted),
       .eq_job_beats         (eq_job_beats),
+      .cs_final_done        (cs_final_done),
+      .cs_final_ctx         (cs_final_ctx),
+      .cs_final_kind        (cs_final_kind),
+      .ssb_pbch_none        (ssb_pbch_none),
+      .ssb_pbch_none_ctx    (ssb_pbch_none_ctx),
       .st_end_req           (st_end_req),
       .st_end_entry         (st_end_entry),
       .st_bnd_req           (st_bnd_req),
@@ -463,6 +614,89 @@ module rfl_control (
       .st_lost      (ev_lost)
   );
 
+  // SSB path and tracking registers
+  wire [31:0] ssb_rdata;
+  wire [31:0] trk_rdata;
+
+  rfl_control_ssb u_ssb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (ctl_srst),
+      .ssb_we            (reg_wr),
+      .ssb_addr          (apb_addr_q),
+      .ssb_wdata         (apb_wdata_q),
+      .ssb_wmask         (wmask),
+      .ssb_hit_rw        (ssb_hit_rw),
+      .ssb_hit_ro        (ssb_hit_ro),
+      .ssb_rdata         (ssb_rdata),
+      .ctl_ssb_mu        (ctl_ssb_mu),
+      .ctl_ssb_case      (ctl_ssb_case),
+      .ctl_ssb_l8        (ctl_ssb_l8),
+      .ctl_ssb_shift     (ctl_ssb_shift),
+      .ctl_search_start  (ctl_search_start),
+      .ctl_search_len    (ctl_search_len),
+      .ctl_search_thresh (ctl_search_thresh),
+      .ctl_search_spacing(ctl_search_spacing),
+      .ctl_search_det    (ctl_search_det),
+      .ctl_serv_en       (ctl_serv_en),
+      .ctl_serv_nid      (ctl_serv_nid),
+      .ctl_serv_index    (ctl_serv_index),
+      .ctl_serv_hf       (ctl_serv_hf),
+      .ctl_serv_period   (ctl_serv_period),
+      .ctl_ssb_share     (ctl_ssb_share),
+      .ctl_nbr_en        (ctl_nbr_en),
+      .ctl_nbr_nid       (ctl_nbr_nid),
+      .ctl_nbr_offset    (ctl_nbr_offset),
+      .pss_peak_valid    (pss_peak_valid),
+      .pss_peak_time     (pss_peak_time),
+      .pss_peak_nid2     (pss_peak_nid2),
+      .pss_peak_ffo      (pss_peak_ffo),
+      .pss_peak_metric   (pss_peak_metric),
+      .ssb_res_detected  (ssb_res_detected),
+      .ssb_res_nid       (ssb_res_nid),
+      .ssb_res_index     (ssb_res_index),
+      .ssb_res_half      (ssb_res_half),
+      .ssb_res_hf_time   (ssb_res_hf_time),
+      .ssb_res_rsrp      (ssb_res_rsrp),
+      .ssb_res_sinr      (ssb_res_sinr),
+      .ssb_search_done   (ssb_search_done),
+      .ssb_meas_valid    (ssb_meas_valid),
+      .ssb_meas_time     (ssb_meas_time),
+      .ssb_meas_rsrp     (ssb_meas_rsrp),
+      .ssb_meas_sinr     (ssb_meas_sinr),
+      .ssb_meas_count    (ssb_meas_count),
+      .ssb_meas_skipped  (ssb_meas_skipped)
+  );
+
+  rfl_control_trk u_trk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_we          (reg_wr),
+      .trk_addr        (apb_addr_q),
+      .trk_wdata       (apb_wdata_q),
+      .trk_wmask       (wmask),
+      .trk_hit_rw      (trk_hit_rw),
+      .trk_hit_ro      (trk_hit_ro),
+      .trk_rdata       (trk_rdata),
+      .ctl_trk_freq_en (ctl_trk_freq_en),
+      .ctl_trk_time_en (ctl_trk_time_en),
+      .ctl_trk_phase_en(ctl_trk_phase_en),
+      .ctl_trk_kf_p    (ctl_trk_kf_p),
+      .ctl_trk_kf_i    (ctl_trk_kf_i),
+      .ctl_trk_kt_p    (ctl_trk_kt_p),
+      .ctl_trk_kt_i    (ctl_trk_kt_i),
+      .ctl_trk_hold    (ctl_trk_hold),
+      .ctl_trk_tlimit  (ctl_trk_tlimit),
+      .trk_freq        (trk_freq),
+      .trk_drift       (trk_drift),
+      .trk_time        (trk_time),
+      .trk_tdrift      (trk_tdrift),
+      .trk_hold        (trk_hold),
+      .trk_lost        (trk_lost),
+      .trk_unlock      (trk_unlock),
+      .trk_slips       (trk_slips)
+  );
+
   // Write checks
   wire [31:0] carrier_new = merge(prog_carrier, apb_wdata_q, wmask, MASK_CARRIER);
   wire [31:0] window_new = merge(prog_window, apb_wdata_q, wmask, MASK_WINDOW);
@@ -473,7 +707,8 @@ module rfl_control (
       : RFL_RB_MAX[RFL_RB_W-1:0];
   wire carrier_bad = (carrier_new_nrb == {RFL_RB_W{1'b0}}) || (carrier_new_nrb > carrier_new_max);
   wire [31:0] irq_mask_new = merge(irq_mask, apb_wdata_q, wmask, MASK_IRQ);
-  wire [31:0] prog_noise_bias_new = merge(prog_noise_bias, apb_wdata_q, wmask, MASK_NOISE_BIAS);
+  wire [31:0] carrier_phase_new = merge(prog_carrier_phase, apb_wdata_q, wmask, MASK_WORD);
+  wire [NBIAS_W-1:0] nbias_new = (nbias[nbias_sel] & ~wmask[NBIAS_W-1:0]) | wdata_m[NBIAS_W-1:0];
   wire window_bad = (window_new[RFL_WIN_W-1:0] > RFL_WIN_MAX[RFL_WIN_W-1:0]);
   wire wcoef_addr_bad = (wcoef_addr_new > WCOEF_LAST);
 
@@ -508,7 +743,7 @@ module rfl_control (
       srst_count <= {SRST_CNT_W{1'b0}};
     end else if (ctl_srst) begin
       if (srst_count == SRST_LAST) begin
-        ctl_srst <= !eq_out_idle;
+        ctl_srst <= !(eq_out_idle && cs_out_idle);
       end else begin
         srst_count <= srst_count + 1'b1;
       end
@@ -518,34 +753,34 @@ module rfl_control (
   // Programmed and active banks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prog_carrier    <= RESET_CARRIER;
-      prog_window     <= RESET_WINDOW;
-      prog_noise_bias <= RESET_NOISE_BIAS;
-      act_carrier     <= RESET_CARRIER;
-      act_window      <= RESET_WINDOW;
-      act_noise_bias  <= RESET_NOISE_BIAS;
-      ctl_commit_req  <= 1'b0;
-      ctl_carrier_req <= 1'b0;
+      prog_carrier       <= RESET_CARRIER;
+      prog_window        <= RESET_WINDOW;
+      prog_carrier_phase <= 32'd0;
+      act_carrier        <= RESET_CARRIER;
+      act_window         <= RESET_WINDOW;
+      act_carrier_phase  <= 32'd0;
+      ctl_commit_req     <= 1'b0;
+      ctl_carrier_req    <= 1'b0;
     end else begin
       // Copy at the slot and subframe boundaries
       if (sym_commit_take && ctl_commit_req) begin
         act_window     <= prog_window;
-        act_noise_bias <= prog_noise_bias;
         ctl_commit_req <= 1'b0;
       end
       if (sym_carrier_take && ctl_carrier_req) begin
-        act_carrier     <= prog_carrier;
-        ctl_carrier_req <= 1'b0;
+        act_carrier       <= prog_carrier;
+        act_carrier_phase <= prog_carrier_phase;
+        ctl_carrier_req   <= 1'b0;
       end
 
       // Apply a waiting commit when a soft reset starts
       if (srst_start) begin
         if (ctl_commit_req) begin
-          act_window     <= prog_window;
-          act_noise_bias <= prog_noise_bias;
+          act_window <= prog_window;
         end
         if (ctl_carrier_req) begin
-          act_carrier <= prog_carrier;
+          act_carrier       <= prog_carrier;
+          act_carrier_phase <= prog_carrier_phase;
         end
         ctl_commit_req  <= 1'b0;
         ctl_carrier_req <= 1'b0;
@@ -553,11 +788,11 @@ module rfl_control (
 
       if (commit_now) begin
         if (grid_stopped) begin
-          act_carrier     <= prog_carrier;
-          act_window      <= prog_window;
-          act_noise_bias  <= prog_noise_bias;
-          ctl_commit_req  <= 1'b0;
-          ctl_carrier_req <= 1'b0;
+          act_carrier       <= prog_carrier;
+          act_window        <= prog_window;
+          act_carrier_phase <= prog_carrier_phase;
+          ctl_commit_req    <= 1'b0;
+          ctl_carrier_req   <= 1'b0;
         end else begin
           ctl_commit_req  <= 1'b1;
           ctl_carrier_req <= 1'b1;
@@ -566,11 +801,29 @@ module rfl_control (
 
       if (wr_ok && hit_carrier) prog_carrier <= carrier_new;
       if (wr_ok && hit_window) prog_window <= window_new;
-      if (wr_ok && hit_noise_bias) begin
-        prog_noise_bias <= prog_noise_bias_new;
-      end
+      if (wr_ok && hit_carrier_phase) prog_carrier_phase <= carrier_phase_new;
     end
   end
+
+  // Noise biases, not banked
+  integer set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (set = 0; set < RFL_WSET_N; set = set + 1) begin
+        nbias[set] <= RFL_NBIAS_RESET[NBIAS_W-1:0];
+      end
+    end else if (wr_ok && hit_nbias) begin
+      nbias[nbias_sel] <= nbias_new;
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < RFL_WSET_N; gs = gs + 1) begin : g_nbias_out
+      assign ctl_nbias[gs*NBIAS_W+:NBIAS_W] = nbias[gs];
+    end
+  endgenerate
 
   wire [31:0] grid_time_new = merge(grid_time, apb_wdata_q, wmask, MASK_WORD);
   wire [31:0] grid_pos_new = merge(grid_pos, apb_wdata_q, wmask, MASK_GRID_POS);
@@ -667,6 +920,12 @@ module rfl_control (
   assign event_set[RFL_EV_STATUS_LOST] = ev_lost;
   assign event_set[RFL_EV_POWER_READY] = ing_pwr_ready;
   assign event_set[RFL_EV_GRID_STARTED] = sym_grid_started;
+  assign event_set[RFL_EV_SEARCH_DONE] = ssb_search_done;
+  assign event_set[RFL_EV_SSB_MEAS] = ssb_meas_post;
+  assign event_set[RFL_EV_SSB_SKIPPED] = ssb_skipped;
+  assign event_set[RFL_EV_PBCH_DROP] = ssb_pbch_drop;
+  assign event_set[RFL_EV_TRACK_LOST] = trk_lost_ev;
+  assign event_set[RFL_EV_TIMING_UNLOCK] = trk_unlock_ev;
 
   wire [RFL_EV_N-1:0] event_clear = (wr_ok && hit_events) ? wdata_m[RFL_EV_N-1:0] : {RFL_EV_N{1'b0}};
   wire [RFL_EV_N-1:0] events_next = (events & ~event_clear) | event_set;
@@ -694,7 +953,7 @@ module rfl_control (
   assign ctl_grid_slot = grid_pos[RFL_POS_SLOT_LSB+:RFL_SLOT_W];
   assign ctl_act_mu = act_mu;
   assign ctl_act_win = act_window[RFL_WIN_W-1:0];
-  assign ctl_act_noise_bias = act_noise_bias[15:0];
+  assign ctl_act_carrier_phase = act_carrier_phase;
   assign ctl_prog_win = prog_window[RFL_WIN_W-1:0];
   assign ctl_prog_mu = prog_carrier[RFL_CARRIER_MU];
 
@@ -727,13 +986,13 @@ module rfl_control (
       if (hit_input_drops) apb_prdata = ing_drops;
       if (hit_carrier) apb_prdata = prog_carrier;
       if (hit_window) apb_prdata = prog_window;
-      if (hit_noise_bias) apb_prdata = prog_noise_bias;
+      if (hit_carrier_phase) apb_prdata = prog_carrier_phase;
       if (hit_grid_time) apb_prdata = grid_time;
       if (hit_grid_pos) apb_prdata = grid_pos;
       if (hit_slip) apb_prdata = {28'd0, sym_slip_pending};
       if (hit_carrier_act) apb_prdata = act_carrier;
       if (hit_window_act) apb_prdata = act_window;
-      if (hit_noise_bias_act) apb_prdata = act_noise_bias;
+      if (hit_carrier_phase_act) apb_prdata = act_carrier_phase;
       if (hit_ing_ctrl) apb_prdata = ing_ctrl;
       if (hit_nco_freq) apb_prdata = nco_freq;
       if (hit_dc_est0) apb_prdata = ing_dc_est0;
@@ -747,6 +1006,9 @@ module rfl_control (
       if (hit_status) apb_prdata = status_rdata;
       if (hit_status_beats) apb_prdata = status_beats_rdata;
       if (hit_stage) apb_prdata = stg_rdata;
+      if (hit_nbias) apb_prdata = {16'd0, nbias[nbias_sel]};
+      if (ssb_hit_rw || ssb_hit_ro) apb_prdata = ssb_rdata;
+      if (trk_hit_rw || trk_hit_ro) apb_prdata = trk_rdata;
     end
   end
 

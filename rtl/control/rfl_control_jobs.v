@@ -24,6 +24,11 @@ module rfl_control_jobs (
     eq_job_ctx,
     eq_job_aborted,
     eq_job_beats,
+    cs_final_done,
+    cs_final_ctx,
+    cs_final_kind,
+    ssb_pbch_none,
+    ssb_pbch_none_ctx,
     st_end_req,
     st_end_entry,
     st_bnd_req,
@@ -90,6 +95,11 @@ module rfl_control_jobs (
   input wire [RFL_CTX_W-1:0] eq_job_ctx;
   input wire eq_job_aborted;
   input wire [RFL_BEAT_CNT_W-1:0] eq_job_beats;
+  input wire cs_final_done;
+  input wire [RFL_CTX_W-1:0] cs_final_ctx;
+  input wire [1:0] cs_final_kind;
+  input wire ssb_pbch_none;
+  input wire [RFL_CTX_W-1:0] ssb_pbch_none_ctx;
   output wire [RFL_NCTX-1:0] st_end_req;
   output wire [RFL_NCTX*ENTRY_W-1:0] st_end_entry;
   output wire st_bnd_req;
@@ -112,8 +122,13 @@ module rfl_control_jobs (
   output reg ctl_attach_expire;
   output reg [RFL_CTX_W-1:0] ctl_attach_expire_ctx;
 
+  localparam integer RESULT_W = RFL_STAT_W + RFL_BEAT_CNT_W;
+
   reg [RFL_D_W-1:0] ctx_desc[0:RFL_NCTX-1];
   reg [RFL_NCTX-1:0] ctx_abort_end;
+  reg [RFL_NCTX-1:0] data_fin;
+  reg [RFL_NCTX-1:0] pbch_fin;
+  reg [RESULT_W-1:0] fin_result[0:RFL_NCTX-1];
 
   genvar gc;
   generate
@@ -164,6 +179,9 @@ module rfl_control_jobs (
   reg [RFL_NCTX-1:0] end_abort;
   reg [RFL_NCTX-1:0] end_expire;
   reg [RFL_NCTX-1:0] end_slot;
+  reg [RFL_NCTX-1:0] data_end;
+  reg [RFL_NCTX-1:0] pbch_seen;
+  reg [RFL_NCTX-1:0] pbch_wait;
   reg [RFL_NCTX-1:0] end_any;
   reg [RFL_NCTX-1:0] drop_now;
   reg [RFL_NCTX-1:0] attach_match;
@@ -184,8 +202,19 @@ module rfl_control_jobs (
           && ctl_ctx_valid[c] && ctx_pending[c];
       end_slot[c] = sym_slot_start && ctl_slot_job && (ctl_slot_ctx == c[RFL_CTX_W-1:0])
           && ctl_ctx_valid[c] && !ctx_pdsch[c];
-      end_any[c] = !srst && (end_eq[c] || end_abort[c] || end_expire[c] || end_slot[c]);
-      drop_now[c] = fft_drop && (fft_drop_ctx == c[RFL_CTX_W-1:0]) && ctl_ctx_valid[c];
+
+      // A job with PBCH ends once its data output and its PBCH output have
+      // both finished, in either order.
+      data_end[c] = !srst && !data_fin[c]
+          && (end_eq[c] || end_abort[c] || end_expire[c] || end_slot[c]);
+      pbch_seen[c] = ctl_ctx_valid[c]
+          && ((cs_final_done && (cs_final_ctx == c[RFL_CTX_W-1:0])
+               && (cs_final_kind == RFL_CS_KIND_PBCH))
+              || (ssb_pbch_none && (ssb_pbch_none_ctx == c[RFL_CTX_W-1:0])));
+      pbch_wait[c] = ctx_desc[c][RFL_D_PBCH_BIT] && !pbch_fin[c] && !pbch_seen[c];
+      end_any[c] = !srst && !pbch_wait[c] && (data_end[c] || (data_fin[c] && pbch_seen[c]));
+      drop_now[c] = fft_drop && (fft_drop_ctx == c[RFL_CTX_W-1:0]) && ctl_ctx_valid[c]
+          && !data_fin[c];
       attach_match[c] = ctl_ctx_valid[c] && ctx_pending[c] && !ctl_ctx_abort[c]
           && (ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W] == jb_att_tag)
           && !end_expire[c] && !drop_now[c];
@@ -200,9 +229,11 @@ module rfl_control_jobs (
       end else if (end_expire[c]) begin
         end_code  = RFL_STAT_ATTACH_MISSED;
         end_beats = {RFL_BEAT_CNT_W{1'b0}};
-      end else begin
+      end else if (end_slot[c]) begin
         end_code  = ctl_ctx_abort[c] ? RFL_STAT_ABORTED : RFL_STAT_DONE;
         end_beats = {RFL_BEAT_CNT_W{1'b0}};
+      end else begin
+        {end_beats, end_code} = fin_result[c];
       end
       end_entry[c*ENTRY_W+:ENTRY_W] = {end_beats, end_code, ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W]};
     end
@@ -215,7 +246,7 @@ module rfl_control_jobs (
   wire [RFL_CTX_W-1:0] attach_ctx = attach_match[0] ? 1'b0 : 1'b1;
   wire attach_now = jb_att_req && jb_att_ok && !srst;
 
-  assign jb_ev_missed = !srst && |end_expire;
+  assign jb_ev_missed = |(data_end & end_expire);
   assign jb_ev_rebuf  = !srst && |drop_now;
 
   // Slot boundary sequence
@@ -301,30 +332,48 @@ module rfl_control_jobs (
       ctl_ctx_valid <= {RFL_NCTX{1'b0}};
       ctl_ctx_abort <= {RFL_NCTX{1'b0}};
       ctx_abort_end <= {RFL_NCTX{1'b0}};
+      data_fin      <= {RFL_NCTX{1'b0}};
+      pbch_fin      <= {RFL_NCTX{1'b0}};
       for (c = 0; c < RFL_NCTX; c = c + 1) begin
-        ctx_desc[c] <= {RFL_D_W{1'b0}};
+        ctx_desc[c]   <= {RFL_D_W{1'b0}};
+        fin_result[c] <= {RESULT_W{1'b0}};
       end
     end else if (srst) begin
       ctl_ctx_valid <= {RFL_NCTX{1'b0}};
       ctl_ctx_abort <= {RFL_NCTX{1'b0}};
       ctx_abort_end <= {RFL_NCTX{1'b0}};
+      data_fin      <= {RFL_NCTX{1'b0}};
+      pbch_fin      <= {RFL_NCTX{1'b0}};
     end else begin
       for (c = 0; c < RFL_NCTX; c = c + 1) begin
+        if (data_end[c] && end_expire[c]) begin
+          ctx_desc[c][RFL_D_PDSCH_BIT]   <= 1'b0;
+          ctx_desc[c][RFL_D_PENDING_BIT] <= 1'b0;
+        end
         if (end_any[c]) begin
           ctl_ctx_valid[c] <= 1'b0;
           ctl_ctx_abort[c] <= 1'b0;
           ctx_abort_end[c] <= 1'b0;
-          if (end_expire[c]) begin
-            ctx_desc[c][RFL_D_PDSCH_BIT]   <= 1'b0;
-            ctx_desc[c][RFL_D_PENDING_BIT] <= 1'b0;
-          end
+          data_fin[c]      <= 1'b0;
+          pbch_fin[c]      <= 1'b0;
         end else if (act_start && (ctx_free_pick == c[RFL_CTX_W-1:0])) begin
           ctl_ctx_valid[c] <= 1'b1;
           ctl_ctx_abort[c] <= 1'b0;
           ctx_abort_end[c] <= 1'b0;
+          data_fin[c]      <= 1'b0;
+          pbch_fin[c]      <= 1'b0;
           ctx_desc[c]      <= head_desc;
         end else begin
-          if (drop_now[c]) begin
+          // Keep the data result while the PBCH output is outstanding
+          if (data_end[c]) begin
+            data_fin[c]      <= 1'b1;
+            ctx_abort_end[c] <= 1'b0;
+            fin_result[c]    <= end_entry[c*ENTRY_W+RFL_TAG_W+:RESULT_W];
+          end
+          if (pbch_seen[c]) begin
+            pbch_fin[c] <= 1'b1;
+          end
+          if (drop_now[c] && !data_end[c]) begin
             ctl_ctx_abort[c] <= 1'b1;
             ctx_abort_end[c] <= ctx_pending[c];
           end
@@ -357,7 +406,7 @@ module rfl_control_jobs (
   wire [RFL_D_W-1:0] slot_desc = ctx_desc[ctl_slot_ctx];
 
   always @(*) begin
-    if (!ctl_slot_job || ctl_ctx_abort[ctl_slot_ctx]) begin
+    if (!ctl_slot_job || ctl_ctx_abort[ctl_slot_ctx] || data_fin[ctl_slot_ctx]) begin
       ctl_slot_need = {RFL_NSYM{1'b0}};
     end else if (slot_desc[RFL_D_PENDING_BIT]) begin
       ctl_slot_need = {RFL_NSYM{1'b1}};
@@ -384,10 +433,12 @@ module rfl_control_jobs (
     end else begin
       ctl_job_start     <= act_start;
       ctl_attach        <= attach_now;
-      ctl_attach_expire <= |end_expire;
+      ctl_attach_expire <= |(data_end & end_expire);
       if (act_start) ctl_job_ctx <= ctx_free_pick;
       if (attach_now) ctl_attach_ctx <= attach_ctx;
-      if (|end_expire) ctl_attach_expire_ctx <= end_expire[0] ? 1'b0 : 1'b1;
+      if (|(data_end & end_expire)) begin
+        ctl_attach_expire_ctx <= (data_end[0] && end_expire[0]) ? 1'b0 : 1'b1;
+      end
     end
   end
 

@@ -183,14 +183,16 @@ module rfl_control_pdregs (
 
   // Checks that do not depend on the carrier
   wire [2:0] port_max = pd_type ? PORT_MAX_TYPE2[2:0] : PORT_MAX_TYPE1[2:0];
+  wire port0_bad = (pd_port0 > port_max) || ({1'b0, pd_port0[2:1]} >= {1'b0, pd_cdm});
+  wire port1_bad = (pd_port1 > port_max) || ({1'b0, pd_port1[2:1]} >= {1'b0, pd_cdm})
+      || (pd_port1 == pd_port0);
   wire static_bad = (pd_pdsym == {RFL_NSYM{1'b0}})
       || (pd_dmsym == {RFL_NSYM{1'b0}})
       || ((pd_dmsym & ~pd_pdsym) != {RFL_NSYM{1'b0}})
-      || pd_layers
-      || (pd_port0 > port_max)
+      || port0_bad
+      || (pd_layers && port1_bad)
       || (pd_cdm == 2'd0)
       || (!pd_type && (pd_cdm > CDM_TYPE1_MAX[1:0]))
-      || ({1'b0, pd_port0[2:1]} >= {1'b0, pd_cdm})
       || (pd_prg == PRG_RESERVED)
       || (pd_rbg < RBG_MIN[RFL_D_RBG_W-1:0])
       || (pd_rbg > RBG_MAX[RFL_D_RBG_W-1:0]);

@@ -60,6 +60,44 @@ package control_model_pkg;
     bit        eq_aborted;
     bit [15:0] eq_beats;
     bit        eq_idle;
+    bit [31:0] trk_freq;
+    bit [31:0] trk_drift;
+    bit [31:0] trk_time;
+    bit [31:0] trk_tdrift;
+    bit        trk_hold;
+    bit        trk_lost;
+    bit        trk_unlock;
+    bit [15:0] trk_slips;
+    bit        trk_lost_ev;
+    bit        trk_unlock_ev;
+    bit [3:0]  peak_valid;
+    bit [127:0] peak_time;
+    bit [7:0]  peak_nid2;
+    bit [127:0] peak_ffo;
+    bit [63:0] peak_metric;
+    bit [3:0]  res_detected;
+    bit [39:0] res_nid;
+    bit [11:0] res_index;
+    bit [3:0]  res_half;
+    bit [127:0] res_hf_time;
+    bit [127:0] res_rsrp;
+    bit [63:0] res_sinr;
+    bit        search_done;
+    bit [4:0]  meas_valid;
+    bit [159:0] meas_time;
+    bit [159:0] meas_rsrp;
+    bit [79:0] meas_sinr;
+    bit [79:0] meas_count;
+    bit [4:0]  meas_skipped;
+    bit        meas_post;
+    bit        ssb_skipped;
+    bit        pbch_drop;
+    bit        pbch_none;
+    bit        pbch_none_ctx;
+    bit        cs_final_done;
+    bit        cs_final_ctx;
+    bit [1:0]  cs_final_kind;
+    bit        cs_idle;
   } ctl_in_t;
 
   // Expected outputs of one cycle
@@ -81,7 +119,8 @@ package control_model_pkg;
     bit [4:0]  grid_slot;
     bit        act_mu;
     bit [6:0]  act_win;
-    bit [15:0] act_nb;
+    bit [31:0] act_cphase;
+    bit [127:0] nbias;
     bit        commit_req;
     bit [6:0]  prog_win;
     bit        carrier_req;
@@ -104,6 +143,33 @@ package control_model_pkg;
     bit        wcoef_re;
     bit [9:0]  wcoef_addr;
     bit [11:0] wcoef_wdata;
+    bit        trk_freq_en;
+    bit        trk_time_en;
+    bit        trk_phase_en;
+    bit [3:0]  trk_kf_p;
+    bit [3:0]  trk_kf_i;
+    bit [3:0]  trk_kt_p;
+    bit [3:0]  trk_kt_i;
+    bit [15:0] trk_hold;
+    bit [15:0] trk_tlimit;
+    bit        ssb_mu;
+    bit [1:0]  ssb_case;
+    bit        ssb_l8;
+    bit [15:0] ssb_shift;
+    bit        search_start;
+    bit [23:0] search_len;
+    bit [15:0] search_thresh;
+    bit [7:0]  search_spacing;
+    bit [15:0] search_det;
+    bit        serv_en;
+    bit [9:0]  serv_nid;
+    bit [2:0]  serv_index;
+    bit        serv_hf;
+    bit [2:0]  serv_period;
+    bit [3:0]  ssb_share;
+    bit [3:0]  nbr_en;
+    bit [39:0] nbr_nid;
+    bit [63:0] nbr_offset;
   } ctl_out_t;
 
   // Status entry
@@ -133,8 +199,10 @@ package control_model_pkg;
     bit [31:0] regs[bit [11:0]];
     bit [31:0] act_carrier;
     bit [31:0] act_window;
-    bit [31:0] act_nb;
-    bit [11:0] events;
+    bit [31:0] act_cphase;
+    bit [17:0] events;
+    bit        search_run;
+    bit        search_start_p;
     bit        srst;
     int        srst_cycles;
     bit        commit_req;
@@ -156,6 +224,9 @@ package control_model_pkg;
     bit        ctx_valid[2];
     bit        ctx_abort[2];
     bit        ctx_abort_end[2];
+    bit        data_fin[2];
+    bit        pbch_fin[2];
+    entry_t    fin_entry[2];
     desc_t     ctx_desc[2];
     bit        slot_job;
     bit        slot_ctx;
@@ -192,6 +263,9 @@ package control_model_pkg;
     int        n_commit_take;
     int        n_carrier_take;
     int        n_coef_read;
+    int        n_pbch_wait;
+    int        n_pbch_first;
+    int        n_searches;
 
     function new();
       define_table();
@@ -212,21 +286,21 @@ package control_model_pkg;
       add(12'h000, ACC_RO, 0, 32'h52464C31);
       add(12'h004, ACC_RW1S, 32'h7, 0);
       add(12'h008, ACC_RO, 0, 0);
-      add(12'h00C, ACC_W1C, 32'hFFF, 0);
-      add(12'h010, ACC_RW, 32'hFFF, 0);
+      add(12'h00C, ACC_W1C, 32'h3_FFFF, 0);
+      add(12'h010, ACC_RW, 32'h3_FFFF, 0);
       add(12'h014, ACC_RO, 0, 0);
       add(12'h018, ACC_RO, 0, 0);
       add(12'h01C, ACC_RO, 0, 0);
       add(12'h020, ACC_RO, 0, 0);
       add(12'h040, ACC_RW, 32'h0FFF_7F01, 32'h0000_6A00);
       add(12'h044, ACC_RW, 32'h7F, 32'h10);
-      add(12'h048, ACC_RW, 32'hFFFF, 32'h1000);
+      add(12'h048, ACC_RW, 32'hFFFF_FFFF, 0);
       add(12'h050, ACC_RW, 32'hFFFF_FFFF, 0);
       add(12'h054, ACC_RW, 32'h03FF_001F, 0);
       add(12'h058, ACC_WRO, 32'h3, 0);
       add(12'h060, ACC_RO, 0, 32'h0000_6A00);
       add(12'h064, ACC_RO, 0, 32'h10);
-      add(12'h068, ACC_RO, 0, 32'h1000);
+      add(12'h068, ACC_RO, 0, 0);
       add(12'h080, ACC_RW, 32'h001F_071F, 32'h000C_040A);
       add(12'h084, ACC_RW, 32'hFFFF_FFFF, 0);
       add(12'h088, ACC_RO, 0, 0);
@@ -250,6 +324,28 @@ package control_model_pkg;
         add(12'h120 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
         add(12'h160 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
       end
+      for (int i = 0; i < 8; i++) add(12'h1C0 + 12'(4 * i), ACC_RW, 32'hFFFF, 32'h1000);
+      add(12'h200, ACC_RW, 32'hFFFF_000F, 0);
+      add(12'h204, ACC_RW1S, 32'h1, 0);
+      add(12'h208, ACC_RW, 32'h00FF_FFFF, 61440);
+      add(12'h20C, ACC_RW, 32'h00FF_FFFF, 32'h0010_1800);
+      add(12'h210, ACC_RW, 32'h0000_FFFF, 32'h4000);
+      add(12'h214, ACC_RW, 32'h807F_03FF, 0);
+      add(12'h218, ACC_RW, 32'hF, 0);
+      for (int j = 0; j < 4; j++) begin
+        add(12'h220 + 12'(8 * j), ACC_RW, 32'h8000_03FF, 0);
+        add(12'h224 + 12'(8 * j), ACC_RW, 32'h0000_FFFF, 0);
+      end
+      for (int n = 0; n < 4; n++) begin
+        for (int f = 0; f < 7; f++) add(12'h240 + 12'(32 * n + 4 * f), ACC_RO, 0, 0);
+      end
+      add(12'h300, ACC_RW, 32'h00FF_FF07, 32'h0084_8400);
+      add(12'h304, ACC_RW, 32'hFFFF, 20);
+      add(12'h308, ACC_RW, 32'hFFFF, 1024);
+      for (int f = 0; f < 5; f++) add(12'h310 + 12'(4 * f), ACC_RO, 0, 0);
+      for (int c = 0; c < 5; c++) begin
+        for (int f = 0; f < 4; f++) add(12'h400 + 12'(16 * c + 4 * f), ACC_RO, 0, 0);
+      end
     endfunction
 
     function void reset();
@@ -257,8 +353,10 @@ package control_model_pkg;
       foreach (acc[a]) if (acc[a] == ACC_RW) regs[a] = rstval[a];
       act_carrier = rstval[12'h060];
       act_window = rstval[12'h064];
-      act_nb = rstval[12'h068];
+      act_cphase = rstval[12'h068];
       events = 0;
+      search_run = 0;
+      search_start_p = 0;
       srst = 0;
       srst_cycles = 0;
       commit_req = 0;
@@ -279,6 +377,9 @@ package control_model_pkg;
         ctx_valid[c] = 0;
         ctx_abort[c] = 0;
         ctx_abort_end[c] = 0;
+        data_fin[c] = 0;
+        pbch_fin[c] = 0;
+        fin_entry[c] = '0;
         ctx_desc[c] = '0;
       end
       slot_job = 0;
@@ -321,16 +422,18 @@ package control_model_pkg;
       if ((dmsym & ~pdsym) != 0) return 1;
       dm = regs[base+20];
       typ = dm[0];
-      if (dm[1]) return 1;
-      port = dm[6:4];
       cdm = dm[13:12];
       prg = dm[21:20];
       rbg = dm[28:24];
-      if (!typ && port > 3) return 1;
-      if (typ && port > 5) return 1;
+      for (int l = 0; l < (dm[1] ? 2 : 1); l++) begin
+        port = (l == 0) ? dm[6:4] : dm[10:8];
+        if (!typ && port > 3) return 1;
+        if (typ && port > 5) return 1;
+        if (port / 2 >= cdm) return 1;
+      end
+      if (dm[1] && dm[10:8] == dm[6:4]) return 1;
       if (cdm == 0) return 1;
       if (!typ && cdm == 3) return 1;
-      if (port / 2 >= cdm) return 1;
       if (prg == 3) return 1;
       if (rbg < 2 || rbg > 16) return 1;
       return 0;
@@ -418,6 +521,44 @@ package control_model_pkg;
       return ((cur - tgt) % period + 2 * period) % period;
     endfunction
 
+    // PEAKn registers: detection fields read zero until DETECTED
+    function bit [31:0] peak_value(bit [11:0] a, ctl_in_t in);
+      int n = (int'(a) - 'h240) / 32;
+      int f = ((int'(a) - 'h240) % 32) / 4;
+      bit det = in.res_detected[n];
+      case (f)
+        0: return in.peak_time[32*n+:32];
+        1: begin
+          peak_value = 0;
+          peak_value[1:0] = in.peak_nid2[2*n+:2];
+          peak_value[30] = in.peak_valid[n];
+          peak_value[31] = det;
+          if (det) begin
+            peak_value[6:4] = in.res_index[3*n+:3];
+            peak_value[7] = in.res_half[n];
+            peak_value[25:16] = in.res_nid[10*n+:10];
+          end
+          return peak_value;
+        end
+        2: return det ? in.res_hf_time[32*n+:32] : 0;
+        3: return in.peak_ffo[32*n+:32];
+        4: return det ? in.res_rsrp[32*n+:32] : 0;
+        5: return det ? {16'd0, in.res_sinr[16*n+:16]} : 0;
+        default: return {16'd0, in.peak_metric[16*n+:16]};
+      endcase
+    endfunction
+
+    function bit [31:0] meas_value(bit [11:0] a, ctl_in_t in);
+      int c = (int'(a) - 'h400) / 16;
+      int f = ((int'(a) - 'h400) % 16) / 4;
+      case (f)
+        0: return in.meas_time[32*c+:32];
+        1: return in.meas_rsrp[32*c+:32];
+        2: return {16'd0, in.meas_sinr[16*c+:16]};
+        default: return {in.meas_valid[c], 14'd0, in.meas_skipped[c], in.meas_count[16*c+:16]};
+      endcase
+    endfunction
+
     function bit [31:0] read_value(bit [11:0] a, ctl_in_t in);
       entry_t h;
       case (a)
@@ -433,7 +574,7 @@ package control_model_pkg;
           in.grid_armed,
           in.grid_run
         };
-        12'h00C: return {20'd0, events};
+        12'h00C: return {14'd0, events};
         12'h014: return in.ing_time;
         12'h018: return in.slot_time;
         12'h01C: return {6'd0, in.frame, 4'd0, in.sym, 3'd0, in.slot};
@@ -441,13 +582,19 @@ package control_model_pkg;
         12'h058: return {28'd0, in.slip_pending};
         12'h060: return act_carrier;
         12'h064: return act_window;
-        12'h068: return act_nb;
+        12'h068: return act_cphase;
         12'h088: return in.ing_dc_est0;
         12'h08C: return in.ing_dc_est1;
         12'h090: return in.ing_pwr0;
         12'h094: return in.ing_pwr1;
         12'h098: return {in.ing_clip1, in.ing_clip0};
         12'h0A4: return coef_expect;
+        12'h204: return {31'd0, search_run};
+        12'h310: return in.trk_freq;
+        12'h314: return in.trk_drift;
+        12'h318: return in.trk_time;
+        12'h31C: return in.trk_tdrift;
+        12'h320: return {in.trk_slips, 12'd0, in.trk_unlock, in.trk_lost, in.trk_hold, 1'b0};
         12'h0C8: begin
           if (sfifo.size() == 0) return 0;
           h = sfifo[0];
@@ -459,6 +606,8 @@ package control_model_pkg;
           return {16'd0, h.beats};
         end
         default: begin
+          if (a >= 12'h240 && a < 12'h2C0) return peak_value(a, in);
+          if (a >= 12'h400 && a < 12'h450) return meas_value(a, in);
           if (acc.exists(a) && acc[a] == ACC_RO) return rstval[a];
           if (regs.exists(a)) return regs[a];
           return 0;
@@ -474,13 +623,14 @@ package control_model_pkg;
       bit [31:0] dm, bm;
       access_t t;
       bit e_eq[2], e_ab[2], e_ex[2], e_sl[2], e_any[2], drop[2];
+      bit d_end[2], p_seen[2], p_ok[2];
       entry_t e_entry[2];
       int att_ctx;
       bit att_accept, push_ok, pop, commit_now, srst_start;
       bit act, late, current, free_any, act_late, act_start, act_no_ctx;
       int free_pick, distance, pick;
       bit post_push, post_lost;
-      bit [11:0] ev_set, ev_clr;
+      bit [17:0] ev_set, ev_clr;
       bit [31:0] carrier_new, window_new;
       int nrb_max;
       desc_t head, d;
@@ -491,7 +641,7 @@ package control_model_pkg;
 
       // Registered outputs
       o = '{default: 0};
-      o.irq = |(events & regs[12'h010][11:0]);
+      o.irq = |(events & regs[12'h010][17:0]);
       o.srst = srst;
       o.dc_shift = regs[12'h080][3:0];
       o.dc_freeze = regs[12'h080][4];
@@ -504,7 +654,37 @@ package control_model_pkg;
       o.grid_slot = regs[12'h054][4:0];
       o.act_mu = act_carrier[0];
       o.act_win = act_window[6:0];
-      o.act_nb = act_nb[15:0];
+      o.act_cphase = act_cphase;
+      for (int i = 0; i < 8; i++) o.nbias[16*i+:16] = regs[12'h1C0+12'(4*i)][15:0];
+      o.trk_freq_en = regs[12'h300][0];
+      o.trk_time_en = regs[12'h300][1];
+      o.trk_phase_en = regs[12'h300][2];
+      o.trk_kf_p = regs[12'h300][11:8];
+      o.trk_kf_i = regs[12'h300][15:12];
+      o.trk_kt_p = regs[12'h300][19:16];
+      o.trk_kt_i = regs[12'h300][23:20];
+      o.trk_hold = regs[12'h304][15:0];
+      o.trk_tlimit = regs[12'h308][15:0];
+      o.ssb_mu = regs[12'h200][0];
+      o.ssb_case = regs[12'h200][2:1];
+      o.ssb_l8 = regs[12'h200][3];
+      o.ssb_shift = regs[12'h200][31:16];
+      o.search_start = search_start_p;
+      o.search_len = regs[12'h208][23:0];
+      o.search_thresh = regs[12'h20C][15:0];
+      o.search_spacing = regs[12'h20C][23:16];
+      o.search_det = regs[12'h210][15:0];
+      o.serv_en = regs[12'h214][31];
+      o.serv_nid = regs[12'h214][9:0];
+      o.serv_index = regs[12'h214][18:16];
+      o.serv_hf = regs[12'h214][19];
+      o.serv_period = regs[12'h214][22:20];
+      o.ssb_share = regs[12'h218][3:0];
+      for (int j = 0; j < 4; j++) begin
+        o.nbr_en[j] = regs[12'h220+12'(8*j)][31];
+        o.nbr_nid[10*j+:10] = regs[12'h220+12'(8*j)][9:0];
+        o.nbr_offset[16*j+:16] = regs[12'h224+12'(8*j)][15:0];
+      end
       o.commit_req = commit_req;
       o.prog_win = regs[12'h044][6:0];
       o.carrier_req = carrier_req;
@@ -513,7 +693,7 @@ package control_model_pkg;
       o.slip_late = slip_late;
       o.slot_job = slot_job;
       o.slot_ctx = slot_ctx;
-      if (slot_job && !ctx_abort[slot_ctx]) begin
+      if (slot_job && !ctx_abort[slot_ctx] && !data_fin[slot_ctx]) begin
         d = ctx_desc[slot_ctx];
         if (d_pending(d)) o.slot_need = 14'h3FFF;
         else if (d_pdsch(d)) o.slot_need = d[RFL_D_PDSYM_LSB+:14] | d[RFL_D_DMSYM_LSB+:14];
@@ -564,8 +744,13 @@ package control_model_pkg;
         e_ex[c] = in.sym_end && in.end_sym == 4 && slot_job && slot_ctx == c && ctx_valid[c]
             && d_pending(d);
         e_sl[c] = in.slot_start && slot_job && slot_ctx == c && ctx_valid[c] && !d_pdsch(d);
-        e_any[c] = !srst && (e_eq[c] || e_ab[c] || e_ex[c] || e_sl[c]);
-        drop[c] = in.fft_drop && in.fft_drop_ctx == c && ctx_valid[c];
+        // With the PBCH flag the job ends when both outputs have finished
+        d_end[c] = !srst && !data_fin[c] && (e_eq[c] || e_ab[c] || e_ex[c] || e_sl[c]);
+        p_seen[c] = ctx_valid[c] && ((in.cs_final_done && in.cs_final_ctx == c
+            && in.cs_final_kind == 2) || (in.pbch_none && in.pbch_none_ctx == c));
+        p_ok[c] = !d[RFL_D_PBCH_BIT] || pbch_fin[c] || p_seen[c];
+        e_any[c] = !srst && p_ok[c] && (d_end[c] || (data_fin[c] && p_seen[c]));
+        drop[c] = in.fft_drop && in.fft_drop_ctx == c && ctx_valid[c] && !data_fin[c];
         e_entry[c].tag = d_tag(d);
         e_entry[c].beats = 0;
         if (e_eq[c]) begin
@@ -574,6 +759,7 @@ package control_model_pkg;
         end else if (e_ab[c]) e_entry[c].code = 3;
         else if (e_ex[c]) e_entry[c].code = 4;
         else e_entry[c].code = ctx_abort[c] ? 3 : 0;
+        if (!d_end[c] && data_fin[c]) e_entry[c] = fin_entry[c];
       end
       att_ctx = -1;
       for (int c = 1; c >= 0; c--) begin
@@ -645,12 +831,18 @@ package control_model_pkg;
       ev_set[4] = act_no_ctx;
       ev_set[5] = wr && a == 12'h0C0 && !srst && job_invalid();
       ev_set[6] = wr && a == 12'h0C4 && !att_accept;
-      ev_set[7] = !srst && (e_ex[0] || e_ex[1]);
+      ev_set[7] = (d_end[0] && e_ex[0]) || (d_end[1] && e_ex[1]);
       ev_set[8] = post_push;
       ev_set[9] = post_lost;
       ev_set[10] = in.ing_pwr_ready;
       ev_set[11] = in.grid_started;
-      ev_clr = (wr && !err && a == 12'h00C) ? dm[11:0] : 0;
+      ev_set[12] = in.search_done;
+      ev_set[13] = in.meas_post;
+      ev_set[14] = in.ssb_skipped;
+      ev_set[15] = in.pbch_drop;
+      ev_set[16] = in.trk_lost_ev;
+      ev_set[17] = in.trk_unlock_ev;
+      ev_clr = (wr && !err && a == 12'h00C) ? dm[17:0] : 0;
 
       // Statistics
       n_start += act_start;
@@ -667,7 +859,9 @@ package control_model_pkg;
         else n_attach++;
       end
       for (int c = 0; c < 2; c++) begin
-        if (e_any[c] && e_ex[c] && !e_eq[c] && !e_ab[c]) n_expire++;
+        if (d_end[c] && e_ex[c] && !e_eq[c] && !e_ab[c]) n_expire++;
+        if (d_end[c] && !e_any[c]) n_pbch_wait++;
+        if (p_seen[c] && !data_fin[c] && !d_end[c] && ctx_desc[c][RFL_D_PBCH_BIT]) n_pbch_first++;
         if (e_any[c] && e_entry[c].code == 3) n_abort_post++;
         if (e_any[c] && e_entry[c].code == 0) n_done_post++;
       end
@@ -701,20 +895,24 @@ package control_model_pkg;
       attach_p = 0;
       expire_p = 0;
       for (int c = 0; c < 2; c++) begin
+        if (!srst && d_end[c] && e_ex[c]) begin
+          ctx_desc[c][RFL_D_PDSCH_BIT] = 0;
+          ctx_desc[c][RFL_D_PENDING_BIT] = 0;
+          expire_p = 1;
+          expire_ctx_p = c;
+        end
         if (srst) begin
           ctx_valid[c] = 0;
           ctx_abort[c] = 0;
           ctx_abort_end[c] = 0;
+          data_fin[c] = 0;
+          pbch_fin[c] = 0;
         end else if (e_any[c]) begin
           ctx_valid[c] = 0;
           ctx_abort[c] = 0;
           ctx_abort_end[c] = 0;
-          if (e_ex[c]) begin
-            ctx_desc[c][RFL_D_PDSCH_BIT] = 0;
-            ctx_desc[c][RFL_D_PENDING_BIT] = 0;
-            expire_p = 1;
-            expire_ctx_p = c;
-          end
+          data_fin[c] = 0;
+          pbch_fin[c] = 0;
         end else if (act_start && free_pick == c) begin
           d = head;
           d[RFL_D_MU_BIT] = act_carrier[0];
@@ -724,10 +922,18 @@ package control_model_pkg;
           ctx_valid[c] = 1;
           ctx_abort[c] = 0;
           ctx_abort_end[c] = 0;
+          data_fin[c] = 0;
+          pbch_fin[c] = 0;
           job_start_p = 1;
           job_ctx_p = c;
         end else begin
-          if (drop[c]) begin
+          if (d_end[c]) begin
+            data_fin[c] = 1;
+            ctx_abort_end[c] = 0;
+            fin_entry[c] = e_entry[c];
+          end
+          if (p_seen[c]) pbch_fin[c] = 1;
+          if (drop[c] && !d_end[c]) begin
             ctx_abort[c] = 1;
             ctx_abort_end[c] = d_pending(ctx_desc[c]);
           end
@@ -786,11 +992,11 @@ package control_model_pkg;
       re_p = 0;
       if (in.commit_take && commit_req) begin
         act_window = regs[12'h044];
-        act_nb = regs[12'h048];
         commit_req = 0;
       end
       if (in.carrier_take && carrier_req) begin
         act_carrier = regs[12'h040];
+        act_cphase = regs[12'h048];
         carrier_req = 0;
       end
       if (wr && !err) begin
@@ -819,11 +1025,11 @@ package control_model_pkg;
         end
       end
       if (srst_start) begin
-        if (commit_req) begin
-          act_window = regs[12'h044];
-          act_nb = regs[12'h048];
+        if (commit_req) act_window = regs[12'h044];
+        if (carrier_req) begin
+          act_carrier = regs[12'h040];
+          act_cphase = regs[12'h048];
         end
-        if (carrier_req) act_carrier = regs[12'h040];
         commit_req = 0;
         carrier_req = 0;
       end
@@ -831,7 +1037,7 @@ package control_model_pkg;
         if (!in.grid_run || srst_q) begin
           act_carrier = regs[12'h040];
           act_window = regs[12'h044];
-          act_nb = regs[12'h048];
+          act_cphase = regs[12'h048];
           commit_req = 0;
           carrier_req = 0;
         end else begin
@@ -840,13 +1046,25 @@ package control_model_pkg;
         end
       end
 
+      // Next state: search. A start during a soft reset is dropped.
+      search_start_p = 0;
+      if (srst_q) begin
+        search_run = 0;
+      end else if (wr && a == 12'h204 && dm[0] && !search_run) begin
+        search_run = 1;
+        search_start_p = 1;
+        n_searches++;
+      end else if (in.search_done) begin
+        search_run = 0;
+      end
+
       // Next state: soft reset
       if (srst_start) begin
         srst = 1;
         srst_cycles = 0;
       end else if (srst) begin
         srst_cycles++;
-        if (srst_cycles >= SRST_MIN && in.eq_idle) srst = 0;
+        if (srst_cycles >= SRST_MIN && in.eq_idle && in.cs_idle) srst = 0;
       end
 
       // Next state: coefficient read

@@ -57,6 +57,45 @@ module tb_control;
   logic eq_job_aborted = 0;
   logic [15:0] eq_job_beats = 0;
   logic eq_out_idle = 1;
+  logic [31:0] trk_freq = 0;
+  logic [31:0] trk_drift = 0;
+  logic [31:0] trk_time = 0;
+  logic [31:0] trk_tdrift = 0;
+  logic trk_hold = 0;
+  logic trk_lost = 0;
+  logic trk_unlock = 0;
+  logic [15:0] trk_slips = 0;
+  logic trk_lost_ev = 0;
+  logic trk_unlock_ev = 0;
+  logic [3:0] pss_peak_valid = 0;
+  logic [127:0] pss_peak_time = 0;
+  logic [7:0] pss_peak_nid2 = 0;
+  logic [127:0] pss_peak_ffo = 0;
+  logic [63:0] pss_peak_metric = 0;
+  logic pss_search_busy = 0;
+  logic [3:0] ssb_res_detected = 0;
+  logic [39:0] ssb_res_nid = 0;
+  logic [11:0] ssb_res_index = 0;
+  logic [3:0] ssb_res_half = 0;
+  logic [127:0] ssb_res_hf_time = 0;
+  logic [127:0] ssb_res_rsrp = 0;
+  logic [63:0] ssb_res_sinr = 0;
+  logic ssb_search_done = 0;
+  logic [4:0] ssb_meas_valid = 0;
+  logic [159:0] ssb_meas_time = 0;
+  logic [159:0] ssb_meas_rsrp = 0;
+  logic [79:0] ssb_meas_sinr = 0;
+  logic [79:0] ssb_meas_count = 0;
+  logic [4:0] ssb_meas_skipped = 0;
+  logic ssb_meas_post = 0;
+  logic ssb_skipped = 0;
+  logic ssb_pbch_drop = 0;
+  logic ssb_pbch_none = 0;
+  logic ssb_pbch_none_ctx = 0;
+  logic cs_final_done = 0;
+  logic cs_final_ctx = 0;
+  logic [1:0] cs_final_kind = 0;
+  logic cs_out_idle = 1;
 
   // DUT outputs
   wire [31:0] apb_prdata;
@@ -75,7 +114,35 @@ module tb_control;
   wire [4:0] ctl_grid_slot;
   wire ctl_act_mu;
   wire [6:0] ctl_act_win;
-  wire [15:0] ctl_act_noise_bias;
+  wire [31:0] ctl_act_carrier_phase;
+  wire [127:0] ctl_nbias;
+  wire ctl_trk_freq_en;
+  wire ctl_trk_time_en;
+  wire ctl_trk_phase_en;
+  wire [3:0] ctl_trk_kf_p;
+  wire [3:0] ctl_trk_kf_i;
+  wire [3:0] ctl_trk_kt_p;
+  wire [3:0] ctl_trk_kt_i;
+  wire [15:0] ctl_trk_hold;
+  wire [15:0] ctl_trk_tlimit;
+  wire ctl_ssb_mu;
+  wire [1:0] ctl_ssb_case;
+  wire ctl_ssb_l8;
+  wire [15:0] ctl_ssb_shift;
+  wire ctl_search_start;
+  wire [23:0] ctl_search_len;
+  wire [15:0] ctl_search_thresh;
+  wire [7:0] ctl_search_spacing;
+  wire [15:0] ctl_search_det;
+  wire ctl_serv_en;
+  wire [9:0] ctl_serv_nid;
+  wire [2:0] ctl_serv_index;
+  wire ctl_serv_hf;
+  wire [2:0] ctl_serv_period;
+  wire [3:0] ctl_ssb_share;
+  wire [3:0] ctl_nbr_en;
+  wire [39:0] ctl_nbr_nid;
+  wire [63:0] ctl_nbr_offset;
   wire ctl_commit_req;
   wire [6:0] ctl_prog_win;
   wire ctl_carrier_req;
@@ -125,7 +192,8 @@ module tb_control;
       .ctl_grid_slot        (ctl_grid_slot),
       .ctl_act_mu           (ctl_act_mu),
       .ctl_act_win          (ctl_act_win),
-      .ctl_act_noise_bias   (ctl_act_noise_bias),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .ctl_nbias            (ctl_nbias),
       .ctl_commit_req       (ctl_commit_req),
       .ctl_prog_win         (ctl_prog_win),
       .ctl_carrier_req      (ctl_carrier_req),
@@ -180,7 +248,73 @@ module tb_control;
       .eq_job_ctx           (eq_job_ctx),
       .eq_job_aborted       (eq_job_aborted),
       .eq_job_beats         (eq_job_beats),
-      .eq_out_idle          (eq_out_idle)
+      .eq_out_idle          (eq_out_idle),
+      .ctl_trk_freq_en      (ctl_trk_freq_en),
+      .ctl_trk_time_en      (ctl_trk_time_en),
+      .ctl_trk_phase_en     (ctl_trk_phase_en),
+      .ctl_trk_kf_p         (ctl_trk_kf_p),
+      .ctl_trk_kf_i         (ctl_trk_kf_i),
+      .ctl_trk_kt_p         (ctl_trk_kt_p),
+      .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_hold         (ctl_trk_hold),
+      .ctl_trk_tlimit       (ctl_trk_tlimit),
+      .trk_freq             (trk_freq),
+      .trk_drift            (trk_drift),
+      .trk_time             (trk_time),
+      .trk_tdrift           (trk_tdrift),
+      .trk_hold             (trk_hold),
+      .trk_lost             (trk_lost),
+      .trk_unlock           (trk_unlock),
+      .trk_slips            (trk_slips),
+      .trk_lost_ev          (trk_lost_ev),
+      .trk_unlock_ev        (trk_unlock_ev),
+      .ctl_ssb_mu           (ctl_ssb_mu),
+      .ctl_ssb_case         (ctl_ssb_case),
+      .ctl_ssb_l8           (ctl_ssb_l8),
+      .ctl_ssb_shift        (ctl_ssb_shift),
+      .ctl_search_start     (ctl_search_start),
+      .ctl_search_len       (ctl_search_len),
+      .ctl_search_thresh    (ctl_search_thresh),
+      .ctl_search_spacing   (ctl_search_spacing),
+      .ctl_search_det       (ctl_search_det),
+      .ctl_serv_en          (ctl_serv_en),
+      .ctl_serv_nid         (ctl_serv_nid),
+      .ctl_serv_index       (ctl_serv_index),
+      .ctl_serv_hf          (ctl_serv_hf),
+      .ctl_serv_period      (ctl_serv_period),
+      .ctl_ssb_share        (ctl_ssb_share),
+      .ctl_nbr_en           (ctl_nbr_en),
+      .ctl_nbr_nid          (ctl_nbr_nid),
+      .ctl_nbr_offset       (ctl_nbr_offset),
+      .pss_peak_valid       (pss_peak_valid),
+      .pss_peak_time        (pss_peak_time),
+      .pss_peak_nid2        (pss_peak_nid2),
+      .pss_peak_ffo         (pss_peak_ffo),
+      .pss_peak_metric      (pss_peak_metric),
+      .pss_search_busy      (pss_search_busy),
+      .ssb_res_detected     (ssb_res_detected),
+      .ssb_res_nid          (ssb_res_nid),
+      .ssb_res_index        (ssb_res_index),
+      .ssb_res_half         (ssb_res_half),
+      .ssb_res_hf_time      (ssb_res_hf_time),
+      .ssb_res_rsrp         (ssb_res_rsrp),
+      .ssb_res_sinr         (ssb_res_sinr),
+      .ssb_search_done      (ssb_search_done),
+      .ssb_meas_valid       (ssb_meas_valid),
+      .ssb_meas_time        (ssb_meas_time),
+      .ssb_meas_rsrp        (ssb_meas_rsrp),
+      .ssb_meas_sinr        (ssb_meas_sinr),
+      .ssb_meas_count       (ssb_meas_count),
+      .ssb_meas_skipped     (ssb_meas_skipped),
+      .ssb_meas_post        (ssb_meas_post),
+      .ssb_skipped          (ssb_skipped),
+      .ssb_pbch_drop        (ssb_pbch_drop),
+      .ssb_pbch_none        (ssb_pbch_none),
+      .ssb_pbch_none_ctx    (ssb_pbch_none_ctx),
+      .cs_final_done        (cs_final_done),
+      .cs_final_ctx         (cs_final_ctx),
+      .cs_final_kind        (cs_final_kind),
+      .cs_out_idle          (cs_out_idle)
   );
 
   control_model model;
@@ -348,6 +482,28 @@ module tb_control;
   bit [11:0] coef_ram[768];
   longint coef_due = -1;
   bit [9:0] coef_raddr;
+  bit eq_sent[2];
+  bit pbch_auto = 1;
+  int pbch_min = 20;
+  int pbch_max = 900;
+  longint pbch_due[2] = '{-1, -1};
+  bit pbch_sent[2];
+  longint pbch_sched_cycle[$];
+  bit pbch_sched_ctx[$];
+  int pbch_sched_kind[$];
+  int cs_idle_low = 0;
+  bit search_busy = 0;
+  longint search_due = -1;
+  int search_min = 5;
+  int search_max = 400;
+  int result_rate = 8;
+  longint strobe_sched_cycle[$];
+  int strobe_sched_bit[$];
+
+  localparam int PBCH_FINAL = 0;
+  localparam int PBCH_NONE = 1;
+  localparam int PDCCH0_FINAL = 2;
+  localparam int PDCCH1_FINAL = 3;
 
   function automatic bit [RFL_D_W-1:0] dut_desc(int c);
     return ctl_ctx_desc[c*RFL_D_W+:RFL_D_W];
@@ -361,6 +517,17 @@ module tb_control;
     eq_job_beats = 0;
     fft_drop = 0;
     fft_drop_ctx = 0;
+    cs_final_done = 0;
+    cs_final_ctx = 0;
+    cs_final_kind = 0;
+    ssb_pbch_none = 0;
+    ssb_pbch_none_ctx = 0;
+    ssb_search_done = 0;
+    ssb_meas_post = 0;
+    ssb_skipped = 0;
+    ssb_pbch_drop = 0;
+    trk_lost_ev = 0;
+    trk_unlock_ev = 0;
     ing_overrun = 0;
     ing_pwr_ready = 0;
     che_wcoef_rvalid = 0;
@@ -372,6 +539,7 @@ module tb_control;
         eq_job_ctx = eq_sched_ctx[k];
         eq_job_aborted = eq_sched_abort[k];
         eq_job_beats = 16'($urandom);
+        eq_sent[eq_sched_ctx[k]] = 1;
         eq_sched_cycle.delete(k);
         eq_sched_ctx.delete(k);
         eq_sched_abort.delete(k);
@@ -386,6 +554,7 @@ module tb_control;
           eq_job_aborted = eq_due_abort[c];
           eq_job_beats = 16'($urandom);
           eq_due[c] = -1;
+          eq_sent[c] = 1;
         end
       end
     end
@@ -425,12 +594,109 @@ module tb_control;
       if ($urandom_range(pulse_rate - 1, 0) == 0) ing_pwr_ready = 1;
     end
 
-    // Output stage idle flag
+    // PBCH ends, scheduled ones first
+    for (k = pbch_sched_cycle.size() - 1; k >= 0; k--) begin
+      if (pbch_sched_cycle[k] == cyc) begin
+        pbch_drive(pbch_sched_ctx[k], pbch_sched_kind[k]);
+        pbch_sched_cycle.delete(k);
+        pbch_sched_ctx.delete(k);
+        pbch_sched_kind.delete(k);
+      end
+    end
+    if (pbch_auto) begin
+      for (int c = 0; c < 2; c++) begin
+        if (pbch_due[c] >= 0 && pbch_due[c] <= cyc && !cs_final_done && !ssb_pbch_none) begin
+          pbch_drive(c[0], $urandom_range(1, 0) ? PBCH_FINAL : PBCH_NONE);
+          pbch_due[c] = -1;
+          pbch_sent[c] = 1;
+        end
+      end
+    end
+
+    // PDCCH finals and PBCH ends for free contexts, which control ignores
+    if (pulse_rate > 0 && !cs_final_done && $urandom_range(pulse_rate - 1, 0) == 0) begin
+      pbch_drive(1'($urandom), $urandom_range(1, 0) ? PDCCH0_FINAL : PDCCH1_FINAL);
+    end
+    if (pulse_rate > 0 && !ssb_pbch_none && $urandom_range(pulse_rate - 1, 0) == 0) begin
+      k = $urandom_range(1, 0);
+      if (!ctl_ctx_valid[k]) pbch_drive(k[0], PBCH_NONE);
+    end
+
+    // SSB path and tracking results
+    if (result_rate > 0 && $urandom_range(result_rate - 1, 0) == 0) begin
+      trk_freq = $urandom;
+      trk_drift = $urandom;
+      trk_time = $urandom;
+      trk_tdrift = $urandom;
+      {trk_hold, trk_lost, trk_unlock} = 3'($urandom);
+      trk_slips = 16'($urandom);
+      pss_peak_valid = 4'($urandom);
+      for (int i = 0; i < 4; i++) begin
+        pss_peak_time[32*i+:32] = $urandom;
+        pss_peak_ffo[32*i+:32] = $urandom;
+        ssb_res_hf_time[32*i+:32] = $urandom;
+        ssb_res_rsrp[32*i+:32] = $urandom;
+      end
+      pss_peak_nid2 = 8'($urandom);
+      pss_peak_metric = {$urandom, $urandom};
+      ssb_res_detected = 4'($urandom);
+      ssb_res_nid = {8'($urandom), $urandom};
+      ssb_res_index = 12'($urandom);
+      ssb_res_half = 4'($urandom);
+      ssb_res_sinr = {$urandom, $urandom};
+      ssb_meas_valid = 5'($urandom);
+      for (int i = 0; i < 5; i++) begin
+        ssb_meas_time[32*i+:32] = $urandom;
+        ssb_meas_rsrp[32*i+:32] = $urandom;
+        ssb_meas_sinr[16*i+:16] = 16'($urandom);
+        ssb_meas_count[16*i+:16] = 16'($urandom);
+      end
+      ssb_meas_skipped = 5'($urandom);
+    end
+    if (pulse_rate > 0) begin
+      if ($urandom_range(pulse_rate - 1, 0) == 0) ssb_meas_post = 1;
+      if ($urandom_range(pulse_rate - 1, 0) == 0) ssb_skipped = 1;
+      if ($urandom_range(pulse_rate - 1, 0) == 0) ssb_pbch_drop = 1;
+      if ($urandom_range(pulse_rate - 1, 0) == 0) trk_lost_ev = 1;
+      if ($urandom_range(pulse_rate - 1, 0) == 0) trk_unlock_ev = 1;
+    end
+
+    // Search unit
+    pss_search_busy = search_busy;
+    if (search_due >= 0 && search_due == cyc) begin
+      ssb_search_done = 1;
+      search_due = -1;
+    end
+
+    // Scheduled event strobes of the SSB path and tracking
+    foreach (strobe_sched_cycle[i]) begin
+      if (strobe_sched_cycle[i] == cyc) begin
+        case (strobe_sched_bit[i])
+          RFL_EV_SEARCH_DONE: begin
+            ssb_search_done = 1;
+            search_due = -1;
+          end
+          RFL_EV_SSB_MEAS: ssb_meas_post = 1;
+          RFL_EV_SSB_SKIPPED: ssb_skipped = 1;
+          RFL_EV_PBCH_DROP: ssb_pbch_drop = 1;
+          RFL_EV_TRACK_LOST: trk_lost_ev = 1;
+          default: trk_unlock_ev = 1;
+        endcase
+      end
+    end
+
+    // Output stage idle flags
     if (idle_low > 0) begin
       eq_out_idle = 0;
       idle_low--;
     end else begin
       eq_out_idle = 1;
+    end
+    if (cs_idle_low > 0) begin
+      cs_out_idle = 0;
+      cs_idle_low--;
+    end else begin
+      cs_out_idle = 1;
     end
 
     // Coefficient store reads
@@ -440,6 +706,18 @@ module tb_control;
       coef_due = -1;
     end else begin
       che_wcoef_rdata = 12'($urandom);
+    end
+  endfunction
+
+  // Drive one PBCH end or PDCCH final on the control-stream inputs
+  function automatic void pbch_drive(bit ctx, int kind);
+    if (kind == PBCH_NONE) begin
+      ssb_pbch_none = 1;
+      ssb_pbch_none_ctx = ctx;
+    end else begin
+      cs_final_done = 1;
+      cs_final_ctx = ctx;
+      cs_final_kind = (kind == PBCH_FINAL) ? 2'd2 : (kind == PDCCH0_FINAL ? 2'd0 : 2'd1);
     end
   endfunction
 
@@ -456,7 +734,8 @@ module tb_control;
       d = dut_desc(c);
       if (!ctl_ctx_valid[c] || ctl_srst) begin
         eq_due[c] = -1;
-      end else if (d[RFL_D_PDSCH_BIT] && !d[RFL_D_PENDING_BIT]) begin
+        eq_sent[c] = 0;
+      end else if (d[RFL_D_PDSCH_BIT] && !d[RFL_D_PENDING_BIT] && !eq_sent[c]) begin
         if (ctl_ctx_abort[c] && !eq_due_abort[c]) begin
           eq_due[c] = cyc + $urandom_range(40, 2);
           eq_due_abort[c] = 1;
@@ -465,6 +744,28 @@ module tb_control;
           eq_due_abort[c] = ctl_ctx_abort[c];
         end
       end
+    end
+
+    // PBCH output of jobs with the flag, once per job
+    for (int c = 0; c < 2; c++) begin
+      d = dut_desc(c);
+      if (!ctl_ctx_valid[c] || ctl_srst) begin
+        pbch_due[c] = -1;
+        pbch_sent[c] = 0;
+      end else if (d[RFL_D_PBCH_BIT] && !pbch_sent[c] && pbch_due[c] < 0) begin
+        pbch_due[c] = cyc + $urandom_range(pbch_max, pbch_min);
+      end
+    end
+
+    // Search unit busy from the start pulse to its end
+    if (ctl_srst) begin
+      search_busy = 0;
+      search_due = -1;
+    end else if (ctl_search_start) begin
+      search_busy = 1;
+      search_due = cyc + $urandom_range(search_max, search_min);
+    end else if (ssb_search_done) begin
+      search_busy = 0;
     end
     grid_update();
   endfunction
@@ -483,6 +784,8 @@ module tb_control;
   int last_wait;
   bit last_slot_start;
   bit last_sym_end4;
+  bit last_search_done;
+  int n_search_done = 0;
 
   function automatic void apb_drive();
     apb_pprot = 3'($urandom);
@@ -534,7 +837,35 @@ module tb_control;
     tb_check::equal("ctl_grid_slot", ctl_grid_slot, o.grid_slot);
     tb_check::equal("ctl_act_mu", ctl_act_mu, o.act_mu);
     tb_check::equal("ctl_act_win", ctl_act_win, o.act_win);
-    tb_check::equal("ctl_act_noise_bias", ctl_act_noise_bias, o.act_nb);
+    tb_check::equal("ctl_act_carrier_phase", ctl_act_carrier_phase, o.act_cphase);
+    tb_check::equal_wide("ctl_nbias", 512'(ctl_nbias), 512'(o.nbias));
+    tb_check::equal("ctl_trk_freq_en", ctl_trk_freq_en, o.trk_freq_en);
+    tb_check::equal("ctl_trk_time_en", ctl_trk_time_en, o.trk_time_en);
+    tb_check::equal("ctl_trk_phase_en", ctl_trk_phase_en, o.trk_phase_en);
+    tb_check::equal("ctl_trk_kf_p", ctl_trk_kf_p, o.trk_kf_p);
+    tb_check::equal("ctl_trk_kf_i", ctl_trk_kf_i, o.trk_kf_i);
+    tb_check::equal("ctl_trk_kt_p", ctl_trk_kt_p, o.trk_kt_p);
+    tb_check::equal("ctl_trk_kt_i", ctl_trk_kt_i, o.trk_kt_i);
+    tb_check::equal("ctl_trk_hold", ctl_trk_hold, o.trk_hold);
+    tb_check::equal("ctl_trk_tlimit", ctl_trk_tlimit, o.trk_tlimit);
+    tb_check::equal("ctl_ssb_mu", ctl_ssb_mu, o.ssb_mu);
+    tb_check::equal("ctl_ssb_case", ctl_ssb_case, o.ssb_case);
+    tb_check::equal("ctl_ssb_l8", ctl_ssb_l8, o.ssb_l8);
+    tb_check::equal("ctl_ssb_shift", ctl_ssb_shift, o.ssb_shift);
+    tb_check::equal("ctl_search_start", ctl_search_start, o.search_start);
+    tb_check::equal("ctl_search_len", ctl_search_len, o.search_len);
+    tb_check::equal("ctl_search_thresh", ctl_search_thresh, o.search_thresh);
+    tb_check::equal("ctl_search_spacing", ctl_search_spacing, o.search_spacing);
+    tb_check::equal("ctl_search_det", ctl_search_det, o.search_det);
+    tb_check::equal("ctl_serv_en", ctl_serv_en, o.serv_en);
+    tb_check::equal("ctl_serv_nid", ctl_serv_nid, o.serv_nid);
+    tb_check::equal("ctl_serv_index", ctl_serv_index, o.serv_index);
+    tb_check::equal("ctl_serv_hf", ctl_serv_hf, o.serv_hf);
+    tb_check::equal("ctl_serv_period", ctl_serv_period, o.serv_period);
+    tb_check::equal("ctl_ssb_share", ctl_ssb_share, o.ssb_share);
+    tb_check::equal("ctl_nbr_en", ctl_nbr_en, o.nbr_en);
+    tb_check::equal("ctl_nbr_nid", ctl_nbr_nid, o.nbr_nid);
+    tb_check::equal("ctl_nbr_offset", ctl_nbr_offset, o.nbr_offset);
     tb_check::equal("ctl_commit_req", ctl_commit_req, o.commit_req);
     tb_check::equal("ctl_prog_win", ctl_prog_win, o.prog_win);
     tb_check::equal("ctl_carrier_req", ctl_carrier_req, o.carrier_req);
@@ -602,6 +933,44 @@ module tb_control;
     in.eq_aborted = eq_job_aborted;
     in.eq_beats = eq_job_beats;
     in.eq_idle = eq_out_idle;
+    in.trk_freq = trk_freq;
+    in.trk_drift = trk_drift;
+    in.trk_time = trk_time;
+    in.trk_tdrift = trk_tdrift;
+    in.trk_hold = trk_hold;
+    in.trk_lost = trk_lost;
+    in.trk_unlock = trk_unlock;
+    in.trk_slips = trk_slips;
+    in.trk_lost_ev = trk_lost_ev;
+    in.trk_unlock_ev = trk_unlock_ev;
+    in.peak_valid = pss_peak_valid;
+    in.peak_time = pss_peak_time;
+    in.peak_nid2 = pss_peak_nid2;
+    in.peak_ffo = pss_peak_ffo;
+    in.peak_metric = pss_peak_metric;
+    in.res_detected = ssb_res_detected;
+    in.res_nid = ssb_res_nid;
+    in.res_index = ssb_res_index;
+    in.res_half = ssb_res_half;
+    in.res_hf_time = ssb_res_hf_time;
+    in.res_rsrp = ssb_res_rsrp;
+    in.res_sinr = ssb_res_sinr;
+    in.search_done = ssb_search_done;
+    in.meas_valid = ssb_meas_valid;
+    in.meas_time = ssb_meas_time;
+    in.meas_rsrp = ssb_meas_rsrp;
+    in.meas_sinr = ssb_meas_sinr;
+    in.meas_count = ssb_meas_count;
+    in.meas_skipped = ssb_meas_skipped;
+    in.meas_post = ssb_meas_post;
+    in.ssb_skipped = ssb_skipped;
+    in.pbch_drop = ssb_pbch_drop;
+    in.pbch_none = ssb_pbch_none;
+    in.pbch_none_ctx = ssb_pbch_none_ctx;
+    in.cs_final_done = cs_final_done;
+    in.cs_final_ctx = cs_final_ctx;
+    in.cs_final_kind = cs_final_kind;
+    in.cs_idle = cs_out_idle;
     return in;
   endfunction
 
@@ -636,6 +1005,8 @@ module tb_control;
     last_slot_start = sym_slot_start;
     if (sym_slot_start) n_slot_starts++;
     last_sym_end4 = sym_sym_end && sym_end_sym == 4;
+    last_search_done = ssb_search_done;
+    if (ssb_search_done) n_search_done++;
     if (apb_psel && apb_penable && !last_done) req_wait++;
     if (last_done && req_busy) begin
       req_busy = 0;
@@ -650,6 +1021,11 @@ module tb_control;
       g_start_next = 0;
       g_slip = 0;
       eq_due = '{-1, -1};
+      eq_sent = '{0, 0};
+      pbch_due = '{-1, -1};
+      pbch_sent = '{0, 0};
+      search_busy = 0;
+      search_due = -1;
       coef_due = -1;
       foreach (coef_ram[i]) coef_ram[i] = 0;
     end else begin
@@ -751,7 +1127,30 @@ module tb_control;
     slot = 5'(abs_slot % s);
   endfunction
 
-  task automatic stage_pd(bit [11:0] base, int nrb, bit valid);
+  // PDSCH part faults, each one a rule of the descriptor checks
+  localparam int PD_OK = -1;
+  localparam int PD_ALLOC_EMPTY = 0;
+  localparam int PD_ALLOC_ABOVE = 1;
+  localparam int PD_PDSYM_EMPTY = 2;
+  localparam int PD_DMSYM_EMPTY = 3;
+  localparam int PD_DMSYM_OUTSIDE = 4;
+  localparam int PD_CDM_ZERO = 5;
+  localparam int PD_CDM3_TYPE1 = 6;
+  localparam int PD_PORT0_MAX = 7;
+  localparam int PD_PORT0_GROUP = 8;
+  localparam int PD_PORT1_MAX = 9;
+  localparam int PD_PORT1_GROUP = 10;
+  localparam int PD_PORT1_SAME = 11;
+  localparam int PD_PRG = 12;
+  localparam int PD_RBG_LOW = 13;
+  localparam int PD_RBG_HIGH = 14;
+  localparam int PD_FAULTS = 15;
+
+  int pd_layers = -1;
+
+  // Stage a PDSCH part, valid or with the given fault. pd_layers forces the
+  // layer count when it is 0 or 1.
+  task automatic stage_pd_fault(bit [11:0] base, int nrb, int fault);
     bit [105:0] alloc = '0;
     int first = $urandom_range(nrb - 1, 0);
     int last = $urandom_range(nrb - 1, first);
@@ -759,32 +1158,50 @@ module tb_control;
     bit [13:0] pdsym = 14'h3FFF << pdsym_first;
     bit [13:0] dmsym = 14'(1) << $urandom_range(13, pdsym_first);
     bit typ = $urandom_range(1, 0);
-    int cdm = typ ? $urandom_range(3, 1) : $urandom_range(2, 1);
-    int port = $urandom_range(2 * cdm - 1, 0);
+    int cdm;
+    int nports;
+    int port0;
+    int port1;
+    bit layers = (pd_layers >= 0) ? pd_layers[0] : 1'($urandom_range(1, 0));
+    int prg = $urandom_range(2, 0);
+    int rbg = $urandom_range(16, 2);
+    if (fault == PD_CDM3_TYPE1) typ = 0;
+    cdm = typ ? $urandom_range(3, 1) : $urandom_range(2, 1);
+    nports = 2 * cdm;
+    port0 = $urandom_range(nports - 1, 0);
+    port1 = (port0 + $urandom_range(nports - 1, 1)) % nports;
     for (int r = first; r <= last; r++) alloc[r] = 1;
-    if (!valid) begin
-      case ($urandom_range(8, 0))
-        0: alloc = '0;
-        1: alloc[nrb+$urandom_range(105-nrb, 0)] = 1;
-        2: dmsym = 0;
-        3: dmsym = dmsym | 14'(1) << (pdsym_first == 0 ? 13 : pdsym_first - 1);
-        4: cdm = 0;
-        5: port = typ ? 6 : 4;
-        6: port = 2 * cdm + (cdm < 3 ? 0 : -1);
-        default: ;
-      endcase
-    end
+    if (fault >= PD_PORT1_MAX && fault <= PD_PORT1_SAME) layers = 1;
+    if (fault == PD_ALLOC_ABOVE && nrb >= 106) fault = PD_ALLOC_EMPTY;
+    case (fault)
+      PD_ALLOC_EMPTY: alloc = '0;
+      PD_ALLOC_ABOVE: alloc[$urandom_range(105, nrb)] = 1;
+      PD_PDSYM_EMPTY: pdsym = 0;
+      PD_DMSYM_EMPTY: dmsym = 0;
+      PD_DMSYM_OUTSIDE: begin
+        if (pdsym_first == 0) pdsym[13] = 0;
+        dmsym |= (pdsym_first == 0) ? 14'h2000 : 14'(1) << (pdsym_first - 1);
+      end
+      PD_CDM_ZERO: cdm = 0;
+      PD_CDM3_TYPE1: cdm = 3;
+      PD_PORT0_MAX: port0 = typ ? $urandom_range(7, 6) : $urandom_range(7, 4);
+      PD_PORT0_GROUP: if (nports < 8) port0 = $urandom_range(7, nports);
+      PD_PORT1_MAX: port1 = typ ? $urandom_range(7, 6) : $urandom_range(7, 4);
+      PD_PORT1_GROUP: if (nports < 8) port1 = $urandom_range(7, nports);
+      PD_PORT1_SAME: port1 = port0;
+      PD_PRG: prg = 3;
+      PD_RBG_LOW: rbg = $urandom_range(1, 0);
+      PD_RBG_HIGH: rbg = $urandom_range(31, 17);
+      default: ;
+    endcase
     apb_queue::push(1, base + 12'h00, alloc[31:0], 4'hF);
     apb_queue::push(1, base + 12'h04, alloc[63:32], 4'hF);
     apb_queue::push(1, base + 12'h08, alloc[95:64], 4'hF);
     apb_queue::push(1, base + 12'h0C, {22'd0, alloc[105:96]}, 4'hF);
     apb_queue::push(1, base + 12'h10, {2'd0, dmsym, 2'd0, pdsym}, 4'hF);
-    apb_queue::push(1, base + 12'h14, {3'd0, 5'($urandom_range(16, 2)), 2'd0, 2'($urandom_range(2, 0)), 3'd0,
-                       1'($urandom), 2'd0, 2'(cdm), 1'd0, 3'($urandom), 1'd0, 3'(port), 2'd0,
-                       (!valid && $urandom_range(8, 0) == 7), typ}, 4'hF);
-    if (!valid && $urandom_range(8, 0) == 8) begin
-      apb_queue::push(1, base + 12'h14, 32'h0230_1010, 4'hF);
-    end
+    apb_queue::push(1, base + 12'h14, {3'd0, 5'(rbg), 2'd0, 2'(prg), 3'd0, 1'($urandom), 2'd0,
+                                       2'(cdm), 1'd0, 3'(port1), 1'd0, 3'(port0), 2'd0, layers,
+                                       typ}, 4'hF);
     apb_queue::push(1, base + 12'h18, $urandom, 4'hF);
     apb_queue::push(1, base + 12'h1C, $urandom, 4'hF);
     apb_queue::push(1, base + 12'h20, $urandom, 4'hF);
@@ -792,16 +1209,43 @@ module tb_control;
     apb_flush();
   endtask
 
+  task automatic stage_pd(bit [11:0] base, int nrb, bit valid);
+    stage_pd_fault(base, nrb, valid ? PD_OK : $urandom_range(PD_FAULTS - 1, 0));
+  endtask
+
   // Stage a job. kind 0: no PDSCH, 1: pending, 2: PDSCH given at push
-  task automatic stage_job(bit [7:0] tag, bit [9:0] frame, bit [4:0] slot, int kind);
+  // PBCH is also set on a share of jobs given by job_pbch_pct
+  int job_pbch_pct = 0;
+
+  task automatic stage_job(bit [7:0] tag, bit [9:0] frame, bit [4:0] slot, int kind,
+                           bit pbch = 0);
+    bit [31:0] flags = kind == 0 ? 32'h0 : (kind == 1 ? 32'h3 : 32'h1);
+    if (pbch || $urandom_range(99, 0) < job_pbch_pct) flags[RFL_JF_PBCH] = 1;
     apb_queue::push(1, RFL_REG_JOB_TARGET, {6'd0, frame, 3'd0, slot, tag}, 4'hF);
-    apb_queue::push(1, RFL_REG_JOB_FLAGS, kind == 0 ? 32'h0 : (kind == 1 ? 32'h3 : 32'h1), 4'hF);
+    apb_queue::push(1, RFL_REG_JOB_FLAGS, flags, 4'hF);
     if ($urandom_range(3, 0) == 0) begin
       apb_queue::push(1, RFL_REG_JOB_SSB, $urandom, 4'hF);
       apb_queue::push(1, RFL_REG_JOB_CORESET0, $urandom, 4'hF);
       apb_queue::push(1, RFL_REG_JOB_CORESET1, $urandom, 4'hF);
     end
     apb_flush();
+  endtask
+
+  task automatic eq_at(longint when, bit ctx, bit abort);
+    eq_sched_cycle.push_back(when);
+    eq_sched_ctx.push_back(ctx);
+    eq_sched_abort.push_back(abort);
+  endtask
+
+  task automatic pbch_at(longint when, bit ctx, int kind);
+    pbch_sched_cycle.push_back(when);
+    pbch_sched_ctx.push_back(ctx);
+    pbch_sched_kind.push_back(kind);
+  endtask
+
+  task automatic strobe_at(longint when, int ev_bit);
+    strobe_sched_cycle.push_back(when);
+    strobe_sched_bit.push_back(ev_bit);
   endtask
 
   task automatic push_expect(bit exp_err, string what);
@@ -831,7 +1275,7 @@ module tb_control;
     steps(2);
     wr(RFL_REG_CARRIER, {4'd0, 12'($urandom_range(200, 0)), 1'b0, 7'(nrb), 7'd0, mu});
     wr(RFL_REG_CTRL, 32'h2);
-    wr(RFL_REG_IRQ_MASK, 32'hFFF);
+    wr(RFL_REG_IRQ_MASK, 32'h3_FFFF);
   endtask
 
   `include "tb_control_tests.svh"
@@ -864,6 +1308,13 @@ module tb_control;
       "grid": test_grid();
       "concurrent": test_concurrent();
       "random": test_random();
+      "nbias": test_nbias();
+      "carrier_phase": test_carrier_phase();
+      "search": test_search();
+      "ssb_regs": test_ssb_regs();
+      "events": test_events();
+      "pbch": test_pbch();
+      "two_layers": test_two_layers();
       default: begin
         tb_check::fail({"unknown test ", test_name});
       end
@@ -876,7 +1327,8 @@ module tb_control;
              model.n_push);
     $display("statistics: refused pushes %0d soft resets %0d commit takes %0d carrier takes %0d",
              model.n_push_err, model.n_srst, model.n_commit_take, model.n_carrier_take);
-    $display("statistics: coefficient reads %0d", model.n_coef_read);
+    $display("statistics: coefficient reads %0d PBCH waits %0d PBCH first %0d searches %0d",
+             model.n_coef_read, model.n_pbch_wait, model.n_pbch_first, model.n_searches);
     if (tb_check::errors > 0) begin
       $display("%0d errors in %0d checks over %0d cycles", tb_check::errors, tb_check::checks, cyc);
       $fatal(1, "TEST FAILED %s", test_name);

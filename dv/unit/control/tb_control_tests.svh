@@ -11,10 +11,10 @@
     rd_expect(RFL_REG_ID, 32'h52464C31, "ID");
     rd_expect(RFL_REG_CARRIER, 32'h0000_6A00, "CARRIER reset");
     rd_expect(RFL_REG_WINDOW, 32'h10, "WINDOW reset");
-    rd_expect(RFL_REG_NOISE_BIAS, 32'h1000, "NOISE_BIAS reset");
+    rd_expect(RFL_REG_CARRIER_PHASE, 0, "CARRIER_PHASE reset");
     rd_expect(RFL_REG_CARRIER_ACT, 32'h0000_6A00, "CARRIER_ACT reset");
     rd_expect(RFL_REG_WINDOW_ACT, 32'h10, "WINDOW_ACT reset");
-    rd_expect(RFL_REG_NOISE_BIAS_ACT, 32'h1000, "NOISE_BIAS_ACT reset");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 0, "CARRIER_PHASE_ACT reset");
     rd_expect(RFL_REG_ING_CTRL, 32'h000C_040A, "ING_CTRL reset");
     rd_expect(RFL_REG_CTRL, 0, "CTRL reset");
     rd_expect(RFL_REG_EVENTS, 0, "EVENTS reset");
@@ -169,9 +169,10 @@
     chk("directed pending need", ctl_slot_need, 14'h3FFF);
     steps(2 * sym_len);
     stage_pd(RFL_REG_ATT_BASE, 106, 1);
+    rd(RFL_REG_ATT_BASE + RFL_PD_SYMBOLS, r);
     wr_expect(RFL_REG_ATTACH, 32'h13, 0, "attach");
     steps(3);
-    chk("directed attached need", ctl_slot_need != 14'h3FFF, 1'b1);
+    chk("directed attached need", ctl_slot_need, r[13:0] | r[29:16]);
     steps(1400);
     status_expect(8'h11, 0, "no PDSCH done");
     rd(RFL_REG_STATUS, r);
@@ -209,7 +210,7 @@
       stage_job(8'h50 + 8'(i), f, s, 0);
       push_expect(0, "push to fill");
     end
-    wr(RFL_REG_EVENTS, 32'hFFF);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
     push_expect(1, "push when full");
     rd(RFL_REG_EVENTS, r);
     chk("directed push refused event", r[RFL_EV_PUSH_REFUSED], 1'b1);
@@ -492,9 +493,11 @@
     start_clean(1, 40);
     $display("commit: immediate copy with the grid stopped");
     wr(RFL_REG_WINDOW, 33);
-    wr(RFL_REG_NOISE_BIAS, 32'h2345);
+    wr(RFL_REG_CARRIER_PHASE, 32'h2345_6789);
     wr(RFL_REG_CTRL, 32'h2);
     rd_expect(RFL_REG_WINDOW_ACT, 33, "window copied at once");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'h2345_6789, "carrier phase copied at once");
+    chk("directed carrier phase output", ctl_act_carrier_phase, 32'h2345_6789);
     rd_expect(RFL_REG_CTRL, 0, "commit done at once");
 
     $display("commit: takes with the grid running");
@@ -534,7 +537,7 @@
     $display("commit: writes while a copy waits");
     wr(RFL_REG_CARRIER, 32'h0000_3301);
     wr(RFL_REG_CTRL, 32'h2);
-    wr(RFL_REG_NOISE_BIAS, 32'h777);
+    wr(RFL_REG_CARRIER_PHASE, 32'h777);
     wr(RFL_REG_CARRIER, 32'h0010_2001);
     steps(3 * 14 * sym_len);
     rd(RFL_REG_CARRIER_ACT, r);
@@ -554,7 +557,7 @@
     grid_go(10'd300, 5'd0);
     repeat (40) begin
       if ($urandom_range(1, 0)) wr(RFL_REG_WINDOW, $urandom_range(64, 0));
-      if ($urandom_range(1, 0)) wr(RFL_REG_NOISE_BIAS, $urandom);
+      if ($urandom_range(1, 0)) wr(RFL_REG_CARRIER_PHASE, $urandom);
       if ($urandom_range(2, 0) == 0) begin
         r = $urandom_range(1, 0);
         wr(RFL_REG_CARRIER, {4'd0, 12'($urandom), 1'b0, 7'($urandom_range(r ? 51 : 106, 1)), 7'd0, r[0]});
@@ -570,7 +573,7 @@
 
   // Step until the next cycle is the last one of the soft reset
   task automatic align_srst_end();
-    while (!(model.srst && model.srst_cycles >= 7 && idle_low == 0)) step();
+    while (!(model.srst && model.srst_cycles >= 7 && idle_low == 0 && cs_idle_low == 0)) step();
   endtask
 
   // Soft reset with the output stage busy
@@ -635,6 +638,31 @@
     push_expect(0, "push in the first cycle after");
     chk("directed push after end", model.fifo.size(), 1);
 
+    $display("soft_reset: waits for the control stream");
+    while (ctl_srst) step();
+    idle_low = 0;
+    cs_idle_low = 50;
+    wr(RFL_REG_CTRL, 32'h1);
+    steps(30);
+    chk("directed held by the control stream", ctl_srst, 1'b1);
+    rd_expect(RFL_REG_CTRL, 32'h1, "soft reset bit while the control stream closes");
+    while (ctl_srst) step();
+    chk("directed control stream idle at the end", cs_idle_low, 0);
+    for (int k = 0; k < 2; k++) begin
+      idle_low = k ? 40 : 70;
+      cs_idle_low = k ? 70 : 40;
+      wr(RFL_REG_CTRL, 32'h1);
+      steps(60);
+      chk($sformatf("directed held by the later stream %0d", k), ctl_srst, 1'b1);
+      while (ctl_srst) step();
+      chk($sformatf("directed both idle %0d", k), idle_low + cs_idle_low, 0);
+    end
+    stage_job(8'h9A, 10'd0, 5'd0, 0);
+    wr(RFL_REG_CTRL, 32'h1);
+    cs_idle_low = 25;
+    align_srst_end();
+    push_expect(0, "push in the first cycle after the control stream closes");
+
     $display("soft_reset: random");
     eq_auto = 1;
     repeat (15) begin
@@ -647,6 +675,7 @@
       steps($urandom_range(4 * 14 * sym_len, 1));
       if ($urandom_range(1, 0)) wr(RFL_REG_CTRL, 32'h2);
       idle_low = $urandom_range(30, 0);
+      cs_idle_low = $urandom_range(30, 0);
       wr(RFL_REG_CTRL, 32'h1 | 32'($urandom_range(7, 0)));
       steps($urandom_range(40, 1));
       while (ctl_srst || model.srst) step();
@@ -688,6 +717,49 @@
       hw_reset_req = $urandom_range(3, 1);
       steps(4);
     end
+
+    $display("hw_reset: alone, then an access in the first cycle after");
+    hw_reset(3);
+    rd_expect(RFL_REG_SEARCH_LEN, 61440, "SEARCH_LEN first access after reset");
+    hw_reset(1);
+    rd_expect(RFL_REG_NBIAS_BASE + 12'h1C, 32'h1000, "NBIAS7 first access after reset");
+    hw_reset(2);
+    wr_expect(RFL_REG_SEARCH, 32'h1, 0, "SEARCH first access after reset");
+    step();
+    chk("directed search pulse after reset", ctl_search_start, 1'b1);
+
+    $display("hw_reset: in mid-traffic with a search, PBCH jobs and new registers");
+    job_pbch_pct = 100;
+    pbch_min = 500;
+    pbch_max = 2000;
+    search_min = 100;
+    search_max = 3000;
+    repeat (12) begin
+      grid_go(10'($urandom), 5'($urandom_range(9, 0)));
+      wr(RFL_REG_NBIAS_BASE + 12'(4 * $urandom_range(7, 0)), $urandom);
+      wr(RFL_REG_SSB_SERV, $urandom);
+      wr(RFL_REG_TRK_CTRL, $urandom);
+      wr(RFL_REG_CARRIER_PHASE, $urandom);
+      wr(RFL_REG_CTRL, 32'h2);
+      wr(RFL_REG_SEARCH, 32'h1);
+      for (int i = 0; i < 2; i++) begin
+        next_slot_pos(1 + i, f, s);
+        stage_job(8'($urandom), f, s, $urandom_range(2, 0));
+        wr(RFL_REG_JOB_PUSH, 0);
+      end
+      steps($urandom_range(3 * 14 * sym_len, 1));
+      hw_reset_req = $urandom_range(3, 1);
+      steps(hw_reset_req);
+      rd_expect(RFL_REG_SEARCH, 0, "search ended by the reset");
+      rd_expect(RFL_REG_SSB_SERV, 0, "SSB_SERV reset");
+      rd_expect(RFL_REG_CARRIER_PHASE_ACT, 0, "active carrier phase reset");
+      rd_expect(RFL_REG_STATUS, 0, "no status after the reset");
+      chk("directed contexts free after reset", ctl_ctx_valid, 2'b00);
+      chk("directed nbias reset", ctl_nbias, {8{16'h1000}});
+    end
+    job_pbch_pct = 0;
+    pbch_min = 20;
+    pbch_max = 900;
   endtask
 
   // Status FIFO overflow and pops
@@ -820,10 +892,10 @@
     wr(RFL_REG_IRQ_MASK, 32'h1);
     step();
     chk("directed unmasked irq", irq, 1'b1);
-    wr(RFL_REG_IRQ_MASK, 32'hFFE);
+    wr(RFL_REG_IRQ_MASK, 32'h3_FFFE);
     step();
     chk("directed other mask", irq, 1'b0);
-    wr(RFL_REG_IRQ_MASK, 32'hFFF);
+    wr(RFL_REG_IRQ_MASK, 32'h3_FFFF);
     wr(RFL_REG_EVENTS, 32'h1);
     step();
     chk("directed cleared irq", irq, 1'b0);
@@ -955,14 +1027,17 @@
     status_expect(8'h66, 4, "missed");
 
     $display("concurrent: commit in a boundary cycle");
-    wr(RFL_REG_NOISE_BIAS, 32'h4321);
+    wr(RFL_REG_WINDOW, 32'd21);
+    wr(RFL_REG_CARRIER_PHASE, 32'h4321);
     align_slot_start(2);
     wr(RFL_REG_CTRL, 32'h2);
     chk("directed commit aligned", last_slot_start, 1'b1);
-    rd_expect(RFL_REG_NOISE_BIAS_ACT, 32'h1000, "not copied at that boundary");
-    while (ctl_commit_req) step();
+    rd_expect(RFL_REG_WINDOW_ACT, 32'd16, "window not copied at that boundary");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 0, "carrier phase not copied at that boundary");
+    while (ctl_commit_req || ctl_carrier_req) step();
     steps(2);
-    rd_expect(RFL_REG_NOISE_BIAS_ACT, 32'h4321, "copied at the next");
+    rd_expect(RFL_REG_WINDOW_ACT, 32'd21, "window copied at the next");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'h4321, "carrier phase copied at the next");
 
     $display("concurrent: soft reset with other CTRL bits");
     wr(RFL_REG_CTRL, 32'h7);
@@ -999,6 +1074,8 @@
     grid_go(10'($urandom), 5'($urandom_range(mu ? 19 : 9, 0)));
     drop_rate = 1500;
     pulse_rate = 500;
+    job_pbch_pct = 30;
+    search_max = 3000;
     eq_min = 20;
     eq_max = $urandom_range(3000, 300);
     slots = n_slot_starts + 250;
@@ -1029,7 +1106,7 @@
         10: wr(RFL_REG_IRQ_MASK, $urandom);
         11: begin
           wr(RFL_REG_WINDOW, $urandom_range(70, 0));
-          wr(RFL_REG_NOISE_BIAS, $urandom);
+          wr(RFL_REG_CARRIER_PHASE, $urandom);
           if ($urandom_range(7, 0) == 0) wr(RFL_REG_CARRIER, $urandom & 32'h0FFF_7F01);
           wr(RFL_REG_CTRL, 32'h2);
         end
@@ -1038,10 +1115,18 @@
           wr(RFL_REG_WCOEF_DATA, $urandom);
           rd(RFL_REG_WCOEF_DATA, r);
         end
-        13: wr(RFL_REG_SLIP, $urandom);
+        13: begin
+          case ($urandom_range(3, 0))
+            0: wr(RFL_REG_SLIP, $urandom);
+            1: wr(RFL_REG_SEARCH, 32'h1);
+            2: wr(RFL_REG_NBIAS_BASE + 12'(4 * $urandom_range(7, 0)), $urandom);
+            default: wr(12'h200 + 12'(4 * $urandom_range(15, 0)), $urandom);
+          endcase
+        end
         14: begin
           if ($urandom_range(63, 0) == 0) begin
             idle_low = $urandom_range(40, 0);
+            cs_idle_low = $urandom_range(40, 0);
             wr(RFL_REG_CTRL, 32'h1);
             step();
             while (ctl_srst) begin
@@ -1063,9 +1148,668 @@
     end
     drop_rate = 0;
     pulse_rate = 0;
+    job_pbch_pct = 0;
     steps(3000);
     if (model.n_start == 0 || model.n_attach == 0 || model.n_late == 0 || model.n_posted == 0
-        || model.n_expire == 0) begin
-      tb_check::fail("random run did not reach starts, attaches, expiries, late jobs and posts");
+        || model.n_expire == 0 || model.n_pbch_wait == 0 || model.n_searches == 0) begin
+      tb_check::fail({"random run did not reach starts, attaches, expiries, late jobs, posts,",
+                      " PBCH waits and searches"});
     end
+  endtask
+
+  // Noise biases of the coefficient sets
+  task automatic test_nbias();
+    bit [15:0] values[8];
+    bit [31:0] r;
+    bit e;
+    $display("nbias: reset values and outputs");
+    for (int i = 0; i < 8; i++) begin
+      rd_expect(RFL_REG_NBIAS_BASE + 12'(4 * i), 32'h1000, $sformatf("NBIAS%0d reset", i));
+      chk($sformatf("directed ctl_nbias %0d reset", i), ctl_nbias[16*i+:16], 16'h1000);
+    end
+    $display("nbias: writes reach the chest at once, with the grid running");
+    start_clean(0, 106);
+    grid_go(10'd9, 5'd1);
+    for (int i = 0; i < 8; i++) begin
+      values[i] = 16'($urandom);
+      wr(RFL_REG_NBIAS_BASE + 12'(4 * i), {16'($urandom), values[i]});
+    end
+    step();
+    chk("directed no commit pending", ctl_commit_req, 1'b0);
+    for (int i = 0; i < 8; i++) begin
+      chk($sformatf("directed ctl_nbias %0d", i), ctl_nbias[16*i+:16], values[i]);
+      rd_expect(RFL_REG_NBIAS_BASE + 12'(4 * i), {16'd0, values[i]}, $sformatf("NBIAS%0d", i));
+    end
+    $display("nbias: byte strobes");
+    wr_strb(RFL_REG_NBIAS_BASE + 12'h8, 32'hFFFF_A55A, 4'b0001);
+    rd_expect(RFL_REG_NBIAS_BASE + 12'h8, {16'd0, values[2][15:8], 8'h5A}, "NBIAS2 low byte");
+    wr_strb(RFL_REG_NBIAS_BASE + 12'h8, 32'hFFFF_A55A, 4'b1110);
+    rd_expect(RFL_REG_NBIAS_BASE + 12'h8, 32'h0000_A55A, "NBIAS2 high byte");
+    chk("directed ctl_nbias 2 strobes", ctl_nbias[32+:16], 16'hA55A);
+    $display("nbias: kept by the soft reset");
+    wr(RFL_REG_CTRL, 32'h1);
+    while (ctl_srst) step();
+    rd_expect(RFL_REG_NBIAS_BASE + 12'h8, 32'h0000_A55A, "NBIAS2 after soft reset");
+    $display("nbias: holes around the block");
+    apb_xfer(0, RFL_REG_NBIAS_BASE - 12'h4, 0, 0, r, e);
+    chk("directed hole below NBIAS", e, 1'b1);
+    apb_xfer(1, RFL_REG_NBIAS_BASE + 12'h20, 32'h1, 4'hF, r, e);
+    chk("directed hole above NBIAS", e, 1'b1);
+  endtask
+
+  // CARRIER_PHASE copied with CARRIER at the subframe boundary
+  task automatic test_carrier_phase();
+    bit [31:0] r;
+    int slot_starts;
+    $display("carrier_phase: copy at the subframe boundary, 30 kHz");
+    start_clean(1, 51);
+    grid_go(10'd4, 5'd0);
+    align_slot_start(30);
+    steps(40);
+    wr(RFL_REG_WINDOW, 40);
+    wr(RFL_REG_CARRIER_PHASE, 32'h1357_9BDF);
+    rd_expect(RFL_REG_CARRIER_PHASE, 32'h1357_9BDF, "programmed value");
+    // Slot 1 of the subframe comes first, so WINDOW is taken alone there
+    while (g_slot % 2 != 0 || g_to_slot_start() < 20) step();
+    wr(RFL_REG_CTRL, 32'h2);
+    slot_starts = n_slot_starts;
+    while (n_slot_starts == slot_starts) step();
+    chk("directed odd slot", g_slot % 2, 1);
+    steps(3);
+    rd_expect(RFL_REG_WINDOW_ACT, 40, "window taken at the slot boundary");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 0, "phase waits for the subframe");
+    chk("directed phase output waits", ctl_act_carrier_phase, 32'd0);
+    rd(RFL_REG_STATE, r);
+    chk("directed carrier pending", r[RFL_STATE_CARRIER_PEND], 1'b1);
+    wr(RFL_REG_CARRIER_PHASE, 32'h0246_8ACE);
+    while (n_slot_starts < slot_starts + 2) step();
+    steps(3);
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'h0246_8ACE, "phase of the boundary cycle taken");
+    chk("directed phase output", ctl_act_carrier_phase, 32'h0246_8ACE);
+    rd_expect(RFL_REG_CTRL, 0, "commit done");
+
+    $display("carrier_phase: a soft reset applies the waiting copy");
+    wr(RFL_REG_CARRIER_PHASE, 32'hFEDC_BA98);
+    while (g_slot % 2 != 0 || g_to_slot_start() < 20) step();
+    wr(RFL_REG_CTRL, 32'h2);
+    wr(RFL_REG_CTRL, 32'h1);
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'hFEDC_BA98, "copied by the soft reset");
+    while (ctl_srst) step();
+
+    $display("carrier_phase: immediate copy while the grid is stopped");
+    wr(RFL_REG_CARRIER_PHASE, 32'h8000_0001);
+    wr(RFL_REG_CTRL, 32'h2);
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'h8000_0001, "copied at once");
+    wr_strb(RFL_REG_CARRIER_PHASE, 32'h1122_3344, 4'b0100);
+    rd_expect(RFL_REG_CARRIER_PHASE, 32'h8022_0001, "byte strobes");
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 32'h8000_0001, "active kept until commit");
+    apb_queue::push(1, RFL_REG_CARRIER_PHASE_ACT, 32'h5, 4'hF);
+    apb_flush();
+    chk("directed active bank read only", req_err, 1'b1);
+    hw_reset(2);
+    rd_expect(RFL_REG_CARRIER_PHASE_ACT, 0, "hardware reset");
+  endtask
+
+  // Search start pulse, read-back and end
+  task automatic test_search();
+    bit [31:0] r;
+    int done_before;
+    $display("search: start, read back until the end");
+    search_min = 80;
+    search_max = 80;
+    rd_expect(RFL_REG_SEARCH, 0, "idle");
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    wr(RFL_REG_SEARCH, 32'h1);
+    step();
+    chk("directed start pulse", ctl_search_start, 1'b1);
+    step();
+    chk("directed start pulse ends", ctl_search_start, 1'b0);
+    rd_expect(RFL_REG_SEARCH, 32'h1, "running");
+    $display("search: start while running has no effect");
+    wr(RFL_REG_SEARCH, 32'hFFFF_FFFF);
+    step();
+    chk("directed no second pulse", ctl_search_start, 1'b0);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed no done yet", r[RFL_EV_SEARCH_DONE], 1'b0);
+    done_before = n_search_done;
+    while (n_search_done == done_before) begin
+      rd(RFL_REG_SEARCH, r);
+      if (n_search_done == done_before) chk("directed running until done", r, 32'h1);
+    end
+    step();
+    rd_expect(RFL_REG_SEARCH, 0, "ended");
+    rd(RFL_REG_EVENTS, r);
+    chk("directed search done event", r[RFL_EV_SEARCH_DONE], 1'b1);
+
+    $display("search: clear strobe byte requests nothing");
+    wr_strb(RFL_REG_SEARCH, 32'h1, 4'b1110);
+    step();
+    chk("directed no pulse without strobe", ctl_search_start, 1'b0);
+    rd_expect(RFL_REG_SEARCH, 0, "still idle");
+
+    $display("search: start write in the cycle of the end");
+    search_min = 300;
+    search_max = 300;
+    wr(RFL_REG_SEARCH, 32'h1);
+    steps(5);
+    strobe_at(cyc + 2, RFL_EV_SEARCH_DONE);
+    wr(RFL_REG_SEARCH, 32'h1);
+    chk("directed start aligned with the end", last_search_done, 1'b1);
+    step();
+    chk("directed no pulse at the end", ctl_search_start, 1'b0);
+    rd_expect(RFL_REG_SEARCH, 0, "ended, write ignored");
+
+    $display("search: soft reset ends a search without SEARCH_DONE");
+    wr(RFL_REG_SEARCH, 32'h1);
+    steps(10);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    wr(RFL_REG_CTRL, 32'h1);
+    wr_expect(RFL_REG_SEARCH, 32'h1, 0, "start during soft reset accepted");
+    step();
+    chk("directed no pulse during soft reset", ctl_search_start, 1'b0);
+    rd_expect(RFL_REG_SEARCH, 0, "no search during soft reset");
+    while (ctl_srst) step();
+    steps(400);
+    rd_expect(RFL_REG_SEARCH, 0, "idle after soft reset");
+    rd(RFL_REG_EVENTS, r);
+    chk("directed no done after soft reset", r[RFL_EV_SEARCH_DONE], 1'b0);
+
+    $display("search: settings");
+    rd_expect(RFL_REG_SEARCH_LEN, 61440, "SEARCH_LEN reset");
+    rd_expect(RFL_REG_SEARCH_THRESH, 32'h0010_1800, "SEARCH_THRESH reset");
+    rd_expect(RFL_REG_SEARCH_DET, 32'h4000, "SEARCH_DET reset");
+    chk("directed len output", ctl_search_len, 24'd61440);
+    chk("directed spacing output", ctl_search_spacing, 8'd16);
+    chk("directed thresh output", ctl_search_thresh, 16'h1800);
+    chk("directed det output", ctl_search_det, 16'h4000);
+    wr(RFL_REG_SEARCH_LEN, 32'hFFFF_FFFF);
+    wr(RFL_REG_SEARCH_THRESH, 32'hFFAB_CDEF);
+    wr(RFL_REG_SEARCH_DET, 32'hFFFF_1234);
+    rd_expect(RFL_REG_SEARCH_LEN, 32'h00FF_FFFF, "SEARCH_LEN width");
+    rd_expect(RFL_REG_SEARCH_THRESH, 32'h00AB_CDEF, "SEARCH_THRESH fields");
+    rd_expect(RFL_REG_SEARCH_DET, 32'h0000_1234, "SEARCH_DET width");
+    chk("directed len written", ctl_search_len, 24'hFF_FFFF);
+    chk("directed spacing written", ctl_search_spacing, 8'hAB);
+    chk("directed thresh written", ctl_search_thresh, 16'hCDEF);
+    chk("directed det written", ctl_search_det, 16'h1234);
+
+    $display("search: random starts, ends and soft resets");
+    search_min = 5;
+    search_max = 200;
+    repeat (200) begin
+      case ($urandom_range(5, 0))
+        0: wr_strb(RFL_REG_SEARCH, $urandom, 4'($urandom));
+        1: wr(RFL_REG_SEARCH, 32'h1);
+        2: rd(RFL_REG_SEARCH, r);
+        3: if ($urandom_range(7, 0) == 0) wr(RFL_REG_CTRL, 32'h1);
+        default: steps($urandom_range(100, 1));
+      endcase
+    end
+    if (model.n_searches < 10) tb_check::fail("too few searches started");
+  endtask
+
+  // SSB path and tracking settings and results
+  task automatic test_ssb_regs();
+    bit [31:0] r;
+    bit [15:0] offsets[4];
+    result_rate = 0;
+    step();
+    pss_peak_valid = 0;
+    pss_peak_time = 0;
+    pss_peak_nid2 = 0;
+    pss_peak_ffo = 0;
+    pss_peak_metric = 0;
+    ssb_res_detected = 0;
+    ssb_res_nid = 0;
+    ssb_res_index = 0;
+    ssb_res_half = 0;
+    ssb_res_hf_time = 0;
+    ssb_res_rsrp = 0;
+    ssb_res_sinr = 0;
+    ssb_meas_valid = 0;
+    ssb_meas_time = 0;
+    ssb_meas_rsrp = 0;
+    ssb_meas_sinr = 0;
+    ssb_meas_count = 0;
+    ssb_meas_skipped = 0;
+    $display("ssb_regs: reset values");
+    rd_expect(RFL_REG_SSB_CFG, 0, "SSB_CFG");
+    rd_expect(RFL_REG_SSB_SERV, 0, "SSB_SERV");
+    rd_expect(RFL_REG_SSB_SHARE, 0, "SSB_SHARE");
+    rd_expect(RFL_REG_TRK_CTRL, 32'h0084_8400, "TRK_CTRL");
+    rd_expect(RFL_REG_TRK_HOLD, 20, "TRK_HOLD");
+    rd_expect(RFL_REG_TRK_TLIMIT, 1024, "TRK_TLIMIT");
+    chk("directed kf_p reset", ctl_trk_kf_p, 4'd4);
+    chk("directed kf_i reset", ctl_trk_kf_i, 4'd8);
+    chk("directed kt_p reset", ctl_trk_kt_p, 4'd4);
+    chk("directed kt_i reset", ctl_trk_kt_i, 4'd8);
+    chk("directed enables reset", {ctl_trk_phase_en, ctl_trk_time_en, ctl_trk_freq_en}, 3'd0);
+    chk("directed hold reset", ctl_trk_hold, 16'd20);
+    chk("directed tlimit reset", ctl_trk_tlimit, 16'd1024);
+
+    $display("ssb_regs: settings reach their outputs");
+    wr(RFL_REG_SSB_CFG, 32'hFFFF_FFFF);
+    rd_expect(RFL_REG_SSB_CFG, 32'hFFFF_000F, "SSB_CFG fields");
+    wr(RFL_REG_SSB_CFG, 32'h8001_000B);
+    step();
+    chk("directed ssb mu", ctl_ssb_mu, 1'b1);
+    chk("directed ssb case", ctl_ssb_case, 2'd1);
+    chk("directed ssb l8", ctl_ssb_l8, 1'b1);
+    chk("directed ssb shift", ctl_ssb_shift, 16'h8001);
+    wr(RFL_REG_SSB_SERV, 32'hFFFF_FFFF);
+    rd_expect(RFL_REG_SSB_SERV, 32'h807F_03FF, "SSB_SERV fields");
+    wr(RFL_REG_SSB_SERV, 32'h8053_0155);
+    step();
+    chk("directed serv en", ctl_serv_en, 1'b1);
+    chk("directed serv nid", ctl_serv_nid, 10'h155);
+    chk("directed serv index", ctl_serv_index, 3'd3);
+    chk("directed serv hf", ctl_serv_hf, 1'b0);
+    chk("directed serv period", ctl_serv_period, 3'd5);
+    wr(RFL_REG_SSB_SHARE, 32'hFFFF_FFF6);
+    step();
+    rd_expect(RFL_REG_SSB_SHARE, 32'h6, "SSB_SHARE width");
+    chk("directed share", ctl_ssb_share, 4'd6);
+    for (int j = 0; j < 4; j++) begin
+      offsets[j] = 16'(-1000 + 700 * j);
+      wr(RFL_REG_NBR_BASE + 12'(8 * j), {j[0], 21'h1F_FFFF, 10'(100 + j)});
+      wr(RFL_REG_NBR_BASE + 12'(8 * j) + 12'h4, {16'hFFFF, offsets[j]});
+    end
+    step();
+    for (int j = 0; j < 4; j++) begin
+      rd_expect(RFL_REG_NBR_BASE + 12'(8 * j), {j[0], 21'd0, 10'(100 + j)},
+                $sformatf("NBR%0d_CELL", j));
+      rd_expect(RFL_REG_NBR_BASE + 12'(8 * j) + 12'h4, {16'd0, offsets[j]},
+                $sformatf("NBR%0d_OFFSET", j));
+      chk($sformatf("directed nbr %0d en", j), ctl_nbr_en[j], j[0]);
+      chk($sformatf("directed nbr %0d nid", j), ctl_nbr_nid[10*j+:10], 10'(100 + j));
+      chk($sformatf("directed nbr %0d offset", j), ctl_nbr_offset[16*j+:16], offsets[j]);
+    end
+    wr(RFL_REG_TRK_CTRL, 32'hFFFF_FFFF);
+    rd_expect(RFL_REG_TRK_CTRL, 32'h00FF_FF07, "TRK_CTRL fields");
+    wr(RFL_REG_TRK_CTRL, 32'h0037_A905);
+    step();
+    chk("directed freq en", ctl_trk_freq_en, 1'b1);
+    chk("directed time en", ctl_trk_time_en, 1'b0);
+    chk("directed phase en", ctl_trk_phase_en, 1'b1);
+    chk("directed kf_p", ctl_trk_kf_p, 4'h9);
+    chk("directed kf_i", ctl_trk_kf_i, 4'hA);
+    chk("directed kt_p", ctl_trk_kt_p, 4'h7);
+    chk("directed kt_i", ctl_trk_kt_i, 4'h3);
+    wr(RFL_REG_TRK_HOLD, 32'hABCD_0123);
+    wr(RFL_REG_TRK_TLIMIT, 32'hABCD_4567);
+    rd_expect(RFL_REG_TRK_HOLD, 32'h0123, "TRK_HOLD width");
+    rd_expect(RFL_REG_TRK_TLIMIT, 32'h4567, "TRK_TLIMIT width");
+    step();
+    chk("directed hold", ctl_trk_hold, 16'h0123);
+    chk("directed tlimit", ctl_trk_tlimit, 16'h4567);
+
+    $display("ssb_regs: a peak before and after detection");
+    pss_peak_valid = 4'b0100;
+    pss_peak_time[64+:32] = 32'h1111_2222;
+    pss_peak_nid2[4+:2] = 2'd2;
+    pss_peak_ffo[64+:32] = 32'hFFFF_0001;
+    pss_peak_metric[32+:16] = 16'hABCD;
+    ssb_res_detected = 4'b0000;
+    ssb_res_nid[20+:10] = 10'd677;
+    ssb_res_index[6+:3] = 3'd5;
+    ssb_res_half[2] = 1'b1;
+    ssb_res_hf_time[64+:32] = 32'h3333_4444;
+    ssb_res_rsrp[64+:32] = 32'h0001_2345;
+    ssb_res_sinr[32+:16] = 16'h0456;
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_TIME, 32'h1111_2222, "PEAK2_TIME");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_CELL, 32'h4000_0002, "PEAK2_CELL undetected");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_HF_TIME, 0, "PEAK2_HF_TIME undetected");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_FFO, 32'hFFFF_0001, "PEAK2_FFO");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_RSRP, 0, "PEAK2_RSRP undetected");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_SINR, 0, "PEAK2_SINR undetected");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_METRIC, 32'h0000_ABCD, "PEAK2_METRIC");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h20 + RFL_PEAK_CELL, 0, "PEAK1_CELL empty");
+    ssb_res_detected = 4'b0100;
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_CELL, 32'hC2A5_00D2, "PEAK2_CELL detected");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_HF_TIME, 32'h3333_4444, "PEAK2_HF_TIME");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_RSRP, 32'h0001_2345, "PEAK2_RSRP");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_SINR, 32'h0000_0456, "PEAK2_SINR");
+    wr_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_TIME, 32'h0, 1, "PEAK2_TIME read only");
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + 12'h1C, 0, "hole after PEAK2_METRIC");
+
+    $display("ssb_regs: measurement results");
+    ssb_meas_valid = 5'b01000;
+    ssb_meas_time[96+:32] = 32'h5555_6666;
+    ssb_meas_rsrp[96+:32] = 32'h0000_7777;
+    ssb_meas_sinr[48+:16] = 16'h0888;
+    ssb_meas_count[48+:16] = 16'hBEEF;
+    ssb_meas_skipped = 5'b01000;
+    rd_expect(RFL_REG_MEAS_BASE + 12'h30 + RFL_MEAS_TIME, 32'h5555_6666, "MEAS3_TIME");
+    rd_expect(RFL_REG_MEAS_BASE + 12'h30 + RFL_MEAS_RSRP, 32'h0000_7777, "MEAS3_RSRP");
+    rd_expect(RFL_REG_MEAS_BASE + 12'h30 + RFL_MEAS_SINR, 32'h0000_0888, "MEAS3_SINR");
+    rd_expect(RFL_REG_MEAS_BASE + 12'h30 + RFL_MEAS_STATUS, 32'h8001_BEEF, "MEAS3_STATUS");
+    ssb_meas_valid = 5'b00000;
+    rd_expect(RFL_REG_MEAS_BASE + 12'h30 + RFL_MEAS_STATUS, 32'h0001_BEEF, "MEAS3_STATUS skipped");
+    wr_expect(RFL_REG_MEAS_BASE + 12'h40 + RFL_MEAS_STATUS, 32'h0, 1, "MEAS4_STATUS read only");
+    rd_expect(RFL_REG_MEAS_BASE + 12'h50, 0, "hole after MEAS4");
+
+    $display("ssb_regs: tracking results");
+    trk_freq = 32'h8765_4321;
+    trk_drift = 32'hFFFF_FFF0;
+    trk_time = 32'h0000_0100;
+    trk_tdrift = 32'h0001_0000;
+    trk_hold = 1;
+    trk_lost = 0;
+    trk_unlock = 1;
+    trk_slips = 16'h0102;
+    rd_expect(RFL_REG_TRK_FREQ, 32'h8765_4321, "TRK_FREQ");
+    rd_expect(RFL_REG_TRK_DRIFT, 32'hFFFF_FFF0, "TRK_DRIFT");
+    rd_expect(RFL_REG_TRK_TIME, 32'h0000_0100, "TRK_TIME");
+    rd_expect(RFL_REG_TRK_TDRIFT, 32'h0001_0000, "TRK_TDRIFT");
+    rd_expect(RFL_REG_TRK_STATE, 32'h0102_000A, "TRK_STATE");
+    wr_expect(RFL_REG_TRK_STATE, 32'h0, 1, "TRK_STATE read only");
+    rd_expect(RFL_REG_TRK_TLIMIT + 12'h4, 0, "hole at 0x30C");
+
+    $display("ssb_regs: kept by the soft reset, cleared by the hardware reset");
+    wr(RFL_REG_CTRL, 32'h1);
+    while (ctl_srst) step();
+    rd_expect(RFL_REG_SSB_SERV, 32'h8053_0155, "SSB_SERV after soft reset");
+    rd_expect(RFL_REG_TRK_CTRL, 32'h0037_A905, "TRK_CTRL after soft reset");
+    hw_reset(2);
+    rd_expect(RFL_REG_SSB_SERV, 0, "SSB_SERV after reset");
+    rd_expect(RFL_REG_TRK_CTRL, 32'h0084_8400, "TRK_CTRL after reset");
+    rd_expect(RFL_REG_NBR_BASE + 12'h1C, 0, "NBR3_OFFSET after reset");
+
+    $display("ssb_regs: random results");
+    result_rate = 2;
+    repeat (300) begin
+      rd(12'h240 + 12'($urandom_range(31, 0) * 4), r);
+      rd(12'h400 + 12'($urandom_range(19, 0) * 4), r);
+      rd(12'h310 + 12'($urandom_range(4, 0) * 4), r);
+    end
+    result_rate = 8;
+  endtask
+
+  // The SSB path and tracking events
+  task automatic test_events();
+    bit [31:0] r;
+    $display("events: each new event sets its sticky bit alone");
+    wr(RFL_REG_IRQ_MASK, 0);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    for (int b = RFL_EV_SEARCH_DONE; b <= RFL_EV_TIMING_UNLOCK; b++) begin
+      strobe_at(cyc + 3, b);
+      steps(5);
+      rd_expect(RFL_REG_EVENTS, 32'(1) << b, $sformatf("event %0d set", b));
+      chk($sformatf("directed event %0d masked", b), irq, 1'b0);
+      wr(RFL_REG_IRQ_MASK, 32'(1) << b);
+      step();
+      chk($sformatf("directed event %0d irq", b), irq, 1'b1);
+      wr(RFL_REG_IRQ_MASK, 32'h3_FFFF & ~(32'(1) << b));
+      step();
+      chk($sformatf("directed event %0d other mask", b), irq, 1'b0);
+      wr(RFL_REG_IRQ_MASK, 32'h3_FFFF);
+      rd_expect(RFL_REG_EVENTS, 32'(1) << b, $sformatf("event %0d sticky", b));
+      wr(RFL_REG_EVENTS, 32'(1) << b);
+      step();
+      chk($sformatf("directed event %0d cleared irq", b), irq, 1'b0);
+      rd_expect(RFL_REG_EVENTS, 0, $sformatf("event %0d cleared", b));
+      wr(RFL_REG_IRQ_MASK, 0);
+    end
+
+    $display("events: event and clear in one cycle");
+    for (int b = RFL_EV_SEARCH_DONE; b <= RFL_EV_TIMING_UNLOCK; b++) begin
+      strobe_at(cyc + 2, b);
+      wr(RFL_REG_EVENTS, 32'(1) << b);
+      rd_expect(RFL_REG_EVENTS, 32'(1) << b, $sformatf("event %0d stays set", b));
+      wr(RFL_REG_EVENTS, 32'(1) << b);
+      rd_expect(RFL_REG_EVENTS, 0, $sformatf("event %0d cleared after", b));
+    end
+
+    $display("events: search done from a real search");
+    search_min = 30;
+    search_max = 30;
+    wr(RFL_REG_SEARCH, 1);
+    steps(40);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed search done", r, 32'(1) << RFL_EV_SEARCH_DONE);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+
+    $display("events: random strobes, masks and clears");
+    pulse_rate = 30;
+    repeat (400) begin
+      case ($urandom_range(4, 0))
+        0: wr(RFL_REG_IRQ_MASK, $urandom);
+        1: wr_strb(RFL_REG_EVENTS, $urandom, 4'($urandom));
+        2: rd(RFL_REG_EVENTS, r);
+        3: if ($urandom_range(3, 0) == 0) wr(RFL_REG_SEARCH, 1);
+        default: steps($urandom_range(40, 1));
+      endcase
+    end
+    pulse_rate = 0;
+  endtask
+
+  // Job end with the PBCH flag, in both orders
+  task automatic pbch_job(bit [7:0] tag, int kind, output bit ctx);
+    bit [9:0] f;
+    bit [4:0] s;
+    next_slot_pos(2, f, s);
+    stage_job(tag, f, s, kind, 1);
+    push_expect(0, "PBCH job");
+    while (!(ctl_slot_job && dut_desc(ctl_slot_ctx)[RFL_D_TAG_LSB+:8] == tag)) step();
+    ctx = ctl_slot_ctx;
+  endtask
+
+  task automatic test_pbch();
+    bit c;
+    bit [31:0] r;
+    start_clean(0, 106);
+    grid_go(10'd3, 5'd2);
+    pbch_auto = 0;
+    eq_auto = 0;
+    pd_layers = 0;
+    stage_pd(RFL_REG_PD_BASE, 106, 1);
+    stage_pd(RFL_REG_ATT_BASE, 106, 1);
+
+    $display("pbch: data output first, then the final PBCH packet");
+    pbch_job(8'h31, 2, c);
+    eq_at(cyc + 5, c, 0);
+    steps(20);
+    rd_expect(RFL_REG_STATUS, 0, "no status while the PBCH is out");
+    chk("directed context held", ctl_ctx_valid[c], 1'b1);
+    chk("directed nothing needed", ctl_slot_need, 14'd0);
+    pbch_at(cyc + 3, c, PBCH_FINAL);
+    steps(8);
+    chk("directed context freed", ctl_ctx_valid[c], 1'b0);
+    status_expect(8'h31, 0, "done after the PBCH");
+
+    $display("pbch: final PBCH packet first, then the data output");
+    pbch_job(8'h32, 2, c);
+    pbch_at(cyc + 5, c, PBCH_FINAL);
+    steps(20);
+    rd_expect(RFL_REG_STATUS, 0, "no status while the data is out");
+    chk("directed context held for data", ctl_ctx_valid[c], 1'b1);
+    eq_at(cyc + 3, c, 0);
+    steps(8);
+    status_expect(8'h32, 0, "done after the data");
+
+    $display("pbch: no PBCH output, before and after the data");
+    pbch_job(8'h33, 2, c);
+    eq_at(cyc + 5, c, 0);
+    pbch_at(cyc + 30, c, PBCH_NONE);
+    steps(25);
+    rd_expect(RFL_REG_STATUS, 0, "waits for the PBCH end");
+    steps(15);
+    status_expect(8'h33, 0, "done after PBCH none");
+    pbch_job(8'h34, 2, c);
+    pbch_at(cyc + 5, c, PBCH_NONE);
+    eq_at(cyc + 30, c, 1);
+    steps(25);
+    rd_expect(RFL_REG_STATUS, 0, "waits for the data");
+    steps(15);
+    status_expect(8'h34, 3, "aborted data after PBCH none");
+
+    $display("pbch: both ends in one cycle");
+    pbch_job(8'h35, 2, c);
+    eq_at(cyc + 6, c, 0);
+    pbch_at(cyc + 6, c, PBCH_FINAL);
+    steps(12);
+    status_expect(8'h35, 0, "both in one cycle");
+
+    $display("pbch: PDCCH finals and other contexts do not count");
+    pbch_job(8'h36, 2, c);
+    eq_at(cyc + 4, c, 0);
+    pbch_at(cyc + 10, c, PDCCH0_FINAL);
+    pbch_at(cyc + 12, c, PDCCH1_FINAL);
+    pbch_at(cyc + 14, !c, PBCH_FINAL);
+    pbch_at(cyc + 16, !c, PBCH_NONE);
+    steps(30);
+    rd_expect(RFL_REG_STATUS, 0, "still waiting");
+    pbch_at(cyc + 2, c, PBCH_FINAL);
+    steps(8);
+    status_expect(8'h36, 0, "done after its own PBCH");
+
+    $display("pbch: job without PDSCH");
+    pbch_job(8'h37, 0, c);
+    align_slot_start(3);
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "boundary passed, PBCH out");
+    chk("directed no-PDSCH context held", ctl_ctx_valid[c], 1'b1);
+    pbch_at(cyc + 2, c, PBCH_FINAL);
+    steps(8);
+    status_expect(8'h37, 0, "no-PDSCH job done after PBCH");
+    pbch_job(8'h38, 0, c);
+    pbch_at(cyc + 3, c, PBCH_NONE);
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "PBCH done, waits for the boundary");
+    align_slot_start(1);
+    steps(8);
+    status_expect(8'h38, 0, "no-PDSCH job done at the boundary");
+
+    $display("pbch: attach missed while the PBCH is out");
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    pbch_job(8'h39, 1, c);
+    align_sym_end(4, 1);
+    steps(4);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed attach missed event at the deadline", r[RFL_EV_ATTACH_MISSED], 1'b1);
+    chk("directed expired context held", ctl_ctx_valid[c], 1'b1);
+    chk("directed expired need", ctl_slot_need, 14'd0);
+    wr_expect(RFL_REG_ATTACH, 32'h39, 1, "attach after the deadline");
+    rd_expect(RFL_REG_STATUS, 0, "no status while the PBCH is out");
+    pbch_at(cyc + 2, c, PBCH_NONE);
+    steps(8);
+    status_expect(8'h39, 4, "attach missed after PBCH");
+
+    $display("pbch: aborted pending job waits for its PBCH");
+    pbch_job(8'h3A, 1, c);
+    drop_sched_cycle.push_back(cyc + 2);
+    drop_sched_ctx.push_back(c);
+    steps(10);
+    chk("directed abort flag held", ctl_ctx_abort[c], 1'b1);
+    rd_expect(RFL_REG_STATUS, 0, "aborted, PBCH out");
+    pbch_at(cyc + 2, c, PBCH_FINAL);
+    steps(8);
+    status_expect(8'h3A, 3, "aborted after PBCH");
+
+    $display("pbch: soft reset while the PBCH is out");
+    pbch_job(8'h3B, 2, c);
+    eq_at(cyc + 3, c, 0);
+    steps(10);
+    wr(RFL_REG_CTRL, 32'h1);
+    while (ctl_srst) step();
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "no status after the soft reset");
+    chk("directed contexts free", ctl_ctx_valid, 2'b00);
+
+    $display("pbch: random orders");
+    grid_go(10'd50, 5'd0);
+    pbch_auto = 1;
+    eq_auto = 1;
+    pd_layers = -1;
+    job_pbch_pct = 70;
+    pulse_rate = 200;
+    repeat (60) begin
+      bit [9:0] f;
+      bit [4:0] s;
+      next_slot_pos($urandom_range(3, 1), f, s);
+      stage_job(8'($urandom), f, s, $urandom_range(2, 0));
+      wr(RFL_REG_JOB_PUSH, 0);
+      if ($urandom_range(3, 0) == 0) begin
+        steps($urandom_range(6 * sym_len, 1));
+        if (ctl_slot_job && ctl_slot_need == 14'h3FFF) begin
+          wr(RFL_REG_ATTACH, {24'd0, dut_desc(ctl_slot_ctx)[7:0]});
+        end
+      end
+      steps($urandom_range(14 * sym_len, 10));
+      status_drain();
+    end
+    pulse_rate = 0;
+    job_pbch_pct = 0;
+    steps(2000);
+    if (model.n_pbch_wait == 0 || model.n_pbch_first == 0) begin
+      tb_check::fail("PBCH run did not reach both orders");
+    end
+  endtask
+
+  // Descriptor checks with two layers
+  task automatic test_two_layers();
+    bit [9:0] f;
+    bit [4:0] s;
+    bit [31:0] dmrs;
+    bit [RFL_D_W-1:0] d;
+    int faults[$] = '{PD_PORT1_MAX, PD_PORT1_GROUP, PD_PORT1_SAME, PD_PORT0_MAX, PD_PORT0_GROUP,
+                      PD_CDM_ZERO, PD_CDM3_TYPE1, PD_PRG, PD_RBG_LOW, PD_RBG_HIGH, PD_ALLOC_EMPTY,
+                      PD_ALLOC_ABOVE, PD_PDSYM_EMPTY, PD_DMSYM_EMPTY, PD_DMSYM_OUTSIDE};
+    start_clean(0, 100);
+    sym_len = 400;
+    grid_go(10'd60, 5'd0);
+    pd_layers = 1;
+
+    $display("two_layers: valid two-layer parts are queued and started");
+    repeat (6) begin
+      stage_pd(RFL_REG_PD_BASE, 100, 1);
+      rd(RFL_REG_PD_BASE + RFL_PD_DMRS, dmrs);
+      chk("directed two layers staged", dmrs[RFL_PDD_LAYERS], 1'b1);
+      next_slot_pos(2, f, s);
+      stage_job(8'hA0, f, s, 2);
+      push_expect(0, "valid two layers");
+      while (!ctl_slot_job) step();
+      d = dut_desc(ctl_slot_ctx);
+      chk("directed context layers", d[RFL_D_LAYERS_BIT], 1'b1);
+      chk("directed context port 0", d[RFL_D_PORT0_LSB+:3], dmrs[RFL_PDD_PORT0_LSB+:3]);
+      chk("directed context port 1", d[RFL_D_PORT1_LSB+:3], dmrs[RFL_PDD_PORT1_LSB+:3]);
+      steps(14 * sym_len);
+      status_drain();
+    end
+
+    $display("two_layers: each invalid case refused at push");
+    repeat (3) begin
+      foreach (faults[i]) begin
+        stage_pd_fault(RFL_REG_PD_BASE, 100, faults[i]);
+        next_slot_pos(4, f, s);
+        stage_job(8'hB0 + 8'(i), f, s, 2);
+        push_expect(1, $sformatf("two-layer fault %0d at push", faults[i]));
+      end
+    end
+    rd(RFL_REG_STATE, dmrs);
+    chk("directed nothing queued", dmrs[4:2], 3'd0);
+
+    $display("two_layers: each invalid case refused at attach");
+    repeat (2) begin
+      next_slot_pos(2, f, s);
+      stage_job(8'hC5, f, s, 1);
+      push_expect(0, "pending job");
+      while (!(ctl_slot_job && ctl_slot_need == 14'h3FFF)) step();
+      foreach (faults[i]) begin
+        stage_pd_fault(RFL_REG_ATT_BASE, 100, faults[i]);
+        wr_expect(RFL_REG_ATTACH, 32'hC5, 1, $sformatf("two-layer fault %0d at attach", faults[i]));
+      end
+      stage_pd(RFL_REG_ATT_BASE, 100, 1);
+      rd(RFL_REG_ATT_BASE + RFL_PD_DMRS, dmrs);
+      chk("directed in time for the attach", g_sym < 4, 1'b1);
+      wr_expect(RFL_REG_ATTACH, 32'hC5, 0, "valid two-layer attach");
+      steps(2);
+      d = dut_desc(ctl_slot_ctx);
+      chk("directed attached layers", d[RFL_D_LAYERS_BIT], 1'b1);
+      chk("directed attached port 1", d[RFL_D_PORT1_LSB+:3], dmrs[RFL_PDD_PORT1_LSB+:3]);
+      steps(14 * sym_len);
+      status_drain();
+    end
+    pd_layers = -1;
+    sym_len = 20;
   endtask
