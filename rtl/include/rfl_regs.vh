@@ -21,7 +21,6 @@ localparam [11:0] RFL_REG_INPUT_DROPS = 12'h020;
 localparam [11:0] RFL_REG_CARRIER = 12'h040;
 localparam [11:0] RFL_REG_WINDOW = 12'h044;
 localparam [11:0] RFL_REG_CARRIER_PHASE = 12'h048;
-localparam [11:0] RFL_REG_NOISE_BIAS = 12'h048;
 
 // Grid placement and slips
 localparam [11:0] RFL_REG_GRID_TIME = 12'h050;
@@ -32,7 +31,6 @@ localparam [11:0] RFL_REG_SLIP = 12'h058;
 localparam [11:0] RFL_REG_CARRIER_ACT = 12'h060;
 localparam [11:0] RFL_REG_WINDOW_ACT = 12'h064;
 localparam [11:0] RFL_REG_CARRIER_PHASE_ACT = 12'h068;
-localparam [11:0] RFL_REG_NOISE_BIAS_ACT = 12'h068;
 
 // Ingress, applied at once
 localparam [11:0] RFL_REG_ING_CTRL = 12'h080;
