@@ -22,7 +22,7 @@
 /* Programmed bank */
 #define RFL_REG_CARRIER              0x040u
 #define RFL_REG_WINDOW               0x044u
-#define RFL_REG_NOISE_BIAS           0x048u
+#define RFL_REG_CARRIER_PHASE        0x048u
 
 /* Grid placement and slips */
 #define RFL_REG_GRID_TIME            0x050u
@@ -32,7 +32,7 @@
 /* Active bank, read only */
 #define RFL_REG_CARRIER_ACT          0x060u
 #define RFL_REG_WINDOW_ACT           0x064u
-#define RFL_REG_NOISE_BIAS_ACT       0x068u
+#define RFL_REG_CARRIER_PHASE_ACT    0x068u
 
 /* Ingress, applied at once */
 #define RFL_REG_ING_CTRL             0x080u
@@ -76,6 +76,55 @@
 #define RFL_PD_RM1                   0x024u
 #define RFL_PD_WORDS                 10
 
+/* Noise bias per coefficient set */
+#define RFL_REG_NBIAS_BASE           0x1C0u
+#define RFL_NBIAS_RESET              0x00001000u
+
+/* SSB path configuration */
+#define RFL_REG_SSB_CFG              0x200u
+#define RFL_REG_SEARCH               0x204u
+#define RFL_REG_SEARCH_LEN           0x208u
+#define RFL_REG_SEARCH_THRESH        0x20Cu
+#define RFL_REG_SEARCH_DET           0x210u
+#define RFL_REG_SSB_SERV             0x214u
+#define RFL_REG_SSB_SHARE            0x218u
+#define RFL_REG_NBR_BASE             0x220u
+#define RFL_NBR_STRIDE               0x008u
+#define RFL_NBR_CELL                 0x000u
+#define RFL_NBR_OFFSET               0x004u
+#define RFL_NNBR                     4
+
+/* Search results, one block per peak */
+#define RFL_REG_PEAK_BASE            0x240u
+#define RFL_PEAK_STRIDE              0x020u
+#define RFL_PEAK_TIME                0x000u
+#define RFL_PEAK_CELL                0x004u
+#define RFL_PEAK_HF_TIME             0x008u
+#define RFL_PEAK_FFO                 0x00Cu
+#define RFL_PEAK_RSRP                0x010u
+#define RFL_PEAK_SINR                0x014u
+#define RFL_PEAK_METRIC              0x018u
+#define RFL_NPEAK                    4
+
+/* Tracking */
+#define RFL_REG_TRK_CTRL             0x300u
+#define RFL_REG_TRK_HOLD             0x304u
+#define RFL_REG_TRK_TLIMIT           0x308u
+#define RFL_REG_TRK_FREQ             0x310u
+#define RFL_REG_TRK_DRIFT            0x314u
+#define RFL_REG_TRK_TIME             0x318u
+#define RFL_REG_TRK_TDRIFT           0x31Cu
+#define RFL_REG_TRK_STATE            0x320u
+
+/* Connected-mode results, cell 0 serving, 1 to 4 neighbours */
+#define RFL_REG_MEAS_BASE            0x400u
+#define RFL_MEAS_STRIDE              0x010u
+#define RFL_MEAS_TIME                0x000u
+#define RFL_MEAS_RSRP                0x004u
+#define RFL_MEAS_SINR                0x008u
+#define RFL_MEAS_STATUS              0x00Cu
+#define RFL_NMEAS                    5
+
 /* CTRL bits */
 #define RFL_CTRL_SOFT_RESET          0
 #define RFL_CTRL_COMMIT              1
@@ -102,7 +151,13 @@
 #define RFL_EV_STATUS_LOST           9
 #define RFL_EV_POWER_READY           10
 #define RFL_EV_GRID_STARTED          11
-#define RFL_EV_N                     12
+#define RFL_EV_SEARCH_DONE           12
+#define RFL_EV_SSB_MEAS              13
+#define RFL_EV_SSB_SKIPPED           14
+#define RFL_EV_PBCH_DROP             15
+#define RFL_EV_TRACK_LOST            16
+#define RFL_EV_TIMING_UNLOCK         17
+#define RFL_EV_N                     18
 
 /* CARRIER fields */
 #define RFL_CARRIER_MU               0
@@ -162,6 +217,58 @@
 #define RFL_STATUS_TAG_LSB           0
 #define RFL_STATUS_CODE_LSB          8
 #define RFL_STATUS_VALID             31
+
+/* SSB_CFG fields */
+#define RFL_SSBC_MU                  0
+#define RFL_SSBC_CASE_LSB            1
+#define RFL_SSBC_L8                  3
+#define RFL_SSBC_SHIFT_LSB           16
+
+/* SEARCH bits and threshold fields */
+#define RFL_SEARCH_START             0
+#define RFL_SRT_THRESH_LSB           0
+#define RFL_SRT_SPACING_LSB          16
+#define RFL_SEARCH_LEN_RESET         61440u
+#define RFL_SEARCH_THRESH_RESET      0x00101800u
+#define RFL_SEARCH_DET_RESET         0x00004000u
+
+/* SSB_SERV and NBRn_CELL fields */
+#define RFL_SERV_NID_LSB             0
+#define RFL_SERV_INDEX_LSB           16
+#define RFL_SERV_HF                  19
+#define RFL_SERV_PERIOD_LSB          20
+#define RFL_SERV_EN                  31
+#define RFL_NBR_NID_LSB              0
+#define RFL_NBR_EN                   31
+
+/* PEAKn_CELL fields */
+#define RFL_PKC_NID2_LSB             0
+#define RFL_PKC_INDEX_LSB            4
+#define RFL_PKC_HALF                 7
+#define RFL_PKC_NID_LSB              16
+#define RFL_PKC_VALID                30
+#define RFL_PKC_DETECTED             31
+
+/* MEASc_STATUS fields */
+#define RFL_MST_COUNT_LSB            0
+#define RFL_MST_SKIPPED              16
+#define RFL_MST_VALID                31
+
+/* TRK_CTRL fields and TRK_STATE bits */
+#define RFL_TRC_FREQ_EN              0
+#define RFL_TRC_TIME_EN              1
+#define RFL_TRC_PHASE_EN             2
+#define RFL_TRC_KF_P_LSB             8
+#define RFL_TRC_KF_I_LSB             12
+#define RFL_TRC_KT_P_LSB             16
+#define RFL_TRC_KT_I_LSB             20
+#define RFL_TRK_CTRL_RESET           0x00848400u
+#define RFL_TRK_HOLD_RESET           20u
+#define RFL_TRK_TLIMIT_RESET         1024u
+#define RFL_TRS_HOLD                 1
+#define RFL_TRS_LOST                 2
+#define RFL_TRS_UNLOCK               3
+#define RFL_TRS_SLIPS_LSB            16
 
 /* STATUS code values */
 #define RFL_STAT_DONE                0
