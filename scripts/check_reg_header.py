@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check the C register header against the Verilog register include."""
+"""Check the C register header against the Verilog register include and the
+register tables of the interface specification."""
 
 import pathlib
 import re
@@ -12,6 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 REGS_VH = ROOT / "rtl" / "include" / "rfl_regs.vh"
 DEFS_VH = ROOT / "rtl" / "include" / "rfl_defs.vh"
 HEADER = ROOT / "sw" / "rfl_regs.h"
+SPEC = ROOT / "doc" / "interface.rst"
 
 VH_PARAM = re.compile(
     r"^localparam\s+(?:integer|\[(\d+):0\])\s+(\w+)\s*=\s*"
@@ -20,6 +22,50 @@ VH_PARAM = re.compile(
 H_DEFINE = re.compile(r"^#define\s+(\w+)\s+\(?\s*(0[xX][0-9A-Fa-f]+|\d+)[uU]?\s*\)?\s*$")
 H_COMMENT = re.compile(r"^/\*.*\*/$")
 GUARD = "RFL_REGS_H"
+
+# Header prefix of the field defines of each register, by register name with
+# its index written as n
+FIELD_PREFIX = {
+    "CTRL": "RFL_CTRL_",
+    "STATE": "RFL_STATE_",
+    "CARRIER": "RFL_CARRIER_",
+    "SLIP": "RFL_SLIP_",
+    "ING_CTRL": "RFL_ING_",
+    "JOB_FLAGS": "RFL_JF_",
+    "JOB_SSB": "RFL_RECT_",
+    "JOB_CORESETn": "RFL_RECT_",
+    "PD_RMn": "RFL_RECT_",
+    "PD_DMRS": "RFL_PDD_",
+    "SSB_CFG": "RFL_SSBC_",
+    "SEARCH": "RFL_SEARCH_",
+    "SEARCH_THRESH": "RFL_SRT_",
+    "SSB_SERV": "RFL_SERV_",
+    "NBRn_CELL": "RFL_NBR_",
+    "PEAKn_CELL": "RFL_PKC_",
+    "MEASc_STATUS": "RFL_MST_",
+    "TRK_CTRL": "RFL_TRC_",
+    "TRK_STATE": "RFL_TRS_",
+}
+
+# Fields without a define of their own: the only field of a register, from
+# bit 0, and the I and Q halves of a DC estimate
+FIELD_ALONE = {
+    ("WINDOW", "W"),
+    ("DC_ESTn", "I"),
+    ("DC_ESTn", "Q"),
+    ("PD_NID", "N_ID"),
+    ("SEARCH_DET", "DET_THRESH"),
+    ("SSB_SHARE", "SHARE"),
+}
+
+# Field names that the header writes without underscores
+FIELD_ALIAS = {"N_ID": "NID", "N_ID2": "NID2"}
+
+# Reset values the specification gives in words, not checked here
+RESET_PROSE = {"TRK_CTRL"}
+
+# Register groups laid out as an array of blocks
+GROUPS = ("PEAK", "MEAS", "NBR")
 
 
 def fail(message):
@@ -103,6 +149,207 @@ def parse_header():
     return defines
 
 
+def parse_spec_tables():
+    """Rows (offset, name, access, function) of every register table."""
+    rows = []
+    tables = 0
+    lines = read_lines(SPEC)
+    index = 0
+    while index < len(lines):
+        if not lines[index].strip().startswith(".. list-table::"):
+            index += 1
+            continue
+        index += 1
+        cells = []
+        table = []
+        while index < len(lines) and (not lines[index].strip() or lines[index].startswith(" ")):
+            text = lines[index].strip()
+            if text.startswith("* - "):
+                if cells:
+                    table.append(cells)
+                cells = [text[4:].strip()]
+            elif text.startswith("- ") and cells:
+                cells.append(text[2:].strip())
+            elif text == "-" and cells:
+                cells.append("")
+            elif text and cells:
+                cells[-1] = f"{cells[-1]} {text}"
+            index += 1
+        if cells:
+            table.append(cells)
+        if table and table[0] == ["Offset", "Name", "Access", "Function"]:
+            tables += 1
+            for row in table[1:]:
+                if len(row) != 4:
+                    fail(f"{SPEC.name}: register row not understood: {row}")
+                rows.append(row)
+    if tables == 0:
+        fail(f"no register table found in {SPEC.name}")
+    return rows
+
+
+def expand_names(text):
+    """NAME, NAME or NAME0 to NAME3 as a list; ends only when they differ in stem."""
+    if " to " in text:
+        first, last = [part.strip() for part in text.split(" to ")]
+        first_parts = re.split(r"(\d+)", first)
+        last_parts = re.split(r"(\d+)", last)
+        differ = [i for i, (a, b) in enumerate(zip(first_parts, last_parts)) if a != b]
+        if len(first_parts) == len(last_parts) and len(differ) == 1 and differ[0] % 2 == 1:
+            position = differ[0]
+            names = []
+            for number in range(int(first_parts[position]), int(last_parts[position]) + 1):
+                parts = list(first_parts)
+                parts[position] = str(number)
+                names.append("".join(parts))
+            return names, True
+        return [first, last], False
+    return [part.strip() for part in text.split(",")], True
+
+
+def expand_offsets(text, count, complete):
+    if " to " in text:
+        first, last = [int(part, 16) for part in text.split(" to ")]
+        if not complete:
+            return [first, last]
+        if count < 2:
+            fail(f"{SPEC.name}: offset range {text} for one name")
+        step = (last - first) // (count - 1)
+        return [first + step * number for number in range(count)]
+    return [int(part.strip(), 16) for part in text.split(",")]
+
+
+def register_key(name):
+    return re.sub(r"(?<=[A-Z_])\d+(?=_|$)", "n", name)
+
+
+def resolve(name, index, defines):
+    """Header address of a register name, index for a block array."""
+    direct = f"RFL_REG_{name}"
+    if direct in defines:
+        return defines[direct]
+    match = re.match(r"^(PEAK|MEAS|NBR)(\d+|[a-z])_(\w+)$", name)
+    if match:
+        group, number, field = match.groups()
+        if number.isdigit():
+            index = int(number)
+        names = (f"RFL_REG_{group}_BASE", f"RFL_{group}_STRIDE", f"RFL_{group}_{field}")
+        if all(item in defines for item in names):
+            return defines[names[0]] + index * defines[names[1]] + defines[names[2]]
+    match = re.match(r"^NBIAS(\d+)$", name)
+    if match and "RFL_REG_NBIAS_BASE" in defines:
+        return defines["RFL_REG_NBIAS_BASE"] + 4 * int(match.group(1))
+    match = re.match(r"^(PD|ATT)_(\w+)$", name)
+    if match:
+        base = f"RFL_REG_{match.group(1)}_BASE"
+        field = f"RFL_PD_{match.group(2)}"
+        if base in defines and field in defines:
+            return defines[base] + defines[field]
+    return None
+
+
+FIELD_TOKEN = re.compile(r"(?:^|(?<=[\s,(]))([A-Z][A-Z0-9_]*) \((?:bit )?(\d+)(?::(\d+))?")
+
+
+def check_fields(key, function, defines, errors):
+    fields = FIELD_TOKEN.findall(function)
+    checked = 0
+    for field, high, low in fields:
+        if (key, field) in FIELD_ALONE:
+            continue
+        prefix = FIELD_PREFIX.get(key)
+        if prefix is None:
+            errors.append(f"{key}: field {field} has no header prefix in this script")
+            continue
+        header_field = FIELD_ALIAS.get(field, field)
+        lsb = int(low) if low else int(high)
+        single = f"{prefix}{header_field}"
+        ranged = f"{prefix}{header_field}_LSB"
+        name = ranged if low else single
+        if name not in defines:
+            errors.append(f"{key}: field {field} at bit {lsb} has no define {name}")
+        elif defines[name] != lsb:
+            errors.append(f"{key}: {name} is {defines[name]}, the specification gives {lsb}")
+        checked += 1
+    return checked
+
+
+def check_reset(key, function, field_lsbs, defines, errors):
+    define = {"NBIASn": "RFL_NBIAS_RESET"}.get(key, f"RFL_{key}_RESET")
+    if define not in defines:
+        return 0
+    if key in RESET_PROSE:
+        print(f"check_reg_header: {key} reset value is given in words, not checked")
+        return 0
+    match = re.search(r"Reset value (0x[0-9A-Fa-f]+|\d+)", function)
+    if match:
+        value = int(match.group(1), 0)
+    else:
+        match = re.search(r"Reset value: ([^.]*)", function)
+        if not match:
+            errors.append(f"{key}: reset value of {define} not found in the specification")
+            return 0
+        value = 0
+        for item in match.group(1).split(","):
+            parts = item.split()
+            if len(parts) != 2 or parts[0] not in field_lsbs:
+                errors.append(f"{key}: reset value item '{item.strip()}' not understood")
+                return 0
+            value |= int(parts[1], 0) << field_lsbs[parts[0]]
+    if defines[define] != value:
+        errors.append(f"{define} is {defines[define]:#x}, the specification gives {value:#x}")
+    return 1
+
+
+def check_spec(defines):
+    errors = []
+    registers = 0
+    fields = 0
+    resets = 0
+    for offset_text, name_text, access, function in parse_spec_tables():
+        if not re.match(r"^[A-Z]", name_text):
+            print(f"check_reg_header: row '{name_text}' at {offset_text} refers to another table")
+            continue
+        array = re.match(r"^(0x[0-9A-Fa-f]+) \+ (0x[0-9A-Fa-f]+) ([a-z])$", offset_text)
+        if array:
+            base, stride, letter = int(array.group(1), 16), int(array.group(2), 16), array.group(3)
+            group = re.match(r"^([A-Z]+)" + letter + r"_", name_text)
+            if not group or group.group(1) not in GROUPS:
+                errors.append(f"{name_text}: array row not understood")
+                continue
+            stride_define = f"RFL_{group.group(1)}_STRIDE"
+            if defines.get(stride_define) != stride:
+                errors.append(f"{name_text}: stride {stride:#x} differs from {stride_define}")
+            entries = [(name_text, base, 0)]
+        else:
+            names, complete = expand_names(name_text)
+            offsets = expand_offsets(offset_text, len(names), complete)
+            if len(offsets) != len(names):
+                errors.append(f"{name_text}: {len(names)} names for {len(offsets)} offsets")
+                continue
+            entries = [(name, offset, 0) for name, offset in zip(names, offsets)]
+        for name, offset, index in entries:
+            address = resolve(name, index, defines)
+            if address is None:
+                errors.append(f"{name}: no header define gives its address")
+            elif address != offset:
+                errors.append(f"{name}: header address {address:#x}, specification {offset:#x}")
+            registers += 1
+        key = register_key(entries[0][0])
+        field_lsbs = {
+            field: int(low) if low else int(high)
+            for field, high, low in FIELD_TOKEN.findall(function)
+        }
+        fields += check_fields(key, function, defines, errors)
+        resets += check_reset(key, function, field_lsbs, defines, errors)
+    if errors:
+        for error in errors:
+            print(f"check_reg_header: {error}")
+        fail(f"{len(errors)} differences from {SPEC.name}")
+    print(f"check_reg_header: {registers} register addresses, {fields} field positions and "
+          f"{resets} reset values agree with {SPEC.name}")
+
+
 def compile_header():
     compiler = shutil.which("cc") or shutil.which("gcc")
     if compiler is None:
@@ -145,6 +392,8 @@ def main():
             print(f"check_reg_header: {error}")
         fail(f"{len(errors)} mismatches")
 
+    print(f"check_reg_header: reading {SPEC.relative_to(ROOT)}")
+    check_spec(found)
     compile_header()
     print(f"check_reg_header: PASS, {len(expected)} values agree and the header compiles")
 
