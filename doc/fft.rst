@@ -57,41 +57,56 @@ Ports
 Symbol flow
 -----------
 
-A window sample is written into its memory pair two cycles after it arrives,
-at address ``sym_win_idx``. The pair for a new window is chosen on its first
-sample: a free pair if there is one, otherwise the pair of the older symbol in
-flight. Samples may arrive as often as every eight cycles.
+A window sample is written into its memories two cycles after it arrives, at
+address ``sym_win_idx``. Samples may arrive as often as every eight cycles.
+
+The memories for a new window are chosen on its first sample. Normally a
+window takes two free memories, one per antenna, the lowest-numbered first. A
+1024-point window is instead packed into one free memory, antenna 0 in its
+lower half and antenna 1 in its upper half (address ``1024 + idx``, written
+one cycle later), while a 2048-point symbol is still in flight or when only one
+memory is free. A memory is free once its antenna has been read out, so the
+memory of antenna 0 is free again while antenna 1 is still being transformed.
 
 Three cycles after the last sample the transform of antenna 0 starts, followed
 by antenna 1. When antenna 0 is done, the unit raises ``fft_slot_req`` for the
 symbol. Once the slot is taken, antenna 0 is read out while antenna 1 is being
 transformed, and antenna 1 follows as soon as both its transform and the
-antenna-0 readout have finished. The writes carry subcarrier ``k`` from 0 to
-``K-1`` with ``K = 12*NRB``, antenna 0 first, one per cycle. Subcarrier ``k`` is
-FFT bin ``(k - K/2) mod N``, so ``k = K/2`` is the DC bin. NRB is taken from
-the context descriptor at the window's first sample. ``fft_sym_done`` pulses
-one cycle after the last write.
+antenna-0 readout have finished. Antenna 0 of a packed symbol is read out only
+after the transform of antenna 1, because both share one memory. The writes
+carry subcarrier ``k`` from 0 to ``K-1`` with ``K = 12*NRB``, antenna 0 first,
+one per cycle. Subcarrier ``k`` is FFT bin ``(k - K/2) mod N``, so ``k = K/2``
+is the DC bin. NRB is taken from the context descriptor at the window's first
+sample. ``fft_sym_done`` pulses one cycle after the last write.
 
-Symbols are handled in window order. A slot is requested for the oldest
-symbol that has none, and the readout serves the oldest symbol with a slot.
-``fft_slot_req`` stays high, with ``fft_slot_ctx`` and ``fft_slot_sym`` stable,
-until the slot is taken or the symbol is dropped or discarded, and it is low
-for at least one cycle after each slot taken. The request does not depend on
-``buf_slot_ready``.
+Symbols are handled in window order. Transforms serve the oldest symbol that
+has one left, a slot is requested for the oldest symbol that has none, and the
+readout serves the oldest symbol. ``fft_slot_req`` stays high, with
+``fft_slot_ctx`` and ``fft_slot_sym`` stable, until the slot is taken or the
+symbol is dropped or discarded, and it is low for at least one cycle after each
+slot taken. The request does not depend on ``buf_slot_ready``.
 
 Holding, drops and discards
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When no slot is offered, the symbol is held in its memories and the next
-symbol is transformed meanwhile. A held symbol is dropped when the first
-sample of a window arrives that needs its memory pair. Then ``fft_drop`` pulses
-two cycles after that sample with the symbol's context, and the pair collects
-the new window. If the older symbol has already taken its slot and is still
-being written at that moment, it keeps its memories and the new window is
-dropped instead, with ``fft_drop`` naming the new window's context. This
-happens only when a slot is taken within about ``2*K`` cycles of the deadline,
-or at a change of numerology (see below). Control aborts the job named by
-``fft_drop``.
+When no slot is offered, the symbol is held in its memories and later symbols
+are transformed meanwhile. When a window starts and too few memories are free,
+the oldest symbol in flight is dropped if it has no slot yet, and the window
+takes its memories. Then ``fft_drop`` pulses two cycles after the window's
+first sample with the dropped symbol's context. If the oldest symbol has
+already taken its slot and is still being written, it keeps its memories and
+the new window is dropped instead, with ``fft_drop`` naming the new window's
+context. The new window is also dropped when it needs two memories and the
+oldest symbol is packed into one. A memory released in the cycle of the first
+sample (by a discard, the end of a readout or a symbol's last write) counts as
+free. Control aborts the job named by ``fft_drop``.
+
+In a steady stream, the symbol before last must take its slot about
+``T - 2K`` cycles after its last sample at the latest (``T`` the symbol
+period), about 21,000 cycles after its slot request at 15 kHz and 11,000 at
+30 kHz. At 30 kHz a window that finds the memory of antenna 0 read out but
+antenna 1 still being written is packed into that memory instead of being
+dropped.
 
 A symbol is discarded silently, without a slot request or a drop, when its
 context is aborted (``ctl_ctx_abort``) or stale (the descriptor's slot field no
@@ -105,11 +120,16 @@ Change of numerology
 ~~~~~~~~~~~~~~~~~~~~
 
 A 2048-point symbol takes about 24,000 cycles from its last sample to its last
-write, but after a change to 30 kHz the window after next starts about 17,800
-cycles after that last sample. So when the last 15 kHz symbol and the first
-two 30 kHz symbols are all needed, the second 30 kHz window is dropped and
-its job aborted. The change in the other direction loses nothing. The unit
-test keeps this case as a known issue (``change_s5``).
+write, but after a change to 30 kHz the second 30 kHz window starts about
+17,800 cycles after that last sample. The first 30 kHz windows are therefore
+packed, one memory each, while the last 15 kHz symbol keeps its two memories
+for as long as it is held, and the first unpacked 30 kHz window follows once
+it is gone. A packed symbol takes about 11,600 cycles from its last sample to
+its last write instead of 11,004. In the other direction the first 2048-point
+window finds the memories of the 30 kHz symbol before last free. A change in
+either direction loses no symbol, also while every symbol waits for its slot
+for up to two thirds of what a steady stream tolerates (tests ``change`` and
+``change_hold``).
 
 Memories and bank schedule
 --------------------------
@@ -128,6 +148,10 @@ and two writebacks of every cycle fall in four different banks. Each stage
 ends with a bubble of 7 cycles, which also lets the last writes of a stage
 land before the next stage reads. An N-point transform therefore takes
 ``log2(N) * (N/2 + 7)`` cycles, 11,341 for 2048 points and 5,190 for 1024.
+
+The upper half of a memory (address bit 10, an even bit) maps every address
+to the bank of its lower-half twin with both bank bits inverted, so a 1024-point
+transform in the upper half keeps the same conflict-free sequence.
 
 Collection, transform and readout never share a memory.
 
@@ -223,13 +247,19 @@ Area
      - 6,144 bits
      - 6,144 bits
 
-Transform sequencer
--------------------
+Transform sequencer and records
+-------------------------------
 
-The transform sequencer (``rfl_fft_seq``) takes a request naming a memory,
-``log2 N`` and the input peak, runs the stages and returns the exponent. The
-symbol records in ``rfl_fft`` are its only source of requests today. A
-request can be aborted, which also cancels the writebacks in flight.
+The transform sequencer (``rfl_fft_seq``) takes a request naming a memory, a
+base address (0, or 1024 for the upper half), ``log2 N`` and the input peak,
+runs the stages and returns the exponent. A request can be aborted, which also
+cancels the writebacks in flight.
+
+The schedule (``rfl_fft_sched``) keeps one record per symbol in flight. A
+record is numbered by the memory that holds its antenna 1 and holds the memory
+of antenna 0, whether it is packed, and the symbol's progress. A 4 x 4 age
+matrix orders the records, so the oldest symbol of any group is found without
+a search.
 
 Verification
 ------------
@@ -294,9 +324,13 @@ took.
        transform, with a window in the first cycle after the reset
    * - ``random_ready``
      - Random slot offers, long slot use and random holds
-   * - ``change`` (known issue)
-     - A 15 kHz slot ending with needed symbols, followed by 30 kHz symbols 0
-       and 1
+   * - ``change``, ``change_back``
+     - A 15 kHz slot ending with needed symbols followed by a 30 kHz slot
+       with every symbol needed, and a 30 kHz slot followed by 15 kHz symbols
+       0 to 4, nothing lost
+   * - ``change_hold``, ``change_back_hold``
+     - The same with every symbol's slot withheld until 22,000 cycles (15 kHz)
+       or 10,500 cycles (30 kHz) after its last sample, nothing lost
 
 The checker asserts that no bank sees two accesses in one cycle and that each
 memory has one owner, that a slot request is held until it is taken or its
@@ -320,6 +354,9 @@ Results of ``make test-fft``:
    * - Busy cycles per 30 kHz symbol, NRB 51, last sample to last write
      - 11,004
      - about 11,000
+   * - The same for a packed 30 kHz symbol
+     - 11,622
+     - none
    * - Worst error of a part, fraction of full scale
      - 2.4e-3
      - 7.8e-3 (bound)
@@ -330,11 +367,9 @@ Results of ``make test-fft``:
 Known issues
 ~~~~~~~~~~~~
 
-* ``change_s5`` fails as described under Change of numerology, and stays in
-  the test list as a known issue.
-* When both memory pairs wait for the engine, the older symbol is served
-  first. No test reaches that state, which needs windows faster than the
-  average sample rate together with a change of numerology, so a fault that
-  serves the younger symbol first goes unnoticed.
+* When two symbols wait for the engine, the oldest is served first. No test
+  is known to reach that state, which needs windows faster than the average
+  sample rate together with a change of numerology, so a fault that serves a
+  younger symbol first could go unnoticed.
 * The unit has been linted (Verilator, slang) and elaborated in Yosys on its
   own. Its timing at 460.8 MHz has not been checked by synthesis.

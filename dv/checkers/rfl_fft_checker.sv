@@ -30,9 +30,9 @@ module rfl_fft_checker #(
     input logic [          3:0] fft_done_exp1,
     input logic                 fft_drop,
     // Internal: request cancel
-    input logic [          1:0] rec_kill,
-    input logic [          1:0] rec_replace,
-    input logic                 slot_req_pair,
+    input logic [          3:0] rec_kill,
+    input logic [          3:0] rec_replace,
+    input logic [          1:0] slot_req_rec,
     // Internal: memory lanes and owners
     input logic [          3:0] mem_l0_en,
     input logic [         43:0] mem_l0_addr,
@@ -125,7 +125,7 @@ module rfl_fft_checker #(
   endgenerate
 
   // Slot request is held until taken, dropped or discarded
-  wire chk_req_cancel = rec_kill[slot_req_pair] || rec_replace[slot_req_pair];
+  wire chk_req_cancel = rec_kill[slot_req_rec] || rec_replace[slot_req_rec];
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || srst)

@@ -5,4 +5,5 @@ rtl/fft/rfl_fft_mem.v
 rtl/fft/rfl_fft_seq.v
 rtl/fft/rfl_fft_bfly.v
 rtl/fft/rfl_fft_readout.v
+rtl/fft/rfl_fft_sched.v
 rtl/fft/rfl_fft.v

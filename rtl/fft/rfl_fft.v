@@ -73,7 +73,6 @@ module rfl_fft (
   output reg fft_drop;
   output reg [RFL_CTX_W-1:0] fft_drop_ctx;
 
-  localparam integer FFT_PAIRS = 2;
   localparam integer FFT_MEMS = 4;
   localparam integer FFT_MEM_W = 2;
   localparam integer FFT_AW = RFL_FFT_AW;
@@ -81,24 +80,8 @@ module rfl_fft (
   localparam integer FFT_XEXP_W = 6;
   localparam integer FFT_SHIFT_W = 4;
   localparam integer FFT_LOG2_W = 4;
-  localparam [FFT_LOG2_W-1:0] FFT_LOG2_15K = 4'd11;
-  localparam [FFT_LOG2_W-1:0] FFT_LOG2_30K = 4'd10;
-  localparam [FFT_SHIFT_W-1:0] FFT_SHIFT_MAX = 4'd15;
-
-  // Descriptor fields of a context
-  function [RFL_SLOT_W-1:0] desc_slot;
-    input [RFL_CTX_W-1:0] ctx;
-    begin
-      desc_slot = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_SLOT_LSB+:RFL_SLOT_W];
-    end
-  endfunction
-
-  function [RFL_RB_W-1:0] desc_nrb;
-    input [RFL_CTX_W-1:0] ctx;
-    begin
-      desc_nrb = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_NRB_LSB+:RFL_RB_W];
-    end
-  endfunction
+  localparam integer FFT_HALF_W = FFT_AW - 1;
+  localparam [FFT_AW-1:0] FFT_UPPER_1024 = 11'd1024;
 
   // Ones' complement magnitude of both parts
   function [FFT_PEAK_W-1:0] word_mag;
@@ -156,249 +139,106 @@ module rfl_fft (
     win_a1_s2    <= win_a1_s1;
   end
 
-  // Keep one symbol record per memory pair
+  // Schedule symbols over the memories
 
-  wire [FFT_PAIRS-1:0] rec_busy;
-  wire [FFT_PAIRS-1:0] rec_coll;
-  wire [FFT_PAIRS-1:0] rec_xf0;
-  wire [FFT_PAIRS-1:0] rec_xf1;
-  wire [FFT_PAIRS-1:0] rec_slot;
-  wire [FFT_PAIRS-1:0] rec_ro0;
-  reg last_pair;
+  wire                   coll_wr_s2;
+  wire [  FFT_MEM_W-1:0] coll_mem0;
+  wire [  FFT_MEM_W-1:0] coll_mem1;
+  wire                   coll_packed;
+  wire                   xf_req;
+  wire                   xf_take;
+  wire [  FFT_MEM_W-1:0] xf_mem;
+  wire                   xf_upper;
+  wire [ FFT_LOG2_W-1:0] xf_log2n;
+  wire [ FFT_PEAK_W-1:0] xf_peak;
+  wire                   xf_abort;
+  wire                   ro_start;
+  wire [  FFT_MEM_W-1:0] ro_start_mem;
+  wire                   ro_start_upper;
+  wire [ FFT_LOG2_W-1:0] ro_start_log2n;
+  wire [   RFL_RB_W-1:0] ro_start_nrb;
+  wire [FFT_SHIFT_W-1:0] ro_start_shift;
+  wire [RFL_BSLOT_W-1:0] ro_start_slot;
+  wire                   ro_start_ant;
+  wire                   ro_busy;
+  wire                   ro_done;
+  wire                   seq_req_ready;
+  wire                   seq_done;
+  wire [ FFT_XEXP_W-1:0] seq_done_exp;
 
-  reg [RFL_CTX_W-1:0] rec_ctx[0:FFT_PAIRS-1];
-  reg [RFL_SYM_W-1:0] rec_sym[0:FFT_PAIRS-1];
-  reg [RFL_SLOT_W-1:0] rec_wslot[0:FFT_PAIRS-1];
-  reg rec_mu[0:FFT_PAIRS-1];
-  reg [RFL_RB_W-1:0] rec_nrb[0:FFT_PAIRS-1];
-  reg [RFL_BSLOT_W-1:0] rec_slot_id[0:FFT_PAIRS-1];
-  reg [FFT_XEXP_W-1:0] rec_exp[0:FFT_MEMS-1];
-  reg [FFT_PEAK_W-1:0] coll_peak[0:FFT_MEMS-1];
+  rfl_fft_sched u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srst           (srst),
+      .win_start_s1   (win_valid_s1 && win_first_s1),
+      .win_ctx_s1     (win_ctx_s1),
+      .win_sym_s1     (win_sym_s1),
+      .win_slot_s1    (win_slot_s1),
+      .win_mu_s1      (win_mu_s1),
+      .win_valid_s2   (win_valid_s2),
+      .win_last_s2    (win_last_s2),
+      .win_mag0_s2    (word_mag(win_a0_s2)),
+      .win_mag1_s2    (word_mag(win_a1_s2)),
+      .coll_wr_s2     (coll_wr_s2),
+      .coll_mem0      (coll_mem0),
+      .coll_mem1      (coll_mem1),
+      .coll_packed    (coll_packed),
+      .ctl_ctx_desc   (ctl_ctx_desc),
+      .ctl_ctx_abort  (ctl_ctx_abort),
+      .fft_slot_req   (fft_slot_req),
+      .fft_slot_ctx   (fft_slot_ctx),
+      .fft_slot_sym   (fft_slot_sym),
+      .buf_slot_ready (buf_slot_ready),
+      .buf_slot_id    (buf_slot_id),
+      .fft_sym_done   (fft_sym_done),
+      .fft_done_slot  (fft_done_slot),
+      .fft_done_exp0  (fft_done_exp0),
+      .fft_done_exp1  (fft_done_exp1),
+      .fft_drop       (fft_drop),
+      .fft_drop_ctx   (fft_drop_ctx),
+      .xf_req         (xf_req),
+      .xf_take        (xf_take),
+      .xf_mem         (xf_mem),
+      .xf_upper       (xf_upper),
+      .xf_log2n       (xf_log2n),
+      .xf_peak        (xf_peak),
+      .xf_abort       (xf_abort),
+      .seq_done       (seq_done),
+      .seq_done_exp   (seq_done_exp),
+      .ro_start       (ro_start),
+      .ro_start_mem   (ro_start_mem),
+      .ro_start_upper (ro_start_upper),
+      .ro_start_log2n (ro_start_log2n),
+      .ro_start_nrb   (ro_start_nrb),
+      .ro_start_shift (ro_start_shift),
+      .ro_start_slot  (ro_start_slot),
+      .ro_start_ant   (ro_start_ant),
+      .ro_busy        (ro_busy),
+      .ro_done        (ro_done)
+  );
 
-  reg slot_req_pair;
+  assign xf_take = xf_req && seq_req_ready;
 
-  // Transform sequencer and readout status
-  wire seq_req_ready;
-  wire seq_done;
-  wire [FFT_XEXP_W-1:0] seq_done_exp;
-  wire [FFT_MEM_W-1:0] seq_mem;
-  wire ro_busy;
-  wire ro_done;
-  wire [FFT_MEM_W-1:0] ro_rd_mem;
-  wire seq_pair = seq_mem[1];
-  wire ro_pair = ro_rd_mem[1];
-  wire ro_ant = ro_rd_mem[0];
+  // Write antenna 1 of a packed window one cycle later, into the upper half
+  reg                      coll_up_s3;
+  reg [     FFT_MEM_W-1:0] coll_up_mem_s3;
+  reg [FFT_HALF_W-1:0]     coll_up_idx_s3;
+  reg [    RFL_CPLX_W-1:0] coll_up_data_s3;
 
-  // Take the pair not collected last as the older one
-  wire old_pair = rec_busy[~last_pair] ? ~last_pair : last_pair;
-  wire young_pair = ~old_pair;
-
-  // Take the slot
-  wire grant_any = fft_slot_req && buf_slot_ready;
-  wire [FFT_PAIRS-1:0] grant = {grant_any && slot_req_pair, grant_any && !slot_req_pair};
-
-  // Discard an aborted or stale symbol that holds no slot
-  wire [FFT_PAIRS-1:0] rec_stale;
-  wire [FFT_PAIRS-1:0] rec_kill;
-
-  genvar gp;
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_kill
-      wire [RFL_SLOT_W-1:0] owner_slot = desc_slot(rec_ctx[gp]);
-
-      assign rec_stale[gp] = ctl_ctx_abort[rec_ctx[gp]] || (owner_slot != rec_wslot[gp]);
-      assign rec_kill[gp]  = rec_busy[gp] && !rec_slot[gp] && !grant[gp] && rec_stale[gp];
-    end
-  endgenerate
-
-  // Free the pair when antenna 1 is read out
-  wire [FFT_PAIRS-1:0] rec_finish = {ro_done && ro_ant && ro_pair, ro_done && ro_ant && !ro_pair};
-
-  // Window start: pick the memory pair, discard, or drop
-  //
-  // A free pair is taken first, so a pair freed by a discard is reused
-  // before a held symbol is dropped. A held symbol that already has its slot
-  // keeps its memories, and the new window is dropped instead.
-  wire win_start = win_valid_s1 && win_first_s1;
-  wire win_ok = !ctl_ctx_abort[win_ctx_s1] && (desc_slot(win_ctx_s1) == win_slot_s1);
-  wire coll_tgt = (rec_busy[~last_pair] && !rec_busy[last_pair]) ? last_pair : ~last_pair;
-  wire tgt_locked = rec_busy[coll_tgt] && (rec_slot[coll_tgt] || grant[coll_tgt]) &&
-      !rec_finish[coll_tgt];
-  wire coll_start = win_start && win_ok && !tgt_locked;
-  wire drop_new = win_start && win_ok && tgt_locked;
-  wire drop_old = coll_start && rec_busy[coll_tgt] && !rec_kill[coll_tgt] && !rec_finish[coll_tgt];
-  wire [FFT_PAIRS-1:0] rec_replace = {coll_start && coll_tgt, coll_start && !coll_tgt};
-
-  // Collect into the pair started last
-  wire coll_wr = win_valid_s2 && rec_coll[last_pair];
-  wire coll_end = coll_wr && win_last_s2;
-
-  // Request transforms, older symbol first
-  wire [FFT_PAIRS-1:0] xf_cand;
-
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_cand
-      assign xf_cand[gp] = rec_busy[gp] && !rec_coll[gp] && !(rec_xf0[gp] && rec_xf1[gp]) &&
-          !rec_kill[gp] && !rec_replace[gp];
-    end
-  endgenerate
-
-  wire xf_pair = xf_cand[old_pair] ? old_pair : young_pair;
-  wire xf_req = xf_cand[xf_pair];
-  wire [FFT_MEM_W-1:0] xf_mem = {xf_pair, rec_xf0[xf_pair]};
-  wire [FFT_LOG2_W-1:0] xf_log2n = rec_mu[xf_pair] ? FFT_LOG2_30K : FFT_LOG2_15K;
-  wire seq_running = !seq_req_ready && !seq_done;
-  wire seq_abort = seq_running && (rec_kill[seq_pair] || rec_replace[seq_pair]);
-
-  // Request a slot for the oldest symbol without one, once antenna 0 is done
-  wire req_pair = (rec_busy[old_pair] && !rec_slot[old_pair]) ? old_pair : young_pair;
-  wire req_want = rec_busy[req_pair] && !rec_slot[req_pair] && rec_xf0[req_pair] &&
-      !rec_kill[req_pair] && !rec_replace[req_pair] && !grant_any;
-
-  // Read out the oldest symbol, antenna 0 then 1
-  wire ro_can0 = rec_busy[old_pair] && rec_slot[old_pair] && !rec_ro0[old_pair];
-  wire ro_can1 = rec_busy[old_pair] && rec_slot[old_pair] && rec_ro0[old_pair] && rec_xf1[old_pair];
-  wire ro_start = !ro_busy && (ro_can0 || ro_can1);
-  wire [FFT_MEM_W-1:0] ro_start_mem = {old_pair, rec_ro0[old_pair]};
-  wire [FFT_XEXP_W-1:0] ro_exp = rec_exp[ro_start_mem];
-  wire [FFT_XEXP_W-1:0] ro_exp_neg = ~ro_exp + 1'b1;
-  wire [FFT_SHIFT_W-1:0] ro_shift = !ro_exp[FFT_XEXP_W-1] ? {FFT_SHIFT_W{1'b0}} :
-      (ro_exp_neg[FFT_XEXP_W-1:FFT_SHIFT_W] != 0) ? FFT_SHIFT_MAX : ro_exp_neg[FFT_SHIFT_W-1:0];
-
-  // Report the exponent, never below zero since the readout folds it in
-  function [RFL_EXP_W-1:0] out_exp;
-    input [FFT_XEXP_W-1:0] value;
-    begin
-      out_exp = value[FFT_XEXP_W-1] ? {RFL_EXP_W{1'b0}} : value[RFL_EXP_W-1:0];
-    end
-  endfunction
-
-  // Update the record state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pair <= 1'b0;
+      coll_up_s3 <= 1'b0;
     end else if (srst) begin
-      last_pair <= 1'b0;
-    end else if (coll_start) begin
-      last_pair <= coll_tgt;
-    end
-  end
-
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_rec
-      reg  busy_q;
-      reg  coll_q;
-      reg  xf0_q;
-      reg  xf1_q;
-      reg  slot_q;
-      reg  ro0_q;
-      wire here_coll_end = coll_end && (last_pair == gp);
-      wire here_xf_done = seq_done && (seq_pair == gp);
-      wire here_ro_done = ro_done && (ro_pair == gp) && !ro_ant;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (srst) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (rec_replace[gp]) begin
-          busy_q <= 1'b1;
-          coll_q <= 1'b1;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (rec_kill[gp] || rec_finish[gp]) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-        end else begin
-          if (here_coll_end) begin
-            coll_q <= 1'b0;
-          end
-          if (here_xf_done && !seq_mem[0]) begin
-            xf0_q <= 1'b1;
-          end
-          if (here_xf_done && seq_mem[0]) begin
-            xf1_q <= 1'b1;
-          end
-          if (grant[gp]) begin
-            slot_q <= 1'b1;
-          end
-          if (here_ro_done) begin
-            ro0_q <= 1'b1;
-          end
-        end
-      end
-
-      assign rec_busy[gp] = busy_q;
-      assign rec_coll[gp] = coll_q;
-      assign rec_xf0[gp]  = xf0_q;
-      assign rec_xf1[gp]  = xf1_q;
-      assign rec_slot[gp] = slot_q;
-      assign rec_ro0[gp]  = ro0_q;
-    end
-  endgenerate
-
-  // Store the record contents
-  always @(posedge clk) begin
-    if (coll_start) begin
-      rec_ctx[coll_tgt]   <= win_ctx_s1;
-      rec_sym[coll_tgt]   <= win_sym_s1;
-      rec_wslot[coll_tgt] <= win_slot_s1;
-      rec_mu[coll_tgt]    <= win_mu_s1;
-      rec_nrb[coll_tgt]   <= desc_nrb(win_ctx_s1);
-      coll_peak[{coll_tgt, 1'b0}] <= {FFT_PEAK_W{1'b0}};
-      coll_peak[{coll_tgt, 1'b1}] <= {FFT_PEAK_W{1'b0}};
-    end
-    if (coll_wr) begin
-      coll_peak[{last_pair, 1'b0}] <= coll_peak[{last_pair, 1'b0}] | word_mag(win_a0_s2);
-      coll_peak[{last_pair, 1'b1}] <= coll_peak[{last_pair, 1'b1}] | word_mag(win_a1_s2);
-    end
-    if (seq_done) begin
-      rec_exp[seq_mem] <= seq_done_exp;
-    end
-    if (grant_any) begin
-      rec_slot_id[slot_req_pair] <= buf_slot_id;
-    end
-  end
-
-  // Drive the slot request, drop and done pulses
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_slot_req  <= 1'b0;
-      slot_req_pair <= 1'b0;
-      fft_drop      <= 1'b0;
-      fft_sym_done  <= 1'b0;
-    end else if (srst) begin
-      fft_slot_req  <= 1'b0;
-      slot_req_pair <= 1'b0;
-      fft_drop      <= 1'b0;
-      fft_sym_done  <= 1'b0;
+      coll_up_s3 <= 1'b0;
     end else begin
-      fft_slot_req  <= req_want;
-      slot_req_pair <= req_pair;
-      fft_drop      <= drop_new || drop_old;
-      fft_sym_done  <= |rec_finish;
+      coll_up_s3 <= coll_wr_s2 && coll_packed;
     end
   end
 
   always @(posedge clk) begin
-    fft_slot_ctx  <= rec_ctx[req_pair];
-    fft_slot_sym  <= rec_sym[req_pair];
-    fft_drop_ctx  <= drop_new ? win_ctx_s1 : rec_ctx[coll_tgt];
-    fft_done_slot <= rec_slot_id[ro_pair];
-    fft_done_exp0 <= out_exp(rec_exp[{ro_pair, 1'b0}]);
-    fft_done_exp1 <= out_exp(rec_exp[{ro_pair, 1'b1}]);
+    coll_up_mem_s3  <= coll_mem0;
+    coll_up_idx_s3  <= win_idx_s2[FFT_HALF_W-1:0];
+    coll_up_data_s3 <= win_a1_s2;
   end
 
   // Connect engine, readout and memories
@@ -420,7 +260,10 @@ module rfl_fft (
   wire [ RFL_CPLX_W-1:0] bf_wr_b;
   wire                   ro_rd_en;
   wire [     FFT_AW-1:0] ro_rd_addr;
+  wire [     FFT_AW-1:0] ro_rd_base;
   wire [ RFL_CPLX_W-1:0] ro_rdata;
+  wire [  FFT_MEM_W-1:0] ro_rd_mem;
+  wire [  FFT_MEM_W-1:0] seq_mem;
 
   rfl_fft_seq u_seq (
       .clk          (clk),
@@ -430,8 +273,9 @@ module rfl_fft (
       .seq_req_ready(seq_req_ready),
       .seq_req_mem  (xf_mem),
       .seq_req_log2n(xf_log2n),
-      .seq_req_peak (coll_peak[xf_mem]),
-      .seq_abort    (seq_abort),
+      .seq_req_base (xf_upper ? FFT_UPPER_1024 : {FFT_AW{1'b0}}),
+      .seq_req_peak (xf_peak),
+      .seq_abort    (xf_abort),
       .seq_done     (seq_done),
       .seq_done_exp (seq_done_exp),
       .seq_mem      (seq_mem),
@@ -471,16 +315,18 @@ module rfl_fft (
       .srst          (srst),
       .ro_start      (ro_start),
       .ro_start_mem  (ro_start_mem),
-      .ro_start_log2n(rec_mu[old_pair] ? FFT_LOG2_30K : FFT_LOG2_15K),
-      .ro_start_nrb  (rec_nrb[old_pair]),
-      .ro_start_shift(ro_shift),
-      .ro_start_slot (rec_slot_id[old_pair]),
-      .ro_start_ant  (rec_ro0[old_pair]),
+      .ro_start_log2n(ro_start_log2n),
+      .ro_start_base (ro_start_upper ? FFT_UPPER_1024 : {FFT_AW{1'b0}}),
+      .ro_start_nrb  (ro_start_nrb),
+      .ro_start_shift(ro_start_shift),
+      .ro_start_slot (ro_start_slot),
+      .ro_start_ant  (ro_start_ant),
       .ro_busy       (ro_busy),
       .ro_done       (ro_done),
       .ro_rd_en      (ro_rd_en),
       .ro_rd_mem     (ro_rd_mem),
       .ro_rd_addr    (ro_rd_addr),
+      .ro_rd_base    (ro_rd_base),
       .ro_rdata      (ro_rdata),
       .fft_wr_valid  (fft_wr_valid),
       .fft_wr_slot   (fft_wr_slot),
@@ -501,6 +347,7 @@ module rfl_fft (
   wire [FFT_MEMS*FFT_AW-1:0] mem_l3_addr;
   wire [FFT_MEMS-1:0] mem_coll_on;
   wire [FFT_MEMS-1:0] mem_ro_on;
+  wire [RFL_CPLX_W-1:0] mem_l0_wdata[0:FFT_MEMS-1];
   wire [RFL_CPLX_W-1:0] mem_l0_rdata[0:FFT_MEMS-1];
   wire [RFL_CPLX_W-1:0] mem_l1_rdata[0:FFT_MEMS-1];
 
@@ -509,13 +356,17 @@ module rfl_fft (
     for (gm = 0; gm < FFT_MEMS; gm = gm + 1) begin : g_mem
       wire seq_here = (seq_mem == gm);
       wire seq_rd = seq_rd_en && seq_here;
+      wire coll_a0 = coll_wr_s2 && (coll_mem0 == gm);
+      wire coll_a1 = coll_wr_s2 && !coll_packed && (coll_mem1 == gm);
+      wire coll_up = coll_up_s3 && (coll_up_mem_s3 == gm);
 
-      assign mem_coll_on[gm] = coll_wr && (last_pair == gm[1]);
+      assign mem_coll_on[gm] = coll_a0 || coll_a1 || coll_up;
       assign mem_ro_on[gm] = ro_rd_en && (ro_rd_mem == gm);
       assign mem_l0_en[gm] = mem_coll_on[gm] || seq_rd || mem_ro_on[gm];
       assign mem_l0_we[gm] = mem_coll_on[gm];
-      assign mem_l0_addr[gm*FFT_AW+:FFT_AW] = mem_coll_on[gm] ? win_idx_s2 :
-          seq_rd ? seq_rd_addr_a : ro_rd_addr;
+      assign mem_l0_addr[gm*FFT_AW+:FFT_AW] = (coll_a0 || coll_a1) ? win_idx_s2 :
+          coll_up ? {1'b1, coll_up_idx_s3} : seq_rd ? seq_rd_addr_a : (ro_rd_addr | ro_rd_base);
+      assign mem_l0_wdata[gm] = coll_a0 ? win_a0_s2 : coll_a1 ? win_a1_s2 : coll_up_data_s3;
       assign mem_l1_en[gm] = seq_rd;
       assign mem_l1_addr[gm*FFT_AW+:FFT_AW] = seq_rd_addr_b;
       assign mem_l2_en[gm] = seq_wr_en && seq_here;
@@ -528,7 +379,7 @@ module rfl_fft (
           .l0_en   (mem_l0_en[gm]),
           .l0_we   (mem_l0_we[gm]),
           .l0_addr (mem_l0_addr[gm*FFT_AW+:FFT_AW]),
-          .l0_wdata(gm[0] ? win_a1_s2 : win_a0_s2),
+          .l0_wdata(mem_l0_wdata[gm]),
           .l0_rdata(mem_l0_rdata[gm]),
           .l1_en   (mem_l1_en[gm]),
           .l1_addr (mem_l1_addr[gm*FFT_AW+:FFT_AW]),

@@ -8,6 +8,7 @@ module rfl_fft_readout (
     input  wire        ro_start,
     input  wire [ 1:0] ro_start_mem,
     input  wire [ 3:0] ro_start_log2n,
+    input  wire [10:0] ro_start_base,
     input  wire [ 6:0] ro_start_nrb,
     input  wire [ 3:0] ro_start_shift,
     input  wire [ 1:0] ro_start_slot,
@@ -18,6 +19,7 @@ module rfl_fft_readout (
     output wire        ro_rd_en,
     output reg  [ 1:0] ro_rd_mem,
     output wire [10:0] ro_rd_addr,
+    output reg  [10:0] ro_rd_base,
     input  wire [23:0] ro_rdata,
     // RE buffer writes
     output reg         fft_wr_valid,
@@ -90,6 +92,7 @@ module rfl_fft_readout (
     if (ro_start) begin
       ro_rd_mem   <= ro_start_mem;
       ro_log2n    <= ro_start_log2n;
+      ro_rd_base  <= ro_start_base;
       ro_nrb      <= ro_start_nrb;
       ro_shift    <= ro_start_shift;
       fft_wr_slot <= ro_start_slot;

@@ -9,6 +9,7 @@ module rfl_fft_seq (
     output wire        seq_req_ready,
     input  wire [ 1:0] seq_req_mem,
     input  wire [ 3:0] seq_req_log2n,
+    input  wire [10:0] seq_req_base,
     input  wire [10:0] seq_req_peak,
     input  wire        seq_abort,
     output reg         seq_done,
@@ -52,6 +53,7 @@ module rfl_fft_seq (
   reg  [ SEQ_BIT_W-1:0] seq_bit;
   reg  [ SEQ_CNT_W-1:0] seq_cnt;
   reg  [ SEQ_CNT_W-1:0] seq_cnt_last;
+  reg  [    SEQ_AW-1:0] seq_base;
   reg  [SEQ_PEAK_W-1:0] seq_peak;
   reg  [ SEQ_EXP_W-1:0] seq_exp;
 
@@ -161,6 +163,7 @@ module rfl_fft_seq (
   always @(posedge clk) begin
     if (seq_accept) begin
       seq_mem      <= seq_req_mem;
+      seq_base     <= seq_req_base;
       seq_cnt_last <= ~({SEQ_CNT_W{1'b1}} << (seq_req_log2n - 1'b1));
     end
   end
@@ -178,7 +181,7 @@ module rfl_fft_seq (
 
   always @(posedge clk) begin
     if (seq_issue) begin
-      seq_rd_addr_a <= x_addr;
+      seq_rd_addr_a <= x_addr | seq_base;
       seq_iss_first <= (seq_cnt == {SEQ_CNT_W{1'b0}});
       seq_iss_bit   <= seq_bit;
     end

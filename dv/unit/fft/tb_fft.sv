@@ -68,12 +68,15 @@ module tb_fft;
     longint   t_first;
     longint   t_last;
     longint   t_write_last;
+    longint   t_ant0_last;
+    bit       in_one;
     longint   t_request;
     longint   t_grant;
     longint   t_resolve;
     tb_symbol prev;
     longint   unblock;
     bit       edge_timed;
+    bit       edge_ant0;
     int       edge_offset;
     longint   deadline;
     want_t    want;
@@ -103,6 +106,7 @@ module tb_fft;
       this.unblock = 0;
       this.t_request = 0;
       this.edge_timed = 1'b0;
+      this.edge_ant0 = 1'b0;
       this.edge_offset = 0;
       this.deadline = 0;
       this.t_grant = 0;
@@ -112,6 +116,8 @@ module tb_fft;
       this.out_im = new[2 * this.k];
       this.seen = new[2 * this.k];
       this.words[0] = 0;
+      this.t_ant0_last = 0;
+      this.in_one = 1'b0;
       this.words[1] = 0;
     endfunction
 
@@ -721,12 +727,12 @@ module tb_fft;
     tb_symbol fresh = null;
     tb_symbol granted_now = null;
     tb_symbol finishing = null;
-    tb_symbol pre                [2];
+    tb_symbol pre                [4];
     int       pre_n;
     int       g;
 
     pre_n = inflight.size();
-    for (int i = 0; i < 2; i++) pre[i] = (i < pre_n) ? inflight[i] : null;
+    for (int i = 0; i < 4; i++) pre[i] = (i < pre_n) ? inflight[i] : null;
     g = oldest_ungranted();
     if (p_req && p_ready && g >= 0) granted_now = inflight[g];
     if (done_now && inflight.size() > 0) finishing = inflight[0];
@@ -753,31 +759,41 @@ module tb_fft;
       end
     end
 
-    // Window start
+    // Window start: free memories, packing, or a drop
     if (pp_first != null) begin
       tb_symbol s = pp_first;
       if (stale(s)) begin
         s.outcome = OUT_DISCARDED;
-      end else if (pre_n >= 2) begin
-        tb_symbol target = pre[0];
-        bit target_grant = (granted_now == target);
-        bit target_kill = !target.granted && !target_grant && stale(target);
-        if (finishing == target) begin
+      end else begin
+        int free_mems = 4;
+        bit big_busy = 1'b0;
+        bit pack;
+        tb_symbol victim = null;
+        for (int i = 0; i < pre_n; i++) begin
+          tb_symbol x = pre[i];
+          bit gone = (x == finishing) || (!x.granted && x != granted_now && stale(x));
+          if (gone) continue;
+          if (victim == null) victim = x;
+          if (x.n == 2048) big_busy = 1'b1;
+          if (x.in_one || (x.t_ant0_last != 0 && x.t_ant0_last <= cycle - 1)) free_mems -= 1;
+          else free_mems -= 2;
+        end
+        pack = (s.n == 1024) && (big_busy || free_mems < 2);
+        if (free_mems >= (pack ? 1 : 2)) begin
+          s.in_one = pack;
           fresh = s;
-        end else if (target.granted || target_grant) begin
+        end else if (victim == null || victim.granted || victim == granted_now ||
+                     (s.n == 2048 && victim.in_one)) begin
           expect_drop = 1'b1;
           expect_ctx  = s.ctx;
           s.outcome   = OUT_DROPPED;
-        end else if (target_kill) begin
-          fresh = s;
         end else begin
           expect_drop = 1'b1;
-          expect_ctx = target.ctx;
-          replaced = target;
+          expect_ctx = victim.ctx;
+          replaced = victim;
+          s.in_one = (s.n == 1024);
           fresh = s;
         end
-      end else begin
-        fresh = s;
       end
     end
 
@@ -822,6 +838,7 @@ module tb_fft;
   real    worst_rms_rel = 0.0;
   longint busy_15k = 0;
   longint busy_30k = 0;
+  longint busy_packed = 0;
   longint previous_finish = 0;
   int     written = 0;
 
@@ -830,13 +847,18 @@ module tb_fft;
 
   task automatic calibrate_edges(tb_symbol s);
     longint extra = (cycle - 1 - s.t_grant) - longint'(2 * s.k);
+    longint extra0 = (s.t_ant0_last - s.t_grant) - longint'(s.k);
     edge_calibrated = 1'b1;
     foreach (plan[i]) begin
-      if (plan[i].edge_timed) begin
+      if (plan[i].edge_timed && !plan[i].edge_ant0) begin
         plan[i].unblock = plan[i].deadline - longint'(2 * plan[i].k) - extra + plan[i].edge_offset;
+      end else if (plan[i].edge_timed) begin
+        // A 1024-point window is packed into the memory of antenna 0 once it is read out
+        plan[i].unblock = plan[i].deadline - longint'(plan[i].k) - extra0 + plan[i].edge_offset;
       end
     end
-    $display("  slot taken to last write: 2K + %0d cycles", extra);
+    $display("  slot taken to last write: 2K + %0d cycles, to last antenna-0 write: K + %0d",
+             extra, extra0);
   endtask
 
   task automatic finish_symbol(tb_symbol s);
@@ -858,8 +880,9 @@ module tb_fft;
     slot_release_at[s.bslot] = cycle + longint'(rnd_range(1, release_max));
     if (s.t_last > previous_finish && s.t_grant == s.t_request) begin
       longint busy = s.t_write_last - s.t_last;
-      if (s.mu == 0 && busy > busy_15k) busy_15k = busy;
-      if (s.mu == 1 && busy > busy_30k) busy_30k = busy;
+      if (s.in_one && busy > busy_packed) busy_packed = busy;
+      if (!s.in_one && s.mu == 0 && busy > busy_15k) busy_15k = busy;
+      if (!s.in_one && s.mu == 1 && busy > busy_30k) busy_30k = busy;
     end
     written++;
     previous_finish = cycle;
@@ -952,6 +975,7 @@ module tb_fft;
     s.out_im[ant*s.k+sc] = int'($signed(fft_wr_data[23:12]));
     s.words[ant]++;
     s.t_write_last = cycle;
+    if (ant == 0 && s.words[0] == s.k) s.t_ant0_last = cycle;
   endtask
 
   // Test plans
@@ -980,10 +1004,15 @@ module tb_fft;
         add_slot(1, 10, 24, 14'h3FFE, 1'b1);
         add_slot(0, 11, 1, 14'h0183, 1'b1, 9);
       end
-      "change": begin
-        // Last 15 kHz symbol and the first two 30 kHz symbols all needed
-        add_slot(0, 1, 24, 14'h3003, 1'b1);
-        add_slot(1, 4, 51, 14'h0003, 1'b1, 4);
+      "change", "change_hold": begin
+        // Last 15 kHz symbol and the first 30 kHz symbols all needed
+        add_slot(0, 1, 106, 14'h3003, 1'b1);
+        add_slot(1, 4, 51, 14'h3FFF, 1'b1);
+      end
+      "change_back", "change_back_hold": begin
+        // Last 30 kHz symbols and the first 15 kHz symbols all needed
+        add_slot(1, 3, 51, 14'h3FFF, 1'b1);
+        add_slot(0, 2, 106, 14'h3FFF, 1'b1, 5);
       end
       "fast": begin
         // Pairs every 8 cycles throughout: transforms fall behind the windows
@@ -1081,11 +1110,15 @@ module tb_fft;
           end else if ((i % 5) == 1) begin
             int offset = (timed % 3) - 1;
             last = i;
-            plan[i].unblock = late.t_first - 300;
+            // A 1024-point window packs into the memory of antenna 0 once it is
+            // read out, so there the slot comes before antenna 0 can be done
+            plan[i].unblock = late.t_first - ((late.n == 1024) ? plan[i].k / 2 : 300);
             late.want = WANT_DROPPED;
             if (timed >= 1 && timed <= 3) begin
-              // Last write one cycle before, in or after the deadline cycle
+              // Last write, of antenna 0 before a 1024-point window, one cycle
+              // before, in or after the deadline cycle
               plan[i].edge_timed = 1'b1;
+              plan[i].edge_ant0 = (late.n == 1024);
               plan[i].edge_offset = offset;
               plan[i].deadline = late.t_first + 1;
               late.want = (offset > 0) ? WANT_DROPPED : WANT_WRITTEN;
@@ -1191,6 +1224,13 @@ module tb_fft;
       "fast": begin
         foreach (plan[i]) plan[i].want = WANT_ANY;
       end
+      "change_hold", "change_back_hold": begin
+        // RE buffer held for about two thirds of what a steady stream of
+        // either numerology tolerates; nothing may be lost at the change
+        foreach (plan[i]) begin
+          if (plan[i].needed) plan[i].unblock = plan[i].t_last + ((plan[i].mu == 0) ? 22000 : 10500);
+        end
+      end
       "random_ready": begin
         // Random readiness, long slot use and random holds
         ready_random = 1'b1;
@@ -1237,6 +1277,12 @@ module tb_fft;
     final_checks();
   end
 
+  function automatic int count_packed();
+    int count = 0;
+    foreach (plan[i]) count += plan[i].in_one;
+    return count;
+  endfunction
+
   function automatic int count_needed();
     int count = 0;
     foreach (plan[i]) count += plan[i].needed;
@@ -1272,8 +1318,9 @@ module tb_fft;
         end
       endcase
     end
-    $display("tb_fft: %0d written, %0d dropped, %0d discarded, %0d flushed", counts[OUT_WRITTEN],
-             counts[OUT_DROPPED], counts[OUT_DISCARDED], counts[OUT_FLUSHED]);
+    $display("tb_fft: %0d written, %0d dropped, %0d discarded, %0d flushed, %0d packed",
+             counts[OUT_WRITTEN], counts[OUT_DROPPED], counts[OUT_DISCARDED], counts[OUT_FLUSHED],
+             count_packed());
     $display("tb_fft: worst error %e of full scale (limit %e), worst RMS error %.3f of its limit",
              worst_max_fs, MAX_ERR_FS, worst_rms_rel);
     if (busy_15k != 0) begin
@@ -1287,6 +1334,9 @@ module tb_fft;
                PLAN_BUSY_30K, SYMBOL_30K);
       checks++;
       if (busy_30k >= SYMBOL_30K) fail("30 kHz symbol does not fit its period");
+    end
+    if (busy_packed != 0) begin
+      $display("tb_fft: busy cycles per packed 30 kHz symbol %0d", busy_packed);
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
