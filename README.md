@@ -124,10 +124,6 @@ weakness found by a test or by reasoning.
   rounding noise on Y, within the FFT's own accuracy bound, exceeds the fixed
   bound on x of the specification. The bound on x needs to allow for the
   channel power of the RE, or the FFT needs more precision.
-- FFT unit test `change_s5` fails (listed known issue): at a change from 15 to
-  30 kHz with the last 15 kHz symbol and the first two 30 kHz symbols all
-  needed, the second 30 kHz window finds no free FFT memory and its job is
-  aborted.
 - The window advance into the CP puts a phase ramp across the subcarriers that
   real Wiener taps do not follow, which costs estimation accuracy at large
   WINDOW values (the model lost about 5 dB at 30 dB SNR between WINDOW 0 and
