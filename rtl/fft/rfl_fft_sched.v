@@ -169,8 +169,8 @@ module rfl_fft_sched (
   wire [MEMS-1:0] rec_xf1;
   wire [MEMS-1:0] rec_slot;
   wire [MEMS-1:0] rec_ro0;
-  reg  [MEMS-1:0] rec_packed;
-  reg  [MEMS-1:0] rec_big;
+  reg [MEMS-1:0] rec_packed;
+  reg [MEMS-1:0] rec_big;
 
   reg [MEM_W-1:0] rec_mem0[0:MEMS-1];
   reg [RFL_CTX_W-1:0] rec_ctx[0:MEMS-1];
@@ -223,7 +223,9 @@ module rfl_fft_sched (
   genvar gr;
   generate
     for (gr = 0; gr < MEMS; gr = gr + 1) begin : g_state
-      assign rec_stale[gr] = ctl_ctx_abort[rec_ctx[gr]] || (desc_slot(rec_ctx[gr]) != rec_wslot[gr]);
+      assign rec_stale[gr] = ctl_ctx_abort[rec_ctx[gr]] || (desc_slot(
+          rec_ctx[gr]
+      ) != rec_wslot[gr]);
       assign rec_kill[gr] = rec_busy[gr] && !rec_slot[gr] && !grant[gr] && rec_stale[gr];
       assign rec_finish[gr] = ro_run && ro_done && ro_ant && (ro_rec == gr);
       assign rec_ro0_now[gr] = ro_run && ro_done && !ro_ant && (ro_rec == gr);
@@ -284,9 +286,9 @@ module rfl_fft_sched (
   wire [MEMS-1:0] rec_replace = {MEMS{coll_start}} & (4'b0001 << new_rec);
 
   // Collect into the record started last
-  assign coll_wr_s2 = win_valid_s2 && rec_coll[coll_rec];
-  assign coll_mem0 = rec_mem0[coll_rec];
-  assign coll_mem1 = coll_rec;
+  assign coll_wr_s2  = win_valid_s2 && rec_coll[coll_rec];
+  assign coll_mem0   = rec_mem0[coll_rec];
+  assign coll_mem1   = coll_rec;
   assign coll_packed = rec_packed[coll_rec];
   wire coll_end = coll_wr_s2 && win_last_s2;
 
@@ -295,11 +297,11 @@ module rfl_fft_sched (
   wire [MEM_W-1:0] xf_rec = encode(oldest(xf_cand));
   wire xf_ant = rec_xf0[xf_rec];
 
-  assign xf_req = xf_cand != {MEMS{1'b0}};
-  assign xf_mem = xf_ant ? xf_rec : rec_mem0[xf_rec];
+  assign xf_req   = xf_cand != {MEMS{1'b0}};
+  assign xf_mem   = xf_ant ? xf_rec : rec_mem0[xf_rec];
   assign xf_upper = xf_ant && rec_packed[xf_rec];
   assign xf_log2n = rec_big[xf_rec] ? LOG2_15K : LOG2_30K;
-  assign xf_peak = rec_peak[{xf_rec, xf_ant}];
+  assign xf_peak  = rec_peak[{xf_rec, xf_ant}];
   assign xf_abort = xf_run && (rec_kill[xf_run_rec] || rec_replace[xf_run_rec]);
 
   // Request a slot for the oldest symbol without one, once antenna 0 is done

@@ -209,7 +209,7 @@ module rfl_fft_seq (
         seq_exp  <= {SEQ_EXP_W{1'b0}};
       end else if (seq_rd_en && seq_iss_first) begin
         seq_peak <= {SEQ_PEAK_W{1'b0}};
-        seq_exp <= seq_exp + {{(SEQ_EXP_W - SEQ_SHIFT_W) {peak_shift[SEQ_SHIFT_W-1]}}, peak_shift};
+        seq_exp  <= seq_exp + {{(SEQ_EXP_W - SEQ_SHIFT_W) {peak_shift[SEQ_SHIFT_W-1]}}, peak_shift};
       end else if (seq_wr_en) begin
         seq_peak <= seq_peak | bf_out_mag;
       end
