@@ -25,7 +25,8 @@ Ports
      - Function
    * - ``sym_win_valid``, ``sym_win_idx``, ``sym_win_first``, ``sym_win_last``
      - 1, 11, 1, 1
-     - Window sample strobe, its index 0 to N-1, and the window ends
+     - Window sample strobe, its index ``(n - w) mod N`` for window sample
+       ``n``, and the window ends
    * - ``sym_win_a0``, ``sym_win_a1``
      - 24, 24
      - Samples of antennas 0 and 1, ``{Q[11:0], I[11:0]}``
@@ -58,7 +59,13 @@ Symbol flow
 -----------
 
 A window sample is written into its memories two cycles after it arrives, at
-address ``sym_win_idx``. Samples may arrive as often as every eight cycles.
+address ``sym_win_idx``. Symbol timing numbers window sample ``n`` as
+``(n - w) mod N``, so a window with the advance ``w`` starts at index
+``N - w``, wraps to 0 after ``N - 1`` and ends at ``N - w - 1``. The memory
+then holds the useful part of the symbol in its natural cyclic order and the
+transform carries no phase ramp from the advance. The unit relies only on
+``sym_win_first`` and ``sym_win_last`` for the window ends, never on the index
+value. Samples may arrive as often as every eight cycles.
 
 The memories for a new window are chosen on its first sample. Normally a
 window takes two free memories, one per antenna, the lowest-numbered first. A
@@ -267,7 +274,8 @@ Verification
 You run the unit test with ``make test-fft``. It builds ``tb_fft`` with the
 bound checker ``rfl_fft_checker`` and runs the tests below. The testbench drives windows the way symbol timing
 does: pairs arrive every 15 cycles on average with jitter, never closer than 8
-cycles, and windows are separated by the CP of the next symbol (144 or 160
+cycles, each slot has its own window advance ``w`` from 0 to 64 with the
+indices numbered from ``N - w``, and windows are separated by the CP of the next symbol (144 or 160
 samples at 15 kHz, 72 or 88 at 30 kHz, long on symbols 0 and 7 at 15 kHz and
 symbol 0 at 30 kHz). It models the buffers' slot offer with holds and release
 delays, and the control's descriptors and aborts.
@@ -281,7 +289,9 @@ done, and must come within 32 cycles of the time its antenna-0 transform ends,
 at the transform rate above and with transforms in window order, or of the
 older symbol taking its slot. Every written word is
 compared with a bit-exact model of the arithmetic above and, through its
-exponent, with an exact DFT in real arithmetic against the accuracy bound.
+exponent, with an exact DFT in real arithmetic against the accuracy bound. Both
+references transform the window as the specification's Demodulation section
+defines it, sample ``n`` taken at ``n - w``.
 Every subcarrier must be written exactly once and into the slot its symbol
 took.
 

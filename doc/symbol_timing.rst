@@ -50,7 +50,8 @@ Ports
      - Window sample
    * - ``sym_win_idx``, ``sym_win_first``, ``sym_win_last``
      - 11, 1, 1
-     - Index 0 to N-1 in the window and its end marks
+     - FFT address of the sample, ``(n - w) mod N`` for window sample ``n``,
+       and the window's end marks
    * - ``sym_win_sym``, ``sym_win_slot``, ``sym_win_ctx``, ``sym_win_mu``
      - 4, 5, 1, 1
      - Symbol, slot, context and numerology of the window
@@ -139,9 +140,14 @@ window with the rest of the symbol, and ``w`` is never changed by a slip.
 At the first window sample the unit decides whether the symbol is needed:
 ``ctl_slot_job`` and ``ctl_slot_need[l]`` must both be high in that cycle. It
 also takes ``ctl_slot_ctx`` then. A needed symbol sends all N window samples on
-``sym_win_*`` with ``sym_win_idx`` from 0 to N-1, ``sym_win_first`` on index 0
-and ``sym_win_last`` on index N-1. Its symbol, slot, context and numerology
-stay the same for the whole window. A symbol that is not needed sends nothing.
+``sym_win_*``, ``sym_win_first`` on the first and ``sym_win_last`` on the last.
+Window sample ``n`` (counting from 0) carries ``sym_win_idx = (n - w) mod N``,
+which runs from ``N - w`` up to ``N - 1``, wraps to 0 and ends at
+``N - w - 1``. The FFT stores each sample at that address, so the first ``w``
+samples, which repeat the end of the useful part, land at its end and the
+window advance puts no phase ramp across the subcarriers. With ``w = 0`` the
+index runs from 0 to ``N - 1``. Its symbol, slot, context and numerology stay
+the same for the whole window. A symbol that is not needed sends nothing.
 
 Slot events, commits and numerology changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,8 +243,8 @@ exercised.
 The checker asserts the invariants on the outputs alone: each symbol is at
 most one sample longer or shorter than nominal, each window starts exactly
 ``w`` samples before the end of its CP and never before ``CP - w - 1``, ends
-inside its symbol, holds exactly N samples with consecutive indices and stable
-tags, and window samples and symbol ends come only from pairs of a running
+inside its symbol, holds exactly N samples numbered from ``N - w`` and
+wrapping at N with stable tags, and window samples and symbol ends come only from pairs of a running
 grid. It also asserts the eight-cycle input spacing.
 
 .. list-table::

@@ -203,24 +203,31 @@ module rfl_fft_checker #(
       sym_win_valid && sym_win_first, 2
   ));
 
-  // Window input protocol
+  // Window input protocol: N samples numbered (n - w) mod N
   logic [AW-1:0] chk_next_idx;
+  int            chk_win_count;
+
+  function automatic int fft_size(input logic mu);
+    return mu ? RFL_FFT_N30 : RFL_FFT_N15;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (sym_win_valid) begin
-      chk_next_idx <= sym_win_idx + 1'b1;
+      chk_next_idx  <= AW'((int'(sym_win_idx) + 1) % fft_size(sym_win_mu));
+      chk_win_count <= sym_win_first ? 1 : chk_win_count + 1;
     end
   end
 
-  a_win_first_zero :
+  a_win_first_advance :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      sym_win_valid && sym_win_first |-> sym_win_idx == '0);
+      sym_win_valid && sym_win_first |->
+      (sym_win_idx == '0) || (int'(sym_win_idx) >= fft_size(sym_win_mu) - RFL_WIN_MAX) &&
+      (int'(sym_win_idx) < fft_size(sym_win_mu)));
   a_win_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       sym_win_valid && !sym_win_first |-> sym_win_idx == chk_next_idx);
-  a_win_last_end :
+  a_win_last_count :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      sym_win_valid && sym_win_last |->
-      sym_win_idx == (sym_win_mu ? AW'(RFL_FFT_N30 - 1) : AW'(RFL_FFT_N15 - 1)));
+      sym_win_valid && sym_win_last |-> !sym_win_first && chk_win_count + 1 == fft_size(sym_win_mu));
 
 endmodule

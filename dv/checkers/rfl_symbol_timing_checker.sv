@@ -127,16 +127,19 @@ module rfl_symbol_timing_checker (
       chk_sample_d && sym_sym_end && chk_win_seen |->
       chk_win_start + fft_size(sym_mu) <= chk_length);
 
-  // Exactly N samples per window, in index order with stable tags
+  // Exactly N samples per window, numbered (n - w) mod N, with stable tags
   a_first_index : assert property (@(posedge clk) disable iff (!rst_n)
-      sym_win_valid && sym_win_first |-> sym_win_idx == 0);
+      sym_win_valid && sym_win_first |->
+      32'(sym_win_idx) == (fft_size(sym_win_mu) - int'(st_win)) % fft_size(sym_win_mu));
   a_index_step : assert property (@(posedge clk) disable iff (!rst_n)
-      sym_win_valid && !sym_win_first |-> sym_win_idx == chk_win_idx_prev + 11'd1);
+      sym_win_valid && !sym_win_first |->
+      32'(sym_win_idx) == (32'(chk_win_idx_prev) + 1) % fft_size(sym_win_mu));
   a_window_count : assert property (@(posedge clk) disable iff (!rst_n)
       sym_win_valid && sym_win_last |->
       (sym_win_first ? 1 : chk_win_count + 1) == fft_size(sym_win_mu));
   a_last_index : assert property (@(posedge clk) disable iff (!rst_n)
-      sym_win_valid |-> sym_win_last == (32'(sym_win_idx) == fft_size(sym_win_mu) - 1));
+      sym_win_valid |-> sym_win_last == (sym_win_first ? fft_size(sym_win_mu) == 1 :
+      chk_win_count + 1 == fft_size(sym_win_mu)));
   a_tags_stable : assert property (@(posedge clk) disable iff (!rst_n)
       sym_win_valid && !sym_win_first |->
       sym_win_sym == chk_win_sym && sym_win_slot == chk_win_slot &&

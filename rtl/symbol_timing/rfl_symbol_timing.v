@@ -124,6 +124,11 @@ module rfl_symbol_timing (
                                         : (st_long ? RFL_CP15_LONG[ST_CP_W-1:0] : RFL_CP15[ST_CP_W-1:0]);
   wire [ST_POS_W-1:0] st_n = sym_mu ? ST_N30 : ST_N15;
 
+  // Number window sample n as (n - w) mod N, so the window advance adds no phase ramp
+  wire [RFL_FFT_AW-1:0] st_idx_mask = sym_mu ? ST_N30[RFL_FFT_AW-1:0] - 1'b1 : ST_N15[RFL_FFT_AW-1:0] - 1'b1;
+  wire [RFL_FFT_AW-1:0] st_idx_first = ({RFL_FFT_AW{1'b0}} - {{(RFL_FFT_AW - RFL_WIN_W) {1'b0}}, st_win}) & st_idx_mask;
+  wire [RFL_FFT_AW-1:0] st_idx_next = ((st_at_wstart ? st_idx_first : st_win_idx) + 1'b1) & st_idx_mask;
+
   // Arming and run state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,11 +309,11 @@ module rfl_symbol_timing (
     end else if (st_at_wstart) begin
       st_win_on   <= 1'b1;
       st_win_send <= st_need;
-      st_win_idx  <= {{(RFL_FFT_AW - 1) {1'b0}}, 1'b1};
+      st_win_idx  <= st_idx_next;
       st_win_ctx  <= ctl_slot_ctx;
     end else if (st_run_sample && st_win_on) begin
       st_win_on  <= !st_at_wlast;
-      st_win_idx <= st_win_idx + 1'b1;
+      st_win_idx <= st_idx_next;
     end
   end
 
@@ -335,7 +340,7 @@ module rfl_symbol_timing (
     if (st_send) begin
       sym_win_a0    <= ing_smp_a0;
       sym_win_a1    <= ing_smp_a1;
-      sym_win_idx   <= st_at_wstart ? {RFL_FFT_AW{1'b0}} : st_win_idx;
+      sym_win_idx   <= st_at_wstart ? st_idx_first : st_win_idx;
       sym_win_first <= st_at_wstart;
       sym_win_last  <= st_at_wlast;
       sym_win_sym   <= sym_sym;

@@ -61,6 +61,7 @@ module tb_fft;
     int       nrb;
     int       k;
     bit       needed;
+    int       advance;
     string    what;
     int       in_re        [];
     int       in_im        [];
@@ -101,6 +102,7 @@ module tb_fft;
       this.nrb = nrb;
       this.k = 12 * nrb;
       this.needed = needed;
+      this.advance = 0;
       this.want = needed ? WANT_WRITTEN : WANT_ANY;
       this.outcome = OUT_NONE;
       this.unblock = 0;
@@ -141,11 +143,12 @@ module tb_fft;
       int mismatches = 0;
       string head = $sformatf("symbol %0d ant %0d", id, ant);
 
+      // Transform of the useful part: window sample n counts from n - w
       sub_re = new[n];
       sub_im = new[n];
       for (int i = 0; i < n; i++) begin
-        sub_re[i] = in_re[ant*n+i];
-        sub_im[i] = in_im[ant*n+i];
+        sub_re[i] = in_re[ant*n+(i+advance)%n];
+        sub_im[i] = in_im[ant*n+(i+advance)%n];
       end
       dft_real(log2n, sub_re, sub_im, dft_re, dft_im);
       fft_exact(log2n, sub_re, sub_im, ref_re, ref_im, exact_e, overflows);
@@ -462,9 +465,11 @@ module tb_fft;
   function automatic void add_slot(int mu, int slot, int nrb, int need, bit directed,
                                    int symbols = SYMS_PER_SLOT);
     int ctx = slot % RFL_NCTX;
+    int advance = (rnd_range(0, 3) == 0) ? RFL_WIN_MAX * rnd_range(0, 1) : rnd_range(0, RFL_WIN_MAX);
     for (int sym = 0; sym < symbols; sym++) begin
       bit window = ((need >> sym) & 1) == 1;
       tb_symbol s = new(plan_ids, mu, cp_length(mu, sym, 1'b0), sym, slot, ctx, nrb, window);
+      s.advance = advance;
       plan_ids++;
       if (s.needed) begin
         fill_random_kind(s, 0, directed);
@@ -552,7 +557,7 @@ module tb_fft;
           if (j == 0) driving_first = s;
           begin
             sym_win_valid = 1'b1;
-            sym_win_idx   = RFL_FFT_AW'(j);
+            sym_win_idx   = RFL_FFT_AW'((j - s.advance + s.n) % s.n);
             sym_win_first = (j == 0);
             sym_win_last  = (j == s.n - 1);
             sym_win_sym   = RFL_SYM_W'(s.sym);
