@@ -189,6 +189,7 @@ module tb_chest;
   int force_cdm;
   int force_prg;
   int force_pattern;
+  int unused_pct;
   int nrb_max;
   bit one_set;
   int coef_mode;
@@ -369,6 +370,7 @@ module tb_chest;
     bit no_res;
     bit stream_abort;
     bit stream_done;
+    bit unused;
 
     function int lambda();
       return port / 2;
@@ -1285,7 +1287,9 @@ module tb_chest;
       @(posedge clk);
       model_after_done(j, d);
     end
-    set_state[d.set] = SET_READY;
+    // A DMRS symbol that no data symbol uses is released by the buffers
+    // without passing through the RE stream
+    set_state[d.set] = j.unused ? SET_FREE : SET_READY;
     d.done = 1'b1;
     $display(
         "[%0d] job %0d DMRS symbol %0d on set %0d done%s (%0d pilots, type %0d, cdm %0d, prg %0d)",
@@ -1349,6 +1353,7 @@ module tb_chest;
     aborted = 1'b0;
     first_item = drive_q.size();
     foreach (j.dm[k]) if (j.dm[k].aborted) aborted = 1'b1;
+    if (j.unused) return;
     it = new();
     it.ctx = j.ctx;
     if (aborted) begin
@@ -1532,6 +1537,7 @@ module tb_chest;
         default: j.abort_delay = $urandom_range(1500, 3500);
       endcase
       j.no_res = ($urandom_range(0, 19) == 0);
+      j.unused = ($urandom_range(0, 99) < unused_pct) && !j.abort_job;
       j.stream_abort = (test_name == "abort") && !j.abort_job && ($urandom_range(0, 1) == 1);
       jobs.push_back(j);
     end
@@ -1686,6 +1692,7 @@ module tb_chest;
     if (!$value$plusargs("PATTERN=%d", force_pattern)) force_pattern = -1;
     if (!$value$plusargs("NRBMAX=%d", nrb_max)) nrb_max = RFL_RB_MAX;
     one_set = $test$plusargs("ONESET");
+    if (!$value$plusargs("UNUSED=%d", unused_pct)) unused_pct = 0;
     if (!$value$plusargs("COEF=%d", coef_mode)) coef_mode = 0;
     if (!$value$plusargs("SIGMA=%f", noise_sigma)) noise_sigma = 20.0;
     if (!$value$plusargs("AMPMIN=%f", amp_min)) amp_min = 150.0;
