@@ -1,57 +1,68 @@
 // Channel estimation assertions
 
 module rfl_chest_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        srst,
+    input logic         clk,
+    input logic         rst_n,
+    input logic         srst,
     // Job port
-    input logic        buf_che_valid,
-    input logic        che_buf_ready,
-    input logic        che_buf_done,
-    input logic        job_busy,
-    input logic        job_set,
+    input logic         buf_che_valid,
+    input logic         che_buf_ready,
+    input logic         che_buf_done,
+    input logic         job_busy,
+    input logic         job_set,
     // Sequence requests
-    input logic        che_seq_req_valid,
-    input logic        seq_req_ready,
-    input logic [30:0] che_seq_req_cinit,
-    input logic [16:0] che_seq_req_start,
-    input logic [ 6:0] che_seq_req_words,
+    input logic         che_seq_req_valid,
+    input logic         seq_req_ready,
+    input logic [ 30:0] che_seq_req_cinit,
+    input logic [ 16:0] che_seq_req_start,
+    input logic [  6:0] che_seq_req_words,
     // RE buffer reads
-    input logic        che_rb_req,
-    input logic        buf_rb_gnt,
-    input logic [ 1:0] che_rb_slot,
-    input logic        che_rb_ant,
-    input logic [10:0] che_rb_sc,
-    input logic        buf_rb_rvalid,
-    input logic        read_tag_valid,
+    input logic         che_rb_req,
+    input logic         buf_rb_gnt,
+    input logic [  1:0] che_rb_slot,
+    input logic         che_rb_ant,
+    input logic [ 10:0] che_rb_sc,
+    input logic         buf_rb_rvalid,
+    input logic         read_tag_valid,
     // Estimate set ports
-    input logic [ 1:0] che_es_en,
-    input logic [ 1:0] che_es_we,
-    input logic        ls_we,
-    input logic        fir_es_en,
-    input logic        fir_es_set,
+    input logic [  1:0] che_es_en,
+    input logic [  1:0] che_es_we,
+    input logic         ls_we,
+    input logic         fir_es_en,
+    input logic         fir_es_set,
     // RE stream in and out
-    input logic        buf_re_valid,
-    input logic        che_re_ready,
-    input logic        buf_re_kind,
-    input logic        buf_re_set,
-    input logic        che_eq_valid,
-    input logic        eq_che_ready,
-    input logic [63:0] che_eq_h,
-    input logic [ 1:0] che_eq_tags,
-    input logic [10:0] che_eq_sc,
-    input logic [47:0] che_eq_y,
-    input logic [27:0] che_eq_scale,
+    input logic         buf_re_valid,
+    input logic         che_re_ready,
+    input logic         buf_re_kind,
+    input logic         buf_re_set,
+    input logic         che_eq_valid,
+    input logic         eq_che_ready,
+    input logic [127:0] che_eq_h,
+    input logic [  1:0] che_eq_tags,
+    input logic [ 10:0] che_eq_sc,
+    input logic [ 47:0] che_eq_y,
+    input logic [ 27:0] che_eq_scale,
+    input logic [ 67:0] che_eq_cov,
+    // Despreading writes
+    input logic         ls_first_write,
+    input logic         ls_second_write,
     // Internal queues
-    input logic        group_push,
-    input logic        group_ready,
-    input logic        result_push,
-    input logic        result_ready,
-    input logic        fir_take,
-    input logic        fir_loads_busy,
-    input logic        ctl_wcoef_we,
-    input logic        ctl_wcoef_re,
-    input logic        che_wcoef_rvalid
+    input logic         group_push,
+    input logic         group_ready,
+    input logic         result_push,
+    input logic         result_ready,
+    input logic         fir_take,
+    input logic         fir_loads_busy,
+    input logic         cov_valid,
+    input logic         cov_collect_full,
+    input logic [  1:0] rb_credits,
+    input logic [  1:0] group_credits,
+    input logic         residual_in,
+    input logic [  1:0] cov_left,
+    input logic         cov_fire,
+    input logic         ctl_wcoef_we,
+    input logic         ctl_wcoef_re,
+    input logic         che_wcoef_rvalid
 );
 
   // Handshakes hold their payload until taken
@@ -67,6 +78,8 @@ module rfl_chest_checker (
       che_eq_y
   ) && $stable(
       che_eq_scale
+  ) && $stable(
+      che_eq_cov
   ));
 
   a_seq_req_stable :
@@ -115,6 +128,26 @@ module rfl_chest_checker (
   a_job_take_idle :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       buf_che_valid && che_buf_ready |-> !job_busy);
+
+  // A pair's second pilot write never meets the next pair's first one
+  a_ls_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) !(ls_first_write && ls_second_write));
+
+  // An RB's covariance terms never arrive while the one before waits for
+  // its bias multiply, and the credits stay within their limits
+  a_cov_collect_room :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) cov_valid |-> !cov_collect_full);
+
+  a_rb_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) rb_credits <= 2'd2);
+
+  a_group_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) group_credits <= 2'd2);
+
+  // New residuals never replace ones whose covariance is still pending
+  a_residual_room :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      residual_in |-> (cov_left == 2'b00) || (cov_fire && cov_left != 2'b11));
 
   // Internal queues never overflow
   a_group_room :

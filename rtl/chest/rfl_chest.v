@@ -6,7 +6,7 @@ module rfl_chest (
     srst,
     ctl_ctx_desc,
     ctl_ctx_abort,
-    ctl_act_noise_bias,
+    ctl_nbias,
     ctl_wcoef_we,
     ctl_wcoef_re,
     ctl_wcoef_addr,
@@ -73,9 +73,15 @@ module rfl_chest (
     che_eq_yexp1,
     che_eq_h0,
     che_eq_h1,
+    che_eq_h2,
+    che_eq_h3,
     che_eq_hexp,
     che_eq_nvar,
-    che_eq_nexp
+    che_eq_r00,
+    che_eq_r11,
+    che_eq_r01,
+    che_eq_nexp,
+    che_eq_dsym
 );
 
   `include "rfl_defs.vh"
@@ -87,9 +93,12 @@ module rfl_chest (
   localparam integer GRP_W = 6;
   localparam integer PEXP_W = 5;
   localparam integer PEXP_SET_W = 2 * PEXP_W;
-  localparam integer SQSUM_W = 25;
-  localparam integer NZ_W = RFL_NEXP_W + RFL_NVAR_W - 1;
-  localparam integer NZ_AW = RFL_ESET_W + GRP_W;
+  localparam integer CLASS_W = 2;
+  localparam integer BIAS_W = 16;
+  localparam integer DIAG_W = 24;
+  localparam integer CROSS_W = 25;
+  localparam integer NZ_W = 64;
+  localparam integer NZ_AW = 7;
 
   localparam integer STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
@@ -102,7 +111,7 @@ module rfl_chest (
   input wire srst;
   input wire [RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
   input wire [RFL_NCTX-1:0] ctl_ctx_abort;
-  input wire [15:0] ctl_act_noise_bias;
+  input wire [RFL_WSET_N*BIAS_W-1:0] ctl_nbias;
   input wire ctl_wcoef_we;
   input wire ctl_wcoef_re;
   input wire [RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
@@ -169,9 +178,15 @@ module rfl_chest (
   output wire [RFL_EXP_W-1:0] che_eq_yexp1;
   output wire [2*RFL_HVAL_W-1:0] che_eq_h0;
   output wire [2*RFL_HVAL_W-1:0] che_eq_h1;
+  output wire [2*RFL_HVAL_W-1:0] che_eq_h2;
+  output wire [2*RFL_HVAL_W-1:0] che_eq_h3;
   output wire [RFL_HEXP_W-1:0] che_eq_hexp;
   output wire [RFL_NVAR_W-1:0] che_eq_nvar;
+  output wire [RFL_NCOV_W-1:0] che_eq_r00;
+  output wire [RFL_NCOV_W-1:0] che_eq_r11;
+  output wire [2*RFL_NCOV_W-1:0] che_eq_r01;
   output wire [RFL_NEXP_W-1:0] che_eq_nexp;
+  output wire [RFL_SYM_W-1:0] che_eq_dsym;
 
   // Track the DMRS job
   reg [STATE_W-1:0] job_state;
@@ -180,13 +195,14 @@ module rfl_chest (
   reg [RFL_BSLOT_W-1:0] job_bslot;
   reg [RFL_SYM_W-1:0] job_sym;
   reg [RFL_ESET_W-1:0] job_set;
-  reg [15:0] job_bias;
+  reg [3*BIAS_W-1:0] job_bias;
   reg [PEXP_W-1:0] job_pexp0;
   reg [PEXP_W-1:0] job_pexp1;
 
   // Keep block exponents per set and antenna. Both ports of a job come from
   // the same symbol and power offset, so one entry serves both.
   reg [RFL_NESET*PEXP_SET_W-1:0] set_pexp;
+  reg [RFL_NESET*RFL_SYM_W-1:0] set_dsym;
 
   wire job_take = buf_che_valid && che_buf_ready;
   wire job_abort = ctl_ctx_abort[job_ctx];
@@ -199,7 +215,9 @@ module rfl_chest (
   wire [RFL_RB_W-1:0] job_nrb = desc[RFL_D_NRB_LSB+:RFL_RB_W];
   wire [RFL_CRB_W-1:0] job_crb0 = desc[RFL_D_CRB0_LSB+:RFL_CRB_W];
   wire job_type = desc[RFL_D_DMTYPE_BIT];
-  wire [2:0] job_port = desc[RFL_D_PORT0_LSB+:3];
+  wire [2:0] job_port0 = desc[RFL_D_PORT0_LSB+:3];
+  wire [2:0] job_port1 = desc[RFL_D_PORT1_LSB+:3];
+  wire job_layers = desc[RFL_D_LAYERS_BIT];
   wire [1:0] job_cdm = desc[RFL_D_CDM_LSB+:2];
   wire job_nscid = desc[RFL_D_NSCID_BIT];
   wire [15:0] job_nid = desc[RFL_D_NID_LSB+:16];
@@ -215,6 +233,9 @@ module rfl_chest (
   wire [RFL_CTX_W-1:0] take_ctx = buf_che_ctx;
   wire [1:0] take_cdm = ctl_ctx_desc[take_ctx*RFL_D_W+RFL_D_CDM_LSB+:2];
   wire take_one = (take_cdm == CDM_ONE);
+  wire [RFL_WSET_W-1:0] take_wint = ctl_ctx_desc[take_ctx*RFL_D_W+RFL_D_WIN_LSB+:RFL_WSET_W];
+  wire [RFL_WSET_W-1:0] take_wleft = ctl_ctx_desc[take_ctx*RFL_D_W+RFL_D_WLEFT_LSB+:RFL_WSET_W];
+  wire [RFL_WSET_W-1:0] take_wright = ctl_ctx_desc[take_ctx*RFL_D_W+RFL_D_WRIGHT_LSB+:RFL_WSET_W];
   wire [PEXP_W-1:0] take_pexp0 = {1'b0, buf_che_exp0} + {4'b0000, take_one};
   wire [PEXP_W-1:0] take_pexp1 = {1'b0, buf_che_exp1} + {4'b0000, take_one};
   wire [PEXP_W-1:0] job_pexp_max = (job_pexp0 > job_pexp1) ? job_pexp0 : job_pexp1;
@@ -234,6 +255,7 @@ module rfl_chest (
       job_set <= {RFL_ESET_W{1'b0}};
       che_buf_done <= 1'b0;
       set_pexp <= {(RFL_NESET * PEXP_SET_W) {1'b0}};
+      set_dsym <= {(RFL_NESET * RFL_SYM_W) {1'b0}};
     end else if (srst) begin
       job_state <= ST_IDLE;
       job_start <= 1'b0;
@@ -241,6 +263,7 @@ module rfl_chest (
       job_set <= {RFL_ESET_W{1'b0}};
       che_buf_done <= 1'b0;
       set_pexp <= {(RFL_NESET * PEXP_SET_W) {1'b0}};
+      set_dsym <= {(RFL_NESET * RFL_SYM_W) {1'b0}};
     end else begin
       job_start <= job_take;
       che_buf_done <= 1'b0;
@@ -248,6 +271,7 @@ module rfl_chest (
         job_ctx <= buf_che_ctx;
         job_set <= buf_che_set;
         set_pexp[buf_che_set*PEXP_SET_W+:PEXP_SET_W] <= {take_pexp1, take_pexp0};
+        set_dsym[buf_che_set*RFL_SYM_W+:RFL_SYM_W] <= buf_che_sym;
       end
       case (job_state)
         ST_IDLE: begin
@@ -279,8 +303,12 @@ module rfl_chest (
   always @(posedge clk) begin
     if (job_take) begin
       job_bslot <= buf_che_slot;
-      job_sym   <= buf_che_sym;
-      job_bias  <= ctl_act_noise_bias;
+      job_sym <= buf_che_sym;
+      job_bias <= {
+        ctl_nbias[take_wright*BIAS_W+:BIAS_W],
+        ctl_nbias[take_wleft*BIAS_W+:BIAS_W],
+        ctl_nbias[take_wint*BIAS_W+:BIAS_W]
+      };
       job_pexp0 <= take_pexp0;
       job_pexp1 <= take_pexp1;
     end
@@ -302,7 +330,9 @@ module rfl_chest (
       .che_job_nrb      (job_nrb),
       .che_job_crb0     (job_crb0),
       .che_job_type     (job_type),
-      .che_job_port     (job_port),
+      .che_job_port0    (job_port0),
+      .che_job_port1    (job_port1),
+      .che_job_layers   (job_layers),
       .che_job_cdm      (job_cdm),
       .che_job_nscid    (job_nscid),
       .che_job_nid      (job_nid),
@@ -338,83 +368,100 @@ module rfl_chest (
   wire sm_req_valid;
   wire fir_sm_ready;
   wire sm_req_set;
-  wire sm_req_port;
   wire [PIL_W-1:0] sm_req_start;
   wire [TAPS_W-1:0] sm_req_taps;
   wire [RFL_WCOEF_AW-1:0] sm_req_coef;
   wire [TAP_W-1:0] sm_req_self;
+  wire [1:0] sm_req_mask;
   wire [GRP_W-1:0] sm_req_group;
-  wire sm_req_rbfirst;
+  wire sm_req_rbend;
+  wire [CLASS_W-1:0] sm_req_class;
   wire sm_close;
-  wire fir_sq_valid;
-  wire [SQSUM_W-1:0] fir_sq_sum;
-  wire [GRP_W-1:0] fir_sq_group;
-  wire fir_sq_rbfirst;
+  wire fir_cov_valid;
+  wire [DIAG_W-1:0] fir_cov_r00;
+  wire [DIAG_W-1:0] fir_cov_r11;
+  wire [CROSS_W-1:0] fir_cov_re;
+  wire [CROSS_W-1:0] fir_cov_im;
+  wire [GRP_W-1:0] fir_cov_group;
+  wire fir_cov_rbend;
+  wire [CLASS_W-1:0] fir_cov_class;
+  wire nz_rb_done;
   wire nz_done;
 
   rfl_chest_smooth u_smooth (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .srst              (srst),
-      .che_sm_start      (sm_start),
-      .che_job_alloc     (job_alloc),
-      .che_job_crb_lsb   (job_crb0[1:0]),
-      .che_job_prg       (job_prg),
-      .che_job_type      (job_type),
-      .che_job_lambda    (job_port[2:1]),
-      .che_job_rbg       (job_rbg),
-      .che_job_wint      (job_wint),
-      .che_job_wleft     (job_wleft),
-      .che_job_wright    (job_wright),
-      .che_job_set       (job_set),
-      .che_job_abort     (job_abort),
-      .che_ls_last       (ls_last),
-      .che_sm_req_valid  (sm_req_valid),
-      .che_fir_sm_ready  (fir_sm_ready),
-      .che_sm_req_set    (sm_req_set),
-      .che_sm_req_port   (sm_req_port),
-      .che_sm_req_start  (sm_req_start),
-      .che_sm_req_taps   (sm_req_taps),
-      .che_sm_req_coef   (sm_req_coef),
-      .che_sm_req_self   (sm_req_self),
-      .che_sm_req_group  (sm_req_group),
-      .che_sm_req_rbfirst(sm_req_rbfirst),
-      .che_fir_sq_valid  (fir_sq_valid),
-      .che_nz_done       (nz_done),
-      .che_sm_close      (sm_close),
-      .che_sm_done       (sm_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .che_sm_start     (sm_start),
+      .che_job_alloc    (job_alloc),
+      .che_job_crb_lsb  (job_crb0[1:0]),
+      .che_job_prg      (job_prg),
+      .che_job_type     (job_type),
+      .che_job_layers   (job_layers),
+      .che_job_lambda0  (job_port0[2:1]),
+      .che_job_lambda1  (job_port1[2:1]),
+      .che_job_rbg      (job_rbg),
+      .che_job_wint     (job_wint),
+      .che_job_wleft    (job_wleft),
+      .che_job_wright   (job_wright),
+      .che_job_set      (job_set),
+      .che_job_abort    (job_abort),
+      .che_ls_last      (ls_last),
+      .che_sm_req_valid (sm_req_valid),
+      .che_fir_sm_ready (fir_sm_ready),
+      .che_sm_req_set   (sm_req_set),
+      .che_sm_req_start (sm_req_start),
+      .che_sm_req_taps  (sm_req_taps),
+      .che_sm_req_coef  (sm_req_coef),
+      .che_sm_req_self  (sm_req_self),
+      .che_sm_req_mask  (sm_req_mask),
+      .che_sm_req_group (sm_req_group),
+      .che_sm_req_rbend (sm_req_rbend),
+      .che_sm_req_class (sm_req_class),
+      .che_fir_cov_valid(fir_cov_valid),
+      .che_nz_rb_done   (nz_rb_done),
+      .che_nz_done      (nz_done),
+      .che_sm_close     (sm_close),
+      .che_sm_done      (sm_done)
   );
 
-  // Form noise per RB group
+  // Form the noise covariance per RB group
   wire ip_nz_ren;
   wire [NZ_AW-1:0] ip_nz_addr;
   wire [NZ_W-1:0] nz_rdata;
 
   rfl_chest_noise u_noise (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .srst              (srst),
-      .che_fir_sq_valid  (fir_sq_valid),
-      .che_fir_sq_sum    (fir_sq_sum),
-      .che_fir_sq_group  (fir_sq_group),
-      .che_fir_sq_rbfirst(fir_sq_rbfirst),
-      .che_sm_close      (sm_close),
-      .che_job_set       (job_set),
-      .che_job_type      (job_type),
-      .che_job_cdm       (job_cdm),
-      .che_job_bias      (job_bias),
-      .che_job_pexp      (job_pexp_max),
-      .che_nz_done       (nz_done),
-      .che_ip_nz_ren     (ip_nz_ren),
-      .che_ip_nz_addr    (ip_nz_addr),
-      .che_nz_rdata      (nz_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .che_fir_cov_valid(fir_cov_valid),
+      .che_fir_cov_r00  (fir_cov_r00),
+      .che_fir_cov_r11  (fir_cov_r11),
+      .che_fir_cov_re   (fir_cov_re),
+      .che_fir_cov_im   (fir_cov_im),
+      .che_fir_cov_group(fir_cov_group),
+      .che_fir_cov_rbend(fir_cov_rbend),
+      .che_fir_cov_class(fir_cov_class),
+      .che_sm_close     (sm_close),
+      .che_job_set      (job_set),
+      .che_job_type     (job_type),
+      .che_job_cdm      (job_cdm),
+      .che_job_layers   (job_layers),
+      .che_job_bias     (job_bias),
+      .che_job_pexp     (job_pexp_max),
+      .che_nz_rb_done   (nz_rb_done),
+      .che_nz_done      (nz_done),
+      .che_ip_nz_ren    (ip_nz_ren),
+      .che_ip_nz_addr   (ip_nz_addr),
+      .che_nz_rdata     (nz_rdata)
   );
 
-  // Share the filter bank
+  // Share the filter bank. The pilot window forgets a set when it is
+  // released.
   wire ip_req_valid;
   wire fir_ip_ready;
   wire ip_req_set;
-  wire ip_req_port;
+  wire ip_req_layers;
   wire [PIL_W-1:0] ip_req_start;
   wire [TAPS_W-1:0] ip_req_taps;
   wire [RFL_WCOEF_AW-1:0] ip_req_coef;
@@ -426,55 +473,66 @@ module rfl_chest (
   wire fir_es_set;
   wire [RFL_EST_AW-1:0] fir_es_addr;
   wire fir_res_valid;
-  wire [2*RFL_HVAL_W-1:0] fir_res_h0;
-  wire [2*RFL_HVAL_W-1:0] fir_res_h1;
+  wire [8*RFL_HVAL_W-1:0] fir_res_h;
+  reg [RFL_NESET-1:0] win_flush;
+  integer flush_index;
+
+  always @(*) begin
+    for (flush_index = 0; flush_index < RFL_NESET; flush_index = flush_index + 1) begin
+      win_flush[flush_index] = che_set_free && (che_set_free_id == flush_index[RFL_ESET_W-1:0]);
+    end
+  end
 
   rfl_chest_fir u_fir (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .srst              (srst),
-      .che_sm_req_valid  (sm_req_valid),
-      .che_fir_sm_ready  (fir_sm_ready),
-      .che_sm_req_set    (sm_req_set),
-      .che_sm_req_port   (sm_req_port),
-      .che_sm_req_start  (sm_req_start),
-      .che_sm_req_taps   (sm_req_taps),
-      .che_sm_req_coef   (sm_req_coef),
-      .che_sm_req_self   (sm_req_self),
-      .che_sm_req_group  (sm_req_group),
-      .che_sm_req_rbfirst(sm_req_rbfirst),
-      .che_sm_shift0     (job_shift0),
-      .che_sm_shift1     (job_shift1),
-      .che_ip_req_valid  (ip_req_valid),
-      .che_fir_ip_ready  (fir_ip_ready),
-      .che_ip_req_set    (ip_req_set),
-      .che_ip_req_port   (ip_req_port),
-      .che_ip_req_start  (ip_req_start),
-      .che_ip_req_taps   (ip_req_taps),
-      .che_ip_req_coef   (ip_req_coef),
-      .che_ip_req_shift0 (ip_req_shift0),
-      .che_ip_req_shift1 (ip_req_shift1),
-      .che_fir_ip_busy   (fir_ip_busy),
-      .che_fir_ip_done   (fir_ip_done),
-      .che_flush         (che_set_free),
-      .che_flush_set     (che_set_free_id),
-      .che_fir_es_en     (fir_es_en),
-      .che_fir_es_set    (fir_es_set),
-      .che_fir_es_addr   (fir_es_addr),
-      .buf_es_rdata      (buf_es_rdata),
-      .ctl_wcoef_we      (ctl_wcoef_we),
-      .ctl_wcoef_re      (ctl_wcoef_re),
-      .ctl_wcoef_addr    (ctl_wcoef_addr),
-      .ctl_wcoef_wdata   (ctl_wcoef_wdata),
-      .che_wcoef_rvalid  (che_wcoef_rvalid),
-      .che_wcoef_rdata   (che_wcoef_rdata),
-      .che_fir_res_valid (fir_res_valid),
-      .che_fir_res_h0    (fir_res_h0),
-      .che_fir_res_h1    (fir_res_h1),
-      .che_fir_sq_valid  (fir_sq_valid),
-      .che_fir_sq_sum    (fir_sq_sum),
-      .che_fir_sq_group  (fir_sq_group),
-      .che_fir_sq_rbfirst(fir_sq_rbfirst)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .che_sm_req_valid (sm_req_valid),
+      .che_fir_sm_ready (fir_sm_ready),
+      .che_sm_req_set   (sm_req_set),
+      .che_sm_req_start (sm_req_start),
+      .che_sm_req_taps  (sm_req_taps),
+      .che_sm_req_coef  (sm_req_coef),
+      .che_sm_req_self  (sm_req_self),
+      .che_sm_req_mask  (sm_req_mask),
+      .che_sm_req_group (sm_req_group),
+      .che_sm_req_rbend (sm_req_rbend),
+      .che_sm_req_class (sm_req_class),
+      .che_sm_layers    (job_layers),
+      .che_sm_shift0    (job_shift0),
+      .che_sm_shift1    (job_shift1),
+      .che_ip_req_valid (ip_req_valid),
+      .che_fir_ip_ready (fir_ip_ready),
+      .che_ip_req_set   (ip_req_set),
+      .che_ip_req_layers(ip_req_layers),
+      .che_ip_req_start (ip_req_start),
+      .che_ip_req_taps  (ip_req_taps),
+      .che_ip_req_coef  (ip_req_coef),
+      .che_ip_req_shift0(ip_req_shift0),
+      .che_ip_req_shift1(ip_req_shift1),
+      .che_fir_ip_busy  (fir_ip_busy),
+      .che_fir_ip_done  (fir_ip_done),
+      .che_flush        (win_flush),
+      .che_fir_es_en    (fir_es_en),
+      .che_fir_es_set   (fir_es_set),
+      .che_fir_es_addr  (fir_es_addr),
+      .buf_es_rdata     (buf_es_rdata),
+      .ctl_wcoef_we     (ctl_wcoef_we),
+      .ctl_wcoef_re     (ctl_wcoef_re),
+      .ctl_wcoef_addr   (ctl_wcoef_addr),
+      .ctl_wcoef_wdata  (ctl_wcoef_wdata),
+      .che_wcoef_rvalid (che_wcoef_rvalid),
+      .che_wcoef_rdata  (che_wcoef_rdata),
+      .che_fir_res_valid(fir_res_valid),
+      .che_fir_res_h    (fir_res_h),
+      .che_fir_cov_valid(fir_cov_valid),
+      .che_fir_cov_r00  (fir_cov_r00),
+      .che_fir_cov_r11  (fir_cov_r11),
+      .che_fir_cov_re   (fir_cov_re),
+      .che_fir_cov_im   (fir_cov_im),
+      .che_fir_cov_group(fir_cov_group),
+      .che_fir_cov_rbend(fir_cov_rbend),
+      .che_fir_cov_class(fir_cov_class)
   );
 
   // Serve the RE stream
@@ -484,6 +542,7 @@ module rfl_chest (
       .srst             (srst),
       .ctl_ctx_desc     (ctl_ctx_desc),
       .che_pexp         (set_pexp),
+      .che_set_dsym     (set_dsym),
       .buf_re_valid     (buf_re_valid),
       .che_re_ready     (che_re_ready),
       .buf_re_kind      (buf_re_kind),
@@ -501,7 +560,7 @@ module rfl_chest (
       .che_ip_req_valid (ip_req_valid),
       .che_fir_ip_ready (fir_ip_ready),
       .che_ip_req_set   (ip_req_set),
-      .che_ip_req_port  (ip_req_port),
+      .che_ip_req_layers(ip_req_layers),
       .che_ip_req_start (ip_req_start),
       .che_ip_req_taps  (ip_req_taps),
       .che_ip_req_coef  (ip_req_coef),
@@ -510,8 +569,7 @@ module rfl_chest (
       .che_fir_ip_busy  (fir_ip_busy),
       .che_fir_ip_done  (fir_ip_done),
       .che_fir_res_valid(fir_res_valid),
-      .che_fir_res_h0   (fir_res_h0),
-      .che_fir_res_h1   (fir_res_h1),
+      .che_fir_res_h    (fir_res_h),
       .che_ip_nz_ren    (ip_nz_ren),
       .che_ip_nz_addr   (ip_nz_addr),
       .che_nz_rdata     (nz_rdata),
@@ -531,9 +589,15 @@ module rfl_chest (
       .che_eq_yexp1     (che_eq_yexp1),
       .che_eq_h0        (che_eq_h0),
       .che_eq_h1        (che_eq_h1),
+      .che_eq_h2        (che_eq_h2),
+      .che_eq_h3        (che_eq_h3),
       .che_eq_hexp      (che_eq_hexp),
       .che_eq_nvar      (che_eq_nvar),
-      .che_eq_nexp      (che_eq_nexp)
+      .che_eq_r00       (che_eq_r00),
+      .che_eq_r11       (che_eq_r11),
+      .che_eq_r01       (che_eq_r01),
+      .che_eq_nexp      (che_eq_nexp),
+      .che_eq_dsym      (che_eq_dsym)
   );
 
   // Route the estimate set ports

@@ -7,19 +7,21 @@ module rfl_chest_fir (
     che_sm_req_valid,
     che_fir_sm_ready,
     che_sm_req_set,
-    che_sm_req_port,
     che_sm_req_start,
     che_sm_req_taps,
     che_sm_req_coef,
     che_sm_req_self,
+    che_sm_req_mask,
     che_sm_req_group,
-    che_sm_req_rbfirst,
+    che_sm_req_rbend,
+    che_sm_req_class,
+    che_sm_layers,
     che_sm_shift0,
     che_sm_shift1,
     che_ip_req_valid,
     che_fir_ip_ready,
     che_ip_req_set,
-    che_ip_req_port,
+    che_ip_req_layers,
     che_ip_req_start,
     che_ip_req_taps,
     che_ip_req_coef,
@@ -28,7 +30,6 @@ module rfl_chest_fir (
     che_fir_ip_busy,
     che_fir_ip_done,
     che_flush,
-    che_flush_set,
     che_fir_es_en,
     che_fir_es_set,
     che_fir_es_addr,
@@ -40,12 +41,15 @@ module rfl_chest_fir (
     che_wcoef_rvalid,
     che_wcoef_rdata,
     che_fir_res_valid,
-    che_fir_res_h0,
-    che_fir_res_h1,
-    che_fir_sq_valid,
-    che_fir_sq_sum,
-    che_fir_sq_group,
-    che_fir_sq_rbfirst
+    che_fir_res_h,
+    che_fir_cov_valid,
+    che_fir_cov_r00,
+    che_fir_cov_r11,
+    che_fir_cov_re,
+    che_fir_cov_im,
+    che_fir_cov_group,
+    che_fir_cov_rbend,
+    che_fir_cov_class
 );
 
   `include "rfl_defs.vh"
@@ -55,22 +59,25 @@ module rfl_chest_fir (
   localparam integer TAP_W = 3;
   localparam integer SHIFT_W = 4;
   localparam integer GRP_W = 6;
+  localparam integer CLASS_W = 2;
   localparam integer WIN_N = 8;
+  localparam integer WORDS = 4;
+  localparam integer LANES = 8;
   localparam integer A_W = 15;
   localparam integer B_W = RFL_IQ_W;
   localparam integer PROD_W = A_W + B_W;
   localparam integer ACC_W = PROD_W + 3;
   localparam integer RND_W = ACC_W + 1;
   localparam integer SH_W = 5;
-  localparam integer SQ_W = 2 * B_W;
-  localparam integer SQSUM_W = SQ_W + 1;
-  localparam integer LANES = 4;
+  localparam integer DIAG_W = 2 * B_W;
+  localparam integer CROSS_W = 2 * B_W + 1;
+  localparam integer ENTRY_W = WORDS * RFL_CPLX_W;
 
-  // Estimate set layout, (rx*2 + port)*318 + pilot
-  localparam [RFL_EST_AW-1:0] BASE_RX0_P0 = 11'd0;
-  localparam [RFL_EST_AW-1:0] BASE_RX0_P1 = 11'd318;
-  localparam [RFL_EST_AW-1:0] BASE_RX1_P0 = 11'd636;
-  localparam [RFL_EST_AW-1:0] BASE_RX1_P1 = 11'd954;
+  // Estimate set layout, (rx*2 + layer)*318 + pilot, in load order
+  localparam [RFL_EST_AW-1:0] BASE_RX0_L0 = 11'd0;
+  localparam [RFL_EST_AW-1:0] BASE_RX1_L0 = 11'd636;
+  localparam [RFL_EST_AW-1:0] BASE_RX0_L1 = 11'd318;
+  localparam [RFL_EST_AW-1:0] BASE_RX1_L1 = 11'd954;
 
   // Result shifts: estimates keep two fraction bits, residuals none
   localparam [SH_W-1:0] SH_INTERP = 5'd10;
@@ -86,19 +93,21 @@ module rfl_chest_fir (
   input wire che_sm_req_valid;
   output wire che_fir_sm_ready;
   input wire che_sm_req_set;
-  input wire che_sm_req_port;
   input wire [PIL_W-1:0] che_sm_req_start;
   input wire [TAPS_W-1:0] che_sm_req_taps;
   input wire [RFL_WCOEF_AW-1:0] che_sm_req_coef;
   input wire [TAP_W-1:0] che_sm_req_self;
+  input wire [1:0] che_sm_req_mask;
   input wire [GRP_W-1:0] che_sm_req_group;
-  input wire che_sm_req_rbfirst;
+  input wire che_sm_req_rbend;
+  input wire [CLASS_W-1:0] che_sm_req_class;
+  input wire che_sm_layers;
   input wire [SHIFT_W-1:0] che_sm_shift0;
   input wire [SHIFT_W-1:0] che_sm_shift1;
   input wire che_ip_req_valid;
   output wire che_fir_ip_ready;
   input wire che_ip_req_set;
-  input wire che_ip_req_port;
+  input wire che_ip_req_layers;
   input wire [PIL_W-1:0] che_ip_req_start;
   input wire [TAPS_W-1:0] che_ip_req_taps;
   input wire [RFL_WCOEF_AW-1:0] che_ip_req_coef;
@@ -106,8 +115,7 @@ module rfl_chest_fir (
   input wire [SHIFT_W-1:0] che_ip_req_shift1;
   output wire che_fir_ip_busy;
   output wire che_fir_ip_done;
-  input wire che_flush;
-  input wire che_flush_set;
+  input wire [RFL_NESET-1:0] che_flush;
   output reg che_fir_es_en;
   output reg che_fir_es_set;
   output reg [RFL_EST_AW-1:0] che_fir_es_addr;
@@ -119,12 +127,15 @@ module rfl_chest_fir (
   output reg che_wcoef_rvalid;
   output reg [RFL_WCOEF_W-1:0] che_wcoef_rdata;
   output reg che_fir_res_valid;
-  output reg [2*RFL_HVAL_W-1:0] che_fir_res_h0;
-  output reg [2*RFL_HVAL_W-1:0] che_fir_res_h1;
-  output reg che_fir_sq_valid;
-  output reg [SQSUM_W-1:0] che_fir_sq_sum;
-  output reg [GRP_W-1:0] che_fir_sq_group;
-  output reg che_fir_sq_rbfirst;
+  output reg [4*2*RFL_HVAL_W-1:0] che_fir_res_h;
+  output reg che_fir_cov_valid;
+  output reg [DIAG_W-1:0] che_fir_cov_r00;
+  output reg [DIAG_W-1:0] che_fir_cov_r11;
+  output reg [CROSS_W-1:0] che_fir_cov_re;
+  output reg [CROSS_W-1:0] che_fir_cov_im;
+  output reg [GRP_W-1:0] che_fir_cov_group;
+  output reg che_fir_cov_rbend;
+  output reg [CLASS_W-1:0] che_fir_cov_class;
 
   // Saturate to 16 and 12 bits
   function [RFL_HVAL_W-1:0] sat_h;
@@ -159,35 +170,42 @@ module rfl_chest_fir (
   reg req_active;
   reg req_client;
   reg req_set;
-  reg req_port;
+  reg req_four;
   reg [PIL_W-1:0] req_start;
   reg [PIL_W:0] req_stop;
   reg [TAPS_W-1:0] req_taps;
   reg [RFL_WCOEF_AW-1:0] req_coef;
   reg [TAP_W-1:0] req_self;
+  reg [1:0] req_mask;
   reg [GRP_W-1:0] req_group;
-  reg req_rbfirst;
+  reg req_rbend;
+  reg [CLASS_W-1:0] req_class;
   reg [SHIFT_W-1:0] req_shift0;
   reg [SHIFT_W-1:0] req_shift1;
   reg [TAP_W-1:0] req_tap;
   reg [PIL_W:0] req_pilot;
 
-  // Pilot window, pilot j in entry j mod 8
+  // Pilot window, pilot j in entry j mod 8, four words per entry in the
+  // order rx0 layer 0, rx1 layer 0, rx0 layer 1, rx1 layer 1
   reg win_valid;
   reg win_set;
-  reg win_port;
+  reg win_four;
   reg [PIL_W:0] win_next;
   reg [PIL_W:0] win_loaded;
-  reg win_phase;
-  reg [RFL_CPLX_W-1:0] win_rx0[0:WIN_N-1];
-  reg [RFL_CPLX_W-1:0] win_rx1[0:WIN_N-1];
+  reg [1:0] win_word;
+  reg [RFL_CPLX_W-1:0] win_w0[0:WIN_N-1];
+  reg [RFL_CPLX_W-1:0] win_w1[0:WIN_N-1];
+  reg [RFL_CPLX_W-1:0] win_w2[0:WIN_N-1];
+  reg [RFL_CPLX_W-1:0] win_w3[0:WIN_N-1];
   reg load_valid_s1;
-  reg load_rx_s1;
   reg load_set_s1;
+  reg load_last_s1;
+  reg [1:0] load_word_s1;
   reg [TAP_W-1:0] load_slot_s1;
   reg load_valid_s2;
-  reg load_rx_s2;
   reg load_set_s2;
+  reg load_last_s2;
+  reg [1:0] load_word_s2;
   reg [TAP_W-1:0] load_slot_s2;
 
   // Register the coefficient port
@@ -197,16 +215,20 @@ module rfl_chest_fir (
   reg [RFL_WCOEF_AW-1:0] apb_addr_r;
   reg [RFL_WCOEF_W-1:0] apb_wdata_r;
 
-  // Hold a residual for its square
-  reg sq_pend;
-  reg [4*B_W-1:0] sq_err;
-  reg [GRP_W-1:0] sq_group;
-  reg sq_rbfirst;
+  // Hold the residuals of a smoothing request for its covariance
+  reg [1:0] cov_left;
+  reg [LANES*B_W-1:0] cov_err;
+  reg [GRP_W-1:0] cov_group;
+  reg cov_rbend;
+  reg [CLASS_W-1:0] cov_class;
 
   // Decide the issue
   wire coef_busy = apb_we_r || apb_re_r;
+  wire cov_fire = (cov_left != 2'b00);
+  wire cov_layer = !cov_left[0];
+  wire cov_final = (cov_left != 2'b11);
   wire tap_ready = req_active && (req_pilot < win_loaded);
-  wire tap_fire = tap_ready && !sq_pend && !coef_busy;
+  wire tap_fire = tap_ready && !cov_fire && !coef_busy;
   wire tap_last = ({1'b0, req_tap} == req_taps - 4'd1);
   wire last_issue = tap_fire && tap_last;
   wire can_accept = !req_active || last_issue;
@@ -219,13 +241,14 @@ module rfl_chest_fir (
   assign che_fir_ip_done  = last_issue && (req_client == CL_INTERP);
 
   wire new_set = take_sm ? che_sm_req_set : che_ip_req_set;
-  wire new_port = take_sm ? che_sm_req_port : che_ip_req_port;
+  wire new_four = take_sm ? che_sm_layers : che_ip_req_layers;
   wire [PIL_W-1:0] new_start = take_sm ? che_sm_req_start : che_ip_req_start;
   wire [TAPS_W-1:0] new_taps = take_sm ? che_sm_req_taps : che_ip_req_taps;
 
-  // Keep loaded pilots for a later window
-  wire win_flush = che_flush && (che_flush_set == win_set);
-  wire win_reuse = win_valid && (win_set == new_set) && (win_port == new_port) &&
+  // Keep loaded pilots for a later window, unless the set was released or
+  // given to a new DMRS job since they were read
+  wire win_flush = che_flush[win_set];
+  wire win_reuse = win_valid && !win_flush && (win_set == new_set) && (win_four == new_four) &&
       (new_start >= req_start) && ({1'b0, new_start} <= win_loaded);
 
   // Take requests
@@ -254,15 +277,17 @@ module rfl_chest_fir (
   always @(posedge clk) begin
     if (take_any) begin
       req_set <= new_set;
-      req_port <= new_port;
+      req_four <= new_four;
       req_start <= new_start;
       req_stop <= {1'b0, new_start} + {{(PIL_W - TAPS_W + 1) {1'b0}}, new_taps};
       req_taps <= new_taps;
       req_pilot <= {1'b0, new_start};
       req_coef <= take_sm ? che_sm_req_coef : che_ip_req_coef;
       req_self <= che_sm_req_self;
+      req_mask <= che_sm_req_mask;
       req_group <= che_sm_req_group;
-      req_rbfirst <= che_sm_req_rbfirst;
+      req_rbend <= che_sm_req_rbend;
+      req_class <= che_sm_req_class;
       req_shift0 <= take_sm ? che_sm_shift0 : che_ip_req_shift0;
       req_shift1 <= take_sm ? che_sm_shift1 : che_ip_req_shift1;
     end else if (tap_fire) begin
@@ -270,18 +295,17 @@ module rfl_chest_fir (
     end
   end
 
-  // Load the window, two reads per pilot
+  // Load the window, two or four reads per pilot
   wire load_go = req_active && (win_next < req_stop);
+  wire load_last = (win_word == (req_four ? 2'd3 : 2'd1));
   reg [RFL_EST_AW-1:0] load_base;
 
   always @(*) begin
-    case ({
-      win_phase, req_port
-    })
-      2'b00:   load_base = BASE_RX0_P0;
-      2'b01:   load_base = BASE_RX0_P1;
-      2'b10:   load_base = BASE_RX1_P0;
-      default: load_base = BASE_RX1_P1;
+    case (win_word)
+      2'd0:    load_base = BASE_RX0_L0;
+      2'd1:    load_base = BASE_RX1_L0;
+      2'd2:    load_base = BASE_RX0_L1;
+      default: load_base = BASE_RX1_L1;
     endcase
   end
 
@@ -289,20 +313,20 @@ module rfl_chest_fir (
     if (!rst_n) begin
       win_valid <= 1'b0;
       win_set <= 1'b0;
-      win_port <= 1'b0;
+      win_four <= 1'b0;
       win_next <= {(PIL_W + 1) {1'b0}};
       win_loaded <= {(PIL_W + 1) {1'b0}};
-      win_phase <= 1'b0;
+      win_word <= 2'd0;
       load_valid_s1 <= 1'b0;
       load_valid_s2 <= 1'b0;
       che_fir_es_en <= 1'b0;
     end else if (srst) begin
       win_valid <= 1'b0;
       win_set <= 1'b0;
-      win_port <= 1'b0;
+      win_four <= 1'b0;
       win_next <= {(PIL_W + 1) {1'b0}};
       win_loaded <= {(PIL_W + 1) {1'b0}};
-      win_phase <= 1'b0;
+      win_word <= 2'd0;
       load_valid_s1 <= 1'b0;
       load_valid_s2 <= 1'b0;
       che_fir_es_en <= 1'b0;
@@ -313,8 +337,8 @@ module rfl_chest_fir (
       if (take_any) begin
         win_valid <= 1'b1;
         win_set   <= new_set;
-        win_port  <= new_port;
-        win_phase <= 1'b0;
+        win_four  <= new_four;
+        win_word  <= 2'd0;
         if (!win_reuse) begin
           win_next   <= {1'b0, new_start};
           win_loaded <= {1'b0, new_start};
@@ -324,12 +348,12 @@ module rfl_chest_fir (
           win_valid <= 1'b0;
         end
         if (load_go) begin
-          win_phase <= !win_phase;
-          if (win_phase) begin
+          win_word <= load_last ? 2'd0 : win_word + 1'b1;
+          if (load_last) begin
             win_next <= win_next + 1'b1;
           end
         end
-        if (load_valid_s2 && load_rx_s2) begin
+        if (load_valid_s2 && load_last_s2) begin
           win_loaded <= win_loaded + 1'b1;
         end
       end
@@ -340,12 +364,14 @@ module rfl_chest_fir (
     if (load_go) begin
       che_fir_es_set <= req_set;
       che_fir_es_addr <= load_base + {{(RFL_EST_AW - PIL_W - 1) {1'b0}}, win_next};
-      load_rx_s1 <= win_phase;
       load_set_s1 <= req_set;
+      load_last_s1 <= load_last;
+      load_word_s1 <= win_word;
       load_slot_s1 <= win_next[TAP_W-1:0];
     end
-    load_rx_s2   <= load_rx_s1;
     load_set_s2  <= load_set_s1;
+    load_last_s2 <= load_last_s1;
+    load_word_s2 <= load_word_s1;
     load_slot_s2 <= load_slot_s1;
   end
 
@@ -354,11 +380,12 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (load_valid_s2) begin
-      if (load_rx_s2) begin
-        win_rx1[load_slot_s2] <= load_data;
-      end else begin
-        win_rx0[load_slot_s2] <= load_data;
-      end
+      case (load_word_s2)
+        2'd0:    win_w0[load_slot_s2] <= load_data;
+        2'd1:    win_w1[load_slot_s2] <= load_data;
+        2'd2:    win_w2[load_slot_s2] <= load_data;
+        default: win_w3[load_slot_s2] <= load_data;
+      endcase
     end
   end
 
@@ -408,22 +435,30 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 1: issue one tap or one square
-  wire sq_fire = sq_pend;
-  wire op_fire = tap_fire || sq_fire;
+  // Stage 1: issue one tap or one covariance product set. A covariance
+  // operation carries the four residuals a, b, c, d of one layer (rx 0 I
+  // and Q, rx 1 I and Q) in lanes 0 to 3.
+  wire op_fire = tap_fire || cov_fire;
   wire [TAP_W-1:0] tap_slot = req_pilot[TAP_W-1:0];
+  wire [ENTRY_W-1:0] tap_entry = {
+    win_w3[tap_slot], win_w2[tap_slot], win_w1[tap_slot], win_w0[tap_slot]
+  };
+  wire [4*B_W-1:0] cov_abcd = cov_layer ? cov_err[4*B_W+:4*B_W] : cov_err[0+:4*B_W];
 
   reg op_valid_s1;
-  reg op_sq_s1;
+  reg op_cov_s1;
   reg op_first_s1;
   reg op_last_s1;
   reg op_self_s1;
   reg op_client_s1;
+  reg op_final_s1;
+  reg [1:0] op_mask_s1;
   reg [SHIFT_W-1:0] op_shift0_s1;
   reg [SHIFT_W-1:0] op_shift1_s1;
   reg [GRP_W-1:0] op_group_s1;
-  reg op_rbfirst_s1;
-  reg [4*B_W-1:0] op_b_s1;
+  reg op_rbend_s1;
+  reg [CLASS_W-1:0] op_class_s1;
+  reg [LANES*B_W-1:0] op_b_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,34 +472,48 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (op_fire) begin
-      op_sq_s1 <= sq_fire;
+      op_cov_s1 <= cov_fire;
       op_first_s1 <= (req_tap == {TAP_W{1'b0}});
       op_last_s1 <= tap_last;
       op_self_s1 <= (req_client == CL_SMOOTH) && (req_tap == req_self);
-      op_client_s1 <= sq_fire ? CL_SMOOTH : req_client;
+      op_client_s1 <= cov_fire ? CL_SMOOTH : req_client;
+      op_final_s1 <= !cov_fire || cov_final;
+      op_mask_s1 <= req_mask;
       op_shift0_s1 <= req_shift0;
       op_shift1_s1 <= req_shift1;
-      op_group_s1 <= sq_fire ? sq_group : req_group;
-      op_rbfirst_s1 <= sq_fire ? sq_rbfirst : req_rbfirst;
-      op_b_s1 <= sq_fire ? sq_err : {win_rx1[tap_slot], win_rx0[tap_slot]};
+      op_group_s1 <= cov_fire ? cov_group : req_group;
+      op_rbend_s1 <= cov_fire ? cov_rbend : req_rbend;
+      op_class_s1 <= cov_fire ? cov_class : req_class;
+      op_b_s1 <= cov_fire ? {{(4 * B_W) {1'b0}}, cov_abcd} : tap_entry;
     end
   end
 
   // Stage 2: register the operands
   reg op_valid_s2;
-  reg op_sq_s2;
+  reg op_cov_s2;
   reg op_first_s2;
   reg op_last_s2;
   reg op_client_s2;
+  reg op_final_s2;
+  reg [1:0] op_mask_s2;
   reg [SHIFT_W-1:0] op_shift0_s2;
   reg [SHIFT_W-1:0] op_shift1_s2;
   reg [GRP_W-1:0] op_group_s2;
-  reg op_rbfirst_s2;
+  reg op_rbend_s2;
+  reg [CLASS_W-1:0] op_class_s2;
 
   wire signed [A_W-1:0] coef_tap = $signed(
       {{(A_W - RFL_WCOEF_W - 2) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata, 2'b00}
   );
   wire signed [A_W-1:0] coef_eff = op_self_s1 ? coef_tap - UNIT_TAP : coef_tap;
+
+  // Covariance products a*a, b*b, c*c, d*d, a*c, b*d, b*c, a*d
+  wire [B_W-1:0] err_a = op_b_s1[0*B_W+:B_W];
+  wire [B_W-1:0] err_b = op_b_s1[1*B_W+:B_W];
+  wire [B_W-1:0] err_c = op_b_s1[2*B_W+:B_W];
+  wire [B_W-1:0] err_d = op_b_s1[3*B_W+:B_W];
+  wire [LANES*B_W-1:0] cov_a_s1 = {err_a, err_b, err_b, err_a, err_d, err_c, err_b, err_a};
+  wire [LANES*B_W-1:0] cov_b_s1 = {err_d, err_c, err_d, err_c, err_d, err_c, err_b, err_a};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -478,27 +527,33 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (op_valid_s1) begin
-      op_sq_s2 <= op_sq_s1;
+      op_cov_s2 <= op_cov_s1;
       op_first_s2 <= op_first_s1;
       op_last_s2 <= op_last_s1;
       op_client_s2 <= op_client_s1;
+      op_final_s2 <= op_final_s1;
+      op_mask_s2 <= op_mask_s1;
       op_shift0_s2 <= op_shift0_s1;
       op_shift1_s2 <= op_shift1_s1;
       op_group_s2 <= op_group_s1;
-      op_rbfirst_s2 <= op_rbfirst_s1;
+      op_rbend_s2 <= op_rbend_s1;
+      op_class_s2 <= op_class_s1;
     end
   end
 
   // Stage 3: multiply
   reg op_valid_s3;
-  reg op_sq_s3;
+  reg op_cov_s3;
   reg op_first_s3;
   reg op_last_s3;
   reg op_client_s3;
+  reg op_final_s3;
+  reg [1:0] op_mask_s3;
   reg [SHIFT_W-1:0] op_shift0_s3;
   reg [SHIFT_W-1:0] op_shift1_s3;
   reg [GRP_W-1:0] op_group_s3;
-  reg op_rbfirst_s3;
+  reg op_rbend_s3;
+  reg [CLASS_W-1:0] op_class_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,99 +567,136 @@ module rfl_chest_fir (
 
   always @(posedge clk) begin
     if (op_valid_s2) begin
-      op_sq_s3 <= op_sq_s2;
+      op_cov_s3 <= op_cov_s2;
       op_first_s3 <= op_first_s2;
       op_last_s3 <= op_last_s2;
       op_client_s3 <= op_client_s2;
+      op_final_s3 <= op_final_s2;
+      op_mask_s3 <= op_mask_s2;
       op_shift0_s3 <= op_shift0_s2;
       op_shift1_s3 <= op_shift1_s2;
       op_group_s3 <= op_group_s2;
-      op_rbfirst_s3 <= op_rbfirst_s2;
+      op_rbend_s3 <= op_rbend_s2;
+      op_class_s3 <= op_class_s2;
     end
   end
 
-  // Stage 4: accumulate taps or add squares
+  // Stage 4: accumulate taps or sum the covariance products
   reg done_s4;
-  reg sq_done_s4;
+  reg cov_done_s4;
   reg client_s4;
+  reg [1:0] mask_s4;
   reg [SHIFT_W-1:0] shift0_s4;
   reg [SHIFT_W-1:0] shift1_s4;
   reg [GRP_W-1:0] group_s4;
-  reg rbfirst_s4;
-  reg [SQ_W-1:0] sq_rx0_s4;
-  reg [SQ_W-1:0] sq_rx1_s4;
-  wire [LANES*SQ_W-1:0] lane_sq_s3;
+  reg rbend_s4;
+  reg [CLASS_W-1:0] class_s4;
+  reg [DIAG_W-1:0] r00_s4;
+  reg [DIAG_W-1:0] r11_s4;
+  reg signed [CROSS_W-1:0] re_s4;
+  reg signed [CROSS_W-1:0] im_s4;
+  wire [LANES*CROSS_W-1:0] lane_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_s4 <= 1'b0;
-      sq_done_s4 <= 1'b0;
+      cov_done_s4 <= 1'b0;
     end else if (srst) begin
       done_s4 <= 1'b0;
-      sq_done_s4 <= 1'b0;
+      cov_done_s4 <= 1'b0;
     end else begin
-      done_s4 <= op_valid_s3 && !op_sq_s3 && op_last_s3;
-      sq_done_s4 <= op_valid_s3 && op_sq_s3;
+      done_s4 <= op_valid_s3 && !op_cov_s3 && op_last_s3;
+      cov_done_s4 <= op_valid_s3 && op_cov_s3;
     end
   end
+
+  wire signed [CROSS_W-1:0] pr0 = lane_pair_s3[0*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr1 = lane_pair_s3[1*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr2 = lane_pair_s3[2*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr3 = lane_pair_s3[3*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr4 = lane_pair_s3[4*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr5 = lane_pair_s3[5*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr6 = lane_pair_s3[6*CROSS_W+:CROSS_W];
+  wire signed [CROSS_W-1:0] pr7 = lane_pair_s3[7*CROSS_W+:CROSS_W];
+  // Squares are never negative and their sum fits the unsigned width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CROSS_W-1:0] sum00 = pr0 + pr1;
+  wire [CROSS_W-1:0] sum11 = pr2 + pr3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (op_valid_s3) begin
-      client_s4  <= op_client_s3;
-      group_s4   <= op_group_s3;
-      rbfirst_s4 <= op_rbfirst_s3;
-      shift0_s4  <= op_shift0_s3;
-      shift1_s4  <= op_shift1_s3;
+      client_s4 <= op_client_s3;
+      mask_s4   <= op_mask_s3;
+      group_s4  <= op_group_s3;
+      rbend_s4  <= op_rbend_s3 && op_final_s3;
+      class_s4  <= op_class_s3;
+      shift0_s4 <= op_shift0_s3;
+      shift1_s4 <= op_shift1_s3;
     end
-    if (op_valid_s3 && op_sq_s3) begin
-      sq_rx0_s4 <= lane_sq_s3[0*SQ_W+:SQ_W] + lane_sq_s3[1*SQ_W+:SQ_W];
-      sq_rx1_s4 <= lane_sq_s3[2*SQ_W+:SQ_W] + lane_sq_s3[3*SQ_W+:SQ_W];
+    if (op_valid_s3 && op_cov_s3) begin
+      r00_s4 <= sum00[DIAG_W-1:0];
+      r11_s4 <= sum11[DIAG_W-1:0];
+      re_s4  <= pr4 + pr5;
+      im_s4  <= pr6 - pr7;
     end
   end
 
-  // Stage 5: round and align. Squares take the smoothing job's shifts,
-  // because an interpolation request may be in progress when they issue.
+  // Stage 5: round and align. Covariance terms take the smoothing job's
+  // shifts, because an interpolation request may be in progress when they
+  // issue.
   reg done_s5;
-  reg sq_done_s5;
+  reg cov_done_s5;
   reg client_s5;
+  reg [1:0] mask_s5;
   reg [GRP_W-1:0] group_s5;
-  reg rbfirst_s5;
-  reg [SQ_W-1:0] sq_rx0_s5;
-  reg [SQ_W-1:0] sq_rx1_s5;
-  reg [GRP_W-1:0] sq_group_s5;
-  reg sq_rbfirst_s5;
+  reg rbend_s5;
+  reg [CLASS_W-1:0] class_s5;
+  reg [DIAG_W-1:0] r00_s5;
+  reg [DIAG_W-1:0] r11_s5;
+  reg signed [CROSS_W-1:0] re_s5;
+  reg signed [CROSS_W-1:0] im_s5;
+  reg [GRP_W-1:0] cov_group_s5;
+  reg cov_rbend_s5;
+  reg [CLASS_W-1:0] cov_class_s5;
 
   wire [SH_W-1:0] sh_rx0 = (client_s4 == CL_INTERP) ? SH_INTERP + {1'b0, shift0_s4} : SH_RESID;
   wire [SH_W-1:0] sh_rx1 = (client_s4 == CL_INTERP) ? SH_INTERP + {1'b0, shift1_s4} : SH_RESID;
+  wire [SH_W-1:0] sh_cross = {1'b0, che_sm_shift0} + {1'b0, che_sm_shift1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_s5 <= 1'b0;
-      sq_done_s5 <= 1'b0;
+      cov_done_s5 <= 1'b0;
     end else if (srst) begin
       done_s5 <= 1'b0;
-      sq_done_s5 <= 1'b0;
+      cov_done_s5 <= 1'b0;
     end else begin
       done_s5 <= done_s4;
-      sq_done_s5 <= sq_done_s4;
+      cov_done_s5 <= cov_done_s4;
     end
   end
 
   always @(posedge clk) begin
     if (done_s4) begin
-      client_s5  <= client_s4;
-      group_s5   <= group_s4;
-      rbfirst_s5 <= rbfirst_s4;
+      client_s5 <= client_s4;
+      mask_s5   <= mask_s4;
+      group_s5  <= group_s4;
+      rbend_s5  <= rbend_s4;
+      class_s5  <= class_s4;
     end
-    if (sq_done_s4) begin
-      sq_rx0_s5 <= sq_rx0_s4 >> {che_sm_shift0, 1'b0};
-      sq_rx1_s5 <= sq_rx1_s4 >> {che_sm_shift1, 1'b0};
-      sq_group_s5 <= group_s4;
-      sq_rbfirst_s5 <= rbfirst_s4;
+    if (cov_done_s4) begin
+      r00_s5 <= r00_s4 >> {che_sm_shift0, 1'b0};
+      r11_s5 <= r11_s4 >> {che_sm_shift1, 1'b0};
+      re_s5 <= re_s4 >>> sh_cross;
+      im_s5 <= im_s4 >>> sh_cross;
+      cov_group_s5 <= group_s4;
+      cov_rbend_s5 <= rbend_s4;
+      cov_class_s5 <= class_s4;
     end
   end
 
-  // Build four lanes: antenna 0 I and Q, antenna 1 I and Q
+  // Lanes: layer*4 + rx*2 + (0 for I, 1 for Q)
   wire [LANES*RFL_HVAL_W-1:0] lane_h_s6;
   wire [LANES*B_W-1:0] lane_e_s6;
 
@@ -618,20 +710,27 @@ module rfl_chest_fir (
       reg signed [RND_W-1:0] rnd_s5;
       reg [SH_W-1:0] sh_s5;
 
-      wire [B_W-1:0] b_s1 = op_b_s1[gl*B_W+:B_W];
-      wire [SH_W-1:0] sh_lane = (gl < 2) ? sh_rx0 : sh_rx1;
+      wire [B_W-1:0] tap_b_s1 = op_b_s1[gl*B_W+:B_W];
+      wire [B_W-1:0] cov_a_lane = cov_a_s1[gl*B_W+:B_W];
+      wire [B_W-1:0] cov_b_lane = cov_b_s1[gl*B_W+:B_W];
+      wire [SH_W-1:0] sh_lane = ((gl / 2) % 2 == 0) ? sh_rx0 : sh_rx1;
       wire [RND_W-1:0] half_lane = {{(RND_W - 1) {1'b0}}, 1'b1} << (sh_lane - 1'b1);
       wire signed [RND_W-1:0] val_s6 = rnd_s5 >>> sh_s5;
 
       always @(posedge clk) begin
         if (op_valid_s1) begin
-          op_b_s2 <= b_s1;
-          op_a_s2 <= op_sq_s1 ? {{(A_W - B_W) {b_s1[B_W-1]}}, b_s1} : coef_eff;
+          if (op_cov_s1) begin
+            op_b_s2 <= cov_b_lane;
+            op_a_s2 <= {{(A_W - B_W) {cov_a_lane[B_W-1]}}, cov_a_lane};
+          end else begin
+            op_b_s2 <= tap_b_s1;
+            op_a_s2 <= coef_eff;
+          end
         end
         if (op_valid_s2) begin
           prod_s3 <= op_a_s2 * op_b_s2;
         end
-        if (op_valid_s3 && !op_sq_s3) begin
+        if (op_valid_s3 && !op_cov_s3) begin
           if (op_first_s3) begin
             acc_s4 <= {{(ACC_W - PROD_W) {prod_s3[PROD_W-1]}}, prod_s3};
           end else begin
@@ -644,42 +743,54 @@ module rfl_chest_fir (
         end
       end
 
-      // Pass the square's low bits
-      assign lane_sq_s3[gl*SQ_W+:SQ_W] = prod_s3[SQ_W-1:0];
+      // Pass the product of two residuals, which fits below the lane width
+      assign lane_pair_s3[gl*CROSS_W+:CROSS_W] = prod_s3[CROSS_W-1:0];
       assign lane_h_s6[gl*RFL_HVAL_W+:RFL_HVAL_W] = sat_h(val_s6);
       assign lane_e_s6[gl*B_W+:B_W] = sat_e(val_s6);
     end
   endgenerate
 
   // Stage 6: send results, feed residuals back
+  wire sm_done_s5 = done_s5 && (client_s5 == CL_SMOOTH);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       che_fir_res_valid <= 1'b0;
-      sq_pend <= 1'b0;
-      che_fir_sq_valid <= 1'b0;
+      cov_left <= 2'b00;
+      che_fir_cov_valid <= 1'b0;
     end else if (srst) begin
       che_fir_res_valid <= 1'b0;
-      sq_pend <= 1'b0;
-      che_fir_sq_valid <= 1'b0;
+      cov_left <= 2'b00;
+      che_fir_cov_valid <= 1'b0;
     end else begin
       che_fir_res_valid <= done_s5 && (client_s5 == CL_INTERP);
-      sq_pend <= done_s5 && (client_s5 == CL_SMOOTH);
-      che_fir_sq_valid <= sq_done_s5;
+      if (sm_done_s5) begin
+        cov_left <= mask_s5;
+      end else if (cov_fire) begin
+        cov_left <= cov_left[0] ? {cov_left[1], 1'b0} : 2'b00;
+      end
+      che_fir_cov_valid <= cov_done_s5;
     end
   end
 
   always @(posedge clk) begin
     if (done_s5) begin
-      che_fir_res_h0 <= lane_h_s6[0+:2*RFL_HVAL_W];
-      che_fir_res_h1 <= lane_h_s6[2*RFL_HVAL_W+:2*RFL_HVAL_W];
-      sq_err <= lane_e_s6;
-      sq_group <= group_s5;
-      sq_rbfirst <= rbfirst_s5;
+      che_fir_res_h <= lane_h_s6;
     end
-    if (sq_done_s5) begin
-      che_fir_sq_sum <= {1'b0, sq_rx0_s5} + {1'b0, sq_rx1_s5};
-      che_fir_sq_group <= sq_group_s5;
-      che_fir_sq_rbfirst <= sq_rbfirst_s5;
+    if (sm_done_s5) begin
+      cov_err   <= lane_e_s6;
+      cov_group <= group_s5;
+      cov_rbend <= rbend_s5;
+      cov_class <= class_s5;
+    end
+    if (cov_done_s5) begin
+      che_fir_cov_r00 <= r00_s5;
+      che_fir_cov_r11 <= r11_s5;
+      che_fir_cov_re <= re_s5;
+      che_fir_cov_im <= im_s5;
+      che_fir_cov_group <= cov_group_s5;
+      che_fir_cov_rbend <= cov_rbend_s5;
+      che_fir_cov_class <= cov_class_s5;
     end
   end
 

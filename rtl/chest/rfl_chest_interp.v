@@ -6,6 +6,7 @@ module rfl_chest_interp (
     srst,
     ctl_ctx_desc,
     che_pexp,
+    che_set_dsym,
     buf_re_valid,
     che_re_ready,
     buf_re_kind,
@@ -23,7 +24,7 @@ module rfl_chest_interp (
     che_ip_req_valid,
     che_fir_ip_ready,
     che_ip_req_set,
-    che_ip_req_port,
+    che_ip_req_layers,
     che_ip_req_start,
     che_ip_req_taps,
     che_ip_req_coef,
@@ -32,8 +33,7 @@ module rfl_chest_interp (
     che_fir_ip_busy,
     che_fir_ip_done,
     che_fir_res_valid,
-    che_fir_res_h0,
-    che_fir_res_h1,
+    che_fir_res_h,
     che_ip_nz_ren,
     che_ip_nz_addr,
     che_nz_rdata,
@@ -53,9 +53,15 @@ module rfl_chest_interp (
     che_eq_yexp1,
     che_eq_h0,
     che_eq_h1,
+    che_eq_h2,
+    che_eq_h3,
     che_eq_hexp,
     che_eq_nvar,
-    che_eq_nexp
+    che_eq_r00,
+    che_eq_r11,
+    che_eq_r01,
+    che_eq_nexp,
+    che_eq_dsym
 );
 
   `include "rfl_defs.vh"
@@ -75,13 +81,15 @@ module rfl_chest_interp (
   localparam integer RECIP_W = 11;
   localparam integer PROD_W = RFL_RB_W + RECIP_W;
   localparam integer PAD_W = RFL_RB_MAX + 4;
-  localparam integer NV_MANT_W = RFL_NVAR_W - 1;
-  localparam integer NZ_W = RFL_NEXP_W + NV_MANT_W;
-  localparam integer NZ_AW = RFL_ESET_W + GRP_W;
+  localparam integer DIAG_MW = 15;
+  localparam integer CROSS_MW = 14;
+  localparam integer NZ_W = 64;
+  localparam integer NZ_AW = 7;
   localparam integer PEXP_SET_W = 2 * PEXP_W;
   localparam integer SIDE_W = 4 + RFL_SYM_W + RFL_SC_W + 2 * RFL_CPLX_W + 2 * RFL_EXP_W;
-  localparam integer META_W = RFL_HEXP_W + NZ_W;
-  localparam integer RES_W = 4 * RFL_HVAL_W;
+  localparam integer META_W = RFL_SYM_W + 1 + RFL_HEXP_W + NZ_W;
+  localparam integer RES_W = 8 * RFL_HVAL_W;
+  localparam [NZ_AW-1:0] SET1_BASE = 7'd53;
 
   localparam [SEL_W-1:0] SEL_LEFT = 2'd1;
   localparam [SEL_W-1:0] SEL_RIGHT = 2'd2;
@@ -92,6 +100,7 @@ module rfl_chest_interp (
   input wire srst;
   input wire [RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
   input wire [RFL_NESET*PEXP_SET_W-1:0] che_pexp;
+  input wire [RFL_NESET*RFL_SYM_W-1:0] che_set_dsym;
   input wire buf_re_valid;
   output wire che_re_ready;
   input wire buf_re_kind;
@@ -109,7 +118,7 @@ module rfl_chest_interp (
   output wire che_ip_req_valid;
   input wire che_fir_ip_ready;
   output wire che_ip_req_set;
-  output wire che_ip_req_port;
+  output wire che_ip_req_layers;
   output wire [PIL_W-1:0] che_ip_req_start;
   output wire [TAPS_W-1:0] che_ip_req_taps;
   output wire [RFL_WCOEF_AW-1:0] che_ip_req_coef;
@@ -118,8 +127,7 @@ module rfl_chest_interp (
   input wire che_fir_ip_busy;
   input wire che_fir_ip_done;
   input wire che_fir_res_valid;
-  input wire [2*RFL_HVAL_W-1:0] che_fir_res_h0;
-  input wire [2*RFL_HVAL_W-1:0] che_fir_res_h1;
+  input wire [RES_W-1:0] che_fir_res_h;
   output wire che_ip_nz_ren;
   output wire [NZ_AW-1:0] che_ip_nz_addr;
   input wire [NZ_W-1:0] che_nz_rdata;
@@ -139,9 +147,15 @@ module rfl_chest_interp (
   output reg [RFL_EXP_W-1:0] che_eq_yexp1;
   output reg [2*RFL_HVAL_W-1:0] che_eq_h0;
   output reg [2*RFL_HVAL_W-1:0] che_eq_h1;
+  output reg [2*RFL_HVAL_W-1:0] che_eq_h2;
+  output reg [2*RFL_HVAL_W-1:0] che_eq_h3;
   output reg [RFL_HEXP_W-1:0] che_eq_hexp;
   output reg [RFL_NVAR_W-1:0] che_eq_nvar;
+  output reg [RFL_NCOV_W-1:0] che_eq_r00;
+  output reg [RFL_NCOV_W-1:0] che_eq_r11;
+  output reg [2*RFL_NCOV_W-1:0] che_eq_r01;
   output reg [RFL_NEXP_W-1:0] che_eq_nexp;
+  output reg [RFL_SYM_W-1:0] che_eq_dsym;
 
   // Split k into RB and position: k/4 is divided by three bit by bit,
   // and the remainder gives k mod 12
@@ -430,7 +444,7 @@ module rfl_chest_interp (
   reg [SHIFT_W-1:0] shift0_d;
   reg [SHIFT_W-1:0] shift1_d;
   reg [RFL_HEXP_W-1:0] hexp_d;
-  reg [GRP_W-1:0] group_d;
+  reg [NZ_AW-1:0] nz_addr_d;
   integer part;
 
   always @(posedge clk) begin
@@ -451,12 +465,12 @@ module rfl_chest_interp (
       shift0_d <= shift0_c;
       shift1_d <= shift1_c;
       hexp_d <= hexp_c;
-      group_d <= group_prod_c[PROD_W-2:RECIP_W];
+      nz_addr_d <= (set_c ? SET1_BASE : {NZ_AW{1'b0}}) + {1'b0, group_prod_c[PROD_W-2:RECIP_W]};
     end
   end
 
   assign che_ip_nz_ren  = v_d && rdy_e;
-  assign che_ip_nz_addr = {set_d, group_d};
+  assign che_ip_nz_addr = nz_addr_d;
 
   // Stage E: total the RBs below
   reg kind_e;
@@ -492,12 +506,14 @@ module rfl_chest_interp (
 
   // Stage F: find first pilot and set
   wire type_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_DMTYPE_BIT];
+  wire layers_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_LAYERS_BIT];
   wire [RFL_WSET_W-1:0] wint_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_WIN_LSB+:RFL_WSET_W];
   wire [RFL_WSET_W-1:0] wleft_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_WLEFT_LSB+:RFL_WSET_W];
   wire [RFL_WSET_W-1:0] wright_e = ctl_ctx_desc[ctx_e*RFL_D_W+RFL_D_WRIGHT_LSB+:RFL_WSET_W];
 
   reg kind_f;
   reg set_f;
+  reg layers_f;
   reg set_last_f;
   reg [POS_W-1:0] pos_f;
   reg [BACK_W-1:0] back_f;
@@ -513,6 +529,7 @@ module rfl_chest_interp (
     if (rdy_f) begin
       kind_f <= kind_e;
       set_f <= set_e;
+      layers_f <= layers_e;
       set_last_f <= set_last_e;
       pos_f <= pos_e;
       back_f <= back_e;
@@ -533,6 +550,7 @@ module rfl_chest_interp (
   // Stage G: place window and row
   reg kind_g;
   reg set_g;
+  reg layers_g;
   reg set_last_g;
   reg [PIL_W-1:0] start_g;
   reg [TAPS_W-1:0] taps_g;
@@ -546,6 +564,7 @@ module rfl_chest_interp (
     if (rdy_g) begin
       kind_g <= kind_f;
       set_g <= set_f;
+      layers_g <= layers_f;
       set_last_g <= set_last_f;
       start_g <= base_f - {{(PIL_W - BACK_W) {1'b0}}, back_f};
       taps_g <= taps_f;
@@ -560,6 +579,7 @@ module rfl_chest_interp (
   // Issue one filter request per RE
   reg kind_i;
   reg set_i;
+  reg layers_i;
   reg set_last_i;
   reg [PIL_W-1:0] start_i;
   reg [TAPS_W-1:0] taps_i;
@@ -575,6 +595,7 @@ module rfl_chest_interp (
     if (rdy_i) begin
       kind_i <= kind_g;
       set_i <= set_g;
+      layers_i <= layers_g;
       set_last_i <= set_last_g;
       start_i <= start_g;
       taps_i <= taps_g;
@@ -586,6 +607,7 @@ module rfl_chest_interp (
     end
   end
 
+  wire [RFL_SYM_W-1:0] dsym_i = che_set_dsym[set_i*RFL_SYM_W+:RFL_SYM_W];
   wire meta_ready;
   wire meta_valid;
   wire meta_pop;
@@ -599,7 +621,7 @@ module rfl_chest_interp (
 
   assign che_ip_req_valid = v_i && is_re && meta_ready;
   assign che_ip_req_set = set_i;
-  assign che_ip_req_port = 1'b0;
+  assign che_ip_req_layers = layers_i;
   assign che_ip_req_start = start_i;
   assign che_ip_req_taps = taps_i;
   assign che_ip_req_coef = coef_i;
@@ -619,7 +641,7 @@ module rfl_chest_interp (
       .srst      (srst),
       .in_valid  (iss_leave),
       .in_ready  (meta_ready),
-      .in_data   (is_re ? {hexp_i, noise_i} : {META_W{1'b0}}),
+      .in_data   (is_re ? {dsym_i, layers_i, hexp_i, noise_i} : {META_W{1'b0}}),
       .out_valid (meta_valid),
       .out_ready (meta_pop),
       .out_data  (meta_data),
@@ -673,7 +695,7 @@ module rfl_chest_interp (
       .srst      (srst),
       .in_valid  (che_fir_res_valid),
       .in_ready  (res_ready),
-      .in_data   ({che_fir_res_h1, che_fir_res_h0}),
+      .in_data   (che_fir_res_h),
       .out_valid (res_valid),
       .out_ready (res_pop),
       .out_data  (res_data),
@@ -688,6 +710,22 @@ module rfl_chest_interp (
   assign side_pop = out_load;
   assign meta_pop = out_load;
   assign res_pop  = out_load && side_is_re;
+
+  // Unpack the noise word: exponent, R00, R11, and R01 whose LSB is four
+  // LSBs of the diagonal terms
+  wire [RFL_SYM_W-1:0] out_dsym = meta_data[META_W-1-:RFL_SYM_W];
+  wire out_layers = meta_data[NZ_W+RFL_HEXP_W];
+  wire [RFL_HEXP_W-1:0] out_hexp = meta_data[NZ_W+:RFL_HEXP_W];
+  wire [RFL_NEXP_W-1:0] out_nexp = meta_data[NZ_W-1-:RFL_NEXP_W];
+  wire [DIAG_MW-1:0] out_r00 = meta_data[2*CROSS_MW+DIAG_MW+:DIAG_MW];
+  wire [DIAG_MW-1:0] out_r11 = meta_data[2*CROSS_MW+:DIAG_MW];
+  wire [CROSS_MW-1:0] out_rre = meta_data[CROSS_MW+:CROSS_MW];
+  wire [CROSS_MW-1:0] out_rim = meta_data[0+:CROSS_MW];
+  // Halving the sum drops its LSB
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIAG_MW:0] out_sum = {1'b0, out_r00} + {1'b0, out_r11};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire keep_l1 = side_is_re && out_layers;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -707,9 +745,15 @@ module rfl_chest_interp (
        che_eq_yexp0, che_eq_yexp1} <= side_data;
       che_eq_h0 <= side_is_re ? res_data[0+:2*RFL_HVAL_W] : {2 * RFL_HVAL_W{1'b0}};
       che_eq_h1 <= side_is_re ? res_data[2*RFL_HVAL_W+:2*RFL_HVAL_W] : {2 * RFL_HVAL_W{1'b0}};
-      che_eq_hexp <= meta_data[NZ_W+:RFL_HEXP_W];
-      che_eq_nvar <= {1'b0, meta_data[0+:NV_MANT_W]};
-      che_eq_nexp <= meta_data[NV_MANT_W+:RFL_NEXP_W];
+      che_eq_h2 <= keep_l1 ? res_data[4*RFL_HVAL_W+:2*RFL_HVAL_W] : {2 * RFL_HVAL_W{1'b0}};
+      che_eq_h3 <= keep_l1 ? res_data[6*RFL_HVAL_W+:2*RFL_HVAL_W] : {2 * RFL_HVAL_W{1'b0}};
+      che_eq_hexp <= out_hexp;
+      che_eq_nvar <= {1'b0, out_sum[DIAG_MW:1]};
+      che_eq_r00 <= {1'b0, out_r00};
+      che_eq_r11 <= {1'b0, out_r11};
+      che_eq_r01 <= {out_rim, 2'b00, out_rre, 2'b00};
+      che_eq_nexp <= out_nexp;
+      che_eq_dsym <= out_dsym;
     end
   end
 

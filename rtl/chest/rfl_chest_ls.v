@@ -9,7 +9,9 @@ module rfl_chest_ls (
     che_job_nrb,
     che_job_crb0,
     che_job_type,
-    che_job_port,
+    che_job_port0,
+    che_job_port1,
+    che_job_layers,
     che_job_cdm,
     che_job_nscid,
     che_job_nid,
@@ -71,7 +73,11 @@ module rfl_chest_ls (
   localparam [BCNT_W-1:0] BITS_PAIR = 6'd4;
   localparam [BCNT_W-1:0] BITS_WORD = 6'd24;
   localparam [BCNT_W-1:0] ROOM_LIMIT = 6'd12;
-  localparam [RFL_EST_AW-1:0] BASE_RX1 = 11'd636;
+  // Estimate set layout, (rx*2 + layer)*318 + pilot
+  localparam [RFL_EST_AW-1:0] BASE_RX0_L0 = 11'd0;
+  localparam [RFL_EST_AW-1:0] BASE_RX0_L1 = 11'd318;
+  localparam [RFL_EST_AW-1:0] BASE_RX1_L0 = 11'd636;
+  localparam [RFL_EST_AW-1:0] BASE_RX1_L1 = 11'd954;
   localparam [1:0] CDM_ONE = 2'd1;
   localparam [1:0] CDM_TWO = 2'd2;
 
@@ -83,7 +89,9 @@ module rfl_chest_ls (
   input wire [RFL_RB_W-1:0] che_job_nrb;
   input wire [RFL_CRB_W-1:0] che_job_crb0;
   input wire che_job_type;
-  input wire [2:0] che_job_port;
+  input wire [2:0] che_job_port0;
+  input wire [2:0] che_job_port1;
+  input wire che_job_layers;
   input wire [1:0] che_job_cdm;
   input wire che_job_nscid;
   input wire [15:0] che_job_nid;
@@ -169,6 +177,7 @@ module rfl_chest_ls (
   reg [RFL_SC_W-1:0] walk_sc;
   reg [1:0] walk_pair;
   reg [1:0] walk_sub;
+  reg walk_pass;
   reg [PIL_W-1:0] walk_pilot;
   reg [BITS_W-1:0] bit_buf;
   reg [BCNT_W-1:0] bit_cnt;
@@ -179,12 +188,20 @@ module rfl_chest_ls (
   reg rq_kp;
   reg rq_ca;
   reg rq_cb;
-  reg rq_wneg;
+  reg rq_diff0;
+  reg rq_layer0;
+  reg rq_take1;
+  reg rq_diff1;
   reg [PIL_W-1:0] rq_pilot;
 
   wire [1:0] pilots_rb = che_job_type ? 2'd2 : 2'd3;
-  wire [1:0] lambda = che_job_port[2:1];
-  wire port_odd = che_job_port[0];
+  // Ports of both layers in one CDM group share their reads: the sum over
+  // k' gives the even port, the difference the odd one. Ports in two
+  // groups read the pair twice, once per group.
+  wire [1:0] lambda0 = che_job_port0[2:1];
+  wire [1:0] lambda1 = che_job_port1[2:1];
+  wire two_pass = che_job_layers && (lambda0 != lambda1);
+  wire [1:0] lambda = walk_pass ? lambda1 : lambda0;
   wire rb_alloc = che_job_alloc[walk_rb];
   wire pair_last = (walk_pair == pilots_rb - 2'd1);
   wire rb_is_last = (walk_rb == che_ls_last);
@@ -194,7 +211,8 @@ module rfl_chest_ls (
   wire walking = (ls_state == ST_RUN) && !che_job_abort && bits_ok;
   wire read_fire = walking && rb_alloc && rq_free;
   wire skip_fire = walking && !rb_alloc;
-  wire pair_done = (read_fire && (walk_sub == 2'd3)) || skip_fire;
+  wire read_last = (walk_sub == 2'd3) && (walk_pass || !two_pass);
+  wire pair_done = (read_fire && read_last) || skip_fire;
   wire walk_end = pair_done && pair_last && rb_is_last;
 
   wire seq_take = seq_out_valid && che_seq_out_ready;
@@ -223,8 +241,9 @@ module rfl_chest_ls (
   reg sc_v_s1;
   reg sc_v_s2;
   reg sc_v_s3;
+  reg second_pend;
   wire pipe_busy = che_rb_req || tag_v_s1 || tag_v_s2 || desp_v_s1 || desp_v_s2 || sc_v_s1 ||
-      sc_v_s2 || sc_v_s3 || che_ls_we;
+      sc_v_s2 || sc_v_s3 || second_pend || che_ls_we;
 
   // Sequence the job
   always @(posedge clk or negedge rst_n) begin
@@ -239,6 +258,7 @@ module rfl_chest_ls (
       walk_rb <= {RFL_RB_W{1'b0}};
       walk_pair <= 2'd0;
       walk_sub <= 2'd0;
+      walk_pass <= 1'b0;
       che_rb_req <= 1'b0;
     end else if (srst) begin
       ls_state <= ST_IDLE;
@@ -251,6 +271,7 @@ module rfl_chest_ls (
       walk_rb <= {RFL_RB_W{1'b0}};
       walk_pair <= 2'd0;
       walk_sub <= 2'd0;
+      walk_pass <= 1'b0;
       che_rb_req <= 1'b0;
     end else begin
       che_ls_done <= 1'b0;
@@ -289,6 +310,7 @@ module rfl_chest_ls (
             walk_rb   <= ls_first;
             walk_pair <= 2'd0;
             walk_sub  <= 2'd0;
+            walk_pass <= 1'b0;
           end
         end
         ST_RUN: begin
@@ -316,6 +338,9 @@ module rfl_chest_ls (
       // Advance the pair walk
       if (read_fire) begin
         walk_sub <= walk_sub + 1'b1;
+        if (walk_sub == 2'd3) begin
+          walk_pass <= two_pass && !walk_pass;
+        end
       end
       if (pair_done) begin
         if (pair_last) begin
@@ -410,7 +435,10 @@ module rfl_chest_ls (
       rq_kp <= walk_sub[0];
       rq_ca <= walk_sub[0] ? bit_buf[2] : bit_buf[0];
       rq_cb <= walk_sub[0] ? bit_buf[3] : bit_buf[1];
-      rq_wneg <= port_odd && walk_sub[0];
+      rq_diff0 <= walk_pass ? che_job_port1[0] : che_job_port0[0];
+      rq_layer0 <= walk_pass;
+      rq_take1 <= che_job_layers && !two_pass;
+      rq_diff1 <= che_job_port1[0];
       rq_pilot <= walk_pilot;
     end
   end
@@ -420,13 +448,19 @@ module rfl_chest_ls (
   reg tag_kp_s1;
   reg tag_ca_s1;
   reg tag_cb_s1;
-  reg tag_wneg_s1;
+  reg tag_diff0_s1;
+  reg tag_layer0_s1;
+  reg tag_take1_s1;
+  reg tag_diff1_s1;
   reg [PIL_W-1:0] tag_pilot_s1;
   reg tag_rx_s2;
   reg tag_kp_s2;
   reg tag_ca_s2;
   reg tag_cb_s2;
-  reg tag_wneg_s2;
+  reg tag_diff0_s2;
+  reg tag_layer0_s2;
+  reg tag_take1_s2;
+  reg tag_diff1_s2;
   reg [PIL_W-1:0] tag_pilot_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -447,13 +481,19 @@ module rfl_chest_ls (
     tag_kp_s1 <= rq_kp;
     tag_ca_s1 <= rq_ca;
     tag_cb_s1 <= rq_cb;
-    tag_wneg_s1 <= rq_wneg;
+    tag_diff0_s1 <= rq_diff0;
+    tag_layer0_s1 <= rq_layer0;
+    tag_take1_s1 <= rq_take1;
+    tag_diff1_s1 <= rq_diff1;
     tag_pilot_s1 <= rq_pilot;
     tag_rx_s2 <= tag_rx_s1;
     tag_kp_s2 <= tag_kp_s1;
     tag_ca_s2 <= tag_ca_s1;
     tag_cb_s2 <= tag_cb_s1;
-    tag_wneg_s2 <= tag_wneg_s1;
+    tag_diff0_s2 <= tag_diff0_s1;
+    tag_layer0_s2 <= tag_layer0_s1;
+    tag_take1_s2 <= tag_take1_s1;
+    tag_diff1_s2 <= tag_diff1_s1;
     tag_pilot_s2 <= tag_pilot_s1;
   end
 
@@ -467,6 +507,10 @@ module rfl_chest_ls (
   reg desp_neg_s1;
   reg desp_kp_s1;
   reg desp_rx_s1;
+  reg desp_diff0_s1;
+  reg desp_layer0_s1;
+  reg desp_take1_s1;
+  reg desp_diff1_s1;
   reg [PIL_W-1:0] desp_pilot_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -483,17 +527,27 @@ module rfl_chest_ls (
     if (buf_rb_rvalid) begin
       desp_re_s1 <= sign_ab ? y_i - y_q : y_i + y_q;
       desp_im_s1 <= sign_ab ? y_q + y_i : y_q - y_i;
-      desp_neg_s1 <= tag_ca_s2 ^ tag_wneg_s2;
+      desp_neg_s1 <= tag_ca_s2;
       desp_kp_s1 <= tag_kp_s2;
       desp_rx_s1 <= tag_rx_s2;
+      desp_diff0_s1 <= tag_diff0_s2;
+      desp_layer0_s1 <= tag_layer0_s2;
+      desp_take1_s1 <= tag_take1_s2;
+      desp_diff1_s1 <= tag_diff1_s2;
       desp_pilot_s1 <= tag_pilot_s2;
     end
   end
 
-  // Sum the two REs of a pair
+  // Sum and difference of the two REs of a pair, one per OCC
   reg signed [S_W-1:0] sum_re_s2;
   reg signed [S_W-1:0] sum_im_s2;
+  reg signed [S_W-1:0] dif_re_s2;
+  reg signed [S_W-1:0] dif_im_s2;
   reg desp_rx_s2;
+  reg desp_diff0_s2;
+  reg desp_layer0_s2;
+  reg desp_take1_s2;
+  reg desp_diff1_s2;
   reg [PIL_W-1:0] desp_pilot_s2;
 
   wire signed [S_W-1:0] term_re = desp_neg_s1 ? -{{2{desp_re_s1[U_W-1]}}, desp_re_s1} :
@@ -516,113 +570,170 @@ module rfl_chest_ls (
       if (desp_kp_s1) begin
         sum_re_s2 <= sum_re_s2 + term_re;
         sum_im_s2 <= sum_im_s2 + term_im;
+        dif_re_s2 <= sum_re_s2 - term_re;
+        dif_im_s2 <= sum_im_s2 - term_im;
       end else begin
         sum_re_s2 <= term_re;
         sum_im_s2 <= term_im;
       end
       desp_rx_s2 <= desp_rx_s1;
+      desp_diff0_s2 <= desp_diff0_s1;
+      desp_layer0_s2 <= desp_layer0_s1;
+      desp_take1_s2 <= desp_take1_s1;
+      desp_diff1_s2 <= desp_diff1_s1;
       desp_pilot_s2 <= desp_pilot_s1;
     end
   end
 
+  // Pick the OCC of each layer taken from this read
+  wire signed [S_W-1:0] pick0_re = desp_diff0_s2 ? dif_re_s2 : sum_re_s2;
+  wire signed [S_W-1:0] pick0_im = desp_diff0_s2 ? dif_im_s2 : sum_im_s2;
+  wire signed [S_W-1:0] pick1_re = desp_diff1_s2 ? dif_re_s2 : sum_re_s2;
+  wire signed [S_W-1:0] pick1_im = desp_diff1_s2 ? dif_im_s2 : sum_im_s2;
+
   // Remove the power offset: m = K*S/4 with K = 1/sqrt(2), 1 or sqrt(2/3)
   // and the rest of 1/sqrt(2n) in the block exponent
-  reg signed [K_W-1:0] sc_re_a_s1;
-  reg signed [K_W-1:0] sc_re_b_s1;
-  reg signed [K_W-1:0] sc_re_c_s1;
-  reg signed [K_W-1:0] sc_im_a_s1;
-  reg signed [K_W-1:0] sc_im_b_s1;
-  reg signed [K_W-1:0] sc_im_c_s1;
-  reg signed [K_W-1:0] sc_re_ab_s2;
-  reg signed [K_W-1:0] sc_re_c_s2;
-  reg signed [K_W-1:0] sc_im_ab_s2;
-  reg signed [K_W-1:0] sc_im_c_s2;
-  reg signed [K_W-ROUND_SH-1:0] sc_re_s3;
-  reg signed [K_W-ROUND_SH-1:0] sc_im_s3;
+  wire [4*S_W-1:0] sc_in = {pick1_im, pick1_re, pick0_im, pick0_re};
+  wire [4*RFL_IQ_W-1:0] sc_out;
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < 4; gv = gv + 1) begin : g_scale
+      reg signed [K_W-1:0] sc_a_s1;
+      reg signed [K_W-1:0] sc_b_s1;
+      reg signed [K_W-1:0] sc_c_s1;
+      reg signed [K_W-1:0] sc_ab_s2;
+      reg signed [K_W-1:0] sc_c_s2;
+      reg signed [K_W-ROUND_SH-1:0] sc_s3;
+
+      wire signed [S_W-1:0] value = sc_in[gv*S_W+:S_W];
+      wire signed [K_W-1:0] wide = {{(K_W - S_W) {value[S_W-1]}}, value};
+      wire signed [K_W-1:0] half_lsb = 24'sd512;
+      // Bits below the pilot LSB are dropped once the rounding half is added
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [K_W-1:0] sc_sum = sc_ab_s2 + sc_c_s2;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (desp_v_s2) begin
+          case (che_job_cdm)
+            CDM_ONE: begin
+              sc_a_s1 <= (wide <<< 7) + (wide <<< 5);
+              sc_b_s1 <= (wide <<< 4) + (wide <<< 2);
+              sc_c_s1 <= wide + half_lsb;
+            end
+            CDM_TWO: begin
+              sc_a_s1 <= wide <<< 8;
+              sc_b_s1 <= {K_W{1'b0}};
+              sc_c_s1 <= half_lsb;
+            end
+            default: begin
+              sc_a_s1 <= (wide <<< 7) + (wide <<< 6);
+              sc_b_s1 <= wide <<< 4;
+              sc_c_s1 <= wide + half_lsb;
+            end
+          endcase
+        end
+        if (sc_v_s1) begin
+          sc_ab_s2 <= sc_a_s1 + sc_b_s1;
+          sc_c_s2  <= sc_c_s1;
+        end
+        if (sc_v_s2) begin
+          sc_s3 <= sc_sum[K_W-1:ROUND_SH];
+        end
+      end
+
+      assign sc_out[gv*RFL_IQ_W+:RFL_IQ_W] = sat_m(sc_s3);
+    end
+  endgenerate
+
   reg sc_rx_s1;
   reg sc_rx_s2;
   reg sc_rx_s3;
+  reg sc_layer0_s1;
+  reg sc_layer0_s2;
+  reg sc_layer0_s3;
+  reg sc_take1_s1;
+  reg sc_take1_s2;
+  reg sc_take1_s3;
   reg [PIL_W-1:0] sc_pilot_s1;
   reg [PIL_W-1:0] sc_pilot_s2;
   reg [PIL_W-1:0] sc_pilot_s3;
-
-  wire signed [K_W-1:0] sre = {{(K_W - S_W) {sum_re_s2[S_W-1]}}, sum_re_s2};
-  wire signed [K_W-1:0] sim = {{(K_W - S_W) {sum_im_s2[S_W-1]}}, sum_im_s2};
-  wire signed [K_W-1:0] half_lsb = 24'sd512;
-  // Bits below the pilot LSB are dropped once the rounding half is added
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [K_W-1:0] sc_re_sum = sc_re_ab_s2 + sc_re_c_s2;
-  wire signed [K_W-1:0] sc_im_sum = sc_im_ab_s2 + sc_im_c_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [RFL_EST_AW-1:0] second_addr;
+  reg [RFL_CPLX_W-1:0] second_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_v_s1   <= 1'b0;
-      sc_v_s2   <= 1'b0;
-      sc_v_s3   <= 1'b0;
+      sc_v_s1 <= 1'b0;
+      sc_v_s2 <= 1'b0;
+      sc_v_s3 <= 1'b0;
+      second_pend <= 1'b0;
       che_ls_we <= 1'b0;
     end else if (srst) begin
-      sc_v_s1   <= 1'b0;
-      sc_v_s2   <= 1'b0;
-      sc_v_s3   <= 1'b0;
+      sc_v_s1 <= 1'b0;
+      sc_v_s2 <= 1'b0;
+      sc_v_s3 <= 1'b0;
+      second_pend <= 1'b0;
       che_ls_we <= 1'b0;
     end else begin
-      sc_v_s1   <= desp_v_s2;
-      sc_v_s2   <= sc_v_s1;
-      sc_v_s3   <= sc_v_s2;
-      che_ls_we <= sc_v_s3;
+      sc_v_s1 <= desp_v_s2;
+      sc_v_s2 <= sc_v_s1;
+      sc_v_s3 <= sc_v_s2;
+      second_pend <= sc_v_s3 && sc_take1_s3;
+      che_ls_we <= sc_v_s3 || second_pend;
     end
   end
 
   always @(posedge clk) begin
     if (desp_v_s2) begin
-      case (che_job_cdm)
-        CDM_ONE: begin
-          sc_re_a_s1 <= (sre <<< 7) + (sre <<< 5);
-          sc_re_b_s1 <= (sre <<< 4) + (sre <<< 2);
-          sc_re_c_s1 <= sre + half_lsb;
-          sc_im_a_s1 <= (sim <<< 7) + (sim <<< 5);
-          sc_im_b_s1 <= (sim <<< 4) + (sim <<< 2);
-          sc_im_c_s1 <= sim + half_lsb;
-        end
-        CDM_TWO: begin
-          sc_re_a_s1 <= sre <<< 8;
-          sc_re_b_s1 <= {K_W{1'b0}};
-          sc_re_c_s1 <= half_lsb;
-          sc_im_a_s1 <= sim <<< 8;
-          sc_im_b_s1 <= {K_W{1'b0}};
-          sc_im_c_s1 <= half_lsb;
-        end
-        default: begin
-          sc_re_a_s1 <= (sre <<< 7) + (sre <<< 6);
-          sc_re_b_s1 <= sre <<< 4;
-          sc_re_c_s1 <= sre + half_lsb;
-          sc_im_a_s1 <= (sim <<< 7) + (sim <<< 6);
-          sc_im_b_s1 <= sim <<< 4;
-          sc_im_c_s1 <= sim + half_lsb;
-        end
-      endcase
       sc_rx_s1 <= desp_rx_s2;
+      sc_layer0_s1 <= desp_layer0_s2;
+      sc_take1_s1 <= desp_take1_s2;
       sc_pilot_s1 <= desp_pilot_s2;
     end
     if (sc_v_s1) begin
-      sc_re_ab_s2 <= sc_re_a_s1 + sc_re_b_s1;
-      sc_re_c_s2 <= sc_re_c_s1;
-      sc_im_ab_s2 <= sc_im_a_s1 + sc_im_b_s1;
-      sc_im_c_s2 <= sc_im_c_s1;
       sc_rx_s2 <= sc_rx_s1;
+      sc_layer0_s2 <= sc_layer0_s1;
+      sc_take1_s2 <= sc_take1_s1;
       sc_pilot_s2 <= sc_pilot_s1;
     end
     if (sc_v_s2) begin
-      sc_re_s3 <= sc_re_sum[K_W-1:ROUND_SH];
-      sc_im_s3 <= sc_im_sum[K_W-1:ROUND_SH];
       sc_rx_s3 <= sc_rx_s2;
+      sc_layer0_s3 <= sc_layer0_s2;
+      sc_take1_s3 <= sc_take1_s2;
       sc_pilot_s3 <= sc_pilot_s2;
     end
+  end
+
+  // Write the first layer's pilot, then the second one a cycle later. A
+  // pair's results are at least two cycles apart, so the second write never
+  // meets the next first one.
+  reg [RFL_EST_AW-1:0] base_first;
+  reg [RFL_EST_AW-1:0] base_second;
+
+  always @(*) begin
+    case ({
+      sc_rx_s3, sc_layer0_s3
+    })
+      2'b00:   base_first = BASE_RX0_L0;
+      2'b01:   base_first = BASE_RX0_L1;
+      2'b10:   base_first = BASE_RX1_L0;
+      default: base_first = BASE_RX1_L1;
+    endcase
+    base_second = sc_rx_s3 ? BASE_RX1_L1 : BASE_RX0_L1;
+  end
+
+  wire [RFL_EST_AW-1:0] pilot_wide = {{(RFL_EST_AW - PIL_W) {1'b0}}, sc_pilot_s3};
+
+  always @(posedge clk) begin
     if (sc_v_s3) begin
-      che_ls_addr <= (sc_rx_s3 ? BASE_RX1 : {RFL_EST_AW{1'b0}}) +
-          {{(RFL_EST_AW - PIL_W) {1'b0}}, sc_pilot_s3};
-      che_ls_wdata <= {sat_m(sc_im_s3), sat_m(sc_re_s3)};
+      che_ls_addr  <= base_first + pilot_wide;
+      che_ls_wdata <= sc_out[0+:2*RFL_IQ_W];
+      second_addr  <= base_second + pilot_wide;
+      second_data  <= sc_out[2*RFL_IQ_W+:2*RFL_IQ_W];
+    end else if (second_pend) begin
+      che_ls_addr  <= second_addr;
+      che_ls_wdata <= second_data;
     end
   end
 

@@ -9,7 +9,9 @@ module rfl_chest_smooth (
     che_job_crb_lsb,
     che_job_prg,
     che_job_type,
-    che_job_lambda,
+    che_job_layers,
+    che_job_lambda0,
+    che_job_lambda1,
     che_job_rbg,
     che_job_wint,
     che_job_wleft,
@@ -20,14 +22,16 @@ module rfl_chest_smooth (
     che_sm_req_valid,
     che_fir_sm_ready,
     che_sm_req_set,
-    che_sm_req_port,
     che_sm_req_start,
     che_sm_req_taps,
     che_sm_req_coef,
     che_sm_req_self,
+    che_sm_req_mask,
     che_sm_req_group,
-    che_sm_req_rbfirst,
-    che_fir_sq_valid,
+    che_sm_req_rbend,
+    che_sm_req_class,
+    che_fir_cov_valid,
+    che_nz_rb_done,
     che_nz_done,
     che_sm_close,
     che_sm_done
@@ -65,7 +69,9 @@ module rfl_chest_smooth (
   input wire [1:0] che_job_crb_lsb;
   input wire [1:0] che_job_prg;
   input wire che_job_type;
-  input wire [1:0] che_job_lambda;
+  input wire che_job_layers;
+  input wire [1:0] che_job_lambda0;
+  input wire [1:0] che_job_lambda1;
   input wire [RFL_D_RBG_W-1:0] che_job_rbg;
   input wire [RFL_WSET_W-1:0] che_job_wint;
   input wire [RFL_WSET_W-1:0] che_job_wleft;
@@ -76,14 +82,16 @@ module rfl_chest_smooth (
   output wire che_sm_req_valid;
   input wire che_fir_sm_ready;
   output wire che_sm_req_set;
-  output wire che_sm_req_port;
   output wire [PIL_W-1:0] che_sm_req_start;
   output wire [TAPS_W-1:0] che_sm_req_taps;
   output wire [RFL_WCOEF_AW-1:0] che_sm_req_coef;
   output wire [TAP_W-1:0] che_sm_req_self;
+  output wire [1:0] che_sm_req_mask;
   output wire [GRP_W-1:0] che_sm_req_group;
-  output wire che_sm_req_rbfirst;
-  input wire che_fir_sq_valid;
+  output wire che_sm_req_rbend;
+  output wire [SEL_W-1:0] che_sm_req_class;
+  input wire che_fir_cov_valid;
+  input wire che_nz_rb_done;
   input wire che_nz_done;
   output reg che_sm_close;
   output reg che_sm_done;
@@ -94,6 +102,9 @@ module rfl_chest_smooth (
   reg [RFL_D_RBG_W-1:0] sm_group_pos;
   reg [PIL_W-1:0] sm_pilot;
   reg [1:0] sm_pair;
+  reg sm_sub;
+  reg [SEL_W-1:0] sm_sel;
+  reg [CREDIT_W-1:0] sm_rb_credits;
   reg [BACK_W-1:0] sm_back;
   reg [TAPS_W-1:0] sm_taps;
   reg [RFL_WSET_W-1:0] sm_wset;
@@ -124,27 +135,40 @@ module rfl_chest_smooth (
   wire [1:0] pilots_rb = che_job_type ? 2'd2 : 2'd3;
   wire pair_last = (sm_pair == pilots_rb - 2'd1);
   wire rb_past = (sm_rb > che_ls_last);
-  wire new_group = sm_has_group && (sm_group != sm_last_group) && (sm_pair == 2'd0);
+
+  // Ports of two layers in two CDM groups sit at different subcarriers, so
+  // each pilot takes one request per layer, each with its own row
+  wire two_pass = che_job_layers && (che_job_lambda0 != che_job_lambda1);
+  wire req_last = !two_pass || sm_sub;
+  wire rb_start = (sm_pair == 2'd0) && !sm_sub;
+  wire new_group = sm_has_group && (sm_group != sm_last_group) && rb_start;
   wire credit_ok = (sm_credits != CREDITS);
-  wire issue_ok = (sm_state == ST_ISSUE) && !che_job_abort && (credit_ok || !new_group);
+  wire rb_credit_ok = (sm_rb_credits != CREDITS);
+  wire issue_ok = (sm_state == ST_ISSUE) && !che_job_abort && (credit_ok || !new_group) &&
+      (rb_credit_ok || !rb_start);
   wire issue_take = issue_ok && che_fir_sm_ready;
   wire close_now = (sm_state == ST_FINISH) && (sm_outstanding == {OUT_W{1'b0}}) && sm_has_group &&
       credit_ok;
 
   // Place the pilot: type 1 at 4n'+lambda, type 2 at 6n'+2*lambda
-  wire [1:0] lambda = che_job_lambda;
+  wire [1:0] lambda = sm_sub ? che_job_lambda1 : che_job_lambda0;
   wire [3:0] pos = che_job_type ? ({sm_pair, 2'b00} + {1'b0, sm_pair, 1'b0} + {1'b0, lambda, 1'b0}) :
       ({sm_pair, 2'b00} + {2'b00, lambda});
+  wire [1:0] req_mask = two_pass ? (sm_sub ? 2'b10 : 2'b01) : (che_job_layers ? 2'b11 : 2'b01);
+  wire [OUT_W-1:0] req_ops = {
+    {(OUT_W - 2) {1'b0}}, req_mask[0] && req_mask[1], req_mask[0] ^ req_mask[1]
+  };
 
   assign che_sm_req_valid = issue_ok;
   assign che_sm_req_set = che_job_set;
-  assign che_sm_req_port = 1'b0;
   assign che_sm_req_start = sm_pilot - {{(PIL_W - BACK_W) {1'b0}}, sm_back};
   assign che_sm_req_taps = sm_taps;
   assign che_sm_req_coef = {sm_wset, 6'b000000} + {1'b0, sm_wset, 5'b00000} + {3'b000, pos, 3'b000};
   assign che_sm_req_self = sm_back + {1'b0, sm_pair};
+  assign che_sm_req_mask = req_mask;
   assign che_sm_req_group = sm_group;
-  assign che_sm_req_rbfirst = (sm_pair == 2'd0);
+  assign che_sm_req_rbend = pair_last && req_last;
+  assign che_sm_req_class = sm_sel;
 
   // Walk RBs and issue one request per pilot
   always @(posedge clk or negedge rst_n) begin
@@ -155,9 +179,11 @@ module rfl_chest_smooth (
       sm_group_pos <= {RFL_D_RBG_W{1'b0}};
       sm_pilot <= {PIL_W{1'b0}};
       sm_pair <= 2'd0;
+      sm_sub <= 1'b0;
       sm_has_group <= 1'b0;
       sm_outstanding <= {OUT_W{1'b0}};
       sm_credits <= {CREDIT_W{1'b0}};
+      sm_rb_credits <= {CREDIT_W{1'b0}};
       che_sm_close <= 1'b0;
       che_sm_done <= 1'b0;
     end else if (srst) begin
@@ -167,15 +193,20 @@ module rfl_chest_smooth (
       sm_group_pos <= {RFL_D_RBG_W{1'b0}};
       sm_pilot <= {PIL_W{1'b0}};
       sm_pair <= 2'd0;
+      sm_sub <= 1'b0;
       sm_has_group <= 1'b0;
       sm_outstanding <= {OUT_W{1'b0}};
       sm_credits <= {CREDIT_W{1'b0}};
+      sm_rb_credits <= {CREDIT_W{1'b0}};
       che_sm_close <= 1'b0;
       che_sm_done <= 1'b0;
     end else begin
       che_sm_close <= close_now;
       che_sm_done <= 1'b0;
-      sm_outstanding <= sm_outstanding + (issue_take ? 4'd1 : 4'd0) - (che_fir_sq_valid ? 4'd1 : 4'd0);
+      sm_outstanding <= sm_outstanding + (issue_take ? req_ops : {OUT_W{1'b0}}) -
+          (che_fir_cov_valid ? 4'd1 : 4'd0);
+      sm_rb_credits <= sm_rb_credits + ((issue_take && rb_start) ? 2'd1 : 2'd0) -
+          (che_nz_rb_done ? 2'd1 : 2'd0);
       sm_credits <= sm_credits + ((issue_take && new_group) || close_now ? 2'd1 : 2'd0) -
           (che_nz_done ? 2'd1 : 2'd0);
       case (sm_state)
@@ -187,6 +218,7 @@ module rfl_chest_smooth (
             sm_group_pos <= {RFL_D_RBG_W{1'b0}};
             sm_pilot <= {PIL_W{1'b0}};
             sm_pair <= 2'd0;
+            sm_sub <= 1'b0;
             sm_has_group <= 1'b0;
           end
         end
@@ -211,7 +243,8 @@ module rfl_chest_smooth (
             sm_state <= ST_FINISH;
           end else if (issue_take) begin
             sm_has_group <= 1'b1;
-            if (pair_last) begin
+            sm_sub <= !req_last;
+            if (req_last && pair_last) begin
               sm_pair <= 2'd0;
               sm_pilot <= sm_pilot + {{(PIL_W - 2) {1'b0}}, pilots_rb};
               sm_rb <= sm_rb + 1'b1;
@@ -222,7 +255,7 @@ module rfl_chest_smooth (
                 sm_group_pos <= sm_group_pos + 1'b1;
               end
               sm_state <= ST_WALK;
-            end else begin
+            end else if (req_last) begin
               sm_pair <= sm_pair + 1'b1;
             end
           end
@@ -253,6 +286,7 @@ module rfl_chest_smooth (
         SEL_RIGHT: sm_wset <= che_job_wright;
         default:   sm_wset <= che_job_wint;
       endcase
+      sm_sel <= seg_sel;
     end
     if (issue_take) begin
       sm_last_group <= sm_group;

@@ -24,7 +24,7 @@ module tb_chest;
   logic                            srst;
   logic [    RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
   logic [            RFL_NCTX-1:0] ctl_ctx_abort;
-  logic [                    15:0] ctl_act_noise_bias;
+  logic [                   127:0] ctl_nbias;
   logic                            ctl_wcoef_we;
   logic                            ctl_wcoef_re;
   logic [        RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
@@ -91,86 +91,98 @@ module tb_chest;
   logic [           RFL_EXP_W-1:0] che_eq_yexp1;
   logic [        2*RFL_HVAL_W-1:0] che_eq_h0;
   logic [        2*RFL_HVAL_W-1:0] che_eq_h1;
+  logic [        2*RFL_HVAL_W-1:0] che_eq_h2;
+  logic [        2*RFL_HVAL_W-1:0] che_eq_h3;
   logic [          RFL_HEXP_W-1:0] che_eq_hexp;
   logic [          RFL_NVAR_W-1:0] che_eq_nvar;
+  logic [          RFL_NCOV_W-1:0] che_eq_r00;
+  logic [          RFL_NCOV_W-1:0] che_eq_r11;
+  logic [        2*RFL_NCOV_W-1:0] che_eq_r01;
   logic [          RFL_NEXP_W-1:0] che_eq_nexp;
+  logic [           RFL_SYM_W-1:0] che_eq_dsym;
 
   rfl_chest u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .srst              (srst),
-      .ctl_ctx_desc      (ctl_ctx_desc),
-      .ctl_ctx_abort     (ctl_ctx_abort),
-      .ctl_act_noise_bias(ctl_act_noise_bias),
-      .ctl_wcoef_we      (ctl_wcoef_we),
-      .ctl_wcoef_re      (ctl_wcoef_re),
-      .ctl_wcoef_addr    (ctl_wcoef_addr),
-      .ctl_wcoef_wdata   (ctl_wcoef_wdata),
-      .che_wcoef_rvalid  (che_wcoef_rvalid),
-      .che_wcoef_rdata   (che_wcoef_rdata),
-      .buf_che_valid     (buf_che_valid),
-      .che_buf_ready     (che_buf_ready),
-      .buf_che_slot      (buf_che_slot),
-      .buf_che_ctx       (buf_che_ctx),
-      .buf_che_sym       (buf_che_sym),
-      .buf_che_set       (buf_che_set),
-      .buf_che_exp0      (buf_che_exp0),
-      .buf_che_exp1      (buf_che_exp1),
-      .che_buf_done      (che_buf_done),
-      .che_rb_req        (che_rb_req),
-      .che_rb_slot       (che_rb_slot),
-      .che_rb_ant        (che_rb_ant),
-      .che_rb_sc         (che_rb_sc),
-      .buf_rb_gnt        (buf_rb_gnt),
-      .buf_rb_rvalid     (buf_rb_rvalid),
-      .buf_rb_rdata      (buf_rb_rdata),
-      .che_es_en         (che_es_en),
-      .che_es_we         (che_es_we),
-      .che_es_addr       (che_es_addr),
-      .che_es_wdata      (che_es_wdata),
-      .buf_es_rdata      (buf_es_rdata),
-      .buf_re_valid      (buf_re_valid),
-      .che_re_ready      (che_re_ready),
-      .buf_re_kind       (buf_re_kind),
-      .buf_re_abort      (buf_re_abort),
-      .buf_re_last       (buf_re_last),
-      .buf_re_ctx        (buf_re_ctx),
-      .buf_re_sym        (buf_re_sym),
-      .buf_re_sc         (buf_re_sc),
-      .buf_re_set        (buf_re_set),
-      .buf_re_set_last   (buf_re_set_last),
-      .buf_re_y0         (buf_re_y0),
-      .buf_re_y1         (buf_re_y1),
-      .buf_re_exp0       (buf_re_exp0),
-      .buf_re_exp1       (buf_re_exp1),
-      .che_set_free      (che_set_free),
-      .che_set_free_id   (che_set_free_id),
-      .che_seq_req_valid (che_seq_req_valid),
-      .seq_req_ready     (seq_req_ready),
-      .che_seq_req_cinit (che_seq_req_cinit),
-      .che_seq_req_start (che_seq_req_start),
-      .che_seq_req_words (che_seq_req_words),
-      .seq_out_valid     (seq_out_valid),
-      .che_seq_out_ready (che_seq_out_ready),
-      .seq_out_data      (seq_out_data),
-      .seq_out_last      (seq_out_last),
-      .che_eq_valid      (che_eq_valid),
-      .eq_che_ready      (eq_che_ready),
-      .che_eq_kind       (che_eq_kind),
-      .che_eq_abort      (che_eq_abort),
-      .che_eq_last       (che_eq_last),
-      .che_eq_ctx        (che_eq_ctx),
-      .che_eq_sym        (che_eq_sym),
-      .che_eq_sc         (che_eq_sc),
-      .che_eq_y0         (che_eq_y0),
-      .che_eq_y1         (che_eq_y1),
-      .che_eq_yexp0      (che_eq_yexp0),
-      .che_eq_yexp1      (che_eq_yexp1),
-      .che_eq_h0         (che_eq_h0),
-      .che_eq_h1         (che_eq_h1),
-      .che_eq_hexp       (che_eq_hexp),
-      .che_eq_nvar       (che_eq_nvar),
-      .che_eq_nexp       (che_eq_nexp)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .ctl_ctx_abort    (ctl_ctx_abort),
+      .ctl_nbias        (ctl_nbias),
+      .ctl_wcoef_we     (ctl_wcoef_we),
+      .ctl_wcoef_re     (ctl_wcoef_re),
+      .ctl_wcoef_addr   (ctl_wcoef_addr),
+      .ctl_wcoef_wdata  (ctl_wcoef_wdata),
+      .che_wcoef_rvalid (che_wcoef_rvalid),
+      .che_wcoef_rdata  (che_wcoef_rdata),
+      .buf_che_valid    (buf_che_valid),
+      .che_buf_ready    (che_buf_ready),
+      .buf_che_slot     (buf_che_slot),
+      .buf_che_ctx      (buf_che_ctx),
+      .buf_che_sym      (buf_che_sym),
+      .buf_che_set      (buf_che_set),
+      .buf_che_exp0     (buf_che_exp0),
+      .buf_che_exp1     (buf_che_exp1),
+      .che_buf_done     (che_buf_done),
+      .che_rb_req       (che_rb_req),
+      .che_rb_slot      (che_rb_slot),
+      .che_rb_ant       (che_rb_ant),
+      .che_rb_sc        (che_rb_sc),
+      .buf_rb_gnt       (buf_rb_gnt),
+      .buf_rb_rvalid    (buf_rb_rvalid),
+      .buf_rb_rdata     (buf_rb_rdata),
+      .che_es_en        (che_es_en),
+      .che_es_we        (che_es_we),
+      .che_es_addr      (che_es_addr),
+      .che_es_wdata     (che_es_wdata),
+      .buf_es_rdata     (buf_es_rdata),
+      .buf_re_valid     (buf_re_valid),
+      .che_re_ready     (che_re_ready),
+      .buf_re_kind      (buf_re_kind),
+      .buf_re_abort     (buf_re_abort),
+      .buf_re_last      (buf_re_last),
+      .buf_re_ctx       (buf_re_ctx),
+      .buf_re_sym       (buf_re_sym),
+      .buf_re_sc        (buf_re_sc),
+      .buf_re_set       (buf_re_set),
+      .buf_re_set_last  (buf_re_set_last),
+      .buf_re_y0        (buf_re_y0),
+      .buf_re_y1        (buf_re_y1),
+      .buf_re_exp0      (buf_re_exp0),
+      .buf_re_exp1      (buf_re_exp1),
+      .che_set_free     (che_set_free),
+      .che_set_free_id  (che_set_free_id),
+      .che_seq_req_valid(che_seq_req_valid),
+      .seq_req_ready    (seq_req_ready),
+      .che_seq_req_cinit(che_seq_req_cinit),
+      .che_seq_req_start(che_seq_req_start),
+      .che_seq_req_words(che_seq_req_words),
+      .seq_out_valid    (seq_out_valid),
+      .che_seq_out_ready(che_seq_out_ready),
+      .seq_out_data     (seq_out_data),
+      .seq_out_last     (seq_out_last),
+      .che_eq_valid     (che_eq_valid),
+      .eq_che_ready     (eq_che_ready),
+      .che_eq_kind      (che_eq_kind),
+      .che_eq_abort     (che_eq_abort),
+      .che_eq_last      (che_eq_last),
+      .che_eq_ctx       (che_eq_ctx),
+      .che_eq_sym       (che_eq_sym),
+      .che_eq_sc        (che_eq_sc),
+      .che_eq_y0        (che_eq_y0),
+      .che_eq_y1        (che_eq_y1),
+      .che_eq_yexp0     (che_eq_yexp0),
+      .che_eq_yexp1     (che_eq_yexp1),
+      .che_eq_h0        (che_eq_h0),
+      .che_eq_h1        (che_eq_h1),
+      .che_eq_h2        (che_eq_h2),
+      .che_eq_h3        (che_eq_h3),
+      .che_eq_hexp      (che_eq_hexp),
+      .che_eq_nvar      (che_eq_nvar),
+      .che_eq_r00       (che_eq_r00),
+      .che_eq_r11       (che_eq_r11),
+      .che_eq_r01       (che_eq_r01),
+      .che_eq_nexp      (che_eq_nexp),
+      .che_eq_dsym      (che_eq_dsym)
   );
 
   // ------------------------------------------------------------------
@@ -189,6 +201,10 @@ module tb_chest;
   int force_cdm;
   int force_prg;
   int force_pattern;
+  int force_layers;
+  int force_group;
+  bit colored;
+  int nbias[8];
   int unused_pct;
   int nrb_max;
   bit one_set;
@@ -309,7 +325,16 @@ module tb_chest;
   endtask
 
   // ------------------------------------------------------------------
-  // Jobs and DMRS symbols
+  // Jobs and DMRS symbols. Pilot arrays are indexed (rx*2 + layer)*MAXPIL
+  // + pilot, the layout of the estimate sets.
+  localparam int NPV = 4 * MAXPIL;
+
+  // Noise covariance of one RB group: R00, R11, Re and Im of R01
+  class cov_c;
+    real v[4];
+    real b[4];
+  endclass
+
   class dmrs_c;
     int sym;
     int set;
@@ -318,19 +343,16 @@ module tb_chest;
     int pexp[2];
     int pexp_max;
     int npil;
-    real pil_re[2*MAXPIL];
-    real pil_im[2*MAXPIL];
-    real pilc_re[2*MAXPIL];
-    real pilc_im[2*MAXPIL];
-    int m_re[2*MAXPIL];
-    int m_im[2*MAXPIL];
-    real st_re[2*MAXPIL];
-    real st_im[2*MAXPIL];
-    int writes[2*MAXPIL];
-    real nv1[64];
-    real nb1[64];
-    real nv2[64];
-    real nb2[64];
+    real pil_re[NPV];
+    real pil_im[NPV];
+    real pilc_re[NPV];
+    real pilc_im[NPV];
+    int m_re[NPV];
+    int m_im[NPV];
+    real st_re[NPV];
+    real st_im[NPV];
+    cov_c cov1[64];
+    cov_c cov2[64];
     bit nv_skip[64];
     bit done;
     bit aborted;
@@ -343,7 +365,8 @@ module tb_chest;
     int nrb;
     int crb0;
     int dtype;
-    int port;
+    int layers;
+    int port[2];
     int cdm;
     int nscid;
     int nid;
@@ -352,7 +375,6 @@ module tb_chest;
     int wint;
     int wleft;
     int wright;
-    int bias;
     bit alloc[RFL_RB_MAX];
     int pilots;
     int taps;
@@ -362,8 +384,8 @@ module tb_chest;
     int first_rb;
     int last_rb;
     int nalloc;
-    real chan_re[2][RFL_SC_MAX];
-    real chan_im[2][RFL_SC_MAX];
+    real chan_re[2][2][RFL_SC_MAX];
+    real chan_im[2][2][RFL_SC_MAX];
     dmrs_c dm[$];
     bit abort_job;
     int abort_delay;
@@ -371,15 +393,19 @@ module tb_chest;
     bit stream_abort;
     bit stream_done;
     bit unused;
+    int nbias[8];
+    real sigma[2];
+    real rho_re;
+    real rho_im;
 
-    function int lambda();
-      return port / 2;
+    function int lambda(int l);
+      return port[l] / 2;
     endfunction
 
-    // Subcarrier offset in the RB of pair n' and k'
-    function int pilot_offset(int np, int kp);
-      if (dtype == 0) return 4 * np + 2 * kp + lambda();
-      return 6 * np + kp + 2 * lambda();
+    // Subcarrier offset in the RB of layer l's pair n' and k'
+    function int pilot_offset(int l, int np, int kp);
+      if (dtype == 0) return 4 * np + 2 * kp + lambda(l);
+      return 6 * np + kp + 2 * lambda(l);
     endfunction
 
     function bit boundary_before(int r);
@@ -444,7 +470,9 @@ module tb_chest;
       d[RFL_D_CRB0_LSB+:RFL_CRB_W] = crb0[RFL_CRB_W-1:0];
       for (int r = 0; r < RFL_RB_MAX; r++) d[RFL_D_ALLOC_LSB+r] = alloc[r];
       d[RFL_D_DMTYPE_BIT] = dtype[0];
-      d[RFL_D_PORT0_LSB+:3] = port[2:0];
+      d[RFL_D_LAYERS_BIT] = (layers == 2);
+      d[RFL_D_PORT0_LSB+:3] = port[0][2:0];
+      d[RFL_D_PORT1_LSB+:3] = port[1][2:0];
       d[RFL_D_CDM_LSB+:2] = cdm[1:0];
       d[RFL_D_NSCID_BIT] = nscid[0];
       d[RFL_D_NID_LSB+:16] = nid[15:0];
@@ -611,19 +639,19 @@ module tb_chest;
     int yq1;
     int e0;
     int e1;
-    // Expected channel per antenna: from the model pilots (1) and from the
-    // stored pilots (2), with the bound of the first
-    real h1_re[2];
-    real h1_im[2];
-    real b1[2];
-    real h2_re[2];
-    real h2_im[2];
+    int layers;
+    int dsym;
+    // Expected channel per rx*2 + layer: from the model pilots (1) and from
+    // the stored pilots (2), with the bound of the first
+    real h1_re[4];
+    real h1_im[4];
+    real b1[4];
+    real h2_re[4];
+    real h2_im[4];
     int pexp_max;
     bit exact;
-    real nv1;
-    real nb1;
-    real nv2;
-    real nb2;
+    cov_c cov1;
+    cov_c cov2;
     bit nv_skip;
   endclass
 
@@ -680,8 +708,8 @@ module tb_chest;
     end
   end
 
-  // Check one antenna's estimate against both expectations
-  task automatic check_h(input item_c e, input int rx, input logic [31:0] h, input int hexp);
+  // Check one estimate against both expectations
+  task automatic check_h(input item_c e, input int v, input logic [31:0] h, input int hexp);
     real got_re, got_im, lsb, d2;
     int hi, hq;
     hi = sext(int'(h[15:0]), 16);
@@ -693,45 +721,125 @@ module tb_chest;
     if (hexp > e.pexp_max - 2)
       fail($sformatf("hexp %0d coarser than pilot exponent %0d allows", hexp, e.pexp_max));
     if (abs_r(
-            got_re - e.h1_re[rx]
-        ) > e.b1[rx] + 0.5 * lsb || abs_r(
-            got_im - e.h1_im[rx]
-        ) > e.b1[rx] + 0.5 * lsb)
+            got_re - e.h1_re[v]
+        ) > e.b1[v] + 0.5 * lsb || abs_r(
+            got_im - e.h1_im[v]
+        ) > e.b1[v] + 0.5 * lsb)
       fail($sformatf(
-           "sym %0d sc %0d rx %0d: H (%f,%f) model (%f,%f) bound %f",
+           "sym %0d sc %0d rx %0d layer %0d: H (%f,%f) model (%f,%f) bound %f",
            e.sym,
            e.sc,
-           rx,
+           v / 2,
+           v % 2,
            got_re,
            got_im,
-           e.h1_re[rx],
-           e.h1_im[rx],
-           e.b1[rx] + 0.5 * lsb
+           e.h1_re[v],
+           e.h1_im[v],
+           e.b1[v] + 0.5 * lsb
            ));
-    d2 = abs_r(got_re - e.h2_re[rx]);
-    if (d2 > 0.5 * lsb * 1.000001 || abs_r(got_im - e.h2_im[rx]) > 0.5 * lsb * 1.000001)
+    d2 = abs_r(got_re - e.h2_re[v]);
+    if (d2 > 0.5 * lsb * 1.000001 || abs_r(got_im - e.h2_im[v]) > 0.5 * lsb * 1.000001)
       fail($sformatf(
-           "sym %0d sc %0d rx %0d: H (%f,%f) from stored pilots (%f,%f) lsb %f",
+           "sym %0d sc %0d rx %0d layer %0d: H (%f,%f) from stored pilots (%f,%f) lsb %f",
            e.sym,
            e.sc,
-           rx,
+           v / 2,
+           v % 2,
            got_re,
            got_im,
-           e.h2_re[rx],
-           e.h2_im[rx],
+           e.h2_re[v],
+           e.h2_im[v],
            lsb
            ));
-    if (e.exact && (got_re != e.h2_re[rx] || got_im != e.h2_im[rx]))
+    if (e.exact && (got_re != e.h2_re[v] || got_im != e.h2_im[v]))
       fail($sformatf(
-           "sym %0d sc %0d rx %0d: identity taps not exact (%f,%f) vs (%f,%f)",
+           "sym %0d sc %0d rx %0d layer %0d: identity taps not exact (%f,%f) vs (%f,%f)",
            e.sym,
            e.sc,
-           rx,
+           v / 2,
+           v % 2,
            got_re,
            got_im,
-           e.h2_re[rx],
-           e.h2_im[rx]
+           e.h2_re[v],
+           e.h2_im[v]
            ));
+  endtask
+
+  // Check the noise terms against both expectations. The noise word
+  // saturates at its largest exponent with R01 cleared.
+  task automatic check_noise(input item_c e);
+    real got[4];
+    real nv, lsb, big1, big2;
+    int nexp;
+    string names[4];
+    names = '{"R00", "R11", "Re R01", "Im R01"};
+    nexp = sext(int'(che_eq_nexp), RFL_NEXP_W);
+    lsb = pow2(nexp);
+    got[0] = real'(che_eq_r00) * lsb;
+    got[1] = real'(che_eq_r11) * lsb;
+    got[2] = real'(sext(int'(che_eq_r01[15:0]), 16)) * lsb;
+    got[3] = real'(sext(int'(che_eq_r01[31:16]), 16)) * lsb;
+    nv = real'(che_eq_nvar) * lsb;
+    checks += 4;
+    if (che_eq_nvar[15] || che_eq_r00[15] || che_eq_r11[15]) fail("noise mantissa with bit 15 set");
+    if (che_eq_r01[1:0] != 2'b00 || che_eq_r01[17:16] != 2'b00) fail("R01 below its four-LSB step");
+    if (che_eq_r00 == 0 && che_eq_r11 == 0 && nexp != 0) fail("zero noise with a nonzero exponent");
+    if (int'(che_eq_nvar) != (int'(che_eq_r00) + int'(che_eq_r11)) / 2)
+      fail($sformatf(
+           "nvar %0d is not (R00 + R11)/2 of %0d and %0d", che_eq_nvar, che_eq_r00, che_eq_r11));
+    big1 = (e.cov1.v[0] > e.cov1.v[1]) ? e.cov1.v[0] : e.cov1.v[1];
+    big2 = (e.cov2.v[0] > e.cov2.v[1]) ? e.cov2.v[0] : e.cov2.v[1];
+    if (big2 > nv_max) begin
+      checks++;
+      if (che_eq_r00 != 16'h7fff || che_eq_r11 != 16'h7fff || che_eq_r01 != 0 || nexp != 31)
+        fail($sformatf("sym %0d sc %0d: noise above the range not saturated", e.sym, e.sc));
+      return;
+    end
+    for (int t = 0; t < 4; t++) begin
+      if (abs_r(got[t] - e.cov1.v[t]) > e.cov1.b[t])
+        fail($sformatf(
+             "sym %0d sc %0d: %s %g, model %g bound %g",
+             e.sym,
+             e.sc,
+             names[t],
+             got[t],
+             e.cov1.v[t],
+             e.cov1.b[t]
+             ));
+      if (abs_r(got[t] - e.cov2.v[t]) > e.cov2.b[t])
+        fail($sformatf(
+             "sym %0d sc %0d: %s %g, from stored pilots %g bound %g",
+             e.sym,
+             e.sc,
+             names[t],
+             got[t],
+             e.cov2.v[t],
+             e.cov2.b[t]
+             ));
+    end
+    if (abs_r(nv - 0.5 * (e.cov2.v[0] + e.cov2.v[1])) > 0.5 * (e.cov2.b[0] + e.cov2.b[1]) + lsb)
+      fail($sformatf(
+           "sym %0d sc %0d: noise variance %g, from stored pilots %g",
+           e.sym,
+           e.sc,
+           nv,
+           0.5 * (e.cov2.v[0] + e.cov2.v[1])
+           ));
+    if (res_checked <= show_items)
+      $display(
+          "  sym %0d sc %4d: R00 %g R11 %g R01 (%g,%g), model %g %g (%g,%g)",
+          e.sym,
+          e.sc,
+          got[0],
+          got[1],
+          got[2],
+          got[3],
+          e.cov1.v[0],
+          e.cov1.v[1],
+          e.cov1.v[2],
+          e.cov1.v[3]
+      );
+    if (big1 < 0.0) fail("negative model noise");
   endtask
 
   always @(posedge clk) begin
@@ -763,17 +871,26 @@ module tb_chest;
                  che_eq_kind
                  ));
           if (e.kind == 1'b0) begin
-            int hexp, nexp;
-            real nv;
+            int hexp;
             hexp = sext(int'(che_eq_hexp), RFL_HEXP_W);
             check_h(e, 0, che_eq_h0, hexp);
-            check_h(e, 1, che_eq_h1, hexp);
+            check_h(e, 2, che_eq_h1, hexp);
+            if (e.layers == 2) begin
+              check_h(e, 1, che_eq_h2, hexp);
+              check_h(e, 3, che_eq_h3, hexp);
+            end else begin
+              checks++;
+              if (che_eq_h2 != 0 || che_eq_h3 != 0) fail("layer 1 estimate on a one-layer job");
+            end
+            checks++;
+            if (int'(che_eq_dsym) != e.dsym)
+              fail($sformatf(
+                   "sym %0d sc %0d: DMRS symbol %0d, expected %0d", e.sym, e.sc, che_eq_dsym, e.dsym
+                   ));
             res_checked++;
-            nexp = sext(int'(che_eq_nexp), RFL_NEXP_W);
-            nv   = real'(che_eq_nvar) * pow2(nexp);
             if (res_checked <= show_items)
               $display(
-                  "  sym %0d sc %4d: h0 (%0d,%0d)*2^%0d model (%0.1f,%0.1f) stored (%0.1f,%0.1f), noise %g model %g",
+                  "  sym %0d sc %4d: h0 (%0d,%0d)*2^%0d model (%0.1f,%0.1f) stored (%0.1f,%0.1f)",
                   e.sym,
                   e.sc,
                   sext(
@@ -786,68 +903,57 @@ module tb_chest;
                   e.h1_re[0],
                   e.h1_im[0],
                   e.h2_re[0],
-                  e.h2_im[0],
-                  nv,
-                  e.nv1
+                  e.h2_im[0]
               );
-            // The noise format saturates at its largest exponent
-            if (e.nv1 > nv_max) e.nv1 = nv_max;
-            if (e.nv2 > nv_max) e.nv2 = nv_max;
-            if (e.nv_skip) begin
-              skipped_noise++;
-            end else begin
-              checks += 2;
-              if (che_eq_nvar[15]) fail("noise variance mantissa negative");
-              if (che_eq_nvar == 0 && nexp != 0)
-                fail("zero noise variance with a nonzero exponent");
-              if (abs_r(nv - e.nv1) > e.nb1)
-                fail($sformatf(
-                     "sym %0d sc %0d: noise %g, model %g bound %g", e.sym, e.sc, nv, e.nv1, e.nb1));
-              if (abs_r(nv - e.nv2) > e.nb2)
-                fail($sformatf(
-                     "sym %0d sc %0d: noise %g, from stored pilots %g bound %g",
-                     e.sym,
-                     e.sc,
-                     nv,
-                     e.nv2,
-                     e.nb2
-                     ));
-            end
+            if (e.nv_skip) skipped_noise++;
+            else check_noise(e);
           end
         end
       end
     end
   end
 
-  // Debug trace of the group sums
+  // Debug trace of the covariance terms
   bit debug_noise;
 
   always @(posedge clk) begin
-    if (debug_noise && u_dut.fir_sq_valid)
+    if (debug_noise && u_dut.fir_cov_valid)
       $display(
-          "[%0d]   DUT square group %0d rbfirst %0d value %0d",
+          "[%0d]   DUT covariance group %0d rbend %0d class %0d: %0d %0d %0d %0d",
           cycle,
-          u_dut.fir_sq_group,
-          u_dut.fir_sq_rbfirst,
-          u_dut.fir_sq_sum
+          u_dut.fir_cov_group,
+          u_dut.fir_cov_rbend,
+          u_dut.fir_cov_class,
+          u_dut.fir_cov_r00,
+          u_dut.fir_cov_r11,
+          $signed(
+              u_dut.fir_cov_re
+          ),
+          $signed(
+              u_dut.fir_cov_im
+          )
       );
     if (debug_noise && u_dut.u_fir.take_sm)
       $display(
-          "[%0d]   DUT smoothing request start %0d taps %0d coef %0d self %0d group %0d",
+          "[%0d]   DUT smoothing request start %0d taps %0d coef %0d self %0d mask %0d group %0d",
           cycle,
           u_dut.sm_req_start,
           u_dut.sm_req_taps,
           u_dut.sm_req_coef,
           u_dut.sm_req_self,
+          u_dut.sm_req_mask,
           u_dut.sm_req_group
       );
     if (debug_noise && u_dut.u_noise.push)
       $display(
-          "[%0d] DUT group %0d rbs %0d sum %0d",
+          "[%0d] DUT group %0d rbs %0d sums %0d %0d %0d %0d",
           cycle,
-          u_dut.u_noise.acc_group,
-          u_dut.u_noise.acc_rbs,
-          u_dut.u_noise.acc_sum
+          u_dut.u_noise.grp_group,
+          u_dut.u_noise.grp_nrb,
+          u_dut.u_noise.grp_r00,
+          u_dut.u_noise.grp_r11,
+          u_dut.u_noise.grp_re,
+          u_dut.u_noise.grp_im
       );
   end
 
@@ -936,14 +1042,29 @@ module tb_chest;
   function automatic job_c new_job(input int id);
     job_c j;
     int   pattern;
+    int   g0;
+    bit   same;
     j = new();
     j.id = id;
     j.ctx = id % 2;
     j.slot = $urandom_range(0, 19);
     j.dtype = (force_type >= 0) ? force_type : $urandom_range(0, 1);
-    j.port = (j.dtype == 0) ? $urandom_range(0, 3) : $urandom_range(0, 5);
-    j.cdm = (force_cdm > 0) ? force_cdm : $urandom_range(j.port / 2 + 1, (j.dtype == 0) ? 2 : 3);
-    if (j.cdm < j.port / 2 + 1) j.port = $urandom_range(0, 2 * j.cdm - 1);
+    j.cdm = (force_cdm > 0) ? force_cdm : $urandom_range(1, (j.dtype == 0) ? 2 : 3);
+    j.layers = (force_layers > 0) ? force_layers : $urandom_range(1, 2);
+    g0 = $urandom_range(0, j.cdm - 1);
+    j.port[0] = 2 * g0 + $urandom_range(0, 1);
+    same = (force_group == 1) ? 1'b1 : (force_group == 2) ? 1'b0 : 1'($urandom_range(0, 1));
+    if (!same && j.cdm == 1) same = 1'b1;
+    if (j.layers == 2 && same) begin
+      j.port[1] = j.port[0] ^ 1;
+    end else if (j.layers == 2) begin
+      int g1;
+      do g1 = $urandom_range(0, j.cdm - 1); while (g1 == g0);
+      j.port[1] = 2 * g1 + $urandom_range(0, 1);
+    end else begin
+      // A one-layer job carries an unused PORT1 that must be ignored
+      j.port[1] = $urandom_range(0, 7);
+    end
     j.nscid = $urandom_range(0, 1);
     j.nid = $urandom_range(0, 65535);
     j.prg = (force_prg >= 0) ? force_prg : $urandom_range(0, 2);
@@ -951,7 +1072,6 @@ module tb_chest;
     j.wint = $urandom_range(0, 7);
     j.wleft = $urandom_range(0, 7);
     j.wright = $urandom_range(0, 7);
-    j.bias = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(2048, 12288);
     j.nrb = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 24) : $urandom_range(24, RFL_RB_MAX);
     if (j.nrb > nrb_max) j.nrb = $urandom_range(1, nrb_max);
     j.crb0 = $urandom_range(0, 274 - j.nrb);
@@ -987,12 +1107,26 @@ module tb_chest;
     endcase
     j.alloc[$urandom_range(0, j.nrb-1)] = 1'b1;
     j.setup();
+    // Noise of antenna 1: other power and correlated with antenna 0
+    j.sigma[0] = noise_sigma;
+    j.sigma[1] = noise_sigma;
+    j.rho_re   = 0.0;
+    j.rho_im   = 0.0;
+    if (colored) begin
+      real mag, ang;
+      j.sigma[1] = noise_sigma * urand(0.4, 2.0);
+      mag = urand(0.0, 0.9);
+      ang = urand(0.0, 6.283185307179586);
+      j.rho_re = mag * $cos(ang);
+      j.rho_im = mag * $sin(ang);
+    end
     return j;
   endfunction
 
-  // Channel per PRG, so that a pilot taken across a boundary shows
+  // Channel per PRG and layer, so that a pilot taken across a boundary
+  // shows
   function automatic void make_channel(job_c j);
-    real amp[2], ph[2], slope[2];
+    real amp[2][2], ph[2][2], slope[2][2];
     int last_group;
     last_group = -1;
     for (int k = 0; k < 12 * j.nrb; k++) begin
@@ -1000,18 +1134,20 @@ module tb_chest;
       crb   = j.crb0 + k / 12;
       group = (j.prg == 0) ? crb / 2 : (j.prg == 1) ? crb / 4 : 0;
       if (group != last_group) begin
-        for (int rx = 0; rx < 2; rx++) begin
-          amp[rx] = urand(amp_min, amp_max);
-          ph[rx] = urand(0.0, 6.283185307179586);
-          slope[rx] = urand(-0.05, 0.05);
+        for (int rx = 0; rx < 2; rx++)
+        for (int l = 0; l < 2; l++) begin
+          amp[rx][l] = urand(amp_min, amp_max);
+          ph[rx][l] = urand(0.0, 6.283185307179586);
+          slope[rx][l] = urand(-0.05, 0.05);
         end
         last_group = group;
       end
-      for (int rx = 0; rx < 2; rx++) begin
+      for (int rx = 0; rx < 2; rx++)
+      for (int l = 0; l < 2; l++) begin
         real a;
-        a = ph[rx] + slope[rx] * real'(k);
-        j.chan_re[rx][k] = amp[rx] * $cos(a);
-        j.chan_im[rx][k] = amp[rx] * $sin(a);
+        a = ph[rx][l] + slope[rx][l] * real'(k);
+        j.chan_re[rx][l][k] = amp[rx][l] * $cos(a);
+        j.chan_im[rx][l][k] = amp[rx][l] * $sin(a);
       end
     end
   endfunction
@@ -1025,30 +1161,78 @@ module tb_chest;
   endfunction
 
   // Fill a buffer slot with the DMRS symbol and model the pilots
+  real clean_re[2][RFL_SC_MAX];
+  real clean_im[2][RFL_SC_MAX];
+  bit clean_use[RFL_SC_MAX];
+
   task automatic build_dmrs(job_c j, dmrs_c d);
     bit c[$];
     bit [63:0] big;
     bit [30:0] cinit;
     real beta;
     int nbits;
+    real root;
     big = (64'd1 << 17) * 64'(14 * j.slot + d.sym + 1) * 64'(2 * j.nid + 1) + 64'(2 * j.nid + j.nscid);
     cinit = big[30:0];
     nbits = 4 * j.pilots * (j.crb0 + j.nrb) + 8;
     gold(cinit, nbits, c);
     beta = $sqrt(real'(j.cdm));
+    root = $sqrt(1.0 - j.rho_re * j.rho_re - j.rho_im * j.rho_im);
 
-    // Noise-like fill, then the port's DMRS REs
+    // Noise-like fill, then the DMRS REs of every port in use
     for (int rx = 0; rx < 2; rx++)
       for (int k = 0; k < RFL_SC_MAX; k++) begin
         ybuf_i[d.bslot][rx][k] = $urandom_range(0, 1600) - 800;
         ybuf_q[d.bslot][rx][k] = $urandom_range(0, 1600) - 800;
+        clean_re[rx][k] = 0.0;
+        clean_im[rx][k] = 0.0;
+        clean_use[k] = 1'b0;
       end
+    for (int r = 0; r < j.nrb; r++) begin
+      if (!j.alloc[r]) continue;
+      for (int np = 0; np < j.pilots; np++) begin
+        int n;
+        n = j.pilots * (j.crb0 + r) + np;
+        for (int l = 0; l < j.layers; l++)
+        for (int kp = 0; kp < 2; kp++) begin
+          int k, m;
+          real wf, r_re, r_im;
+          k = 12 * r + j.pilot_offset(l, np, kp);
+          m = 2 * n + kp;
+          wf = (j.port[l] % 2 == 1 && kp == 1) ? -1.0 : 1.0;
+          r_re = (1.0 - 2.0 * real'(c[2*m])) / SQRT2;
+          r_im = (1.0 - 2.0 * real'(c[2*m+1])) / SQRT2;
+          clean_use[k] = 1'b1;
+          for (int rx = 0; rx < 2; rx++) begin
+            clean_re[rx][k] += wf * beta * (j.chan_re[rx][l][k] * r_re - j.chan_im[rx][l][k] * r_im);
+            clean_im[rx][k] += wf * beta * (j.chan_re[rx][l][k] * r_im + j.chan_im[rx][l][k] * r_re);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < RFL_SC_MAX; k++) begin
+      real g0r, g0i, g1r, g1i, n1r, n1i;
+      if (!clean_use[k]) continue;
+      g0r = gauss();
+      g0i = gauss();
+      g1r = gauss();
+      g1i = gauss();
+      n1r = j.rho_re * g0r - j.rho_im * g0i + root * g1r;
+      n1i = j.rho_re * g0i + j.rho_im * g0r + root * g1i;
+      ybuf_i[d.bslot][0][k] = clamp12(clean_re[0][k] + j.sigma[0] * g0r);
+      ybuf_q[d.bslot][0][k] = clamp12(clean_im[0][k] + j.sigma[0] * g0i);
+      ybuf_i[d.bslot][1][k] = clamp12(clean_re[1][k] + j.sigma[1] * n1r);
+      ybuf_q[d.bslot][1][k] = clamp12(clean_im[1][k] + j.sigma[1] * n1i);
+    end
+
+    // Despread each port in FFT units from the stored integers
     d.npil = 0;
     for (int r = 0; r < j.nrb; r++) begin
       if (!j.alloc[r]) continue;
       for (int np = 0; np < j.pilots; np++) begin
         int n;
         n = j.pilots * (j.crb0 + r) + np;
+        for (int l = 0; l < j.layers; l++)
         for (int rx = 0; rx < 2; rx++) begin
           real acc_re, acc_im, scale;
           acc_re = 0.0;
@@ -1056,34 +1240,29 @@ module tb_chest;
           scale  = pow2(d.expo[rx]);
           for (int kp = 0; kp < 2; kp++) begin
             int k, m;
-            real wf, r_re, r_im, v_re, v_im, y_re, y_im;
-            k = 12 * r + j.pilot_offset(np, kp);
+            real wf, r_re, r_im, y_re, y_im;
+            k = 12 * r + j.pilot_offset(l, np, kp);
             m = 2 * n + kp;
-            wf = (j.port % 2 == 1 && kp == 1) ? -1.0 : 1.0;
+            wf = (j.port[l] % 2 == 1 && kp == 1) ? -1.0 : 1.0;
             r_re = (1.0 - 2.0 * real'(c[2*m])) / SQRT2;
             r_im = (1.0 - 2.0 * real'(c[2*m+1])) / SQRT2;
-            v_re = wf * beta * (j.chan_re[rx][k] * r_re - j.chan_im[rx][k] * r_im);
-            v_im = wf * beta * (j.chan_re[rx][k] * r_im + j.chan_im[rx][k] * r_re);
-            ybuf_i[d.bslot][rx][k] = clamp12(v_re + noise_sigma * gauss());
-            ybuf_q[d.bslot][rx][k] = clamp12(v_im + noise_sigma * gauss());
-            // Despread in FFT units from the stored integers
             y_re = real'(ybuf_i[d.bslot][rx][k]) * scale;
             y_im = real'(ybuf_q[d.bslot][rx][k]) * scale;
             acc_re += wf * (r_re * y_re + r_im * y_im);
             acc_im += wf * (r_re * y_im - r_im * y_re);
           end
           // Pilot of the PDSCH channel: h / beta
-          d.pil_re[rx*MAXPIL+d.npil] = 0.5 * acc_re / beta;
-          d.pil_im[rx*MAXPIL+d.npil] = 0.5 * acc_im / beta;
+          d.pil_re[(rx*2+l)*MAXPIL+d.npil] = 0.5 * acc_re / beta;
+          d.pil_im[(rx*2+l)*MAXPIL+d.npil] = 0.5 * acc_im / beta;
         end
         d.npil++;
       end
     end
   endtask
 
-  // Interpolated estimate of RB r at position pos from the model pilots or
-  // from the stored ones
-  function automatic void interp_at(job_c j, dmrs_c d, bit stored, int r, int pos, int rx,
+  // Interpolated estimate of RB r at position pos for value v = rx*2 +
+  // layer, from the model pilots or from the stored ones
+  function automatic void interp_at(job_c j, dmrs_c d, bit stored, int r, int pos, int v,
                                     output real h_re, output real h_im, output real csum,
                                     output bit ident);
     int s, m_total, wset;
@@ -1095,136 +1274,190 @@ module tb_chest;
       real cv;
       cv = cval(wset, pos, t);
       if (stored) begin
-        h_re += cv * d.st_re[rx*MAXPIL+s+t];
-        h_im += cv * d.st_im[rx*MAXPIL+s+t];
+        h_re += cv * d.st_re[v*MAXPIL+s+t];
+        h_im += cv * d.st_im[v*MAXPIL+s+t];
       end else begin
-        h_re += cv * d.pilc_re[rx*MAXPIL+s+t];
-        h_im += cv * d.pilc_im[rx*MAXPIL+s+t];
+        h_re += cv * d.pilc_re[v*MAXPIL+s+t];
+        h_im += cv * d.pilc_im[v*MAXPIL+s+t];
       end
       csum += abs_r(cv);
     end
     ident = coef_identity[wset][pos];
   endfunction
 
-  // Stored pilots as reals and the noise expectations per RB group
+  // Stored pilots as reals and the noise covariance per RB group, R =
+  // n * mean of b(n) e e^H over the group's pilots and layers
   task automatic model_after_done(job_c j, dmrs_c d);
-    real sum1[64], sum2[64], err2[64], cnt[64], slack1[64];
-    real bscale;
-    int  ngroups;
+    real sum1[64][4], sum2[64][4], err1[64][4], err2[64][4], cnt[64], big;
+    int ngroups;
     d.pexp_max = (d.pexp[0] > d.pexp[1]) ? d.pexp[0] : d.pexp[1];
-    for (int rx = 0; rx < 2; rx++)
+    for (int v = 0; v < 4; v++) begin
+      int rx;
+      rx = v / 2;
+      if (v % 2 >= j.layers) continue;
       for (int p = 0; p < d.npil; p++) begin
         logic [23:0] w;
         real lsb, ex_re, ex_im, bound;
-        w = est_mem[d.set][(rx*2)*MAXPIL+p];
-        d.m_re[rx*MAXPIL+p] = sext(int'(w[11:0]), 12);
-        d.m_im[rx*MAXPIL+p] = sext(int'(w[23:12]), 12);
+        w = est_mem[d.set][v*MAXPIL+p];
+        d.m_re[v*MAXPIL+p] = sext(int'(w[11:0]), 12);
+        d.m_im[v*MAXPIL+p] = sext(int'(w[23:12]), 12);
         lsb = pow2(d.pexp[rx]);
-        d.st_re[rx*MAXPIL+p] = real'(d.m_re[rx*MAXPIL+p]) * lsb;
-        d.st_im[rx*MAXPIL+p] = real'(d.m_im[rx*MAXPIL+p]) * lsb;
+        d.st_re[v*MAXPIL+p] = real'(d.m_re[v*MAXPIL+p]) * lsb;
+        d.st_im[v*MAXPIL+p] = real'(d.m_im[v*MAXPIL+p]) * lsb;
         // Pilot: rounding plus the power-offset constant, saturated
-        ex_re = d.pil_re[rx*MAXPIL+p] / lsb;
-        ex_im = d.pil_im[rx*MAXPIL+p] / lsb;
+        ex_re = d.pil_re[v*MAXPIL+p] / lsb;
+        ex_im = d.pil_im[v*MAXPIL+p] / lsb;
         if (ex_re > 2047.0) ex_re = 2047.0;
         if (ex_re < -2048.0) ex_re = -2048.0;
         if (ex_im > 2047.0) ex_im = 2047.0;
         if (ex_im < -2048.0) ex_im = -2048.0;
-        d.pilc_re[rx*MAXPIL+p] = ex_re * lsb;
-        d.pilc_im[rx*MAXPIL+p] = ex_im * lsb;
+        d.pilc_re[v*MAXPIL+p] = ex_re * lsb;
+        d.pilc_im[v*MAXPIL+p] = ex_im * lsb;
         bound = 0.5 + 2.5e-4 * (abs_r(ex_re) + abs_r(ex_im)) + 1e-6;
         checks += 2;
         if (abs_r(
-                real'(d.m_re[rx*MAXPIL+p]) - ex_re
+                real'(d.m_re[v*MAXPIL+p]) - ex_re
             ) > bound || abs_r(
-                real'(d.m_im[rx*MAXPIL+p]) - ex_im
+                real'(d.m_im[v*MAXPIL+p]) - ex_im
             ) > bound)
           fail($sformatf(
-               "job %0d pilot %0d rx %0d: stored (%0d,%0d) model (%f,%f)",
+               "job %0d pilot %0d rx %0d layer %0d: stored (%0d,%0d) model (%f,%f)",
                j.id,
                p,
                rx,
-               d.m_re[rx*MAXPIL+p],
-               d.m_im[rx*MAXPIL+p],
+               v % 2,
+               d.m_re[v*MAXPIL+p],
+               d.m_im[v*MAXPIL+p],
                ex_re,
                ex_im
                ));
       end
+    end
 
     // Every pilot written once, nothing else
     checks++;
-    if (set_writes[d.set] != 2 * d.npil)
+    if (set_writes[d.set] != 2 * j.layers * d.npil)
       fail($sformatf(
-           "job %0d: %0d estimate writes for %0d pilots", j.id, set_writes[d.set], 2 * d.npil));
+           "job %0d: %0d estimate writes for %0d pilots of %0d layers",
+           j.id,
+           set_writes[d.set],
+           d.npil,
+           j.layers
+           ));
 
-    // Residual power per group, from model and from stored pilots
+    // Residuals per group, from model and from stored pilots
     ngroups = (j.nrb + j.rbg - 1) / j.rbg;
     for (int g = 0; g < 64; g++) begin
-      sum1[g] = 0.0;
-      sum2[g] = 0.0;
-      err2[g] = 0.0;
+      for (int t = 0; t < 4; t++) begin
+        sum1[g][t] = 0.0;
+        sum2[g][t] = 0.0;
+        err1[g][t] = 0.0;
+        err2[g][t] = 0.0;
+      end
       cnt[g] = 0.0;
-      slack1[g] = 0.0;
       d.nv_skip[g] = 1'b0;
     end
     for (int r = 0; r < j.nrb; r++) begin
+      int s_w, m_w, wset;
+      real bias;
       if (!j.alloc[r]) continue;
+      j.window(r, s_w, m_w, wset);
+      bias = real'(j.nbias[wset]) / 4096.0;
       for (int np = 0; np < j.pilots; np++) begin
         int p, g, pos;
-        p   = j.rb_base[r] + np;
-        g   = r / j.rbg;
-        pos = j.pilot_offset(np, 0);
-        for (int rx = 0; rx < 2; rx++) begin
-          real hs_re, hs_im, cs, e_re, e_im, lsb, q1, em_re, em_im, dsh;
-          bit ident;
-          lsb = pow2(d.pexp[rx]);
-          interp_at(j, d, 1'b0, r, pos, rx, hs_re, hs_im, cs, ident);
-          e_re = d.pilc_re[rx*MAXPIL+p] - hs_re;
-          e_im = d.pilc_im[rx*MAXPIL+p] - hs_im;
-          sum1[g] += e_re * e_re + e_im * e_im;
-          // Pilot rounding moves each residual part by up to q1
-          q1 = (0.76 * (1.0 + cs)) * lsb;
-          slack1[g] += 2.0 * q1 * (abs_r(e_re) + abs_r(e_im)) + 2.0 * q1 * q1;
-          interp_at(j, d, 1'b1, r, pos, rx, hs_re, hs_im, cs, ident);
-          em_re = (d.st_re[rx*MAXPIL+p] - hs_re) / lsb;
-          em_im = (d.st_im[rx*MAXPIL+p] - hs_im) / lsb;
-          if (abs_r(em_re) > 2046.0 || abs_r(em_im) > 2046.0) d.nv_skip[g] = 1'b1;
-          sum2[g] += (em_re * em_re + em_im * em_im) * lsb * lsb;
-          if (debug_noise) begin
-            int s_dbg, m_dbg, w_dbg;
-            j.window(r, s_dbg, m_dbg, w_dbg);
-            $display(
-                "  model rb %0d pilot %0d rx %0d group %0d: start %0d end %0d set %0d pos %0d e^2 %0.1f",
-                r, p, rx, g, s_dbg, m_dbg, w_dbg, pos, em_re * em_re + em_im * em_im);
+        p = j.rb_base[r] + np;
+        g = r / j.rbg;
+        for (int l = 0; l < j.layers; l++) begin
+          real e1_re[2], e1_im[2], q1[2], em_re[2], em_im[2], lsb[2], al;
+          pos = j.pilot_offset(l, np, 0);
+          for (int rx = 0; rx < 2; rx++) begin
+            real hs_re, hs_im, cs;
+            bit ident;
+            int v;
+            v = rx * 2 + l;
+            lsb[rx] = pow2(d.pexp[rx]);
+            interp_at(j, d, 1'b0, r, pos, v, hs_re, hs_im, cs, ident);
+            e1_re[rx] = d.pilc_re[v*MAXPIL+p] - hs_re;
+            e1_im[rx] = d.pilc_im[v*MAXPIL+p] - hs_im;
+            // Pilot rounding moves each residual part by up to q1
+            q1[rx] = (0.76 * (1.0 + cs)) * lsb[rx];
+            interp_at(j, d, 1'b1, r, pos, v, hs_re, hs_im, cs, ident);
+            em_re[rx] = (d.st_re[v*MAXPIL+p] - hs_re) / lsb[rx];
+            em_im[rx] = (d.st_im[v*MAXPIL+p] - hs_im) / lsb[rx];
+            if (abs_r(em_re[rx]) > 2046.0 || abs_r(em_im[rx]) > 2046.0) d.nv_skip[g] = 1'b1;
           end
-          // Residual rounded to a pilot LSB, then aligned to the larger
+          // Model pilots
+          sum1[g][0] += bias * (e1_re[0] * e1_re[0] + e1_im[0] * e1_im[0]);
+          sum1[g][1] += bias * (e1_re[1] * e1_re[1] + e1_im[1] * e1_im[1]);
+          sum1[g][2] += bias * (e1_re[0] * e1_re[1] + e1_im[0] * e1_im[1]);
+          sum1[g][3] += bias * (e1_im[0] * e1_re[1] - e1_re[0] * e1_im[1]);
+          err1[g][0] += bias * (2.0 * q1[0] * (abs_r(
+              e1_re[0]
+          ) + abs_r(
+              e1_im[0]
+          )) + 2.0 * q1[0] * q1[0]);
+          err1[g][1] += bias * (2.0 * q1[1] * (abs_r(
+              e1_re[1]
+          ) + abs_r(
+              e1_im[1]
+          )) + 2.0 * q1[1] * q1[1]);
+          for (int t = 2; t < 4; t++)
+          err1[g][t] += bias * (q1[0] * (abs_r(
+              e1_re[1]
+          ) + abs_r(
+              e1_im[1]
+          )) + q1[1] * (abs_r(
+              e1_re[0]
+          ) + abs_r(
+              e1_im[0]
+          )) + 2.0 * q1[0] * q1[1]);
+          // Stored pilots, residuals in pilot LSBs
+          sum2[g][0] += bias * (em_re[0] * em_re[0] + em_im[0] * em_im[0]) * lsb[0] * lsb[0];
+          sum2[g][1] += bias * (em_re[1] * em_re[1] + em_im[1] * em_im[1]) * lsb[1] * lsb[1];
+          sum2[g][2] += bias * (em_re[0] * em_re[1] + em_im[0] * em_im[1]) * lsb[0] * lsb[1];
+          sum2[g][3] += bias * (em_im[0] * em_re[1] - em_re[0] * em_im[1]) * lsb[0] * lsb[1];
+          // Residuals rounded to a pilot LSB, then aligned to the larger
           // exponent with the low bits dropped
-          dsh = pow2(2 * (d.pexp_max - d.pexp[rx]));
-          err2[g] += (abs_r(em_re) + abs_r(em_im) + 0.5) * lsb * lsb;
-          if (d.pexp[rx] != d.pexp_max) err2[g] += dsh * lsb * lsb;
+          al = pow2(2 * d.pexp_max);
+          err2[g][0] += bias * ((abs_r(
+              em_re[0]
+          ) + abs_r(
+              em_im[0]
+          ) + 0.5) * lsb[0] * lsb[0] + ((d.pexp[0] != d.pexp_max) ? al : 0.0));
+          err2[g][1] += bias * ((abs_r(
+              em_re[1]
+          ) + abs_r(
+              em_im[1]
+          ) + 0.5) * lsb[1] * lsb[1] + ((d.pexp[1] != d.pexp_max) ? al : 0.0));
+          for (int t = 2; t < 4; t++)
+          err2[g][t] += bias * ((0.5 * (abs_r(
+              em_re[0]
+          ) + abs_r(
+              em_im[0]
+          ) + abs_r(
+              em_re[1]
+          ) + abs_r(
+              em_im[1]
+          )) + 0.5) * lsb[0] * lsb[1] + ((d.pexp[0] != d.pexp[1]) ? al : 0.0));
           cnt[g] += 1.0;
         end
       end
     end
-    bscale = real'(j.bias) / 4096.0 * real'(j.cdm);
-    if (debug_noise)
-      for (int g = 0; g < ngroups; g++)
-        if (cnt[g] > 0.0)
-          $display(
-              "model group %0d count %0.0f sum %0.1f (pilot LSB^2 of the larger exponent)",
-              g,
-              cnt[g],
-              sum2[g] / pow2(
-                  2 * d.pexp_max
-              )
-          );
     for (int g = 0; g < ngroups; g++) begin
       if (cnt[g] == 0.0) continue;
-      d.nv1[g] = bscale * sum1[g] / cnt[g];
-      d.nb1[g] = bscale * (slack1[g] + err2[g]) / cnt[g] + 2e-3 * d.nv1[g] + pow2(-17);
-      d.nv2[g] = bscale * sum2[g] / cnt[g];
-      d.nb2[g] = bscale * err2[g] / cnt[g] + 1e-3 * d.nv2[g] + 1e-9;
-      // The noise format flushes values below its range to zero
-      if (d.nv2[g] < pow2(-18)) d.nb2[g] += pow2(-17);
+      d.cov1[g] = new();
+      d.cov2[g] = new();
+      for (int t = 0; t < 4; t++) begin
+        d.cov1[g].v[t] = real'(j.cdm) * sum1[g][t] / cnt[g];
+        d.cov2[g].v[t] = real'(j.cdm) * sum2[g][t] / cnt[g];
+      end
+      big = (d.cov2[g].v[0] > d.cov2[g].v[1]) ? d.cov2[g].v[0] : d.cov2[g].v[1];
+      for (int t = 0; t < 4; t++) begin
+        d.cov1[g].b[t] = real'(j.cdm) * (err1[g][t] + err2[g][t]) / cnt[g] + 3e-3 * big + pow2(-17);
+        d.cov2[g].b[t] = real'(j.cdm) * err2[g][t] / cnt[g] + 1e-3 * big + 1e-9;
+        // The noise format flushes values below its range to zero
+        if (big < pow2(-18)) d.cov2[g].b[t] += pow2(-17);
+      end
     end
   endtask
 
@@ -1248,7 +1481,12 @@ module tb_chest;
     seq_start_expect = 4 * j.pilots * (j.crb0 + j.first_rb);
     seq_words_expect = (4 * j.pilots * (j.last_rb - j.first_rb + 1) + 23) / 24;
     seq_expect_valid = 1'b1;
-    ctl_act_noise_bias <= j.bias[15:0];
+    // New biases for every job; the job keeps those it takes
+    for (int k = 0; k < 8; k++) begin
+      nbias[k]   = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(2048, 12288);
+      j.nbias[k] = nbias[k];
+      ctl_nbias[k*16+:16] <= 16'(nbias[k]);
+    end
     @(posedge clk);
     buf_che_valid <= 1'b1;
     buf_che_slot  <= d.bslot[1:0];
@@ -1260,7 +1498,10 @@ module tb_chest;
     @(posedge clk);
     while (!che_buf_ready) @(posedge clk);
     buf_che_valid <= 1'b0;
-    ctl_act_noise_bias <= 16'($urandom_range(0, 65535));
+    // The job keeps the biases it took, so they may change at once
+    for (int k = 0; k < 8; k++) ctl_nbias[k*16+:16] <= 16'($urandom_range(0, 65535));
+    @(posedge clk);
+    for (int k = 0; k < 8; k++) ctl_nbias[k*16+:16] <= 16'(nbias[k]);
     dmrs_jobs++;
     requests_before = seq_requests;
     waited = 0;
@@ -1318,18 +1559,18 @@ module tb_chest;
 
   // ------------------------------------------------------------------
   // RE streams
-  // Reads of a sliding window: two per pilot that enters it, a full load
+  // Reads of a sliding window: two per pilot and layer that enters it, a full load
   // when a window starts below the previous one or beyond what is loaded
-  function automatic void window_model(int s, int n);
+  function automatic void window_model(int s, int n, int layers);
     int e;
     e = s + n;
     if (win_model_valid && s >= win_model_low && s <= win_model_loaded) begin
       if (e > win_model_loaded) begin
-        window_reads += 2 * (e - win_model_loaded);
+        window_reads += 2 * layers * (e - win_model_loaded);
         win_model_loaded = e;
       end
     end else begin
-      window_reads += 2 * n;
+      window_reads += 2 * layers * n;
       win_model_loaded = e;
     end
     win_model_low   = s;
@@ -1408,6 +1649,8 @@ module tb_chest;
             it.sym = sym_here % 14;
             it.sc = k;
             it.set = d.set;
+            it.layers = j.layers;
+            it.dsym = d.sym;
             it.yi0 = $urandom_range(0, 4095) - 2048;
             it.yq0 = $urandom_range(0, 4095) - 2048;
             it.yi1 = $urandom_range(0, 4095) - 2048;
@@ -1415,32 +1658,34 @@ module tb_chest;
             it.e0 = $urandom_range(0, 15);
             it.e1 = $urandom_range(0, 15);
             it.pexp_max = d.pexp_max;
-            for (int rx = 0; rx < 2; rx++) begin
+            it.exact = 1'b1;
+            for (int v = 0; v < 4; v++) begin
               real hre, him, hlsb;
+              int rx;
+              rx = v / 2;
+              if (v % 2 >= j.layers) continue;
               hlsb = pow2(d.pexp_max - 2);
-              interp_at(j, d, 1'b0, r, i, rx, it.h1_re[rx], it.h1_im[rx], cs, ident);
-              it.b1[rx] = 0.76 * cs * pow2(d.pexp[rx]);
-              if (it.h1_re[rx] / hlsb > 32767.0) it.h1_re[rx] = 32767.0 * hlsb;
-              if (it.h1_re[rx] / hlsb < -32768.0) it.h1_re[rx] = -32768.0 * hlsb;
-              if (it.h1_im[rx] / hlsb > 32767.0) it.h1_im[rx] = 32767.0 * hlsb;
-              if (it.h1_im[rx] / hlsb < -32768.0) it.h1_im[rx] = -32768.0 * hlsb;
-              interp_at(j, d, 1'b1, r, i, rx, hre, him, cs, ident);
+              interp_at(j, d, 1'b0, r, i, v, it.h1_re[v], it.h1_im[v], cs, ident);
+              it.b1[v] = 0.76 * cs * pow2(d.pexp[rx]);
+              if (it.h1_re[v] / hlsb > 32767.0) it.h1_re[v] = 32767.0 * hlsb;
+              if (it.h1_re[v] / hlsb < -32768.0) it.h1_re[v] = -32768.0 * hlsb;
+              if (it.h1_im[v] / hlsb > 32767.0) it.h1_im[v] = 32767.0 * hlsb;
+              if (it.h1_im[v] / hlsb < -32768.0) it.h1_im[v] = -32768.0 * hlsb;
+              interp_at(j, d, 1'b1, r, i, v, hre, him, cs, ident);
               // Saturation of the 16-bit output
               if (hre / hlsb > 32767.0) hre = 32767.0 * hlsb;
               if (hre / hlsb < -32768.0) hre = -32768.0 * hlsb;
               if (him / hlsb > 32767.0) him = 32767.0 * hlsb;
               if (him / hlsb < -32768.0) him = -32768.0 * hlsb;
-              it.h2_re[rx] = hre;
-              it.h2_im[rx] = him;
-              it.exact = ident && (d.pexp[0] == d.pexp[1]);
+              it.h2_re[v] = hre;
+              it.h2_im[v] = him;
+              it.exact = it.exact && ident && (d.pexp[0] == d.pexp[1]);
             end
             j.window(r, s, m_total, wset);
-            window_model(s, window_taps(j, r, s));
+            window_model(s, window_taps(j, r, s), j.layers);
             g = r / j.rbg;
-            it.nv1 = d.nv1[g];
-            it.nb1 = d.nb1[g];
-            it.nv2 = d.nv2[g];
-            it.nb2 = d.nb2[g];
+            it.cov1 = d.cov1[g];
+            it.cov2 = d.cov2[g];
             it.nv_skip = d.nv_skip[g];
             drive_q.push_back(it);
           end
@@ -1576,31 +1821,39 @@ module tb_chest;
     repeat (50) @(posedge clk);
   endtask
 
-  // Throughput: one full allocation, then a long RE run without stalls
-  task automatic run_throughput(input int dtype);
-    job_c  j;
-    dmrs_c d;
-    int n_before, t0, t1, n;
-    real per_re;
-    j = new_job(900 + dtype);
-    j.dtype = dtype;
-    j.port = 0;
-    j.cdm = 2;
-    j.prg = 2;
-    j.nrb = RFL_RB_MAX;
-    j.crb0 = 0;
-    foreach (j.alloc[r]) j.alloc[r] = 1'b1;
-    j.setup();
-    d = new();
-    d.sym = 2;
-    d.expo[0] = 8;
-    d.expo[1] = 8;
-    d.pexp[0] = 8;
-    d.pexp[1] = 8;
-    j.dm.push_back(d);
-    j.no_res = 1'b0;
+  // Throughput: three full allocations of two layers, each a DMRS symbol
+  // and two symbols of REs. The smoothing passes of the second and third
+  // DMRS symbols run while the stream of the one before is served.
+  task automatic run_throughput(input int dtype, input int layers, input bit same);
+    job_c j;
+    int n_before, t0, t1, n, dmrs_cycles;
+    real   per_re;
+    string what;
     jobs.delete();
-    jobs.push_back(j);
+    for (int id = 0; id < 3; id++) begin
+      dmrs_c d;
+      j = new_job(900 + id);
+      j.dtype = dtype;
+      j.cdm = 2;
+      j.layers = layers;
+      j.port[0] = 0;
+      j.port[1] = same ? 1 : 2;
+      j.prg = 2;
+      j.nrb = RFL_RB_MAX;
+      j.crb0 = 0;
+      foreach (j.alloc[r]) j.alloc[r] = 1'b1;
+      j.setup();
+      d = new();
+      d.sym = 2;
+      d.expo[0] = 8;
+      d.expo[1] = 8;
+      d.pexp[0] = 8;
+      d.pexp[1] = 8;
+      j.dm.push_back(d);
+      j.no_res = 1'b0;
+      j.unused = 1'b0;
+      jobs.push_back(j);
+    end
     gnt_pct = 100;
     seq_pct = 100;
     re_pct  = 100;
@@ -1615,13 +1868,17 @@ module tb_chest;
     join
     n = items_sent - n_before;
     full_items = 1'b0;
-    $display("DMRS JOB type %0d: %0d pilots per antenna, %0d cycles from job taken to done",
-             dtype + 1, d.npil, last_dmrs_cycles);
+    dmrs_cycles = last_dmrs_cycles;
+    what = (layers == 1) ? "1 layer" : same ? "2 layers, one CDM group" : "2 layers, two CDM groups";
+    $display(
+        "DMRS JOB type %0d, %s: %0d pilots per antenna and layer, %0d cycles from job taken to done",
+        dtype + 1, what, jobs[2].dm[0].npil, dmrs_cycles);
     t0 = first_take_cycle;
     t1 = last_out_cycle;
     per_re = real'(t1 - t0) / real'(n);
-    $display("THROUGHPUT type %0d: %0d items in %0d cycles, %0.2f cycles per RE", dtype + 1, n,
-             t1 - t0, per_re);
+    $display(
+        "THROUGHPUT type %0d, %s: %0d items in %0d cycles with two smoothing passes, %0.2f cycles per RE",
+        dtype + 1, what, n, t1 - t0, per_re);
     checks++;
     if (per_re > 13.0) fail($sformatf("throughput %0.2f cycles per RE is above 13", per_re));
   endtask
@@ -1692,6 +1949,9 @@ module tb_chest;
     if (!$value$plusargs("PATTERN=%d", force_pattern)) force_pattern = -1;
     if (!$value$plusargs("NRBMAX=%d", nrb_max)) nrb_max = RFL_RB_MAX;
     one_set = $test$plusargs("ONESET");
+    if (!$value$plusargs("LAYERS=%d", force_layers)) force_layers = 0;
+    if (!$value$plusargs("GROUP=%d", force_group)) force_group = 0;
+    colored = $test$plusargs("COLOR");
     if (!$value$plusargs("UNUSED=%d", unused_pct)) unused_pct = 0;
     if (!$value$plusargs("COEF=%d", coef_mode)) coef_mode = 0;
     if (!$value$plusargs("SIGMA=%f", noise_sigma)) noise_sigma = 20.0;
@@ -1710,7 +1970,7 @@ module tb_chest;
     srst = 1'b0;
     ctl_ctx_desc = '0;
     ctl_ctx_abort = '0;
-    ctl_act_noise_bias = 16'h1000;
+    ctl_nbias = {8{16'h1000}};
     ctl_wcoef_we = 1'b0;
     ctl_wcoef_re = 1'b0;
     ctl_wcoef_addr = '0;
@@ -1727,8 +1987,12 @@ module tb_chest;
 
     case (test_name)
       "throughput": begin
-        run_throughput(0);
-        run_throughput(1);
+        run_throughput(0, 1, 1'b1);
+        run_throughput(1, 1, 1'b1);
+        run_throughput(0, 2, 1'b1);
+        run_throughput(0, 2, 1'b0);
+        run_throughput(1, 2, 1'b1);
+        run_throughput(1, 2, 1'b0);
       end
       "srst", "rst": begin
         plan_jobs();
