@@ -6,7 +6,7 @@ module rfl_equalizer_checker (
     input logic        srst,
     input logic        che_eq_valid,
     input logic        eq_che_ready,
-    input logic [ 2:0] eq_slot,
+    input logic [ 3:0] eq_slot,
     input logic        eq_push,
     input logic        eq_fifo_ready,
     input logic        m_data_tvalid,
@@ -18,7 +18,7 @@ module rfl_equalizer_checker (
     input logic        eq_out_idle
 );
 
-  localparam logic [2:0] SLOT_LAST = 3'd7;
+  localparam logic [3:0] SLOT_LAST = 4'd12;
 
   // Data stream: a presented beat stays, unchanged, until it is taken
   a_beat_stable :
@@ -35,8 +35,23 @@ module rfl_equalizer_checker (
   a_tuser_pad_zero :
   assert property (@(posedge clk) disable iff (!rst_n) m_data_tvalid |-> m_data_tuser[15:9] == '0);
 
-  a_layer_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) m_data_tvalid |-> !m_data_tdata[63]);
+  // A layer-1 beat follows the layer-0 beat of the same resource element
+  logic        taken_layer0;
+  logic [14:0] taken_place;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_layer0 <= 1'b0;
+      taken_place  <= '0;
+    end else if (m_data_tvalid && m_data_tready) begin
+      taken_layer0 <= !m_data_tdata[63] && !m_data_tuser[8];
+      taken_place  <= m_data_tdata[62:48];
+    end
+  end
+
+  a_layer1_after_layer0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_tvalid && m_data_tdata[63] |-> taken_layer0 && taken_place == m_data_tdata[62:48]);
 
   a_abort_beat_closes :
   assert property (@(posedge clk) disable iff (!rst_n)

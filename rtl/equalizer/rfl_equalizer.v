@@ -1,4 +1,4 @@
-// Equalizer, one-layer MRC with post-SINR
+// Equalizer, MRC for one layer and MMSE-IRC for two
 
 module rfl_equalizer (
     clk,
@@ -13,15 +13,26 @@ module rfl_equalizer (
     che_eq_ctx,
     che_eq_sym,
     che_eq_sc,
+    che_eq_dsym,
     che_eq_y0,
     che_eq_y1,
     che_eq_yexp0,
     che_eq_yexp1,
     che_eq_h0,
     che_eq_h1,
+    che_eq_h2,
+    che_eq_h3,
     che_eq_hexp,
     che_eq_nvar,
+    che_eq_r00,
+    che_eq_r11,
+    che_eq_r01,
     che_eq_nexp,
+    eq_trk_rd_en,
+    eq_trk_rd_ctx,
+    eq_trk_rd_sym,
+    trk_rec_phase,
+    trk_rec_time,
     m_data_tvalid,
     m_data_tready,
     m_data_tdata,
@@ -36,117 +47,41 @@ module rfl_equalizer (
 
   `include "rfl_defs.vh"
 
-  // Item period and multiply bank
-  localparam integer PERIOD = 8;
-  localparam integer SLOT_W = 3;
-  localparam integer NLANE = 2;
+  // Item period and datapath widths
+  localparam integer PERIOD = 13;
+  localparam integer SLOT_W = 4;
   localparam integer OP_W = 16;
-  localparam integer PROD_W = 2 * OP_W;
-
-  // Output queue, deep enough for every item in flight
-  localparam integer OUT_DEPTH = 4;
-  localparam integer OUT_AW = 2;
-  localparam integer FLIGHT_W = OUT_AW + 2;
-
-  // Datapath widths
-  localparam integer GAIN_W = 32;
-  localparam integer GSUM_W = GAIN_W + 1;
-  localparam integer CORR_W = 29;
-  localparam integer ALIGN_W = CORR_W + 1;
-  localparam integer Z_W = ALIGN_W;
-  localparam integer ZQ_W = Z_W + 1;
-  localparam integer ZSH_W = 4;
+  localparam integer WIDE_W = 17;
+  localparam integer ACC_W = 36;
+  localparam integer AA_W = 40;
+  localparam integer SH_W = 11;
   localparam integer LEAD_W = 6;
-  localparam integer MANT_W = 16;
-  localparam integer SH_W = 10;
-  localparam integer RSH_W = 5;
-  localparam integer FQ_W = PROD_W + 1;
+  localparam integer ANGLE_W = 19;
+  localparam integer KK_W = 12;
   localparam integer X_W = 16;
-  localparam integer SINR_W = RFL_SINR_W;
-
-  // Scale constants. Q3.12 with a 2^15 mantissa and a 2^15 reciprocal gives
-  // -3, and Q12.4 with a 2^14 mantissa and a 2^15 reciprocal gives -25.
-  localparam signed [SH_W-1:0] X_BIAS = -10'sd3;
-  localparam signed [SH_W-1:0] SINR_BIAS = -10'sd25;
-  localparam signed [SH_W-1:0] RSH_MAX = 10'sd31;
-  localparam [RSH_W-1:0] RSH_LIMIT = 5'd31;
-  localparam integer ZM_TOP = OP_W - 1;
-  localparam [ZSH_W-1:0] ZSH_ZERO = 4'd0;
-  localparam [X_W-1:0] X_MAX = 16'h7fff;
-  localparam [X_W-1:0] X_MIN = 16'h8000;
-  localparam [SINR_W-1:0] SINR_MAX = 16'hffff;
-  localparam signed [ZQ_W-1:0] ZQ_HALF = 1;
-  localparam signed [FQ_W-1:0] FQ_HALF = 1;
-
-  // Operand sources of the bank
-  localparam integer SRC_W = 4;
-  localparam integer SRC_N = 14;
-  localparam [SRC_W-1:0] SRC_ZERO = 4'd0;
-  localparam [SRC_W-1:0] SRC_H0I = 4'd1;
-  localparam [SRC_W-1:0] SRC_H0Q = 4'd2;
-  localparam [SRC_W-1:0] SRC_H1I = 4'd3;
-  localparam [SRC_W-1:0] SRC_H1Q = 4'd4;
-  localparam [SRC_W-1:0] SRC_Y0I = 4'd5;
-  localparam [SRC_W-1:0] SRC_Y0Q = 4'd6;
-  localparam [SRC_W-1:0] SRC_Y1I = 4'd7;
-  localparam [SRC_W-1:0] SRC_Y1Q = 4'd8;
-  localparam [SRC_W-1:0] SRC_ZMI = 4'd9;
-  localparam [SRC_W-1:0] SRC_ZMQ = 4'd10;
-  localparam [SRC_W-1:0] SRC_RG = 4'd11;
-  localparam [SRC_W-1:0] SRC_GM = 4'd12;
-  localparam [SRC_W-1:0] SRC_RN = 4'd13;
-
-  // Destinations of the lane sum
-  localparam integer DEST_W = 3;
-  localparam [DEST_W-1:0] DEST_NONE = 3'd0;
-  localparam [DEST_W-1:0] DEST_G0 = 3'd1;
-  localparam [DEST_W-1:0] DEST_G1 = 3'd2;
-  localparam [DEST_W-1:0] DEST_RE0 = 3'd3;
-  localparam [DEST_W-1:0] DEST_IM0 = 3'd4;
-  localparam [DEST_W-1:0] DEST_RE1 = 3'd5;
-  localparam [DEST_W-1:0] DEST_IM1 = 3'd6;
-
-  // Microprogram slots
-  localparam [SLOT_W-1:0] SLOT_H0 = 3'd0;
-  localparam [SLOT_W-1:0] SLOT_H1 = 3'd1;
-  localparam [SLOT_W-1:0] SLOT_RE0 = 3'd2;
-  localparam [SLOT_W-1:0] SLOT_IM0 = 3'd3;
-  localparam [SLOT_W-1:0] SLOT_RE1 = 3'd4;
-  localparam [SLOT_W-1:0] SLOT_IM1 = 3'd5;
-  localparam [SLOT_W-1:0] SLOT_SINR = 3'd6;
-  localparam [SLOT_W-1:0] SLOT_X = 3'd7;
   localparam integer SLOT_LAST_INT = PERIOD - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[SLOT_W-1:0];
 
-  // Fixed-function steps by slot. Cycle c of an item falls in slot c mod 8,
-  // and the comment gives c.
-  localparam [SLOT_W-1:0] SLOT_EXP = 3'd0;  // c0
-  localparam [SLOT_W-1:0] SLOT_GSUM = 3'd4;  // c4
-  localparam [SLOT_W-1:0] SLOT_GAIN = 3'd5;  // c5
-  localparam [SLOT_W-1:0] SLOT_ALIGN0 = 3'd6;  // c6
-  localparam [SLOT_W-1:0] SLOT_GM = 3'd7;  // c7
-  localparam [SLOT_W-1:0] SLOT_ALIGN1 = 3'd0;  // c8
-  localparam [SLOT_W-1:0] SLOT_RN = 3'd0;  // c8, noise presented at c1
-  localparam [SLOT_W-1:0] SLOT_ZSUM = 3'd1;  // c9
-  localparam [SLOT_W-1:0] SLOT_ZLEAD = 3'd2;  // c10
-  localparam [SLOT_W-1:0] SLOT_ZSHIFT = 3'd3;  // c11
-  localparam [SLOT_W-1:0] SLOT_ZROUND = 3'd4;  // c12
-  localparam [SLOT_W-1:0] SLOT_RG = 3'd4;  // c12
-  localparam [SLOT_W-1:0] SLOT_SHIFT = 3'd5;  // c13
-  localparam [SLOT_W-1:0] SLOT_LIMIT = 3'd6;  // c14
-  localparam [SLOT_W-1:0] SLOT_SSHIFT = 3'd0;  // c16
-  localparam [SLOT_W-1:0] SLOT_SROUND = 3'd1;  // c17
-  localparam [SLOT_W-1:0] SLOT_XSHIFT = 3'd1;  // c17
-  localparam [SLOT_W-1:0] SLOT_XROUND = 3'd2;  // c18
-  localparam [SLOT_W-1:0] SLOT_PUSH = 3'd3;  // c19
+  // Output queue: an item is admitted only with room for two beats of
+  // every item in flight and of itself
+  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_AW = 4;
+  localparam integer FLIGHT_W = OUT_AW + 2;
+  localparam integer AGES = 4;
+
+  // Steps by slot, with the cycle after acceptance
+  localparam [SLOT_W-1:0] SLOT_READ_SYM = 4'd0;  // c0
+  localparam [SLOT_W-1:0] SLOT_READ_DMRS = 4'd1;  // c1
+  localparam [SLOT_W-1:0] SLOT_REC_DIFF = 4'd2;  // c2
+  localparam [SLOT_W-1:0] SLOT_ANGLE = 4'd7;  // c7
+  localparam [SLOT_W-1:0] SLOT_ROTATE = 4'd8;  // c8
+  localparam [SLOT_W-1:0] SLOT_PUSH0 = 4'd1;  // c53
+  localparam [SLOT_W-1:0] SLOT_PUSH1 = 4'd2;  // c54
 
   input wire clk;
   input wire rst_n;
   input wire srst;
-  // Only the tag field of each descriptor is read here
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire che_eq_valid;
   output wire eq_che_ready;
   input wire che_eq_kind;
@@ -155,15 +90,26 @@ module rfl_equalizer (
   input wire [RFL_CTX_W-1:0] che_eq_ctx;
   input wire [RFL_SYM_W-1:0] che_eq_sym;
   input wire [RFL_SC_W-1:0] che_eq_sc;
+  input wire [RFL_SYM_W-1:0] che_eq_dsym;
   input wire [RFL_CPLX_W-1:0] che_eq_y0;
   input wire [RFL_CPLX_W-1:0] che_eq_y1;
   input wire [RFL_EXP_W-1:0] che_eq_yexp0;
   input wire [RFL_EXP_W-1:0] che_eq_yexp1;
   input wire [2*RFL_HVAL_W-1:0] che_eq_h0;
   input wire [2*RFL_HVAL_W-1:0] che_eq_h1;
+  input wire [2*RFL_HVAL_W-1:0] che_eq_h2;
+  input wire [2*RFL_HVAL_W-1:0] che_eq_h3;
   input wire [RFL_HEXP_W-1:0] che_eq_hexp;
   input wire [RFL_NVAR_W-1:0] che_eq_nvar;
+  input wire [RFL_NCOV_W-1:0] che_eq_r00;
+  input wire [RFL_NCOV_W-1:0] che_eq_r11;
+  input wire [2*RFL_NCOV_W-1:0] che_eq_r01;
   input wire [RFL_NEXP_W-1:0] che_eq_nexp;
+  output reg eq_trk_rd_en;
+  output reg [RFL_CTX_W-1:0] eq_trk_rd_ctx;
+  output reg [RFL_SYM_W-1:0] eq_trk_rd_sym;
+  input wire [RFL_TRK_PHASE_W-1:0] trk_rec_phase;
+  input wire [RFL_TRK_TIME_W-1:0] trk_rec_time;
   output wire m_data_tvalid;
   input wire m_data_tready;
   output wire [RFL_AXIS_W-1:0] m_data_tdata;
@@ -175,389 +121,422 @@ module rfl_equalizer (
   output wire [RFL_BEAT_CNT_W-1:0] eq_job_beats;
   output wire eq_out_idle;
 
-  // Saturate a signed value to the output width
-  function [X_W-1:0] clip_signed;
-    input [FQ_W-1:0] value;
-    begin
-      if (!value[FQ_W-1] && (|value[FQ_W-2:X_W-1])) begin
-        clip_signed = X_MAX;
-      end else if (value[FQ_W-1] && !(&value[FQ_W-2:X_W-1])) begin
-        clip_signed = X_MIN;
-      end else begin
-        clip_signed = value[X_W-1:0];
-      end
-    end
-  endfunction
-
-  // Right shift that leaves a signed value within the operand width
-  function [ZSH_W-1:0] mant_shift;
-    input [Z_W-1:0] value;
-    reg [Z_W-1:0] magnitude;
-    reg [ZSH_W-1:0] step;
-    integer bit_index;
-    begin
-      magnitude = value ^ {Z_W{value[Z_W-1]}};
-      mant_shift = ZSH_ZERO;
-      step = ZSH_ZERO;
-      for (bit_index = ZM_TOP; bit_index < Z_W - 1; bit_index = bit_index + 1) begin
-        step = step + 1'b1;
-        if (magnitude[bit_index]) begin
-          mant_shift = step;
-        end
-      end
-    end
-  endfunction
-
-  // Item control
+  // Slot counter and item valids, one per period of age
   reg [SLOT_W-1:0] eq_slot;
-  reg eq_valid_s0;
-  reg eq_valid_s8;
-  reg eq_valid_s16;
-  reg eq_uc_sub_d1;
-  reg eq_uc_sub_d2;
-  reg [DEST_W-1:0] eq_uc_dest_d1;
-  reg [DEST_W-1:0] eq_uc_dest_d2;
-
-  // Item registers, one set per period
-  reg [RFL_CPLX_W-1:0] eq_y0_s0;
-  reg [RFL_CPLX_W-1:0] eq_y1_s0;
-  reg [2*RFL_HVAL_W-1:0] eq_h0_s0;
-  reg [2*RFL_HVAL_W-1:0] eq_h1_s0;
-  reg [RFL_EXP_W-1:0] eq_yexp0_s0;
-  reg [RFL_EXP_W-1:0] eq_yexp1_s0;
-  reg [RFL_HEXP_W-1:0] eq_hexp_s0;
-  reg [RFL_NVAR_W-1:0] eq_nvar_s0;
-  reg [RFL_NEXP_W-1:0] eq_nexp_s0;
-  reg eq_kind_s0;
-  reg eq_abort_s0;
-  reg eq_last_s0;
-  reg [RFL_CTX_W-1:0] eq_ctx_s0;
-  reg [RFL_TAG_W-1:0] eq_tag_s0;
-  reg [RFL_SYM_W-1:0] eq_sym_s0;
-  reg [RFL_SC_W-1:0] eq_sc_s0;
-  reg eq_kind_s8;
-  reg eq_abort_s8;
-  reg eq_last_s8;
-  reg [RFL_CTX_W-1:0] eq_ctx_s8;
-  reg [RFL_TAG_W-1:0] eq_tag_s8;
-  reg [RFL_SYM_W-1:0] eq_sym_s8;
-  reg [RFL_SC_W-1:0] eq_sc_s8;
-  reg eq_kind_s16;
-  reg eq_abort_s16;
-  reg eq_last_s16;
-  reg [RFL_CTX_W-1:0] eq_ctx_s16;
-  reg [RFL_TAG_W-1:0] eq_tag_s16;
-  reg [RFL_SYM_W-1:0] eq_sym_s16;
-  reg [RFL_SC_W-1:0] eq_sc_s16;
-
-  // Microprogram word
-  reg [NLANE*SRC_W-1:0] eq_uc_a;
-  reg [NLANE*SRC_W-1:0] eq_uc_b;
-  reg eq_uc_sub;
-  reg [DEST_W-1:0] eq_uc_dest;
-
-  // Bank products and sum destinations
-  reg signed [PROD_W-1:0] eq_prod[0:NLANE-1];
-  reg [GAIN_W-1:0] eq_g0_s3;
-  reg [GAIN_W-1:0] eq_g1_s4;
-  reg signed [CORR_W-1:0] eq_re0_s5;
-  reg signed [CORR_W-1:0] eq_im0_s6;
-  reg signed [CORR_W-1:0] eq_re1_s7;
-  reg signed [CORR_W-1:0] eq_im1_s8;
-
-  // Exponents
-  reg [RFL_EXP_W-1:0] eq_d0_s1;
-  reg [RFL_EXP_W-1:0] eq_d1_s1;
-  reg signed [SH_W-1:0] eq_xbase_s1;
-  reg signed [SH_W-1:0] eq_sbase_s1;
-  reg signed [SH_W-1:0] eq_xbase_s8;
-  reg signed [SH_W-1:0] eq_sbase_s8;
-
-  // Gain, combined matched filter and its mantissa
-  reg [GSUM_W-1:0] eq_gsum_s5;
-  reg signed [ALIGN_W-1:0] eq_are_s7;
-  reg signed [ALIGN_W-1:0] eq_aim_s7;
-  reg signed [ALIGN_W-1:0] eq_bre_s9;
-  reg signed [ALIGN_W-1:0] eq_bim_s9;
-  reg signed [Z_W-1:0] eq_zre_s10;
-  reg signed [Z_W-1:0] eq_zim_s10;
-  reg [ZSH_W-1:0] eq_zshre_s11;
-  reg [ZSH_W-1:0] eq_zshim_s11;
-  reg signed [ZQ_W-1:0] eq_zqre_s12;
-  reg signed [ZQ_W-1:0] eq_zqim_s12;
-  reg [OP_W-1:0] eq_zmre_s13;
-  reg [OP_W-1:0] eq_zmim_s13;
-
-  // Reciprocals
-  reg [OP_W-1:0] eq_rn_s9;
-  reg [LEAD_W-1:0] eq_kn_s9;
-  reg eq_nzero_s9;
-  reg [OP_W-1:0] eq_gm_s8;
-  reg [OP_W-1:0] eq_rg_s13;
-  reg [LEAD_W-1:0] eq_kg_s13;
-
-  // Output scaling
-  reg signed [SH_W-1:0] eq_sxre_s14;
-  reg signed [SH_W-1:0] eq_sxim_s14;
-  reg signed [SH_W-1:0] eq_ss_s14;
-  reg eq_xsatre_s15;
-  reg eq_xsatim_s15;
-  reg [RSH_W-1:0] eq_xrre_s15;
-  reg [RSH_W-1:0] eq_xrim_s15;
-  reg eq_ssat_s15;
-  reg [RSH_W-1:0] eq_sr_s15;
-  reg [FQ_W-1:0] eq_sq_s17;
-  reg eq_szero_s17;
-  reg [SINR_W-1:0] eq_sinr_s18;
-  reg signed [FQ_W-1:0] eq_xqre_s18;
-  reg signed [FQ_W-1:0] eq_xqim_s18;
-  reg eq_xzre_s18;
-  reg eq_xzim_s18;
-  reg eq_xnre_s18;
-  reg eq_xnim_s18;
-  reg [X_W-1:0] eq_xre_s19;
-  reg [X_W-1:0] eq_xim_s19;
+  reg eq_valid_p1;
+  reg eq_valid_p2;
+  reg eq_valid_p3;
+  reg eq_valid_p4;
+  reg eq_valid_p5;
 
   wire [OUT_AW:0] eq_out_level;
-  wire [MANT_W-2:0] eq_recip_mant;
-  wire [LEAD_W-1:0] eq_recip_lead;
-  wire eq_recip_zero;
-  wire [OP_W-1:0] eq_recip_value;
-
-  // Accept an item at the last slot of a period, when the output queue has
-  // room for it and every item still in the pipeline
-  wire [FLIGHT_W-1:0] eq_flight = {1'b0, eq_out_level} + {{(FLIGHT_W - 1) {1'b0}}, eq_valid_s0} +
-      {{(FLIGHT_W - 1) {1'b0}}, eq_valid_s8};
-  wire eq_room = (eq_flight < OUT_DEPTH[FLIGHT_W-1:0]);
   wire eq_period_end = (eq_slot == SLOT_LAST);
+  wire [2:0] eq_in_flight = {2'b00, eq_valid_p1} + {2'b00, eq_valid_p2} +
+      {2'b00, eq_valid_p3} + {2'b00, eq_valid_p4};
+  wire [FLIGHT_W-1:0] eq_flight = {1'b0, eq_out_level} + {{(FLIGHT_W - 4) {1'b0}}, eq_in_flight, 1'b0} +
+      {{(FLIGHT_W - 2) {1'b0}}, 2'd2};
+  wire eq_room = (eq_flight <= OUT_DEPTH[FLIGHT_W-1:0]);
   wire eq_accept = che_eq_valid && eq_che_ready;
+  wire eq_accept_re = eq_accept && (che_eq_kind == RFL_RE_KIND_RE[0]);
 
+  // The slot counter rests at the last slot in reset, so an item presented
+  // in the first cycle after a reset is taken at once
   assign eq_che_ready = !srst && eq_period_end && eq_room;
 
-  // Tag of the item's context
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_slot <= SLOT_LAST;
+      eq_valid_p1 <= 1'b0;
+      eq_valid_p2 <= 1'b0;
+      eq_valid_p3 <= 1'b0;
+      eq_valid_p4 <= 1'b0;
+      eq_valid_p5 <= 1'b0;
+    end else if (srst) begin
+      eq_slot <= SLOT_LAST;
+      eq_valid_p1 <= 1'b0;
+      eq_valid_p2 <= 1'b0;
+      eq_valid_p3 <= 1'b0;
+      eq_valid_p4 <= 1'b0;
+      eq_valid_p5 <= 1'b0;
+    end else begin
+      eq_slot <= eq_period_end ? {SLOT_W{1'b0}} : eq_slot + 1'b1;
+      if (eq_period_end) begin
+        eq_valid_p1 <= eq_accept;
+        eq_valid_p2 <= eq_valid_p1;
+        eq_valid_p3 <= eq_valid_p2;
+        eq_valid_p4 <= eq_valid_p3;
+        eq_valid_p5 <= eq_valid_p4;
+      end
+    end
+  end
+
+  // Fields of the item's context
   reg [RFL_TAG_W-1:0] eq_ctx_tag;
+  reg eq_ctx_irc;
+  reg eq_ctx_mu;
+  reg [RFL_RB_W-1:0] eq_ctx_nrb;
   integer ctx_index;
 
   always @(*) begin
     eq_ctx_tag = {RFL_TAG_W{1'b0}};
+    eq_ctx_irc = 1'b0;
+    eq_ctx_mu  = 1'b0;
+    eq_ctx_nrb = {RFL_RB_W{1'b0}};
     for (ctx_index = 0; ctx_index < RFL_NCTX; ctx_index = ctx_index + 1) begin
       if (che_eq_ctx == ctx_index[RFL_CTX_W-1:0]) begin
         eq_ctx_tag = ctl_ctx_desc[ctx_index*RFL_D_W+RFL_D_TAG_LSB+:RFL_TAG_W];
+        eq_ctx_irc = ctl_ctx_desc[ctx_index*RFL_D_W+RFL_D_LAYERS_BIT];
+        eq_ctx_mu  = ctl_ctx_desc[ctx_index*RFL_D_W+RFL_D_MU_BIT];
+        eq_ctx_nrb = ctl_ctx_desc[ctx_index*RFL_D_W+RFL_D_NRB_LSB+:RFL_RB_W];
       end
     end
   end
 
-  // Slot counter and item valids
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_slot <= {SLOT_W{1'b0}};
-      eq_valid_s0 <= 1'b0;
-      eq_valid_s8 <= 1'b0;
-      eq_valid_s16 <= 1'b0;
-      eq_uc_sub_d1 <= 1'b0;
-      eq_uc_sub_d2 <= 1'b0;
-      eq_uc_dest_d1 <= DEST_NONE;
-      eq_uc_dest_d2 <= DEST_NONE;
-    end else if (srst) begin
-      eq_slot <= {SLOT_W{1'b0}};
-      eq_valid_s0 <= 1'b0;
-      eq_valid_s8 <= 1'b0;
-      eq_valid_s16 <= 1'b0;
-      eq_uc_sub_d1 <= 1'b0;
-      eq_uc_sub_d2 <= 1'b0;
-      eq_uc_dest_d1 <= DEST_NONE;
-      eq_uc_dest_d2 <= DEST_NONE;
-    end else begin
-      eq_slot <= eq_slot + 1'b1;
-      if (eq_period_end) begin
-        eq_valid_s0  <= eq_accept;
-        eq_valid_s8  <= eq_valid_s0;
-        eq_valid_s16 <= eq_valid_s8;
-      end
-      eq_uc_sub_d1  <= eq_uc_sub;
-      eq_uc_sub_d2  <= eq_uc_sub_d1;
-      eq_uc_dest_d1 <= eq_uc_dest;
-      eq_uc_dest_d2 <= eq_uc_dest_d1;
-    end
-  end
+  // Subcarrier from the carrier centre, k - 6 NRB
+  wire [KK_W-1:0] eq_half_span = {{(KK_W - RFL_RB_W - 3) {1'b0}}, eq_ctx_nrb, 3'b000} -
+      {{(KK_W - RFL_RB_W - 1) {1'b0}}, eq_ctx_nrb, 1'b0};
+  wire [KK_W-1:0] eq_kk_in = {{(KK_W - RFL_SC_W) {1'b0}}, che_eq_sc} - eq_half_span;
 
-  // Item registers move on at the end of each period
+  // Item registers, one set per period of age
+  reg [RFL_CPLX_W-1:0] eq_y0_p1;
+  reg [RFL_CPLX_W-1:0] eq_y1_p1;
+  reg [2*RFL_HVAL_W-1:0] eq_h0_p1;
+  reg [2*RFL_HVAL_W-1:0] eq_h1_p1;
+  reg [2*RFL_HVAL_W-1:0] eq_h2_p1;
+  reg [2*RFL_HVAL_W-1:0] eq_h3_p1;
+  reg [RFL_NCOV_W-1:0] eq_r00_p1;
+  reg [RFL_NCOV_W-1:0] eq_r11_p1;
+  reg [2*RFL_NCOV_W-1:0] eq_r01_p1;
+  reg [KK_W-1:0] eq_kk_p1;
+  reg eq_mu_p1;
+  reg [RFL_SYM_W-1:0] eq_dsym_p1;
+  reg eq_reread_p1;
+  reg [RFL_EXP_W-1:0] eq_yexp0_p1;
+  reg [RFL_EXP_W-1:0] eq_yexp1_p1;
+  reg [RFL_HEXP_W-1:0] eq_hexp_p1;
+  reg [RFL_NEXP_W-1:0] eq_nexp_p1;
+  reg [RFL_NVAR_W-1:0] eq_nvar_p1;
+  reg [RFL_EXP_W-1:0] eq_yexp0_p2;
+  reg [RFL_EXP_W-1:0] eq_yexp1_p2;
+  reg [RFL_HEXP_W-1:0] eq_hexp_p2;
+  reg [RFL_NEXP_W-1:0] eq_nexp_p2;
+  reg [RFL_NVAR_W-1:0] eq_nvar_p2;
+  reg [RFL_EXP_W-1:0] eq_yexp0_p3;
+  reg [RFL_EXP_W-1:0] eq_yexp1_p3;
+  reg [RFL_HEXP_W-1:0] eq_hexp_p3;
+  reg [RFL_NEXP_W-1:0] eq_nexp_p3;
+  reg [RFL_NVAR_W-1:0] eq_nvar_p3;
+
+  // Item tags travel with the item
+  localparam integer META_W = 4 + RFL_CTX_W + RFL_TAG_W + RFL_SYM_W + RFL_SC_W;
+  reg [META_W-1:0] eq_meta_p1;
+  reg [META_W-1:0] eq_meta_p2;
+  reg [META_W-1:0] eq_meta_p3;
+  reg [META_W-1:0] eq_meta_p4;
+  reg [META_W-1:0] eq_meta_p5;
+  wire [META_W-1:0] eq_meta_in = {
+    eq_ctx_irc,
+    che_eq_kind,
+    che_eq_abort,
+    che_eq_last,
+    che_eq_ctx,
+    eq_ctx_tag,
+    che_eq_sym,
+    che_eq_sc
+  };
+
   always @(posedge clk) begin
     if (eq_accept) begin
-      eq_y0_s0 <= che_eq_y0;
-      eq_y1_s0 <= che_eq_y1;
-      eq_h0_s0 <= che_eq_h0;
-      eq_h1_s0 <= che_eq_h1;
-      eq_yexp0_s0 <= che_eq_yexp0;
-      eq_yexp1_s0 <= che_eq_yexp1;
-      eq_hexp_s0 <= che_eq_hexp;
-      eq_nvar_s0 <= che_eq_nvar;
-      eq_nexp_s0 <= che_eq_nexp;
-      eq_kind_s0 <= che_eq_kind;
-      eq_abort_s0 <= che_eq_abort;
-      eq_last_s0 <= che_eq_last;
-      eq_ctx_s0 <= che_eq_ctx;
-      eq_tag_s0 <= eq_ctx_tag;
-      eq_sym_s0 <= che_eq_sym;
-      eq_sc_s0 <= che_eq_sc;
+      eq_y0_p1 <= che_eq_y0;
+      eq_y1_p1 <= che_eq_y1;
+      eq_h0_p1 <= che_eq_h0;
+      eq_h1_p1 <= che_eq_h1;
+      eq_h2_p1 <= che_eq_h2;
+      eq_h3_p1 <= che_eq_h3;
+      eq_r00_p1 <= che_eq_r00;
+      eq_r11_p1 <= che_eq_r11;
+      eq_r01_p1 <= che_eq_r01;
+      eq_kk_p1 <= eq_kk_in;
+      eq_mu_p1 <= eq_ctx_mu;
+      eq_dsym_p1 <= che_eq_dsym;
+      eq_yexp0_p1 <= che_eq_yexp0;
+      eq_yexp1_p1 <= che_eq_yexp1;
+      eq_hexp_p1 <= che_eq_hexp;
+      eq_nexp_p1 <= che_eq_nexp;
+      eq_nvar_p1 <= che_eq_nvar;
+      eq_meta_p1 <= eq_meta_in;
     end
     if (eq_period_end) begin
-      eq_kind_s8 <= eq_kind_s0;
-      eq_abort_s8 <= eq_abort_s0;
-      eq_last_s8 <= eq_last_s0;
-      eq_ctx_s8 <= eq_ctx_s0;
-      eq_tag_s8 <= eq_tag_s0;
-      eq_sym_s8 <= eq_sym_s0;
-      eq_sc_s8 <= eq_sc_s0;
-      eq_kind_s16 <= eq_kind_s8;
-      eq_abort_s16 <= eq_abort_s8;
-      eq_last_s16 <= eq_last_s8;
-      eq_ctx_s16 <= eq_ctx_s8;
-      eq_tag_s16 <= eq_tag_s8;
-      eq_sym_s16 <= eq_sym_s8;
-      eq_sc_s16 <= eq_sc_s8;
-      eq_xbase_s8 <= eq_xbase_s1;
-      eq_sbase_s8 <= eq_sbase_s1;
+      eq_yexp0_p2 <= eq_yexp0_p1;
+      eq_yexp1_p2 <= eq_yexp1_p1;
+      eq_hexp_p2  <= eq_hexp_p1;
+      eq_nexp_p2  <= eq_nexp_p1;
+      eq_nvar_p2  <= eq_nvar_p1;
+      eq_yexp0_p3 <= eq_yexp0_p2;
+      eq_yexp1_p3 <= eq_yexp1_p2;
+      eq_hexp_p3  <= eq_hexp_p2;
+      eq_nexp_p3  <= eq_nexp_p2;
+      eq_nvar_p3  <= eq_nvar_p2;
+      eq_meta_p2  <= eq_meta_p1;
+      eq_meta_p3  <= eq_meta_p2;
+      eq_meta_p4  <= eq_meta_p3;
+      eq_meta_p5  <= eq_meta_p4;
     end
   end
 
-  // Microprogram, lane 1 then lane 0 in each field
-  always @(*) begin
-    eq_uc_a = {SRC_ZERO, SRC_ZERO};
-    eq_uc_b = {SRC_ZERO, SRC_ZERO};
-    eq_uc_sub = 1'b0;
-    eq_uc_dest = DEST_NONE;
-    case (eq_slot)
-      SLOT_H0: begin
-        eq_uc_a = {SRC_H0Q, SRC_H0I};
-        eq_uc_b = {SRC_H0Q, SRC_H0I};
-        eq_uc_dest = DEST_G0;
-      end
-      SLOT_H1: begin
-        eq_uc_a = {SRC_H1Q, SRC_H1I};
-        eq_uc_b = {SRC_H1Q, SRC_H1I};
-        eq_uc_dest = DEST_G1;
-      end
-      SLOT_RE0: begin
-        eq_uc_a = {SRC_H0Q, SRC_H0I};
-        eq_uc_b = {SRC_Y0Q, SRC_Y0I};
-        eq_uc_dest = DEST_RE0;
-      end
-      SLOT_IM0: begin
-        eq_uc_a = {SRC_H0Q, SRC_H0I};
-        eq_uc_b = {SRC_Y0I, SRC_Y0Q};
-        eq_uc_sub = 1'b1;
-        eq_uc_dest = DEST_IM0;
-      end
-      SLOT_RE1: begin
-        eq_uc_a = {SRC_H1Q, SRC_H1I};
-        eq_uc_b = {SRC_Y1Q, SRC_Y1I};
-        eq_uc_dest = DEST_RE1;
-      end
-      SLOT_IM1: begin
-        eq_uc_a = {SRC_H1Q, SRC_H1I};
-        eq_uc_b = {SRC_Y1I, SRC_Y1Q};
-        eq_uc_sub = 1'b1;
-        eq_uc_dest = DEST_IM1;
-      end
-      SLOT_SINR: begin
-        eq_uc_a = {SRC_ZERO, SRC_GM};
-        eq_uc_b = {SRC_ZERO, SRC_RN};
-      end
-      SLOT_X: begin
-        eq_uc_a = {SRC_ZMQ, SRC_ZMI};
-        eq_uc_b = {SRC_RG, SRC_RG};
-      end
-    endcase
-  end
+  localparam integer META_SC_LSB = 0;
+  localparam integer META_SYM_LSB = META_SC_LSB + RFL_SC_W;
+  localparam integer META_TAG_LSB = META_SYM_LSB + RFL_SYM_W;
+  localparam integer META_CTX_LSB = META_TAG_LSB + RFL_TAG_W;
+  localparam integer META_LAST_BIT = META_CTX_LSB + RFL_CTX_W;
+  localparam integer META_ABORT_BIT = META_LAST_BIT + 1;
+  localparam integer META_KIND_BIT = META_ABORT_BIT + 1;
+  localparam integer META_IRC_BIT = META_KIND_BIT + 1;
 
-  // Operand sources
-  wire [OP_W-1:0] eq_src[0:SRC_N-1];
+  wire eq_irc_p2 = eq_meta_p2[META_IRC_BIT];
+  wire eq_irc_p3 = eq_meta_p3[META_IRC_BIT];
 
-  assign eq_src[SRC_ZERO] = {OP_W{1'b0}};
-  assign eq_src[SRC_H0I] = eq_h0_s0[0+:RFL_HVAL_W];
-  assign eq_src[SRC_H0Q] = eq_h0_s0[RFL_HVAL_W+:RFL_HVAL_W];
-  assign eq_src[SRC_H1I] = eq_h1_s0[0+:RFL_HVAL_W];
-  assign eq_src[SRC_H1Q] = eq_h1_s0[RFL_HVAL_W+:RFL_HVAL_W];
-  assign eq_src[SRC_Y0I] = {{(OP_W - RFL_IQ_W) {eq_y0_s0[RFL_IQ_W-1]}}, eq_y0_s0[0+:RFL_IQ_W]};
-  assign eq_src[SRC_Y0Q] = {
-    {(OP_W - RFL_IQ_W) {eq_y0_s0[RFL_CPLX_W-1]}}, eq_y0_s0[RFL_IQ_W+:RFL_IQ_W]
-  };
-  assign eq_src[SRC_Y1I] = {{(OP_W - RFL_IQ_W) {eq_y1_s0[RFL_IQ_W-1]}}, eq_y1_s0[0+:RFL_IQ_W]};
-  assign eq_src[SRC_Y1Q] = {
-    {(OP_W - RFL_IQ_W) {eq_y1_s0[RFL_CPLX_W-1]}}, eq_y1_s0[RFL_IQ_W+:RFL_IQ_W]
-  };
-  assign eq_src[SRC_ZMI] = eq_zmre_s13;
-  assign eq_src[SRC_ZMQ] = eq_zmim_s13;
-  assign eq_src[SRC_RG] = eq_rg_s13;
-  assign eq_src[SRC_GM] = eq_gm_s8;
-  assign eq_src[SRC_RN] = eq_rn_s9;
+  // Tracking records: read both when the symbol or its DMRS symbol changes,
+  // the symbol's record in c0 and the DMRS record in c1, each valid one
+  // cycle later. A job boundary forces a new read.
+  reg eq_key_valid;
+  reg [RFL_CTX_W-1:0] eq_key_ctx;
+  reg [RFL_SYM_W-1:0] eq_key_sym;
+  reg [RFL_SYM_W-1:0] eq_key_dsym;
+  reg [RFL_TRK_PHASE_W-1:0] eq_phase_sym;
+  reg [RFL_TRK_TIME_W-1:0] eq_time_sym;
+  reg [RFL_TRK_PHASE_W-1:0] eq_dphi;
+  reg [OP_W-1:0] eq_dtau;
 
-  // Multiply lanes: operand registers, then nothing else in the product stage
-  genvar lane;
-  generate
-    for (lane = 0; lane < NLANE; lane = lane + 1) begin : g_lane
-      reg signed [OP_W-1:0] eq_op_a;
-      reg signed [OP_W-1:0] eq_op_b;
+  wire eq_key_same = eq_key_valid && (eq_key_ctx == che_eq_ctx) && (eq_key_sym == che_eq_sym) &&
+      (eq_key_dsym == che_eq_dsym);
 
-      always @(posedge clk) begin
-        eq_op_a <= eq_src[eq_uc_a[lane*SRC_W+:SRC_W]];
-        eq_op_b <= eq_src[eq_uc_b[lane*SRC_W+:SRC_W]];
-        eq_prod[lane] <= eq_op_a * eq_op_b;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_key_valid <= 1'b0;
+      eq_key_ctx <= {RFL_CTX_W{1'b0}};
+      eq_key_sym <= {RFL_SYM_W{1'b0}};
+      eq_key_dsym <= {RFL_SYM_W{1'b0}};
+      eq_reread_p1 <= 1'b0;
+      eq_trk_rd_en <= 1'b0;
+      eq_trk_rd_ctx <= {RFL_CTX_W{1'b0}};
+      eq_trk_rd_sym <= {RFL_SYM_W{1'b0}};
+    end else if (srst) begin
+      eq_key_valid <= 1'b0;
+      eq_reread_p1 <= 1'b0;
+      eq_trk_rd_en <= 1'b0;
+    end else begin
+      if (eq_accept) begin
+        eq_key_valid <= eq_accept_re && !che_eq_last;
+        eq_key_ctx <= che_eq_ctx;
+        eq_key_sym <= che_eq_sym;
+        eq_key_dsym <= che_eq_dsym;
+        eq_trk_rd_ctx <= che_eq_ctx;
+        eq_trk_rd_sym <= che_eq_sym;
+      end
+      // A period without an item reads nothing and keeps the differences
+      if (eq_period_end) begin
+        eq_reread_p1 <= eq_accept_re && !eq_key_same;
+        eq_trk_rd_en <= eq_accept_re && !eq_key_same;
+      end else if (eq_slot == SLOT_READ_SYM) begin
+        eq_trk_rd_sym <= eq_dsym_p1;
+      end else if (eq_slot == SLOT_READ_DMRS) begin
+        eq_trk_rd_en <= 1'b0;
       end
     end
-  endgenerate
+  end
 
-  // Lane sum into its destination. Every sum fits its destination, so the
-  // adder needs no carry out.
-  wire signed [PROD_W-1:0] eq_sum = eq_uc_sub_d2 ? (eq_prod[0] - eq_prod[1]) : (eq_prod[0] + eq_prod[1]);
+  // Phase and timing differences, the timing one saturated to 16 bits
+  wire [RFL_TRK_TIME_W:0] eq_dtau_full = {trk_rec_time[RFL_TRK_TIME_W-1], trk_rec_time};
+  wire [RFL_TRK_TIME_W:0] eq_dtau_diff = {eq_time_sym[RFL_TRK_TIME_W-1], eq_time_sym} - eq_dtau_full;
+  wire eq_dtau_over = (eq_dtau_diff[RFL_TRK_TIME_W] != eq_dtau_diff[RFL_TRK_TIME_W-1]);
+  wire [OP_W-1:0] eq_dtau_sat = eq_dtau_over ?
+      {eq_dtau_diff[RFL_TRK_TIME_W], {(OP_W - 1) {!eq_dtau_diff[RFL_TRK_TIME_W]}}} :
+      eq_dtau_diff[OP_W-1:0];
 
   always @(posedge clk) begin
-    case (eq_uc_dest_d2)
-      DEST_G0:  eq_g0_s3 <= eq_sum[GAIN_W-1:0];
-      DEST_G1:  eq_g1_s4 <= eq_sum[GAIN_W-1:0];
-      DEST_RE0: eq_re0_s5 <= eq_sum[CORR_W-1:0];
-      DEST_IM0: eq_im0_s6 <= eq_sum[CORR_W-1:0];
-      DEST_RE1: eq_re1_s7 <= eq_sum[CORR_W-1:0];
-      DEST_IM1: eq_im1_s8 <= eq_sum[CORR_W-1:0];
-      default:  ;
-    endcase
+    if ((eq_slot == SLOT_READ_DMRS) && eq_reread_p1) begin
+      eq_phase_sym <= trk_rec_phase;
+      eq_time_sym  <= trk_rec_time;
+    end
+    if ((eq_slot == SLOT_REC_DIFF) && eq_reread_p1) begin
+      eq_dphi <= eq_phase_sym - trk_rec_phase;
+      eq_dtau <= eq_dtau_sat;
+    end
   end
 
-  // Exponents: align y0 and y1 on the larger one, and the scale of each output
-  wire [RFL_EXP_W-1:0] eq_ye_s0 = (eq_yexp0_s0 > eq_yexp1_s0) ? eq_yexp0_s0 : eq_yexp1_s0;
-  wire signed [SH_W-1:0] eq_ye_ext_s0 = $signed({{(SH_W - RFL_EXP_W) {1'b0}}, eq_ye_s0});
-  wire signed [SH_W-1:0] eq_hexp_ext_s0 = $signed(
-      {{(SH_W - RFL_HEXP_W) {eq_hexp_s0[RFL_HEXP_W-1]}}, eq_hexp_s0}
+  // Channel terms and weights
+  wire [ACC_W-1:0] eq_det_re;
+  wire [ACC_W-1:0] eq_det_im;
+  wire [4*ACC_W-1:0] eq_u0;
+  wire [4*ACC_W-1:0] eq_u1;
+  wire [ACC_W-1:0] eq_dm_pow;
+  wire [ACC_W-1:0] eq_det_r;
+  // The ramp counts in turns, so only its bits below one turn are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] eq_ramp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*OP_W-1:0] eq_dm;
+  wire [4*OP_W-1:0] eq_wm0;
+  wire [4*OP_W-1:0] eq_wm1;
+  wire [SH_W-1:0] eq_wexp0;
+  wire [SH_W-1:0] eq_wexp1;
+  wire [AA_W-1:0] eq_nu0;
+  wire [AA_W-1:0] eq_nu1;
+  wire [AA_W-1:0] eq_den0;
+  wire [AA_W-1:0] eq_den1;
+  wire [SH_W-1:0] eq_nuexp0;
+  wire [SH_W-1:0] eq_nuexp1;
+  wire [SH_W-1:0] eq_denexp0;
+  wire [SH_W-1:0] eq_denexp1;
+
+  rfl_eq_terms #(
+      .EQ_SLOT_W(SLOT_W),
+      .EQ_OP_W  (OP_W),
+      .EQ_WIDE_W(WIDE_W),
+      .EQ_ACC_W (ACC_W)
+  ) u_terms (
+      .clk      (clk),
+      .eq_slot  (eq_slot),
+      .eq_h0    (eq_h0_p1),
+      .eq_h1    (eq_h1_p1),
+      .eq_h2    (eq_h2_p1),
+      .eq_h3    (eq_h3_p1),
+      .eq_r00   (eq_r00_p1),
+      .eq_r11   (eq_r11_p1),
+      .eq_r01   (eq_r01_p1),
+      .eq_dtau  (eq_dtau),
+      .eq_kk    ({{(OP_W - KK_W) {eq_kk_p1[KK_W-1]}}, eq_kk_p1}),
+      .eq_dm    (eq_dm),
+      .eq_det_re(eq_det_re),
+      .eq_det_im(eq_det_im),
+      .eq_u0    (eq_u0),
+      .eq_u1    (eq_u1),
+      .eq_dm_pow(eq_dm_pow),
+      .eq_det_r (eq_det_r),
+      .eq_ramp  (eq_ramp)
   );
-  wire signed [SH_W-1:0] eq_nexp_ext_s0 = $signed(
-      {{(SH_W - RFL_NEXP_W) {eq_nexp_s0[RFL_NEXP_W-1]}}, eq_nexp_s0}
+
+  rfl_eq_weights #(
+      .EQ_SLOT_W(SLOT_W),
+      .EQ_OP_W  (OP_W),
+      .EQ_ACC_W (ACC_W),
+      .EQ_AA_W  (AA_W),
+      .EQ_SH_W  (SH_W)
+  ) u_weights (
+      .clk       (clk),
+      .eq_slot   (eq_slot),
+      .eq_irc_p2 (eq_irc_p2),
+      .eq_irc_p3 (eq_irc_p3),
+      .eq_h0     (eq_h0_p1),
+      .eq_h1     (eq_h1_p1),
+      .eq_h2     (eq_h2_p1),
+      .eq_h3     (eq_h3_p1),
+      .eq_hexp_p2(eq_hexp_p2),
+      .eq_nexp_p2(eq_nexp_p2),
+      .eq_hexp_p3(eq_hexp_p3),
+      .eq_nexp_p3(eq_nexp_p3),
+      .eq_nvar_p3(eq_nvar_p3),
+      .eq_det_re (eq_det_re),
+      .eq_det_im (eq_det_im),
+      .eq_u0     (eq_u0),
+      .eq_u1     (eq_u1),
+      .eq_dm_pow (eq_dm_pow),
+      .eq_det_r  (eq_det_r),
+      .eq_dm     (eq_dm),
+      .eq_wm0    (eq_wm0),
+      .eq_wm1    (eq_wm1),
+      .eq_wexp0  (eq_wexp0),
+      .eq_wexp1  (eq_wexp1),
+      .eq_nu0    (eq_nu0),
+      .eq_nu1    (eq_nu1),
+      .eq_den0   (eq_den0),
+      .eq_den1   (eq_den1),
+      .eq_nuexp0 (eq_nuexp0),
+      .eq_nuexp1 (eq_nuexp1),
+      .eq_denexp0(eq_denexp0),
+      .eq_denexp1(eq_denexp1)
   );
 
+  // Rotation angle in 2^-19 turns, dphi + dtau (k - 6 NRB) / N
+  reg [ANGLE_W-1:0] eq_angle;
+  wire [ANGLE_W-1:0] eq_ramp_turns = eq_mu_p1 ? {eq_ramp[ANGLE_W-2:0], 1'b0} : eq_ramp[ANGLE_W-1:0];
+
   always @(posedge clk) begin
-    if (eq_slot == SLOT_EXP) begin
-      eq_d0_s1 <= eq_ye_s0 - eq_yexp0_s0;
-      eq_d1_s1 <= eq_ye_s0 - eq_yexp1_s0;
-      eq_xbase_s1 <= eq_ye_ext_s0 - eq_hexp_ext_s0 + X_BIAS;
-      eq_sbase_s1 <= (eq_hexp_ext_s0 <<< 1) - eq_nexp_ext_s0 + SINR_BIAS;
+    if (eq_slot == SLOT_ANGLE) begin
+      eq_angle <= {eq_dphi, 3'b000} + eq_ramp_turns;
     end
   end
 
-  // Gain |h0|^2 + |h1|^2
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_GSUM) begin
-      eq_gsum_s5 <= {1'b0, eq_g0_s3} + {1'b0, eq_g1_s4};
-    end
-  end
+  wire [2*OP_W-1:0] eq_yrot0;
+  wire [2*OP_W-1:0] eq_yrot1;
 
-  // Shared reciprocal, the gain in its slot and the noise variance otherwise
-  wire [GSUM_W-1:0] eq_recip_arg = (eq_slot == SLOT_GAIN) ?
-      eq_gsum_s5 : {{(GSUM_W - RFL_NVAR_W) {1'b0}}, eq_nvar_s0};
+  rfl_eq_rotate u_rotate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .eq_rot_load (eq_slot == SLOT_ROTATE),
+      .eq_rot_angle(eq_angle),
+      .eq_rot_y0   (eq_y0_p1),
+      .eq_rot_y1   (eq_y1_p1),
+      .eq_rot_out0 (eq_yrot0),
+      .eq_rot_out1 (eq_yrot1)
+  );
+
+  // Combining and the shared reciprocal
+  wire [AA_W-1:0] eq_recip_arg;
+  wire [OP_W-2:0] eq_recip_mant;
+  wire [LEAD_W-1:0] eq_recip_lead;
+  wire [OP_W-1:0] eq_recip_value;
+  wire [2*X_W-1:0] eq_x0;
+  wire [2*X_W-1:0] eq_x1;
+  wire [RFL_SINR_W-1:0] eq_sinr0;
+  wire [RFL_SINR_W-1:0] eq_sinr1;
+
+  rfl_eq_combine #(
+      .EQ_SLOT_W(SLOT_W),
+      .EQ_OP_W  (OP_W),
+      .EQ_ACC_W (ACC_W),
+      .EQ_AA_W  (AA_W),
+      .EQ_SH_W  (SH_W)
+  ) u_combine (
+      .clk           (clk),
+      .eq_slot       (eq_slot),
+      .eq_y0         (eq_yrot0),
+      .eq_y1         (eq_yrot1),
+      .eq_yexp0_p3   (eq_yexp0_p3),
+      .eq_yexp1_p3   (eq_yexp1_p3),
+      .eq_wm0        (eq_wm0),
+      .eq_wm1        (eq_wm1),
+      .eq_wexp0      (eq_wexp0),
+      .eq_wexp1      (eq_wexp1),
+      .eq_nu0        (eq_nu0),
+      .eq_nu1        (eq_nu1),
+      .eq_den0       (eq_den0),
+      .eq_den1       (eq_den1),
+      .eq_nuexp0     (eq_nuexp0),
+      .eq_nuexp1     (eq_nuexp1),
+      .eq_denexp0    (eq_denexp0),
+      .eq_denexp1    (eq_denexp1),
+      .eq_recip_arg  (eq_recip_arg),
+      .eq_recip_mant (eq_recip_mant),
+      .eq_recip_lead (eq_recip_lead),
+      .eq_recip_value(eq_recip_value),
+      .eq_x0         (eq_x0),
+      .eq_x1         (eq_x1),
+      .eq_sinr0      (eq_sinr0),
+      .eq_sinr1      (eq_sinr1)
+  );
+
+  // The zero flag is not needed: a non-positive argument is flagged before
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire eq_recip_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rfl_eq_recip #(
-      .ARG_W  (GSUM_W),
+      .ARG_W  (AA_W),
       .LEAD_W (LEAD_W),
-      .MANT_W (MANT_W),
+      .MANT_W (OP_W),
       .VALUE_W(OP_W)
   ) u_recip (
       .clk           (clk),
@@ -568,143 +547,20 @@ module rfl_equalizer (
       .eq_recip_value(eq_recip_value)
   );
 
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_RN) begin
-      eq_rn_s9 <= eq_recip_value;
-      eq_kn_s9 <= eq_recip_lead;
-      eq_nzero_s9 <= eq_recip_zero;
-    end
-    if (eq_slot == SLOT_GM) begin
-      eq_gm_s8 <= {1'b0, eq_recip_mant};
-    end
-    if (eq_slot == SLOT_RG) begin
-      eq_rg_s13 <= eq_recip_value;
-      eq_kg_s13 <= eq_recip_lead;
-    end
-  end
-
-  // Matched filter conj(h0) y0 + conj(h1) y1, rounding the shifted term
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_ALIGN0) begin
-      eq_are_s7 <= $signed({eq_re0_s5, 1'b0}) >>> eq_d0_s1;
-      eq_aim_s7 <= $signed({eq_im0_s6, 1'b0}) >>> eq_d0_s1;
-    end
-    if (eq_slot == SLOT_ALIGN1) begin
-      eq_bre_s9 <= $signed({eq_re1_s7, 1'b0}) >>> eq_d1_s1;
-      eq_bim_s9 <= $signed({eq_im1_s8, 1'b0}) >>> eq_d1_s1;
-    end
-  end
-
-  // The sums carry one fraction bit, dropped after rounding
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ALIGN_W:0] eq_zre_sum = {eq_are_s7[ALIGN_W-1], eq_are_s7} +
-      {eq_bre_s9[ALIGN_W-1], eq_bre_s9} + 1'b1;
-  wire signed [ALIGN_W:0] eq_zim_sum = {eq_aim_s7[ALIGN_W-1], eq_aim_s7} +
-      {eq_bim_s9[ALIGN_W-1], eq_bim_s9} + 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_ZSUM) begin
-      eq_zre_s10 <= eq_zre_sum[ALIGN_W:1];
-      eq_zim_s10 <= eq_zim_sum[ALIGN_W:1];
-    end
-  end
-
-  // Mantissas of the matched filter, I and Q each on its own shift
-  wire signed [ZQ_W-1:0] eq_zqre_round = (eq_zqre_s12 + ZQ_HALF) >>> 1;
-  wire signed [ZQ_W-1:0] eq_zqim_round = (eq_zqim_s12 + ZQ_HALF) >>> 1;
-
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_ZLEAD) begin
-      eq_zshre_s11 <= mant_shift(eq_zre_s10);
-      eq_zshim_s11 <= mant_shift(eq_zim_s10);
-    end
-    if (eq_slot == SLOT_ZSHIFT) begin
-      eq_zqre_s12 <= $signed({eq_zre_s10, 1'b0}) >>> eq_zshre_s11;
-      eq_zqim_s12 <= $signed({eq_zim_s10, 1'b0}) >>> eq_zshim_s11;
-    end
-    if (eq_slot == SLOT_ZROUND) begin
-      eq_zmre_s13 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqre_round[ZQ_W-1]}}, eq_zqre_round});
-      eq_zmim_s13 <= clip_signed({{(FQ_W - ZQ_W) {eq_zqim_round[ZQ_W-1]}}, eq_zqim_round});
-    end
-  end
-
-  // Output scale: x = zm rg 2^sx and SINR = gm rn 2^ss
-  wire signed [SH_W-1:0] eq_zshre_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshre_s11});
-  wire signed [SH_W-1:0] eq_zshim_ext = $signed({{(SH_W - ZSH_W) {1'b0}}, eq_zshim_s11});
-  wire signed [SH_W-1:0] eq_kg_ext = $signed({{(SH_W - LEAD_W) {1'b0}}, eq_kg_s13});
-  wire signed [SH_W-1:0] eq_kn_ext = $signed({{(SH_W - LEAD_W) {1'b0}}, eq_kn_s9});
-  wire signed [SH_W-1:0] eq_xrightre = -eq_sxre_s14;
-  wire signed [SH_W-1:0] eq_xrightim = -eq_sxim_s14;
-  wire signed [SH_W-1:0] eq_sright = -eq_ss_s14;
-
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_SHIFT) begin
-      eq_sxre_s14 <= eq_zshre_ext + eq_xbase_s8 - eq_kg_ext;
-      eq_sxim_s14 <= eq_zshim_ext + eq_xbase_s8 - eq_kg_ext;
-      eq_ss_s14   <= eq_kg_ext - eq_kn_ext + eq_sbase_s8;
-    end
-    if (eq_slot == SLOT_LIMIT) begin
-      eq_xsatre_s15 <= (eq_sxre_s14 > 0);
-      eq_xsatim_s15 <= (eq_sxim_s14 > 0);
-      eq_xrre_s15 <= (eq_xrightre > RSH_MAX) ? RSH_LIMIT : eq_xrightre[RSH_W-1:0];
-      eq_xrim_s15 <= (eq_xrightim > RSH_MAX) ? RSH_LIMIT : eq_xrightim[RSH_W-1:0];
-      eq_ssat_s15 <= (eq_ss_s14 >= 0) || eq_nzero_s9;
-      eq_sr_s15 <= (eq_sright > RSH_MAX) ? RSH_LIMIT : eq_sright[RSH_W-1:0];
-    end
-  end
-
-  // Post-SINR, rounded and saturated
-  wire [FQ_W-1:0] eq_sq_round = (eq_sq_s17 + 1'b1) >> 1;
-
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_SSHIFT) begin
-      eq_sq_s17 <= {eq_prod[0], 1'b0} >> eq_sr_s15;
-      eq_szero_s17 <= (eq_prod[0] == {PROD_W{1'b0}});
-    end
-    if (eq_slot == SLOT_SROUND) begin
-      if (eq_ssat_s15) begin
-        eq_sinr_s18 <= eq_szero_s17 ? {SINR_W{1'b0}} : SINR_MAX;
-      end else if (|eq_sq_round[FQ_W-1:SINR_W]) begin
-        eq_sinr_s18 <= SINR_MAX;
-      end else begin
-        eq_sinr_s18 <= eq_sq_round[SINR_W-1:0];
-      end
-    end
-  end
-
-  // Equalized symbol, rounded and saturated
-  wire signed [FQ_W-1:0] eq_xqre_round = (eq_xqre_s18 + FQ_HALF) >>> 1;
-  wire signed [FQ_W-1:0] eq_xqim_round = (eq_xqim_s18 + FQ_HALF) >>> 1;
-
-  always @(posedge clk) begin
-    if (eq_slot == SLOT_XSHIFT) begin
-      eq_xqre_s18 <= $signed({eq_prod[0], 1'b0}) >>> eq_xrre_s15;
-      eq_xqim_s18 <= $signed({eq_prod[1], 1'b0}) >>> eq_xrim_s15;
-      eq_xzre_s18 <= (eq_prod[0] == {PROD_W{1'b0}});
-      eq_xzim_s18 <= (eq_prod[1] == {PROD_W{1'b0}});
-      eq_xnre_s18 <= eq_prod[0][PROD_W-1];
-      eq_xnim_s18 <= eq_prod[1][PROD_W-1];
-    end
-    if (eq_slot == SLOT_XROUND) begin
-      if (eq_xsatre_s15) begin
-        eq_xre_s19 <= eq_xzre_s18 ? {X_W{1'b0}} : (eq_xnre_s18 ? X_MIN : X_MAX);
-      end else begin
-        eq_xre_s19 <= clip_signed(eq_xqre_round);
-      end
-      if (eq_xsatim_s15) begin
-        eq_xim_s19 <= eq_xzim_s18 ? {X_W{1'b0}} : (eq_xnim_s18 ? X_MIN : X_MAX);
-      end else begin
-        eq_xim_s19 <= clip_signed(eq_xqim_round);
-      end
-    end
-  end
-
-  // Beat or job end into the output queue
-  wire eq_push = eq_valid_s16 && (eq_slot == SLOT_PUSH);
-  wire eq_push_re = (eq_kind_s16 == RFL_RE_KIND_RE[0]);
-  wire [RFL_AXIS_W-1:0] eq_push_data = eq_push_re ?
-      {1'b0, eq_sc_s16, eq_sym_s16, eq_sinr_s18, eq_xim_s19, eq_xre_s19} : {RFL_AXIS_W{1'b0}};
+  // Beats into the output queue, layer 0 in c53 and layer 1 in c54
+  wire eq_re_p5 = (eq_meta_p5[META_KIND_BIT] == RFL_RE_KIND_RE[0]);
+  wire eq_irc_p5 = eq_meta_p5[META_IRC_BIT];
+  wire eq_abort_p5 = eq_meta_p5[META_ABORT_BIT];
+  wire eq_last_p5 = eq_meta_p5[META_LAST_BIT];
+  wire eq_push0 = eq_valid_p5 && (eq_slot == SLOT_PUSH0);
+  wire eq_push1 = eq_valid_p5 && eq_re_p5 && eq_irc_p5 && (eq_slot == SLOT_PUSH1);
+  wire eq_push = eq_push0 || eq_push1;
+  wire [RFL_SC_W+RFL_SYM_W-1:0] eq_place_p5 = {
+    eq_meta_p5[META_SC_LSB+:RFL_SC_W], eq_meta_p5[META_SYM_LSB+:RFL_SYM_W]
+  };
+  wire [RFL_AXIS_W-1:0] eq_push_data = !eq_re_p5 ? {RFL_AXIS_W{1'b0}} :
+      (eq_push1 ? {1'b1, eq_place_p5, eq_sinr1, eq_x1} : {1'b0, eq_place_p5, eq_sinr0, eq_x0});
+  wire eq_push_last = !eq_re_p5 || (eq_last_p5 && (eq_push1 || !eq_irc_p5));
 
   rfl_eq_out #(
       .DEPTH(OUT_DEPTH),
@@ -714,12 +570,12 @@ module rfl_equalizer (
       .rst_n         (rst_n),
       .srst          (srst),
       .eq_push       (eq_push),
-      .eq_push_beat  (eq_push_re || eq_abort_s16),
+      .eq_push_beat  (eq_re_p5 || eq_abort_p5),
       .eq_push_data  (eq_push_data),
-      .eq_push_last  (eq_push_re ? eq_last_s16 : 1'b1),
-      .eq_push_abort (!eq_push_re && eq_abort_s16),
-      .eq_push_tag   (eq_tag_s16),
-      .eq_push_ctx   (eq_ctx_s16),
+      .eq_push_last  (eq_push_last),
+      .eq_push_abort (!eq_re_p5 && eq_abort_p5),
+      .eq_push_tag   (eq_meta_p5[META_TAG_LSB+:RFL_TAG_W]),
+      .eq_push_ctx   (eq_meta_p5[META_CTX_LSB+:RFL_CTX_W]),
       .eq_out_level  (eq_out_level),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
