@@ -227,6 +227,13 @@ module rfl_top (
   wire                            eq_job_aborted;
   wire [      RFL_BEAT_CNT_W-1:0] eq_job_beats;
   wire                            eq_out_idle;
+  // Two-layer estimates and tracking records are tied to zero until the
+  // chest and tracking drive them, so nothing reads the record port yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            eq_trk_rd_en;
+  wire [           RFL_CTX_W-1:0] eq_trk_rd_ctx;
+  wire [           RFL_SYM_W-1:0] eq_trk_rd_sym;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control, registers and jobs
   rfl_control u_control (
@@ -608,15 +615,26 @@ module rfl_top (
       .che_eq_ctx    (che_eq_ctx),
       .che_eq_sym    (che_eq_sym),
       .che_eq_sc     (che_eq_sc),
+      .che_eq_dsym   ({RFL_SYM_W{1'b0}}),
       .che_eq_y0     (che_eq_y0),
       .che_eq_y1     (che_eq_y1),
       .che_eq_yexp0  (che_eq_yexp0),
       .che_eq_yexp1  (che_eq_yexp1),
       .che_eq_h0     (che_eq_h0),
       .che_eq_h1     (che_eq_h1),
+      .che_eq_h2     ({(2 * RFL_HVAL_W) {1'b0}}),
+      .che_eq_h3     ({(2 * RFL_HVAL_W) {1'b0}}),
       .che_eq_hexp   (che_eq_hexp),
       .che_eq_nvar   (che_eq_nvar),
+      .che_eq_r00    ({RFL_NCOV_W{1'b0}}),
+      .che_eq_r11    ({RFL_NCOV_W{1'b0}}),
+      .che_eq_r01    ({(2 * RFL_NCOV_W) {1'b0}}),
       .che_eq_nexp   (che_eq_nexp),
+      .eq_trk_rd_en  (eq_trk_rd_en),
+      .eq_trk_rd_ctx (eq_trk_rd_ctx),
+      .eq_trk_rd_sym (eq_trk_rd_sym),
+      .trk_rec_phase ({RFL_TRK_PHASE_W{1'b0}}),
+      .trk_rec_time  ({RFL_TRK_TIME_W{1'b0}}),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
       .m_data_tdata  (m_data_tdata),
