@@ -39,6 +39,7 @@ module rfl_top (
 );
 
   `include "rfl_defs.vh"
+  `include "rfl_regs.vh"
 
   localparam integer SEQ_USERS = 2;
 
@@ -64,9 +65,7 @@ module rfl_top (
   wire [          RFL_SLOT_W-1:0] ctl_grid_slot;
   wire                            ctl_act_mu;
   wire [           RFL_WIN_W-1:0] ctl_act_win;
-  wire [                    15:0] ctl_act_noise_bias;
-  // Every coefficient set takes NOISE_BIAS until control has NBIAS0 to 7
-  wire [       RFL_WSET_N*16-1:0] ctl_nbias = {RFL_WSET_N{ctl_act_noise_bias}};
+  wire [       RFL_WSET_N*16-1:0] ctl_nbias;
   wire                            ctl_commit_req;
   wire [           RFL_WIN_W-1:0] ctl_prog_win;
   wire                            ctl_carrier_req;
@@ -89,6 +88,89 @@ module rfl_top (
   wire                            ctl_wcoef_re;
   wire [        RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
   wire [         RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
+
+  // Control to tracking, read by the tracking unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                    31:0] ctl_act_carrier_phase;
+  wire                            ctl_trk_freq_en;
+  wire                            ctl_trk_time_en;
+  wire                            ctl_trk_phase_en;
+  wire [                     3:0] ctl_trk_kf_p;
+  wire [                     3:0] ctl_trk_kf_i;
+  wire [                     3:0] ctl_trk_kt_p;
+  wire [                     3:0] ctl_trk_kt_i;
+  wire [                    15:0] ctl_trk_hold;
+  wire [                    15:0] ctl_trk_tlimit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Control to the SSB path
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            ctl_ssb_mu;
+  wire [                     1:0] ctl_ssb_case;
+  wire                            ctl_ssb_l8;
+  wire [                    15:0] ctl_ssb_shift;
+  wire                            ctl_search_start;
+  wire [                    23:0] ctl_search_len;
+  wire [                    15:0] ctl_search_thresh;
+  wire [                     7:0] ctl_search_spacing;
+  wire [                    15:0] ctl_search_det;
+  wire                            ctl_serv_en;
+  wire [           RFL_NID_W-1:0] ctl_serv_nid;
+  wire [       RFL_SSB_IDX_W-1:0] ctl_serv_index;
+  wire                            ctl_serv_hf;
+  wire [                     2:0] ctl_serv_period;
+  wire [                     3:0] ctl_ssb_share;
+  wire [            RFL_NNBR-1:0] ctl_nbr_en;
+  wire [  RFL_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
+  wire [         RFL_NNBR*16-1:0] ctl_nbr_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tracking results
+  wire [                    31:0] trk_freq = 32'd0;
+  wire [                    31:0] trk_drift = 32'd0;
+  wire [                    31:0] trk_time = 32'd0;
+  wire [                    31:0] trk_tdrift = 32'd0;
+  wire                            trk_hold = 1'b0;
+  wire                            trk_lost = 1'b0;
+  wire                            trk_unlock = 1'b0;
+  wire [                    15:0] trk_slips = 16'd0;
+  wire                            trk_lost_ev = 1'b0;
+  wire                            trk_unlock_ev = 1'b0;
+
+  // PSS search results
+  wire [           RFL_NPEAK-1:0] pss_peak_valid = {RFL_NPEAK{1'b0}};
+  wire [RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_time = {(RFL_NPEAK * RFL_TIME_W) {1'b0}};
+  wire [RFL_NPEAK*RFL_NID2_W-1:0] pss_peak_nid2 = {(RFL_NPEAK * RFL_NID2_W) {1'b0}};
+  wire [        RFL_NPEAK*32-1:0] pss_peak_ffo = {(RFL_NPEAK * 32) {1'b0}};
+  wire [RFL_NPEAK*RFL_METRIC_W-1:0] pss_peak_metric = {(RFL_NPEAK * RFL_METRIC_W) {1'b0}};
+  wire                            pss_search_busy = 1'b0;
+
+  // SSB detection results
+  wire [           RFL_NPEAK-1:0] ssb_res_detected = {RFL_NPEAK{1'b0}};
+  wire [ RFL_NPEAK*RFL_NID_W-1:0] ssb_res_nid = {(RFL_NPEAK * RFL_NID_W) {1'b0}};
+  wire [RFL_NPEAK*RFL_SSB_IDX_W-1:0] ssb_res_index = {(RFL_NPEAK * RFL_SSB_IDX_W) {1'b0}};
+  wire [           RFL_NPEAK-1:0] ssb_res_half = {RFL_NPEAK{1'b0}};
+  wire [RFL_NPEAK*RFL_TIME_W-1:0] ssb_res_hf_time = {(RFL_NPEAK * RFL_TIME_W) {1'b0}};
+  wire [RFL_NPEAK*RFL_RSRP_W-1:0] ssb_res_rsrp = {(RFL_NPEAK * RFL_RSRP_W) {1'b0}};
+  wire [RFL_NPEAK*RFL_SSINR_W-1:0] ssb_res_sinr = {(RFL_NPEAK * RFL_SSINR_W) {1'b0}};
+  wire                            ssb_search_done = 1'b0;
+  wire [           RFL_NMEAS-1:0] ssb_meas_valid = {RFL_NMEAS{1'b0}};
+  wire [RFL_NMEAS*RFL_TIME_W-1:0] ssb_meas_time = {(RFL_NMEAS * RFL_TIME_W) {1'b0}};
+  wire [RFL_NMEAS*RFL_RSRP_W-1:0] ssb_meas_rsrp = {(RFL_NMEAS * RFL_RSRP_W) {1'b0}};
+  wire [RFL_NMEAS*RFL_SSINR_W-1:0] ssb_meas_sinr = {(RFL_NMEAS * RFL_SSINR_W) {1'b0}};
+  wire [        RFL_NMEAS*16-1:0] ssb_meas_count = {(RFL_NMEAS * 16) {1'b0}};
+  wire [           RFL_NMEAS-1:0] ssb_meas_skipped = {RFL_NMEAS{1'b0}};
+  wire                            ssb_meas_post = 1'b0;
+  wire                            ssb_skipped = 1'b0;
+  wire                            ssb_pbch_drop = 1'b0;
+  wire                            ssb_pbch_none = 1'b0;
+  wire [           RFL_CTX_W-1:0] ssb_pbch_none_ctx = {RFL_CTX_W{1'b0}};
+
+  // Control-stream output stage
+  wire                            cs_final_done = 1'b0;
+  wire [           RFL_CTX_W-1:0] cs_final_ctx = {RFL_CTX_W{1'b0}};
+  wire [                     1:0] cs_final_kind = 2'd0;
+  wire                            cs_out_idle = 1'b1;
 
   // Ingress outputs
   wire                            ing_smp_valid;
@@ -208,16 +290,12 @@ module rfl_top (
   wire [          RFL_HEXP_W-1:0] che_eq_hexp;
   wire [          RFL_NVAR_W-1:0] che_eq_nvar;
   wire [          RFL_NEXP_W-1:0] che_eq_nexp;
-  // Two-layer estimates and covariance; the equalizer takes them once it
-  // equalizes two layers
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [        2*RFL_HVAL_W-1:0] che_eq_h2;
   wire [        2*RFL_HVAL_W-1:0] che_eq_h3;
   wire [          RFL_NCOV_W-1:0] che_eq_r00;
   wire [          RFL_NCOV_W-1:0] che_eq_r11;
   wire [        2*RFL_NCOV_W-1:0] che_eq_r01;
   wire [           RFL_SYM_W-1:0] che_eq_dsym;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                            che_seq_req_valid;
   wire [                    30:0] che_seq_req_cinit;
   wire [                    16:0] che_seq_req_start;
@@ -239,8 +317,8 @@ module rfl_top (
   wire                            eq_job_aborted;
   wire [      RFL_BEAT_CNT_W-1:0] eq_job_beats;
   wire                            eq_out_idle;
-  // Two-layer estimates and tracking records are tied to zero until the
-  // chest and tracking drive them, so nothing reads the record port yet
+  // Tracking records are tied to zero until tracking drives them, so nothing
+  // reads the record port yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire                            eq_trk_rd_en;
   wire [           RFL_CTX_W-1:0] eq_trk_rd_ctx;
@@ -274,7 +352,74 @@ module rfl_top (
       .ctl_grid_slot        (ctl_grid_slot),
       .ctl_act_mu           (ctl_act_mu),
       .ctl_act_win          (ctl_act_win),
-      .ctl_act_noise_bias   (ctl_act_noise_bias),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .ctl_nbias            (ctl_nbias),
+      .ctl_trk_freq_en      (ctl_trk_freq_en),
+      .ctl_trk_time_en      (ctl_trk_time_en),
+      .ctl_trk_phase_en     (ctl_trk_phase_en),
+      .ctl_trk_kf_p         (ctl_trk_kf_p),
+      .ctl_trk_kf_i         (ctl_trk_kf_i),
+      .ctl_trk_kt_p         (ctl_trk_kt_p),
+      .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_hold         (ctl_trk_hold),
+      .ctl_trk_tlimit       (ctl_trk_tlimit),
+      .trk_freq             (trk_freq),
+      .trk_drift            (trk_drift),
+      .trk_time             (trk_time),
+      .trk_tdrift           (trk_tdrift),
+      .trk_hold             (trk_hold),
+      .trk_lost             (trk_lost),
+      .trk_unlock           (trk_unlock),
+      .trk_slips            (trk_slips),
+      .trk_lost_ev          (trk_lost_ev),
+      .trk_unlock_ev        (trk_unlock_ev),
+      .ctl_ssb_mu           (ctl_ssb_mu),
+      .ctl_ssb_case         (ctl_ssb_case),
+      .ctl_ssb_l8           (ctl_ssb_l8),
+      .ctl_ssb_shift        (ctl_ssb_shift),
+      .ctl_search_start     (ctl_search_start),
+      .ctl_search_len       (ctl_search_len),
+      .ctl_search_thresh    (ctl_search_thresh),
+      .ctl_search_spacing   (ctl_search_spacing),
+      .ctl_search_det       (ctl_search_det),
+      .ctl_serv_en          (ctl_serv_en),
+      .ctl_serv_nid         (ctl_serv_nid),
+      .ctl_serv_index       (ctl_serv_index),
+      .ctl_serv_hf          (ctl_serv_hf),
+      .ctl_serv_period      (ctl_serv_period),
+      .ctl_ssb_share        (ctl_ssb_share),
+      .ctl_nbr_en           (ctl_nbr_en),
+      .ctl_nbr_nid          (ctl_nbr_nid),
+      .ctl_nbr_offset       (ctl_nbr_offset),
+      .pss_peak_valid       (pss_peak_valid),
+      .pss_peak_time        (pss_peak_time),
+      .pss_peak_nid2        (pss_peak_nid2),
+      .pss_peak_ffo         (pss_peak_ffo),
+      .pss_peak_metric      (pss_peak_metric),
+      .pss_search_busy      (pss_search_busy),
+      .ssb_res_detected     (ssb_res_detected),
+      .ssb_res_nid          (ssb_res_nid),
+      .ssb_res_index        (ssb_res_index),
+      .ssb_res_half         (ssb_res_half),
+      .ssb_res_hf_time      (ssb_res_hf_time),
+      .ssb_res_rsrp         (ssb_res_rsrp),
+      .ssb_res_sinr         (ssb_res_sinr),
+      .ssb_search_done      (ssb_search_done),
+      .ssb_meas_valid       (ssb_meas_valid),
+      .ssb_meas_time        (ssb_meas_time),
+      .ssb_meas_rsrp        (ssb_meas_rsrp),
+      .ssb_meas_sinr        (ssb_meas_sinr),
+      .ssb_meas_count       (ssb_meas_count),
+      .ssb_meas_skipped     (ssb_meas_skipped),
+      .ssb_meas_post        (ssb_meas_post),
+      .ssb_skipped          (ssb_skipped),
+      .ssb_pbch_drop        (ssb_pbch_drop),
+      .ssb_pbch_none        (ssb_pbch_none),
+      .ssb_pbch_none_ctx    (ssb_pbch_none_ctx),
+      .cs_final_done        (cs_final_done),
+      .cs_final_ctx         (cs_final_ctx),
+      .cs_final_kind        (cs_final_kind),
+      .cs_out_idle          (cs_out_idle),
       .ctl_commit_req       (ctl_commit_req),
       .ctl_prog_win         (ctl_prog_win),
       .ctl_carrier_req      (ctl_carrier_req),
@@ -633,20 +778,20 @@ module rfl_top (
       .che_eq_ctx    (che_eq_ctx),
       .che_eq_sym    (che_eq_sym),
       .che_eq_sc     (che_eq_sc),
-      .che_eq_dsym   ({RFL_SYM_W{1'b0}}),
+      .che_eq_dsym   (che_eq_dsym),
       .che_eq_y0     (che_eq_y0),
       .che_eq_y1     (che_eq_y1),
       .che_eq_yexp0  (che_eq_yexp0),
       .che_eq_yexp1  (che_eq_yexp1),
       .che_eq_h0     (che_eq_h0),
       .che_eq_h1     (che_eq_h1),
-      .che_eq_h2     ({(2 * RFL_HVAL_W) {1'b0}}),
-      .che_eq_h3     ({(2 * RFL_HVAL_W) {1'b0}}),
+      .che_eq_h2     (che_eq_h2),
+      .che_eq_h3     (che_eq_h3),
       .che_eq_hexp   (che_eq_hexp),
       .che_eq_nvar   (che_eq_nvar),
-      .che_eq_r00    ({RFL_NCOV_W{1'b0}}),
-      .che_eq_r11    ({RFL_NCOV_W{1'b0}}),
-      .che_eq_r01    ({(2 * RFL_NCOV_W) {1'b0}}),
+      .che_eq_r00    (che_eq_r00),
+      .che_eq_r11    (che_eq_r11),
+      .che_eq_r01    (che_eq_r01),
       .che_eq_nexp   (che_eq_nexp),
       .eq_trk_rd_en  (eq_trk_rd_en),
       .eq_trk_rd_ctx (eq_trk_rd_ctx),
