@@ -7,8 +7,12 @@ echo "check_model: building the model export program"
 verilator --binary --timing -Wno-lint -Wno-style -Idv/model dv/model/rfl_model_pkg.sv \
   dv/model/model_export.sv --top-module model_export -Mdir build/model > build/model/build.log 2>&1 \
   || { tail -20 build/model/build.log; exit 1; }
-echo "check_model: exporting sequences, CP lengths, grids and MRC cases"
+echo "check_model: exporting sequences, CP lengths, grids, equalizer and receiver cases"
 rm -rf build/model/out && mkdir -p build/model/out
 build/model/Vmodel_export +outdir=build/model/out
+status=0
 echo "check_model: comparing with py3gpp and NumPy"
-python3 dv/py/check_model_py3gpp.py build/model/out
+python3 dv/py/check_model_py3gpp.py build/model/out || status=1
+echo "check_model: checking the two-layer equalizer against a NumPy MMSE reference"
+python3 dv/py/check_mmse_numpy.py build/model/out || status=1
+exit $status

@@ -107,7 +107,7 @@ program model_export;
   // One modulated slot, its grid and the model's demodulation of it
   task automatic export_ofdm(int mu, int nrb, int win);
     rfl_carrier c = new();
-    real g_re[], g_im[], t_re[], t_im[], y_re[], y_im[];
+    real g_re[], g_im[], t_re[], t_im[], y_re[], y_im[], peak;
     int nsc, start;
     string tag;
     c.mu = mu;
@@ -132,7 +132,7 @@ program model_export;
     $fdisplay(fd, "carrier %0d %0d %0d", mu, nrb, win);
     for (int l = 0; l < 14; l++) begin
       start = c.sym_start(l) + c.cp_len(l) - c.win;
-      rfl_ref_rx::demod_array(c, t_re, t_im, start, y_re, y_im);
+      rfl_ref_rx::demod_array(c, t_re, t_im, start, y_re, y_im, peak);
       for (int k = 0; k < nsc; k++) $fdisplay(fd, "%0d %0d %.9e %.9e", l, k, y_re[k], y_im[k]);
     end
     $fclose(fd);
@@ -144,11 +144,14 @@ program model_export;
     rfl_wiener w = new();
     w.make_default();
     fd = open_file("wiener.txt");
-    $fdisplay(fd, "bias %0d", w.noise_bias);
+    foreach (w.nbias[set])
+      $fdisplay(fd, "bias %0d %0d %0d %0d %0d", set, w.nbias[set], w.set_type[set], w.set_taps[set],
+                w.set_own_tap[set]);
     for (int a = 0; a < 768; a++) $fdisplay(fd, "coef %0d %0d", a, to_int(16'($signed(w.word(a)))));
     $fclose(fd);
-    $display("model_export: default sets written, noise bias %0d, interior residual factors %.4f (type 1) and %.4f (type 2)",
-             w.noise_bias, w.residual_factor[0], w.residual_factor[1]);
+    foreach (w.nbias[set])
+      $display("model_export: set %0d, residual factor %.4f, noise bias %0d", set,
+               w.residual_factor[set], w.nbias[set]);
   endtask
 
   // MRC outputs for random 2x1 channels and noise
@@ -167,6 +170,44 @@ program model_export;
     $display("model_export: MRC cases written");
   endtask
 
+  // MMSE-IRC outputs for random 2x2 channels, covariances and inputs
+  task automatic export_mmse();
+    real hr[2][2], hi[2][2], yr[2], yi[2], x_re[2], x_im[2], sinr[2], g[2];
+    real r00, r11, r01_re, r01_im, v[4];
+    fd = open_file("mmse.txt");
+    for (int i = 0; i < 300; i++) begin
+      real level = $pow(10.0, real'(rng.range(-30, 10)) / 10.0);
+      foreach (hr[a, l]) begin
+        hr[a][l] = rng.gauss();
+        hi[a][l] = rng.gauss();
+      end
+      foreach (yr[a]) begin
+        yr[a] = 3.0 * rng.gauss();
+        yi[a] = 3.0 * rng.gauss();
+      end
+
+      // R = level * V V^H with a random V, so it is Hermitian and positive
+      foreach (v[j]) v[j] = rng.gauss();
+      r00 = level * (v[0] ** 2 + v[1] ** 2 + 0.05);
+      r11 = level * (v[2] ** 2 + v[3] ** 2 + 0.05);
+      r01_re = level * (v[0] * v[2] + v[1] * v[3]);
+      r01_im = level * (v[1] * v[2] - v[0] * v[3]);
+      if (i % 5 == 0) begin
+        r01_re = 0.0;
+        r01_im = 0.0;
+      end
+      rfl_ref_rx::irc(hr, hi, yr, yi, r00, r11, r01_re, r01_im, x_re, x_im, sinr, g);
+      $fdisplay(fd, "%.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e", hr[0][0], hi[0][0], hr[0][1],
+                hi[0][1], hr[1][0], hi[1][0], hr[1][1], hi[1][1]);
+      $fdisplay(fd, "%.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e", yr[0], yi[0], yr[1], yi[1],
+                r00, r11, r01_re, r01_im);
+      $fdisplay(fd, "%.12e %.12e %.12e %.12e %.12e %.12e %.12e %.12e", x_re[0], x_im[0], sinr[0],
+                g[0], x_re[1], x_im[1], sinr[1], g[1]);
+    end
+    $fclose(fd);
+    $display("model_export: MMSE-IRC cases written");
+  endtask
+
   // Transceiver through the ideal receiver, error against the sent symbols
   task automatic export_loopback(int jobs);
     rfl_carrier c = new();
@@ -180,6 +221,7 @@ program model_export;
     longint first = 0;
     real s_re, s_im, err, inv, sig;
     w.make_default();
+    gen.pct_two_layers = 50;
     fd = open_file("loopback.txt");
     for (int i = 0; i < jobs; i++) begin
       c.mu = i % 2;
@@ -189,10 +231,10 @@ program model_export;
       ch.snr_db = 20.0;
       ch.ntaps = 4;
       ch.max_delay_samples = (c.mu == 0) ? 16.0 : 8.0;
-      ch.prg_precoder = (i % 4 == 3);
       ch.level_dbfs = -40.0;
       ch.seed = 100 + i;
       job = gen.random_job(c, 0, i % c.slots_per_frame(), 8'(i));
+      ch.prg_precoder = (i % 4 == 3) || job.layers == 2;
       trx.gen_slot(c, 0, job.slot, job, ch);
       while (trx.samples.size() > 0) rx.push(trx.samples.pop_front());
       rx.predict(c, job, first, w, res);
@@ -201,24 +243,25 @@ program model_export;
       inv = 0.0;
       sig = 0.0;
       foreach (res[n]) begin
-        trx.tx_re(res[n].tag, res[n].sym, res[n].sc, s_re, s_im);
+        trx.tx_re(res[n].tag, res[n].sym, res[n].sc, s_re, s_im, res[n].layer);
         err += (res[n].x_re - s_re) ** 2 + (res[n].x_im - s_im) ** 2;
         sig += s_re * s_re + s_im * s_im;
         inv += 1.0 / res[n].sinr;
       end
       if (res.size() > 0)
-        $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %.3f %.4f %.4f %.4f", i, c.mu, c.nrb,
-                  job.dmrs_type, job.port0, res.size(), ch.snr_db, sig / res.size(),
+        $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %.3f %.4f %.4f %.4f", i, c.mu, c.nrb,
+                  job.dmrs_type, job.layers, job.port0, res.size(), ch.snr_db, sig / res.size(),
                   err / res.size(), inv / res.size());
-      $display("model_export: loopback job %0d mu %0d nrb %0d type %0d port %0d prg %0d REs %0d EVM %.2f dB predicted %.2f dB",
-               i, c.mu, c.nrb, job.dmrs_type, job.port0, job.prg, res.size(),
+      $display("model_export: loopback job %0d mu %0d nrb %0d type %0d layers %0d port %0d prg %0d beats %0d EVM %.2f dB predicted %.2f dB",
+               i, c.mu, c.nrb, job.dmrs_type, job.layers, job.port0, job.prg, res.size(),
                10.0 * $log10(err / res.size()), 10.0 * $log10(inv / res.size()));
     end
     $fclose(fd);
   endtask
 
   // Received slots with the job, ingress settings, coefficients and the
-  // model's beats, for an independent receiver in the check script
+  // model's beats, for an independent receiver in the check script. Cases
+  // from 4 on carry two layers, and cases 6 and 7 an interferer on antenna 1.
   task automatic export_receiver(int cases);
     rfl_carrier c = new();
     rfl_job_gen gen = new(21);
@@ -231,32 +274,45 @@ program model_export;
     w.make_default();
     for (int i = 0; i < cases; i++) begin
       rfl_ref_rx rx = new();
-      int dc_shift = 6 + i;
+      int dc_shift = 6 + i % 4;
       int gain = 3 + i % 2;
+      int nsc;
       bit [31:0] nco;
       c.mu = i % 2;
-      c.nrb = (i < 2) ? c.max_nrb() : rng.range(20, c.max_nrb());
+      c.nrb = (i < 2 || i == 4) ? c.max_nrb() : rng.range(20, c.max_nrb());
       c.crb0 = rng.range(0, 40);
       c.win = 4 + 4 * i;
-      ch.snr_db = 15.0 + 5.0 * i;
-      ch.cfo_hz = 700.0 * (i - 1);
-      ch.ntaps = 3 + i;
-      ch.max_delay_samples = 6.0 + 2.0 * i;
+      nsc = 12 * c.nrb;
+      ch.snr_db = (i >= 6) ? 20.0 : 15.0 + 5.0 * (i % 4);
+      ch.cfo_hz = 700.0 * (i % 4 - 1);
+      ch.ntaps = 3 + i % 4;
+      ch.max_delay_samples = 6.0 + 2.0 * (i % 4);
       ch.prg_precoder = (i >= 2);
-      ch.level_dbfs = -34.0 - 2.0 * i;
-      ch.dc[0][0] = 20.0 * i;
-      ch.dc[1][1] = -15.0;
+      ch.level_dbfs = -34.0 - 2.0 * (i % 4);
+      ch.dc[0][0] = (i >= 6) ? 0.0 : 20.0 * i;
+      ch.dc[1][1] = (i >= 6) ? 0.0 : -15.0;
       ch.seed = 500 + i;
+      ch.interference = (i >= 6);
+      ch.inr_db = 10.0;
+      ch.coupling = (i == 7) ? 0.5 : 0.0;
       nco = 32'($rtoi(ch.cfo_hz / 30.72e6 * 4294967296.0));
       rx.set_ingress(dc_shift, 0, gain, nco);
       gen.pct_ssb = 60;
       gen.pct_coreset = 70;
       gen.pct_rm = 60;
+      gen.pct_two_layers = (i >= 4) ? 100 : 0;
       job = gen.random_job(c, 3, i % c.slots_per_frame(), 8'(40 + i));
-      if (i == 0) begin
+      if (i == 0 || i >= 4) begin
         // Full allocation, touching both carrier edges
         job.alloc = 0;
         for (int r = 0; r < c.nrb; r++) job.alloc[r] = 1;
+      end
+      if (i >= 6) begin
+        // Wideband and large groups, so the covariance comes mostly from
+        // interior sets and many pilots
+        job.prg = 2;
+        job.rbg = 8;
+        job.wset_right = job.dmrs_type == 1 ? RFL_WSET_T1_RIGHT : RFL_WSET_T2_RIGHT;
       end
       trx.gen_slot(c, job.frame, job.slot, job, ch);
       fd = open_file($sformatf("rx_case%0d.txt", i));
@@ -264,7 +320,7 @@ program model_export;
       $fdisplay(fd, "ingress %0d 0 %0d %0d", dc_shift, gain, nco);
       for (int addr = 'h100; addr <= 'h144; addr += 4)
         if (addr < 'h114 || addr >= 'h120) $fdisplay(fd, "reg %0d %0d", addr, job.reg_word(addr));
-      $fdisplay(fd, "bias %0d", w.noise_bias);
+      foreach (w.nbias[set]) $fdisplay(fd, "bias %0d %0d", set, w.nbias[set]);
       for (int a = 0; a < 768; a++) $fdisplay(fd, "coef %0d %0d", a, $signed(w.word(a)));
       while (trx.samples.size() > 0) begin
         pair = trx.samples.pop_front();
@@ -275,21 +331,40 @@ program model_export;
       rx.predict(c, job, 0, w, res);
       for (int l = 0; l < 14; l++) begin
         if (!job.pdsch_sym[l]) continue;
-        for (int k = 0; k < 12 * c.nrb; k++)
-          $fdisplay(fd, "ydem %0d %0d %.12e %.12e %.12e %.12e", l, k, rx.y_re[0][l * 12 * c.nrb + k],
-                    rx.y_im[0][l * 12 * c.nrb + k], rx.y_re[1][l * 12 * c.nrb + k],
-                    rx.y_im[1][l * 12 * c.nrb + k]);
+        $fdisplay(fd, "step %0d %.12e", l, rx.fft_step[l]);
+        for (int k = 0; k < nsc; k++)
+          $fdisplay(fd, "ydem %0d %0d %.12e %.12e %.12e %.12e", l, k, rx.y_re[0][l * nsc + k],
+                    rx.y_im[0][l * nsc + k], rx.y_re[1][l * nsc + k], rx.y_im[1][l * nsc + k]);
         if (!job.dmrs_sym[l]) continue;
-        for (int k = 0; k < 12 * c.nrb; k++)
-          if (job.rb_allocated(c, k / 12))
-            $fdisplay(fd, "est %0d %0d %.12e %.12e %.12e %.12e", l, k, rx.h_re[0][l * 12 * c.nrb + k],
-                      rx.h_im[0][l * 12 * c.nrb + k], rx.h_re[1][l * 12 * c.nrb + k],
-                      rx.h_im[1][l * 12 * c.nrb + k]);
-        foreach (rx.noise_var[l][g]) $fdisplay(fd, "noise %0d %0d %.12e", l, g, rx.noise_var[l][g]);
+        for (int layer = 0; layer < job.layers; layer++)
+          for (int k = 0; k < nsc; k++)
+            if (job.rb_allocated(c, k / 12))
+              $fdisplay(fd, "est %0d %0d %0d %.12e %.12e %.12e %.12e", l, k, layer,
+                        rx.h_re[layer][0][l * nsc + k], rx.h_im[layer][0][l * nsc + k],
+                        rx.h_re[layer][1][l * nsc + k], rx.h_im[layer][1][l * nsc + k]);
+        foreach (rx.cov00[l][g])
+          $fdisplay(fd, "cov %0d %0d %.12e %.12e %.12e %.12e", l, g, rx.cov00[l][g], rx.cov11[l][g],
+                    rx.cov01_re[l][g], rx.cov01_im[l][g]);
       end
+
+      // True covariance per RB group, the mean over its subcarriers
+      if (ch.interference)
+        for (int g = 0; g < (c.nrb + job.rbg - 1) / job.rbg; g++) begin
+          real sum[4], v[4];
+          int n = 0;
+          foreach (sum[j]) sum[j] = 0.0;
+          for (int k = 12 * job.rbg * g; k < 12 * job.rbg * (g + 1) && k < nsc; k++) begin
+            trx.true_cov(c, gain, k, v[0], v[1], v[2], v[3]);
+            foreach (sum[j]) sum[j] += v[j];
+            n++;
+          end
+          $fdisplay(fd, "truecov %0d %.12e %.12e %.12e %.12e", g, sum[0] / n, sum[1] / n, sum[2] / n,
+                    sum[3] / n);
+        end
       foreach (res[n])
-        $fdisplay(fd, "beat %0d %0d %0d %0d %.12e %.12e %.12e", res[n].sym, res[n].sc, res[n].layer,
-                  res[n].tag, res[n].x_re, res[n].x_im, res[n].sinr);
+        $fdisplay(fd, "beat %0d %0d %0d %0d %.12e %.12e %.12e %.12e %.12e", res[n].sym, res[n].sc,
+                  res[n].layer, res[n].tag, res[n].x_re, res[n].x_im, res[n].sinr, res[n].q,
+                  res[n].g);
       $fclose(fd);
       $display("model_export: receiver case %0d (%s) with %0d beats written", i, job.sprint(), res.size());
     end
@@ -307,7 +382,8 @@ program model_export;
     export_ofdm(1, 51, 24);
     export_wiener();
     export_mrc();
-    export_receiver(4);
+    export_mmse();
+    export_receiver(8);
     export_loopback(jobs);
     $display("model_export: done");
     $finish;

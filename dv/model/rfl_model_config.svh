@@ -103,6 +103,12 @@ class rfl_chan_cfg;
   real level_dbfs = -30.0;
   int unsigned seed = 1;
 
+  // Interferer received at antenna 1, and at antenna 0 with amplitude
+  // coupling and a random phase, through a random two-tap filter
+  bit interference = 0;
+  real inr_db = 10.0;
+  real coupling = 0.0;
+
   function new();
     foreach (dc[a, c]) dc[a][c] = 0.0;
   endfunction
@@ -117,9 +123,13 @@ class rfl_re_exp;
   real x_im;
   real sinr;
 
+  // FFT rounding step q of the symbol and norm g of the equalizer row
+  real q;
+  real g;
+
   function string sprint();
-    return $sformatf("tag %0d sym %0d sc %0d layer %0d x (%.4f, %.4f) sinr %.3f",
-                     tag, sym, sc, layer, x_re, x_im, sinr);
+    return $sformatf("tag %0d sym %0d sc %0d layer %0d x (%.4f, %.4f) sinr %.3f q %.3f g %.2e",
+                     tag, sym, sc, layer, x_re, x_im, sinr, q, g);
   endfunction
 endclass
 
@@ -151,7 +161,7 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   if (m_sinr > max_sinr) m_sinr = max_sinr;
   if (m_sinr < 0.0) m_sinr = 0.0;
   mag = $sqrt(e.x_re * e.x_re + e.x_im * e.x_im);
-  tol_x = 0.02 + 0.02 * mag;
+  tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g;
   tol_s = 0.1 * m_sinr + 0.25;
   ok = 1;
   why = "";

@@ -89,18 +89,24 @@ class rfl_job;
     return value;
   endfunction
 
+  // Port and CDM-group check of one port in use
+  function bit port_valid(int port);
+    if (dmrs_type == 1 && port > 3) return 0;
+    if (dmrs_type != 1 && port > 5) return 0;
+    if (cdm == 0) return 0;
+    if (dmrs_type == 1 && cdm == 3) return 0;
+    if (port / 2 >= cdm) return 0;
+    return 1;
+  endfunction
+
   // PDSCH-part check of JOB_PUSH and ATTACH
   function bit pdsch_valid(rfl_carrier c);
     if (alloc == 0) return 0;
     for (int r = c.nrb; r < 106; r++) if (alloc[r]) return 0;
     if (pdsch_sym == 0 || dmrs_sym == 0) return 0;
     if ((dmrs_sym & ~pdsch_sym) != 0) return 0;
-    if (layers == 2) return 0;
-    if (dmrs_type == 1 && port0 > 3) return 0;
-    if (dmrs_type != 1 && port0 > 5) return 0;
-    if (cdm == 0) return 0;
-    if (dmrs_type == 1 && cdm == 3) return 0;
-    if (port0 / 2 >= cdm) return 0;
+    if (!port_valid(port0)) return 0;
+    if (layers == 2 && (!port_valid(port1) || port1 == port0)) return 0;
     if (prg == 3) return 0;
     if (rbg < 2 || rbg > 16) return 0;
     return 1;
@@ -146,10 +152,11 @@ class rfl_job;
 
   function string sprint();
     return $sformatf({"tag %0d frame %0d slot %0d pdsch %0d pending %0d alloc %h sym %h dmrs %h ",
-                      "type %0d port %0d cdm %0d nscid %0d nid %0d prg %0d rbg %0d sets %0d/%0d/%0d ",
+                      "type %0d layers %0d ports %0d/%0d cdm %0d nscid %0d nid %0d prg %0d rbg %0d ",
+                      "sets %0d/%0d/%0d ",
                       "ssb %0d+%0d/%h cs0 %0d+%0d/%h cs1 %0d+%0d/%h rm0 %0d+%0d/%h rm1 %0d+%0d/%h"},
-                     tag, frame, slot, pdsch, pending, alloc, pdsch_sym, dmrs_sym, dmrs_type, port0,
-                     cdm, nscid, nid, prg, rbg, wset_interior, wset_left, wset_right, ssb.rb0,
+                     tag, frame, slot, pdsch, pending, alloc, pdsch_sym, dmrs_sym, dmrs_type, layers,
+                     port0, port1, cdm, nscid, nid, prg, rbg, wset_interior, wset_left, wset_right, ssb.rb0,
                      ssb.nrb, ssb.sym, coreset[0].rb0, coreset[0].nrb, coreset[0].sym,
                      coreset[1].rb0, coreset[1].nrb, coreset[1].sym, rm[0].rb0, rm[0].nrb,
                      rm[0].sym, rm[1].rb0, rm[1].nrb, rm[1].sym);
@@ -165,9 +172,19 @@ class rfl_job;
     return (dmrs_type == 1) ? 8 : 6;
   endfunction
 
-  // Subcarrier offset delta of the port
-  function int delta();
-    return (dmrs_type == 1) ? port0 / 2 : 2 * (port0 / 2);
+  // Port of a layer
+  function int port_of(int layer);
+    return (layer == 0) ? port0 : port1;
+  endfunction
+
+  // Subcarrier offset delta of a port
+  function int delta(int port);
+    return (dmrs_type == 1) ? port / 2 : 2 * (port / 2);
+  endfunction
+
+  // Weight w_f(k') of a port
+  function real wf(int port, int kp);
+    return (port % 2 == 1 && kp == 1) ? -1.0 : 1.0;
   endfunction
 
   // CDM group of subcarrier i (0 to 11) of an RB
@@ -180,9 +197,14 @@ class rfl_job;
     return (prg == 0) ? 2 : (prg == 1) ? 4 : 0;
   endfunction
 
-  // Offset in an RB of the first subcarrier of pilot pair j
-  function int pilot_offset(int j);
-    return (dmrs_type == 1) ? 4 * j + delta() : 6 * j + delta();
+  // Offset in an RB of the first subcarrier of pilot pair j of a port
+  function int pilot_offset(int j, int port);
+    return (dmrs_type == 1) ? 4 * j + delta(port) : 6 * j + delta(port);
+  endfunction
+
+  // Offset in an RB of subcarrier k' of pilot pair j of a port
+  function int pilot_re(int j, int kp, int port);
+    return pilot_offset(j, port) + ((dmrs_type == 1) ? 2 * kp : kp);
   endfunction
 
   function bit rb_allocated(rfl_carrier c, int r);
@@ -230,6 +252,7 @@ class rfl_job_gen;
   int pct_coreset = 50;
   int pct_rm = 30;
   int pct_type_b = 20;
+  int pct_two_layers = 0;
 
   // Keep to allocations whose segments suit the default coefficient sets
   bit sets_aware = 1;
@@ -311,6 +334,13 @@ class rfl_job_gen;
     job.dmrs_sym[l0] = 1;
   endfunction
 
+  // Two distinct ports of the CDM groups without data
+  function void random_ports(rfl_job job);
+    job.layers = 2;
+    job.port1 = rng.range(0, 2 * job.cdm - 2);
+    if (job.port1 >= job.port0) job.port1++;
+  endfunction
+
   function void random_rect(rfl_carrier c, rfl_rect rect, int max_rbs, bit [13:0] mask);
     rect.rb0 = rng.range(0, c.nrb - 1);
     rect.nrb = rng.range(1, max_rbs);
@@ -339,6 +369,7 @@ class rfl_job_gen;
     job.cdm = (job.dmrs_type == 1) ? rng.range(1, 2) : rng.range(1, 3);
     job.port0 = rng.range(0, 2 * job.cdm - 1);
     job.port1 = job.port0;
+    if (pct_two_layers > 0 && rng.chance(pct_two_layers)) random_ports(job);
     job.nscid = rng.range(0, 1);
     job.nid = rng.range(0, 65535);
     job.prg = rng.range(0, 2);

@@ -16,14 +16,21 @@ class rfl_ref_rx;
   real buf_re[2][];
   real buf_im[2][];
 
-  // Intermediate results of the last predict, per symbol l and subcarrier k
-  // at index l * 12 * NRB + k, and noise per DMRS symbol and RB group
+  // Intermediate results of the last predict: per symbol l and subcarrier k
+  // at index l * 12 * NRB + k the demodulated values per antenna and the
+  // estimates per layer and antenna, and per DMRS symbol and RB group the
+  // noise covariance and variance
   real y_re[2][];
   real y_im[2][];
-  real h_re[2][];
-  real h_im[2][];
+  real h_re[2][2][];
+  real h_im[2][2][];
+  real cov00[14][];
+  real cov11[14][];
+  real cov01_re[14][];
+  real cov01_im[14][];
   real noise_var[14][];
   int dmrs_used[14];
+  real fft_step[14];
 
   function new();
     for (int a = 0; a < 2; a++) begin
@@ -74,12 +81,14 @@ class rfl_ref_rx;
     pushed++;
   endfunction
 
-  // Y[k] of the N-sample window starting at sample start of t
+  // Y[k] of the N-sample window starting at sample start of t, with the
+  // window advance removed, and the largest I or Q part over all N bins
   static function void demod_array(rfl_carrier c, ref real t_re[], ref real t_im[], input int start,
-                                   ref real out_re[], ref real out_im[]);
+                                   ref real out_re[], ref real out_im[], output real peak);
     int n = c.fft_size();
     int nsc = 12 * c.nrb;
     real b_re[], b_im[];
+    real angle, cs, sn, re, im;
     b_re = new[n];
     b_im = new[n];
     for (int i = 0; i < n; i++) begin
@@ -87,6 +96,22 @@ class rfl_ref_rx;
       b_im[i] = t_im[start + i];
     end
     rfl_fft::run(b_re, b_im, 0);
+
+    // Rotate bin m by exp(+j 2 pi m w / N)
+    peak = 0.0;
+    for (int m = 0; m < n; m++) begin
+      angle = 2.0 * RFL_PI * real'((m * c.win) % n) / real'(n);
+      cs = $cos(angle);
+      sn = $sin(angle);
+      re = b_re[m] * cs - b_im[m] * sn;
+      im = b_re[m] * sn + b_im[m] * cs;
+      b_re[m] = re;
+      b_im[m] = im;
+      if (re > peak) peak = re;
+      if (-re > peak) peak = -re;
+      if (im > peak) peak = im;
+      if (-im > peak) peak = -im;
+    end
     out_re = new[nsc];
     out_im = new[nsc];
     for (int k = 0; k < nsc; k++) begin
@@ -96,7 +121,8 @@ class rfl_ref_rx;
   endfunction
 
   // Demodulate the window of one symbol of pushed pairs
-  function void demod(rfl_carrier c, longint first, int ant, ref real out_re[], ref real out_im[]);
+  function void demod(rfl_carrier c, longint first, int ant, ref real out_re[], ref real out_im[],
+                      output real peak);
     int n = c.fft_size();
     real t_re[], t_im[];
     if (first < 0 || first + n > pushed || first < pushed - BufSize)
@@ -108,7 +134,7 @@ class rfl_ref_rx;
       t_re[i] = buf_re[ant][(first + i) % BufSize];
       t_im[i] = buf_im[ant][(first + i) % BufSize];
     end
-    demod_array(c, t_re, t_im, 0, out_re, out_im);
+    demod_array(c, t_re, t_im, 0, out_re, out_im, peak);
   endfunction
 
   // DMRS symbol used by PDSCH symbol l
@@ -140,6 +166,73 @@ class rfl_ref_rx;
     x_re = num_re / den;
     x_im = num_im / den;
     sinr = (sigma2 > 0.0) ? den / sigma2 : 1.0e12;
+  endfunction
+
+  // MMSE-IRC of two layers: H[a][l], Y[a] and the noise covariance R. Gives
+  // the unbiased x, SINR and the norm g of the equalizer row per layer.
+  static function void irc(real hr[2][2], real hi[2][2], real yr[2], real yi[2], real r00,
+                           real r11, real r01_re, real r01_im, output real x_re[2],
+                           output real x_im[2], output real sinr[2], output real g[2]);
+    real a00, a11, a01_re, a01_im, det;
+    real inv_re[2][2], inv_im[2][2];
+    real b_re[2][2], b_im[2][2];
+    real nu, acc, gr, gi;
+
+    // A = H H^H + R
+    a00 = r00 + hr[0][0] ** 2 + hi[0][0] ** 2 + hr[0][1] ** 2 + hi[0][1] ** 2;
+    a11 = r11 + hr[1][0] ** 2 + hi[1][0] ** 2 + hr[1][1] ** 2 + hi[1][1] ** 2;
+    a01_re = r01_re;
+    a01_im = r01_im;
+    for (int l = 0; l < 2; l++) begin
+      a01_re += hr[0][l] * hr[1][l] + hi[0][l] * hi[1][l];
+      a01_im += hi[0][l] * hr[1][l] - hr[0][l] * hi[1][l];
+    end
+    det = a00 * a11 - a01_re ** 2 - a01_im ** 2;
+    if (det <= 0.0) begin
+      foreach (x_re[l]) begin
+        x_re[l] = 0.0;
+        x_im[l] = 0.0;
+        sinr[l] = 0.0;
+        g[l] = 0.0;
+      end
+      return;
+    end
+
+    // A^-1 = adj(A) / det(A)
+    inv_re[0][0] = a11 / det;
+    inv_im[0][0] = 0.0;
+    inv_re[1][1] = a00 / det;
+    inv_im[1][1] = 0.0;
+    inv_re[0][1] = -a01_re / det;
+    inv_im[0][1] = -a01_im / det;
+    inv_re[1][0] = -a01_re / det;
+    inv_im[1][0] = a01_im / det;
+
+    // B = H^H A^-1, nu_l = (B H)[l][l], G = B / nu
+    for (int l = 0; l < 2; l++) begin
+      for (int a = 0; a < 2; a++) begin
+        b_re[l][a] = 0.0;
+        b_im[l][a] = 0.0;
+        for (int m = 0; m < 2; m++) begin
+          b_re[l][a] += hr[m][l] * inv_re[m][a] + hi[m][l] * inv_im[m][a];
+          b_im[l][a] += hr[m][l] * inv_im[m][a] - hi[m][l] * inv_re[m][a];
+        end
+      end
+      nu = 0.0;
+      for (int a = 0; a < 2; a++) nu += b_re[l][a] * hr[a][l] - b_im[l][a] * hi[a][l];
+      x_re[l] = 0.0;
+      x_im[l] = 0.0;
+      acc = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        gr = b_re[l][a] / nu;
+        gi = b_im[l][a] / nu;
+        x_re[l] += gr * yr[a] - gi * yi[a];
+        x_im[l] += gr * yi[a] + gi * yr[a];
+        acc += gr * gr + gi * gi;
+      end
+      g[l] = $sqrt(acc);
+      sinr[l] = (nu < 1.0) ? nu / (1.0 - nu) : 1.0e12;
+    end
   endfunction
 
   // Expected beats in stream order, tags and positions only
@@ -177,9 +270,9 @@ class rfl_ref_rx;
     int nsc = 12 * c.nrb;
     int p, taps, groups;
     int first[$], count[$];
-    real out_re[], out_im[];
-    real pil_re[2][], pil_im[2][];
-    real sum_e[], n_e[];
+    real out_re[], out_im[], peak;
+    real pil_re[2][2][], pil_im[2][2][];
+    real sum00[], sum11[], sum01_re[], sum01_im[], n_e[];
     rfl_re_exp e;
 
     res.delete();
@@ -188,20 +281,24 @@ class rfl_ref_rx;
     taps = job.filter_taps();
     groups = (c.nrb + job.rbg - 1) / job.rbg;
 
-    // Demodulate the PDSCH symbols
+    // Demodulate the PDSCH symbols and keep their FFT rounding steps
     for (int a = 0; a < 2; a++) begin
       y_re[a] = new[14 * nsc];
       y_im[a] = new[14 * nsc];
-      h_re[a] = new[14 * nsc];
-      h_im[a] = new[14 * nsc];
-      pil_re[a] = new[p * c.nrb];
-      pil_im[a] = new[p * c.nrb];
+      for (int layer = 0; layer < 2; layer++) begin
+        h_re[layer][a] = new[14 * nsc];
+        h_im[layer][a] = new[14 * nsc];
+        pil_re[layer][a] = new[p * c.nrb];
+        pil_im[layer][a] = new[p * c.nrb];
+      end
     end
     for (int l = 0; l < 14; l++) begin
+      fft_step[l] = 0.0;
       if (!job.pdsch_sym[l]) continue;
       for (int a = 0; a < 2; a++) begin
         demod(c, slot_first_pair + c.sym_start(l) + shift[l] + c.cp_len(l) - c.win, a, out_re,
-              out_im);
+              out_im, peak);
+        if (peak / 256.0 > fft_step[l]) fft_step[l] = peak / 256.0;
         for (int k = 0; k < nsc; k++) begin
           y_re[a][l * nsc + k] = out_re[k];
           y_im[a][l * nsc + k] = out_im[k];
@@ -213,68 +310,96 @@ class rfl_ref_rx;
     for (int d = 0; d < 14; d++) begin
       bit bits[];
       if (!job.dmrs_sym[d]) continue;
-
-      // Despread the pilots of every allocated RB
       rfl_gold(rfl_pdsch_dmrs_cinit(job.slot, d, job.nid, job.nscid), 0,
                4 * p * (c.crb0 + c.nrb) + 4, bits);
-      for (int r = 0; r < c.nrb; r++) begin
-        if (!job.rb_allocated(c, r)) continue;
-        for (int j = 0; j < p; j++)
-          for (int a = 0; a < 2; a++) begin
-            real acc_re = 0.0, acc_im = 0.0, r_re, r_im, wf;
-            int n = p * (c.crb0 + r) + j;
-            for (int kp = 0; kp < 2; kp++) begin
-              int k = 12 * r + job.pilot_offset(j) + ((job.dmrs_type == 1) ? 2 * kp : kp);
-              wf = (job.port0 % 2 == 1 && kp == 1) ? -1.0 : 1.0;
-              rfl_qpsk(bits[2 * (2 * n + kp)], bits[2 * (2 * n + kp) + 1], r_re, r_im);
-              acc_re += wf * (r_re * y_re[a][d * nsc + k] + r_im * y_im[a][d * nsc + k]);
-              acc_im += wf * (r_re * y_im[a][d * nsc + k] - r_im * y_re[a][d * nsc + k]);
-            end
-            pil_re[a][p * r + j] = 0.5 * acc_re;
-            pil_im[a][p * r + j] = 0.5 * acc_im;
-          end
-      end
-
-      // Filter per segment, then residuals per RB group
-      sum_e = new[groups];
+      sum00 = new[groups];
+      sum11 = new[groups];
+      sum01_re = new[groups];
+      sum01_im = new[groups];
       n_e = new[groups];
-      foreach (sum_e[g]) begin
-        sum_e[g] = 0.0;
+      foreach (sum00[g]) begin
+        sum00[g] = 0.0;
+        sum11[g] = 0.0;
+        sum01_re[g] = 0.0;
+        sum01_im[g] = 0.0;
         n_e[g] = 0.0;
       end
-      foreach (first[i]) begin
-        int m_total = p * count[i];
-        for (int q = 0; q < count[i]; q++) begin
-          int r = first[i] + q;
-          int set = (q == 0) ? job.wset_left :
-                    (q == count[i] - 1) ? job.wset_right : job.wset_interior;
-          int s = p * q - 2;
-          int s_max = (m_total - taps > 0) ? m_total - taps : 0;
-          if (s > s_max) s = s_max;
-          if (s < 0) s = 0;
-          for (int a = 0; a < 2; a++) begin
-            for (int i12 = 0; i12 < 12; i12++) begin
-              real acc_re = 0.0, acc_im = 0.0;
-              for (int t = 0; t < taps && s + t < m_total; t++) begin
-                acc_re += w.value(set, i12, t) * pil_re[a][p * first[i] + s + t];
-                acc_im += w.value(set, i12, t) * pil_im[a][p * first[i] + s + t];
+
+      for (int layer = 0; layer < job.layers; layer++) begin
+        int port = job.port_of(layer);
+
+        // Despread the port's pilots of every allocated RB
+        for (int r = 0; r < c.nrb; r++) begin
+          if (!job.rb_allocated(c, r)) continue;
+          for (int j = 0; j < p; j++)
+            for (int a = 0; a < 2; a++) begin
+              real acc_re = 0.0, acc_im = 0.0, r_re, r_im, wf;
+              int n = p * (c.crb0 + r) + j;
+              for (int kp = 0; kp < 2; kp++) begin
+                int k = 12 * r + job.pilot_re(j, kp, port);
+                wf = job.wf(port, kp);
+                rfl_qpsk(bits[2 * (2 * n + kp)], bits[2 * (2 * n + kp) + 1], r_re, r_im);
+                acc_re += wf * (r_re * y_re[a][d * nsc + k] + r_im * y_im[a][d * nsc + k]);
+                acc_im += wf * (r_re * y_im[a][d * nsc + k] - r_im * y_re[a][d * nsc + k]);
               end
-              h_re[a][d * nsc + 12 * r + i12] = acc_re;
-              h_im[a][d * nsc + 12 * r + i12] = acc_im;
+              pil_re[layer][a][p * r + j] = 0.5 * acc_re;
+              pil_im[layer][a][p * r + j] = 0.5 * acc_im;
             end
+        end
+
+        // Filter per segment, then residuals into the group's covariance
+        foreach (first[i]) begin
+          int m_total = p * count[i];
+          for (int q = 0; q < count[i]; q++) begin
+            int r = first[i] + q;
+            int set = (q == 0) ? job.wset_left :
+                      (q == count[i] - 1) ? job.wset_right : job.wset_interior;
+            int s = p * q - 2;
+            int s_max = (m_total - taps > 0) ? m_total - taps : 0;
+            int base = d * nsc + 12 * r;
+            if (s > s_max) s = s_max;
+            if (s < 0) s = 0;
+            for (int a = 0; a < 2; a++)
+              for (int i12 = 0; i12 < 12; i12++) begin
+                real acc_re = 0.0, acc_im = 0.0;
+                for (int t = 0; t < taps && s + t < m_total; t++) begin
+                  acc_re += w.value(set, i12, t) * pil_re[layer][a][p * first[i] + s + t];
+                  acc_im += w.value(set, i12, t) * pil_im[layer][a][p * first[i] + s + t];
+                end
+                h_re[layer][a][base + i12] = acc_re;
+                h_im[layer][a][base + i12] = acc_im;
+              end
             for (int j = 0; j < p; j++) begin
-              int row = job.pilot_offset(j);
-              real e_re = pil_re[a][p * r + j] - h_re[a][d * nsc + 12 * r + row];
-              real e_im = pil_im[a][p * r + j] - h_im[a][d * nsc + 12 * r + row];
-              sum_e[r / job.rbg] += e_re * e_re + e_im * e_im;
-              n_e[r / job.rbg] += 1.0;
+              int row = job.pilot_offset(j, port);
+              int g = r / job.rbg;
+              real e_re[2], e_im[2];
+              for (int a = 0; a < 2; a++) begin
+                e_re[a] = pil_re[layer][a][p * r + j] - h_re[layer][a][base + row];
+                e_im[a] = pil_im[layer][a][p * r + j] - h_im[layer][a][base + row];
+              end
+              sum00[g] += w.bias(set) * (e_re[0] ** 2 + e_im[0] ** 2);
+              sum11[g] += w.bias(set) * (e_re[1] ** 2 + e_im[1] ** 2);
+              sum01_re[g] += w.bias(set) * (e_re[0] * e_re[1] + e_im[0] * e_im[1]);
+              sum01_im[g] += w.bias(set) * (e_im[0] * e_re[1] - e_re[0] * e_im[1]);
+              n_e[g] += 1.0;
             end
           end
         end
       end
+
+      cov00[d] = new[groups];
+      cov11[d] = new[groups];
+      cov01_re[d] = new[groups];
+      cov01_im[d] = new[groups];
       noise_var[d] = new[groups];
-      foreach (sum_e[g])
-        noise_var[d][g] = (n_e[g] > 0.0) ? real'(w.noise_bias) / 4096.0 * sum_e[g] / n_e[g] : 0.0;
+      foreach (n_e[g]) begin
+        real scale = (n_e[g] > 0.0) ? 1.0 / n_e[g] : 0.0;
+        cov00[d][g] = scale * sum00[g];
+        cov11[d][g] = scale * sum11[g];
+        cov01_re[d][g] = scale * sum01_re[g];
+        cov01_im[d][g] = scale * sum01_im[g];
+        noise_var[d][g] = 0.5 * (cov00[d][g] + cov11[d][g]);
+      end
     end
 
     // Equalize in stream order
@@ -287,17 +412,40 @@ class rfl_ref_rx;
       dmrs_used[l] = d;
       scale = 1.0 / $sqrt(real'(job.cdm));
       for (int k = 0; k < nsc; k++) begin
+        int g = (k / 12) / job.rbg;
+        real hr[2][2], hi[2][2], yr[2], yi[2];
+        real x_re[2], x_im[2], sinr[2], gain[2];
         if (!job.is_pdsch_re(c, l, k)) continue;
-        e = new();
-        e.sym = l;
-        e.sc = k;
-        e.layer = 0;
-        e.tag = job.tag;
-        mrc(scale * h_re[0][d * nsc + k], scale * h_im[0][d * nsc + k], scale * h_re[1][d * nsc + k],
-            scale * h_im[1][d * nsc + k], y_re[0][l * nsc + k], y_im[0][l * nsc + k],
-            y_re[1][l * nsc + k], y_im[1][l * nsc + k], noise_var[d][(k / 12) / job.rbg], e.x_re,
-            e.x_im, e.sinr);
-        res.push_back(e);
+        for (int a = 0; a < 2; a++) begin
+          yr[a] = y_re[a][l * nsc + k];
+          yi[a] = y_im[a][l * nsc + k];
+          for (int layer = 0; layer < 2; layer++) begin
+            hr[a][layer] = scale * h_re[layer][a][d * nsc + k];
+            hi[a][layer] = scale * h_im[layer][a][d * nsc + k];
+          end
+        end
+        if (job.layers == 1) begin
+          mrc(hr[0][0], hi[0][0], hr[1][0], hi[1][0], yr[0], yi[0], yr[1], yi[1],
+              noise_var[d][g], x_re[0], x_im[0], sinr[0]);
+          gain[0] = hr[0][0] ** 2 + hi[0][0] ** 2 + hr[1][0] ** 2 + hi[1][0] ** 2;
+          gain[0] = (gain[0] > 0.0) ? 1.0 / $sqrt(gain[0]) : 0.0;
+        end else begin
+          irc(hr, hi, yr, yi, cov00[d][g], cov11[d][g], cov01_re[d][g], cov01_im[d][g], x_re,
+              x_im, sinr, gain);
+        end
+        for (int layer = 0; layer < job.layers; layer++) begin
+          e = new();
+          e.sym = l;
+          e.sc = k;
+          e.layer = layer;
+          e.tag = job.tag;
+          e.x_re = x_re[layer];
+          e.x_im = x_im[layer];
+          e.sinr = sinr[layer];
+          e.q = fft_step[l];
+          e.g = gain[layer];
+          res.push_back(e);
+        end
       end
     end
   endfunction

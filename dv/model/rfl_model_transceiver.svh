@@ -19,6 +19,17 @@ class rfl_transceiver;
   real tx_time_re[2][];
   real tx_time_im[2][];
 
+  // Last slot's scaling and interferer: amplitude scale to input LSBs,
+  // noise power per sample before scaling, interferer power, its filter tap
+  // and its coupling into antenna 0
+  real last_scale;
+  real last_noise_power;
+  real last_intf_power;
+  real intf_tap_re;
+  real intf_tap_im;
+  real intf_coup_re;
+  real intf_coup_im;
+
   rfl_rng rng;
   rfl_rng chan_rng;
   int unsigned slot_count;
@@ -77,11 +88,21 @@ class rfl_transceiver;
     end
   endfunction
 
-  function void tx_re(bit [7:0] tag, int sym, int sc, output real re, output real im);
-    int idx = sym * 1272 + sc;
-    if (!pdsch_set.exists(tag) || !pdsch_set[tag][idx]) begin
-      $error("rfl_transceiver: no PDSCH symbol sent for tag %0d symbol %0d subcarrier %0d",
-             tag, sym, sc);
+  // Index of a layer's RE in the per-tag records
+  static function int re_index(int sym, int sc, int layer);
+    return (layer * 14 + sym) * 1272 + sc;
+  endfunction
+
+  function bit tx_sent(bit [7:0] tag, int sym, int sc, int layer);
+    return pdsch_set.exists(tag) && pdsch_set[tag][re_index(sym, sc, layer)];
+  endfunction
+
+  function void tx_re(bit [7:0] tag, int sym, int sc, output real re, output real im,
+                      input int layer = 0);
+    int idx = re_index(sym, sc, layer);
+    if (!tx_sent(tag, sym, sc, layer)) begin
+      $error("rfl_transceiver: no PDSCH symbol sent for tag %0d symbol %0d subcarrier %0d layer %0d",
+             tag, sym, sc, layer);
       re = 0.0;
       im = 0.0;
       return;
@@ -205,21 +226,121 @@ class rfl_transceiver;
     end
   endfunction
 
+  // Random 2x2 unitary matrix from a Gaussian one by Gram-Schmidt
+  function void random_unitary(output real u_re[2][2], output real u_im[2][2]);
+    real norm, dot_re, dot_im;
+    foreach (u_re[t, l]) begin
+      u_re[t][l] = chan_rng.gauss();
+      u_im[t][l] = chan_rng.gauss();
+    end
+    norm = $sqrt(u_re[0][0] ** 2 + u_im[0][0] ** 2 + u_re[1][0] ** 2 + u_im[1][0] ** 2);
+    for (int t = 0; t < 2; t++) begin
+      u_re[t][0] /= norm;
+      u_im[t][0] /= norm;
+    end
+    dot_re = 0.0;
+    dot_im = 0.0;
+    for (int t = 0; t < 2; t++) begin
+      dot_re += u_re[t][0] * u_re[t][1] + u_im[t][0] * u_im[t][1];
+      dot_im += u_re[t][0] * u_im[t][1] - u_im[t][0] * u_re[t][1];
+    end
+    for (int t = 0; t < 2; t++) begin
+      u_re[t][1] -= dot_re * u_re[t][0] - dot_im * u_im[t][0];
+      u_im[t][1] -= dot_re * u_im[t][0] + dot_im * u_re[t][0];
+    end
+    norm = $sqrt(u_re[0][1] ** 2 + u_im[0][1] ** 2 + u_re[1][1] ** 2 + u_im[1][1] ** 2);
+    for (int t = 0; t < 2; t++) begin
+      u_re[t][1] /= norm;
+      u_im[t][1] /= norm;
+    end
+  endfunction
+
+  // Precoder w[t][l] per RB: one per PRG when precoding, else fixed. One
+  // layer keeps unit power on one vector, two layers share it equally.
+  function void draw_precoders(rfl_carrier c, rfl_job job, rfl_chan_cfg ch,
+                               ref real w_re[2][2][], ref real w_im[2][2][]);
+    int prg_rbs = job.prg_rbs();
+    int last_prg = -1, prg_index;
+    real u_re[2][2], u_im[2][2];
+    real norm;
+    real amp = (job.layers == 2) ? $sqrt(0.5) : 1.0;
+    foreach (w_re[t, l]) begin
+      w_re[t][l] = new[c.nrb];
+      w_im[t][l] = new[c.nrb];
+    end
+    for (int r = 0; r < c.nrb; r++) begin
+      prg_index = (prg_rbs == 0) ? 0 : (c.crb0 + r) / prg_rbs;
+      if (!ch.prg_precoder) begin
+        foreach (u_re[t, l]) begin
+          u_re[t][l] = (t == l) ? 1.0 : 0.0;
+          u_im[t][l] = 0.0;
+        end
+      end else if (prg_index != last_prg) begin
+        if (job.layers == 2) random_unitary(u_re, u_im);
+        else begin
+          u_re[0][0] = chan_rng.gauss();
+          u_im[0][0] = chan_rng.gauss();
+          u_re[1][0] = chan_rng.gauss();
+          u_im[1][0] = chan_rng.gauss();
+          norm = $sqrt(u_re[0][0] ** 2 + u_im[0][0] ** 2 + u_re[1][0] ** 2 + u_im[1][0] ** 2);
+          for (int t = 0; t < 2; t++) begin
+            u_re[t][0] /= norm;
+            u_im[t][0] /= norm;
+          end
+        end
+      end
+      last_prg = prg_index;
+      foreach (u_re[t, l]) begin
+        w_re[t][l][r] = amp * u_re[t][l];
+        w_im[t][l][r] = amp * u_im[t][l];
+      end
+    end
+  endfunction
+
+  // Add one layer's value on RE index i of both transmit grids
+  static function void put_precoded(ref real g_re[2][], ref real g_im[2][], input int i,
+                                    input real re, input real im, input real wt_re[2],
+                                    input real wt_im[2]);
+    for (int t = 0; t < 2; t++) begin
+      g_re[t][i] += re * wt_re[t] - im * wt_im[t];
+      g_im[t][i] += re * wt_im[t] + im * wt_re[t];
+    end
+  endfunction
+
+  // True noise and interference covariance per RE at subcarrier k of the
+  // last slot, in the units of the demodulated values for an ingress gain
+  function void true_cov(rfl_carrier c, int gain, int k, output real r00, output real r11,
+                         output real r01_re, output real r01_im);
+    real units = real'(c.fft_size()) * (last_scale * $pow(2.0, real'(gain)) / 16.0) ** 2;
+    real f = 2.0 * RFL_PI * real'(k - 6 * c.nrb) / real'(c.fft_size());
+    real resp_re = 1.0 + intf_tap_re * $cos(f) + intf_tap_im * $sin(f);
+    real resp_im = intf_tap_im * $cos(f) - intf_tap_re * $sin(f);
+    real pi = last_intf_power * (resp_re ** 2 + resp_im ** 2) /
+        (1.0 + intf_tap_re ** 2 + intf_tap_im ** 2);
+    r00 = units * (last_noise_power + pi * (intf_coup_re ** 2 + intf_coup_im ** 2));
+    r11 = units * (last_noise_power + pi);
+    r01_re = units * pi * intf_coup_re;
+    r01_im = units * pi * intf_coup_im;
+  endfunction
+
   function void gen_slot(rfl_carrier c, int frame, int slot, rfl_job job, rfl_chan_cfg ch);
     int nsc = 12 * c.nrb;
     int len = c.slot_len();
-    int ntx = ch.prg_precoder ? 2 : 1;
+    bit two_tx = ch.prg_precoder || (job != null && job.pdsch && job.layers == 2);
+    int ntx = two_tx ? 2 : 1;
     int fir_len = int'($ceil(ch.max_delay_samples)) + SincHalf + 1;
     real g_re[2][], g_im[2][];
-    real w_re[2][], w_im[2][];
+    real w_re[2][2][], w_im[2][2][];
     real h_re[2][2][], h_im[2][2][];
     real x_re[2][], x_im[2][];
     real snr = $pow(10.0, ch.snr_db / 10.0);
     real noise_sd = $sqrt(1.0 / snr / 2.0);
     real scale = 32768.0 * $pow(10.0, ch.level_dbfs / 20.0) / $sqrt(real'(nsc) / c.fft_size() + 1.0 / snr);
+    real intf_sd = 0.0, intf_norm = 1.0;
+    real intf_prev_re = 0.0, intf_prev_im = 0.0, i_re, i_im, u_re, u_im;
     real re, im, acc_re, acc_im, phase;
+    real wt_re[2], wt_im[2];
     bit [15:0] q[2][2];
-    int prg_rbs, last_prg, prg_index;
 
     slot_count++;
     chan_rng.reseed(ch.seed * 32'd2654435761 + slot_count);
@@ -231,8 +352,6 @@ class rfl_transceiver;
         g_re[t][i] = 0.0;
         g_im[t][i] = 0.0;
       end
-      w_re[t] = new[c.nrb];
-      w_im[t] = new[c.nrb];
     end
 
     // SSB and CORESETs on the first transmit antenna
@@ -242,53 +361,33 @@ class rfl_transceiver;
     end else if (idle_ssb.nrb > 0) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
 
     if (job != null && job.pdsch) begin
-      // Draw a precoder per PRG
-      prg_rbs = job.prg_rbs();
-      last_prg = -1;
-      for (int r = 0; r < c.nrb; r++) begin
-        prg_index = (prg_rbs == 0) ? 0 : (c.crb0 + r) / prg_rbs;
-        if (!ch.prg_precoder) begin
-          w_re[0][r] = 1.0;
-          w_im[0][r] = 0.0;
-          w_re[1][r] = 0.0;
-          w_im[1][r] = 0.0;
-        end else if (prg_index != last_prg) begin
-          real norm;
-          w_re[0][r] = chan_rng.gauss();
-          w_im[0][r] = chan_rng.gauss();
-          w_re[1][r] = chan_rng.gauss();
-          w_im[1][r] = chan_rng.gauss();
-          norm = $sqrt(w_re[0][r] ** 2 + w_im[0][r] ** 2 + w_re[1][r] ** 2 + w_im[1][r] ** 2);
-          for (int t = 0; t < 2; t++) begin
-            w_re[t][r] /= norm;
-            w_im[t][r] /= norm;
-          end
-        end else
-          for (int t = 0; t < 2; t++) begin
-            w_re[t][r] = w_re[t][r - 1];
-            w_im[t][r] = w_im[t][r - 1];
-          end
-        last_prg = prg_index;
-      end
+      draw_precoders(c, job, ch, w_re, w_im);
 
-      // PDSCH symbols, kept per tag for tx_re
-      pdsch_re[job.tag] = new[14 * 1272];
-      pdsch_im[job.tag] = new[14 * 1272];
-      pdsch_set[job.tag] = new[14 * 1272];
+      // PDSCH symbols of every layer, kept per tag for tx_re
+      pdsch_re[job.tag] = new[2 * 14 * 1272];
+      pdsch_im[job.tag] = new[2 * 14 * 1272];
+      pdsch_set[job.tag] = new[2 * 14 * 1272];
       for (int l = 0; l < 14; l++)
         for (int k = 0; k < nsc; k++) begin
           if (!job.is_pdsch_re(c, l, k)) continue;
-          rfl_qam(job.qm, 6'(rng.next32()), re, im);
-          pdsch_re[job.tag][l * 1272 + k] = re;
-          pdsch_im[job.tag][l * 1272 + k] = im;
-          pdsch_set[job.tag][l * 1272 + k] = 1;
-          for (int t = 0; t < 2; t++) begin
-            g_re[t][l * nsc + k] = re * w_re[t][k / 12] - im * w_im[t][k / 12];
-            g_im[t][l * nsc + k] = re * w_im[t][k / 12] + im * w_re[t][k / 12];
+          for (int layer = 0; layer < job.layers; layer++) begin
+            int idx = re_index(l, k, layer);
+            rfl_qam(job.qm, 6'(rng.next32()), re, im);
+            pdsch_re[job.tag][idx] = re;
+            pdsch_im[job.tag][idx] = im;
+            pdsch_set[job.tag][idx] = 1;
+            for (int t = 0; t < 2; t++) begin
+              wt_re[t] = w_re[t][layer][k / 12];
+              wt_im[t] = w_im[t][layer][k / 12];
+            end
+            put_precoded(g_re, g_im, l * nsc + k, re, im, wt_re, wt_im);
           end
         end
 
-      // DMRS with the power offset of the CDM groups without data
+      // DMRS of every port in use with the power offset of the CDM groups
+      // without data, precoded like its layer. The DMRS REs are cleared
+      // first, so the DMRS replaces anything else placed there, and ports of
+      // one CDM group add up.
       for (int l = 0; l < 14; l++) begin
         bit bits[];
         int p = job.pilots_per_rb();
@@ -297,21 +396,34 @@ class rfl_transceiver;
         if (!job.dmrs_sym[l]) continue;
         rfl_gold(rfl_pdsch_dmrs_cinit(job.slot, l, job.nid, job.nscid), 0,
                  4 * p * (c.crb0 + c.nrb) + 4, bits);
-        for (int r = 0; r < c.nrb; r++) begin
-          if (!job.rb_allocated(c, r)) continue;
-          for (int j = 0; j < p; j++)
-            for (int kp = 0; kp < 2; kp++) begin
-              real wf = (job.port0 % 2 == 1 && kp == 1) ? -1.0 : 1.0;
-              n = p * (c.crb0 + r) + j;
-              k = 12 * r + job.pilot_offset(j) + ((job.dmrs_type == 1) ? 2 * kp : kp);
-              rfl_qpsk(bits[2 * (2 * n + kp)], bits[2 * (2 * n + kp) + 1], re, im);
-              re *= amp * wf;
-              im *= amp * wf;
-              for (int t = 0; t < 2; t++) begin
-                g_re[t][l * nsc + k] = re * w_re[t][r] - im * w_im[t][r];
-                g_im[t][l * nsc + k] = re * w_im[t][r] + im * w_re[t][r];
-              end
+        for (int layer = 0; layer < job.layers; layer++)
+          for (int r = 0; r < c.nrb; r++) begin
+            if (!job.rb_allocated(c, r)) continue;
+            for (int j = 0; j < p; j++)
+              for (int kp = 0; kp < 2; kp++)
+                for (int t = 0; t < 2; t++) begin
+                  g_re[t][l * nsc + 12 * r + job.pilot_re(j, kp, job.port_of(layer))] = 0.0;
+                  g_im[t][l * nsc + 12 * r + job.pilot_re(j, kp, job.port_of(layer))] = 0.0;
+                end
+          end
+        for (int layer = 0; layer < job.layers; layer++) begin
+          int port = job.port_of(layer);
+          for (int r = 0; r < c.nrb; r++) begin
+            if (!job.rb_allocated(c, r)) continue;
+            for (int t = 0; t < 2; t++) begin
+              wt_re[t] = w_re[t][layer][r];
+              wt_im[t] = w_im[t][layer][r];
             end
+            for (int j = 0; j < p; j++)
+              for (int kp = 0; kp < 2; kp++) begin
+                n = p * (c.crb0 + r) + j;
+                k = 12 * r + job.pilot_re(j, kp, port);
+                rfl_qpsk(bits[2 * (2 * n + kp)], bits[2 * (2 * n + kp) + 1], re, im);
+                re *= amp * job.wf(port, kp);
+                im *= amp * job.wf(port, kp);
+                put_precoded(g_re, g_im, l * nsc + k, re, im, wt_re, wt_im);
+              end
+          end
         end
       end
     end
@@ -331,6 +443,26 @@ class rfl_transceiver;
     draw_channel(ch);
     for (int a = 0; a < 2; a++)
       for (int t = 0; t < ntx; t++) channel_fir(a, t, fir_len, h_re[a][t], h_im[a][t]);
+
+    // Interferer of this slot
+    last_scale = scale;
+    last_noise_power = 1.0 / snr;
+    last_intf_power = 0.0;
+    intf_tap_re = 0.0;
+    intf_tap_im = 0.0;
+    intf_coup_re = 0.0;
+    intf_coup_im = 0.0;
+    if (ch.interference) begin
+      real angle;
+      last_intf_power = $pow(10.0, ch.inr_db / 10.0) / snr;
+      intf_tap_re = 0.8 * (chan_rng.uniform() - 0.5);
+      intf_tap_im = 0.8 * (chan_rng.uniform() - 0.5);
+      angle = 2.0 * RFL_PI * chan_rng.uniform();
+      intf_coup_re = ch.coupling * $cos(angle);
+      intf_coup_im = ch.coupling * $sin(angle);
+      intf_norm = $sqrt(1.0 + intf_tap_re ** 2 + intf_tap_im ** 2);
+      intf_sd = $sqrt(last_intf_power / 2.0);
+    end
 
     // Input with the previous slot's tail in front
     for (int t = 0; t < ntx; t++) begin
@@ -353,12 +485,29 @@ class rfl_transceiver;
       end
     end
 
-    // Channel, noise, CFO, level, DC and quantization
+    // Channel, noise, interference, CFO, level, DC and quantization
     for (int m = 0; m < len; m++) begin
       phase = 2.0 * RFL_PI * ch.cfo_hz * real'(sample_count + m) / RFL_FS_HZ;
+      i_re = 0.0;
+      i_im = 0.0;
+      if (ch.interference) begin
+        u_re = intf_sd * chan_rng.gauss();
+        u_im = intf_sd * chan_rng.gauss();
+        i_re = (u_re + intf_tap_re * intf_prev_re - intf_tap_im * intf_prev_im) / intf_norm;
+        i_im = (u_im + intf_tap_re * intf_prev_im + intf_tap_im * intf_prev_re) / intf_norm;
+        intf_prev_re = u_re;
+        intf_prev_im = u_im;
+      end
       for (int a = 0; a < 2; a++) begin
         acc_re = noise_sd * chan_rng.gauss();
         acc_im = noise_sd * chan_rng.gauss();
+        if (a == 1) begin
+          acc_re += i_re;
+          acc_im += i_im;
+        end else begin
+          acc_re += intf_coup_re * i_re - intf_coup_im * i_im;
+          acc_im += intf_coup_re * i_im + intf_coup_im * i_re;
+        end
         for (int t = 0; t < ntx; t++)
           for (int n = 0; n < fir_len; n++) begin
             re = x_re[t][fir_len + m - n];

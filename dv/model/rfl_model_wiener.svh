@@ -2,16 +2,27 @@
 
 class rfl_wiener;
   int coef[8][12][8];
-  int noise_bias = 'h1000;
+  int nbias[8];
 
   // Design figures of the last make_default or make_for call
   real design_lo;
   real design_hi;
   real design_snr_db;
-  real residual_factor[2];
+  real residual_factor[8];
+
+  // Layout of each set: DMRS type, taps in use and the tap of the RB's first pilot
+  int set_type[8];
+  int set_taps[8];
+  int set_own_tap[8];
 
   function new();
     foreach (coef[s, k, t]) coef[s][k][t] = 0;
+    foreach (nbias[s]) nbias[s] = 'h1000;
+  endfunction
+
+  // Noise bias of a set in real units
+  function real bias(int set);
+    return real'(nbias[set]) / 4096.0;
   endfunction
 
   function bit [11:0] word(int addr);
@@ -107,46 +118,57 @@ class rfl_wiener;
     end
   endfunction
 
-  // Mean noise power of an interior residual over that of a despread pilot
-  function real interior_residual(int dmrs_type);
-    int p = (dmrs_type == 1) ? 3 : 2;
-    int taps = (dmrs_type == 1) ? 8 : 6;
-    int set = (dmrs_type == 1) ? RFL_WSET_T1_INTERIOR : RFL_WSET_T2_INTERIOR;
+  // Mean noise power of a residual over that of a despread pilot, for the
+  // RB's own pilots at the taps the set was designed for (delta 0)
+  function real set_residual(int set);
+    int p = (set_type[set] == 1) ? 3 : 2;
     real sum = 0.0, c;
     for (int j = 0; j < p; j++) begin
       int row = (12 / p) * j;
-      for (int t = 0; t < taps; t++) begin
+      for (int t = 0; t < set_taps[set]; t++) begin
         c = value(set, row, t);
-        if (t == j + 2) c = 1.0 - c;
+        if (t == set_own_tap[set] + j) c = 1.0 - c;
         sum += c * c;
       end
     end
     return sum / p;
   endfunction
 
+  function void design_and_record(int set, int dmrs_type, int used_taps, int own_tap0, real lo,
+                                  real hi, real snr_db);
+    real b;
+    set_type[set] = dmrs_type;
+    set_taps[set] = used_taps;
+    set_own_tap[set] = own_tap0;
+    design_set(set, dmrs_type, used_taps, own_tap0, lo, hi, snr_db);
+
+    // A despread pilot carries half the noise of an RE
+    residual_factor[set] = set_residual(set);
+    b = 2.0 / residual_factor[set];
+    nbias[set] = int'($floor(b * 4096.0 + 0.5));
+    if (nbias[set] > 65535) nbias[set] = 65535;
+  endfunction
+
   // Sets for delays uniform in [lo, hi] (fractions of N) at a design SNR:
   // per DMRS type an interior set, a left edge set on the RB's own pilots, a
-  // right edge set for windows of T pilots and one for two-RB segments.
+  // right edge set for windows of T pilots and one for two-RB segments, each
+  // with its own noise bias.
   function void make_for(real lo, real hi, real snr_db);
-    real bias;
+    // Design the two-tap left edge set of type 2 at 5 dB or less. At 20 dB
+    // it almost reproduces each pilot, and a residual of about 1 % of the
+    // pilot noise leaves nothing to estimate the noise from.
+    real edge_snr_db = (snr_db < 5.0) ? snr_db : 5.0;
     design_lo = lo;
     design_hi = hi;
     design_snr_db = snr_db;
-    design_set(RFL_WSET_T1_INTERIOR, 1, 8, 2, lo, hi, snr_db);
-    design_set(RFL_WSET_T1_LEFT, 1, 3, 0, lo, hi, snr_db);
-    design_set(RFL_WSET_T1_RIGHT, 1, 8, 5, lo, hi, snr_db);
-    design_set(RFL_WSET_T1_RIGHT_SHORT, 1, 6, 3, lo, hi, snr_db);
-    design_set(RFL_WSET_T2_INTERIOR, 2, 6, 2, lo, hi, snr_db);
-    design_set(RFL_WSET_T2_LEFT, 2, 2, 0, lo, hi, snr_db);
-    design_set(RFL_WSET_T2_RIGHT, 2, 6, 4, lo, hi, snr_db);
-    design_set(RFL_WSET_T2_RIGHT_SHORT, 2, 4, 2, lo, hi, snr_db);
-    residual_factor[0] = interior_residual(1);
-    residual_factor[1] = interior_residual(2);
-
-    // Bias for type 1; a despread pilot carries half the noise of an RE
-    bias = 2.0 / residual_factor[0];
-    noise_bias = int'($floor(bias * 4096.0 + 0.5));
-    if (noise_bias > 65535) noise_bias = 65535;
+    design_and_record(RFL_WSET_T1_INTERIOR, 1, 8, 2, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T1_LEFT, 1, 3, 0, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T1_RIGHT, 1, 8, 5, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T1_RIGHT_SHORT, 1, 6, 3, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T2_INTERIOR, 2, 6, 2, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T2_LEFT, 2, 2, 0, lo, hi, edge_snr_db);
+    design_and_record(RFL_WSET_T2_RIGHT, 2, 6, 4, lo, hi, snr_db);
+    design_and_record(RFL_WSET_T2_RIGHT_SHORT, 2, 4, 2, lo, hi, snr_db);
   endfunction
 
   function void make_default();

@@ -208,11 +208,11 @@ def check_ofdm(folder, mu_name):
     report(f"OFDM modulation {mu_name}", error < 1e-6,
            f"{len(model_time)} samples, {nrb} RB, against nrOFDMModulate, largest error {error:.2e} of rms")
 
-    # Demodulation: py3gpp per symbol with the same window, ramp removed
+    # Demodulation: py3gpp per symbol with the same window. py3gpp takes the
+    # window advance out like the specification does.
     starts = np.concatenate(([0], np.cumsum(info["SymbolLengths"])))
     worst = 0.0
     worst_grid = 0.0
-    ramp = np.exp(2j * np.pi * win * (np.arange(nsc) - 6 * nrb) / nfft)
     for sym in range(14):
         cp = int(info["CyclicPrefixLengths"][sym])
         segment = waveform[starts[sym]:starts[sym] + cp + nfft] * math.sqrt(nfft)
@@ -220,7 +220,7 @@ def check_ofdm(folder, mu_name):
                                   SampleRate=FS, CyclicPrefixFraction=(cp - win + 0.5) / cp)
         if column.shape != (nsc, 1):
             raise ParseError(f"nrOFDMDemodulate returned shape {column.shape}")
-        model = demod[:, sym] * ramp
+        model = demod[:, sym]
         scale = np.sqrt(np.mean(np.abs(column[:, 0]) ** 2))
         worst = max(worst, float(np.max(np.abs(model - column[:, 0])) / scale))
         worst_grid = max(worst_grid, float(np.max(np.abs(model / math.sqrt(nfft) - grid[:, sym]))))
@@ -256,34 +256,46 @@ def check_mrc(folder):
            f"{len(lines)} random 2x1 cases, largest error x {worst_x:.2e}, SINR {worst_sinr:.2e} (relative)")
 
 
+def residual_factor(taps, dmrs_type, used, own_tap):
+    """Noise power of a residual over that of a despread pilot, own pilots at delta 0."""
+    pilots = 3 if dmrs_type == 1 else 2
+    total = 0.0
+    for j in range(pilots):
+        row = taps[(12 // pilots) * j, :used].copy()
+        row[own_tap + j] -= 1.0
+        total += float(np.sum(row**2)) / pilots
+    return total
+
+
 def check_wiener(folder):
-    bias = None
+    layout = {}
     coef = np.zeros(768)
     seen = 0
     for fields in read_lines(folder, "wiener.txt"):
         if fields[0] == "bias":
-            bias = numbers(fields[1:], int, "wiener.txt", 1)[0]
+            number, bias, dmrs_type, used, own_tap = numbers(fields[1:], int, "wiener.txt", 5)
+            layout[number] = (bias, dmrs_type, used, own_tap)
         elif fields[0] == "coef":
             addr, value = numbers(fields[1:], int, "wiener.txt", 2)
             coef[addr] = value
             seen += 1
         else:
             raise ParseError(f"wiener.txt: unknown line {fields[0]}")
-    if bias is None or seen != 768:
-        raise ParseError("wiener.txt: bias or coefficients missing")
+    if sorted(layout) != list(range(8)) or seen != 768:
+        raise ParseError("wiener.txt: biases or coefficients missing")
     sets = coef.reshape(8, 12, 8) / 1024.0
     worst_sum = float(np.max(np.abs(sets.sum(axis=2) - 1.0)))
 
-    # Set 0 is the type 1 interior set; pilot j of an RB sits at tap j + 2
-    residual = 0.0
-    for j in range(3):
-        taps = sets[0, 4 * j].copy()
-        taps[j + 2] -= 1.0
-        residual += float(np.sum(taps**2)) / 3
-    expected = round(2.0 / residual * 4096)
-    report("Default Wiener sets", worst_sum <= 4 / 1024 and abs(bias - expected) <= 1,
-           f"8 sets, largest deviation of a row sum from one {worst_sum * 1024:.1f}/1024, noise bias {bias} "
-           f"against {expected} from the type 1 interior residual")
+    # Each set's bias is 2 over its residual factor; taps beyond the set's use are zero
+    bad = []
+    for number, (bias, dmrs_type, used, own_tap) in layout.items():
+        expected = min(round(2.0 / residual_factor(sets[number], dmrs_type, used, own_tap) * 4096), 65535)
+        if abs(bias - expected) > 1 or np.any(sets[number, :, used:] != 0):
+            bad.append(f"set {number} bias {bias} against {expected}")
+    report("Default Wiener sets", worst_sum <= 4 / 1024 and not bad,
+           f"8 sets, largest deviation of a row sum from one {worst_sum * 1024:.1f}/1024, noise biases "
+           f"{[layout[n][0] for n in range(8)]} recomputed from the taps" +
+           (f", differences: {'; '.join(bad)}" if bad else ""))
 
 
 # Independent receiver following the specification
@@ -308,7 +320,8 @@ def decode_job(regs):
         "pdsch_sym": field(regs[0x130], 13, 0),
         "dmrs_sym": field(regs[0x130], 29, 16),
         "type": 2 if field(regs[0x134], 0, 0) else 1,
-        "port": field(regs[0x134], 6, 4),
+        "layers": 2 if field(regs[0x134], 1, 1) else 1,
+        "ports": (field(regs[0x134], 6, 4), field(regs[0x134], 10, 8)),
         "cdm": field(regs[0x134], 13, 12),
         "nscid": field(regs[0x134], 16, 16),
         "prg": field(regs[0x134], 21, 20),
@@ -383,24 +396,28 @@ def receiver(case):
     mu, nrb, crb0, win = case["carrier"]
     job = decode_job(case["regs"])
     coef = np.array(case["coef"], dtype=float).reshape(8, 12, 8) / 1024.0
+    bias = np.array(case["bias"], dtype=float) / 4096.0
     nfft = 2048 >> mu
     nsc = 12 * nrb
     samples = ingress(case["pairs"], *case["ingress"])
     cps = [(160 if l in (0, 7) else 144) if mu == 0 else (88 if l == 0 else 72) for l in range(14)]
     starts = np.concatenate(([0], np.cumsum(np.array(cps) + nfft)))
 
-    # Demodulation of every PDSCH symbol
+    # Demodulation of every PDSCH symbol, window advance removed, and the FFT
+    # rounding step from the largest I or Q part over all N bins
     y = {}
+    step = {}
+    ramp = np.exp(2j * np.pi * win * np.arange(nfft) / nfft)
     for sym in range(14):
         if job["pdsch_sym"] >> sym & 1:
             first = starts[sym] + cps[sym] - win
-            spectrum = np.fft.fft(samples[:, first:first + nfft], axis=1)
+            spectrum = np.fft.fft(samples[:, first:first + nfft], axis=1) * ramp[np.newaxis, :]
             y[sym] = spectrum[:, (np.arange(nsc) - 6 * nrb) % nfft]
+            step[sym] = max(np.max(np.abs(spectrum.real)), np.max(np.abs(spectrum.imag))) / 256
 
     pilots_per_rb = 3 if job["type"] == 1 else 2
     taps = 8 if job["type"] == 1 else 6
-    delta = job["port"] // 2 if job["type"] == 1 else 2 * (job["port"] // 2)
-    weights = np.array([1.0, -1.0 if job["port"] % 2 else 1.0])
+    ports = job["ports"][:job["layers"]]
     prg_size = {0: 2, 1: 4}.get(job["prg"], 0)
     allocated = [rb for rb in range(nrb) if job["alloc"] >> rb & 1]
 
@@ -411,15 +428,16 @@ def receiver(case):
         else:
             segments.append([rb])
 
-    def offset(j):
+    def offset(j, port):
+        delta = port // 2 if job["type"] == 1 else 2 * (port // 2)
         return (4 * j if job["type"] == 1 else 6 * j) + delta
 
-    def subcarriers(rb, j):
-        step = 2 if job["type"] == 1 else 1
-        return [12 * rb + offset(j), 12 * rb + offset(j) + step]
+    def subcarriers(rb, j, port):
+        step_pair = 2 if job["type"] == 1 else 1
+        return [12 * rb + offset(j, port), 12 * rb + offset(j, port) + step_pair]
 
     estimate = {}
-    noise = {}
+    covariance = {}
     groups = (nrb + job["rbg"] - 1) // job["rbg"]
     for d in range(14):
         if not job["dmrs_sym"] >> d & 1:
@@ -427,32 +445,35 @@ def receiver(case):
         c_init = ((1 << 17) * (14 * job["slot"] + d + 1) * (2 * job["nid"] + 1) + 2 * job["nid"] +
                   job["nscid"]) % (1 << 31)
         sequence = gold_qpsk(c_init, 2 * pilots_per_rb * (crb0 + nrb) + 2)
-        channel = np.zeros((2, nsc), dtype=complex)
-        residual = np.zeros(groups)
+        channel = np.zeros((len(ports), 2, nsc), dtype=complex)
+        sums = np.zeros((groups, 2, 2), dtype=complex)
         counts = np.zeros(groups)
-        for segment in segments:
-            pilots = []
-            for rb in segment:
-                for j in range(pilots_per_rb):
-                    n = pilots_per_rb * (crb0 + rb) + j
-                    ref = sequence[2 * n:2 * n + 2]
-                    pilots.append(0.5 * np.sum(weights * np.conj(ref) * y[d][:, subcarriers(rb, j)], axis=1))
-            pilots = np.array(pilots)
-            total = len(pilots)
-            for q, rb in enumerate(segment):
-                index = 1 if q == 0 else 2 if q == len(segment) - 1 else 0
-                chosen = job["sets"][index]
-                start = min(max(pilots_per_rb * q - 2, 0), max(total - taps, 0))
-                used = min(taps, total - start)
-                window = pilots[start:start + used]
-                for i in range(12):
-                    channel[:, 12 * rb + i] = coef[chosen, i, :used] @ window
-                for j in range(pilots_per_rb):
-                    error = pilots[pilots_per_rb * q + j] - channel[:, 12 * rb + offset(j)]
-                    residual[rb // job["rbg"]] += float(np.sum(np.abs(error) ** 2))
-                    counts[rb // job["rbg"]] += 2
+        for layer, port in enumerate(ports):
+            weights = np.array([1.0, -1.0 if port % 2 else 1.0])
+            for segment in segments:
+                pilots = []
+                for rb in segment:
+                    for j in range(pilots_per_rb):
+                        n = pilots_per_rb * (crb0 + rb) + j
+                        ref = sequence[2 * n:2 * n + 2]
+                        pilots.append(0.5 * np.sum(weights * np.conj(ref) * y[d][:, subcarriers(rb, j, port)],
+                                                   axis=1))
+                pilots = np.array(pilots)
+                total = len(pilots)
+                for q, rb in enumerate(segment):
+                    index = 1 if q == 0 else 2 if q == len(segment) - 1 else 0
+                    chosen = job["sets"][index]
+                    start = min(max(pilots_per_rb * q - 2, 0), max(total - taps, 0))
+                    used = min(taps, total - start)
+                    window = pilots[start:start + used]
+                    for i in range(12):
+                        channel[layer, :, 12 * rb + i] = coef[chosen, i, :used] @ window
+                    for j in range(pilots_per_rb):
+                        error = pilots[pilots_per_rb * q + j] - channel[layer, :, 12 * rb + offset(j, port)]
+                        sums[rb // job["rbg"]] += bias[chosen] * np.outer(error, np.conj(error))
+                        counts[rb // job["rbg"]] += 1
         estimate[d] = channel / math.sqrt(job["cdm"])
-        noise[d] = np.where(counts > 0, case["bias"] / 4096.0 * residual / np.maximum(counts, 1), 0.0)
+        covariance[d] = sums / np.maximum(counts, 1)[:, np.newaxis, np.newaxis]
 
     beats = []
     for sym in range(14):
@@ -461,38 +482,61 @@ def receiver(case):
             continue
         d = nearest_dmrs(job, sym)
         for k in np.nonzero(mask)[0]:
-            h = estimate[d][:, k]
-            power = float(np.sum(np.abs(h) ** 2))
-            x = np.sum(np.conj(h) * y[sym][:, k]) / power
-            beats.append((sym, int(k), 0, job["tag"], x, power / noise[d][(k // 12) // job["rbg"]]))
-    stages = {"ydem": y, "est": estimate, "noise": noise, "cdm": job["cdm"]}
+            h = estimate[d][:, :, k].T
+            r = covariance[d][(k // 12) // job["rbg"]]
+            if job["layers"] == 1:
+                power = float(np.sum(np.abs(h) ** 2))
+                x = np.sum(np.conj(h[:, 0]) * y[sym][:, k]) / power
+                sigma2 = float(np.trace(r).real) / 2
+                beats.append((sym, int(k), 0, job["tag"], x, power / sigma2, step[sym],
+                              1 / math.sqrt(power)))
+                continue
+            inverse = np.linalg.inv(h @ h.conj().T + r)
+            nu = np.real(np.diag(h.conj().T @ inverse @ h))
+            equalizer = np.diag(1 / nu) @ h.conj().T @ inverse
+            x = equalizer @ y[sym][:, k]
+            for layer in range(2):
+                beats.append((sym, int(k), layer, job["tag"], x[layer], nu[layer] / (1 - nu[layer]),
+                              step[sym], float(np.linalg.norm(equalizer[layer]))))
+    stages = {"ydem": y, "est": estimate, "cov": covariance, "step": step, "cdm": job["cdm"]}
     return beats, stages
 
 
 def compare_stages(case, stages):
-    """Largest relative differences of the demodulated grid, estimates and noise."""
+    """Largest relative differences of the demodulated grid, estimates, covariances and steps."""
     worst = {}
     for kind in ("ydem", "est"):
         error = 0.0
         scale = 0.0
-        for (sym, k), values in case[kind].items():
-            source = stages[kind].get(sym)
-            if source is None:
-                raise ParseError(f"{kind} for symbol {sym} has no counterpart")
-            reference = source[:, k] * (math.sqrt(stages["cdm"]) if kind == "est" else 1.0)
+        for key, values in case[kind].items():
+            if kind == "ydem":
+                source = stages[kind].get(key[0])
+                reference = None if source is None else source[:, key[1]]
+            else:
+                source = stages[kind].get(key[0])
+                reference = None if source is None else source[key[2], :, key[1]] * math.sqrt(stages["cdm"])
+            if reference is None:
+                raise ParseError(f"{kind} for symbol {key[0]} has no counterpart")
             error = max(error, float(np.max(np.abs(np.array(values) - reference))))
             scale = max(scale, float(np.max(np.abs(reference))))
         worst[kind] = error / scale if scale > 0 else error
     error = 0.0
-    for (sym, group), value in case["noise"].items():
-        reference = stages["noise"][sym][group]
-        error = max(error, abs(value - reference) / (abs(reference) + 1e-30))
-    worst["noise"] = error
+    for (sym, group), values in case["cov"].items():
+        reference = stages["cov"][sym][group]
+        model = np.array([[values[0], complex(values[2], values[3])],
+                          [complex(values[2], -values[3]), values[1]]])
+        error = max(error, float(np.max(np.abs(model - reference))) / (float(np.abs(np.trace(reference))) + 1e-30))
+    worst["cov"] = error
+    error = 0.0
+    for sym, value in case["step"].items():
+        error = max(error, abs(value - stages["step"][sym]) / stages["step"][sym])
+    worst["step"] = error
     return worst
 
 
 def read_case(folder, name):
-    case = {"regs": {}, "coef": [0] * 768, "pairs": [], "beats": [], "ydem": {}, "est": {}, "noise": {}}
+    case = {"regs": {}, "coef": [0] * 768, "bias": [None] * 8, "pairs": [], "beats": [], "ydem": {},
+            "est": {}, "cov": {}, "step": {}, "truecov": {}}
     for fields in read_lines(folder, name):
         kind = fields[0]
         if kind == "carrier":
@@ -504,30 +548,43 @@ def read_case(folder, name):
             addr, value = numbers(fields[1:], int, name, 2)
             case["regs"][addr] = value
         elif kind == "bias":
-            case["bias"] = numbers(fields[1:], int, name, 1)[0]
+            number, value = numbers(fields[1:], int, name, 2)
+            case["bias"][number] = value
         elif kind == "coef":
             addr, value = numbers(fields[1:], int, name, 2)
             case["coef"][addr] = value
         elif kind == "pair":
             case["pairs"].append(numbers(fields[1:], int, name, 4))
-        elif kind in ("ydem", "est"):
+        elif kind == "ydem":
             sym, k = numbers(fields[1:3], int, name)
             values = numbers(fields[3:], float, name, 4)
             case[kind][(sym, k)] = (complex(values[0], values[1]), complex(values[2], values[3]))
-        elif kind == "noise":
+        elif kind == "est":
+            sym, k, layer = numbers(fields[1:4], int, name)
+            values = numbers(fields[4:], float, name, 4)
+            case[kind][(sym, k, layer)] = (complex(values[0], values[1]), complex(values[2], values[3]))
+        elif kind == "cov":
             sym, group = numbers(fields[1:3], int, name)
-            case["noise"][(sym, group)] = numbers(fields[3:], float, name, 1)[0]
+            case["cov"][(sym, group)] = numbers(fields[3:], float, name, 4)
+        elif kind == "truecov":
+            group = numbers(fields[1:2], int, name)[0]
+            case["truecov"][group] = numbers(fields[2:], float, name, 4)
+        elif kind == "step":
+            sym = numbers(fields[1:2], int, name)[0]
+            case["step"][sym] = numbers(fields[2:], float, name, 1)[0]
         elif kind == "beat":
             sym, sc, layer, tag = numbers(fields[1:5], int, name)
-            x_re, x_im, sinr = numbers(fields[5:], float, name, 3)
-            case["beats"].append((sym, sc, layer, tag, complex(x_re, x_im), sinr))
+            x_re, x_im, sinr, step, gain = numbers(fields[5:], float, name, 5)
+            case["beats"].append((sym, sc, layer, tag, complex(x_re, x_im), sinr, step, gain))
         else:
             raise ParseError(f"{name}: unknown line {kind}")
-    for key in ("carrier", "ingress", "bias"):
+    for key in ("carrier", "ingress"):
         if key not in case:
             raise ParseError(f"{name}: no {key} line")
-    if not case["pairs"] or not case["beats"]:
-        raise ParseError(f"{name}: no samples or no beats")
+    if None in case["bias"]:
+        raise ParseError(f"{name}: a noise bias line is missing")
+    if not case["pairs"] or not case["beats"] or not case["cov"] or not case["step"]:
+        raise ParseError(f"{name}: no samples, beats, covariances or FFT steps")
     case["pairs"] = np.array(case["pairs"])
     return case
 
@@ -546,25 +603,35 @@ def check_receiver(folder, name):
         return
     worst_x = max(abs(m[4] - r[4]) / (1.0 + abs(r[4])) for m, r in zip(model, reference))
     worst_sinr = max(abs(m[5] - r[5]) / (1.0 + r[5]) for m, r in zip(model, reference))
-    report(f"Receiver {name}", worst_x < 1e-6 and worst_sinr < 1e-6 and max(worst.values()) < 1e-6,
-           f"{len(model)} beats in the same order, largest error x {worst_x:.2e}, SINR {worst_sinr:.2e} "
-           f"(relative), stages {stage_text}, against a NumPy receiver written from the specification")
+    worst_bound = max(abs(m[6] * m[7] - r[6] * r[7]) / (1e-9 + r[6] * r[7]) for m, r in zip(model, reference))
+    layers = 1 + max(m[2] for m in model)
+    ok = max(worst_x, worst_sinr, worst_bound, *worst.values()) < 1e-6
+    report(f"Receiver {name}", ok,
+           f"{layers} layer(s), {len(model)} beats in the same order, largest error x {worst_x:.2e}, "
+           f"SINR {worst_sinr:.2e}, q g {worst_bound:.2e} (relative), stages {stage_text}, against a "
+           f"NumPy receiver written from the specification")
 
 
 def check_loopback(folder):
     lines = read_lines(folder, "loopback.txt")
     gaps = []
-    worst_evm = -100.0
+    worst_evm = {1: -100.0, 2: -100.0}
     for fields in lines:
-        values = numbers(fields, float, "loopback.txt", 10)
-        signal, error, predicted = values[7], values[8], values[9]
+        values = numbers(fields, float, "loopback.txt", 11)
+        layers, signal, error, predicted = int(values[4]), values[8], values[9], values[10]
+        if layers not in worst_evm:
+            raise ParseError(f"loopback.txt: {layers} layers")
         evm = 10 * math.log10(error / signal)
-        worst_evm = max(worst_evm, evm)
+        worst_evm[layers] = max(worst_evm[layers], evm)
         gaps.append(evm - 10 * math.log10(predicted))
     mean_gap = float(np.mean(gaps))
-    report("Transceiver loopback", abs(mean_gap) < 4.0 and worst_evm < -8.0,
-           f"{len(lines)} slots at 20 dB SNR, measured minus predicted error power {mean_gap:+.2f} dB on "
-           f"average (limit 4 dB), worst EVM {worst_evm:.1f} dB (limit -8 dB)")
+
+    # Two layers at 20 dB share the power and meet nearly singular 2x2
+    # channels in some REs, which set the EVM, hence the looser limit
+    report("Transceiver loopback", abs(mean_gap) < 4.0 and worst_evm[1] < -8.0 and worst_evm[2] < -5.0,
+           f"{len(lines)} slots at 20 dB SNR, one and two layers, measured minus predicted error power "
+           f"{mean_gap:+.2f} dB on average (limit 4 dB), worst EVM {worst_evm[1]:.1f} dB with one layer "
+           f"(limit -8 dB) and {worst_evm[2]:.1f} dB with two (limit -5 dB)")
 
 
 def main():
@@ -585,7 +652,7 @@ def main():
         ("Default Wiener sets", lambda: check_wiener(args.folder)),
         ("MRC", lambda: check_mrc(args.folder)),
     ]
-    for index in range(4):
+    for index in range(8):
         name = f"rx_case{index}.txt"
         checks.append((name, lambda name=name: check_receiver(args.folder, name)))
     checks.append(("Loopback", lambda: check_loopback(args.folder)))

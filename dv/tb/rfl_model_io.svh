@@ -16,11 +16,10 @@ class rfl_model_io;
     return ok;
   endfunction
 
-  static function bit tx_value(rfl_transceiver tx, bit [7:0] tag, int sym, int sc,
+  static function bit tx_value(rfl_transceiver tx, bit [7:0] tag, int sym, int sc, int layer,
                                output real re, output real im);
-    if (!tx.pdsch_set.exists(int'(tag))) return 0;
-    if (!tx.pdsch_set[int'(tag)][sym * 1272 + sc]) return 0;
-    tx.tx_re(tag, sym, sc, re, im);
+    if (!tx.tx_sent(tag, sym, sc, layer)) return 0;
+    tx.tx_re(tag, sym, sc, re, im, layer);
     return 1;
   endfunction
 endclass

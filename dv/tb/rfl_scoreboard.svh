@@ -215,7 +215,7 @@ class rfl_scoreboard extends rfl_beat_listener;
   function void check_job(rfl_tb_job j);
     rfl_re_exp expected[$];
     int data, aborts = 0, errors_here = 0, n;
-    real x_re, x_im, sinr, t_re, t_im;
+    real x_re, x_im, sinr, t_re, t_im, model_sinr_value;
     int sym, sc, layer;
     string why;
     j.checked = 1;
@@ -274,11 +274,15 @@ class rfl_scoreboard extends rfl_beat_listener;
         if (errors_here <= 5 && !quiet_values)
           rfl_log::error($sformatf("%s: beat %0d sym %0d sc %0d: %s", j.name(), i, sym, sc, why));
       end
-      if (tx != null && rfl_model_io::tx_value(tx, j.job.tag, sym, sc, t_re, t_im)) begin
+      if (tx != null && rfl_model_io::tx_value(tx, j.job.tag, sym, sc, layer, t_re, t_im)) begin
         dut_sinr.add(t_re, t_im, x_re, x_im);
         model_sinr.add(t_re, t_im, expected[i].x_re, expected[i].x_im);
         dut_demap.add(j.rx_job.qm, t_re, t_im, x_re, x_im);
         model_demap.add(j.rx_job.qm, t_re, t_im, expected[i].x_re, expected[i].x_im);
+        model_sinr_value = expected[i].sinr;
+        if (model_sinr_value > 65535.0 / 16.0) model_sinr_value = 65535.0 / 16.0;
+        j.sinr.add(sinr, model_sinr_value, t_re, t_im, x_re, x_im, expected[i].x_re,
+                   expected[i].x_im);
       end
     end
     if (errors_here > 5)
@@ -316,7 +320,7 @@ class rfl_scoreboard extends rfl_beat_listener;
     rfl_log::info($sformatf("scoreboard: %0d jobs checked, %0d beats compared, %0d outside the bounds",
                             jobs_checked, beats_checked, value_errors));
     if (dut_sinr.count > 0) begin
-      rfl_log::info($sformatf("post-equalization SINR against the sent symbols, one layer: block %.2f dB, model %.2f dB, difference %.2f dB over %0d elements (information only, the 0.5 dB target is for two layers)",
+      rfl_log::info($sformatf("post-equalization SINR against the sent symbols: block %.2f dB, model %.2f dB, difference %.2f dB over %0d elements",
                               dut_sinr.db(), model_sinr.db(), model_sinr.db() - dut_sinr.db(),
                               dut_sinr.count));
       rfl_log::info($sformatf("demapper hard decisions: block BER %.2e, model BER %.2e over %0d bits",

@@ -36,6 +36,33 @@ class rfl_slot_plan;
   bit generated = 0;
 endclass
 
+// SINR figures of one job: reported SINR in dB, and the error against the
+// sent symbols, for the block and the model
+class rfl_job_sinr;
+  longint unsigned count = 0;
+  real reported_dut_db = 0.0;
+  real reported_model_db = 0.0;
+  real signal = 0.0;
+  real error_dut = 0.0;
+  real error_model = 0.0;
+
+  // Reported SINR in dB, floored at one LSB of the beat format
+  static function real sinr_db(real sinr);
+    real floor_value = 1.0 / 16.0;
+    return 10.0 * $log10((sinr > floor_value) ? sinr : floor_value);
+  endfunction
+
+  function void add(real dut_sinr, real model_sinr, real tx_re, real tx_im, real dut_re,
+                    real dut_im, real model_re, real model_im);
+    count++;
+    reported_dut_db += sinr_db(dut_sinr);
+    reported_model_db += sinr_db(model_sinr);
+    signal += tx_re * tx_re + tx_im * tx_im;
+    error_dut += (dut_re - tx_re) ** 2 + (dut_im - tx_im) ** 2;
+    error_model += (model_re - tx_re) ** 2 + (model_im - tx_im) ** 2;
+  endfunction
+endclass
+
 typedef enum int {
   JOB_QUEUED,
   JOB_STARTED,
@@ -75,6 +102,7 @@ class rfl_tb_job;
   longint unsigned start_cycle = 0;
   rfl_re_exp order[$];
   bit checked = 0;
+  rfl_job_sinr sinr = new();
 
   function string name();
     return $sformatf("job tag %0d (frame %0d slot %0d)", job.tag, job.frame, job.slot);
