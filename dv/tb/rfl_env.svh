@@ -537,11 +537,10 @@ class rfl_env extends rfl_gain_listener;
                             c.crb0, c.win));
     apb.write(REG_CARRIER, c.carrier_word());
     apb.write(REG_WINDOW, c.window_word());
-    apb.write(REG_NOISE_BIAS, 32'(wiener.noise_bias));
     commit_now();
     apb.read_check(REG_CARRIER_ACT, c.carrier_word(), '1, "CARRIER_ACT");
     apb.read_check(REG_WINDOW_ACT, c.window_word(), '1, "WINDOW_ACT");
-    apb.read_check(REG_NOISE_BIAS_ACT, 32'(wiener.noise_bias), '1, "NOISE_BIAS_ACT");
+    load_biases();
     c_active = c.copy();
     c_programmed = c.copy();
     load_coefficients();
@@ -558,6 +557,14 @@ class rfl_env extends rfl_gain_listener;
       if (!value[CTRL_COMMIT]) return;
     end
     rfl_log::error("CTRL.COMMIT still reads 1 with the grid stopped");
+  endtask
+
+  // Noise bias of each coefficient set, read back
+  task load_biases();
+    for (int set = 0; set < 8; set++) apb.write(REG_NBIAS0 + 12'(4 * set), 32'(wiener.nbias[set]));
+    for (int set = 0; set < 8; set++)
+      apb.read_check(REG_NBIAS0 + 12'(4 * set), 32'(wiener.nbias[set]), '1,
+                     $sformatf("NBIAS%0d", set));
   endtask
 
   task load_coefficients();

@@ -11,13 +11,13 @@ localparam bit [11:0] REG_POSITION = 12'h01C;
 localparam bit [11:0] REG_INPUT_DROPS = 12'h020;
 localparam bit [11:0] REG_CARRIER = 12'h040;
 localparam bit [11:0] REG_WINDOW = 12'h044;
-localparam bit [11:0] REG_NOISE_BIAS = 12'h048;
+localparam bit [11:0] REG_CARRIER_PHASE = 12'h048;
 localparam bit [11:0] REG_GRID_TIME = 12'h050;
 localparam bit [11:0] REG_GRID_POS = 12'h054;
 localparam bit [11:0] REG_SLIP = 12'h058;
 localparam bit [11:0] REG_CARRIER_ACT = 12'h060;
 localparam bit [11:0] REG_WINDOW_ACT = 12'h064;
-localparam bit [11:0] REG_NOISE_BIAS_ACT = 12'h068;
+localparam bit [11:0] REG_CARRIER_PHASE_ACT = 12'h068;
 localparam bit [11:0] REG_ING_CTRL = 12'h080;
 localparam bit [11:0] REG_NCO_FREQ = 12'h084;
 localparam bit [11:0] REG_DC_EST0 = 12'h088;
@@ -44,6 +44,7 @@ localparam bit [11:0] REG_PD_NID = 12'h138;
 localparam bit [11:0] REG_PD_WIENER = 12'h13C;
 localparam bit [11:0] REG_PD_RM0 = 12'h140;
 localparam bit [11:0] REG_PD_RM1 = 12'h144;
+localparam bit [11:0] REG_NBIAS0 = 12'h1C0;
 localparam bit [11:0] REG_ATT_OFFSET = 12'h040;
 
 // CTRL bits

@@ -14,13 +14,15 @@ class rfl_reset_values;
     apb.read_check(REG_INPUT_DROPS, 32'h0, '1, "INPUT_DROPS");
     apb.read_check(REG_CARRIER, 32'h0000_6A00, '1, "CARRIER");
     apb.read_check(REG_WINDOW, 32'd16, '1, "WINDOW");
-    apb.read_check(REG_NOISE_BIAS, 32'h1000, '1, "NOISE_BIAS");
+    apb.read_check(REG_CARRIER_PHASE, 32'h0, '1, "CARRIER_PHASE");
     apb.read_check(REG_GRID_TIME, 32'h0, '1, "GRID_TIME");
     apb.read_check(REG_GRID_POS, 32'h0, '1, "GRID_POS");
     apb.read_check(REG_SLIP, 32'h0, '1, "SLIP");
     apb.read_check(REG_CARRIER_ACT, 32'h0000_6A00, '1, "CARRIER_ACT");
     apb.read_check(REG_WINDOW_ACT, 32'd16, '1, "WINDOW_ACT");
-    apb.read_check(REG_NOISE_BIAS_ACT, 32'h1000, '1, "NOISE_BIAS_ACT");
+    apb.read_check(REG_CARRIER_PHASE_ACT, 32'h0, '1, "CARRIER_PHASE_ACT");
+    for (int set = 0; set < 8; set++)
+      apb.read_check(REG_NBIAS0 + 12'(4 * set), 32'h1000, '1, $sformatf("NBIAS%0d", set));
     apb.read_check(REG_ING_CTRL, 32'h000C_040A, '1, "ING_CTRL");
     apb.read_check(REG_NCO_FREQ, 32'h0, '1, "NCO_FREQ");
     apb.read_check(REG_PWR0, 32'h0, '1, "PWR0");
@@ -59,7 +61,7 @@ class rfl_test_regs extends rfl_test;
     int waits;
     bit [11:0] read_only[$] = '{REG_ID, REG_STATE, REG_SAMPLE_TIME, REG_SLOT_TIME, REG_POSITION,
                                REG_INPUT_DROPS, REG_CARRIER_ACT, REG_WINDOW_ACT,
-                               REG_NOISE_BIAS_ACT, REG_DC_EST0, REG_DC_EST1, REG_PWR0, REG_PWR1,
+                               REG_CARRIER_PHASE_ACT, REG_DC_EST0, REG_DC_EST1, REG_PWR0, REG_PWR1,
                                REG_CLIP, REG_STATUS, REG_STATUS_BEATS};
     bit [11:0] unmapped[$] = '{12'h024, 12'h03C, 12'h04C, 12'h05C, 12'h06C, 12'h07C, 12'h09C,
                               12'h0A8, 12'h0BC, 12'h0D4, 12'h0FC, 12'h114, 12'h118, 12'h11C,
@@ -140,13 +142,17 @@ class rfl_test_regs extends rfl_test;
     env.apb.write(REG_WINDOW, 32'd65, 1, "WINDOW 65");
     env.apb.write(REG_WINDOW, 32'd64);
     env.apb.read_check(REG_WINDOW, 32'd64, '1, "WINDOW 64");
-    env.apb.write(REG_NOISE_BIAS, 32'hFFFF_FFFF);
-    env.apb.read_check(REG_NOISE_BIAS, 32'h0000_FFFF, '1, "NOISE_BIAS all ones");
+    env.apb.write(REG_CARRIER_PHASE, 32'hFFFF_FFFF);
+    env.apb.read_check(REG_CARRIER_PHASE, 32'hFFFF_FFFF, '1, "CARRIER_PHASE all ones");
     env.apb.read_check(REG_CARRIER_ACT, 32'h0000_6A00, '1, "CARRIER_ACT before COMMIT");
     env.commit_now();
     env.apb.read_check(REG_CARRIER_ACT, 32'h0FFF_3301, '1, "CARRIER_ACT after COMMIT");
     env.apb.read_check(REG_WINDOW_ACT, 32'd64, '1, "WINDOW_ACT after COMMIT");
-    env.apb.read_check(REG_NOISE_BIAS_ACT, 32'h0000_FFFF, '1, "NOISE_BIAS_ACT after COMMIT");
+    env.apb.read_check(REG_CARRIER_PHASE_ACT, 32'hFFFF_FFFF, '1, "CARRIER_PHASE_ACT after COMMIT");
+    env.apb.write(REG_CARRIER_PHASE, 32'h0);
+    env.commit_now();
+    for (int set = 0; set < 8; set++)
+      check_mask(REG_NBIAS0 + 12'(4 * set), 32'h0000_FFFF, $sformatf("NBIAS%0d", set));
     env.apb.write(REG_CTRL, 32'h0);
     env.apb.read_check(REG_CTRL, 32'h0, '1, "CTRL after writing 0");
 
@@ -262,6 +268,16 @@ class rfl_test_regs extends rfl_test;
       end
     end
     job = base.copy();
+    job.layers = 2;
+    job.dmrs_type = 1;
+    job.cdm = 1;
+    job.port0 = 0;
+    job.port1 = 2;
+    push_expect(job, 1, "two layers, PORT1 in a CDM group with data");
+    job.cdm = 2;
+    job.port1 = 4;
+    push_expect(job, 1, "two layers, PORT1 above 3 for type 1");
+    job = base.copy();
     job.rbg = 1;
     push_expect(job, 1, "RBG 1");
     job.rbg = 17;
@@ -324,11 +340,16 @@ class rfl_test_hw_reset extends rfl_test;
       void'(env.random_job(p[s]));
     end
     env.unplan_jobs(4, 5);
+    p[3].job.pdsch_sym = 14'h3FFF;
+    p[3].job.dmrs_sym = 14'h0004;
+    p[3].job.ssb.nrb = 0;
     env.data_sink.set_backpressure(60, 4);
     env.bring_up(c);
 
-    // Reset in the middle of slot 3 with jobs in flight
+    // Reset in the middle of slot 3 with jobs in flight, inside a packet
     env.wait_slot(3, 0.6);
+    for (int i = 0; i < 2000 && env.sb.open_job == null; i++) rfl_clock::cycles(8);
+    if (env.sb.open_job == null) rfl_log::error("no data packet open for the hardware reset");
     env.fw.active = 0;
     env.apb.lock.get();
     env.pause_driver();
@@ -453,7 +474,9 @@ class rfl_test_soft_reset extends rfl_test;
                        "WINDOW_ACT, the pending COMMIT applied at the soft reset");
     env.apb.read_check(REG_CTRL, 32'h0, '1, "CTRL, COMMIT done");
     env.apb.read_check(REG_IRQ_MASK, 32'(env.fw.irq_mask), '1, "IRQ_MASK kept");
-    env.apb.read_check(REG_NOISE_BIAS_ACT, 32'(env.wiener.noise_bias), '1, "NOISE_BIAS_ACT kept");
+    for (int set = 0; set < 8; set++)
+      env.apb.read_check(REG_NBIAS0 + 12'(4 * set), 32'(env.wiener.nbias[set]), '1,
+                         $sformatf("NBIAS%0d kept", set));
     env.new_epoch();
     env.start_grid(5);
 
