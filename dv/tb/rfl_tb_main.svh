@@ -41,6 +41,41 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     "slip_window": test = rfl_test_slip_window::new(env, name);
     "cfo": test = rfl_test_cfo::new(env, name);
     "dc_agc": test = rfl_test_dc_agc::new(env, name);
+
+    // Two layers, on their own tests and on one-layer tests with two-layer jobs
+    "layers_e2e": begin
+      rfl_test_e2e t = new(env, name, 1, 6);
+      env.job_gen.pct_two_layers = 100;
+      test = t;
+    end
+    "layers_cdm": test = rfl_test_layers_cdm::new(env, name);
+    "layers_prg": test = rfl_test_layers_prg::new(env, name);
+    "layers_irc": test = rfl_test_layers_irc::new(env, name);
+    "layers_overrun": begin
+      test = rfl_test_overrun::new(env, name);
+      env.job_gen.pct_two_layers = 100;
+    end
+    "layers_soft_reset": begin
+      test = rfl_test_soft_reset::new(env, name);
+      env.job_gen.pct_two_layers = 100;
+    end
+    "layers_hw_reset": begin
+      test = rfl_test_hw_reset::new(env, name);
+      env.job_gen.pct_two_layers = 100;
+    end
+    "latency2_dmrs3": begin
+      rfl_test_latency t = new(env, name, 0, 2);
+      test = t;
+    end
+    "latency2_dmrs3_11": begin
+      rfl_test_latency t = new(env, name, 1, 2);
+      test = t;
+    end
+    "latency2_attach": begin
+      rfl_test_latency t = new(env, name, 0, 2, 1);
+      test = t;
+    end
+    "sinr": test = rfl_test_sinr::new(env, name);
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);

@@ -21,5 +21,6 @@ package rfl_tb_pkg;
   `include "rfl_tests_traffic.svh"
   `include "rfl_tests_control.svh"
   `include "rfl_tests_config.svh"
+  `include "rfl_tests_layers.svh"
   `include "rfl_tb_main.svh"
 endpackage

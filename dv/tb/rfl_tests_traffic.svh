@@ -107,10 +107,14 @@ endclass
 // Latency of the last equalized element after the slot's last sample
 class rfl_test_latency extends rfl_test;
   int which;
+  int layers;
+  bit attach_late;
 
-  function new(rfl_env env, string name, int which);
+  function new(rfl_env env, string name, int which, int layers = 1, bit attach_late = 0);
     super.new(env, name);
     this.which = which;
+    this.layers = layers;
+    this.attach_late = attach_late;
   endfunction
 
   virtual task run();
@@ -130,6 +134,8 @@ class rfl_test_latency extends rfl_test;
     p.job.dmrs_type = 1;
     p.job.cdm = 1;
     p.job.port0 = 0;
+    p.job.layers = layers;
+    p.job.port1 = 1;
     p.job.prg = 2;
     p.job.wset_interior = RFL_WSET_T1_INTERIOR;
     p.job.wset_left = RFL_WSET_T1_LEFT;
@@ -140,6 +146,14 @@ class rfl_test_latency extends rfl_test;
     p.job.rm[0].nrb = 0;
     p.job.rm[1].nrb = 0;
     p.job.qm = 4;
+    p.ch.prg_precoder = (layers == 2);
+
+    // Attach the PDSCH part 40 pairs before the end of symbol 4
+    if (attach_late) begin
+      p.job.pending = 1;
+      p.attach_mode = ATTACH_AT;
+      p.attach_before_end = 40;
+    end
     void'(env.add_plan(c));
     env.data_sink.set_backpressure(100);
     env.bring_up(c);
@@ -151,11 +165,12 @@ class rfl_test_latency extends rfl_test;
       rfl_log::error("latency: the job's packet never ended");
     end else begin
       latency = real'(longint'(j.end_cycle) - longint'(env.drv.mark_cycle)) / symbol_cycles;
-      rfl_log::info($sformatf({"latency, %s, 106 RB, one layer: last element %0d cycles after the ",
-                               "slot's last sample, %.2f symbol durations (requirement 2, stated ",
-                               "for two layers)"}, (which == 0) ? "PDSCH from symbol 0, DMRS at 3" :
-                               "DMRS at 3 and 11, nearest rule", j.end_cycle - env.drv.mark_cycle,
-                              latency));
+      rfl_log::info($sformatf({"latency, %s%s, 106 RB, %0d layer(s): last element %0d cycles ",
+                               "after the slot's last sample, %.2f symbol durations (requirement 2)"},
+                              (which == 0) ? "PDSCH from symbol 0, DMRS at 3" :
+                              "DMRS at 3 and 11, nearest rule",
+                              attach_late ? ", attached at the deadline" : "", layers,
+                              j.end_cycle - env.drv.mark_cycle, latency));
       if (latency > 2.0)
         rfl_log::error($sformatf("latency %.2f symbol durations exceeds 2", latency));
     end
