@@ -54,7 +54,9 @@ Environment
        TVALID, because it is not carried in this release.
    * - Firmware model
      - Services ``irq``: reads and clears EVENTS, drains the status FIFO into
-       the scoreboard, and checks that ``irq`` follows the masked events.
+       the scoreboard, and checks that ``irq`` follows the masked events. At
+       setup it loads the coefficient sets and writes each set's noise bias
+       to NBIAS0 to NBIAS7, read back.
    * - AGC model
      - On POWER_READY it reads PWR0, PWR1 and CLIP, checks them against the
        pairs sent, and sets GAIN at the next slot start for an output level of
@@ -95,9 +97,9 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
 * an aborted job's packet ends with exactly one beat that has TLAST, the abort
   flag, the tag and zero data;
 * I, Q and SINR of each beat against the model within the specification's
-  bounds (``0.02 + 0.02 |x|`` per component, 10 % plus 0.25 for SINR), once
-  the job's status has been read and its whole slot is in the reference
-  receiver;
+  bounds (``0.02 + 0.02 |x| + 4 q g`` per component, 10 % plus 0.25 for
+  SINR), once the job's status has been read and its whole slot is in the
+  reference receiver;
 * each status entry (tag, code, beat count) against the outcomes that the
   FIFO and context model allows, and STATUS_BEATS against the data beats seen
   for DONE;
@@ -111,9 +113,38 @@ low. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
 
 Post-equalization SINR is measured against the sent symbols, for the block
-and for the model, over every compared beat. The requirement's 0.5 dB target
-is stated for two layers, which this release does not carry, so the one-layer
-figure is printed as information and no test passes or fails on it.
+and for the model, over every compared beat of a test, and printed at its
+end.
+
+SINR target
+~~~~~~~~~~~
+
+The requirement's target, the block's post-equalization SINR within 0.5 dB of
+the model's at 20 dB SNR over 200 fixed-seed slots with two layers, is
+measured by the eight lines ``sinr_0`` to ``sinr_7`` of the test list. Each
+runs 25 slots (``+FIRST`` and ``+COUNT``) of test ``sinr`` at 30 kHz, on 51 RB
+with CRB0 3 and WINDOW 16, because a 30 kHz slot takes half the simulation
+time of a 15 kHz one. Slot ``i`` draws its job from a job generator seeded
+with 9000 + ``i`` and its channel from seed 7000 + ``i``: two layers, random
+DMRS type, ports, CDM groups, allocation, rate matching and PRG (2 RB, 4 RB
+or wideband), a random 2 x 2 unitary precoder per PRG, six paths of up to 10
+samples, 20 dB SNR and -36 dBFS at the input. TREADY stays high.
+
+Two figures are formed over every compared beat of the 200 slots, both as the
+block's value minus the model's:
+
+* reported SINR: the mean of ``10 log10`` of the beat's SINR field (the
+  model's value saturated like the field), each floored at 1/16, the field's
+  LSB;
+* measured SINR: ``10 log10`` of the sent symbols' power over the power of
+  ``x`` minus the sent symbol.
+
+The target is met when both lie within plus or minus 0.5 dB. Each line
+prints both figures per slot, marks the slots that miss 0.5 dB on their own,
+and writes its sums to ``sinr_<FIRST>.txt`` in its run folder.
+``scripts/sinr_target.py build/top`` adds them up over the 200 slots and
+fails when a slot is missing or a figure misses 0.5 dB. A line fails as any
+other test does, on a beat outside the bounds or an unexpected status.
 
 Tests
 -----
@@ -130,9 +161,12 @@ Tests
        registers, unmapped reads and writes, field masks, byte strobes,
        CARRIER and WINDOW range checks, COMMIT with the grid stopped,
        coefficient auto-increment, sign extension and wait states, SLIP
-       saturation, each invalid-descriptor case, FIFO full, EVENTS W1C and
-       ``irq``, and a soft reset that empties the FIFO without status.
-     - 14 invalid descriptor cases, PUSH_REFUSED, INVALID_DESC
+       saturation, CARRIER_PHASE and NBIAS0 to NBIAS7, each
+       invalid-descriptor case including two layers with PORT1 equal to
+       PORT0, in a CDM group with data and above 3 for type 1, FIFO full,
+       EVENTS W1C and ``irq``, and a soft reset that empties the FIFO
+       without status.
+     - 16 invalid descriptor cases, PUSH_REFUSED, INVALID_DESC
    * - ``e2e_30k``
      - Six random jobs at 30 kHz on 51 RB with random CRB0, random per-PRG
        precoding, SNR 20 to 35 dB, 70 % random TREADY and input jitter.
@@ -155,9 +189,19 @@ Tests
    * - ``latency_dmrs3_11``
      - As above with DMRS at 3 and 11, so symbols 8 to 10 wait for symbol 11.
      - Latency case 2 of the plan
+   * - ``latency2_dmrs3``, ``latency2_dmrs3_11``
+     - The two cases above with two layers on ports 0 and 1 (CDM 1, data in
+       the DMRS symbols) and a wideband precoder. The last beat must leave
+       within two symbol durations (2 x 32,880 cycles) of the slot's last
+       sample, and every beat is checked against the model.
+     - Latency target, design review R10
+   * - ``latency2_attach``
+     - ``latency2_dmrs3`` with the job pushed pending and its PDSCH part
+       attached 40 pairs before the end of symbol 4.
+     - Latency with a PDSCH attached at its deadline
    * - ``hw_reset``
-     - ``rst_n`` asserted in the middle of a slot with jobs in flight and
-       pairs presented during the reset. Outputs low, ``apb_pready`` low on the
+     - ``rst_n`` asserted in the middle of a slot with jobs in flight, inside
+       an open data packet, and pairs presented during the reset. Outputs low, ``apb_pready`` low on the
        first edge after release, an APB read and a pair in the first cycle
        after the second edge (the read completes without wait states, the
        pair shows in DC_EST0 and SAMPLE_TIME), reset values, then a new setup
@@ -208,11 +252,49 @@ Tests
        model, PWR and CLIP against the pairs sent, CLIP non-zero after the
        step to +2 dBFS, every job correct.
      - DC removal, power statistics, gain changes
+   * - ``layers_e2e``
+     - ``e2e_30k`` with two layers in every job: the first job covers the
+       whole carrier (RB 0 and RB 50) with an SSB over the PDSCH, the second
+       and third force PRG 2 and 4 RB with a precoder per PRG, 70 % random
+       TREADY and input jitter.
+     - Two layers at both carrier edges, under backpressure
+   * - ``layers_cdm``
+     - Nine two-layer jobs at 30 kHz on 32 RB, one per pair of ports and CDM
+       groups: type 1 ports (0, 1) with CDM 1 and (0, 2), (3, 1), (2, 3) with
+       CDM 2, type 2 ports (1, 0) with CDM 1, (0, 3), (2, 1) with CDM 2 and
+       (4, 5), (1, 4) with CDM 3, at 25 dB SNR and 80 % random TREADY.
+     - Ports sharing a CDM group, ports in different groups, two and three
+       CDM groups without data
+   * - ``layers_prg``
+     - Six two-layer jobs at 30 kHz on 51 RB with CRB0 3: PRG 2 RB, 4 RB and
+       wideband for each DMRS type, runs of 3 to 7 RBs from odd RBs (and
+       one full allocation) so PRG edges fall inside the runs, a random
+       precoder per PRG, RB groups of 2 to 12.
+     - Every PRG size with two layers, design review R7
+   * - ``layers_irc``
+     - Six jobs at 30 kHz on 51 RB at 20 dB SNR with an interferer on
+       antenna 1, 6 to 21 dB over the noise, in half of them also at antenna
+       0 with amplitude 0.5, through a random two-tap filter so its power
+       differs between RB groups. Five jobs have two layers, one has one
+       layer (MRC with ``sigma^2 = (R00 + R11) / 2``). The noise covariance
+       is seen through the IRC weights and the SINR of every beat.
+     - Noise covariance and SINR with colored interference
+   * - ``layers_overrun``, ``layers_soft_reset``, ``layers_hw_reset``
+     - ``overrun``, ``soft_reset`` and ``hw_reset`` with two-layer jobs: an
+       aborted job with one abort beat, and soft and hardware reset inside a
+       packet with an access in the first cycle after.
+     - Abort, soft and hardware reset with two layers
+   * - ``sinr_0`` to ``sinr_7``
+     - 25 slots each of the SINR target, see `SINR target`_.
+     - Post-equalization SINR target
 
 Measured figures
 ----------------
 
-All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
+All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``,
+and the SINR target from ``scripts/sinr_target.py`` on its run folder. The
+figures below were measured with the model of this release against a top
+without two layers, so the two-layer figures are not measured yet.
 
 .. list-table::
    :header-rows: 1
@@ -221,44 +303,26 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
    * - Figure
      - Target
      - Measured
-   * - Last element after the slot's last sample, DMRS at 3, 106 RB, one layer
-     - 2 symbols (two layers)
-     - 34,080 cycles, 1.04 symbols
-   * - Last element after the slot's last sample, DMRS at 3 and 11, 106 RB,
-       one layer
-     - 2 symbols (two layers)
-     - 34,080 cycles, 1.04 symbols
-   * - Post-equalization SINR against the sent symbols, ``e2e_30k``, one
-       layer, six slots at 20 to 35 dB SNR, block and model
-     - within 0.5 dB of the model (two layers, 200 slots at 20 dB)
-     - 12.77 dB and 12.77 dB, difference 0.00 dB over 24,478 elements
-   * - Same, ``e2e_15k``, three slots
-     - as above
-     - 14.29 dB and 14.29 dB, difference 0.00 dB over 14,282 elements
-   * - Hard-decision bit error rate of the demapper model, ``e2e_30k``, block
-       and model
-     - none
-     - 8.82e-2 and 8.80e-2 over 93,500 bits
-   * - Run time of the test list on one core, tests run one after another
-     - about 5 minutes
-     - 7 minutes 15 seconds (missed). ``make test`` runs the list in
-       parallel, about a minute on eight cores
-   * - Result of the test list
-     - every test passes
-     - 14 pass, 1 fails as a listed known issue
-
-The latency cases are run with one layer because this release carries no
-second layer, so they are a lower bound on the two-layer figure the
-requirement states. The SINR figures are information only, as said above. The
-run time misses its target because the design simulates at about 50,000
-cycles per second under Verilator, and a 30 kHz slot takes 230,400 cycles.
-The lists were cut to one or two slots of traffic around each event.
+   * - Last element after the slot's last sample, DMRS at 3, 106 RB, two
+       layers (``latency2_dmrs3``)
+     - 2 symbols
+     - not measured: the top refuses two-layer descriptors
+   * - Same, DMRS at 3 and 11, nearest rule (``latency2_dmrs3_11``)
+     - 2 symbols
+     - not measured, as above
+   * - Same, PDSCH attached at its deadline (``latency2_attach``)
+     - 2 symbols
+     - not measured, as above
+   * - Post-equalization SINR, 200 slots at 20 dB, two layers
+       (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``)
+     - within 0.5 dB of the model, reported and measured
+     - not measured, as above
 
 Known issues
 ------------
 
-One test fails and is listed with ``:known`` in ``dv/tb/tests.txt`` and in
-``dv/tb/known_issues.txt``. None of its checks was loosened.
+The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
+``dv/tb/known_issues.txt``. None of their checks was loosened.
 
 .. list-table::
    :header-rows: 1
@@ -270,9 +334,14 @@ One test fails and is listed with ``:known`` in ``dv/tb/tests.txt`` and in
    * - ``overrun``
      - TREADY low for 1.2 slots. The job started after the release within
        the bounds.
-     - 4 of 7,836 beats just outside the bounds. The same beats fail when
+     - 4 of 7,836 beats just outside the bounds of the earlier
+       specification, which had no ``4 q g`` term. The same beats fail when
        TREADY is never held low: they lie in a faded RB, where the FFT
-       rounding noise on Y is larger than the fixed bound on x allows.
+       rounding noise on Y is larger than the fixed bound on x allowed.
+   * - ``layers_*``, ``latency2_*``, ``sinr_*``
+     - Two-layer jobs received within the bounds.
+     - The top of this release refuses the NBIAS registers and every
+       descriptor with two layers.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -280,11 +349,35 @@ which was a testbench fault. The second showed an estimate set of an aborted
 job given to the next DMRS symbol while that job's REs were still in the
 channel estimator, which was fixed in the buffers.
 
-The specification now settles the earlier open questions: STATUS_BEATS of an
+The specification settles the earlier open questions: STATUS_BEATS of an
 ABORTED job counts the abort beat, and the slot at which the grid starts is a
-slot boundary like any other. Which NOISE_BIAS applies to a job whose
-estimation runs after the next slot boundary is still not stated, so no test
-changes NOISE_BIAS with jobs in flight.
+slot boundary like any other. Which NBIAS value applies to a job whose
+estimation runs after the next slot boundary is not stated beyond the rule
+that a set and its bias must not be rewritten while a job in flight uses
+them, so no test changes them with jobs in flight.
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Case
+     - Test
+     - What it checks
+   * - R7
+     - ``layers_prg``, also the PRG jobs of ``layers_e2e`` and every
+       ``sinr_*`` slot
+     - Two layers with a random precoder per PRG of 2 RB, 4 RB and
+       wideband, PRG edges inside the allocation's runs. Every beat's ``x``
+       and SINR, which carry the estimate and the noise covariance, within
+       the bounds of the model that never filters across a PRG edge.
+   * - R10
+     - ``latency2_dmrs3``, ``latency2_dmrs3_11``, ``latency2_attach``
+     - Both worst cases of the latency table at 106 RB with two layers, and
+       the PDSCH attached at its deadline. The last beat within two symbol
+       durations of the slot's last sample.
 
 Mutants
 -------
@@ -373,6 +466,7 @@ directed top-level test when the unit lands.
 Not covered here
 ----------------
 
-The top-level tests do not cover two layers, cell search, tracking, PBCH and
-PDCCH output, because this release does not carry them. Coverage of the RTL's
+The top-level tests do not cover cell search, tracking, the carrier phase,
+PBCH and PDCCH output. CARRIER_PHASE stays 0 in every test, and the control
+sink still expects an idle control stream. Coverage of the RTL's
 lines and branches is not measured by this target.

@@ -31,18 +31,22 @@ Classes
        descriptor checks, ``is_pdsch_re`` and ``segments`` give the RE set and
        the filter segments.
    * - ``rfl_job_gen``
-     - Constrained-random one-layer jobs from its own seeded generator.
+     - Constrained-random one- and two-layer jobs from its own seeded
+       generator.
    * - ``rfl_wiener``
-     - Eight coefficient sets and the noise bias, with a default design.
+     - Eight coefficient sets and their noise biases, with a default design.
    * - ``rfl_chan_cfg``
-     - SNR, CFO, delay profile, per-PRG precoding, DC offset, level and seed
-       of the channel.
+     - SNR, CFO, delay profile, per-PRG precoding, interferer, DC offset,
+       level and seed of the channel.
    * - ``rfl_transceiver``
-     - OFDM transmitter, tapped-delay-line channel and 16-bit quantizer.
+     - OFDM transmitter, tapped-delay-line channel, interferer and 16-bit
+       quantizer.
    * - ``rfl_ref_rx``
-     - Ideal receiver: ingress, demodulation, estimation and MRC.
+     - Ideal receiver: ingress, demodulation, estimation, noise covariance,
+       MRC and MMSE-IRC.
    * - ``rfl_re_exp``
-     - One expected beat: symbol, subcarrier, layer, tag, ``x`` and SINR.
+     - One expected beat: symbol, subcarrier, layer, tag, ``x``, SINR, and
+       the ``q`` and ``g`` of its bound.
    * - ``rfl_bounds_ok``
      - Compares one beat of the block with its prediction. ``why`` stays
        empty when the beat is within bounds. ``rfl_bounds_pass`` returns the
@@ -64,28 +68,43 @@ symbol 0. The grid holds:
 
 * PDSCH symbols (QPSK, 16QAM or 64QAM of TS 38.211 section 5.1, unit average
   power, order chosen per job) on exactly the REs of ``is_pdsch_re``,
-* the PDSCH DMRS on every allocated RB of every DMRS symbol, with the
-  sequence and ``w_f`` of the specification and ``sqrt(CDM)`` amplitude,
+* the PDSCH DMRS of every port in use on every allocated RB of every DMRS
+  symbol, with the sequence, ``delta`` and ``w_f`` of the specification and
+  ``sqrt(CDM)`` times the amplitude of a PDSCH layer,
 * an SSB (PSS, SSS, PBCH DMRS and random PBCH QPSK) placed from subcarrier
   ``12*RB0`` of the SSB rectangle in four symbols starting at the rectangle's
   first symbol, with ``transceiver.cell_id`` and ``ssb_index``,
 * PDCCH QPSK with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB.
 
 REs of the CDM groups without data and of rate-matching patterns carry
-nothing. Subcarrier ``k`` is placed at ``(k - 6*NRB)`` times the spacing, the
-symbol is scaled by ``1/sqrt(N)`` and its CP is copied from its tail. No
-carrier phase is applied, because the block does not compensate one in this
-release.
+nothing. The DMRS REs are cleared before the ports are added, so a DMRS
+replaces anything else placed there, and two ports of one CDM group add up on
+the same REs. Subcarrier ``k`` is placed at ``(k - 6*NRB)`` times the
+spacing, the symbol is scaled by ``1/sqrt(N)`` and its CP is copied from its
+tail. No carrier phase is applied, so the tests leave CARRIER_PHASE at 0.
 
-PDSCH and DMRS REs are precoded per PRG of the job when
-``prg_precoder`` is set: each PRG draws a random unit-norm vector over two
-transmit antennas, so that every PRG sees a different effective channel. The
-SSB and PDCCH go out on the first transmit antenna only. Each (receive,
+The PDSCH layers and the DMRS of their ports go through a precoder ``W`` of
+two transmit antennas. Without ``prg_precoder`` one layer goes out on the
+first antenna and two layers on one antenna each. With ``prg_precoder`` each
+PRG of the job (2 RB, 4 RB or the whole carrier) draws its own precoder, so
+that every PRG sees a different effective channel: a random unit-norm vector
+for one layer, and for two layers a random 2 x 2 unitary matrix (Gram-Schmidt
+on a Gaussian matrix). Two layers share the power, so ``W`` carries a factor
+``1/sqrt(2)`` and ``snr_db`` keeps its meaning of total received power over
+noise. The SSB and PDCCH go out on the first transmit antenna only. Each (receive,
 transmit) antenna pair gets its own tapped delay line, drawn again for every
 slot. The first path has delay 0 and the others uniform delays up to
 ``max_delay_samples`` with an exponential power profile. Fractional delays
 use a Hann-windowed sinc of eight samples each side. The tail of the previous
 slot is kept, so consecutive slots join without a gap.
+
+With ``interference`` set, an interferer is added before the CFO: white
+Gaussian noise ``inr_db`` above the noise power, filtered by a two-tap filter
+``(1, b)`` drawn for every slot (``|Re b|`` and ``|Im b|`` below 0.4, so its
+power varies by a few dB across the carrier and from one RB group to the
+next), received at antenna 1 and, times ``coupling`` with a random phase, at
+antenna 0. ``true_cov`` gives the resulting noise covariance per RE in the
+units of the demodulated values, for the checks of the estimate.
 
 After the channel the transceiver adds white Gaussian noise, applies the CFO
 as a phase ramp that runs on across slots, scales to the level, adds the DC
@@ -106,9 +125,9 @@ defined as follows:
    * - ``dc``
      - Offset added to each antenna's I and Q after scaling, in LSBs.
 
-``tx_re(tag, sym, sc, re, im)`` returns the PDSCH symbol sent on an RE of the
-last slot generated with that tag, before precoding. It stops with an error
-for an RE that carried no PDSCH.
+``tx_re(tag, sym, sc, re, im, layer)`` returns the PDSCH symbol sent on a
+layer of an RE of the last slot generated with that tag, before precoding. It
+stops with an error for an RE that carried no PDSCH.
 
 With the reset gain (GAIN 4) the 12-bit ingress output saturates at 2047, so
 keep the level near -40 dBFS or lower the gain. Otherwise the block and the
@@ -133,15 +152,24 @@ rotated. The gain is applied without rounding and saturated to -2048 and
 
 ``predict(c, job, slot_first_pair, w, res)`` demodulates every PDSCH symbol
 of the job from the window ``w`` samples before the end of its CP, counting
-``slot_first_pair`` in pushed pairs. ``predict_shifted`` takes an extra
-per-symbol shift for slips and lost pairs within the slot. It then forms, for
-every DMRS symbol, the despread pilots, the segment filter with the left,
-right and interior sets, the residuals and the noise per RB group. Each PDSCH
-symbol uses the DMRS symbol of the specification's nearest-DMRS rule, for
-both the channel and the noise. The result lists one ``rfl_re_exp`` per
-beat in stream order. The last prediction's demodulated grid, estimates,
-noise and DMRS choice stay readable in ``y_re``, ``h_re``, ``noise_var`` and
-``dmrs_used`` for diagnosis.
+``slot_first_pair`` in pushed pairs, and rotates bin ``m`` of the N-point
+transform by ``exp(+j 2 pi m w / N)``, which is the specification's
+transform of the useful part. ``predict_shifted`` takes an extra per-symbol
+shift for slips and lost pairs within the slot. For every DMRS symbol and
+port in use it then forms the despread pilots with the port's ``delta`` and
+``w_f``, the segment filter with the left, right and interior sets, and the
+residuals. Each residual vector adds ``b(n) e e^H`` to the noise covariance
+``R`` of its RB group, with ``b(n)`` the noise bias of the set that smoothed
+the pilot, and ``R`` is the mean over the group's pilots of both ports. Each
+PDSCH symbol uses the DMRS symbol of the specification's nearest-DMRS rule,
+for both the channel and the covariance. One layer is equalized by MRC with
+``sigma^2 = (R00 + R11) / 2``, two layers by MMSE-IRC with
+``A = H H^H + R``, the inverse as ``adj(A) / det(A)``, the unbiased ``G``
+and ``SINR = nu / (1 - nu)``. The result lists one ``rfl_re_exp`` per beat in
+stream order. The last prediction's demodulated grid, estimates per layer and
+antenna, covariances, noise variances, FFT steps and DMRS choice stay
+readable in ``y_re``, ``h_re``, ``cov00`` to ``cov01_im``, ``noise_var``,
+``fft_step`` and ``dmrs_used`` for diagnosis.
 
 ``enumerate(c, job, res)`` gives the same beats with values zero and needs no
 samples. Tests that only check order and tags use it.
@@ -158,6 +186,12 @@ Where the specification leaves a choice, the model takes the following one.
      - The estimate before this pair's update.
    * - Noise variance for a data symbol
      - From the same DMRS symbol as its channel estimate.
+   * - ``P_a`` of the FFT rounding step ``q``
+     - The largest I or Q part over all N bins of the transform of the
+       Demodulation formula, window advance removed, before any bin is
+       dropped.
+   * - SINR when ``nu`` reaches 1 or the noise is 0
+     - 10^12, which the beat format saturates.
    * - Filter at a pilot for the residual
      - The set and window of the pilot's own RB, row ``k mod 12`` of the
        first subcarrier of its pair.
@@ -165,15 +199,17 @@ Where the specification leaves a choice, the model takes the following one.
      - Every symbol of the PDSCH mask in ``[l, d_n]``, whether or not it
        carries a PDSCH RE.
    * - RB group without pilots
-     - Noise 0, which never reaches a beat because such a group has no
+     - Covariance 0, which never reaches a beat because such a group has no
        PDSCH RE.
 
 Error bounds
 ------------
 
 ``rfl_bounds_ok`` applies the bounds of the specification to one beat:
-``0.02 + 0.02|x|`` on each of I and Q, with ``|x|`` the model's magnitude, and
-10 % of the model's SINR plus 0.25 on the SINR. Before the comparison the
+``0.02 + 0.02|x| + 4 q g`` on each of I and Q, with ``|x|`` the model's
+magnitude, ``q`` the FFT rounding step of the beat's symbol and ``g`` the
+norm of its equalizer row (``1/|h|`` for one layer), and 10 % of the model's
+SINR plus 0.25 on the SINR. Before the comparison the
 model's values are saturated to the beat format (I and Q to
 -8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
 in the same way. The testbench checks order, symbol, subcarrier, layer and
@@ -188,10 +224,10 @@ Every row is constrained to taps summing to one, so that a flat channel is
 passed without bias. ``make_for(lo, hi, snr_db)`` designs the same layout for
 another delay range given as fractions of N. Pilot positions assume the DMRS
 offset ``delta = 0``, so ports with another offset see a small interpolation
-error in the block and in the model alike. Because the taps are real, the
-phase ramp of the window advance is followed only approximately, and the
-estimate loses accuracy as WINDOW grows, more so at 30 kHz where the ramp per
-subcarrier is twice as steep.
+error in the block and in the model alike. Set 5 is designed at 5 dB instead
+of 20 dB: with two taps on the RB's own two pilots a 20 dB design nearly
+reproduces each pilot, and its residual keeps only about 1 % of the pilot
+noise, too little to estimate the noise from.
 
 .. list-table::
    :header-rows: 1
@@ -234,23 +270,31 @@ window, hence the two variants. The generator picks the short variant for
 PRG 2 RB, and for PRG 4 RB and wideband it trims every two-RB segment to one
 RB (switch this off with ``sets_aware = 0``).
 
-The noise bias is ``2 / rho`` with ``rho`` the mean residual noise factor of
-the type 1 interior set, because a despread pilot carries half the noise
-power of an RE. NOISE_BIAS is one value for every job, so type 2 jobs and
-edge RBs, whose residual factors differ, get a noise variance that is
-consistently off from the true noise. The block and the model share this
-offset, so it does not affect the comparison.
+Each set gets its own noise bias ``2 / rho``, with ``rho`` the mean noise
+factor of the residual at the RB's own pilots in the window position the set
+was designed for, because a despread pilot carries half the noise power of
+an RE. The firmware model writes them to NBIAS0 to NBIAS7. A set used in
+another position (an interior set in a segment shorter than its window) or
+on a port with ``delta`` not 0 gets a slightly different factor. The edge
+sets also amplify the interpolation error of a frequency-selective channel
+into the residual, so the estimate of ``R`` is reliable where interior sets
+dominate (long segments, large RB groups) and too large in short segments.
+The block and the model share these effects, so they do not affect the
+comparison.
 
 Random jobs
 -----------
 
-``random_job(c, frame, slot, tag)`` returns a valid one-layer job with PDSCH.
+``random_job(c, frame, slot, tag)`` returns a valid job with PDSCH, with two
+layers in ``pct_two_layers`` percent of the jobs.
 It draws mapping type A with the DMRS at symbol 2 or 3 and zero to three
 additional DMRS at the positions of TS 38.211, or mapping type B with the
 DMRS on the first PDSCH symbol. Allocations are the whole carrier, one run
 touching RB 0 or the last RB in some jobs, or runs with gaps. The DMRS type,
 CDM groups without data (1 to 2 for type 1, 1 to 3 for type 2), port, NSCID,
-N_ID, PRG, RBG (2 to 16) and modulation order are drawn uniformly.
+N_ID, PRG, RBG (2 to 16) and modulation order are drawn uniformly. A
+two-layer job draws PORT1 uniformly among the other ports of the CDM groups
+without data.
 
 CORESETs occupy symbols 0 to 2, an SSB of 20 RBs occupies four symbols, and
 rate-matching patterns cover up to eight RBs anywhere. SSB and CORESET
@@ -262,9 +306,11 @@ percentages ``pct_pending``, ``pct_ssb``, ``pct_coreset``, ``pct_rm`` and
 Cross-check against py3gpp
 --------------------------
 
-``dv/model/model_export.sv`` writes the model's data into a folder, and
-``dv/py/check_model_py3gpp.py`` compares it with py3gpp and NumPy. Build and
-run both from the repository root:
+``dv/model/model_export.sv`` writes the model's data into a folder,
+``dv/py/check_model_py3gpp.py`` compares it with py3gpp and NumPy, and
+``dv/py/check_mmse_numpy.py`` checks the two-layer equalizer and the noise
+covariance against a floating-point NumPy MMSE reference.
+``scripts/check_model.sh`` runs all three. By hand, from the repository root:
 
 .. code-block:: sh
 
@@ -274,8 +320,9 @@ run both from the repository root:
    mkdir -p build/model/out
    build/model/Vmodel_export +outdir=build/model/out
    python3 dv/py/check_model_py3gpp.py build/model/out
+   python3 dv/py/check_mmse_numpy.py build/model/out
 
-The script needs py3gpp and NumPy (``pip install py3gpp numpy``). It exits
+The scripts need py3gpp and NumPy (``pip install py3gpp numpy``). It exits
 with a non-zero status if a file is missing, empty or unparsable, if py3gpp
 cannot be imported, or if any comparison exceeds its tolerance.
 
@@ -305,28 +352,45 @@ cannot be imported, or if any comparison exceeds its tolerance.
      - ``nrOFDMModulate`` times ``sqrt(N)``, both numerologies
      - 1e-6 of RMS
    * - Demodulated grid
-     - ``nrOFDMDemodulate`` per symbol at the same window, after removing
-       the window phase ramp, and the sent grid
+     - ``nrOFDMDemodulate`` per symbol at the same window (which also takes
+       the window advance out), and the sent grid
      - 1e-6 of RMS
    * - Default Wiener sets
-     - row sums and the noise bias recomputed from the exported taps
+     - row sums, unused taps zero, and each set's noise bias recomputed
+       from the exported taps
      - 4/1024, 1 LSB
    * - MRC
      - NumPy unbiased one-layer MMSE, 200 random 2x1 cases
      - 1e-9 relative
+   * - MMSE-IRC (``check_mmse_numpy.py``)
+     - NumPy ``inv`` of ``H H^H + R``, the unbiased equalizer, and the SINR
+       again from the MMSE error covariance ``(I + H^H R^-1 H)^-1``, 300
+       random 2x2 cases with random Hermitian ``R``
+     - 1e-9 relative
    * - Receiver cases
-     - a NumPy receiver written from the specification, fed with four
-       received slots (ingress with DC, NCO and gain, demodulation,
-       despreading, filter, noise, DMRS choice, MRC), stage by stage and
-       beat by beat
+     - a NumPy receiver written from the specification, fed with eight
+       received slots (four of one layer, four of two, two of them with an
+       interferer), from ingress with DC, NCO and gain through demodulation,
+       despreading per port, filter, covariance, DMRS choice, MRC or
+       MMSE-IRC (``numpy.linalg.inv``) to ``q`` and ``g``, stage by stage
+       and beat by beat
      - order exact, values 1e-6 relative
+   * - Noise covariance (``check_mmse_numpy.py``)
+     - the true covariance of noise and interferer per RB group, two
+       slots with an interferer, full allocation, wideband, RB groups of 8
+     - mean over the groups within 0.1 of the trace, every group within 0.5
    * - Transceiver loopback
-     - the transmitted symbols, 12 random slots at 20 dB SNR
+     - the transmitted symbols, 12 random slots at 20 dB SNR, about half of
+       them with two layers
      - mean of measured minus predicted error power within 4 dB, every
-       slot's EVM below -8 dB
+       slot's EVM below -8 dB with one layer and -5 dB with two
 
 The NumPy receiver follows the same reading of the specification as the
-model, so it catches coding faults but not a misreading shared by both. The loopback check is a sanity check of the whole chain. Its
-predicted error power (the mean of ``1/SINR``) leaves out the estimation
-error and carries the noise-bias offset described above, so the tolerance is
-loose.
+model, so it catches coding faults but not a misreading shared by both. The
+SINR identity of the MMSE-IRC check does not use the specification's
+formula, so it also checks that reading. The loopback check is a sanity
+check of the whole chain. Its predicted error power (the mean of
+``1/SINR``) leaves out the estimation error and carries the noise-bias
+effects described above, so the tolerance is loose. With two layers the
+error power is set by the few REs whose 2 x 2 channel is nearly singular,
+hence the looser EVM limit.

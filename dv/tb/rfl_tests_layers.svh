@@ -206,8 +206,8 @@ class rfl_test_sinr extends rfl_test_layers_base;
       reported = (f.reported_dut_db - f.reported_model_db) / f.count;
       measured = 10.0 * $log10(f.error_model / f.error_dut);
       rfl_log::info($sformatf({"SINR slot %0d: %0d beats, reported block %.2f dB model %.2f dB ",
-                               "(difference %+.2f dB), measured block %.2f dB model %.2f dB ",
-                               "(difference %+.2f dB)%s"}, first + i - 1, f.count,
+                               "(difference %.2f dB), measured block %.2f dB model %.2f dB ",
+                               "(difference %.2f dB)%s"}, first + i - 1, f.count,
                               f.reported_dut_db / f.count, f.reported_model_db / f.count, reported,
                               10.0 * $log10(f.signal / f.error_dut),
                               10.0 * $log10(f.signal / f.error_model), measured,
