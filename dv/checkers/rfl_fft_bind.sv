@@ -41,5 +41,19 @@ bind rfl_fft rfl_fft_checker #(
     .mem_ro_on     (mem_ro_on),
     .seq_mem       (seq_mem),
     .seq_rd_en     (seq_rd_en),
-    .seq_wr_en     (seq_wr_en)
+    .seq_wr_en     (seq_wr_en),
+    .ssb_seq_run   (u_ssb.job_seq_run),
+    .ssb_mem_busy  (ssb_mem_busy),
+    .main_xf_req   (xf_req),
+    .win_start     (u_sched.win_start),
+    .win_avail     (u_sched.avail),
+    .ssb_req_valid (ssb_fft_req_valid),
+    .ssb_req_ready (fft_ssb_req_ready),
+    .ssb_req_pos   (ssb_fft_req_pos),
+    .ssb_req_rot   (ssb_fft_req_rot),
+    .ssb_req_phase (ssb_fft_req_phase),
+    .ssb_valid     (fft_ssb_valid),
+    .ssb_ant       (fft_ssb_ant),
+    .ssb_sc        (fft_ssb_sc),
+    .ssb_last      (fft_ssb_last)
 );

@@ -46,7 +46,23 @@ module rfl_fft_checker #(
     input logic [          3:0] mem_ro_on,
     input logic [          1:0] seq_mem,
     input logic                 seq_rd_en,
-    input logic                 seq_wr_en
+    input logic                 seq_wr_en,
+    // Internal: SSB jobs against the main schedule
+    input logic                 ssb_seq_run,
+    input logic [          3:0] ssb_mem_busy,
+    input logic                 main_xf_req,
+    input logic                 win_start,
+    input logic [          3:0] win_avail,
+    // SSB requests and results
+    input logic                 ssb_req_valid,
+    input logic                 ssb_req_ready,
+    input logic [          9:0] ssb_req_pos,
+    input logic [         15:0] ssb_req_rot,
+    input logic [         15:0] ssb_req_phase,
+    input logic                 ssb_valid,
+    input logic                 ssb_ant,
+    input logic [          7:0] ssb_sc,
+    input logic                 ssb_last
 );
 
   `include "rfl_defs.vh"
@@ -202,6 +218,28 @@ module rfl_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || srst) fft_drop |-> $past(
       sym_win_valid && sym_win_first, 2
   ));
+
+  // SSB jobs never hold the engine while a main transform waits, never share
+  // a memory with collection, and leave room for any window that starts
+  a_ssb_main_first :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) !(ssb_seq_run && main_xf_req));
+  a_ssb_not_collected :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) (mem_coll_on & ssb_mem_busy) == '0);
+  a_ssb_window_room :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      win_start && (ssb_mem_busy != '0) |-> $countones(win_avail) >= 2);
+
+  // SSB request held until taken, results in order with last on the final word
+  a_ssb_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_req_valid && !ssb_req_ready |=> ssb_req_valid && $stable(ssb_req_pos) &&
+      $stable(ssb_req_rot) && $stable(ssb_req_phase));
+  a_ssb_sc_range :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_valid |-> ssb_sc < 8'(RFL_SSB_NSC));
+  a_ssb_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_valid |-> ssb_last == (ssb_ant && ssb_sc == 8'(RFL_SSB_NSC - 1)));
 
   // Window input protocol: N samples numbered (n - w) mod N
   logic [AW-1:0] chk_next_idx;

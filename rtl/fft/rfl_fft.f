@@ -6,4 +6,5 @@ rtl/fft/rfl_fft_seq.v
 rtl/fft/rfl_fft_bfly.v
 rtl/fft/rfl_fft_readout.v
 rtl/fft/rfl_fft_sched.v
+rtl/fft/rfl_fft_ssb.v
 rtl/fft/rfl_fft.v

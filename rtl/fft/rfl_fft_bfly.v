@@ -9,7 +9,8 @@ module rfl_fft_bfly (
     input  wire [ 3:0] bf_shift,
     output reg  [23:0] bf_wr_a,
     output reg  [23:0] bf_wr_b,
-    output wire [10:0] bf_out_mag
+    output wire [10:0] bf_out_mag,
+    output wire [10:0] bf_mag_b
 );
 
   `include "rfl_defs.vh"
@@ -148,14 +149,7 @@ module rfl_fft_bfly (
     end
   endfunction
 
-  assign bf_out_mag = magnitude(
-      bf_wr_a[BF_W-1:0]
-  ) | magnitude(
-      bf_wr_a[2*BF_W-1:BF_W]
-  ) | magnitude(
-      bf_wr_b[BF_W-1:0]
-  ) | magnitude(
-      bf_wr_b[2*BF_W-1:BF_W]
-  );
+  assign bf_mag_b   = magnitude(bf_wr_b[BF_W-1:0]) | magnitude(bf_wr_b[2*BF_W-1:BF_W]);
+  assign bf_out_mag = magnitude(bf_wr_a[BF_W-1:0]) | magnitude(bf_wr_a[2*BF_W-1:BF_W]) | bf_mag_b;
 
 endmodule

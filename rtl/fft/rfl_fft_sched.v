@@ -48,7 +48,13 @@ module rfl_fft_sched (
     ro_start_slot,
     ro_start_ant,
     ro_busy,
-    ro_done
+    ro_done,
+    mem_ssb,
+    mem_claim,
+    mem_idle,
+    main_xf_pending,
+    coll_busy,
+    coll_big
 );
 
   `include "rfl_defs.vh"
@@ -117,6 +123,13 @@ module rfl_fft_sched (
   output wire ro_start_ant;
   input wire ro_busy;
   input wire ro_done;
+  // SSB jobs: memory held, memory taken in this cycle, and the main state they follow
+  input wire [MEMS-1:0] mem_ssb;
+  input wire [MEMS-1:0] mem_claim;
+  output wire [MEMS-1:0] mem_idle;
+  output wire main_xf_pending;
+  output wire coll_busy;
+  output wire coll_big;
 
   // Descriptor fields of a context
   function [RFL_SLOT_W-1:0] desc_slot;
@@ -253,7 +266,8 @@ module rfl_fft_sched (
     end
   end
 
-  wire [MEMS-1:0] avail = ~mem_main | mem_freed;
+  assign mem_idle = ~mem_main & ~mem_ssb;
+  wire [MEMS-1:0] avail = (~mem_main | mem_freed) & ~mem_ssb & ~mem_claim;
 
   // Window start: take free memories, or drop the oldest symbol or the window
   //
@@ -286,10 +300,12 @@ module rfl_fft_sched (
   wire [MEMS-1:0] rec_replace = {MEMS{coll_start}} & (4'b0001 << new_rec);
 
   // Collect into the record started last
-  assign coll_wr_s2  = win_valid_s2 && rec_coll[coll_rec];
-  assign coll_mem0   = rec_mem0[coll_rec];
-  assign coll_mem1   = coll_rec;
+  assign coll_wr_s2 = win_valid_s2 && rec_coll[coll_rec];
+  assign coll_mem0 = rec_mem0[coll_rec];
+  assign coll_mem1 = coll_rec;
   assign coll_packed = rec_packed[coll_rec];
+  assign coll_busy = rec_coll[coll_rec];
+  assign coll_big = rec_big[coll_rec];
   wire coll_end = coll_wr_s2 && win_last_s2;
 
   // Request transforms, oldest symbol first
@@ -297,12 +313,14 @@ module rfl_fft_sched (
   wire [MEM_W-1:0] xf_rec = encode(oldest(xf_cand));
   wire xf_ant = rec_xf0[xf_rec];
 
-  assign xf_req   = xf_cand != {MEMS{1'b0}};
-  assign xf_mem   = xf_ant ? xf_rec : rec_mem0[xf_rec];
+  assign xf_req = xf_cand != {MEMS{1'b0}};
+  assign xf_mem = xf_ant ? xf_rec : rec_mem0[xf_rec];
   assign xf_upper = xf_ant && rec_packed[xf_rec];
   assign xf_log2n = rec_big[xf_rec] ? LOG2_15K : LOG2_30K;
-  assign xf_peak  = rec_peak[{xf_rec, xf_ant}];
+  assign xf_peak = rec_peak[{xf_rec, xf_ant}];
   assign xf_abort = xf_run && (rec_kill[xf_run_rec] || rec_replace[xf_run_rec]);
+  // Count a record replaced or killed now as waiting, which keeps this free of the window start
+  assign main_xf_pending = (|(rec_busy & ~rec_coll & ~(rec_xf0 & rec_xf1))) || xf_run;
 
   // Request a slot for the oldest symbol without one, once antenna 0 is done
   wire [MEMS-1:0] req_set = rec_busy & ~rec_slot;

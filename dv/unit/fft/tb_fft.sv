@@ -244,6 +244,23 @@ module tb_fft;
   wire  [       RFL_EXP_W-1:0] fft_done_exp1;
   wire                         fft_drop;
   wire  [       RFL_CTX_W-1:0] fft_drop_ctx;
+  logic                          pss_cap_wr = 1'b0;
+  logic [      RFL_CAP_AW-1:0]   pss_cap_wr_addr = '0;
+  logic [2*RFL_SSB_CPLX_W-1:0]   pss_cap_rd_data = '0;
+  logic                          ssb_fft_req_valid = 1'b0;
+  logic [      RFL_CAP_AW-1:0]   ssb_fft_req_pos = '0;
+  logic [   RFL_SSB_ROT_W-1:0]   ssb_fft_req_rot = '0;
+  logic [   RFL_SSB_ROT_W-1:0]   ssb_fft_req_phase = '0;
+  wire                         fft_cap_rd_en;
+  wire  [      RFL_CAP_AW-1:0] fft_cap_rd_addr;
+  wire                         fft_ssb_req_ready;
+  wire                         fft_ssb_skip;
+  wire                         fft_ssb_valid;
+  wire                         fft_ssb_ant;
+  wire  [    RFL_SSB_SC_W-1:0] fft_ssb_sc;
+  wire  [      RFL_CPLX_W-1:0] fft_ssb_data;
+  wire  [       RFL_EXP_W-1:0] fft_ssb_exp;
+  wire                         fft_ssb_last;
 
   always #1 clk = ~clk;
 
@@ -278,7 +295,24 @@ module tb_fft;
       .fft_done_exp0 (fft_done_exp0),
       .fft_done_exp1 (fft_done_exp1),
       .fft_drop      (fft_drop),
-      .fft_drop_ctx  (fft_drop_ctx)
+      .fft_drop_ctx  (fft_drop_ctx),
+      .pss_cap_wr       (pss_cap_wr),
+      .pss_cap_wr_addr  (pss_cap_wr_addr),
+      .fft_cap_rd_en    (fft_cap_rd_en),
+      .fft_cap_rd_addr  (fft_cap_rd_addr),
+      .pss_cap_rd_data  (pss_cap_rd_data),
+      .ssb_fft_req_valid(ssb_fft_req_valid),
+      .fft_ssb_req_ready(fft_ssb_req_ready),
+      .ssb_fft_req_pos  (ssb_fft_req_pos),
+      .ssb_fft_req_rot  (ssb_fft_req_rot),
+      .ssb_fft_req_phase(ssb_fft_req_phase),
+      .fft_ssb_skip     (fft_ssb_skip),
+      .fft_ssb_valid    (fft_ssb_valid),
+      .fft_ssb_ant      (fft_ssb_ant),
+      .fft_ssb_sc       (fft_ssb_sc),
+      .fft_ssb_data     (fft_ssb_data),
+      .fft_ssb_exp      (fft_ssb_exp),
+      .fft_ssb_last     (fft_ssb_last)
   );
 
   // Run state and bookkeeping
@@ -983,6 +1017,435 @@ module tb_fft;
     if (ant == 0 && s.words[0] == s.k) s.t_ant0_last = cycle;
   endtask
 
+  // SSB capture buffer, requests and results
+
+  localparam int CAP_DEPTH = RFL_CAP_DEPTH;
+  localparam int SSB_N = RFL_SSB_N;
+  localparam int SSB_NSC = RFL_SSB_NSC;
+  localparam int SSB_MARGIN = 10;
+  localparam int SSB_DEADLINE_SLACK = 2;
+  // RMS of the copy's rounding to a quarter of the input LSB, through 256 points
+  localparam real SSB_COPY_RMS = 2.5;
+
+  class tb_ssb_job;
+    int     id;
+    int     pos;
+    int     rot;
+    int     phase;
+    int     lag;
+    string  what;
+    int     s_re         [2][];
+    int     s_im         [2][];
+    longint widx         [];
+    longint t_accept;
+    longint t_start;
+    longint t_last_word;
+    longint writes_at_accept;
+    int     margin;
+    int     reads;
+    int     words;
+    int     exps         [2];
+    int     out_re       [2][];
+    int     out_im       [2][];
+    bit     skipped;
+    bit     after_reset;
+    bit     intact;
+    bit     done;
+    bit     flushed;
+
+    function new(int id);
+      this.id = id;
+      for (int a = 0; a < 2; a++) begin
+        this.s_re[a] = new[SSB_N];
+        this.s_im[a] = new[SSB_N];
+        this.out_re[a] = new[SSB_NSC];
+        this.out_im[a] = new[SSB_NSC];
+      end
+      this.widx = new[SSB_N];
+      this.reads = 0;
+      this.words = 0;
+      this.skipped = 1'b0;
+      this.done = 1'b0;
+      this.flushed = 1'b0;
+      this.t_start = 0;
+    endfunction
+  endclass
+
+
+  // Capture writes at the SSB rate, with a kind of signal per stretch
+  bit                            cap_on = 1'b0;
+  int                            cap_period = 60;
+  longint                        cap_next = 0;
+  int                            cap_ptr = 0;
+  longint                        cap_writes = 0;
+  logic [2*RFL_SSB_CPLX_W-1:0]   cap_mem         [CAP_DEPTH];
+  longint                        cap_widx        [CAP_DEPTH];
+  int                            cap_amp = 200;
+  int                            cap_kind = 0;
+  int                            cap_tone = 0;
+
+  function automatic int clip10(int value);
+    if (value > 511) return 511;
+    if (value < -512) return -512;
+    return value;
+  endfunction
+
+  function automatic logic [RFL_SSB_CPLX_W-1:0] cap_part(int re, int im);
+    return {10'(clip10(im)), 10'(clip10(re))};
+  endfunction
+
+  function automatic logic [2*RFL_SSB_CPLX_W-1:0] cap_word(longint index);
+    int re[2];
+    int im[2];
+    for (int a = 0; a < 2; a++) begin
+      case (cap_kind)
+        1: begin
+          real angle = TWO_PI * real'(cap_tone + a) * real'(index) / real'(SSB_N);
+          re[a] = int'(real'(cap_amp) * $cos(angle));
+          im[a] = int'(real'(cap_amp) * $sin(angle));
+        end
+        2: begin
+          re[a] = rnd_range(-cap_amp, cap_amp);
+          im[a] = rnd_range(-cap_amp, cap_amp);
+        end
+        default: begin
+          re[a] = 0;
+          im[a] = 0;
+          for (int j = 0; j < 4; j++) begin
+            re[a] += rnd_range(-cap_amp, cap_amp);
+            im[a] += rnd_range(-cap_amp, cap_amp);
+          end
+          re[a] = re[a] / 2;
+          im[a] = im[a] / 2;
+        end
+      endcase
+    end
+    return {cap_part(re[1], im[1]), cap_part(re[0], im[0])};
+  endfunction
+
+  always @(negedge clk) begin
+    pss_cap_wr = 1'b0;
+    if (cap_on && cycle >= cap_next) begin
+      cap_mem[cap_ptr] = cap_word(cap_writes);
+      cap_widx[cap_ptr] = cap_writes;
+      pss_cap_wr = 1'b1;
+      pss_cap_wr_addr = RFL_CAP_AW'(cap_ptr);
+      cap_ptr = (cap_ptr + 1) % CAP_DEPTH;
+      cap_writes++;
+      cap_next = cycle + cap_period;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fft_cap_rd_en) pss_cap_rd_data <= cap_mem[fft_cap_rd_addr];
+  end
+
+  // Planned requests: time and how many entries behind the newest symbol
+  typedef struct {
+    longint at;
+    int     lag;
+    int     amp;
+    int     kind;
+  } ssb_plan_t;
+
+  ssb_plan_t ssb_plan    [$];
+  tb_ssb_job ssb_out     [$];
+  tb_ssb_job ssb_all     [$];
+  bit        ssb_accepted = 1'b0;
+  bit        ssb_driver_done = 1'b1;
+  int        ssb_ids = 0;
+  int        ssb_skips = 0;
+  int        ssb_done = 0;
+  int        ssb_flushed = 0;
+  longint    ssb_cycles_min = 0;
+  longint    ssb_cycles_max = 0;
+  longint    ssb_wait_max = 0;
+  real       ssb_worst_fs = 0.0;
+  real       ssb_worst_rms = 0.0;
+  longint    ssb_first_reset_end = 0;
+  bit        ssb_expect_no_skip = 1'b0;
+  tb_ssb_job ssb_pending = null;
+  bit        ssb_prev_reset = 1'b0;
+
+  task automatic drive_ssb();
+    foreach (ssb_plan[i]) begin
+      tb_ssb_job job;
+      while (cycle < ssb_plan[i].at || !rst_n || cap_writes < SSB_N + ssb_plan[i].lag) begin
+        @(negedge clk);
+      end
+      job = new(ssb_ids++);
+      job.lag = ssb_plan[i].lag;
+      job.pos = (cap_ptr - SSB_N - ssb_plan[i].lag + 2 * CAP_DEPTH) % CAP_DEPTH;
+      job.rot = rnd_range(0, 65535);
+      job.phase = rnd_range(0, 65535);
+      job.what = $sformatf("amp %0d kind %0d", cap_amp, cap_kind);
+      ssb_pending = job;
+      ssb_fft_req_valid = 1'b1;
+      ssb_fft_req_pos = RFL_CAP_AW'(job.pos);
+      ssb_fft_req_rot = RFL_SSB_ROT_W'(job.rot);
+      ssb_fft_req_phase = RFL_SSB_ROT_W'(job.phase);
+      ssb_accepted = 1'b0;
+      @(negedge clk);
+      while (!ssb_accepted) @(negedge clk);
+      ssb_fft_req_valid = 1'b0;
+      ssb_pending = null;
+      if (i + 1 < ssb_plan.size()) begin
+        cap_amp  = ssb_plan[i+1].amp;
+        cap_kind = ssb_plan[i+1].kind;
+        cap_tone = rnd_range(0, SSB_N - 1);
+      end
+    end
+    ssb_driver_done = 1'b1;
+  endtask
+
+  // Writes still to come before entry pos of a job is written again
+  function automatic longint ssb_writes_left(tb_ssb_job job);
+    return job.widx[0] + longint'(CAP_DEPTH) - cap_writes;
+  endfunction
+
+  // A request names a complete symbol that has not been overwritten
+  function automatic bit ssb_intact(tb_ssb_job job);
+    for (int n = 1; n < SSB_N; n++) begin
+      if (job.widx[n] != job.widx[0] + n) return 1'b0;
+    end
+    return ssb_writes_left(job) > 0;
+  endfunction
+
+  task automatic ssb_accept(tb_ssb_job job);
+    job.t_accept = cycle;
+    job.writes_at_accept = cap_writes;
+    for (int n = 0; n < SSB_N; n++) begin
+      int addr = (job.pos + n) % CAP_DEPTH;
+      for (int a = 0; a < 2; a++) begin
+        logic [RFL_SSB_CPLX_W-1:0] part = cap_mem[addr][a*RFL_SSB_CPLX_W+:RFL_SSB_CPLX_W];
+        job.s_re[a][n] = int'($signed(part[9:0]));
+        job.s_im[a][n] = int'($signed(part[19:10]));
+      end
+      job.widx[n] = cap_widx[addr];
+    end
+    job.intact = ssb_intact(job);
+    job.margin = int'(ssb_writes_left(job));
+    ssb_out.push_back(job);
+    ssb_all.push_back(job);
+  endtask
+
+  function automatic tb_ssb_job ssb_reading();
+    foreach (ssb_out[i]) begin
+      if (!ssb_out[i].skipped && ssb_out[i].reads < 2 * SSB_N) return ssb_out[i];
+    end
+    return null;
+  endfunction
+
+  function automatic tb_ssb_job ssb_writing();
+    foreach (ssb_out[i]) begin
+      if (!ssb_out[i].skipped && ssb_out[i].words < 2 * SSB_NSC) return ssb_out[i];
+    end
+    return null;
+  endfunction
+
+  task automatic ssb_retire();
+    while (ssb_out.size() > 0 && (ssb_out[0].skipped || ssb_out[0].done)) void'(ssb_out.pop_front());
+  endtask
+
+  // Check the copy source, skips and every result word
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      foreach (ssb_out[i]) begin
+        ssb_out[i].flushed = 1'b1;
+        ssb_flushed++;
+      end
+      ssb_out.delete();
+      if (rst_n && ssb_prev_reset && (fft_ssb_valid || fft_ssb_skip || fft_cap_rd_en ||
+                                      fft_ssb_req_ready)) begin
+        fail("SSB output active during reset");
+      end
+      ssb_prev_reset = 1'b1;
+    end else begin
+      // Mark a request that waits in the first cycle after a reset
+      if (ssb_prev_reset && ssb_fft_req_valid && ssb_pending != null) begin
+        ssb_pending.after_reset = 1'b1;
+      end
+      ssb_prev_reset = 1'b0;
+      if (fft_cap_rd_en) begin
+        tb_ssb_job job;
+        int addr;
+        job  = ssb_reading();
+        addr = int'(fft_cap_rd_addr);
+        checks++;
+        if (job == null) begin
+          fail("capture read with no SSB job");
+        end else begin
+          int n;
+          n = (addr - job.pos + CAP_DEPTH) % CAP_DEPTH;
+          if (job.reads == 0) begin
+            job.t_start = cycle;
+            if (cycle - job.t_accept > ssb_wait_max) ssb_wait_max = cycle - job.t_accept;
+          end
+          if (n != job.reads / 2) begin
+            fail($sformatf("SSB job %0d reads entry %0d as copy item %0d", job.id, addr,
+                           job.reads));
+          end else if (cap_widx[addr] != job.widx[n]) begin
+            fail($sformatf("SSB job %0d reads entry %0d after it was written again", job.id,
+                           addr));
+          end
+          job.reads++;
+        end
+      end
+      if (fft_ssb_skip) ssb_skip_seen();
+      if (fft_ssb_valid) ssb_word();
+      if (ssb_fft_req_valid && fft_ssb_req_ready && ssb_pending != null && !ssb_accepted) begin
+        ssb_accept(ssb_pending);
+        ssb_accepted = 1'b1;
+      end
+    end
+  end
+
+  task automatic ssb_skip_seen();
+    tb_ssb_job job = null;
+    foreach (ssb_out[i]) begin
+      if (!ssb_out[i].skipped && ssb_out[i].reads == 0) job = ssb_out[i];
+    end
+    checks++;
+    ssb_skips++;
+    if (job == null) begin
+      fail("fft_ssb_skip with no waiting request");
+      return;
+    end
+    job.skipped = 1'b1;
+    if (job.intact && ssb_writes_left(job) >= SSB_MARGIN + SSB_DEADLINE_SLACK) begin
+      fail($sformatf("SSB job %0d skipped with %0d writes left before its entry is overwritten",
+                     job.id, ssb_writes_left(job)));
+    end
+    if (ssb_expect_no_skip) fail($sformatf("SSB job %0d skipped", job.id));
+    $display("  cycle %0d: SSB request %0d skipped, %0d writes left", cycle, job.id,
+             ssb_writes_left(job));
+    ssb_retire();
+  endtask
+
+  task automatic ssb_word();
+    tb_ssb_job job = ssb_writing();
+    int ant = int'(fft_ssb_ant);
+    int sc = int'(fft_ssb_sc);
+    int expect_ant;
+    int expect_sc;
+    checks++;
+    if (job == null) begin
+      fail("SSB word with no SSB job");
+      return;
+    end
+    expect_ant = job.words / SSB_NSC;
+    expect_sc  = job.words % SSB_NSC;
+    if (ant != expect_ant || sc != expect_sc) begin
+      fail($sformatf("SSB job %0d word %0d: ant %0d sc %0d, expected ant %0d sc %0d", job.id,
+                     job.words, ant, sc, expect_ant, expect_sc));
+    end
+    if (fft_ssb_last != (job.words == 2 * SSB_NSC - 1)) begin
+      fail($sformatf("SSB job %0d word %0d: last %0d", job.id, job.words, fft_ssb_last));
+    end
+    if (sc == 0) job.exps[expect_ant] = int'(fft_ssb_exp);
+    else if (int'(fft_ssb_exp) != job.exps[expect_ant])
+      fail($sformatf("SSB job %0d: exponent changes within antenna %0d", job.id, expect_ant));
+    job.out_re[expect_ant][expect_sc] = int'($signed(fft_ssb_data[11:0]));
+    job.out_im[expect_ant][expect_sc] = int'($signed(fft_ssb_data[23:12]));
+    job.words++;
+    if (job.words == 2 * SSB_NSC) begin
+      job.t_last_word = cycle;
+      ssb_finish(job);
+      ssb_retire();
+    end
+  endtask
+
+  task automatic ssb_finish(tb_ssb_job job);
+    longint span = job.t_last_word - job.t_start;
+    job.done = 1'b1;
+    checks++;
+    if (!job.intact) fail($sformatf("SSB job %0d done, but its symbol was overwritten", job.id));
+    if (job.margin < SSB_MARGIN) begin
+      fail($sformatf("SSB job %0d done, with %0d writes left at its request", job.id, job.margin));
+    end
+    ssb_done++;
+    if (ssb_cycles_min == 0 || span < ssb_cycles_min) ssb_cycles_min = span;
+    if (span > ssb_cycles_max) ssb_cycles_max = span;
+    for (int a = 0; a < 2; a++) ssb_check_antenna(job, a);
+    $display("  cycle %0d: SSB job %0d done in %0d cycles after %0d waiting, e %0d/%0d, %s",
+             cycle, job.id, span, job.t_start - job.t_accept, job.exps[0], job.exps[1], job.what);
+  endtask
+
+  // Compare with the bit-exact model and with the exact rotated DFT
+  task automatic ssb_check_antenna(tb_ssb_job job, int ant);
+    int   w_re[];
+    int   w_im[];
+    int   ref_re[];
+    int   ref_im[];
+    int   ref_e;
+    int   overflows;
+    real  r_re[];
+    real  r_im[];
+    real  d_re[];
+    real  d_im[];
+    int   e = job.exps[ant];
+    real  scale = real'(longint'(1) << e);
+    real  full_scale = scale * 2048.0;
+    real  err_sq = 0.0;
+    real  out_sq = 0.0;
+    real  err_max = 0.0;
+    int   mismatches = 0;
+    string head = $sformatf("SSB job %0d ant %0d", job.id, ant);
+
+    ssb_copy_exact(job.s_re[ant], job.s_im[ant], job.phase, job.rot, w_re, w_im);
+    fft_exact(8, w_re, w_im, ref_re, ref_im, ref_e, overflows, -1);
+    ssb_rotate(job.s_re[ant], job.s_im[ant], job.phase, job.rot, r_re, r_im);
+    dft_of_reals(8, r_re, r_im, d_re, d_im);
+    checks += 2 * SSB_NSC + 3;
+    if (overflows != 0) fail($sformatf("%s: model overflowed", head));
+    if (e != ref_e) fail($sformatf("%s: exponent %0d, model %0d", head, e, ref_e));
+    for (int k = 0; k < SSB_NSC; k++) begin
+      int  bin = (k - SSB_NSC / 2 + SSB_N) % SSB_N;
+      real er = real'(job.out_re[ant][k]) * scale - d_re[bin];
+      real ei = real'(job.out_im[ant][k]) * scale - d_im[bin];
+      if (job.out_re[ant][k] != ref_re[bin] || job.out_im[ant][k] != ref_im[bin]) begin
+        mismatches++;
+        if (mismatches <= 3) begin
+          fail($sformatf("%s sc %0d: word (%0d, %0d), model (%0d, %0d)", head, k,
+                         job.out_re[ant][k], job.out_im[ant][k], ref_re[bin], ref_im[bin]));
+        end
+      end
+      err_sq += er * er + ei * ei;
+      out_sq += d_re[bin] * d_re[bin] + d_im[bin] * d_im[bin];
+      if (er < 0.0) er = -er;
+      if (ei < 0.0) ei = -ei;
+      if (er > err_max) err_max = er;
+      if (ei > err_max) err_max = ei;
+    end
+    begin
+      real rms_err = $sqrt(err_sq / real'(2 * SSB_NSC));
+      real rms_out = $sqrt(out_sq / real'(2 * SSB_NSC));
+      real rms_limit = RMS_ERR_REL * rms_out + RMS_ERR_LSB * scale + SSB_COPY_RMS;
+      if (err_max > MAX_ERR_FS * full_scale) begin
+        fail($sformatf("%s: error %f is %e of full scale", head, err_max, err_max / full_scale));
+      end
+      if (rms_err > rms_limit) begin
+        fail($sformatf("%s: RMS error %f above %f (output RMS %f)", head, rms_err, rms_limit,
+                       rms_out));
+      end
+      if (err_max / full_scale > ssb_worst_fs) ssb_worst_fs = err_max / full_scale;
+      if (rms_err / rms_limit > ssb_worst_rms) ssb_worst_rms = rms_err / rms_limit;
+    end
+  endtask
+
+  // Requests spaced by a period, or back to back when it is 0
+  function automatic void plan_ssb(longint first, int count, longint period, int lag_max);
+    for (int i = 0; i < count; i++) begin
+      ssb_plan_t p;
+      int choice = rnd_range(0, 9);
+      p.at = first + longint'(i) * period;
+      p.lag = rnd_range(0, lag_max);
+      p.kind = (choice < 6) ? 0 : (choice < 8) ? 1 : 2;
+      p.amp = (choice == 9) ? rnd_range(1, 3) : rnd_range(20, 500);
+      ssb_plan.push_back(p);
+    end
+  endfunction
+
   // Test plans
   task automatic build_plan();
     case (test_name)
@@ -1036,9 +1499,80 @@ module tb_fft;
         add_slot(0, 4, 106, 14'h3FFF, 1'b0);
         add_slot(1, 7, 24, 14'h3FFE, 1'b0);
       end
+      "ssb_rot": add_slot(0, 4, 106, 14'h0000, 1'b0, 5);
+      "ssb_phase15", "ssb_skip": add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+      "ssb_phase30": begin
+        add_slot(1, 8, 51, 14'h3FFF, 1'b0);
+        add_slot(1, 9, 51, 14'h3FFF, 1'b0);
+      end
+      "ssb_load15": begin
+        add_slot(0, 4, 106, 14'h3FFF, 1'b0);
+        add_slot(0, 5, 106, 14'h0000, 1'b0, 4);
+      end
+      "ssb_load30": begin
+        add_slot(1, 8, 51, 14'h3FFF, 1'b0);
+        add_slot(1, 9, 51, 14'h3FFF, 1'b0);
+        add_slot(1, 10, 51, 14'h0000, 1'b0, 8);
+      end
+      "ssb_srst", "ssb_reset": begin
+        add_slot(1, 8, 51, 14'h0F0F, 1'b0);
+        add_slot(0, 5, 106, 14'h0000, 1'b0, 3);
+      end
       default: begin
         add_slot(0, 4, 106, 14'h3FFF, 1'b0);
         add_slot(1, 5, 24, 14'h3FFF, 1'b0);
+      end
+    endcase
+  endtask
+
+  // SSB requests on top of the plan
+  longint ssb_capacity_need = 0;
+
+  task automatic build_ssb();
+    longint first = plan[0].t_first;
+    longint last = plan[plan.size()-1].t_last;
+    case (test_name)
+      "ssb_rot": begin
+        cap_on = 1'b1;
+        plan_ssb(first, 40, 0, 3);
+      end
+      "ssb_phase15", "ssb_phase30": begin
+        // A little under the capacity, at phases that sweep the main schedule
+        cap_on = 1'b1;
+        ssb_expect_no_skip = 1'b1;
+        plan_ssb(first, int'((last - first) / 17700), 17700, 3);
+      end
+      "ssb_load15", "ssb_load30": begin
+        cap_on = 1'b1;
+        ssb_capacity_need = (test_name == "ssb_load15") ? 2 : 1;
+        plan_ssb(first, (test_name == "ssb_load15") ? 60 : 70, 0, 0);
+      end
+      "ssb_skip": begin
+        // Requests whose first entry is about to be written again, some at once
+        cap_on = 1'b1;
+        plan_ssb(first, 24, 17700, 3);
+        foreach (ssb_plan[i]) begin
+          if (i % 3 == 1) ssb_plan[i].lag = CAP_DEPTH - SSB_N - rnd_range(1, 8);
+          if (i % 3 == 2) ssb_plan[i].lag = CAP_DEPTH - SSB_N - rnd_range(20, 80);
+        end
+      end
+      "ssb_srst", "ssb_reset": begin
+        // Back-to-back jobs, resets in their middle, the next request waiting
+        cap_on = 1'b1;
+        plan_ssb(first, 45, 0, 3);
+        for (int i = 0; i < 8; i++) begin
+          action_t a;
+          a.kind = (test_name == "ssb_srst") ? ACT_SRST : ACT_RESET;
+          a.ctx = 0;
+          a.slot = 0;
+          a.nrb = 0;
+          a.length = rnd_range(1, 6);
+          a.at = first + 20000 + longint'(i) * 13331 + longint'(rnd_range(0, 3000));
+          actions.push_back(a);
+        end
+        foreach (plan[j]) plan[j].want = WANT_ANY;
+      end
+      default: begin
       end
     endcase
   endtask
@@ -1261,6 +1795,7 @@ module tb_fft;
     schedule(200);
     schedule_contexts();
     build_scenario();
+    build_ssb();
     foreach (actions[i]) begin
       if (actions[i].at + actions[i].length > actions_end)
         actions_end = actions[i].at + actions[i].length;
@@ -1271,16 +1806,92 @@ module tb_fft;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    if (ssb_plan.size() != 0) ssb_driver_done = 1'b0;
     fork
       drive_windows();
+      drive_ssb();
     join_none
 
-    // Run until every window is resolved and the unit is quiet
+    // Run until every window and SSB request is resolved and the unit is quiet
     wait (driver_done);
     while (inflight.size() != 0) @(negedge clk);
+    wait (ssb_driver_done);
+    while (ssb_out.size() != 0) @(negedge clk);
     repeat (200) @(negedge clk);
     final_checks();
   end
+
+  // SSB results, job cycles and capacity per data symbol
+  task automatic ssb_report();
+    longint ends[$];
+    int worst_capacity = 1000;
+    foreach (plan[i]) begin
+      if (plan[i].needed) ends.push_back(plan[i].t_last);
+    end
+    foreach (ssb_all[i]) begin
+      checks++;
+      if (!ssb_all[i].done && !ssb_all[i].skipped && !ssb_all[i].flushed)
+        fail($sformatf("SSB job %0d never finished", ssb_all[i].id));
+    end
+    $display("tb_fft: SSB requests %0d: %0d done, %0d skipped, %0d flushed by resets",
+             ssb_all.size(), ssb_done, ssb_skips, ssb_flushed);
+    begin
+      int after = 0;
+      foreach (ssb_all[i]) begin
+        if (ssb_all[i].after_reset) begin
+          after++;
+          checks++;
+          if (!ssb_all[i].done && !ssb_all[i].flushed)
+            fail($sformatf("SSB request %0d, waiting as a reset ended, was not served",
+                           ssb_all[i].id));
+        end
+      end
+      if (after != 0) $display("tb_fft: SSB requests waiting in the first cycle after a reset: %0d",
+                               after);
+      if (test_name == "ssb_srst" || test_name == "ssb_reset") begin
+        checks++;
+        if (after == 0) fail("no SSB request waited in the first cycle after a reset");
+      end
+    end
+    $display("tb_fft: SSB job cycles, first capture read to last word, %0d to %0d", ssb_cycles_min,
+             ssb_cycles_max);
+    $display("tb_fft: longest SSB wait from request to copy %0d cycles", ssb_wait_max);
+    $display("tb_fft: SSB worst error %e of full scale, worst RMS error %.3f of its limit",
+             ssb_worst_fs, ssb_worst_rms);
+    // Jobs started between the last samples of consecutive data symbols
+    for (int i = 1; i + 1 < ends.size(); i++) begin
+      int started = 0;
+      foreach (ssb_all[j]) begin
+        if (ssb_all[j].t_start >= ends[i] && ssb_all[j].t_start < ends[i+1]) started++;
+      end
+      if (started < worst_capacity) worst_capacity = started;
+    end
+    if (ends.size() > 2) begin
+      $display("tb_fft: SSB jobs per data symbol, fewest over %0d symbols: %0d",
+               ends.size() - 2, worst_capacity);
+      if (ssb_capacity_need != 0) begin
+        checks++;
+        if (worst_capacity < ssb_capacity_need)
+          fail($sformatf("SSB capacity %0d per data symbol, need %0d", worst_capacity,
+                         ssb_capacity_need));
+      end
+    end
+    if (ssb_capacity_need != 0 && ends.size() > 0) begin
+      int started = 0;
+      longint from = ends[ends.size()-1] + 40000;
+      longint upto = 0;
+      foreach (ssb_all[j]) begin
+        if (ssb_all[j].t_start >= from) begin
+          started++;
+          if (ssb_all[j].t_start > upto) upto = ssb_all[j].t_start;
+        end
+      end
+      if (started > 1) begin
+        $display("tb_fft: SSB jobs without main symbols: %0d in %0d cycles, %.1f cycles each",
+                 started, upto - from, real'(upto - from) / real'(started - 1));
+      end
+    end
+  endtask
 
   function automatic int count_packed();
     int count = 0;
@@ -1340,6 +1951,7 @@ module tb_fft;
       checks++;
       if (busy_30k >= SYMBOL_30K) fail("30 kHz symbol does not fit its period");
     end
+    if (ssb_all.size() != 0) ssb_report();
     if (busy_packed != 0) begin
       $display("tb_fft: busy cycles per packed 30 kHz symbol %0d", busy_packed);
     end

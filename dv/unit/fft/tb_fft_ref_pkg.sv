@@ -11,6 +11,8 @@ package tb_fft_ref_pkg;
   localparam int SHIFT_MIN = -8;
   localparam int PEAK_REF_BIT = 8;
   localparam int OUT_SHIFT_MAX = 15;
+  localparam int SSB_ANGLE_HALF = 16;
+  localparam int SSB_ANGLE_DROP = 5;
 
   function automatic int bit_reverse(input int value, input int bits);
     int result = 0;
@@ -23,13 +25,26 @@ package tb_fft_ref_pkg;
   // Exact DFT by a radix-2 transform in double precision
   function automatic void dft_real(input int log2n, input int in_re[], input int in_im[],
                                    output real out_re[], output real out_im[]);
+    real x_re[];
+    real x_im[];
+    x_re = new[1 << log2n];
+    x_im = new[1 << log2n];
+    foreach (x_re[i]) begin
+      x_re[i] = real'(in_re[i]);
+      x_im[i] = real'(in_im[i]);
+    end
+    dft_of_reals(log2n, x_re, x_im, out_re, out_im);
+  endfunction
+
+  function automatic void dft_of_reals(input int log2n, input real in_re[], input real in_im[],
+                                       output real out_re[], output real out_im[]);
     int n = 1 << log2n;
     out_re = new[n];
     out_im = new[n];
     for (int i = 0; i < n; i++) begin
       int r = bit_reverse(i, log2n);
-      out_re[r] = real'(in_re[i]);
-      out_im[r] = real'(in_im[i]);
+      out_re[r] = in_re[i];
+      out_im[r] = in_im[i];
     end
     for (int len = 2; len <= n; len = len * 2) begin
       int half = len / 2;
@@ -88,12 +103,12 @@ package tb_fft_ref_pkg;
   // Returns the words of natural-order bins and the reported exponent.
   function automatic void fft_exact(input int log2n, input int in_re[], input int in_im[],
                                     output int out_re[], output int out_im[], output int exponent,
-                                    output int overflows);
+                                    output int overflows, input int exp_init = 0);
     int n = 1 << log2n;
     longint xr[];
     longint xi[];
     int peak = 0;
-    int total = 0;
+    int total = exp_init;
     xr = new[n];
     xi = new[n];
     overflows = 0;
@@ -150,6 +165,38 @@ package tb_fft_ref_pkg;
       end
     end
     exponent = (total < 0) ? 0 : total;
+  endfunction
+
+  // Exact rotation of the SSB samples, exp(-j 2 pi (phase + n rot) / 2^16)
+  function automatic void ssb_rotate(input int s_re[], input int s_im[], input int phase,
+                                     input int rot, output real r_re[], output real r_im[]);
+    r_re = new[s_re.size()];
+    r_im = new[s_re.size()];
+    foreach (s_re[i]) begin
+      real angle = -TWO_PI * real'((phase + i * rot) & 16'hFFFF) / 65536.0;
+      r_re[i] = real'(s_re[i]) * $cos(angle) - real'(s_im[i]) * $sin(angle);
+      r_im[i] = real'(s_re[i]) * $sin(angle) + real'(s_im[i]) * $cos(angle);
+    end
+  endfunction
+
+  // Bit-exact model of the SSB copy: twice the sample, rotated by the table
+  // entry nearest to the phase and rounded half to even
+  function automatic void ssb_copy_exact(input int s_re[], input int s_im[], input int phase,
+                                         input int rot, output int w_re[], output int w_im[]);
+    w_re = new[s_re.size()];
+    w_im = new[s_re.size()];
+    foreach (s_re[i]) begin
+      int     angle = ((phase + SSB_ANGLE_HALF + i * rot) & 16'hFFFF) >> SSB_ANGLE_DROP;
+      bit     negate = (angle >> 10) & 1;
+      int     t = angle & 1023;
+      real    table_angle = TWO_PI * real'(t) / real'(TABLE_POINTS);
+      longint c = longint'(int'(TWIDDLE_ONE * $cos(table_angle)));
+      longint sn = longint'(int'(TWIDDLE_ONE * $sin(table_angle)));
+      longint dr = negate ? -s_re[i] : s_re[i];
+      longint di = negate ? -s_im[i] : s_im[i];
+      w_re[i] = int'(round_even(dr * c + di * sn, FRAC_BITS - 1));
+      w_im[i] = int'(round_even(di * c - dr * sn, FRAC_BITS - 1));
+    end
   endfunction
 
 endpackage
