@@ -80,7 +80,8 @@ time equals ``ctl_grid_time`` is the first CP sample of symbol 0 of slot
   ``ctl_carrier_req`` was high, and the unit adopts ``ctl_prog_mu`` from that
   slot on. Slot numbers restart at ``subframe * 2^mu`` after a change.
 * The window samples of every needed symbol on ``sym_win_*``: ``sym_win_idx``
-  runs from 0 to N-1, ``sym_win_first`` and ``sym_win_last`` mark the ends, and
+  is ``(n - w) mod N`` for window sample ``n``, so it starts at ``N - w`` and
+  wraps, ``sym_win_first`` and ``sym_win_last`` mark the ends, and
   ``sym_win_sym``, ``sym_win_slot``, ``sym_win_ctx`` and ``sym_win_mu`` are
   stable for the whole window. A symbol is needed when ``ctl_slot_job`` and its
   bit of ``ctl_slot_need`` are high at the window's first sample.

@@ -23,6 +23,7 @@ rtl/fft/rfl_fft_seq.v
 rtl/fft/rfl_fft_bfly.v
 rtl/fft/rfl_fft_readout.v
 rtl/fft/rfl_fft_sched.v
+rtl/fft/rfl_fft_ssb.v
 rtl/fft/rfl_fft.v
 rtl/buffers/rfl_buffers_rb.v
 rtl/buffers/rfl_buffers_slots.v

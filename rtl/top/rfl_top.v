@@ -145,6 +145,19 @@ module rfl_top (
   wire [           RFL_EXP_W-1:0] fft_done_exp1;
   wire                            fft_drop;
   wire [           RFL_CTX_W-1:0] fft_drop_ctx;
+  // SSB path of the FFT, idle until PSS search and SSB detection are built
+  // verilator lint_off UNUSEDSIGNAL
+  wire                            fft_cap_rd_en;
+  wire [          RFL_CAP_AW-1:0] fft_cap_rd_addr;
+  wire                            fft_ssb_req_ready;
+  wire                            fft_ssb_skip;
+  wire                            fft_ssb_valid;
+  wire                            fft_ssb_ant;
+  wire [        RFL_SSB_SC_W-1:0] fft_ssb_sc;
+  wire [          RFL_CPLX_W-1:0] fft_ssb_data;
+  wire [           RFL_EXP_W-1:0] fft_ssb_exp;
+  wire                            fft_ssb_last;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Buffer outputs
   wire                            buf_slot_ready;
@@ -396,37 +409,54 @@ module rfl_top (
 
   // FFT
   rfl_fft u_fft (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .srst          (ctl_srst),
-      .sym_win_valid (sym_win_valid),
-      .sym_win_a0    (sym_win_a0),
-      .sym_win_a1    (sym_win_a1),
-      .sym_win_idx   (sym_win_idx),
-      .sym_win_first (sym_win_first),
-      .sym_win_last  (sym_win_last),
-      .sym_win_sym   (sym_win_sym),
-      .sym_win_slot  (sym_win_slot),
-      .sym_win_ctx   (sym_win_ctx),
-      .sym_win_mu    (sym_win_mu),
-      .ctl_ctx_desc  (ctl_ctx_desc),
-      .ctl_ctx_abort (ctl_ctx_abort),
-      .fft_slot_req  (fft_slot_req),
-      .fft_slot_ctx  (fft_slot_ctx),
-      .fft_slot_sym  (fft_slot_sym),
-      .buf_slot_ready(buf_slot_ready),
-      .buf_slot_id   (buf_slot_id),
-      .fft_wr_valid  (fft_wr_valid),
-      .fft_wr_slot   (fft_wr_slot),
-      .fft_wr_ant    (fft_wr_ant),
-      .fft_wr_sc     (fft_wr_sc),
-      .fft_wr_data   (fft_wr_data),
-      .fft_sym_done  (fft_sym_done),
-      .fft_done_slot (fft_done_slot),
-      .fft_done_exp0 (fft_done_exp0),
-      .fft_done_exp1 (fft_done_exp1),
-      .fft_drop      (fft_drop),
-      .fft_drop_ctx  (fft_drop_ctx)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .srst             (ctl_srst),
+      .sym_win_valid    (sym_win_valid),
+      .sym_win_a0       (sym_win_a0),
+      .sym_win_a1       (sym_win_a1),
+      .sym_win_idx      (sym_win_idx),
+      .sym_win_first    (sym_win_first),
+      .sym_win_last     (sym_win_last),
+      .sym_win_sym      (sym_win_sym),
+      .sym_win_slot     (sym_win_slot),
+      .sym_win_ctx      (sym_win_ctx),
+      .sym_win_mu       (sym_win_mu),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .ctl_ctx_abort    (ctl_ctx_abort),
+      .fft_slot_req     (fft_slot_req),
+      .fft_slot_ctx     (fft_slot_ctx),
+      .fft_slot_sym     (fft_slot_sym),
+      .buf_slot_ready   (buf_slot_ready),
+      .buf_slot_id      (buf_slot_id),
+      .fft_wr_valid     (fft_wr_valid),
+      .fft_wr_slot      (fft_wr_slot),
+      .fft_wr_ant       (fft_wr_ant),
+      .fft_wr_sc        (fft_wr_sc),
+      .fft_wr_data      (fft_wr_data),
+      .fft_sym_done     (fft_sym_done),
+      .fft_done_slot    (fft_done_slot),
+      .fft_done_exp0    (fft_done_exp0),
+      .fft_done_exp1    (fft_done_exp1),
+      .fft_drop         (fft_drop),
+      .fft_drop_ctx     (fft_drop_ctx),
+      .pss_cap_wr       (1'b0),
+      .pss_cap_wr_addr  ({RFL_CAP_AW{1'b0}}),
+      .fft_cap_rd_en    (fft_cap_rd_en),
+      .fft_cap_rd_addr  (fft_cap_rd_addr),
+      .pss_cap_rd_data  ({(2 * RFL_SSB_CPLX_W) {1'b0}}),
+      .ssb_fft_req_valid(1'b0),
+      .fft_ssb_req_ready(fft_ssb_req_ready),
+      .ssb_fft_req_pos  ({RFL_CAP_AW{1'b0}}),
+      .ssb_fft_req_rot  ({RFL_SSB_ROT_W{1'b0}}),
+      .ssb_fft_req_phase({RFL_SSB_ROT_W{1'b0}}),
+      .fft_ssb_skip     (fft_ssb_skip),
+      .fft_ssb_valid    (fft_ssb_valid),
+      .fft_ssb_ant      (fft_ssb_ant),
+      .fft_ssb_sc       (fft_ssb_sc),
+      .fft_ssb_data     (fft_ssb_data),
+      .fft_ssb_exp      (fft_ssb_exp),
+      .fft_ssb_last     (fft_ssb_last)
   );
 
   // RE buffer, estimate sets and RE enumeration

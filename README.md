@@ -124,11 +124,6 @@ weakness found by a test or by reasoning.
   rounding noise on Y, within the FFT's own accuracy bound, exceeds the fixed
   bound on x of the specification. The bound on x needs to allow for the
   channel power of the RE, or the FFT needs more precision.
-- The window advance into the CP puts a phase ramp across the subcarriers that
-  real Wiener taps do not follow, which costs estimation accuracy at large
-  WINDOW values (the model lost about 5 dB at 30 dB SNR between WINDOW 0 and
-  16 at 30 kHz). Keep WINDOW small until the ramp is removed before
-  interpolation.
 - NOISE_BIAS is one value for all jobs. With the default coefficient sets it
   fits DMRS type 1 interior RBs, so the reported SINR is off by about 1 dB for
   type 2 and by more in two-RB segments.
