@@ -13,6 +13,11 @@ window to window. Transforms are 2048 points at 15 kHz and 1024 points at
 bit-reversed address order and the readout visits bit-reversed addresses to
 deliver subcarriers in natural order.
 
+In the engine's spare time the unit also runs SSB jobs for SSB detection. An
+SSB job copies one SSB symbol of both antennas from the capture buffer of PSS
+search into an idle memory, rotating it on the way with the same multiplier,
+transforms it with 256 points and returns the 240 SSB subcarriers.
+
 Ports
 -----
 
@@ -54,6 +59,30 @@ Ports
    * - ``fft_drop``, ``fft_drop_ctx``
      - 1, 1
      - A symbol was dropped for want of a slot, with its context
+   * - ``pss_cap_wr``, ``pss_cap_wr_addr``
+     - 1, 10
+     - Capture-buffer write announcement and the entry written (0 to 767)
+   * - ``fft_cap_rd_en``, ``fft_cap_rd_addr``, ``pss_cap_rd_data``
+     - 1, 10, 40
+     - Capture-buffer read. The data follows one cycle after the address,
+       antenna 0 in bits 19:0 as ``{Q[9:0], I[9:0]}``
+   * - ``ssb_fft_req_valid``, ``fft_ssb_req_ready``
+     - 1, 1
+     - SSB request handshake into a one-entry queue
+   * - ``ssb_fft_req_pos``, ``ssb_fft_req_rot``, ``ssb_fft_req_phase``
+     - 10, 16, 16
+     - Capture entry of the symbol's first useful sample, rotation per sample
+       and start phase, in 2^-16 turns
+   * - ``fft_ssb_skip``
+     - 1
+     - A queued request was dropped because its symbol would be overwritten
+   * - ``fft_ssb_valid``, ``fft_ssb_ant``, ``fft_ssb_sc``, ``fft_ssb_data``
+     - 1, 1, 8, 24
+     - SSB subcarrier ``k`` (0 to 239) of one antenna, 12-bit I and Q
+   * - ``fft_ssb_exp``, ``fft_ssb_last``
+     - 4, 1
+     - The antenna's block exponent, and the mark of the last word of
+       antenna 1
 
 Symbol flow
 -----------
@@ -138,6 +167,82 @@ either direction loses no symbol, also while every symbol waits for its slot
 for up to two thirds of what a steady stream tolerates (tests ``change`` and
 ``change_hold``).
 
+SSB jobs
+--------
+
+A job computes, for each antenna ``a``,
+
+``Y_a[k] = sum over n < 256 of s_a[pos + n] exp(-j 2 pi (phase + n rot) / 2^16) exp(-j 2 pi (k - 120) n / 256)``
+
+with the capture entries taken modulo 768, and returns ``k`` from 0 to 239.
+Subcarrier ``k`` is bin ``(k - 120) mod 256``.
+
+Requests
+~~~~~~~~
+
+A request enters the one-entry queue in the cycle it is offered when the queue
+is empty. ``fft_ssb_req_ready`` is a register, high whenever the queue is
+empty and the unit is out of reset, so a request offered while a job waits in
+the queue is taken in the cycle after that job starts or is skipped.
+
+The unit follows the capture buffer's writes on ``pss_cap_wr`` and counts the
+writes left before entry ``pos`` is written again: ``(pos - last) mod 768`` at
+the request, with ``last`` the entry written last, then one less per write. A
+complete symbol that has not been overwritten has at most 513 writes left, so
+a request with more (its symbol overwritten or not yet complete) has none. A
+job starts only with at least 10 writes left, because its copy takes 514
+cycles, during which at most 9 entries are written at 7.68 Msps. A queued
+request whose count falls below 10 is dropped, and ``fft_ssb_skip`` pulses in
+the next cycle. After a reset the write position is unknown, so a queued
+request waits for the next capture write before it can start or be dropped.
+
+Schedule
+~~~~~~~~
+
+Main symbols keep priority. A job is started only where it delays no main
+transform and where its memory is not needed before its last word, because
+the C4 case of the design review (a job started in the CP gap before a window
+collects into its memory) must not happen. The transform boundaries are the
+candidates: after the engine has finished a transform and no main transform
+waits, the queued request starts when
+
+* no main transform waits or runs, and either no window is in collection or
+  the window in collection still needs at least 340 samples, which at one
+  pair per 8 cycles leave the engine free for the job's 2,720 cycles before
+  that window ends, and
+* an idle memory exists, and either three memories are idle (two remain for
+  any window that starts during the job) or a window is in collection and
+  still needs enough samples, counting a gap of 7 samples to the next window,
+  for the whole job of 3,240 cycles to end before the next window can start.
+
+Because main transforms run back to back from the end of a window, a job in
+practice starts after antenna 1 of a symbol, in the engine's idle time before
+the next window ends. Between antenna 0 and antenna 1 a main transform always
+waits, so no job starts there. The bounds take the fastest input of one pair
+per 8 cycles and the shortest gap between windows (a 30 kHz CP of 72 less one
+slip and a window advance raised to 64), so they hold for any sample timing
+the window protocol allows.
+
+A job runs in these steps, one at a time, in the lowest-numbered idle memory:
+
+#. Copy: 512 items, antenna 0 then antenna 1 of each sample, read from entry
+   ``pos + n`` and written to address ``256 a + n``. The butterfly forms
+   ``(x - 0) W`` or ``(0 - x) W`` with the table entry nearest to the phase,
+   ``W = exp(-j 2 pi t / 2048)`` with ``t = ((phase + 16 + n rot) mod 2^16) / 32``
+   rounded down, the sample's sign inverted for ``t`` of 1024 and more. The
+   words are scaled by 2, exactly, so a word is ``round(2 x W)``.
+#. The 256-point transform of antenna 0 at addresses 0 to 255, then of
+   antenna 1 at 256 to 511, with the stage scaling of main symbols. The
+   first stage of each antenna takes the peak of its own copy words.
+#. The readout of antenna 0 and then antenna 1 through a second readout of
+   the same design, one word per cycle, into ``fft_ssb_*``.
+
+Once a job has started it runs to its end and holds the engine from its copy
+to the end of antenna 1. A job takes 3,177 cycles from its start to its last
+word and the engine 2,685 of them. The unit can run two jobs per data symbol
+at 15 kHz and one at 30 kHz with every symbol needed, and one every 3,178
+cycles in a slot without a job (``make test-fft``, see Verification).
+
 Memories and bank schedule
 --------------------------
 
@@ -158,7 +263,10 @@ land before the next stage reads. An N-point transform therefore takes
 
 The upper half of a memory (address bit 10, an even bit) maps every address
 to the bank of its lower-half twin with both bank bits inverted, so a 1024-point
-transform in the upper half keeps the same conflict-free sequence.
+transform in the upper half keeps the same conflict-free sequence. Address bit
+8 does the same for antenna 1 of an SSB job, and the 256-point sequence is the
+same pattern at a smaller size. A copy writes one word per cycle and its
+readout reads one, so neither can meet another access in a bank.
 
 Collection, transform and readout never share a memory.
 
@@ -183,7 +291,8 @@ Block floating point
 --------------------
 
 Every transform has its own exponent. A stored word ``v`` with exponent ``e``
-stands for ``v * 2^e`` of the unnormalized DFT of the 12-bit input samples.
+stands for ``v * 2^e`` of the unnormalized DFT of the 12-bit input samples,
+or for an SSB job of the rotated 10-bit capture samples.
 
 Each stage is scaled by ``2^-d``, where ``d`` depends on the peak ``P`` of the
 stage's input. ``P`` is the bitwise OR of ``|v|`` over all I and Q parts, with
@@ -201,6 +310,9 @@ shifted up and the rotated difference from the 2^11 twiddles. The scaling by
 ``2^-(11+d)`` rounds half to even.
 
 The exponent ``E`` is the sum of the stage values ``d``. It is at most 13.
+For an SSB job it starts at -1, which takes back the factor 2 of the copy,
+and it is at most 15 (8 stages of at most 2). A copy word is at most
+``2 * 512 * sqrt(2)`` rounded, 1,449, so the copy does not overflow either.
 When ``E`` is negative the readout rounds the words by ``2^E`` (half to even,
 with the shift limited to 15) and reports ``e = 0``. Otherwise it reports
 ``e = E``.
@@ -219,6 +331,12 @@ which the unit test checks on every written subcarrier against an exact DFT:
 * the RMS error over the carrier's subcarriers is at most 2^-6 of their RMS
   value plus ``2^e``, one LSB of the output.
 
+An SSB job is held to the same bound against the exact rotated transform above,
+with 2.5 added to the RMS term. The copy rounds each rotated sample to a
+quarter of the input LSB, which comes to 2.3 of the output's units in RMS
+over 256 points. The table's phase step of 2^-11 turns adds at most 0.15 % of
+the value, within the relative term.
+
 The bound is statistical. It holds with a wide margin for noise-like inputs,
 tones, impulses, constants and inputs of a few LSB, which the test uses. It is
 not a worst case over every input, since rounding errors that add up
@@ -229,10 +347,13 @@ Resets
 ------
 
 ``srst`` and ``rst_n`` clear every symbol in flight and all control state: the
-memory-pair records, the slot request, the sequencer and the readout. The
+symbol records, the slot request, the sequencer, both readouts, the SSB queue
+and the SSB job. A job cut by a reset sends nothing more and no skip. The
 memories and data registers keep their contents, which no later symbol reads
 before writing. A window whose first sample arrives in the first cycle after a
-reset is collected.
+reset is collected. ``fft_ssb_req_ready`` is low during a reset and rises in
+the second cycle after it, and a request taken then starts after the next
+capture write.
 
 Area
 ----
@@ -244,7 +365,8 @@ Area
    * - Item
      - Count
      - Budget
-   * - Real multipliers, both operands 12 bits or wider (13 x 13)
+   * - Real multipliers, both operands 12 bits or wider (13 x 13), shared
+       by main transforms and SSB copies and transforms
      - 4
      - 4
    * - Data memories, 16 banks of 512 x 24 bits
@@ -295,6 +417,21 @@ defines it, sample ``n`` taken at ``n - w``.
 Every subcarrier must be written exactly once and into the slot its symbol
 took.
 
+For SSB jobs the testbench models the capture buffer: it writes one entry of
+random, tone or tiny samples per 60 cycles (7.68 Msps), answers reads one cycle
+later, and offers requests as SSB detection would, for the newest complete
+symbol or one a few entries older, with random rotation and phase, holding
+each request until it is taken. It checks that a copy reads exactly entries
+``pos`` to ``pos + 255`` in order and none of them after it was written again,
+that every job ends with 480 words in order with the last mark and one
+exponent per antenna, and compares them with a bit-exact model of the copy
+and the transform and with the exact rotated DFT against the bound above. A
+skip must name the queued request and come only when fewer than 12 writes
+are left before its symbol is overwritten, and a request with fewer than 10
+left when it is taken must never produce a result. The main checks above run
+unchanged alongside, so an SSB job that delayed a main transform would fail
+the slot-request timing.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -322,10 +459,11 @@ took.
        (discarded, no drop), and once the window at the deadline belongs to an
        aborted job (no drop, the held symbol is written later)
    * - ``hold_edge``
-     - Slot taken 300 cycles before the deadline (written, the new window
-       dropped). The slot is also timed so that the last write, or the taking
-       of the slot, falls one cycle before, in or one cycle after the deadline
-       cycle, and once the new window belongs to an aborted job
+     - Slot taken shortly before the deadline (written, the new window
+       dropped). The slot is also timed so that the last write (of antenna 0
+       when the new window has 1024 points and could be packed), or the
+       taking of the slot, falls one cycle before, in or one cycle after the
+       deadline cycle, and once the new window belongs to an aborted job
    * - ``abort``, ``stale``
      - Abort or context reuse at window start, in collection, in the transform,
        while held, in the cycle the slot is taken and after it
@@ -341,13 +479,34 @@ took.
    * - ``change_hold``, ``change_back_hold``
      - The same with every symbol's slot withheld until 22,000 cycles (15 kHz)
        or 10,500 cycles (30 kHz) after its last sample, nothing lost
+   * - ``ssb_rot``
+     - 40 SSB jobs back to back at random rotations and phases, in a slot
+       without windows
+   * - ``ssb_phase15``, ``ssb_phase30``
+     - Every symbol needed, SSB requests every 17,700 cycles so that they
+       meet every phase of the main schedule, none may be skipped
+   * - ``ssb_load15``, ``ssb_load30``
+     - Every symbol needed and a request always waiting, then a slot without
+       windows; at least 2 (15 kHz) or 1 (30 kHz) jobs must start between the
+       last samples of every two consecutive symbols
+   * - ``ssb_skip``
+     - Requests whose symbol has 1 to 8 writes left when offered (skipped at
+       once) or 20 to 80 (skipped unless started in time), between normal ones
+   * - ``ssb_srst``, ``ssb_reset``
+     - Soft or hardware resets of 1 to 6 cycles in the middle of back-to-back
+       SSB jobs, with a request waiting in the first cycle after each reset,
+       which must then be served
 
 The checker asserts that no bank sees two accesses in one cycle and that each
 memory has one owner, that a slot request is held until it is taken or its
 symbol is dropped or discarded, that slots are taken free and written only
 while taken, that every subcarrier of a slot is written once and each
 antenna exactly ``K`` times, that the exponents stay within 13, that drops
-follow a window's first sample, and the window protocol.
+follow a window's first sample, and the window protocol. For SSB jobs it
+asserts that no main transform waits while a job holds the engine, that no
+window collects into a job's memory, that a window starting during a job finds
+two other memories free, that a request is held until taken, and that the last
+mark sits on subcarrier 239 of antenna 1.
 
 Results of ``make test-fft``:
 
@@ -367,6 +526,30 @@ Results of ``make test-fft``:
    * - The same for a packed 30 kHz symbol
      - 11,622
      - none
+   * - Busy cycles per main symbol under SSB load (``ssb_load15``,
+       ``ssb_load30``)
+     - 23,966 and 11,004
+     - unchanged
+   * - SSB job, start to last word, and the engine's part of it
+     - 3,177 and 2,685
+     - about 3,000
+   * - SSB jobs per data symbol, fewest over 12 (15 kHz) and 26 (30 kHz)
+       symbols with every symbol needed
+     - 2 and 1
+     - 2 and 1
+   * - SSB jobs in a slot without windows (``ssb_rot``)
+     - one every 3,178 cycles
+     - all requests
+   * - Longest wait of an SSB request, 30 kHz SSB on 15 kHz data
+       (``ssb_phase15``), against 30,780 cycles to its overwrite
+     - 28,458
+     - none
+   * - SSB worst error of a part, fraction of full scale
+     - 4.3e-3
+     - 7.8e-3 (bound)
+   * - SSB worst RMS error, fraction of its bound
+     - 0.63
+     - 1 (bound)
    * - Worst error of a part, fraction of full scale
      - 2.4e-3
      - 7.8e-3 (bound)
@@ -381,5 +564,13 @@ Known issues
   is known to reach that state, which needs windows faster than the average
   sample rate together with a change of numerology, so a fault that serves a
   younger symbol first could go unnoticed.
+* The SSB start bounds assume the slowest case of one pair per 8 cycles. At
+  30 kHz the job after antenna 1 therefore fits only while the window in
+  collection still needs 405 samples, about 200 cycles after antenna 1 ends
+  at the nominal rate. A request that arrives later waits for the next
+  symbol, which at 30 kHz can cost up to one symbol of waiting.
+* The unit follows the capture buffer's write position on ``pss_cap_wr`` and
+  assumes consecutive writes advance by one entry. PSS search, which is not
+  built yet, has to keep to that.
 * The unit has been linted (Verilator, slang) and elaborated in Yosys on its
   own. Its timing at 460.8 MHz has not been checked by synthesis.

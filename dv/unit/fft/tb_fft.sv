@@ -1160,6 +1160,10 @@ module tb_fft;
   longint    ssb_cycles_min = 0;
   longint    ssb_cycles_max = 0;
   longint    ssb_wait_max = 0;
+  longint    ssb_engine_max = 0;
+  int        ssb_exp_max = 0;
+  longint    ssb_engine_from = 0;
+  logic [2:0] ssb_state_q = '0;
   real       ssb_worst_fs = 0.0;
   real       ssb_worst_rms = 0.0;
   longint    ssb_first_reset_end = 0;
@@ -1246,6 +1250,18 @@ module tb_fft;
   task automatic ssb_retire();
     while (ssb_out.size() > 0 && (ssb_out[0].skipped || ssb_out[0].done)) void'(ssb_out.pop_front());
   endtask
+
+  // Measure the engine's part of a job, from its first capture read to the
+  // end of the antenna-1 transform, on the job's internal state
+  always @(posedge clk) begin
+    if (fft_cap_rd_en && ssb_engine_from == 0) ssb_engine_from = cycle;
+    if (u_dut.u_ssb.ssb_state == 3'd4 && ssb_state_q != 3'd4 && ssb_engine_from != 0) begin
+      if (cycle - ssb_engine_from > ssb_engine_max) ssb_engine_max = cycle - ssb_engine_from;
+      ssb_engine_from = 0;
+    end
+    if (!rst_n || srst) ssb_engine_from = 0;
+    ssb_state_q = u_dut.u_ssb.ssb_state;
+  end
 
   // Check the copy source, skips and every result word
   always @(posedge clk) begin
@@ -1342,7 +1358,10 @@ module tb_fft;
     if (fft_ssb_last != (job.words == 2 * SSB_NSC - 1)) begin
       fail($sformatf("SSB job %0d word %0d: last %0d", job.id, job.words, fft_ssb_last));
     end
-    if (sc == 0) job.exps[expect_ant] = int'(fft_ssb_exp);
+    if (sc == 0) begin
+      job.exps[expect_ant] = int'(fft_ssb_exp);
+      if (int'(fft_ssb_exp) > ssb_exp_max) ssb_exp_max = int'(fft_ssb_exp);
+    end
     else if (int'(fft_ssb_exp) != job.exps[expect_ant])
       fail($sformatf("SSB job %0d: exponent changes within antenna %0d", job.id, expect_ant));
     job.out_re[expect_ant][expect_sc] = int'($signed(fft_ssb_data[11:0]));
@@ -1855,9 +1874,12 @@ module tb_fft;
     end
     $display("tb_fft: SSB job cycles, first capture read to last word, %0d to %0d", ssb_cycles_min,
              ssb_cycles_max);
+    $display("tb_fft: SSB engine cycles, first capture read to the end of antenna 1, up to %0d",
+             ssb_engine_max);
     $display("tb_fft: longest SSB wait from request to copy %0d cycles", ssb_wait_max);
     $display("tb_fft: SSB worst error %e of full scale, worst RMS error %.3f of its limit",
              ssb_worst_fs, ssb_worst_rms);
+    $display("tb_fft: largest SSB exponent %0d", ssb_exp_max);
     // Jobs started between the last samples of consecutive data symbols
     for (int i = 1; i + 1 < ends.size(); i++) begin
       int started = 0;
