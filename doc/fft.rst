@@ -207,13 +207,13 @@ candidates: after the engine has finished a transform and no main transform
 waits, the queued request starts when
 
 * no main transform waits or runs, and either no window is in collection or
-  the window in collection still needs at least 340 samples, which at one
-  pair per 8 cycles leave the engine free for the job's 2,720 cycles before
+  the window in collection still needs at least 338 samples, which at one
+  pair per 8 cycles leave the engine free for the job's 2,700 cycles before
   that window ends, and
 * an idle memory exists, and either three memories are idle (two remain for
   any window that starts during the job) or a window is in collection and
   still needs enough samples, counting a gap of 7 samples to the next window,
-  for the whole job of 3,240 cycles to end before the next window can start.
+  for the whole job of 3,200 cycles to end before the next window can start.
 
 Because main transforms run back to back from the end of a window, a job in
 practice starts after antenna 1 of a symbol, in the engine's idle time before
@@ -566,7 +566,7 @@ Known issues
   younger symbol first could go unnoticed.
 * The SSB start bounds assume the slowest case of one pair per 8 cycles. At
   30 kHz the job after antenna 1 therefore fits only while the window in
-  collection still needs 405 samples, about 200 cycles after antenna 1 ends
+  collection still needs 393 samples, about 165 cycles after antenna 1 ends
   at the nominal rate. A request that arrives later waits for the next
   symbol, which at 30 kHz can cost up to one symbol of waiting.
 * The unit follows the capture buffer's write position on ``pss_cap_wr`` and

@@ -120,6 +120,8 @@ module rfl_fft (
   localparam [FFT_AW-1:0] FFT_UPPER_1024 = 11'd1024;
   localparam [FFT_AW-1:0] FFT_UPPER_256 = 11'd256;
   localparam [FFT_LOG2_W-1:0] FFT_LOG2_SSB = 4'd8;
+  // A copy is one pass, as the last stage of a transform
+  localparam [FFT_LOG2_W-1:0] FFT_LOG2_COPY = 4'd1;
   localparam integer FFT_SSB_NRB_I = RFL_SSB_NSC / 12;
   localparam [RFL_RB_W-1:0] FFT_SSB_NRB = FFT_SSB_NRB_I[RFL_RB_W-1:0];
   // SSB copy words are twice the sample, which the exponent takes back
@@ -424,7 +426,7 @@ module rfl_fft (
       .seq_req_valid  (ssb_seq_req || xf_req),
       .seq_req_ready  (seq_req_ready),
       .seq_req_mem    (seq_req_mem),
-      .seq_req_log2n  (seq_pick_ssb ? FFT_LOG2_SSB : xf_log2n),
+      .seq_req_log2n  (seq_pick_ssb ? (ssb_seq_copy ? FFT_LOG2_COPY : FFT_LOG2_SSB) : xf_log2n),
       .seq_req_base   (seq_req_base),
       .seq_req_peak   (seq_pick_ssb ? ssb_seq_peak : xf_peak),
       .seq_req_exp    (seq_pick_ssb ? FFT_SSB_EXP0 : {FFT_XEXP_W{1'b0}}),

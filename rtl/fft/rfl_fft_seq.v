@@ -170,7 +170,7 @@ module rfl_fft_seq (
       if (seq_accept) begin
         seq_busy   <= 1'b1;
         seq_bubble <= 1'b0;
-        seq_bit    <= seq_req_copy ? {SEQ_BIT_W{1'b0}} : seq_req_log2n - 1'b1;
+        seq_bit    <= seq_req_log2n - 1'b1;
         seq_cnt    <= {SEQ_CNT_W{1'b0}};
       end else if (seq_issue) begin
         seq_cnt <= seq_cnt + 1'b1;

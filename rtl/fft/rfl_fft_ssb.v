@@ -75,8 +75,8 @@ module rfl_fft_ssb (
   // Upper bounds of a job in cycles, from the start of its copy to the end of
   // the engine's work and to its last output word, and the samples a window
   // takes for them at the fastest input of one pair per 8 cycles
-  localparam integer JOB_ENGINE = 2720;
-  localparam integer JOB_TOTAL = 3240;
+  localparam integer JOB_ENGINE = 2700;
+  localparam integer JOB_TOTAL = 3200;
   localparam integer PAIR_MIN = 8;
   localparam integer ENGINE_SAMPLES = (JOB_ENGINE + PAIR_MIN - 1) / PAIR_MIN;
   localparam integer TOTAL_SAMPLES = (JOB_TOTAL + PAIR_MIN - 1) / PAIR_MIN;

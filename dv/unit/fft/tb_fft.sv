@@ -1024,6 +1024,9 @@ module tb_fft;
   localparam int SSB_NSC = RFL_SSB_NSC;
   localparam int SSB_MARGIN = 10;
   localparam int SSB_DEADLINE_SLACK = 2;
+  // Job lengths that the start rule of the specification allows for
+  localparam int SSB_JOB_BOUND = 3200;
+  localparam int SSB_ENGINE_BOUND = 2700;
   // RMS of the copy's rounding to a quarter of the input LSB, through 256 points
   localparam real SSB_COPY_RMS = 2.5;
 
@@ -1876,6 +1879,12 @@ module tb_fft;
              ssb_cycles_max);
     $display("tb_fft: SSB engine cycles, first capture read to the end of antenna 1, up to %0d",
              ssb_engine_max);
+    // The job starts two cycles before its first capture read
+    checks++;
+    if (ssb_cycles_max + 2 > SSB_JOB_BOUND || ssb_engine_max + 2 > SSB_ENGINE_BOUND) begin
+      fail($sformatf("SSB job longer than %0d cycles, or engine part longer than %0d",
+                     SSB_JOB_BOUND, SSB_ENGINE_BOUND));
+    end
     $display("tb_fft: longest SSB wait from request to copy %0d cycles", ssb_wait_max);
     $display("tb_fft: SSB worst error %e of full scale, worst RMS error %.3f of its limit",
              ssb_worst_fs, ssb_worst_rms);
