@@ -115,6 +115,16 @@ localparam integer RFL_METRIC_W = 16;
 localparam integer RFL_RSRP_W = 32;
 localparam integer RFL_SSINR_W = 16;
 
+// PSS search
+localparam integer RFL_PSS_NPEAK = 4;
+localparam integer RFL_PSS_ENTRY_W = 2;
+localparam integer RFL_PSS_SHIFT_W = 16;
+localparam integer RFL_PSS_LEN_W = 24;
+localparam integer RFL_PSS_THRESH_W = 16;
+localparam integer RFL_PSS_SPACING_W = 8;
+localparam integer RFL_PSS_FFO_W = 32;
+localparam integer RFL_PSS_CAP_W = 2 * RFL_SSB_CPLX_W;
+
 // Tracking records
 localparam integer RFL_TRK_PHASE_W = 16;
 localparam integer RFL_TRK_TIME_W = 16;
