@@ -1,0 +1,276 @@
+// SSB mixer
+
+module rfl_pss_mixer (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        srst,
+    input  wire        ing_smp_valid,
+    input  wire [23:0] ing_smp_a0,
+    input  wire [23:0] ing_smp_a1,
+    input  wire [31:0] ing_smp_time,
+    input  wire [15:0] ctl_ssb_shift,
+    output reg         mix_valid,
+    output reg  [47:0] mix_word,
+    output reg  [31:0] mix_time
+);
+
+  `include "rfl_defs.vh"
+
+  localparam integer MIX_PHASE_W = 12;
+  localparam integer MIX_INDEX_W = 9;
+  localparam integer MIX_ROM_AW = 8;
+  localparam integer MIX_SINE_W = 10;
+  localparam integer MIX_STEPS = 128;
+  localparam integer MIX_FOLD_W = RFL_IQ_W + 1;
+  localparam integer MIX_PROD_W = MIX_FOLD_W + MIX_SINE_W + 1;
+  localparam integer MIX_SUM_W = MIX_PROD_W + 1;
+  localparam integer MIX_FRAC = 9;
+  localparam integer MIX_ROUND_W = MIX_SUM_W - MIX_FRAC;
+  localparam signed [MIX_ROUND_W-1:0] MIX_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
+  localparam signed [MIX_ROUND_W-1:0] MIX_MIN = -(1 <<< (RFL_IQ_W - 1));
+
+  // Phase accumulator and table index
+  reg  [MIX_PHASE_W-1:0] mix_phase;
+  wire [MIX_PHASE_W-1:0] mix_phase_round = mix_phase + 12'd4;
+  wire [MIX_INDEX_W-1:0] mix_index = mix_phase_round[MIX_PHASE_W-1:MIX_PHASE_W-MIX_INDEX_W];
+  wire [MIX_ROM_AW-1:0] mix_sin_addr = {1'b0, mix_index[6:0]};
+  wire [MIX_ROM_AW-1:0] mix_cos_addr = MIX_STEPS[MIX_ROM_AW-1:0] - {1'b0, mix_index[6:0]};
+
+  // Stage 1: pair and quadrant
+  reg mix_valid_s1;
+  reg [1:0] mix_quad_s1;
+  reg [2*RFL_IQ_W-1:0] mix_a0_s1;
+  reg [2*RFL_IQ_W-1:0] mix_a1_s1;
+  reg [RFL_TIME_W-1:0] mix_time_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_phase <= {MIX_PHASE_W{1'b0}};
+      mix_valid_s1 <= 1'b0;
+    end else if (srst) begin
+      mix_phase <= {MIX_PHASE_W{1'b0}};
+      mix_valid_s1 <= 1'b0;
+    end else begin
+      mix_valid_s1 <= ing_smp_valid;
+      if (ing_smp_valid) begin
+        mix_phase <= mix_phase + ctl_ssb_shift[MIX_PHASE_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_smp_valid) begin
+      mix_quad_s1 <= mix_index[8:7];
+      mix_a0_s1 <= ing_smp_a0;
+      mix_a1_s1 <= ing_smp_a1;
+      mix_time_s1 <= ing_smp_time;
+    end
+  end
+
+  // Sine and cosine of the residual angle, read in the input cycle
+  wire [MIX_SINE_W-1:0] mix_sin_rom;
+  wire [MIX_SINE_W-1:0] mix_cos_rom;
+
+  rfl_pss_sine_rom u_sine (
+      .clk       (clk),
+      .rom_addr_a(mix_sin_addr),
+      .rom_addr_b(mix_cos_addr),
+      .rom_data_a(mix_sin_rom),
+      .rom_data_b(mix_cos_rom)
+  );
+
+  // Stage 2 and 3: one complex multiplier, antenna 0 then antenna 1
+  reg mix_valid_s2;
+  reg mix_valid_s3;
+  reg [1:0] mix_quad_s2;
+  reg [2*RFL_IQ_W-1:0] mix_a0_s2;
+  reg [2*RFL_IQ_W-1:0] mix_a1_s2;
+  reg [2*RFL_IQ_W-1:0] mix_a1_s3;
+  reg [RFL_TIME_W-1:0] mix_time_s2;
+  reg [RFL_TIME_W-1:0] mix_time_s3;
+  reg [1:0] mix_quad_s3;
+  reg [MIX_SINE_W-1:0] mix_sin_s2;
+  reg [MIX_SINE_W-1:0] mix_cos_s2;
+  reg [MIX_SINE_W-1:0] mix_sin_s3;
+  reg [MIX_SINE_W-1:0] mix_cos_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_valid_s2 <= 1'b0;
+      mix_valid_s3 <= 1'b0;
+    end else if (srst) begin
+      mix_valid_s2 <= 1'b0;
+      mix_valid_s3 <= 1'b0;
+    end else begin
+      mix_valid_s2 <= mix_valid_s1;
+      mix_valid_s3 <= mix_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix_valid_s1) begin
+      mix_quad_s2 <= mix_quad_s1;
+      mix_a0_s2 <= mix_a0_s1;
+      mix_a1_s2 <= mix_a1_s1;
+      mix_time_s2 <= mix_time_s1;
+      mix_sin_s2 <= mix_sin_rom;
+      mix_cos_s2 <= mix_cos_rom;
+    end
+    if (mix_valid_s2) begin
+      mix_quad_s3 <= mix_quad_s2;
+      mix_a1_s3 <= mix_a1_s2;
+      mix_time_s3 <= mix_time_s2;
+      mix_sin_s3 <= mix_sin_s2;
+      mix_cos_s3 <= mix_cos_s2;
+    end
+  end
+
+  // Fold the quadrant into the sample, x * (-j)^q
+  function automatic [2*MIX_FOLD_W-1:0] fold;
+    input [2*RFL_IQ_W-1:0] sample;
+    input [1:0] quad;
+    reg signed [MIX_FOLD_W-1:0] re;
+    reg signed [MIX_FOLD_W-1:0] im;
+    begin
+      re = {sample[RFL_IQ_W-1], sample[RFL_IQ_W-1:0]};
+      im = {sample[2*RFL_IQ_W-1], sample[2*RFL_IQ_W-1:RFL_IQ_W]};
+      case (quad)
+        2'd0: fold = {im, re};
+        2'd1: fold = {-re, im};
+        2'd2: fold = {-im, -re};
+        default: fold = {re, -im};
+      endcase
+    end
+  endfunction
+
+  // Multiplier operands
+  reg mix_op_valid;
+  reg mix_op_ant;
+  reg signed [MIX_FOLD_W-1:0] mix_op_re;
+  reg signed [MIX_FOLD_W-1:0] mix_op_im;
+  reg signed [MIX_SINE_W:0] mix_op_cos;
+  reg signed [MIX_SINE_W:0] mix_op_sin;
+  wire [2*MIX_FOLD_W-1:0] mix_fold_a0 = fold(mix_a0_s2, mix_quad_s2);
+  wire [2*MIX_FOLD_W-1:0] mix_fold_a1 = fold(mix_a1_s3, mix_quad_s3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_op_valid <= 1'b0;
+      mix_op_ant <= 1'b0;
+    end else if (srst) begin
+      mix_op_valid <= 1'b0;
+      mix_op_ant <= 1'b0;
+    end else begin
+      mix_op_valid <= mix_valid_s2 || mix_valid_s3;
+      mix_op_ant <= mix_valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix_valid_s2) begin
+      mix_op_re <= mix_fold_a0[MIX_FOLD_W-1:0];
+      mix_op_im <= mix_fold_a0[2*MIX_FOLD_W-1:MIX_FOLD_W];
+      mix_op_cos <= {1'b0, mix_cos_s2};
+      mix_op_sin <= {1'b0, mix_sin_s2};
+    end else if (mix_valid_s3) begin
+      mix_op_re <= mix_fold_a1[MIX_FOLD_W-1:0];
+      mix_op_im <= mix_fold_a1[2*MIX_FOLD_W-1:MIX_FOLD_W];
+      mix_op_cos <= {1'b0, mix_cos_s3};
+      mix_op_sin <= {1'b0, mix_sin_s3};
+    end
+  end
+
+  // Products
+  reg mix_prod_valid;
+  reg mix_prod_ant;
+  reg signed [MIX_PROD_W-1:0] mix_re_cos;
+  reg signed [MIX_PROD_W-1:0] mix_im_sin;
+  reg signed [MIX_PROD_W-1:0] mix_im_cos;
+  reg signed [MIX_PROD_W-1:0] mix_re_sin;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_prod_valid <= 1'b0;
+      mix_prod_ant <= 1'b0;
+    end else if (srst) begin
+      mix_prod_valid <= 1'b0;
+      mix_prod_ant <= 1'b0;
+    end else begin
+      mix_prod_valid <= mix_op_valid;
+      mix_prod_ant <= mix_op_ant;
+    end
+  end
+
+  always @(posedge clk) begin
+    mix_re_cos <= mix_op_re * mix_op_cos;
+    mix_im_sin <= mix_op_im * mix_op_sin;
+    mix_im_cos <= mix_op_im * mix_op_cos;
+    mix_re_sin <= mix_op_re * mix_op_sin;
+  end
+
+  // Sums, y = x' (cos - j sin)
+  reg mix_sum_valid;
+  reg mix_sum_ant;
+  reg signed [MIX_SUM_W-1:0] mix_sum_re;
+  reg signed [MIX_SUM_W-1:0] mix_sum_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_sum_valid <= 1'b0;
+      mix_sum_ant <= 1'b0;
+    end else if (srst) begin
+      mix_sum_valid <= 1'b0;
+      mix_sum_ant <= 1'b0;
+    end else begin
+      mix_sum_valid <= mix_prod_valid;
+      mix_sum_ant <= mix_prod_ant;
+    end
+  end
+
+  always @(posedge clk) begin
+    mix_sum_re <= mix_re_cos + mix_im_sin;
+    mix_sum_im <= mix_im_cos - mix_re_sin;
+  end
+
+  // Round and saturate to the ingress width
+  function automatic [RFL_IQ_W-1:0] round_sat;
+    input signed [MIX_SUM_W-1:0] value;
+    reg signed [MIX_SUM_W-1:0] biased;
+    reg signed [MIX_ROUND_W-1:0] shifted;
+    begin
+      biased = value + (1 <<< (MIX_FRAC - 1));
+      shifted = biased[MIX_SUM_W-1:MIX_FRAC];
+      if (shifted > MIX_MAX) begin
+        round_sat = MIX_MAX[RFL_IQ_W-1:0];
+      end else if (shifted < MIX_MIN) begin
+        round_sat = MIX_MIN[RFL_IQ_W-1:0];
+      end else begin
+        round_sat = shifted[RFL_IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  // Output word {a1 Q, a1 I, a0 Q, a0 I}
+  reg [2*RFL_IQ_W-1:0] mix_a0_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_valid <= 1'b0;
+    end else if (srst) begin
+      mix_valid <= 1'b0;
+    end else begin
+      mix_valid <= mix_sum_valid && mix_sum_ant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix_sum_valid && !mix_sum_ant) begin
+      mix_a0_out <= {round_sat(mix_sum_im), round_sat(mix_sum_re)};
+    end
+    if (mix_sum_valid && mix_sum_ant) begin
+      mix_word <= {round_sat(mix_sum_im), round_sat(mix_sum_re), mix_a0_out};
+      mix_time <= mix_time_s3;
+    end
+  end
+
+endmodule

@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""Generate the constant tables of PSS search.
+
+Writes four tables into rtl/pss_search/:
+  rfl_pss_sine_rom.v     quarter-wave sine of the SSB mixer
+  rfl_pss_hb_coef.v      CSD digits of the shared 47-tap half-band
+  rfl_pss_replica_rom.v  4-bit time-domain replicas of the three PSS
+  rfl_pss_atan_rom.v     CORDIC arctangents for the frequency offset
+
+The half-band coefficients are designed here (least-squares with Lawson
+reweighting towards equiripple) and quantized to signed-digit form. With
+--report it prints the design figures of both half-band filters and of the
+replicas.
+"""
+
+import argparse
+import cmath
+import math
+import os
+import sys
+
+import numpy as np
+
+OUT_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "rtl", "pss_search")
+
+# Mixer table
+SINE_STEPS = 128
+SINE_AMPLITUDE = 512
+SINE_W = 10
+
+# Sharp half-band: 4K-1 taps, coefficients in 2^-14, at most four digits
+HB_K = 12
+HB_FRAC = 14
+HB_DIGITS = 4
+HB_SHIFT_W = 4
+HB_PASS = 0.2197      # SSB subcarrier 8 and 231 at the stage input rate
+HB_PSS_EDGE = 0.2344  # PSS subcarriers -60 and +58, the edge of the 1 dB figure
+HB_PSS_WEIGHT = 0.09
+HB_PSS_FLOOR_DB = -0.8
+HB_GUARD_FRAC = 6     # fractional bits the engine keeps of each term
+
+# First half-band: 7 taps, coefficients in 2^-8 (hand-wired in rfl_pss_hb1)
+HB1_K = 2
+HB1_FRAC = 8
+HB1_PASS = 0.11
+
+# Replicas
+PSS_LEN = 127
+PSS_N = 128
+REPLICA_ENERGY_LOG2 = 11
+REPLICA_MAX = 7
+REPLICA_MIN = -8
+
+# CORDIC
+ATAN_STEPS = 16
+ATAN_FRAC = 18
+
+
+def hb_basis(k_taps, freqs):
+    orders = 2 * np.arange(1, k_taps + 1) - 1
+    return 2.0 * np.cos(2.0 * np.pi * np.outer(np.atleast_1d(freqs), orders))
+
+
+def hb_response(coefs, freqs):
+    return 0.5 + hb_basis(len(coefs), freqs) @ np.asarray(coefs, dtype=float)
+
+
+def hb_design(k_taps, f_pass, f_extra=None, extra_weight=1.0, iterations=4000):
+    grid = np.linspace(0.0, f_pass, 400)
+    weight = np.ones_like(grid)
+    if f_extra is not None:
+        grid = np.concatenate([grid, [f_extra]])
+        weight = np.concatenate([weight, [extra_weight]])
+    basis = hb_basis(k_taps, grid)
+    target = 0.5 * np.ones_like(grid)
+    lawson = np.ones_like(grid)
+    coefs = None
+    for _ in range(iterations):
+        root = np.sqrt(lawson) * weight
+        coefs, *_ = np.linalg.lstsq(basis * root[:, None], target * root, rcond=None)
+        error = np.abs(basis @ coefs - target) * weight
+        lawson = lawson * error
+        lawson /= lawson.sum()
+    return coefs
+
+
+def csd_digits(value):
+    """Signed digits of an integer as (sign, power) pairs, non-adjacent form."""
+    digits = []
+    power = 0
+    while value != 0:
+        if value & 1:
+            digit = 2 - (value & 3)
+            digits.append((digit, power))
+            value -= digit
+        value >>= 1
+        power += 1
+    return digits
+
+
+def stop_peak(coefs, f_pass):
+    freqs = np.linspace(0.5 - f_pass, 0.5, 400)
+    return np.max(np.abs(hb_response(coefs, freqs)))
+
+
+def hb_quantize(coefs):
+    scale = 1 << HB_FRAC
+    ints = [int(round(c * scale)) for c in coefs]
+
+    def fits(value):
+        return len(csd_digits(value)) <= HB_DIGITS
+
+    # Nearest value with few enough digits, then a coordinate search
+    for index, value in enumerate(ints):
+        for delta in range(0, 4096):
+            if fits(value + delta):
+                ints[index] = value + delta
+                break
+            if fits(value - delta):
+                ints[index] = value - delta
+                break
+
+    def score(candidate):
+        quant = np.array(candidate) / scale
+        edge_db = 20 * math.log10(hb_response(quant, HB_PSS_EDGE)[0])
+        return stop_peak(quant, HB_PASS), edge_db
+
+    best, _ = score(ints)
+    for _ in range(8):
+        improved = False
+        for index in range(len(ints)):
+            for delta in range(-12, 13):
+                trial = list(ints)
+                trial[index] += delta
+                if not fits(trial[index]):
+                    continue
+                peak, edge_db = score(trial)
+                if peak < best and edge_db > HB_PSS_FLOOR_DB:
+                    best = peak
+                    ints = trial
+                    improved = True
+        if not improved:
+            break
+    return ints
+
+
+def hb_truncation_offset(ints):
+    """Offset, in units of 2^-HB_GUARD_FRAC, that undoes the engine's term rounding.
+
+    Each digit's term is shifted right with the bits below the kept fraction
+    dropped (a floor, mean loss half the dropped range), and a negative digit is
+    formed as the one's complement, which subtracts one more unit.
+    """
+    offset = 0.0
+    for value in ints:
+        for sign, power in csd_digits(value):
+            shift = HB_FRAC - power
+            dropped = shift - HB_GUARD_FRAC
+            if dropped > 0:
+                mean_loss = 0.5 * (1.0 - 2.0 ** (-dropped))
+                offset += mean_loss if sign > 0 else -mean_loss
+            if sign < 0:
+                offset += 1.0
+    return int(round(offset))
+
+
+def pss_sequence(nid2):
+    x = [0, 1, 1, 0, 1, 1, 1]
+    for i in range(PSS_LEN - 7):
+        x.append((x[i + 4] + x[i]) % 2)
+    return [1 - 2 * x[(n + 43 * nid2) % PSS_LEN] for n in range(PSS_LEN)]
+
+
+def pss_time(nid2):
+    seq = pss_sequence(nid2)
+    out = []
+    for i in range(PSS_N):
+        acc = 0j
+        for n, d in enumerate(seq):
+            acc += d * cmath.exp(2j * math.pi * (n - 64) * i / PSS_N)
+        out.append(acc)
+    return out
+
+
+def replica(nid2):
+    """4-bit replica whose energy is exactly 2^REPLICA_ENERGY_LOG2."""
+    ideal = pss_time(nid2)
+    target = 1 << REPLICA_ENERGY_LOG2
+    comps = [c.real for c in ideal] + [c.imag for c in ideal]
+    rms = math.sqrt(sum(v * v for v in comps) / len(comps))
+
+    def quant(scale):
+        return [min(REPLICA_MAX, max(REPLICA_MIN, int(round(v * scale)))) for v in comps]
+
+    # Scale so that the rounded energy sits at the target
+    low, high = 0.1 / rms, 20.0 / rms
+    for _ in range(60):
+        mid = 0.5 * (low + high)
+        if sum(q * q for q in quant(mid)) < target:
+            low = mid
+        else:
+            high = mid
+    scale = 0.5 * (low + high)
+    values = quant(scale)
+
+    # Move single components by one step, cheapest first, until exact
+    energy = sum(q * q for q in values)
+    while energy != target:
+        need = target - energy
+        best = None
+        for index, value in enumerate(values):
+            for step in (1, -1):
+                new = value + step
+                if new < REPLICA_MIN or new > REPLICA_MAX:
+                    continue
+                change = new * new - value * value
+                if change == 0 or (change > 0) != (need > 0) or abs(change) > abs(need):
+                    continue
+                cost = abs(new - comps[index] * scale) - abs(value - comps[index] * scale)
+                key = (abs(change) != abs(need), cost)
+                if best is None or key < best[0]:
+                    best = (key, index, new)
+        if best is None:
+            sys.exit(f"replica {nid2}: cannot reach energy {target}")
+        values[best[1]] = best[2]
+        energy = sum(q * q for q in values)
+    real = values[:PSS_N]
+    imag = values[PSS_N:]
+    return real, imag, scale
+
+
+def emit_sine(path):
+    lines = [
+        "// SSB mixer quarter-wave sine table, generated by scripts/gen_pss_tables.py",
+        "",
+        "module rfl_pss_sine_rom (",
+        "    input  wire       clk,",
+        "    input  wire [7:0] rom_addr_a,",
+        "    input  wire [7:0] rom_addr_b,",
+        "    output reg  [9:0] rom_data_a,",
+        "    output reg  [9:0] rom_data_b",
+        ");",
+        "",
+        f"  // Entry k is round({SINE_AMPLITUDE} sin(2 pi k / {4 * SINE_STEPS})), k = 0 to {SINE_STEPS}",
+        "  function automatic [9:0] sine_value;",
+        "    input [7:0] index;",
+        "    begin",
+        "      case (index)",
+    ]
+    for k in range(SINE_STEPS + 1):
+        value = int(round(SINE_AMPLITUDE * math.sin(math.pi / 2 * k / SINE_STEPS)))
+        lines.append(f"        8'd{k}: sine_value = 10'd{value};")
+    lines += [
+        "        default: sine_value = 10'd0;",
+        "      endcase",
+        "    end",
+        "  endfunction",
+        "",
+        "  always @(posedge clk) begin",
+        "    rom_data_a <= sine_value(rom_addr_a);",
+        "    rom_data_b <= sine_value(rom_addr_b);",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    write(path, lines)
+
+
+def emit_coef(path, ints, offset):
+    lines = [
+        "// Half-band coefficient digits, generated by scripts/gen_pss_tables.py",
+        "",
+        "module rfl_pss_hb_coef (",
+        "    input  wire [ 3:0] coef_pair,",
+        f"    output reg  [{HB_DIGITS * (HB_SHIFT_W + 2) - 1}:0] coef_digits,",
+        "    output wire [ 7:0] coef_bias",
+        ");",
+        "",
+        "  // Pair j weighs the samples 2j and 46-2j from the newest. Each digit is",
+        "  // {enable, negative, shift[3:0]} and stands for 2^-shift, and the pair's",
+        "  // coefficient is the sum of its digits.",
+        "  always @(*) begin",
+        "    case (coef_pair)",
+    ]
+    for pair in range(HB_K):
+        value = ints[HB_K - 1 - pair]
+        digits = sorted(csd_digits(value), key=lambda d: -d[1])
+        fields = []
+        for sign, power in digits:
+            shift = HB_FRAC - power
+            fields.append(f"1'b1, 1'b{1 if sign < 0 else 0}, 4'd{shift}")
+        while len(fields) < HB_DIGITS:
+            fields.append("1'b0, 1'b0, 4'd0")
+        lines.append(f"      4'd{pair}: coef_digits = {{{', '.join(reversed(fields))}}};"
+                     f"  // {value} / 2^{HB_FRAC}")
+    lines += [
+        f"      default: coef_digits = {{{HB_DIGITS * (HB_SHIFT_W + 2)}{{1'b0}}}};",
+        "    endcase",
+        "  end",
+        "",
+        f"  // Terms keep {HB_GUARD_FRAC} fractional bits and a negative digit is a one's",
+        "  // complement. The engine adds this many units of the last term bit to every",
+        "  // output, which cancels both on average.",
+        f"  assign coef_bias = 8'd{offset};",
+        "",
+        "endmodule",
+    ]
+    write(path, lines)
+
+
+def emit_replica(path, reps):
+    lines = [
+        "// PSS replicas at the PSS rate, generated by scripts/gen_pss_tables.py",
+        "",
+        "module rfl_pss_replica_rom (",
+        "    input  wire       clk,",
+        "    input  wire [1:0] rom_nid2,",
+        "    input  wire [6:0] rom_index,",
+        "    output reg  [7:0] rom_data",
+        ");",
+        "",
+        f"  // Word is {{Q[3:0], I[3:0]}} of p_m[i]; every replica has energy 2^{REPLICA_ENERGY_LOG2}",
+        "  always @(posedge clk) begin",
+        "    case ({rom_nid2, rom_index})",
+    ]
+    for nid2, (real, imag, _) in enumerate(reps):
+        for i in range(PSS_N):
+            word = ((imag[i] & 0xF) << 4) | (real[i] & 0xF)
+            lines.append(f"      {{2'd{nid2}, 7'd{i}}}: rom_data <= 8'h{word:02x};")
+    lines += [
+        "      default: rom_data <= 8'h00;",
+        "    endcase",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    write(path, lines)
+
+
+def emit_atan(path):
+    lines = [
+        "// CORDIC arctangent table, generated by scripts/gen_pss_tables.py",
+        "",
+        "module rfl_pss_atan_rom (",
+        "    input  wire [ 3:0] rom_step,",
+        "    output reg  [15:0] rom_angle",
+        ");",
+        "",
+        f"  // Entry i is atan(2^-i) in 2^-{ATAN_FRAC} turns",
+        "  always @(*) begin",
+        "    case (rom_step)",
+    ]
+    for i in range(ATAN_STEPS):
+        value = int(round(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << ATAN_FRAC)))
+        lines.append(f"      4'd{i}: rom_angle = 16'd{value};")
+    lines += [
+        "      default: rom_angle = 16'd0;",
+        "    endcase",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    write(path, lines)
+
+
+def write(path, lines):
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"wrote {os.path.relpath(path)}")
+
+
+def report(ints, hb1_ints, reps, offset):
+    quant = np.array(ints) / (1 << HB_FRAC)
+    fp = np.linspace(0.0, HB_PASS, 400)
+    ripple = np.max(np.abs(20 * np.log10(hb_response(quant, fp))))
+    stop = 20 * math.log10(stop_peak(quant, HB_PASS))
+    edge = 20 * math.log10(hb_response(quant, HB_PSS_EDGE)[0])
+    quarter = 20 * math.log10(hb_response(quant, 0.25)[0])
+    print(f"half-band {4 * HB_K - 1} taps, coefficients /2^{HB_FRAC}: {ints}")
+    print(f"  digits per coefficient: {[len(csd_digits(v)) for v in ints]}")
+    print(f"  passband ripple to {HB_PASS} fs: {ripple:.3f} dB")
+    print(f"  stopband from {0.5 - HB_PASS:.4f} fs: {stop:.1f} dB")
+    print(f"  gain at {HB_PSS_EDGE} fs: {edge:.3f} dB, at 0.25 fs: {quarter:.3f} dB")
+    print(f"  term rounding offset: {offset} units of 2^-{HB_GUARD_FRAC}")
+    q1 = np.array(hb1_ints) / (1 << HB1_FRAC)
+    fp1 = np.linspace(0.0, HB1_PASS, 400)
+    print(f"first half-band 7 taps, coefficients /2^{HB1_FRAC}: {hb1_ints}")
+    print(f"  passband ripple to {HB1_PASS} fs: "
+          f"{np.max(np.abs(20 * np.log10(hb_response(q1, fp1)))):.3f} dB, "
+          f"stopband from {0.5 - HB1_PASS:.2f} fs: {20 * math.log10(stop_peak(q1, HB1_PASS)):.1f} dB")
+    for nid2, (real, imag, scale) in enumerate(reps):
+        ideal = pss_time(nid2)
+        quantized = [complex(r, i) for r, i in zip(real, imag)]
+        num = abs(sum(q * ideal[k].conjugate() for k, q in enumerate(quantized))) ** 2
+        den = sum(abs(q) ** 2 for q in quantized) * sum(abs(v) ** 2 for v in ideal)
+        peak = max(max(abs(v) for v in real), max(abs(v) for v in imag))
+        print(f"replica {nid2}: energy {sum(abs(q) ** 2 for q in quantized):.0f}, "
+              f"largest component {peak}, match to the exact PSS {10 * math.log10(num / den):.3f} dB")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--report", action="store_true", help="print the design figures")
+    args = parser.parse_args()
+
+    coefs = hb_design(HB_K, HB_PASS, HB_PSS_EDGE, HB_PSS_WEIGHT)
+    ints = hb_quantize(coefs)
+    offset = hb_truncation_offset(ints)
+    hb1 = hb_design(HB1_K, HB1_PASS)
+    hb1_ints = [int(round(c * (1 << HB1_FRAC))) for c in hb1]
+    reps = [replica(nid2) for nid2 in range(3)]
+
+    os.makedirs(OUT_DIR, exist_ok=True)
+    emit_sine(os.path.join(OUT_DIR, "rfl_pss_sine_rom.v"))
+    emit_coef(os.path.join(OUT_DIR, "rfl_pss_hb_coef.v"), ints, offset)
+    emit_replica(os.path.join(OUT_DIR, "rfl_pss_replica_rom.v"), reps)
+    emit_atan(os.path.join(OUT_DIR, "rfl_pss_atan_rom.v"))
+    if args.report:
+        report(ints, hb1_ints, reps, offset)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
