@@ -25,12 +25,13 @@ module rfl_pss_capture (
   localparam signed [CAP_ROUND_W-1:0] CAP_MIN = -(1 <<< (RFL_SSB_IQ_W - 1));
 
   // Scale one component to 10 bits: a quarter of the ingress value, rounded
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [RFL_SSB_IQ_W-1:0] scale;
     input [RFL_IQ_W-1:0] value;
     reg signed [RFL_IQ_W:0] biased;
     reg signed [CAP_ROUND_W-1:0] shifted;
     begin
-      biased = $signed(value) + (1 <<< (CAP_SHIFT - 1));
+      biased  = $signed(value) + (1 <<< (CAP_SHIFT - 1));
       shifted = biased[RFL_IQ_W:CAP_SHIFT];
       if (shifted > CAP_MAX) begin
         scale = CAP_MAX[RFL_SSB_IQ_W-1:0];
@@ -39,6 +40,7 @@ module rfl_pss_capture (
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [RFL_PSS_CAP_W-1:0] cap_wdata;
   integer lane;

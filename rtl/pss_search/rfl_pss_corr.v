@@ -58,16 +58,26 @@ module rfl_pss_corr (
   localparam signed [CORR_ROUND_W-1:0] CORR_SEG_MIN = -(1 <<< (CORR_SEG_W - 1));
   localparam signed [CORR_ACC_W-1:0] CORR_ACC_ZERO = 0;
   localparam [1:0] CORR_LAST_NID2 = 2'd2;
-  localparam [RFL_CAP_AW-1:0] CORR_POS_STEP = 2 * CORR_WINDOWS;
-  localparam [RFL_CAP_AW-1:0] CORR_POS_WRAP = RFL_CAP_DEPTH - 2 * CORR_WINDOWS;
+  localparam [RFL_CAP_AW-1:0] CORR_POS_STEP = 10'd8;
+  localparam [RFL_CAP_AW-1:0] CORR_POS_WRAP = 10'd760;
+  localparam [CORR_AW-1:0] CORR_LAST_ADDR = 8'd143;
+  localparam [CORR_AW-1:0] CORR_BASE_WRAP = 8'd140;
+  localparam [CORR_AW-1:0] CORR_BASE_STEP = 8'd4;
+  localparam [CORR_CYC_W-1:0] CORR_PASS_LAST = 8'd130;
+  localparam [CORR_CYC_W-1:0] CORR_PRIME_CYC = 8'd3;
+  localparam [CORR_IDX_W-1:0] CORR_BATCH_STEP = 22'd4;
+  localparam [CORR_IDX_W-1:0] CORR_SPAN_IDX = 22'd131;
+  localparam [4:0] CORR_SEG_LAST = 5'd31;
+  localparam [6:0] CORR_J_LAST = 7'd127;
 
   // Scale one component to 8 bits: an eighth of the ingress value, rounded
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [CORR_D_W-1:0] scale;
     input [RFL_IQ_W-1:0] value;
     reg signed [RFL_IQ_W:0] biased;
     reg signed [CORR_IN_ROUND_W-1:0] shifted;
     begin
-      biased = $signed(value) + (1 <<< (CORR_IN_SHIFT - 1));
+      biased  = $signed(value) + (1 <<< (CORR_IN_SHIFT - 1));
       shifted = biased[RFL_IQ_W:CORR_IN_SHIFT];
       if (shifted > CORR_IN_MAX) begin
         scale = CORR_IN_MAX[CORR_D_W-1:0];
@@ -78,13 +88,14 @@ module rfl_pss_corr (
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Intake: samples from the first one at or after the window start
+  reg corr_started;
   wire [RFL_TIME_W-1:0] corr_offset = pss_time - srch_time;
   wire corr_in_window = !corr_offset[RFL_TIME_W-1];
   wire corr_past_end = (corr_offset >= {8'd0, srch_len});
   wire corr_take = srch_run && pss_valid && (corr_started || corr_in_window);
-  reg corr_started;
   reg [CORR_AW-1:0] corr_wptr;
   reg [CORR_IDX_W-1:0] corr_count;
   reg corr_nwin_known;
@@ -98,17 +109,17 @@ module rfl_pss_corr (
   reg [CORR_AW-1:0] corr_base;
   reg [CORR_AW-1:0] corr_rptr;
   reg [RFL_CAP_AW-1:0] corr_bpos;
-  wire corr_pass_end = (corr_cycle == CORR_PASS - 1);
+  wire corr_pass_end = (corr_cycle == CORR_PASS_LAST);
   wire corr_batch_end = corr_busy && corr_pass_end && (corr_nid2 == CORR_LAST_NID2);
-  wire [CORR_IDX_W-1:0] corr_next_batch = corr_batch + CORR_WINDOWS;
+  wire [CORR_IDX_W-1:0] corr_next_batch = corr_batch + CORR_BATCH_STEP;
   wire [CORR_IDX_W-1:0] corr_cand = corr_batch_end ? corr_next_batch : corr_batch;
-  wire corr_have_data = (corr_count >= corr_cand + CORR_SPAN);
+  wire corr_have_data = (corr_count >= corr_cand + CORR_SPAN_IDX);
   wire corr_more = !corr_nwin_known || (corr_cand < corr_nwin);
   wire corr_ready = corr_started && corr_have_data && corr_more;
   wire corr_start_batch = srch_run && corr_ready && (!corr_busy || corr_batch_end);
-  wire [CORR_AW-1:0] corr_base_step = (corr_base >= CORR_DEPTH - CORR_WINDOWS) ?
-      corr_base - (CORR_DEPTH - CORR_WINDOWS) : corr_base + CORR_WINDOWS;
-  wire [CORR_AW-1:0] corr_rptr_next = (corr_rptr == CORR_DEPTH - 1) ? {CORR_AW{1'b0}} : corr_rptr + 1'b1;
+  wire [CORR_AW-1:0] corr_base_step = (corr_base >= CORR_BASE_WRAP) ? corr_base - CORR_BASE_WRAP :
+      corr_base + CORR_BASE_STEP;
+  wire [CORR_AW-1:0] corr_rptr_next = (corr_rptr == CORR_LAST_ADDR) ? {CORR_AW{1'b0}} : corr_rptr + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +151,7 @@ module rfl_pss_corr (
     end else begin
       // Write every sample of the search into the delay line
       if (corr_take) begin
-        corr_wptr <= (corr_wptr == CORR_DEPTH - 1) ? {CORR_AW{1'b0}} : corr_wptr + 1'b1;
+        corr_wptr  <= (corr_wptr == CORR_LAST_ADDR) ? {CORR_AW{1'b0}} : corr_wptr + 1'b1;
         corr_count <= corr_count + 1'b1;
         if (!corr_started) begin
           corr_started <= 1'b1;
@@ -155,10 +166,10 @@ module rfl_pss_corr (
 
       // Three passes per batch, one per N_ID2, over 131 samples each
       if (corr_start_batch) begin
-        corr_busy <= 1'b1;
-        corr_nid2 <= 2'd0;
+        corr_busy  <= 1'b1;
+        corr_nid2  <= 2'd0;
         corr_cycle <= {CORR_CYC_W{1'b0}};
-        corr_rptr <= corr_batch_end ? corr_base_step : corr_base;
+        corr_rptr  <= corr_batch_end ? corr_base_step : corr_base;
         if (corr_batch_end) begin
           corr_batch <= corr_next_batch;
           corr_base <= corr_base_step;
@@ -169,9 +180,9 @@ module rfl_pss_corr (
           corr_cycle <= {CORR_CYC_W{1'b0}};
           corr_rptr  <= corr_base;
           if (corr_nid2 == CORR_LAST_NID2) begin
-            corr_busy  <= 1'b0;
+            corr_busy <= 1'b0;
             corr_batch <= corr_next_batch;
-            corr_base  <= corr_base_step;
+            corr_base <= corr_base_step;
             corr_bpos  <= (corr_bpos >= CORR_POS_WRAP) ? corr_bpos - CORR_POS_WRAP : corr_bpos + CORR_POS_STEP;
           end else begin
             corr_nid2 <= corr_nid2 + 1'b1;
@@ -243,7 +254,10 @@ module rfl_pss_corr (
   reg [RFL_CAP_AW-1:0] corr_bpos_z;
   reg [RFL_CAP_AW-1:0] corr_bpos_d;
   reg corr_dump_go;
-  wire [CORR_CYC_W-1:0] corr_j_full_r = corr_cycle_r - CORR_PRIME;
+  // Pair j of the pass is read in cycle j + 3, the top bit only wraps
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CORR_CYC_W-1:0] corr_j_full_r = corr_cycle_r - CORR_PRIME_CYC;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] corr_j_r = corr_j_full_r[6:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -271,14 +285,14 @@ module rfl_pss_corr (
       corr_dump_valid <= 1'b0;
     end else begin
       corr_valid_r <= corr_busy;
-      corr_mac_r <= corr_busy && (corr_cycle >= CORR_PRIME);
+      corr_mac_r <= corr_busy && (corr_cycle >= CORR_PRIME_CYC);
       corr_valid_x <= corr_valid_r;
       corr_mac_x <= corr_mac_r;
       corr_valid_y <= corr_valid_x;
       corr_mac_y <= corr_mac_x;
       corr_valid_z <= corr_valid_y;
       corr_mac_z <= corr_mac_y;
-      corr_dump_go <= corr_mac_z && (corr_j_z[4:0] == CORR_SEG_LEN - 1);
+      corr_dump_go <= corr_mac_z && (corr_j_z[4:0] == CORR_SEG_LAST);
       corr_dump_valid <= corr_dump_go;
     end
   end
@@ -341,9 +355,15 @@ module rfl_pss_corr (
 
   reg [CORR_E_W-1:0] corr_slot_energy[0:CORR_WINDOWS-1];
   wire [CORR_SMP_W-1:0] corr_newest = corr_slot[CORR_WINDOWS-1];
-  wire [CORR_E_W-1:0] corr_energy_new = square(corr_newest[0+:CORR_D_W]) +
-      square(corr_newest[CORR_D_W+:CORR_D_W]) + square(corr_newest[2*CORR_D_W+:CORR_D_W]) +
-      square(corr_newest[3*CORR_D_W+:CORR_D_W]);
+  wire [CORR_E_W-1:0] corr_energy_new = {2'b00, square(
+      corr_newest[0+:CORR_D_W]
+  )} + {2'b00, square(
+      corr_newest[CORR_D_W+:CORR_D_W]
+  )} + {2'b00, square(
+      corr_newest[2*CORR_D_W+:CORR_D_W]
+  )} + {2'b00, square(
+      corr_newest[3*CORR_D_W+:CORR_D_W]
+  )};
 
   always @(posedge clk) begin
     if (corr_valid_x) begin
@@ -364,7 +384,7 @@ module rfl_pss_corr (
             {{(CORR_EACC_W - CORR_E_W) {1'b0}}, corr_slot_energy[k]};
       end
     end
-    if (corr_dump_go && (corr_nid2_d == 2'd0) && (corr_j_d == CORR_PSS_N - 1)) begin
+    if (corr_dump_go && (corr_nid2_d == 2'd0) && (corr_j_d == CORR_J_LAST)) begin
       for (k = 0; k < CORR_WINDOWS; k = k + 1) begin
         corr_energy[k*CORR_EACC_W+:CORR_EACC_W] <= corr_energy_acc[k];
       end
@@ -375,7 +395,10 @@ module rfl_pss_corr (
   genvar l;
   generate
     for (l = 0; l < CORR_LANES; l = l + 1) begin : g_lane
+      // Lane 2w + a takes antenna a of slot w
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [CORR_SMP_W-1:0] corr_sample = corr_slot[l/2];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire signed [CORR_D_W-1:0] corr_d_i = corr_sample[(l%2)*2*CORR_D_W+:CORR_D_W];
       wire signed [CORR_D_W-1:0] corr_d_q = corr_sample[(l%2)*2*CORR_D_W+CORR_D_W+:CORR_D_W];
       wire signed [CORR_P_W-1:0] corr_p_i = corr_replica_x[0+:CORR_P_W];
@@ -409,14 +432,16 @@ module rfl_pss_corr (
       wire signed [CORR_ACC_W-1:0] corr_base_im = corr_seg_first ? CORR_ACC_ZERO : corr_acc_im;
       always @(posedge clk) begin
         if (corr_mac_z) begin
-          corr_acc_re <= corr_base_re + corr_re_z;
-          corr_acc_im <= corr_base_im + corr_im_z;
+          corr_acc_re <= corr_base_re + {{(CORR_ACC_W - CORR_CSUM_W) {corr_re_z[CORR_CSUM_W-1]}}, corr_re_z};
+          corr_acc_im <= corr_base_im + {{(CORR_ACC_W - CORR_CSUM_W) {corr_im_z[CORR_CSUM_W-1]}}, corr_im_z};
         end
       end
 
       // Segment sum rounded to 11 bits
+      /* verilator lint_off UNUSEDSIGNAL */
       wire signed [CORR_ACC_W-1:0] corr_bias_re = corr_acc_re + (1 <<< (CORR_SEG_SHIFT - 1));
       wire signed [CORR_ACC_W-1:0] corr_bias_im = corr_acc_im + (1 <<< (CORR_SEG_SHIFT - 1));
+      /* verilator lint_on UNUSEDSIGNAL */
       wire signed [CORR_ROUND_W-1:0] corr_round_re = corr_bias_re[CORR_ACC_W-1:CORR_SEG_SHIFT];
       wire signed [CORR_ROUND_W-1:0] corr_round_im = corr_bias_im[CORR_ACC_W-1:CORR_SEG_SHIFT];
       wire [CORR_SEG_W-1:0] corr_seg_re = (corr_round_re > CORR_SEG_MAX) ? CORR_SEG_MAX[CORR_SEG_W-1:0] :
@@ -438,7 +463,7 @@ module rfl_pss_corr (
       corr_dump_batch <= corr_batch_d;
       corr_dump_pos   <= corr_bpos_d;
       for (k = 0; k < CORR_WINDOWS; k = k + 1) begin
-        corr_dump_wmask[k] <= !corr_nwin_known || (corr_batch_d + k < corr_nwin);
+        corr_dump_wmask[k] <= !corr_nwin_known || (corr_batch_d + k[CORR_IDX_W-1:0] < corr_nwin);
       end
     end
   end

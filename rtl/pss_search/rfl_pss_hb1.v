@@ -108,20 +108,20 @@ module rfl_pss_hb1 (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hb1_valid_s1 <= 1'b0;
-      hb1_last_s1 <= 1'b0;
+      hb1_last_s1  <= 1'b0;
     end else if (srst || hb1_flush) begin
       hb1_valid_s1 <= 1'b0;
-      hb1_last_s1 <= 1'b0;
+      hb1_last_s1  <= 1'b0;
     end else begin
       hb1_valid_s1 <= hb1_busy;
-      hb1_last_s1 <= hb1_busy && (hb1_lane == HB1_LANES[HB1_LANE_W-1:0] - 1'b1);
+      hb1_last_s1  <= hb1_busy && (hb1_lane == HB1_LANES[HB1_LANE_W-1:0] - 1'b1);
     end
   end
 
   always @(posedge clk) begin
     if (hb1_busy) begin
-      hb1_inner_s1 <= lane_of(hb1_even1, hb1_lane) + lane_of(hb1_even2, hb1_lane);
-      hb1_outer_s1 <= lane_of(hb1_even0, hb1_lane) + lane_of(hb1_even3, hb1_lane);
+      hb1_inner_s1  <= lane_of(hb1_even1, hb1_lane) + lane_of(hb1_even2, hb1_lane);
+      hb1_outer_s1  <= lane_of(hb1_even0, hb1_lane) + lane_of(hb1_even3, hb1_lane);
       hb1_centre_s1 <= lane_of(hb1_odd1, hb1_lane);
     end
   end
@@ -132,20 +132,26 @@ module rfl_pss_hb1 (
   reg signed [HB1_ACC_W-1:0] hb1_inner_s2;
   reg signed [HB1_ACC_W-1:0] hb1_outer_s2;
   reg signed [HB1_ACC_W-1:0] hb1_centre_s2;
-  wire signed [HB1_ACC_W-1:0] hb1_inner_ext = hb1_inner_s1;
-  wire signed [HB1_ACC_W-1:0] hb1_outer_ext = hb1_outer_s1;
-  wire signed [HB1_ACC_W-1:0] hb1_centre_ext = hb1_centre_s1;
+  wire signed [HB1_ACC_W-1:0] hb1_inner_ext = {
+    {(HB1_ACC_W - HB1_PAIR_W) {hb1_inner_s1[HB1_PAIR_W-1]}}, hb1_inner_s1
+  };
+  wire signed [HB1_ACC_W-1:0] hb1_outer_ext = {
+    {(HB1_ACC_W - HB1_PAIR_W) {hb1_outer_s1[HB1_PAIR_W-1]}}, hb1_outer_s1
+  };
+  wire signed [HB1_ACC_W-1:0] hb1_centre_ext = {
+    {(HB1_ACC_W - RFL_IQ_W) {hb1_centre_s1[RFL_IQ_W-1]}}, hb1_centre_s1
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hb1_valid_s2 <= 1'b0;
-      hb1_last_s2 <= 1'b0;
+      hb1_last_s2  <= 1'b0;
     end else if (srst || hb1_flush) begin
       hb1_valid_s2 <= 1'b0;
-      hb1_last_s2 <= 1'b0;
+      hb1_last_s2  <= 1'b0;
     end else begin
       hb1_valid_s2 <= hb1_valid_s1;
-      hb1_last_s2 <= hb1_last_s1;
+      hb1_last_s2  <= hb1_last_s1;
     end
   end
 
@@ -158,7 +164,9 @@ module rfl_pss_hb1 (
   end
 
   // Stage 3: sum, round and saturate, lanes collected into the word
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [HB1_ACC_W-1:0] hb1_sum = hb1_inner_s2 + hb1_outer_s2 + hb1_centre_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [HB1_OUT_W-1:0] hb1_shifted = hb1_sum[HB1_ACC_W-1:HB1_FRAC];
   wire [RFL_IQ_W-1:0] hb1_sat = (hb1_shifted > HB1_MAX) ? HB1_MAX[RFL_IQ_W-1:0] :
       (hb1_shifted < HB1_MIN) ? HB1_MIN[RFL_IQ_W-1:0] : hb1_shifted[RFL_IQ_W-1:0];

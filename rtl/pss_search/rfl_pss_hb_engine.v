@@ -44,14 +44,19 @@ module rfl_pss_hb_engine (
   localparam integer ENG_SUM_W = ENG_TERM_W + 2;
   localparam integer ENG_ACC_W = ENG_SUM_W;
   localparam integer ENG_OUT_W = ENG_ACC_W - ENG_GUARD;
+  localparam signed [ENG_ACC_W-1:0] ENG_HALF = 1 <<< (ENG_GUARD - 1);
   localparam signed [ENG_OUT_W-1:0] ENG_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
   localparam signed [ENG_OUT_W-1:0] ENG_MIN = -(1 <<< (RFL_IQ_W - 1));
   localparam [ENG_STAGE_W-1:0] ENG_HB2 = 2'd0;
   localparam [ENG_STAGE_W-1:0] ENG_HB3 = 2'd1;
   localparam [ENG_STAGE_W-1:0] ENG_HB4 = 2'd2;
-  localparam [RFL_CAP_AW-1:0] ENG_CAP_LAST = RFL_CAP_DEPTH - 1;
-  localparam [RFL_CAP_AW-1:0] ENG_POS_BACK = ENG_CENTRE;
-  localparam [RFL_CAP_AW-1:0] ENG_POS_WRAP = RFL_CAP_DEPTH - ENG_CENTRE;
+  localparam [RFL_CAP_AW-1:0] ENG_CAP_LAST = 10'd767;
+  localparam [RFL_CAP_AW-1:0] ENG_POS_BACK = 10'd23;
+  localparam [RFL_CAP_AW-1:0] ENG_POS_WRAP = 10'd745;
+  localparam [ENG_COUNT_W-1:0] ENG_FILL_READY = 6'd46;
+  localparam [ENG_PAIR_W-1:0] ENG_PAIR_LAST = 4'd11;
+  localparam [ENG_EVEN_W-1:0] ENG_FAR_BACK = 5'd23;
+  localparam [ENG_EVEN_W-1:0] ENG_CENTRE_BACK = 5'd12;
 
   // Chain delay of each stage in 30.72 Msps samples
   function automatic [RFL_TIME_W-1:0] stage_delay;
@@ -66,49 +71,49 @@ module rfl_pss_hb_engine (
   endfunction
 
   // Write holding registers, one per source
-  reg                    eng_wq1_valid;
-  reg [  ENG_WORD_W-1:0] eng_wq1_word;
-  reg [  RFL_TIME_W-1:0] eng_wq1_time;
-  reg                    eng_wq2_valid;
-  reg [ ENG_STAGE_W-1:0] eng_wq2_stage;
-  reg [  ENG_WORD_W-1:0] eng_wq2_word;
-  reg [  RFL_TIME_W-1:0] eng_wq2_time;
-  reg [  RFL_CAP_AW-1:0] eng_wq2_addr;
+  reg eng_wq1_valid;
+  reg [ENG_WORD_W-1:0] eng_wq1_word;
+  reg [RFL_TIME_W-1:0] eng_wq1_time;
+  reg eng_wq2_valid;
+  reg [ENG_STAGE_W-1:0] eng_wq2_stage;
+  reg [ENG_WORD_W-1:0] eng_wq2_word;
+  reg [RFL_TIME_W-1:0] eng_wq2_time;
+  reg [RFL_CAP_AW-1:0] eng_wq2_addr;
 
   // Write selection, the engine's own outputs first
-  wire                   eng_wr = eng_wq1_valid || eng_wq2_valid;
-  wire                   eng_wr_from2 = eng_wq2_valid;
-  wire [ ENG_STAGE_W-1:0] eng_wr_stage = eng_wr_from2 ? eng_wq2_stage : ENG_HB2;
-  wire [  ENG_WORD_W-1:0] eng_wr_word = eng_wr_from2 ? eng_wq2_word : eng_wq1_word;
-  wire [  RFL_TIME_W-1:0] eng_wr_time = eng_wr_from2 ? eng_wq2_time : eng_wq1_time;
-  wire [  RFL_CAP_AW-1:0] eng_wr_addr = eng_wr_from2 ? eng_wq2_addr : {RFL_CAP_AW{1'b0}};
+  wire eng_wr = eng_wq1_valid || eng_wq2_valid;
+  wire eng_wr_from2 = eng_wq2_valid;
+  wire [ENG_STAGE_W-1:0] eng_wr_stage = eng_wr_from2 ? eng_wq2_stage : ENG_HB2;
+  wire [ENG_WORD_W-1:0] eng_wr_word = eng_wr_from2 ? eng_wq2_word : eng_wq1_word;
+  wire [RFL_TIME_W-1:0] eng_wr_time = eng_wr_from2 ? eng_wq2_time : eng_wq1_time;
+  wire [RFL_CAP_AW-1:0] eng_wr_addr = eng_wr_from2 ? eng_wq2_addr : {RFL_CAP_AW{1'b0}};
 
   // Per-stage input counts and pending jobs
-  reg  [ ENG_COUNT_W-1:0] eng_count     [0:ENG_STAGES-1];
-  reg  [ ENG_COUNT_W-1:0] eng_fill      [0:ENG_STAGES-1];
-  reg  [  ENG_STAGES-1:0] eng_pending;
-  reg  [  ENG_EVEN_W-1:0] eng_pend_even [0:ENG_STAGES-1];
-  reg  [  RFL_TIME_W-1:0] eng_pend_time [0:ENG_STAGES-1];
-  reg  [  RFL_CAP_AW-1:0] eng_pend_pos  [0:ENG_STAGES-1];
+  reg [ENG_COUNT_W-1:0] eng_count[0:ENG_STAGES-1];
+  reg [ENG_COUNT_W-1:0] eng_fill[0:ENG_STAGES-1];
+  reg [ENG_STAGES-1:0] eng_pending;
+  reg [ENG_EVEN_W-1:0] eng_pend_even[0:ENG_STAGES-1];
+  reg [RFL_TIME_W-1:0] eng_pend_time[0:ENG_STAGES-1];
+  reg [RFL_CAP_AW-1:0] eng_pend_pos[0:ENG_STAGES-1];
 
-  wire [ ENG_COUNT_W-1:0] eng_wr_count = eng_count[eng_wr_stage];
-  wire                    eng_wr_even = !eng_wr_count[0];
-  wire [ ENG_COUNT_W-1:0] eng_wr_fill = eng_fill[eng_wr_stage];
-  wire                    eng_wr_ready = (eng_wr_fill >= ENG_TAPS - 1);
-  wire                    eng_wr_trigger = eng_wr && eng_wr_even && eng_wr_ready;
+  wire [ENG_COUNT_W-1:0] eng_wr_count = eng_count[eng_wr_stage];
+  wire eng_wr_even = !eng_wr_count[0];
+  wire [ENG_COUNT_W-1:0] eng_wr_fill = eng_fill[eng_wr_stage];
+  wire eng_wr_ready = (eng_wr_fill >= ENG_FILL_READY);
+  wire eng_wr_trigger = eng_wr && eng_wr_even && eng_wr_ready;
   wire [  RFL_CAP_AW-1:0] eng_wr_pos = (eng_wr_addr < ENG_POS_BACK) ? eng_wr_addr + ENG_POS_WRAP :
       eng_wr_addr - ENG_POS_BACK;
 
   // Job in progress
-  reg                     eng_job;
-  reg  [ ENG_STAGE_W-1:0] eng_job_stage;
-  reg  [  ENG_EVEN_W-1:0] eng_job_even;
-  reg  [  ENG_PAIR_W-1:0] eng_job_pair;
-  reg  [  RFL_TIME_W-1:0] eng_job_time;
-  reg  [  RFL_CAP_AW-1:0] eng_job_pos;
-  wire                    eng_job_last = (eng_job_pair == ENG_PAIRS - 1);
-  wire                    eng_can_start = !eng_job || eng_job_last;
-  wire                    eng_start = eng_can_start && (eng_pending != {ENG_STAGES{1'b0}});
+  reg eng_job;
+  reg [ENG_STAGE_W-1:0] eng_job_stage;
+  reg [ENG_EVEN_W-1:0] eng_job_even;
+  reg [ENG_PAIR_W-1:0] eng_job_pair;
+  reg [RFL_TIME_W-1:0] eng_job_time;
+  reg [RFL_CAP_AW-1:0] eng_job_pos;
+  wire eng_job_last = (eng_job_pair == ENG_PAIR_LAST);
+  wire eng_can_start = !eng_job || eng_job_last;
+  wire eng_start = eng_can_start && (eng_pending != {ENG_STAGES{1'b0}});
   wire [ ENG_STAGE_W-1:0] eng_next_stage = eng_pending[0] ? ENG_HB2 : eng_pending[1] ? ENG_HB3 : ENG_HB4;
 
   integer s;
@@ -151,9 +156,9 @@ module rfl_pss_hb_engine (
       end
 
       for (s = 0; s < ENG_STAGES; s = s + 1) begin
-        if (eng_wr_trigger && (eng_wr_stage == s)) begin
+        if (eng_wr_trigger && (eng_wr_stage == s[ENG_STAGE_W-1:0])) begin
           eng_pending[s] <= 1'b1;
-        end else if (eng_start && (eng_next_stage == s)) begin
+        end else if (eng_start && (eng_next_stage == s[ENG_STAGE_W-1:0])) begin
           eng_pending[s] <= 1'b0;
         end
       end
@@ -185,10 +190,13 @@ module rfl_pss_hb_engine (
   // Read addresses of pair j: even samples e - j and e - 23 + j, and the odd
   // centre sample e - 12 with the first pair
   wire [ENG_EVEN_W-1:0] eng_rd_near = eng_job_even - {1'b0, eng_job_pair};
-  wire [ENG_EVEN_W-1:0] eng_rd_far = eng_job_even - ENG_CENTRE[ENG_EVEN_W-1:0] + {1'b0, eng_job_pair};
+  wire [ENG_EVEN_W-1:0] eng_rd_far = eng_job_even - ENG_FAR_BACK + {1'b0, eng_job_pair};
+  // Bit 0 of an even index names the bank, bit 4 of the centre index wraps
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENG_EVEN_W-1:0] eng_rd_bank0 = eng_rd_near[0] ? eng_rd_far : eng_rd_near;
   wire [ENG_EVEN_W-1:0] eng_rd_bank1 = eng_rd_near[0] ? eng_rd_near : eng_rd_far;
-  wire [ENG_EVEN_W-1:0] eng_rd_centre = eng_job_even - ENG_PAIRS[ENG_EVEN_W-1:0];
+  wire [ENG_EVEN_W-1:0] eng_rd_centre = eng_job_even - ENG_CENTRE_BACK;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ENG_RAM_AW-1:0] eng_raddr0 = {eng_job_stage, eng_rd_bank0[ENG_EVEN_W-1:1]};
   wire [ENG_RAM_AW-1:0] eng_raddr1 = {eng_job_stage, eng_rd_bank1[ENG_EVEN_W-1:1]};
   wire [ENG_RAM_AW-1:0] eng_raddr_odd = {eng_job_stage, eng_rd_centre[ENG_ODD_W-1:0]};
@@ -295,38 +303,40 @@ module rfl_pss_hb_engine (
 
   always @(posedge clk) begin
     eng_first_r <= (eng_job_pair == {ENG_PAIR_W{1'b0}});
-    eng_last_r <= eng_job_last;
-    eng_pair_r <= eng_job_pair;
+    eng_last_r  <= eng_job_last;
+    eng_pair_r  <= eng_job_pair;
     eng_stage_r <= eng_job_stage;
-    eng_time_r <= eng_job_time;
-    eng_pos_r <= eng_job_pos;
+    eng_time_r  <= eng_job_time;
+    eng_pos_r   <= eng_job_pos;
     eng_first_p <= eng_first_r;
-    eng_last_p <= eng_last_r;
-    eng_pair_p <= eng_pair_r;
+    eng_last_p  <= eng_last_r;
+    eng_pair_p  <= eng_pair_r;
     eng_stage_p <= eng_stage_r;
-    eng_time_p <= eng_time_r;
-    eng_pos_p <= eng_pos_r;
+    eng_time_p  <= eng_time_r;
+    eng_pos_p   <= eng_pos_r;
     eng_first_t <= eng_first_p;
-    eng_last_t <= eng_last_p;
+    eng_last_t  <= eng_last_p;
     eng_stage_t <= eng_stage_p;
-    eng_time_t <= eng_time_p;
-    eng_pos_t <= eng_pos_p;
+    eng_time_t  <= eng_time_p;
+    eng_pos_t   <= eng_pos_p;
     eng_first_a <= eng_first_t;
-    eng_last_a <= eng_last_t;
+    eng_last_a  <= eng_last_t;
     eng_stage_a <= eng_stage_t;
-    eng_time_a <= eng_time_t;
-    eng_pos_a <= eng_pos_t;
+    eng_time_a  <= eng_time_t;
+    eng_pos_a   <= eng_pos_t;
     if (eng_valid_a && eng_last_a) begin
       eng_stage_done <= eng_stage_a;
-      eng_time_done <= eng_time_a;
-      eng_pos_done <= eng_pos_a;
+      eng_time_done  <= eng_time_a;
+      eng_pos_done   <= eng_pos_a;
     end
   end
 
   // Coefficient digits of the pair in the term stage
   wire [ENG_DIGITS*ENG_DIGIT_W-1:0] eng_digits;
   wire [7:0] eng_bias;
-  wire signed [ENG_ACC_W-1:0] eng_bias_ext = $signed({1'b0, eng_bias}) + (1 <<< (ENG_GUARD - 1));
+  wire signed [ENG_ACC_W-1:0] eng_bias_ext = $signed(
+      {{(ENG_ACC_W - 8) {1'b0}}, eng_bias}
+  ) + ENG_HALF;
 
   rfl_pss_hb_coef u_coef (
       .coef_pair  (eng_pair_p),
@@ -341,7 +351,7 @@ module rfl_pss_hb_engine (
     reg signed [ENG_TERM_W-1:0] scaled;
     reg signed [ENG_TERM_W-1:0] shifted;
     begin
-      scaled = $signed(pair_sum) <<< ENG_GUARD;
+      scaled  = $signed({{ENG_GUARD{pair_sum[ENG_PRE_W-1]}}, pair_sum}) <<< ENG_GUARD;
       shifted = scaled >>> digit[ENG_SHIFT_W-1:0];
       if (!digit[ENG_SHIFT_W+1]) begin
         digit_term = {ENG_TERM_W{1'b0}};
@@ -359,7 +369,8 @@ module rfl_pss_hb_engine (
       // Pre-add
       reg signed [ENG_PRE_W-1:0] eng_pre_p;
       always @(posedge clk) begin
-        eng_pre_p <= $signed(eng_rdata0[l*RFL_IQ_W+:RFL_IQ_W]) + $signed(eng_rdata1[l*RFL_IQ_W+:RFL_IQ_W]);
+        eng_pre_p <= $signed(eng_rdata0[l*RFL_IQ_W+:RFL_IQ_W]) +
+            $signed(eng_rdata1[l*RFL_IQ_W+:RFL_IQ_W]);
       end
 
       // Terms
@@ -377,12 +388,18 @@ module rfl_pss_hb_engine (
       // Sum of the digits
       reg signed [ENG_SUM_W-1:0] eng_sum_a;
       always @(posedge clk) begin
-        eng_sum_a <= eng_term0_t + eng_term1_t + eng_term2_t + eng_term3_t;
+        eng_sum_a <= {{2{eng_term0_t[ENG_TERM_W-1]}}, eng_term0_t} +
+            {{2{eng_term1_t[ENG_TERM_W-1]}}, eng_term1_t} +
+            {{2{eng_term2_t[ENG_TERM_W-1]}}, eng_term2_t} +
+            {{2{eng_term3_t[ENG_TERM_W-1]}}, eng_term3_t};
       end
 
       // Accumulate, the first pair adds the half-weight centre and the bias.
       // The odd RAM keeps the centre on its output until the next job reads it.
-      wire signed [ENG_ACC_W-1:0] eng_centre = $signed(eng_rdata_odd[l*RFL_IQ_W+:RFL_IQ_W]);
+      wire signed [RFL_IQ_W-1:0] eng_centre_raw = eng_rdata_odd[l*RFL_IQ_W+:RFL_IQ_W];
+      wire signed [ENG_ACC_W-1:0] eng_centre = {
+        {(ENG_ACC_W - RFL_IQ_W) {eng_centre_raw[RFL_IQ_W-1]}}, eng_centre_raw
+      };
       wire signed [ENG_ACC_W-1:0] eng_init = (eng_centre <<< (ENG_GUARD - 1)) + eng_bias_ext;
       reg signed [ENG_ACC_W-1:0] eng_acc;
       always @(posedge clk) begin

@@ -42,7 +42,9 @@ module rfl_pss_list (
   // A segment step is 64 SSB-rate samples, so the rotation is angle / 64
   localparam integer LS_ROT_SHIFT = LS_ANG_W - RFL_SSB_ROT_W + 6;
   localparam integer LS_NPEAK = RFL_PSS_NPEAK;
-  localparam [LS_ANG_W-1:0] LS_HALF_TURN = 1 << (LS_ANG_W - 1);
+  localparam [LS_ANG_W-1:0] LS_HALF_TURN = 18'h20000;
+  localparam [LS_ANG_W-1:0] LS_ROT_HALF = 18'h00080;
+  localparam [LS_STEP_W-1:0] LS_STEP_LAST = 4'd15;
 
   localparam [2:0] LS_IDLE = 3'd0;
   localparam [2:0] LS_NORM = 3'd1;
@@ -73,8 +75,12 @@ module rfl_pss_list (
       (ls_re_top == {(LS_PH_W - LS_NORM_W + 1) {1'b1}});
   wire ls_im_fits = (ls_im_top == {(LS_PH_W - LS_NORM_W + 1) {1'b0}}) ||
       (ls_im_top == {(LS_PH_W - LS_NORM_W + 1) {1'b1}});
-  wire signed [LS_XY_W-1:0] ls_re_short = $signed(ls_re[LS_NORM_W-1:0]);
-  wire signed [LS_XY_W-1:0] ls_im_short = $signed(ls_im[LS_NORM_W-1:0]);
+  wire signed [LS_XY_W-1:0] ls_re_short = {
+    {(LS_XY_W - LS_NORM_W) {ls_re[LS_NORM_W-1]}}, ls_re[LS_NORM_W-1:0]
+  };
+  wire signed [LS_XY_W-1:0] ls_im_short = {
+    {(LS_XY_W - LS_NORM_W) {ls_im[LS_NORM_W-1]}}, ls_im[LS_NORM_W-1:0]
+  };
 
   // Vectoring iteration
   wire [15:0] ls_atan;
@@ -114,13 +120,13 @@ module rfl_pss_list (
     ls_valid_next = pss_peak_valid;
     ls_new_mask   = {LS_NPEAK{1'b0}};
     for (e = 0; e < LS_NPEAK; e = e + 1) begin
-      if (e == ls_rank) begin
+      if (e[2:0] == ls_rank) begin
         ls_valid_next[e] = 1'b1;
         ls_new_mask[e]   = 1'b1;
       end
     end
     for (e = 1; e < LS_NPEAK; e = e + 1) begin
-      if ((e > ls_rank) && pss_peak_valid[e-1]) begin
+      if ((e[2:0] > ls_rank) && pss_peak_valid[e-1]) begin
         ls_valid_next[e] = 1'b1;
         ls_new_mask[e]   = 1'b1;
       end
@@ -128,11 +134,18 @@ module rfl_pss_list (
   end
 
   // Results of the peak
-  wire signed [RFL_PSS_FFO_W-1:0] ls_angle_ext = $signed(ls_angle);
+  wire signed [RFL_PSS_FFO_W-1:0] ls_angle_ext = {
+    {(RFL_PSS_FFO_W - LS_ANG_W) {ls_angle[LS_ANG_W-1]}}, ls_angle
+  };
   wire [RFL_PSS_FFO_W-1:0] ls_ffo = srch_mu ? (ls_angle_ext <<< 6) : (ls_angle_ext <<< 5);
-  wire [LS_ANG_W-1:0] ls_angle_round = ls_angle + (1 << (LS_ROT_SHIFT - 1));
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LS_ANG_W-1:0] ls_angle_round = ls_angle + LS_ROT_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [LS_ANG_W-LS_ROT_SHIFT-1:0] ls_rot_short = ls_angle_round[LS_ANG_W-1:LS_ROT_SHIFT];
-  wire signed [RFL_SSB_ROT_W-1:0] ls_rot = ls_rot_short;
+  wire signed [RFL_SSB_ROT_W-1:0] ls_rot = {
+    {(RFL_SSB_ROT_W - LS_ANG_W + LS_ROT_SHIFT) {ls_rot_short[LS_ANG_W-LS_ROT_SHIFT-1]}},
+    ls_rot_short
+  };
   wire [RFL_TIME_W-1:0] ls_index_ext = {{(RFL_TIME_W - LS_IDX_W) {1'b0}}, ls_index};
   wire [RFL_TIME_W-1:0] ls_time = srch_time0 + (srch_mu ? (ls_index_ext << 3) : (ls_index_ext << 4));
 
@@ -150,7 +163,7 @@ module rfl_pss_list (
       pss_peak_new <= {LS_NPEAK{1'b0}};
       pss_cand_valid <= 1'b0;
     end else begin
-      pss_peak_new <= {LS_NPEAK{1'b0}};
+      pss_peak_new   <= {LS_NPEAK{1'b0}};
       pss_cand_valid <= 1'b0;
       case (ls_state)
         LS_IDLE: begin
@@ -169,7 +182,7 @@ module rfl_pss_list (
         end
         LS_ITER: begin
           ls_step <= ls_step + 1'b1;
-          if (ls_step == LS_STEPS - 1) begin
+          if (ls_step == LS_STEP_LAST) begin
             ls_state <= LS_RANK;
           end
         end
@@ -178,7 +191,7 @@ module rfl_pss_list (
         end
         default: begin
           ls_state <= LS_IDLE;
-          if (ls_rank < LS_NPEAK) begin
+          if (!ls_rank[2]) begin
             pss_cand_valid <= 1'b1;
             pss_peak_valid <= ls_valid_next;
             pss_peak_new   <= ls_new_mask;
@@ -233,9 +246,9 @@ module rfl_pss_list (
         ls_rank <= ls_rank_count;
       end
       default: begin
-        if (ls_rank < LS_NPEAK) begin
+        if (!ls_rank[2]) begin
           for (e = 1; e < LS_NPEAK; e = e + 1) begin
-            if (e > ls_rank) begin
+            if (e[2:0] > ls_rank) begin
               ls_list_metric[e] <= ls_list_metric[e-1];
               ls_list_time[e] <= ls_list_time[e-1];
               ls_list_nid2[e] <= ls_list_nid2[e-1];

@@ -40,6 +40,8 @@ module rfl_pss_metric (
   localparam integer MET_OPS = 2 * MET_LANES;
   localparam integer MET_OP_W = 4;
   localparam [1:0] MET_SEG_LAST = 2'd3;
+  localparam [MET_OP_W-1:0] MET_OP_LAST = 4'd15;
+  localparam [RFL_CAP_AW:0] MET_CAP_DEPTH = 11'd768;
 
   // Segment sums of the current and the previous segment
   reg [MET_CPLX_W-1:0] met_cur[0:MET_LANES-1];
@@ -69,7 +71,7 @@ module rfl_pss_metric (
   reg [MET_OP_W-1:0] met_op;
   wire [2:0] met_op_lane = met_op[MET_OP_W-1:1];
   wire met_op_cross = met_op[0];
-  wire met_op_last = (met_op == MET_OPS - 1);
+  wire met_op_last = (met_op == MET_OP_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,9 +184,15 @@ module rfl_pss_metric (
   reg signed [MET_PH_W-1:0] met_acc_im[0:MET_WINDOWS-1];
   wire [MET_WIN_W-1:0] met_win_s = met_lane_s[2:1];
   wire met_first_ant = !met_lane_s[0];
-  wire [MET_NUM_W-1:0] met_power = {{(MET_NUM_W - MET_SUM_W + 1) {1'b0}}, met_sum_re[MET_SUM_W-2:0]};
-  wire signed [MET_PH_W-1:0] met_ph_re = met_sum_re;
-  wire signed [MET_PH_W-1:0] met_ph_im = met_sum_im;
+  wire [MET_NUM_W-1:0] met_power = {
+    {(MET_NUM_W - MET_SUM_W + 1) {1'b0}}, met_sum_re[MET_SUM_W-2:0]
+  };
+  wire signed [MET_PH_W-1:0] met_ph_re = {
+    {(MET_PH_W - MET_SUM_W) {met_sum_re[MET_SUM_W-1]}}, met_sum_re
+  };
+  wire signed [MET_PH_W-1:0] met_ph_im = {
+    {(MET_PH_W - MET_SUM_W) {met_sum_im[MET_SUM_W-1]}}, met_sum_im
+  };
 
   always @(posedge clk) begin
     if (met_valid_s && !met_cross_s) begin
@@ -217,7 +225,9 @@ module rfl_pss_metric (
   wire met_take = met_valid && met_ready;
   wire met_load = !met_valid || met_take;
   wire [RFL_CAP_AW:0] met_pos_sum = {1'b0, met_res_pos} + {{(RFL_CAP_AW - 2) {1'b0}}, met_res_next, 1'b0};
-  wire [RFL_CAP_AW:0] met_pos_wrap = met_pos_sum - RFL_CAP_DEPTH;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFL_CAP_AW:0] met_pos_wrap = met_pos_sum - MET_CAP_DEPTH;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +266,7 @@ module rfl_pss_metric (
       met_phase <= {met_res_im[met_res_next], met_res_re[met_res_next]};
       met_nid2 <= met_res_nid2;
       met_index <= met_res_batch + {{(MET_IDX_W - MET_WIN_W) {1'b0}}, met_res_next};
-      met_pos <= (met_pos_sum >= RFL_CAP_DEPTH) ? met_pos_wrap[RFL_CAP_AW-1:0] : met_pos_sum[RFL_CAP_AW-1:0];
+      met_pos <= (met_pos_sum >= MET_CAP_DEPTH) ? met_pos_wrap[RFL_CAP_AW-1:0] : met_pos_sum[RFL_CAP_AW-1:0];
     end
   end
 

@@ -8,7 +8,10 @@ module rfl_pss_mixer (
     input  wire [23:0] ing_smp_a0,
     input  wire [23:0] ing_smp_a1,
     input  wire [31:0] ing_smp_time,
+    // Only the shift modulo 4096 matters
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [15:0] ctl_ssb_shift,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg         mix_valid,
     output reg  [47:0] mix_word,
     output reg  [31:0] mix_time
@@ -30,8 +33,10 @@ module rfl_pss_mixer (
   localparam signed [MIX_ROUND_W-1:0] MIX_MIN = -(1 <<< (RFL_IQ_W - 1));
 
   // Phase accumulator and table index
-  reg  [MIX_PHASE_W-1:0] mix_phase;
+  reg [MIX_PHASE_W-1:0] mix_phase;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MIX_PHASE_W-1:0] mix_phase_round = mix_phase + 12'd4;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MIX_INDEX_W-1:0] mix_index = mix_phase_round[MIX_PHASE_W-1:MIX_PHASE_W-MIX_INDEX_W];
   wire [MIX_ROM_AW-1:0] mix_sin_addr = {1'b0, mix_index[6:0]};
   wire [MIX_ROM_AW-1:0] mix_cos_addr = MIX_STEPS[MIX_ROM_AW-1:0] - {1'b0, mix_index[6:0]};
@@ -61,8 +66,8 @@ module rfl_pss_mixer (
   always @(posedge clk) begin
     if (ing_smp_valid) begin
       mix_quad_s1 <= mix_index[8:7];
-      mix_a0_s1 <= ing_smp_a0;
-      mix_a1_s1 <= ing_smp_a1;
+      mix_a0_s1   <= ing_smp_a0;
+      mix_a1_s1   <= ing_smp_a1;
       mix_time_s1 <= ing_smp_time;
     end
   end
@@ -110,18 +115,18 @@ module rfl_pss_mixer (
   always @(posedge clk) begin
     if (mix_valid_s1) begin
       mix_quad_s2 <= mix_quad_s1;
-      mix_a0_s2 <= mix_a0_s1;
-      mix_a1_s2 <= mix_a1_s1;
+      mix_a0_s2   <= mix_a0_s1;
+      mix_a1_s2   <= mix_a1_s1;
       mix_time_s2 <= mix_time_s1;
-      mix_sin_s2 <= mix_sin_rom;
-      mix_cos_s2 <= mix_cos_rom;
+      mix_sin_s2  <= mix_sin_rom;
+      mix_cos_s2  <= mix_cos_rom;
     end
     if (mix_valid_s2) begin
       mix_quad_s3 <= mix_quad_s2;
-      mix_a1_s3 <= mix_a1_s2;
+      mix_a1_s3   <= mix_a1_s2;
       mix_time_s3 <= mix_time_s2;
-      mix_sin_s3 <= mix_sin_s2;
-      mix_cos_s3 <= mix_cos_s2;
+      mix_sin_s3  <= mix_sin_s2;
+      mix_cos_s3  <= mix_cos_s2;
     end
   end
 
@@ -156,25 +161,25 @@ module rfl_pss_mixer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mix_op_valid <= 1'b0;
-      mix_op_ant <= 1'b0;
+      mix_op_ant   <= 1'b0;
     end else if (srst) begin
       mix_op_valid <= 1'b0;
-      mix_op_ant <= 1'b0;
+      mix_op_ant   <= 1'b0;
     end else begin
       mix_op_valid <= mix_valid_s2 || mix_valid_s3;
-      mix_op_ant <= mix_valid_s3;
+      mix_op_ant   <= mix_valid_s3;
     end
   end
 
   always @(posedge clk) begin
     if (mix_valid_s2) begin
-      mix_op_re <= mix_fold_a0[MIX_FOLD_W-1:0];
-      mix_op_im <= mix_fold_a0[2*MIX_FOLD_W-1:MIX_FOLD_W];
+      mix_op_re  <= mix_fold_a0[MIX_FOLD_W-1:0];
+      mix_op_im  <= mix_fold_a0[2*MIX_FOLD_W-1:MIX_FOLD_W];
       mix_op_cos <= {1'b0, mix_cos_s2};
       mix_op_sin <= {1'b0, mix_sin_s2};
     end else if (mix_valid_s3) begin
-      mix_op_re <= mix_fold_a1[MIX_FOLD_W-1:0];
-      mix_op_im <= mix_fold_a1[2*MIX_FOLD_W-1:MIX_FOLD_W];
+      mix_op_re  <= mix_fold_a1[MIX_FOLD_W-1:0];
+      mix_op_im  <= mix_fold_a1[2*MIX_FOLD_W-1:MIX_FOLD_W];
       mix_op_cos <= {1'b0, mix_cos_s3};
       mix_op_sin <= {1'b0, mix_sin_s3};
     end
@@ -191,13 +196,13 @@ module rfl_pss_mixer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mix_prod_valid <= 1'b0;
-      mix_prod_ant <= 1'b0;
+      mix_prod_ant   <= 1'b0;
     end else if (srst) begin
       mix_prod_valid <= 1'b0;
-      mix_prod_ant <= 1'b0;
+      mix_prod_ant   <= 1'b0;
     end else begin
       mix_prod_valid <= mix_op_valid;
-      mix_prod_ant <= mix_op_ant;
+      mix_prod_ant   <= mix_op_ant;
     end
   end
 
@@ -217,13 +222,13 @@ module rfl_pss_mixer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mix_sum_valid <= 1'b0;
-      mix_sum_ant <= 1'b0;
+      mix_sum_ant   <= 1'b0;
     end else if (srst) begin
       mix_sum_valid <= 1'b0;
-      mix_sum_ant <= 1'b0;
+      mix_sum_ant   <= 1'b0;
     end else begin
       mix_sum_valid <= mix_prod_valid;
-      mix_sum_ant <= mix_prod_ant;
+      mix_sum_ant   <= mix_prod_ant;
     end
   end
 
@@ -233,12 +238,13 @@ module rfl_pss_mixer (
   end
 
   // Round and saturate to the ingress width
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [RFL_IQ_W-1:0] round_sat;
     input signed [MIX_SUM_W-1:0] value;
-    reg signed [MIX_SUM_W-1:0] biased;
+    reg signed [  MIX_SUM_W-1:0] biased;
     reg signed [MIX_ROUND_W-1:0] shifted;
     begin
-      biased = value + (1 <<< (MIX_FRAC - 1));
+      biased  = value + (1 <<< (MIX_FRAC - 1));
       shifted = biased[MIX_SUM_W-1:MIX_FRAC];
       if (shifted > MIX_MAX) begin
         round_sat = MIX_MAX[RFL_IQ_W-1:0];
@@ -249,6 +255,7 @@ module rfl_pss_mixer (
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output word {a1 Q, a1 I, a0 Q, a0 I}
   reg [2*RFL_IQ_W-1:0] mix_a0_out;

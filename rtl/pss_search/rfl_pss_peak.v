@@ -46,6 +46,8 @@ module rfl_pss_peak (
   localparam integer PK_TIX_W = 9;
   localparam integer PK_SP_W = RFL_PSS_SPACING_W;
   localparam [PK_M_W-1:0] PK_M_MAX = {PK_M_W{1'b1}};
+  localparam [PK_STEP_W-1:0] PK_STEP_LAST = 5'd15;
+  localparam [PK_CNT_W-1:0] PK_FULL = 3'd4;
 
   // Divider, M = num / 2E with 16 fractional bits, one quotient bit a cycle
   reg pk_div_busy;
@@ -60,10 +62,13 @@ module rfl_pss_peak (
   wire pk_div_take = met_valid && met_ready;
   wire [PK_REM_W:0] pk_div_shift = {pk_div_rem, 1'b0};
   wire pk_div_ge = (pk_div_shift >= {2'b00, pk_div_den});
+  // The difference is only used when it is not negative
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PK_REM_W:0] pk_div_diff = pk_div_shift - {2'b00, pk_div_den};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PK_DEN_W-1:0] pk_den = {met_energy, 1'b0};
   wire pk_div_zero = (met_energy == {PK_E_W{1'b0}});
-  wire pk_div_sat = !pk_div_zero && ({1'b0, met_num} >= pk_den);
+  wire pk_div_sat = !pk_div_zero && (met_num >= pk_den);
 
   // One result in two cycles at most, so the two tracking stages never meet
   assign met_ready = !pk_div_busy && !div_valid;
@@ -72,11 +77,11 @@ module rfl_pss_peak (
     if (!rst_n) begin
       pk_div_busy <= 1'b0;
       pk_div_step <= {PK_STEP_W{1'b0}};
-      div_valid <= 1'b0;
+      div_valid   <= 1'b0;
     end else if (srst || srch_clear) begin
       pk_div_busy <= 1'b0;
       pk_div_step <= {PK_STEP_W{1'b0}};
-      div_valid <= 1'b0;
+      div_valid   <= 1'b0;
     end else begin
       div_valid <= 1'b0;
       if (pk_div_take) begin
@@ -88,7 +93,7 @@ module rfl_pss_peak (
         end
       end else if (pk_div_busy) begin
         pk_div_step <= pk_div_step + 1'b1;
-        if (pk_div_step == PK_M_W - 1) begin
+        if (pk_div_step == PK_STEP_LAST) begin
           pk_div_busy <= 1'b0;
           div_valid   <= 1'b1;
         end
@@ -98,12 +103,12 @@ module rfl_pss_peak (
 
   always @(posedge clk) begin
     if (pk_div_take) begin
-      pk_div_rem <= {1'b0, met_num};
-      pk_div_den <= pk_den;
-      pk_div_quot <= pk_div_sat ? PK_M_MAX : {PK_M_W{1'b0}};
-      pk_div_nid2 <= met_nid2;
+      pk_div_rem   <= {1'b0, met_num};
+      pk_div_den   <= pk_den;
+      pk_div_quot  <= pk_div_sat ? PK_M_MAX : {PK_M_W{1'b0}};
+      pk_div_nid2  <= met_nid2;
       pk_div_index <= met_index;
-      pk_div_pos <= met_pos;
+      pk_div_pos   <= met_pos;
       pk_div_phase <= met_phase;
     end else if (pk_div_busy) begin
       pk_div_rem  <= pk_div_ge ? pk_div_diff[PK_REM_W-1:0] : pk_div_shift[PK_REM_W-1:0];
@@ -149,7 +154,7 @@ module rfl_pss_peak (
   always @(*) begin
     pk_keep = {PK_CNT_W{1'b0}};
     for (i = 0; i < PK_DEPTH; i = i + 1) begin
-      if ((i < pk_cnt[pk_g]) && (pk_val[pk_g*PK_DEPTH+i] >= pk_e_metric)) begin
+      if ((i[PK_CNT_W-1:0] < pk_cnt[pk_g]) && (pk_val[pk_g*PK_DEPTH+i] >= pk_e_metric)) begin
         pk_keep = pk_keep + 1'b1;
       end
     end
@@ -199,7 +204,7 @@ module rfl_pss_peak (
         if (pk_new_cand) begin
           pk_cnt[pk_g]  <= 1;
           pk_cand[pk_g] <= !pk_confirm;
-        end else if (pk_keep < PK_DEPTH) begin
+        end else if (pk_keep < PK_FULL) begin
           pk_cnt[pk_g] <= pk_keep + 1'b1;
           if (pk_confirm) begin
             pk_cand[pk_g] <= 1'b0;
@@ -213,9 +218,9 @@ module rfl_pss_peak (
 
       // Emission of confirmed peaks, and of every open candidate at the end
       for (h = 0; h < PK_HYP; h = h + 1) begin
-        if ((pk_confirm && (pk_g == h)) || (srch_flush && pk_cand[h])) begin
+        if ((pk_confirm && (pk_g == h[1:0])) || (srch_flush && pk_cand[h])) begin
           pk_emit[h] <= 1'b1;
-        end else if (pk_out_take && (pk_out_h == h)) begin
+        end else if (pk_out_take && (pk_out_h == h[1:0])) begin
           pk_emit[h] <= 1'b0;
         end
       end
@@ -243,9 +248,9 @@ module rfl_pss_peak (
 
     // Stage 2 write, or a later time for a full list
     if (pk_e_valid && pk_above) begin
-      if (pk_keep < PK_DEPTH) begin
-        pk_val[pk_g*PK_DEPTH+pk_keep] <= pk_e_metric;
-        pk_tix[pk_g*PK_DEPTH+pk_keep] <= pk_e_index[PK_TIX_W-1:0];
+      if (pk_keep < PK_FULL) begin
+        pk_val[pk_g*PK_DEPTH+{29'd0, pk_keep}] <= pk_e_metric;
+        pk_tix[pk_g*PK_DEPTH+{29'd0, pk_keep}] <= pk_e_index[PK_TIX_W-1:0];
       end else begin
         pk_tix[pk_g*PK_DEPTH+PK_DEPTH-1] <= pk_e_index[PK_TIX_W-1:0];
       end
@@ -259,7 +264,7 @@ module rfl_pss_peak (
 
     // Emission data
     for (h = 0; h < PK_HYP; h = h + 1) begin
-      if (pk_confirm && (pk_g == h)) begin
+      if (pk_confirm && (pk_g == h[1:0])) begin
         pk_emit_index[h]  <= pk_new_cand ? pk_e_index : pk_cand_index[h];
         pk_emit_pos[h]    <= pk_new_cand ? pk_e_pos : pk_cand_pos[h];
         pk_emit_metric[h] <= pk_new_cand ? pk_e_metric : pk_cand_metric[h];

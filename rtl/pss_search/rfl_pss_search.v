@@ -46,7 +46,7 @@ module rfl_pss_search (
   localparam [2:0] SRCH_DRAIN = 3'd4;
 
   // Chain numerology, a change restarts the chain
-  reg pss_mu;
+  reg  pss_mu;
   wire pss_chain_flush = (ctl_ssb_mu != pss_mu);
 
   always @(posedge clk or negedge rst_n) begin

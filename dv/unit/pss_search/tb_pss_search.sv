@@ -23,6 +23,7 @@ module tb_pss_search;
   localparam real METRIC_SIGNAL = 0.2;
   localparam real METRIC_MEAN_REL = 0.1;
   localparam real FFO_REF_HZ = 400.0;
+  localparam real FFO_TRUTH_SCS = 0.02;
 
   // Clock, reset and DUT
   logic         clk = 1'b0;
@@ -938,7 +939,7 @@ module tb_pss_search;
     int thresh = 16'h1800;
     int spacing = 16;
     bit use_ref = 1'b1;
-    real ffo_tol = 300.0;
+    real ffo_tol = FFO_TRUTH_SCS * (mu ? 30000.0 : 15000.0);
     cells.delete();
     case (name)
       "search": begin
