@@ -235,30 +235,20 @@ def emit_sine(path):
         "",
         "module rfl_pss_sine_rom (",
         "    input  wire       clk,",
-        "    input  wire [7:0] rom_addr_a,",
-        "    input  wire [7:0] rom_addr_b,",
-        "    output reg  [9:0] rom_data_a,",
-        "    output reg  [9:0] rom_data_b",
+        "    input  wire [6:0] rom_addr,",
+        "    output reg  [9:0] rom_data",
         ");",
         "",
-        f"  // Entry k is round({SINE_AMPLITUDE} sin(2 pi k / {4 * SINE_STEPS})), k = 0 to {SINE_STEPS}",
-        "  function automatic [9:0] sine_value;",
-        "    input [7:0] index;",
-        "    begin",
-        "      case (index)",
-    ]
-    for k in range(SINE_STEPS + 1):
-        value = int(round(SINE_AMPLITUDE * math.sin(math.pi / 2 * k / SINE_STEPS)))
-        lines.append(f"        8'd{k}: sine_value = 10'd{value};")
-    lines += [
-        "        default: sine_value = 10'd0;",
-        "      endcase",
-        "    end",
-        "  endfunction",
-        "",
+        f"  // Entry k is round({SINE_AMPLITUDE} sin(2 pi k / {4 * SINE_STEPS})), k = 0 to {SINE_STEPS - 1}",
         "  always @(posedge clk) begin",
-        "    rom_data_a <= sine_value(rom_addr_a);",
-        "    rom_data_b <= sine_value(rom_addr_b);",
+        "    case (rom_addr)",
+    ]
+    for k in range(SINE_STEPS):
+        value = int(round(SINE_AMPLITUDE * math.sin(math.pi / 2 * k / SINE_STEPS)))
+        lines.append(f"      7'd{k}: rom_data <= 10'd{value};")
+    lines += [
+        "      default: rom_data <= 10'd0;",
+        "    endcase",
         "  end",
         "",
         "endmodule",
@@ -285,14 +275,11 @@ def emit_coef(path, ints, offset):
     for pair in range(HB_K):
         value = ints[HB_K - 1 - pair]
         digits = sorted(csd_digits(value), key=lambda d: -d[1])
-        fields = []
-        for sign, power in digits:
-            shift = HB_FRAC - power
-            fields.append(f"1'b1, 1'b{1 if sign < 0 else 0}, 4'd{shift}")
+        fields = [f"1{1 if sign < 0 else 0}{HB_FRAC - power:04b}" for sign, power in digits]
         while len(fields) < HB_DIGITS:
-            fields.append("1'b0, 1'b0, 4'd0")
-        lines.append(f"      4'd{pair}: coef_digits = {{{', '.join(reversed(fields))}}};"
-                     f"  // {value} / 2^{HB_FRAC}")
+            fields.append("000000")
+        word = "_".join(reversed(fields))
+        lines.append(f"      4'd{pair}: coef_digits = 24'b{word};  // {value} / 2^{HB_FRAC}")
     lines += [
         f"      default: coef_digits = {{{HB_DIGITS * (HB_SHIFT_W + 2)}{{1'b0}}}};",
         "    endcase",
@@ -316,21 +303,37 @@ def emit_replica(path, reps):
         "    input  wire       clk,",
         "    input  wire [1:0] rom_nid2,",
         "    input  wire [6:0] rom_index,",
-        "    output reg  [7:0] rom_data",
+        "    output wire [7:0] rom_data",
         ");",
         "",
-        f"  // Word is {{Q[3:0], I[3:0]}} of p_m[i]; every replica has energy 2^{REPLICA_ENERGY_LOG2}",
-        "  always @(posedge clk) begin",
-        "    case ({rom_nid2, rom_index})",
+        f"  // Words are {{Q[3:0], I[3:0]}} of p_m[i]; every replica has energy 2^{REPLICA_ENERGY_LOG2}",
+        "  reg [7:0] rom_data0;",
+        "  reg [7:0] rom_data1;",
+        "  reg [7:0] rom_data2;",
+        "  reg [1:0] rom_nid2_r;",
+        "",
     ]
     for nid2, (real, imag, _) in enumerate(reps):
+        lines += [
+            f"  // N_ID2 {nid2}",
+            "  always @(posedge clk) begin",
+            "    case (rom_index)",
+        ]
         for i in range(PSS_N):
             word = ((imag[i] & 0xF) << 4) | (real[i] & 0xF)
-            lines.append(f"      {{2'd{nid2}, 7'd{i}}}: rom_data <= 8'h{word:02x};")
+            lines.append(f"      7'd{i}: rom_data{nid2} <= 8'h{word:02x};")
+        lines += [
+            f"      default: rom_data{nid2} <= 8'h00;",
+            "    endcase",
+            "  end",
+            "",
+        ]
     lines += [
-        "      default: rom_data <= 8'h00;",
-        "    endcase",
+        "  always @(posedge clk) begin",
+        "    rom_nid2_r <= rom_nid2;",
         "  end",
+        "",
+        "  assign rom_data = (rom_nid2_r == 2'd0) ? rom_data0 : (rom_nid2_r == 2'd1) ? rom_data1 : rom_data2;",
         "",
         "endmodule",
     ]

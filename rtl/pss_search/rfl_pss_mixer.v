@@ -21,14 +21,14 @@ module rfl_pss_mixer (
 
   localparam integer MIX_PHASE_W = 12;
   localparam integer MIX_INDEX_W = 9;
-  localparam integer MIX_ROM_AW = 8;
+  localparam integer MIX_ROM_AW = 7;
   localparam integer MIX_SINE_W = 10;
-  localparam integer MIX_STEPS = 128;
   localparam integer MIX_FOLD_W = RFL_IQ_W + 1;
   localparam integer MIX_PROD_W = MIX_FOLD_W + MIX_SINE_W + 1;
   localparam integer MIX_SUM_W = MIX_PROD_W + 1;
   localparam integer MIX_FRAC = 9;
   localparam integer MIX_ROUND_W = MIX_SUM_W - MIX_FRAC;
+  localparam [MIX_SINE_W-1:0] MIX_ONE = 10'd512;
   localparam signed [MIX_ROUND_W-1:0] MIX_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
   localparam signed [MIX_ROUND_W-1:0] MIX_MIN = -(1 <<< (RFL_IQ_W - 1));
 
@@ -38,12 +38,11 @@ module rfl_pss_mixer (
   wire [MIX_PHASE_W-1:0] mix_phase_round = mix_phase + 12'd4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MIX_INDEX_W-1:0] mix_index = mix_phase_round[MIX_PHASE_W-1:MIX_PHASE_W-MIX_INDEX_W];
-  wire [MIX_ROM_AW-1:0] mix_sin_addr = {1'b0, mix_index[6:0]};
-  wire [MIX_ROM_AW-1:0] mix_cos_addr = MIX_STEPS[MIX_ROM_AW-1:0] - {1'b0, mix_index[6:0]};
 
   // Stage 1: pair and quadrant
   reg mix_valid_s1;
   reg [1:0] mix_quad_s1;
+  reg [MIX_ROM_AW-1:0] mix_resid_s1;
   reg [2*RFL_IQ_W-1:0] mix_a0_s1;
   reg [2*RFL_IQ_W-1:0] mix_a1_s1;
   reg [RFL_TIME_W-1:0] mix_time_s1;
@@ -66,22 +65,22 @@ module rfl_pss_mixer (
   always @(posedge clk) begin
     if (ing_smp_valid) begin
       mix_quad_s1 <= mix_index[8:7];
-      mix_a0_s1   <= ing_smp_a0;
-      mix_a1_s1   <= ing_smp_a1;
+      mix_resid_s1 <= mix_index[6:0];
+      mix_a0_s1 <= ing_smp_a0;
+      mix_a1_s1 <= ing_smp_a1;
       mix_time_s1 <= ing_smp_time;
     end
   end
 
-  // Sine and cosine of the residual angle, read in the input cycle
-  wire [MIX_SINE_W-1:0] mix_sin_rom;
-  wire [MIX_SINE_W-1:0] mix_cos_rom;
+  // Sine of the residual angle read in the input cycle, cosine in the next.
+  // The cosine of a zero residual lies one entry past the table.
+  wire [MIX_ROM_AW-1:0] mix_rom_addr = mix_valid_s1 ? -mix_resid_s1 : mix_index[6:0];
+  wire [MIX_SINE_W-1:0] mix_rom_data;
 
   rfl_pss_sine_rom u_sine (
-      .clk       (clk),
-      .rom_addr_a(mix_sin_addr),
-      .rom_addr_b(mix_cos_addr),
-      .rom_data_a(mix_sin_rom),
-      .rom_data_b(mix_cos_rom)
+      .clk     (clk),
+      .rom_addr(mix_rom_addr),
+      .rom_data(mix_rom_data)
   );
 
   // Stage 2 and 3: one complex multiplier, antenna 0 then antenna 1
@@ -95,7 +94,8 @@ module rfl_pss_mixer (
   reg [RFL_TIME_W-1:0] mix_time_s3;
   reg [1:0] mix_quad_s3;
   reg [MIX_SINE_W-1:0] mix_sin_s2;
-  reg [MIX_SINE_W-1:0] mix_cos_s2;
+  reg mix_cos_one_s2;
+  wire [MIX_SINE_W-1:0] mix_cos_s2 = mix_cos_one_s2 ? MIX_ONE : mix_rom_data;
   reg [MIX_SINE_W-1:0] mix_sin_s3;
   reg [MIX_SINE_W-1:0] mix_cos_s3;
 
@@ -115,11 +115,11 @@ module rfl_pss_mixer (
   always @(posedge clk) begin
     if (mix_valid_s1) begin
       mix_quad_s2 <= mix_quad_s1;
-      mix_a0_s2   <= mix_a0_s1;
-      mix_a1_s2   <= mix_a1_s1;
+      mix_a0_s2 <= mix_a0_s1;
+      mix_a1_s2 <= mix_a1_s1;
       mix_time_s2 <= mix_time_s1;
-      mix_sin_s2  <= mix_sin_rom;
-      mix_cos_s2  <= mix_cos_rom;
+      mix_sin_s2 <= mix_rom_data;
+      mix_cos_one_s2 <= (mix_resid_s1 == {MIX_ROM_AW{1'b0}});
     end
     if (mix_valid_s2) begin
       mix_quad_s3 <= mix_quad_s2;

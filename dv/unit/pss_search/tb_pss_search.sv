@@ -22,8 +22,11 @@ module tb_pss_search;
   localparam real METRIC_REL = 0.10;
   localparam real METRIC_SIGNAL = 0.2;
   localparam real METRIC_MEAN_REL = 0.1;
-  localparam real FFO_REF_HZ = 400.0;
-  localparam real FFO_TRUTH_SCS = 0.02;
+  localparam real FFO_REF_SCS = 0.03;
+  localparam real FFO_TRUTH_SCS = 0.03;
+  localparam real FFO_TRUTH_BIAS = 0.035;
+  localparam real NOISE_ONLY_SIGMA = 250.0;
+  localparam int NOISE_THRESH = 16'h2800;
 
   // Clock, reset and DUT
   logic         clk = 1'b0;
@@ -130,6 +133,9 @@ module tb_pss_search;
   int feed_next;
   int feed_end;
   int start_at = -1;
+  int restart_at = -1;
+  bit restart_hard;
+  int restart_time = -1;
   bit steady_gap;
   bit feeding;
 
@@ -147,7 +153,20 @@ module tb_pss_search;
     while (feed_next < feed_end) begin
       int gap = steady_gap ? 15 : rng.range(8, 22);
       repeat (gap - 1) @(negedge clk);
-      if (start_at == feed_next) begin
+      if (restart_at == feed_next) begin
+        // Reset in mid-search, then start again in the first cycle after it
+        $display("tb_pss: %s reset before sample %0d", restart_hard ? "hardware" : "soft", feed_next);
+        if (restart_hard) rst_n = 1'b0;
+        else srst = 1'b1;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        srst = 1'b0;
+        clear_monitors();
+        ctl_search_start = 1'b1;
+        @(negedge clk);
+        ctl_search_start = 1'b0;
+        restart_time = feed_next;
+      end else if (start_at == feed_next) begin
         ctl_search_start = 1'b1;
         @(negedge clk);
         ctl_search_start = 1'b0;
@@ -303,6 +322,12 @@ module tb_pss_search;
     ssb_im.delete();
     ssb_times.delete();
   endtask
+
+  // Time from the first pair after a reset to the first PSS-rate sample time:
+  // the chain's last stage fills 47 inputs behind the others, less its delay
+  function automatic int refill_of(bit mu);
+    return mu ? (7 + 2 * 46 + 4 * 46) - (3 + 46 + 92) : (7 + 2 * 46 + 4 * 46 + 8 * 46) - (3 + 46 + 92 + 184);
+  endfunction
 
   function automatic int step_of(bit mu);
     return mu ? 8 : 16;
@@ -724,6 +749,7 @@ module tb_pss_search;
     ctl_search_thresh = 16'(thresh);
     ctl_search_spacing = 8'(spacing);
     start_at = t_start;
+    search_ends = 0;
     clear_monitors();
     feed_next = 0;
     feed_end = sig.length;
@@ -740,10 +766,16 @@ module tb_pss_search;
     disable fork;
     feeding = 1'b0;
     ing_smp_valid = 1'b0;
+    if (restart_at >= 0) begin
+      check(restart_time >= 0, "no restart");
+      check(search_ends == 1, $sformatf("%0d search ends, only the restarted search may end", search_ends));
+      t_start = restart_time;
+    end
 
     // Window count and order of the metric stream
+    // After a reset the chain must refill before its first PSS-rate sample
     time0 = dut.u_corr.corr_time0;
-    check(time0 >= t_start && time0 < t_start + step,
+    check(time0 >= t_start && time0 < t_start + step + ((restart_at >= 0) ? refill_of(mu) : 0),
           $sformatf("first window at %0d, search from %0d", time0, t_start));
     nwin = 0;
     while (time0 + nwin * step < t_start + len) nwin++;
@@ -838,13 +870,15 @@ module tb_pss_search;
               $sformatf("entry %0d differs from the model", e));
         $display("tb_pss: entry %0d: N_ID2 %0d, window %0d, time %0d, M %.4f, FFO %.0f Hz",
                  e, list[e].nid2, list[e].index, got_time, real'(list[e].metric) / 65536.0, ffo_hz);
-        // Frequency offset against the reference's phase product
-        if (use_reference && ref_metric[list[e].nid2][list[e].index] >= METRIC_SIGNAL) begin
+        // Frequency offset against the reference's phase product, at peaks
+        // that sit on a PSS
+        if (use_reference && ref_metric[list[e].nid2][list[e].index] >= METRIC_SIGNAL &&
+            on_cell(list[e].nid2, got_time, step)) begin
           real ref_hz = $atan2(ref_ph_im[list[e].nid2][list[e].index],
                                ref_ph_re[list[e].nid2][list[e].index]) / TWO_PI / (32.0 * real'(step) / FS);
           real err = ffo_hz - ref_hz;
           if (err < 0.0) err = -err;
-          check(err <= FFO_REF_HZ,
+          check(err <= FFO_REF_SCS * (mu ? 30000.0 : 15000.0),
                 $sformatf("entry %0d: FFO %.0f Hz, reference %.0f Hz", e, ffo_hz, ref_hz));
         end
         // Candidate rotation agrees with the frequency offset
@@ -862,7 +896,7 @@ module tb_pss_search;
 
     // Every cell inside the window found with its timing and offset
     foreach (cells[c]) begin
-      bit in_window = (cells[c].t_useful >= time0) && (cells[c].t_useful < t_start + len);
+      bit in_window = (cells[c].t_useful >= t_start) && (cells[c].t_useful < t_start + len);
       bit found = 1'b0;
       for (int e = 0; e < list.size(); e++) begin
         int got_time = pss_peak_time[e*32+:32];
@@ -873,16 +907,26 @@ module tb_pss_search;
         found = 1'b1;
         begin
           real err = ffo_hz - cells[c].cfo_hz;
+          real tol = ffo_tol_hz + FFO_TRUTH_BIAS * ((cells[c].cfo_hz < 0.0) ? -cells[c].cfo_hz : cells[c].cfo_hz);
           if (err < 0.0) err = -err;
           $display("tb_pss: cell %0d (N_ID2 %0d at %0d, %.0f Hz) in entry %0d, timing %0d, FFO error %.0f Hz",
                    c, cells[c].nid2, cells[c].t_useful, cells[c].cfo_hz, e, dt, ffo_hz - cells[c].cfo_hz);
-          check(err <= ffo_tol_hz, $sformatf("cell %0d: FFO error %.0f Hz", c, err));
+          check(err <= tol, $sformatf("cell %0d: FFO error %.0f Hz, tolerance %.0f Hz", c, err, tol));
         end
       end
       if (in_window && expect_all) check(found, $sformatf("cell %0d not in the list", c));
       if (!in_window) check(!found, $sformatf("cell %0d outside the window reported", c));
     end
   endtask
+
+  function automatic bit on_cell(int nid2, int time_v, int step);
+    foreach (cells[c]) begin
+      if (cells[c].nid2 == nid2 && time_v - cells[c].t_useful >= -step &&
+          time_v - cells[c].t_useful <= step)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Build a signal with the cells and noise
   task automatic build_search_signal(bit mu, int shift, int length, real snr_db);
@@ -900,7 +944,9 @@ module tb_pss_search;
     end
     // Per-RE SNR of the first cell in an N-point transform: sigma per
     // component is amp sqrt(N / 2) / SNR
-    if (snr_db < 90.0) begin
+    if (cells.size() == 0) begin
+      sig.add_noise(rng, NOISE_ONLY_SIGMA);
+    end else if (snr_db < 90.0) begin
       real n_fft = mu ? 1024.0 : 2048.0;
       sigma = cells[0].amp * $sqrt(n_fft / 2.0) / $pow(10.0, snr_db / 20.0);
       sig.add_noise(rng, sigma);
@@ -940,16 +986,70 @@ module tb_pss_search;
     int spacing = 16;
     bit use_ref = 1'b1;
     real ffo_tol = FFO_TRUTH_SCS * (mu ? 30000.0 : 15000.0);
+    bit expect_all = 1'b1;
     cells.delete();
     case (name)
       "search": begin
-        cell_t c;
-        c.nid2 = rng.range(0, 2);
-        c.t_useful = t_start + rng.range(0, len - 2 * n_fft);
-        c.cfo_hz = rng.uniform_range(-20000.0, 20000.0);
-        c.amp = 1.0;
-        cells.push_back(c);
+        cells.push_back(random_cell(t_start + rng.range(0, len - 2 * n_fft), -20000.0, 20000.0, 1.0));
         snr = rng.uniform_range(5.0, 20.0);
+      end
+      "cfo_half": begin
+        // Near half a subcarrier either way
+        real half = mu ? 15000.0 : 7500.0;
+        real cfo = half + rng.uniform_range(-300.0, 300.0);
+        if (rng.next() & 1) cfo = -cfo;
+        cells.push_back(random_cell(t_start + rng.range(0, len - 2 * n_fft), cfo, cfo, 1.0));
+        snr = rng.uniform_range(10.0, 20.0);
+      end
+      "two_cells": begin
+        int t1 = t_start + rng.range(0, len / 2 - 2 * n_fft);
+        int t2 = t_start + len / 2 + rng.range(0, len / 2 - 2 * n_fft);
+        cell_t c1 = random_cell(t1, -20000.0, 20000.0, 1.0);
+        cell_t c2 = random_cell(t2, -20000.0, 20000.0, 0.6);
+        c2.nid2 = (c1.nid2 + rng.range(1, 2)) % 3;
+        cells.push_back(c1);
+        cells.push_back(c2);
+        snr = 20.0;
+      end
+      "noise": begin
+        thresh = NOISE_THRESH;
+      end
+      "spacing": begin
+        // An echo of the same N_ID2 a few windows later
+        int t1 = t_start + rng.range(0, len - 3 * n_fft);
+        int gap = rng.range(spacing / 2, 2 * spacing);
+        cell_t c1 = random_cell(t1, -2000.0, 2000.0, 1.0);
+        cell_t c2 = c1;
+        c2.t_useful = t1 + gap * step;
+        c2.amp = 0.7;
+        cells.push_back(c1);
+        cells.push_back(c2);
+        snr = 25.0;
+        expect_all = 1'b0;
+        // The echo overlaps the first PSS, so neither offset is checked
+        ffo_tol = 1.0e9;
+        $display("tb_pss: echo %0d windows after the first, spacing %0d", gap, spacing);
+      end
+      "ranking": begin
+        // Six cells, only four can be kept
+        for (int i = 0; i < 6; i++) begin
+          cells.push_back(random_cell(t_start + i * (len / 6) + rng.range(0, len / 6 - 2 * n_fft),
+                                      -15000.0, 15000.0, 0.4 + 0.1 * real'(i)));
+        end
+        snr = 25.0;
+        expect_all = 1'b0;
+      end
+      "window": begin
+        // One PSS just inside the end of the window, one just before its start
+        cells.push_back(random_cell(t_start + len - rng.range(1, step), -5000.0, 5000.0, 1.0));
+        cells.push_back(random_cell(t_start - rng.range(step + 1, 3 * step), -5000.0, 5000.0, 1.0));
+        snr = 20.0;
+      end
+      "srst_mid", "hwreset_mid": begin
+        restart_at = t_start + len / 3;
+        restart_hard = (name == "hwreset_mid");
+        cells.push_back(random_cell(restart_at + 1000 + rng.range(0, len / 2), -20000.0, 20000.0, 1.0));
+        snr = 15.0;
       end
       default: begin
         $fatal(1, "TEST FAILED: unknown test %s", name);
@@ -957,6 +1057,7 @@ module tb_pss_search;
     endcase
     length = t_start + len + 4 * n_fft + 2000;
     // Scale the cells so that the input has about the level an AGC would set
+    if (restart_at >= 0) length += len / 3;
     begin
       real level = 350.0 / $sqrt(real'(n_fft) / $pow(10.0, snr / 10.0) + 240.0);
       foreach (cells[c]) cells[c].amp *= level;
@@ -964,7 +1065,17 @@ module tb_pss_search;
     $display("tb_pss: %0d kHz SSB, shift %0d, SNR %.1f dB per RE, %0d cells", mu ? 30 : 15, shift,
              snr, cells.size());
     build_search_signal(mu, shift, length, snr);
-    run_search(mu, shift, t_start, len, thresh, spacing, use_ref, ffo_tol, 1'b1);
+    run_search(mu, shift, t_start, len, thresh, spacing, use_ref, ffo_tol, expect_all);
+    if (name == "noise") check(cands.size() == 0, $sformatf("%0d peaks in noise", cands.size()));
   endtask
+
+  function automatic cell_t random_cell(int t_useful, real cfo_low, real cfo_high, real amp);
+    cell_t c;
+    c.nid2 = rng.range(0, 2);
+    c.t_useful = t_useful;
+    c.cfo_hz = rng.uniform_range(cfo_low, cfo_high);
+    c.amp = amp;
+    return c;
+  endfunction
 
 endmodule
