@@ -52,4 +52,29 @@ rtl/equalizer/rfl_eq_weights.v
 rtl/equalizer/rfl_eq_combine.v
 rtl/equalizer/rfl_eq_out.v
 rtl/equalizer/rfl_equalizer.v
+rtl/pss_search/rfl_pss_sine_rom.v
+rtl/pss_search/rfl_pss_mixer.v
+rtl/pss_search/rfl_pss_hb1.v
+rtl/pss_search/rfl_pss_hb_coef.v
+rtl/pss_search/rfl_pss_hb_engine.v
+rtl/pss_search/rfl_pss_capture.v
+rtl/pss_search/rfl_pss_replica_rom.v
+rtl/pss_search/rfl_pss_corr.v
+rtl/pss_search/rfl_pss_metric.v
+rtl/pss_search/rfl_pss_peak.v
+rtl/pss_search/rfl_pss_atan_rom.v
+rtl/pss_search/rfl_pss_list.v
+rtl/pss_search/rfl_pss_search.v
+rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_front.v
+rtl/ssb_detect/rfl_ssb_stats.v
+rtl/ssb_detect/rfl_ssb_smooth.v
+rtl/ssb_detect/rfl_ssb_sss.v
+rtl/ssb_detect/rfl_ssb_dmrs.v
+rtl/ssb_detect/rfl_ssb_cordic.v
+rtl/ssb_detect/rfl_ssb_div.v
+rtl/ssb_detect/rfl_ssb_final.v
+rtl/ssb_detect/rfl_ssb_cand.v
+rtl/ssb_detect/rfl_ssb_detect.v
+rtl/buffers/rfl_buffers_cstream.v
 rtl/top/rfl_top.v
