@@ -12,3 +12,13 @@ rm -rf build/model/out && mkdir -p build/model/out
 build/model/Vmodel_export +outdir=build/model/out
 echo "check_model: comparing with py3gpp and NumPy"
 python3 dv/py/check_model_py3gpp.py build/model/out
+echo "check_model: building the SSB model export program"
+mkdir -p build/model_ssb
+verilator --binary --timing -Wno-lint -Wno-style -Idv/model dv/model/rfl_model_pkg.sv \
+  dv/model/ssb_export.sv --top-module ssb_export -Mdir build/model_ssb > build/model_ssb/build.log 2>&1 \
+  || { tail -20 build/model_ssb/build.log; exit 1; }
+echo "check_model: exporting SSB grids, burst timing, waveforms and captures"
+rm -rf build/model_ssb/out && mkdir -p build/model_ssb/out
+build/model_ssb/Vssb_export +outdir=build/model_ssb/out
+echo "check_model: comparing the SSB model with py3gpp and NumPy"
+python3 dv/py/check_ssb_py3gpp.py build/model_ssb/out

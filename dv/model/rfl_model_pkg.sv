@@ -2,6 +2,8 @@
 
 package rfl_model_pkg;
 
+  typedef class rfl_ssb_air;
+
   `include "rfl_model_util.svh"
   `include "rfl_model_config.svh"
   `include "rfl_model_job.svh"
@@ -9,5 +11,6 @@ package rfl_model_pkg;
   `include "rfl_model_nr.svh"
   `include "rfl_model_transceiver.svh"
   `include "rfl_model_ref_rx.svh"
+  `include "rfl_model_ssb.svh"
 
 endpackage

@@ -10,6 +10,12 @@ class rfl_transceiver;
   // Optional SSB rectangle for slots without a job (NRB 0 for none)
   rfl_rect idle_ssb;
 
+  // Cells of the SSB model added to the received signal, and whether the
+  // job's SSB rectangle also gets an SSB in the carrier grid
+  rfl_ssb_air air;
+  bit grid_ssb = 1;
+  real last_scale;
+
   // Last channel drawn, per receive and transmit antenna
   real path_delay[2][2][$];
   real path_re[2][2][$];
@@ -214,6 +220,7 @@ class rfl_transceiver;
     real w_re[2][], w_im[2][];
     real h_re[2][2][], h_im[2][2][];
     real x_re[2][], x_im[2][];
+    real air_re[2][], air_im[2][];
     real snr = $pow(10.0, ch.snr_db / 10.0);
     real noise_sd = $sqrt(1.0 / snr / 2.0);
     real scale = 32768.0 * $pow(10.0, ch.level_dbfs / 20.0) / $sqrt(real'(nsc) / c.fft_size() + 1.0 / snr);
@@ -237,9 +244,9 @@ class rfl_transceiver;
 
     // SSB and CORESETs on the first transmit antenna
     if (job != null) begin
-      if (job.ssb.nrb > 0) put_ssb(c, job.ssb, g_re[0], g_im[0]);
+      if (job.ssb.nrb > 0 && grid_ssb) put_ssb(c, job.ssb, g_re[0], g_im[0]);
       foreach (job.coreset[i]) put_coreset(c, job, job.coreset[i], g_re[0], g_im[0]);
-    end else if (idle_ssb.nrb > 0) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
+    end else if (idle_ssb.nrb > 0 && grid_ssb) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
 
     if (job != null && job.pdsch) begin
       // Draw a precoder per PRG
@@ -353,12 +360,20 @@ class rfl_transceiver;
       end
     end
 
+    // SSB cells through their own channels
+    if (air != null) air.render(sample_count, len, air_re, air_im);
+    last_scale = scale;
+
     // Channel, noise, CFO, level, DC and quantization
     for (int m = 0; m < len; m++) begin
       phase = 2.0 * RFL_PI * ch.cfo_hz * real'(sample_count + m) / RFL_FS_HZ;
       for (int a = 0; a < 2; a++) begin
         acc_re = noise_sd * chan_rng.gauss();
         acc_im = noise_sd * chan_rng.gauss();
+        if (air != null) begin
+          acc_re += air_re[a][m];
+          acc_im += air_im[a][m];
+        end
         for (int t = 0; t < ntx; t++)
           for (int n = 0; n < fir_len; n++) begin
             re = x_re[t][fir_len + m - n];

@@ -1,0 +1,587 @@
+// SSB model: grid, burst timing, received signal and expected results
+
+localparam int RFL_HALF_FRAME = 153600;
+localparam int RFL_SSB_CASE_A = 0;
+localparam int RFL_SSB_CASE_B = 1;
+localparam int RFL_SSB_CASE_C = 2;
+
+// SSB_CFG in model terms
+class rfl_ssb_cfg;
+  int mu = 0;
+  int ssb_case = RFL_SSB_CASE_A;
+  bit l8 = 0;
+  int shift = 0;
+
+  function new(int mu = 0, int ssb_case = 0, bit l8 = 0, int shift = 0);
+    this.mu = mu;
+    this.ssb_case = ssb_case;
+    this.l8 = l8;
+    this.shift = shift;
+  endfunction
+
+  // Useful part of one SSB symbol at 30.72 Msps
+  function int fft_size();
+    return (mu == 0) ? 2048 : 1024;
+  endfunction
+
+  // Decimation to 256 samples per SSB symbol
+  function int decim();
+    return (mu == 0) ? 8 : 4;
+  endfunction
+
+  function real scs_hz();
+    return (mu == 0) ? 15.0e3 : 30.0e3;
+  endfunction
+
+  function real shift_hz();
+    return 7.5e3 * real'(shift);
+  endfunction
+
+  // Frequency of SSB subcarrier k in the sample stream
+  function real sc_hz(int k);
+    return shift_hz() + real'(k - 120) * scs_hz();
+  endfunction
+
+  // CP of SSB-numerology symbol n counted from the half-frame start
+  function int cp_len(int n);
+    int l = n % 14;
+    if (mu == 0) return (l == 0 || l == 7) ? 160 : 144;
+    return (l == 0) ? 88 : 72;
+  endfunction
+
+  // First CP sample of symbol n after the half-frame start
+  function int sym_start(int n);
+    int slot_len = (mu == 0) ? 30720 : 15360;
+    int offset = (n / 14) * slot_len;
+    for (int l = (n / 14) * 14; l < n; l++) offset += cp_len(l) + fft_size();
+    return offset;
+  endfunction
+
+  function int max_ssb();
+    return l8 ? 8 : 4;
+  endfunction
+
+  // First symbol of SSB i, TS 38.213 section 4.1
+  function int first_symbol(int i);
+    int case_b[4] = '{4, 8, 16, 20};
+    if (ssb_case == RFL_SSB_CASE_B) return 28 * (i / 4) + case_b[i % 4];
+    return 14 * (i / 2) + ((i % 2) ? 8 : 2);
+  endfunction
+
+  // Offsets from the half-frame start of SSB i: first CP sample, and the
+  // first useful sample of its symbol s
+  function int ssb_start(int i);
+    return sym_start(first_symbol(i));
+  endfunction
+
+  function int useful_start(int i, int s);
+    int n = first_symbol(i) + s;
+    return sym_start(n) + cp_len(n);
+  endfunction
+
+  function int ssb_span(int i);
+    return sym_start(first_symbol(i) + 4) - sym_start(first_symbol(i));
+  endfunction
+
+  // i_SSB-bar of the PBCH DMRS for an SSB index and half frame
+  function int issb_bar(int index, int hf);
+    return l8 ? index % 8 : index % 4 + 4 * hf;
+  endfunction
+
+  function bit [31:0] word();
+    bit [31:0] value = 0;
+    value[0] = mu[0];
+    value[2:1] = ssb_case[1:0];
+    value[3] = l8;
+    value[31:16] = shift[15:0];
+    return value;
+  endfunction
+
+  function string sprint();
+    string names[3] = '{"A", "B", "C"};
+    return $sformatf("SSB %0d kHz case %s L%0d shift %0d", mu ? 30 : 15, names[ssb_case],
+                     max_ssb(), shift);
+  endfunction
+endclass
+
+// PBCH and PBCH-DMRS positions, TS 38.211 section 7.4.3.1
+function automatic bit rfl_ssb_pbch_area(int s, int k);
+  if (s == 1 || s == 3) return 1;
+  return s == 2 && (k < 48 || k >= 192);
+endfunction
+
+function automatic bit rfl_ssb_is_dmrs(int s, int k, int cell_id);
+  return rfl_ssb_pbch_area(s, k) && (k % 4 == cell_id % 4);
+endfunction
+
+function automatic bit rfl_ssb_is_pbch(int s, int k, int cell_id);
+  return rfl_ssb_pbch_area(s, k) && (k % 4 != cell_id % 4);
+endfunction
+
+// SSB grid of four symbols, index s * 240 + k, with random PBCH QPSK
+function automatic void rfl_ssb_grid(int cell_id, int issb_bar, rfl_rng rng,
+                                     output real g_re[], output real g_im[]);
+  int pss[], sss[];
+  bit dmrs_bits[];
+  int m = 0;
+  real re, im;
+  g_re = new[960];
+  g_im = new[960];
+  rfl_pss(cell_id % 3, pss);
+  rfl_sss(cell_id / 3, cell_id % 3, sss);
+  rfl_gold(rfl_pbch_dmrs_cinit(cell_id, issb_bar), 0, 288, dmrs_bits);
+  for (int s = 0; s < 4; s++)
+    for (int k = 0; k < 240; k++) begin
+      re = 0.0;
+      im = 0.0;
+      if (s == 0 && k >= 56 && k <= 182) re = pss[k-56];
+      else if (s == 2 && k >= 56 && k <= 182) re = sss[k-56];
+      else if (rfl_ssb_is_dmrs(s, k, cell_id)) begin
+        rfl_qpsk(dmrs_bits[2*m], dmrs_bits[2*m+1], re, im);
+        m++;
+      end else if (rfl_ssb_pbch_area(s, k)) rfl_qpsk(rng.range(0, 1), rng.range(0, 1), re, im);
+      g_re[s*240+k] = re;
+      g_im[s*240+k] = im;
+    end
+endfunction
+
+// PBCH DMRS value at an RE, in transmission order of the sequence
+function automatic void rfl_ssb_dmrs_value(int cell_id, int issb_bar, int s, int k,
+                                           output real re, output real im);
+  bit bits[];
+  int m = 0;
+  rfl_gold(rfl_pbch_dmrs_cinit(cell_id, issb_bar), 0, 288, bits);
+  for (int ss = 1; ss < 4; ss++)
+    for (int kk = 0; kk < 240; kk++) begin
+      if (!rfl_ssb_is_dmrs(ss, kk, cell_id)) continue;
+      if (ss == s && kk == k) begin
+        rfl_qpsk(bits[2*m], bits[2*m+1], re, im);
+        return;
+      end
+      m++;
+    end
+  re = 0.0;
+  im = 0.0;
+endfunction
+
+// One SSB transmission of a cell
+class rfl_ssb_occasion;
+  longint start;
+  longint hf_start;
+  int index;
+  int hf;
+  int issb_bar;
+  real g_re[];
+  real g_im[];
+  real w_re[];
+  real w_im[];
+endclass
+
+// What detection and measurement must report for one SSB
+class rfl_ssb_truth;
+  int cell_id;
+  int index;
+  int hf;
+  int issb_bar;
+  longint hf_gen;
+  longint pss_gen;
+  real mean_delay;
+  real rsrp;
+  real sinr;
+  real hf_time_exact;
+
+  function string sprint();
+    return $sformatf("N_ID %0d index %0d hf %0d HF at %.2f (delay %.2f) RSRP %.2f SINR %.2f dB",
+                     cell_id, index, hf, hf_time_exact, mean_delay, rsrp,
+                     10.0 * $log10(sinr > 1.0e-12 ? sinr : 1.0e-12));
+  endfunction
+endclass
+
+// A cell's SSB bursts through its own tapped delay line
+class rfl_ssb_cell;
+  int cell_id;
+  real gain_db = 0.0;
+  longint hf_first = 0;
+  int hf_bit = 0;
+  int period_hf = 1;
+  bit [7:0] ssb_mask = 8'h0F;
+  int unsigned seed;
+  rfl_chan_cfg ch;
+  rfl_transceiver chan;
+  int fir_len;
+  real fir_re[2][];
+  real fir_im[2][];
+  rfl_ssb_occasion cache[longint];
+
+  function new(int cell_id, int unsigned seed, rfl_chan_cfg ch);
+    this.cell_id = cell_id;
+    this.seed = seed;
+    this.ch = ch;
+    chan = new(seed);
+    chan.chan_rng.reseed(seed ^ 32'h3C3C5A5A);
+    chan.draw_channel(ch);
+    fir_len = int'($ceil(ch.max_delay_samples)) + rfl_transceiver::SincHalf + 1;
+    for (int a = 0; a < 2; a++) chan.channel_fir(a, 0, fir_len, fir_re[a], fir_im[a]);
+  endfunction
+
+  function real amplitude();
+    return $pow(10.0, gain_db / 20.0);
+  endfunction
+
+  // Power-weighted mean delay of the realized paths, both antennas
+  function real mean_delay();
+    real num = 0.0, den = 0.0, p;
+    for (int a = 0; a < 2; a++)
+      foreach (chan.path_delay[a][0][i]) begin
+        p = chan.path_re[a][0][i] ** 2 + chan.path_im[a][0][i] ** 2;
+        num += p * chan.path_delay[a][0][i];
+        den += p;
+      end
+    return (den > 0.0) ? num / den : 0.0;
+  endfunction
+
+  // Frequency response of the FIR of antenna a at f Hz
+  function void response(int a, real f_hz, output real re, output real im);
+    real angle;
+    re = 0.0;
+    im = 0.0;
+    for (int n = 0; n < fir_len; n++) begin
+      angle = -2.0 * RFL_PI * f_hz * real'(n) / RFL_FS_HZ;
+      re += fir_re[a][n] * $cos(angle) - fir_im[a][n] * $sin(angle);
+      im += fir_re[a][n] * $sin(angle) + fir_im[a][n] * $cos(angle);
+    end
+  endfunction
+
+  // Mean channel power over the SSS subcarriers and both antennas, amplitude included
+  function real sss_power(rfl_ssb_cfg cfg);
+    real sum = 0.0, re, im;
+    for (int a = 0; a < 2; a++)
+      for (int k = 56; k <= 182; k++) begin
+        response(a, cfg.sc_hz(k), re, im);
+        sum += re * re + im * im;
+      end
+    return sum / 254.0 * amplitude() ** 2;
+  endfunction
+
+  // Half frame number b starts at hf_first + b * period_hf half frames
+  function longint hf_start_of(longint b);
+    return hf_first + b * period_hf * RFL_HALF_FRAME;
+  endfunction
+
+  // SSBs whose span meets [first, last)
+  function void occasions(rfl_ssb_cfg cfg, longint first, longint last,
+                          output rfl_ssb_occasion list[$]);
+    longint period = longint'(period_hf) * RFL_HALF_FRAME;
+    longint b0 = (first - hf_first - RFL_HALF_FRAME) / period - 1;
+    longint b1 = (last - hf_first) / period + 1;
+    list.delete();
+    for (longint b = b0; b <= b1; b++)
+      for (int i = 0; i < cfg.max_ssb(); i++) begin
+        longint start = hf_start_of(b) + cfg.ssb_start(i);
+        if (!ssb_mask[i]) continue;
+        if (start + cfg.ssb_span(i) <= first || start >= last) continue;
+        list.push_back(occasion(cfg, b, i));
+      end
+  endfunction
+
+  // Grid and transmitted waveform of SSB i in half frame b, kept once built
+  function rfl_ssb_occasion occasion(rfl_ssb_cfg cfg, longint b, int i);
+    longint start = hf_start_of(b) + cfg.ssb_start(i);
+    rfl_ssb_occasion o;
+    rfl_rng rng;
+    int n = cfg.fft_size(), pos = 0, span = cfg.ssb_span(i), cp, sym;
+    real b_re[], b_im[], scale = 1.0 / $sqrt(real'(n)), angle, re, im;
+    if (cache.exists(start)) return cache[start];
+    o = new();
+    o.start = start;
+    o.hf_start = hf_start_of(b);
+    o.index = i;
+    o.hf = int'((longint'(hf_bit) + b * period_hf) % 2);
+    if (o.hf < 0) o.hf += 2;
+    o.issb_bar = cfg.issb_bar(i, o.hf);
+    rng = new(seed ^ 32'(start) ^ 32'h51B7E5A3);
+    rfl_ssb_grid(cell_id, o.issb_bar, rng, o.g_re, o.g_im);
+
+    // Modulate each symbol with its subcarriers' phase restarted at the useful part
+    o.w_re = new[span];
+    o.w_im = new[span];
+    b_re = new[n];
+    b_im = new[n];
+    for (int s = 0; s < 4; s++) begin
+      sym = cfg.first_symbol(i) + s;
+      cp = cfg.cp_len(sym);
+      foreach (b_re[j]) begin
+        b_re[j] = 0.0;
+        b_im[j] = 0.0;
+      end
+      for (int k = 0; k < 240; k++) begin
+        b_re[(k-120+n)%n] = o.g_re[s*240+k];
+        b_im[(k-120+n)%n] = o.g_im[s*240+k];
+      end
+      rfl_fft::run(b_re, b_im, 1);
+      for (int m = -cp; m < n; m++) begin
+        angle = 2.0 * RFL_PI * cfg.shift_hz() * real'(m) / RFL_FS_HZ;
+        re = scale * b_re[(m+n)%n];
+        im = scale * b_im[(m+n)%n];
+        o.w_re[pos+cp+m] = re * $cos(angle) - im * $sin(angle);
+        o.w_im[pos+cp+m] = re * $sin(angle) + im * $cos(angle);
+      end
+      pos += cp + n;
+    end
+    cache[start] = o;
+    return o;
+  endfunction
+
+  // Add the received signal of samples [first, first + len) to out
+  function void render(rfl_ssb_cfg cfg, longint first, int len, ref real out_re[2][],
+                       ref real out_im[2][]);
+    rfl_ssb_occasion list[$];
+    real amp = amplitude(), xr, xi, acc_re, acc_im;
+    longint lo, hi, span;
+    occasions(cfg, first - fir_len, first + len, list);
+    foreach (list[o]) begin
+      span = list[o].w_re.size();
+      lo = (list[o].start > first) ? list[o].start : first;
+      hi = list[o].start + span + fir_len;
+      if (hi > first + len) hi = first + len;
+      for (longint t = lo; t < hi; t++)
+        for (int a = 0; a < 2; a++) begin
+          acc_re = 0.0;
+          acc_im = 0.0;
+          for (int n = 0; n < fir_len; n++) begin
+            longint idx = t - n - list[o].start;
+            if (idx < 0 || idx >= span) continue;
+            xr = list[o].w_re[idx];
+            xi = list[o].w_im[idx];
+            acc_re += fir_re[a][n] * xr - fir_im[a][n] * xi;
+            acc_im += fir_re[a][n] * xi + fir_im[a][n] * xr;
+          end
+          out_re[a][t-first] += amp * acc_re;
+          out_im[a][t-first] += amp * acc_im;
+        end
+    end
+    // Forget SSBs that lie wholly behind this range
+    foreach (cache[start]) if (start + RFL_HALF_FRAME < first) cache.delete(start);
+  endfunction
+
+  // Truth of SSB i in half frame b. scale is the input LSBs per unit
+  // amplitude, gain the ingress gain, noise_var the noise per sample and
+  // interference the received power per RE of other cells on the same REs.
+  function rfl_ssb_truth truth(rfl_ssb_cfg cfg, longint b, int i, real scale, real gain,
+                               real noise_var, real interference = 0.0);
+    rfl_ssb_truth t = new();
+    rfl_ssb_occasion o = occasion(cfg, b, i);
+    real unit = scale * gain / $sqrt(real'(cfg.fft_size()));
+    real power = sss_power(cfg);
+    t.cell_id = cell_id;
+    t.index = i;
+    t.hf = o.hf;
+    t.issb_bar = o.issb_bar;
+    t.hf_gen = o.hf_start;
+    t.pss_gen = o.hf_start + cfg.useful_start(i, 0);
+    t.mean_delay = mean_delay();
+    t.hf_time_exact = real'(t.hf_gen) + t.mean_delay;
+    t.rsrp = 256.0 * unit * unit * power;
+    t.sinr = power / (noise_var + interference);
+    return t;
+  endfunction
+endclass
+
+// Every cell on the air, rendered into the transceiver's received signal
+class rfl_ssb_air;
+  rfl_ssb_cfg cfg;
+  rfl_ssb_cell cells[$];
+
+  function new(rfl_ssb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void render(longint first, int len, ref real out_re[2][], ref real out_im[2][]);
+    for (int a = 0; a < 2; a++) begin
+      out_re[a] = new[len];
+      out_im[a] = new[len];
+      foreach (out_re[a][i]) begin
+        out_re[a][i] = 0.0;
+        out_im[a][i] = 0.0;
+      end
+    end
+    foreach (cells[c]) cells[c].render(cfg, first, len, out_re, out_im);
+  endfunction
+endclass
+
+// Stand-alone capture of SSBs in noise, for cell search. snr_db is the
+// per-RE SNR of a cell of gain 0 dB through a channel of unit mean gain,
+// level_dbfs the RMS of such a cell's SSB symbols plus noise against 32768.
+class rfl_ssb_capture;
+  static function void make(rfl_ssb_air air, real snr_db, real cfo_hz, real level_dbfs,
+                            int len, int unsigned seed, ref bit [63:0] pairs[$],
+                            output real scale, output real noise_var);
+    rfl_rng rng = new(seed ^ 32'hC0FFEE11);
+    real x_re[2][], x_im[2][];
+    real noise_sd, phase, re, im, cs, sn;
+    bit [15:0] q[2][2];
+    noise_var = $pow(10.0, -snr_db / 10.0);
+    noise_sd = $sqrt(noise_var / 2.0);
+    scale = 32768.0 * $pow(10.0, level_dbfs / 20.0) /
+        $sqrt(240.0 / air.cfg.fft_size() + noise_var);
+    air.render(0, len, x_re, x_im);
+    pairs.delete();
+    for (int m = 0; m < len; m++) begin
+      phase = 2.0 * RFL_PI * cfo_hz * real'(m) / RFL_FS_HZ;
+      cs = $cos(phase);
+      sn = $sin(phase);
+      for (int a = 0; a < 2; a++) begin
+        re = x_re[a][m] + noise_sd * rng.gauss();
+        im = x_im[a][m] + noise_sd * rng.gauss();
+        q[a][0] = rfl_transceiver::quantize(scale * (re * cs - im * sn));
+        q[a][1] = rfl_transceiver::quantize(scale * (re * sn + im * cs));
+      end
+      pairs.push_back({q[1][1], q[1][0], q[0][1], q[0][0]});
+    end
+  endfunction
+endclass
+
+// One expected PBCH RE with the local estimates of both antennas
+class rfl_pbch_re;
+  int sym;
+  int sc;
+  real y_re[2];
+  real y_im[2];
+  real h_re[2];
+  real h_im[2];
+  real tx_re;
+  real tx_im;
+endclass
+
+// Expected PBCH output of one occasion
+class rfl_pbch_exp;
+  rfl_pbch_re res[3][$];
+  real noise[3];
+endclass
+
+// Ideal SSB transform of the specification on the ingress output kept by a
+// reference receiver, with the window from useful_first and the mixer's
+// phase restarted there. cfo_hz is removed as well.
+function automatic void rfl_ssb_transform(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
+                                          int ant, real cfo_hz, output real y_re[],
+                                          output real y_im[]);
+  int n = cfg.fft_size();
+  real b_re[], b_im[], angle, xr, xi;
+  longint slot;
+  if (useful_first < 0 || useful_first + n > rx.pushed || useful_first < rx.pushed - rfl_ref_rx::BufSize)
+    $fatal(1, "rfl_ssb_transform: window at %0d outside the %0d pairs kept", useful_first,
+           rx.pushed);
+  b_re = new[n];
+  b_im = new[n];
+  for (int m = 0; m < n; m++) begin
+    slot = (useful_first + m) % rfl_ref_rx::BufSize;
+    xr = rx.buf_re[ant][slot];
+    xi = rx.buf_im[ant][slot];
+    angle = -2.0 * RFL_PI * (cfg.shift_hz() + cfo_hz) * real'(m) / RFL_FS_HZ;
+    b_re[m] = xr * $cos(angle) - xi * $sin(angle);
+    b_im[m] = xr * $sin(angle) + xi * $cos(angle);
+  end
+  rfl_fft::run(b_re, b_im, 0);
+  y_re = new[240];
+  y_im = new[240];
+  for (int k = 0; k < 240; k++) begin
+    y_re[k] = b_re[(k-120+n)%n] / real'(cfg.decim());
+    y_im[k] = b_im[(k-120+n)%n] / real'(cfg.decim());
+  end
+endfunction
+
+// PBCH REs of one SSB with the estimates and noise variance of the
+// specification. useful_first[s] is the first pushed pair of symbol s.
+function automatic void rfl_pbch_expect(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first[4],
+                                        int cell_id, int issb_bar, real cfo_hz,
+                                        rfl_ssb_occasion tx, output rfl_pbch_exp e);
+  real y_re[2][4][], y_im[2][4][];
+  real ls_re[2][], ls_im[2][], m_re[2][20], m_im[2][20];
+  real d_re, d_im, sum_sq;
+  int count, v = cell_id % 4;
+  rfl_pbch_re re;
+  e = new();
+  for (int a = 0; a < 2; a++)
+    for (int s = 0; s < 4; s++)
+      rfl_ssb_transform(rx, cfg, useful_first[s], a, cfo_hz, y_re[a][s], y_im[a][s]);
+  for (int s = 1; s < 4; s++) begin
+    // LS at the DMRS and its mean per RB
+    for (int a = 0; a < 2; a++) begin
+      ls_re[a] = new[240];
+      ls_im[a] = new[240];
+      for (int r = 0; r < 20; r++) begin
+        m_re[a][r] = 0.0;
+        m_im[a][r] = 0.0;
+      end
+      for (int k = 0; k < 240; k++) begin
+        if (!rfl_ssb_is_dmrs(s, k, cell_id)) continue;
+        rfl_ssb_dmrs_value(cell_id, issb_bar, s, k, d_re, d_im);
+        ls_re[a][k] = y_re[a][s][k] * d_re + y_im[a][s][k] * d_im;
+        ls_im[a][k] = y_im[a][s][k] * d_re - y_re[a][s][k] * d_im;
+        m_re[a][k/12] += ls_re[a][k] / 3.0;
+        m_im[a][k/12] += ls_im[a][k] / 3.0;
+      end
+    end
+
+    // Noise from the spread of the LS estimates about their RB mean
+    sum_sq = 0.0;
+    count = 0;
+    for (int a = 0; a < 2; a++)
+      for (int k = 0; k < 240; k++) begin
+        if (!rfl_ssb_is_dmrs(s, k, cell_id)) continue;
+        sum_sq += (ls_re[a][k] - m_re[a][k/12]) ** 2 + (ls_im[a][k] - m_im[a][k/12]) ** 2;
+        count++;
+      end
+    e.noise[s-1] = 1.5 * sum_sq / real'(count);
+
+    for (int k = 0; k < 240; k++) begin
+      if (!rfl_ssb_is_pbch(s, k, cell_id)) continue;
+      re = new();
+      re.sym = s;
+      re.sc = k;
+      for (int a = 0; a < 2; a++) begin
+        re.y_re[a] = y_re[a][s][k];
+        re.y_im[a] = y_im[a][s][k];
+        re.h_re[a] = m_re[a][k/12];
+        re.h_im[a] = m_im[a][k/12];
+      end
+      if (tx != null) begin
+        re.tx_re = tx.g_re[s*240+k];
+        re.tx_im = tx.g_im[s*240+k];
+      end
+      e.res[s-1].push_back(re);
+    end
+  end
+endfunction
+
+// Control-stream beat fields in real units, with the packet's exponent
+function automatic void rfl_ctrl_decode(bit [63:0] tdata, int exponent, output real v0_re,
+                                        output real v0_im, output real v1_re,
+                                        output real v1_im, output int sym, output int sc,
+                                        output real noise);
+  real unit = $pow(2.0, real'(exponent));
+  v0_re = real'($signed(tdata[11:0])) * unit;
+  v0_im = real'($signed(tdata[23:12])) * unit;
+  v1_re = real'($signed(tdata[35:24])) * unit;
+  v1_im = real'($signed(tdata[47:36])) * unit;
+  sym = int'(tdata[51:48]);
+  sc = int'(tdata[62:52]);
+  noise = real'(tdata[62:48]) * unit * unit / 64.0;
+endfunction
+
+// MRC of one RE with its local estimates
+function automatic void rfl_pbch_mrc(real y_re[2], real y_im[2], real h_re[2], real h_im[2],
+                                     output real z_re, output real z_im, output real power);
+  z_re = 0.0;
+  z_im = 0.0;
+  power = 0.0;
+  for (int a = 0; a < 2; a++) begin
+    z_re += h_re[a] * y_re[a] + h_im[a] * y_im[a];
+    z_im += h_re[a] * y_im[a] - h_im[a] * y_re[a];
+    power += h_re[a] ** 2 + h_im[a] ** 2;
+  end
+  if (power > 0.0) begin
+    z_re /= power;
+    z_im /= power;
+  end
+endfunction
