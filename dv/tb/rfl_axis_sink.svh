@@ -84,26 +84,3 @@ class rfl_axis_sink;
     end
   endtask
 endclass
-
-// The control stream is not carried in this release and must stay idle
-class rfl_ctrl_sink;
-  virtual rfl_axis_if vif;
-  virtual rfl_sys_if sys;
-  int beats_seen = 0;
-
-  function new(virtual rfl_axis_if vif, virtual rfl_sys_if sys);
-    this.vif = vif;
-    this.sys = sys;
-  endfunction
-
-  task run();
-    vif.tready = 1'b1;
-    forever begin
-      rfl_clock::cycles(256);
-      if (sys.rst_n === 1'b1 && vif.tvalid === 1'b1) begin
-        beats_seen++;
-        rfl_log::error("control stream: TVALID high, the stream must stay idle in this release");
-      end
-    end
-  endtask
-endclass

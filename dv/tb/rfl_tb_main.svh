@@ -41,6 +41,16 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     "slip_window": test = rfl_test_slip_window::new(env, name);
     "cfo": test = rfl_test_cfo::new(env, name);
     "dc_agc": test = rfl_test_dc_agc::new(env, name);
+    "cellsearch": test = rfl_test_cellsearch::new(env, name);
+    "ssb_weak_early": begin
+      rfl_test_search_directed t = new(env, name, 0);
+      test = t;
+    end
+    "ssb_half_sc": begin
+      rfl_test_search_directed t = new(env, name, 1);
+      test = t;
+    end
+    "ssb_reset": test = rfl_test_ssb_reset::new(env, name);
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);

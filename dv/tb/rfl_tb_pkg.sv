@@ -9,6 +9,7 @@ package rfl_tb_pkg;
   `include "rfl_tb_log.svh"
   `include "rfl_apb_driver.svh"
   `include "rfl_axis_sink.svh"
+  `include "rfl_cs_checker.svh"
   `include "rfl_watchdog.svh"
   `include "rfl_model_io.svh"
   `include "rfl_sample_driver.svh"
@@ -21,5 +22,6 @@ package rfl_tb_pkg;
   `include "rfl_tests_traffic.svh"
   `include "rfl_tests_control.svh"
   `include "rfl_tests_config.svh"
+  `include "rfl_tests_ssb.svh"
   `include "rfl_tb_main.svh"
 endpackage

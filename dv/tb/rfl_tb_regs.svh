@@ -46,6 +46,21 @@ localparam bit [11:0] REG_PD_RM0 = 12'h140;
 localparam bit [11:0] REG_PD_RM1 = 12'h144;
 localparam bit [11:0] REG_ATT_OFFSET = 12'h040;
 
+// SSB path registers
+localparam bit [11:0] REG_SSB_CFG = 12'h200;
+localparam bit [11:0] REG_SEARCH = 12'h204;
+localparam bit [11:0] REG_SEARCH_LEN = 12'h208;
+localparam bit [11:0] REG_SEARCH_THRESH = 12'h20C;
+localparam bit [11:0] REG_SEARCH_DET = 12'h210;
+localparam bit [11:0] REG_SSB_SERV = 12'h214;
+localparam bit [11:0] REG_SSB_SHARE = 12'h218;
+localparam bit [11:0] REG_NBR_CELL0 = 12'h220;
+localparam bit [11:0] REG_NBR_OFFSET0 = 12'h224;
+localparam bit [11:0] REG_PEAK0 = 12'h240;
+localparam bit [11:0] REG_MEAS0 = 12'h400;
+localparam int PEAK_STRIDE = 'h20;
+localparam int MEAS_STRIDE = 'h10;
+
 // CTRL bits
 localparam int CTRL_SOFT_RESET = 0;
 localparam int CTRL_COMMIT = 1;
@@ -64,7 +79,13 @@ localparam int EV_STATUS_POSTED = 8;
 localparam int EV_STATUS_LOST = 9;
 localparam int EV_POWER_READY = 10;
 localparam int EV_GRID_STARTED = 11;
-localparam int EV_COUNT = 12;
+localparam int EV_SEARCH_DONE = 12;
+localparam int EV_SSB_MEAS = 13;
+localparam int EV_SSB_SKIPPED = 14;
+localparam int EV_PBCH_DROP = 15;
+localparam int EV_TRACK_LOST = 16;
+localparam int EV_TIMING_UNLOCK = 17;
+localparam int EV_COUNT = 18;
 
 // Status codes
 localparam int ST_DONE = 0;
@@ -89,6 +110,12 @@ function automatic string rfl_event_name(int bit_index);
     EV_STATUS_LOST: return "STATUS_LOST";
     EV_POWER_READY: return "POWER_READY";
     EV_GRID_STARTED: return "GRID_STARTED";
+    EV_SEARCH_DONE: return "SEARCH_DONE";
+    EV_SSB_MEAS: return "SSB_MEAS";
+    EV_SSB_SKIPPED: return "SSB_SKIPPED";
+    EV_PBCH_DROP: return "PBCH_DROP";
+    EV_TRACK_LOST: return "TRACK_LOST";
+    EV_TIMING_UNLOCK: return "TIMING_UNLOCK";
     default: return $sformatf("bit%0d", bit_index);
   endcase
 endfunction

@@ -63,11 +63,6 @@ module tb_top;
   ))
   else $error("control stream: beat withdrawn or changed before it was taken");
 
-  // Keep the control stream idle in this release
-  a_ctrl_idle :
-  assert property (@(posedge clk) disable iff (!sys_if.rst_n) !ctrl_if.tvalid)
-  else $error("control stream: TVALID high, but the stream is not carried in this release");
-
   // Keep outputs quiet while the hardware reset is asserted
   a_reset_quiet :
   assert property (@(posedge clk) !sys_if.rst_n |-> !data_if.tvalid && !ctrl_if.tvalid
