@@ -51,6 +51,30 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       test = t;
     end
     "ssb_reset": test = rfl_test_ssb_reset::new(env, name);
+    "ssb_30k_on_15k": begin
+      rfl_test_connected t = new(env, name, 0);
+      test = t;
+    end
+    "ssb_15k_on_30k": begin
+      rfl_test_connected t = new(env, name, 1);
+      test = t;
+    end
+    "ssb_pdsch_overlap": begin
+      rfl_test_connected t = new(env, name, 2);
+      test = t;
+    end
+    "ssb_neighbours": begin
+      rfl_test_connected t = new(env, name, 3);
+      test = t;
+    end
+    "ssb_ctrl_hold": begin
+      rfl_test_connected t = new(env, name, 4);
+      test = t;
+    end
+    "ssb_cp_gap": begin
+      rfl_test_connected t = new(env, name, 5);
+      test = t;
+    end
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);
