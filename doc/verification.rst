@@ -49,9 +49,10 @@ Environment
    * - Data sink
      - AXI4-Stream sink with TREADY drawn in random runs at a set percentage,
        or held low or high by a test.
-   * - Control sink
-     - Keeps TREADY high and fails the test if the control stream ever shows
-       TVALID, because it is not carried in this release.
+   * - Control-stream checker
+     - AXI4-Stream sink with its own TREADY pattern or a hold. It checks that
+       a presented beat stays until taken, decodes every packet and keeps
+       it for the tests, see `Control stream`_.
    * - Firmware model
      - Services ``irq``: reads and clears EVENTS, drains the status FIFO into
        the scoreboard, and checks that ``irq`` follows the masked events.
@@ -105,10 +106,32 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
   closed by exactly one abort beat when it was open.
 
 ``tb_top`` holds concurrent assertions that TVALID stays high and TDATA,
-TLAST and TUSER stay stable until a beat is taken on both streams, that the
-control stream stays idle, and that the outputs are quiet while ``rst_n`` is
-low. Every test also fails on an event it does not expect and on a non-zero
+TLAST and TUSER stay stable until a beat is taken on both streams, and that
+the outputs are quiet while ``rst_n`` is low. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
+
+Control stream
+~~~~~~~~~~~~~~
+
+The control-stream checker applies the beat format and packet rules of the
+specification to every beat as it arrives:
+
+* the kind is 0, 1 or 2, and a new packet starts only after a TLAST, so a
+  beat of another kind or tag inside an open packet is an interleaving
+  error;
+* beats alternate between ``y`` with symbol and subcarrier (bit 63 clear)
+  and ``h`` with the noise variance (bit 63 set), TLAST never falls on a
+  first beat, the exponent stays constant, the symbol is the packet's own
+  and in range, and subcarriers rise;
+* an abort beat has TLAST, zero data and the packet's kind and tag, and
+  only closes a packet that has sent a beat, so there is exactly one per
+  dropped open packet;
+* PBCH packets of one tag leave in symbol order and PDCCH packets of one
+  tag in non-decreasing symbol order.
+
+The SSB tests compare the PBCH packets with the model RE by RE (see the
+reference model's SSB bounds) and check that each PBCH job posts its status
+only with its PBCH output finished.
 
 Post-equalization SINR is measured against the sent symbols, for the block
 and for the model, over every compared beat. The requirement's 0.5 dB target
@@ -208,6 +231,73 @@ Tests
        model, PWR and CLIP against the pairs sent, CLIP non-zero after the
        step to +2 dBFS, every job correct.
      - DC removal, power statistics, gain changes
+   * - ``cellsearch_0`` to ``cellsearch_7``
+     - The requirement's cell-search target, 100 captures split over eight
+       lines by ``+FIRST`` and ``+COUNT``. Each capture is 2 ms at -3 dB
+       per-antenna SNR with a random cell ID, a CFO uniform in plus or minus
+       20 kHz, a random half-frame position that leaves at least one whole
+       PSS in the window, a full burst, and a four-path channel with delays
+       up to 8 samples (260 ns). Even captures use a 15 kHz SSB (case A),
+       odd ones 30 kHz (cases B and C in turn), L 4 or 8 at random. A
+       hardware reset precedes even captures and a soft reset odd ones. Each
+       capture programs SSB_CFG and SEARCH_*, starts the search, waits for
+       SEARCH.START to clear and reads the PEAK registers. The line checks
+       the protocol (SEARCH reads 1 until the end, no end before the window,
+       SEARCH_DONE, PEAK field rules and ranking, registers cleared by each
+       reset) and prints one line per capture, hit or miss with its cause.
+       ``dv/py/cellsearch_figure.py`` sums the lines' captures and fails
+       below 95 correct, so the figure decides the target.
+     - Both SSB spacings, cases A, B, C, L 4 and 8, both resets
+   * - ``ssb_half_sc``
+     - Searches at +7.4 and -7.6 kHz CFO with a 15 kHz SSB at 6 dB. N_ID and
+       HF_TIME correct and PEAK FFO within 1 kHz.
+     - Offset near half a subcarrier
+   * - ``ssb_weak_early``
+     - A cell 8 dB weaker whose PSS ends 40 microseconds before the strongest
+       cell's. The strongest cell is detected with its N_ID and timing and
+       ranked first.
+     - Candidate replacement (C5)
+   * - ``ssb_reset``
+     - The hardware reset and the soft reset alone and in mid-search, each
+       followed by an APB access and a pair in its first cycle. PEAK
+       registers and SEARCH cleared, no SEARCH_DONE from the cut search, and
+       a new search finds its cell.
+     - Resets alone and in mid-search
+   * - ``ssb_30k_on_15k``
+     - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
+       centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
+       PBCH on every occasion, PDSCH on every RB clear of the SSB. PBCH
+       leaves on every occasion and matches the model RE by RE, MEAS0
+       within its bounds, every PDSCH beat within its bounds.
+     - R5
+   * - ``ssb_15k_on_30k``
+     - The same with a 15 kHz SSB (case A, index 1) 4.5 MHz above the centre
+       of a 30 kHz 51 RB carrier.
+     - R5
+   * - ``ssb_pdsch_overlap``
+     - A 15 kHz SSB on RBs 10 to 29 of a 15 kHz 52 RB carrier, a PDSCH on
+       every RB with the SSB rectangle, PBCH and the serving measurement in
+       the same slot.
+     - SSB overlapping the PDSCH
+   * - ``ssb_neighbours``
+     - Four neighbours 2 to 8 dB below the serving cell, coincident with it
+       (PSS offsets 0, 2, -3 and 5), 30 kHz SSB in symbols 2 to 5 on a
+       30 kHz carrier with a job in every monitored slot, SSB_SHARE 1, six
+       occasions. Every neighbour measured in any four occasions, every
+       result within its bounds.
+     - R13, C6
+   * - ``ssb_ctrl_hold``
+     - Control TREADY held low inside the first PBCH packet of an occasion
+       until past its last SSB symbol. Exactly one abort beat closes the
+       packet, no later packet of the occasion, PBCH_DROP, the job ends
+       DONE, and the next occasion's PBCH is complete and correct.
+     - R16, C3
+   * - ``ssb_cp_gap``
+     - Four neighbours on a 30 kHz carrier with PSS offsets of -300 to +160
+       samples, changed between occasions, so that their symbols become
+       ready around the data symbols' boundaries. Every data beat and every
+       posted SSB result within its bounds.
+     - C4
 
 Measured figures
 ----------------
@@ -243,6 +333,11 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
      - about 5 minutes
      - 7 minutes 15 seconds (missed). ``make test`` runs the list in
        parallel, about a minute on eight cores
+   * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
+       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
+       ``dv/py/cellsearch_figure.py``
+     - at least 95 %
+     - not measured yet, the SSB path is not in the top
    * - Result of the test list
      - every test passes
      - 14 pass, 1 fails as a listed known issue
@@ -354,25 +449,13 @@ directed top-level test when the unit lands.
        a 3.5 GHz carrier at 30 kHz, with DMRS at 3 and 11. The symbol after
        each DMRS must equalize within the bounds and the NCO frequency must
        stay within its error bound.
-   * - C3
-     - The control stream held low in the middle of a PBCH packet until the
-       next PBCH symbol arrives. Exactly one abort beat closes the packet,
-       PDCCH packets follow, and the job ends.
-   * - C4
-     - A neighbour's SSB symbol ready just as a 30 kHz data symbol ends. No
-       SSB job may start in the CP gap, and every data and SSB result must be
-       correct.
-   * - C5
-     - A weak cell whose PSS ends 40 microseconds before the strongest cell's.
-       The strongest cell must be detected with its N_ID and timing.
-   * - C6
-     - Four synchronous neighbours at 30 kHz with the SSB in symbols 2 to 5 of
-       monitored slots. Every neighbour must be measured within the programmed
-       number of occasions.
 
 Not covered here
 ----------------
 
-The top-level tests do not cover two layers, cell search, tracking, PBCH and
-PDCCH output, because this release does not carry them. Coverage of the RTL's
-lines and branches is not measured by this target.
+The top-level tests do not cover two layers, tracking and PDCCH output,
+because this release does not carry them. The SSB tests are written against
+the specification and wait for the SSB path in the top: until it is there,
+each of them fails at its first access to the SSB registers. PDCCH packets
+are checked for format and order only. Coverage of the RTL's lines and
+branches is not measured by this target.

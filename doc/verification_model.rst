@@ -259,6 +259,134 @@ overwrite DMRS REs that the specification still counts as pilots. The
 percentages ``pct_pending``, ``pct_ssb``, ``pct_coreset``, ``pct_rm`` and
 ``pct_type_b`` set how often each feature appears.
 
+SSB model
+---------
+
+The SSB model in ``rfl_model_ssb.svh`` generates cells as the SSB path sees
+them and predicts what the block must report for them. It is used on its own
+for cell-search captures and, through the transmitter's ``air`` handle, added
+to the carrier's received signal in connected mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class or function
+     - Use
+   * - ``rfl_ssb_cfg``
+     - SSB_CFG in model terms: spacing, case, L and SHIFT. Gives the CP and
+       start of every SSB-numerology symbol of a half frame, the first symbol
+       of SSB ``i`` (TS 38.213 section 4.1), ``i_SSB``-bar for an index and
+       half frame, and the register word.
+   * - ``rfl_ssb_grid``
+     - The 240 x 4 SSB grid: PSS, SSS, PBCH DMRS from ``c_init`` of N_ID and
+       ``i_SSB``-bar (TS 38.211 section 7.4.1.4.1) and random PBCH QPSK on the
+       REs of section 7.4.3.1.
+   * - ``rfl_ssb_cell``
+     - One cell: N_ID, gain, half-frame timing and period, transmitted SSB
+       indices and its own tapped delay line. ``render`` adds its received
+       signal to a sample range, ``truth`` gives the expected results of one
+       of its SSBs.
+   * - ``rfl_ssb_air``
+     - The cells on the air for one SSB_CFG.
+   * - ``rfl_ssb_capture``
+     - A stand-alone capture: cells, white noise, CFO, level and 16-bit
+       quantization, without a carrier.
+   * - ``rfl_ssb_transform``
+     - The SSB transform of the specification on the ingress output kept by a
+       reference receiver.
+   * - ``rfl_pbch_expect``
+     - The PBCH REs of one SSB in stream order with ``y``, the local estimate
+       ``h`` and the noise variance of every packet.
+
+An SSB symbol is modulated at its own spacing with ``1/sqrt(N)`` per RE
+(``N`` 2048 for 15 kHz and 1024 for 30 kHz at 30.72 Msps). Subcarrier ``k``
+lies at ``SHIFT * 7.5 kHz + (k - 120)`` SSB spacings, and every subcarrier's
+phase restarts at the start of the symbol's useful part, as the carrier's own
+symbols do. The SSB therefore needs no alignment with the carrier's grid, and
+both spacings work on both carrier spacings. The cell's channel is the
+transmitter's tapped delay line, drawn once per cell from its seed. A PBCH
+payload is drawn from the cell's seed and the SSB's position, so the same SSB
+is rebuilt exactly whenever it is needed.
+
+Expected results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Result
+     - Model
+   * - N_ID, index, half frame
+     - The cell's own. ``i_SSB``-bar is ``i + 4 HF`` with L 4 and ``i`` with
+       L 8.
+   * - HF_TIME
+     - Sample time of the half frame's first sample plus the power-weighted
+       mean delay of the cell's paths over both antennas.
+   * - SS-RSRP
+     - ``256 (s g / sqrt(N))^2`` times the cell's channel power, averaged over
+       the SSS subcarriers and both antennas, where ``s`` is the input LSBs
+       per unit amplitude and ``g`` the ingress gain. This is the
+       specification's ``|H|^2 / 256`` for a half-band chain without loss.
+   * - SS-SINR
+     - The cell's channel power over the noise per sample plus the channel
+       power of every other cell on the same REs.
+   * - PBCH ``y``
+     - The SSB transform of the received pairs with the window at the
+       useful part's first sample, divided by the decimation (8 or 4), which
+       is the decimated stream's 256-point transform for an ideal half-band
+       chain.
+   * - PBCH ``h``, noise
+     - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
+       ``3/2`` times the mean squared difference of the LS estimates from
+       their RB's mean, over the symbol and both antennas.
+
+The per-RE SNR of a cell is its channel power at unit amplitude over the
+noise per sample, which is the transmitter's ``snr_db`` definition. In a
+capture the level sets the RMS of a cell's SSB symbols plus noise.
+
+Bounds
+~~~~~~
+
+The specification bounds HF_TIME and leaves the other SSB results without a
+bound. The testbench holds them to the following, which were chosen here and
+await the specification's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Bound
+   * - HF_TIME
+     - Within 2 samples of the model's, from the specification.
+   * - PEAKn_FFO
+     - Within 1 kHz of the true offset at 6 dB SNR.
+   * - SS-RSRP
+     - Within 1.5 dB of the model for an SS-SINR of 0 dB or more, 3 dB
+       from -10 to 0 dB, not checked below.
+   * - SS-SINR
+     - Within 3 dB of the model below 20 dB, at least 17 dB above.
+   * - MEASc_TIME
+     - Within two PSS-rate samples plus the mean delay and 2 samples of the
+       nominal PSS time.
+   * - PBCH ``y`` and ``h``
+     - After removing one phase and one phase slope per packet, within
+       ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the model per antenna, with
+       ``rms`` over the packet. The slope must match a window start within
+       half a decimated sample and one sample of the useful part's start.
+   * - PBCH noise variance
+     - Within 3 dB of the model, unless both are below 8 LSBs of the field.
+   * - PBCH decisions
+     - The MRC of the block's ``y`` and ``h`` falls in the model's QPSK
+       quadrant wherever the model's is 0.25 or more from an axis.
+
+The phase and slope are removed because the specification defines the SSB
+transform from the start of the useful part in decimated samples, which
+leaves the window's position within a decimated sample and the mixer's phase
+open.
+
 Cross-check against py3gpp
 --------------------------
 
@@ -324,6 +452,44 @@ cannot be imported, or if any comparison exceeds its tolerance.
      - the transmitted symbols, 12 random slots at 20 dB SNR
      - mean of measured minus predicted error power within 4 dB, every
        slot's EVM below -8 dB
+
+The SSB model has its own export, ``dv/model/ssb_export.sv``, and script,
+``dv/py/check_ssb_py3gpp.py``. ``scripts/check_model.sh`` builds and runs
+both after the checks above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Check
+     - Compared with
+     - Tolerance
+   * - SSB grid
+     - ``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` at ``nrPSSIndices``,
+       ``nrSSSIndices`` and ``nrPBCHDMRSIndices``, PBCH QPSK at exactly
+       ``nrPBCHIndices``, 16 cell IDs
+     - 1e-6
+   * - Burst timing
+     - TS 38.213 section 4.1 written again in Python, with the CP lengths of
+       ``nrOFDMModulate``, cases A, B and C with L 4 and 8, and ``i_SSB``-bar
+     - exact
+   * - SSB waveform
+     - a direct NumPy sum for whole and fractional shifts at both spacings,
+       and ``nrOFDMModulate`` times ``sqrt(N)`` where the shift is a whole
+       number of subcarriers
+     - 1e-6 of RMS
+   * - SSB transform, PBCH REs, estimates and noise
+     - a NumPy DFT of the exported ingress output and the specification's
+       formulas, RE order of ``nrPBCHIndices``, four faded captures
+     - 1e-6
+   * - Truth
+     - mean delay, RSRP and SINR recomputed from the exported paths and taps,
+       and at 6 dB against the RSRP and noise measured on the SSB's own
+       transform (its empty REs)
+     - 1e-6, then 1 dB and 1.5 dB
+   * - PBCH loopback
+     - the transmitted PBCH QPSK at 40 dB
+     - every RE decided right
 
 The NumPy receiver follows the same reading of the specification as the
 model, so it catches coding faults but not a misreading shared by both. The loopback check is a sanity check of the whole chain. Its
