@@ -929,6 +929,13 @@ class rfl_test_connected extends rfl_test_ssb;
       useful[s] = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, s) - env.epoch_gen0;
     rfl_pbch_expect(env.drv.ref_rx, cfg, useful, serving.cell_id, occ.issb_bar, 0.0, occ, e);
     env.ctrl_sink.find(CS_KIND_PBCH, tag, list);
+
+    // The job ends only once its PBCH output has finished
+    if (!env.sb.jobs.exists(int'(tag)) || !env.sb.jobs[int'(tag)].status_seen)
+      rfl_log::error($sformatf("occasion %0d: job tag %0d has posted no status", o, tag));
+    else if (list.size() > 0 && env.sb.jobs[int'(tag)].status_cycle < list[$].last_cycle)
+      rfl_log::error($sformatf("occasion %0d: status of tag %0d read at cycle %0d, before its last PBCH beat at %0d",
+                               o, tag, env.sb.jobs[int'(tag)].status_cycle, list[$].last_cycle));
     if (list.size() != expect_packets) begin
       rfl_log::error($sformatf("occasion %0d: %0d PBCH packets of tag %0d, expected %0d", o,
                                list.size(), tag, expect_packets));
