@@ -344,7 +344,7 @@ class rfl_test_search_directed extends rfl_test_ssb;
   endfunction
 
   virtual task run();
-    env.watchdog.limit = 64'd12_000_000;
+    env.watchdog.limit = 64'd6_000_000;
     start_bare();
     env.hardware_reset();
     if (which == 0) weak_early();
@@ -523,7 +523,7 @@ class rfl_test_ssb_reset extends rfl_test_ssb;
     real scale;
     longint t0;
     bit [31:0] value;
-    env.watchdog.limit = 64'd16_000_000;
+    env.watchdog.limit = 64'd10_000_000;
     start_bare();
 
     rfl_log::info("hardware reset alone");
@@ -780,13 +780,13 @@ class rfl_test_connected extends rfl_test_ssb;
   endtask
 
   virtual task run();
-    env.watchdog.limit = 64'd200_000_000;
     env.allowed_events[EV_SSB_MEAS] = 1;
     if (mode == CtrlHold) env.allowed_events[EV_PBCH_DROP] = 1;
     if (mode == CpGap || mode == Neighbours) env.allowed_events[EV_SSB_SKIPPED] = 1;
     scenario();
     build_air(env.seed * 16 + 5);
     plan_slots();
+    env.watchdog.limit = 64'(occasions + 3) * RFL_HALF_FRAME * 15;
     rfl_log::info($sformatf("%s: carrier %0d kHz %0d RB, %s, serving N_ID %0d index %0d, %0d occasions",
                             name, c.mu ? 30 : 15, c.nrb, cfg.sprint(), serving.cell_id, index,
                             occasions));
@@ -928,6 +928,7 @@ class rfl_test_connected extends rfl_test_ssb;
     for (int s = 0; s < 4; s++)
       useful[s] = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, s) - env.epoch_gen0;
     rfl_pbch_expect(env.drv.ref_rx, cfg, useful, serving.cell_id, occ.issb_bar, 0.0, occ, e);
+    check_expectation(o, e);
     env.ctrl_sink.find(CS_KIND_PBCH, tag, list);
 
     // The job ends only once its PBCH output has finished
@@ -951,6 +952,26 @@ class rfl_test_connected extends rfl_test_ssb;
       else compare_pbch(o, list[i], e.res[i], e.noise[i], last_cut);
     end
   endtask
+
+  // Check the testbench's own alignment: the model's PBCH expectation must
+  // equalize to the transmitted QPSK
+  function void check_expectation(int o, rfl_pbch_exp e);
+    int wrong = 0, total = 0;
+    real z_re, z_im, pw;
+    for (int s = 0; s < 3; s++)
+      foreach (e.res[s][i]) begin
+        rfl_pbch_mrc(e.res[s][i].y_re, e.res[s][i].y_im, e.res[s][i].h_re, e.res[s][i].h_im, z_re,
+                     z_im, pw);
+        if ((z_re > 0.0) != (e.res[s][i].tx_re > 0.0) || (z_im > 0.0) != (e.res[s][i].tx_im > 0.0))
+          wrong++;
+        total++;
+      end
+    if (wrong * 20 > total)
+      rfl_log::error($sformatf("testbench: occasion %0d model PBCH decides %0d of %0d REs wrongly",
+                               o, wrong, total));
+    else rfl_log::info($sformatf("occasion %0d: model PBCH decides %0d of %0d REs wrongly", o, wrong,
+                                 total));
+  endfunction
 
   // Values within the bounds after removing the common phase and the phase
   // ramp of the window position, which the specification leaves open
