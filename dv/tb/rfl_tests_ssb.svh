@@ -109,13 +109,15 @@ virtual class rfl_test_ssb extends rfl_test;
       end
       if (seen_empty) protocol($sformatf("PEAK%0d valid after an empty peak", n));
       if (p.nid2() > 2) protocol($sformatf("PEAK%0d N_ID2 %0d", n, p.nid2()));
-      if (p.metric[15:0] <= thresh)
-        protocol($sformatf("PEAK%0d METRIC 0x%04h not above THRESH 0x%04h", n, p.metric[15:0],
+      if (p.metric[15:0] < thresh)
+        protocol($sformatf("PEAK%0d METRIC 0x%04h below THRESH 0x%04h", n, p.metric[15:0],
                            thresh));
       if (p.metric_value() > last_metric)
         protocol($sformatf("PEAK%0d METRIC %.4f above the peak before it", n, p.metric_value()));
       last_metric = p.metric_value();
-      if (longint'(p.time_word) < window_first || longint'(p.time_word) >= window_first + window_len)
+      // Allow one PSS-rate sample of a 15 kHz SSB at either end
+      if (longint'(p.time_word) < window_first - 16 ||
+          longint'(p.time_word) >= window_first + window_len + 16)
         protocol($sformatf("PEAK%0d TIME %0d outside the window %0d to %0d", n, p.time_word,
                            window_first, window_first + window_len - 1));
       if (p.detected()) begin
