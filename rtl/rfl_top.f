@@ -7,6 +7,8 @@ rtl/control/rfl_control_pdregs.v
 rtl/control/rfl_control_stage.v
 rtl/control/rfl_control_status.v
 rtl/control/rfl_control_jobs.v
+rtl/control/rfl_control_ssb.v
+rtl/control/rfl_control_trk.v
 rtl/control/rfl_control.v
 rtl/ingress/rfl_ingress_sine_rom.v
 rtl/ingress/rfl_ingress_dc.v
@@ -22,6 +24,7 @@ rtl/fft/rfl_fft_mem.v
 rtl/fft/rfl_fft_seq.v
 rtl/fft/rfl_fft_bfly.v
 rtl/fft/rfl_fft_readout.v
+rtl/fft/rfl_fft_sched.v
 rtl/fft/rfl_fft.v
 rtl/buffers/rfl_buffers_rb.v
 rtl/buffers/rfl_buffers_slots.v
@@ -40,6 +43,12 @@ rtl/chest/rfl_chest_interp.v
 rtl/chest/rfl_chest.v
 rtl/equalizer/rfl_eq_recip_table.v
 rtl/equalizer/rfl_eq_recip.v
+rtl/equalizer/rfl_eq_lane.v
+rtl/equalizer/rfl_eq_norm.v
+rtl/equalizer/rfl_eq_rotate.v
+rtl/equalizer/rfl_eq_terms.v
+rtl/equalizer/rfl_eq_weights.v
+rtl/equalizer/rfl_eq_combine.v
 rtl/equalizer/rfl_eq_out.v
 rtl/equalizer/rfl_equalizer.v
 rtl/top/rfl_top.v
