@@ -14,7 +14,6 @@ class rfl_transceiver;
   // job's SSB rectangle also gets an SSB in the carrier grid
   rfl_ssb_air air;
   bit grid_ssb = 1;
-  real last_scale;
 
   // Last channel drawn, per receive and transmit antenna
   real path_delay[2][2][$];
@@ -494,7 +493,6 @@ class rfl_transceiver;
 
     // SSB cells through their own channels
     if (air != null) air.render(sample_count, len, air_re, air_im);
-    last_scale = scale;
 
     // Channel, noise, interference, CFO, level, DC and quantization
     for (int m = 0; m < len; m++) begin
