@@ -1,4 +1,4 @@
-// SSB model: grid, burst timing, received signal and expected results
+// SSB model
 
 localparam int RFL_HALF_FRAME = 153600;
 localparam int RFL_SSB_CASE_A = 0;

@@ -1,4 +1,4 @@
-// SSB path tests: cell search, connected mode, PBCH output and resets
+// SSB path tests
 
 // One PEAKn register set
 class rfl_peak;
