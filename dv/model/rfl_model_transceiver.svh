@@ -10,6 +10,11 @@ class rfl_transceiver;
   // Optional SSB rectangle for slots without a job (NRB 0 for none)
   rfl_rect idle_ssb;
 
+  // Cells of the SSB model added to the received signal, and whether the
+  // job's SSB rectangle also gets an SSB in the carrier grid
+  rfl_ssb_air air;
+  bit grid_ssb = 1;
+
   // Last channel drawn, per receive and transmit antenna
   real path_delay[2][2][$];
   real path_re[2][2][$];
@@ -333,6 +338,7 @@ class rfl_transceiver;
     real w_re[2][2][], w_im[2][2][];
     real h_re[2][2][], h_im[2][2][];
     real x_re[2][], x_im[2][];
+    real air_re[2][], air_im[2][];
     real snr = $pow(10.0, ch.snr_db / 10.0);
     real noise_sd = $sqrt(1.0 / snr / 2.0);
     real scale = 32768.0 * $pow(10.0, ch.level_dbfs / 20.0) / $sqrt(real'(nsc) / c.fft_size() + 1.0 / snr);
@@ -356,9 +362,9 @@ class rfl_transceiver;
 
     // SSB and CORESETs on the first transmit antenna
     if (job != null) begin
-      if (job.ssb.nrb > 0) put_ssb(c, job.ssb, g_re[0], g_im[0]);
+      if (job.ssb.nrb > 0 && grid_ssb) put_ssb(c, job.ssb, g_re[0], g_im[0]);
       foreach (job.coreset[i]) put_coreset(c, job, job.coreset[i], g_re[0], g_im[0]);
-    end else if (idle_ssb.nrb > 0) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
+    end else if (idle_ssb.nrb > 0 && grid_ssb) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
 
     if (job != null && job.pdsch) begin
       draw_precoders(c, job, ch, w_re, w_im);
@@ -485,6 +491,9 @@ class rfl_transceiver;
       end
     end
 
+    // SSB cells through their own channels
+    if (air != null) air.render(sample_count, len, air_re, air_im);
+
     // Channel, noise, interference, CFO, level, DC and quantization
     for (int m = 0; m < len; m++) begin
       phase = 2.0 * RFL_PI * ch.cfo_hz * real'(sample_count + m) / RFL_FS_HZ;
@@ -501,6 +510,10 @@ class rfl_transceiver;
       for (int a = 0; a < 2; a++) begin
         acc_re = noise_sd * chan_rng.gauss();
         acc_im = noise_sd * chan_rng.gauss();
+        if (air != null) begin
+          acc_re += air_re[a][m];
+          acc_im += air_im[a][m];
+        end
         if (a == 1) begin
           acc_re += i_re;
           acc_im += i_im;
