@@ -595,7 +595,7 @@ symbol (3.84 Msps for a 15 kHz SSB, 7.68 Msps for 30 kHz) and the gain of
 the ingress output in its passband. The half-band chain passes SSB
 subcarriers 8 to 231 with a loss of at most 0.5 dB, and the PSS correlator's
 stream (128 samples per PSS symbol) passes the PSS within 1 dB except its four
-outermost subcarriers on each side, which are attenuated by up to 6 dB. A
+outermost subcarriers on each side, which are attenuated by up to 6.1 dB. A
 symbol of the SSB whose useful part starts with decimated sample ``n0`` is
 transformed as
 
