@@ -1246,5 +1246,7 @@ Concurrent requests
      - Both are added to the pending count.
    * - SEARCH.START while a search runs
      - No effect.
+   * - SEARCH.START during a soft reset
+     - No effect. No search starts and SEARCH.START reads 0.
    * - A write to NCO_FREQ and a tracking update
      - Both apply. The increment is NCO_FREQ plus TRK_FREQ.
