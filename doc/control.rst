@@ -4,8 +4,11 @@ Control unit
 ``rfl_control`` is the APB4 slave of the block. It holds the registers, the
 programmed and active banks, the job FIFO, the two in-flight job contexts, the
 status FIFO, the sticky events and the interrupt, and it sequences the soft
-reset. Everything runs on ``clk`` and is cleared by ``rst_n``. The unit drives
-``ctl_srst`` itself and applies it to its own job and status state.
+reset. It also holds the settings of the SSB path and of tracking, and it reads
+their results straight from the buses of the units that keep them, so the
+register file holds no second copy. Everything runs on ``clk`` and is cleared
+by ``rst_n``. The unit drives ``ctl_srst`` itself and applies it to its own
+job and status state.
 
 .. list-table::
    :header-rows: 1
@@ -15,14 +18,20 @@ reset. Everything runs on ``clk`` and is cleared by ``rst_n``. The unit drives
      - Contents
    * - ``rfl_control``
      - APB transfer capture, register decode and read mux, general registers,
-       banks and commit, events and interrupt, soft reset, coefficient port
+       banks and commit, noise biases, events and interrupt, soft reset,
+       coefficient port
    * - ``rfl_control_stage``
      - Job staging words and the two PDSCH parts (staging and attach window)
    * - ``rfl_control_pdregs``
      - One PDSCH part of ten words and its registered validity checks
    * - ``rfl_control_jobs``
      - Job FIFO (``rfl_fifo``, 4 x 341 bits), slot boundary sequence,
-       contexts, attach, expiry and aborts
+       contexts, attach, expiry, aborts and the PBCH wait
+   * - ``rfl_control_ssb``
+     - SSB path and search settings, search start and running flag, read
+       multiplexers of the PEAK and MEAS results
+   * - ``rfl_control_trk``
+     - Tracking settings and the read multiplexer of the tracking results
    * - ``rfl_control_status``
      - Status holding registers, post arbitration, status FIFO
        (``rfl_fifo``, 4 x 28 bits)
@@ -89,6 +98,66 @@ ATTACH takes its tag from byte 0. A WCOEF_DATA write stores zero in the bits
 of a byte whose strobe is clear. A range check sees the value after the
 strobes are applied.
 
+Settings to other units
+-----------------------
+
+These outputs are the register fields themselves. All but
+``ctl_act_carrier_phase``, which follows the active bank, change at the end of
+the write cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Output
+     - Register field
+   * - ``ctl_ssb_mu``, ``ctl_ssb_case``, ``ctl_ssb_l8``, ``ctl_ssb_shift``
+     - SSB_CFG MU, CASE, L8, SHIFT
+   * - ``ctl_search_len``
+     - SEARCH_LEN
+   * - ``ctl_search_thresh``, ``ctl_search_spacing``
+     - SEARCH_THRESH THRESH, SPACING
+   * - ``ctl_search_det``
+     - SEARCH_DET
+   * - ``ctl_serv_en``, ``ctl_serv_nid``, ``ctl_serv_index``,
+       ``ctl_serv_hf``, ``ctl_serv_period``
+     - SSB_SERV EN, N_ID, INDEX, HF, PERIOD
+   * - ``ctl_ssb_share``
+     - SSB_SHARE
+   * - ``ctl_nbr_en[j]``, ``ctl_nbr_nid[j*10 +: 10]``,
+       ``ctl_nbr_offset[j*16 +: 16]``
+     - NBRj_CELL EN, N_ID and NBRj_OFFSET
+   * - ``ctl_trk_freq_en``, ``ctl_trk_time_en``, ``ctl_trk_phase_en``,
+       ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``
+     - TRK_CTRL fields
+   * - ``ctl_trk_hold``, ``ctl_trk_tlimit``
+     - TRK_HOLD, TRK_TLIMIT
+   * - ``ctl_nbias[s*16 +: 16]``
+     - NBIASs
+   * - ``ctl_act_carrier_phase``
+     - CARRIER_PHASE_ACT
+
+``ctl_search_start`` pulses for one cycle in the cycle after a SEARCH write
+with START set that finds no search running and no soft reset. The write sets
+the running flag that SEARCH.START reads at the end of its cycle, and the flag
+falls at the end of the cycle in which ``ssb_search_done`` is high and at the
+start of a soft reset. A START write during a search or a soft reset completes
+without PSLVERR and has no effect. ``pss_search_busy`` is only watched by the
+bound checker, which expects it low whenever the flag is low outside a soft
+reset.
+
+Results
+-------
+
+The PEAKn, MEASc and tracking result registers are multiplexed from the
+units' buses in the cycle of the read (``pss_peak_*``, ``ssb_res_*``,
+``ssb_meas_*``, ``trk_*``, entry ``e`` in bits ``[e*W +: W]``). In PEAKn_CELL
+the SSB index, the half-frame bit and N_ID, and the whole of PEAKn_HF_TIME,
+PEAKn_RSRP and PEAKn_SINR, read zero while ``ssb_res_detected[n]`` is low, so a
+result that the detection unit still holds for an entry never shows before it
+is detected again. Every other field is passed as the bus holds it. A write to
+any of these registers is refused with PSLVERR, like every read-only register.
+
 Registers and events
 --------------------
 
@@ -99,30 +168,34 @@ LATE and EARLY both set, or neither, requests nothing, and SLIP writes during a
 soft reset are ignored.
 
 EVENTS take their sources at the end of the cycle in which the source pulses,
-and a W1C clear in the same cycle loses against it. ``irq`` is a register
-equal to the OR of EVENTS and IRQ_MASK at all times, so it follows an event,
-a clear or a mask write in the cycle after the transfer.
+and a W1C clear in the same cycle loses against it. Bits 12 to 17 are set by
+``ssb_search_done``, ``ssb_meas_post``, ``ssb_skipped``, ``ssb_pbch_drop``,
+``trk_lost_ev`` and ``trk_unlock_ev``. ``irq`` is a register equal to the OR
+of EVENTS and IRQ_MASK at all times, so it follows an event, a clear or a mask
+write in the cycle after the transfer.
 
 Banks and commit
 ----------------
 
 COMMIT while the grid runs raises ``ctl_commit_req`` and ``ctl_carrier_req``
-together. WINDOW and NOISE_BIAS are copied in the cycle of
-``sym_commit_take`` and CARRIER in the cycle of ``sym_carrier_take``, each
-from the programmed values of that cycle, and the request falls in the next
-cycle. CARRIER is copied at the subframe boundary even when it was not
-changed, so CTRL.COMMIT and STATE.CARRIER_PEND can read 1 for up to 1 ms. A
-COMMIT while ``sym_grid_run`` is low or during a soft reset copies the whole
-bank at the end of the write cycle. When a soft reset starts, each waiting
-copy is made at once and both requests fall.
+together. WINDOW is copied in the cycle of ``sym_commit_take``, and CARRIER
+and CARRIER_PHASE in the cycle of ``sym_carrier_take``, each from the
+programmed values of that cycle, and the request falls in the next cycle.
+CARRIER is copied at the subframe boundary even when it was not changed, so
+CTRL.COMMIT and STATE.CARRIER_PEND can read 1 for up to 1 ms. A COMMIT while
+``sym_grid_run`` is low or during a soft reset copies the whole bank at the
+end of the write cycle. When a soft reset starts, each waiting copy is made at
+once and both requests fall. The noise biases NBIAS0 to NBIAS7 are not
+banked, like the coefficient sets.
 
 Jobs
 ----
 
 JOB_PUSH checks the staged descriptor against the active CARRIER of its
-completion cycle. The part of the check that depends only on the staging
-registers is registered one cycle after every staging write, which is always
-in time because two APB completions are at least two cycles apart. A queued
+completion cycle. With LAYERS set, PORT1 goes through the same port checks as
+PORT0 and must differ from it. The part of the check that depends only on the
+staging registers is registered one cycle after every staging write, which is
+always in time because two APB completions are at least two cycles apart. A queued
 entry holds the descriptor without the carrier fields, 341 bits.
 
 Slot boundary
@@ -131,8 +204,9 @@ Slot boundary
 The boundary sequence runs in these cycles after ``sym_slot_start`` in cycle
 ``t``:
 
-#. In cycle ``t`` the slot's job loses the slot. If it has no PDSCH part, it
-   ends with DONE (ABORTED if it was aborted) and frees its context. The FIFO
+#. In cycle ``t`` the slot's job loses the slot. If it has no PDSCH part, its
+   data output ends with DONE (ABORTED if it was aborted), and the job frees
+   its context unless it waits for its PBCH end. The FIFO
    level of cycle ``t`` is recorded, so a job pushed in cycle ``t`` or later
    is first tested at the next boundary.
 #. In cycle ``t + 1`` the head is examined, and in cycle ``t + 2`` it is
@@ -185,6 +259,25 @@ is ignored.
 ``eq_job_aborted`` or the context's abort flag is set, and the beat count of
 ``eq_job_beats``. It is ignored for a free context.
 
+Job end with PBCH
+~~~~~~~~~~~~~~~~~
+
+The events above end a job's data output. A job without JOB_FLAGS.PBCH ends
+in that cycle. A job with the flag also needs the end of its PBCH output,
+which is ``cs_final_done`` with ``cs_final_kind`` 2 and its context, or
+``ssb_pbch_none`` with its context. The second of the two ends the job in its
+cycle, and both in one cycle end it in that cycle. The status is that of the
+data end (DONE, ABORTED or ATTACH_MISSED with its beat count), which the
+context keeps while it waits.
+
+While a job waits for its PBCH end, its context stays valid, ``ctl_slot_need``
+is zero and ``ctl_ctx_abort`` keeps its value. ``ctl_slot_job`` falls at the
+next boundary as usual. An expiry still clears PDSCH and PENDING, pulses
+``ctl_attach_expire`` and sets ATTACH_MISSED at the deadline. Further
+``eq_job_done`` and ``fft_drop`` for the context are ignored, and so are
+``cs_final_done`` of kinds 0 and 1 and PBCH ends for a free context or for a
+job without the flag.
+
 Status posting
 ~~~~~~~~~~~~~~
 
@@ -200,20 +293,25 @@ Soft reset
 
 A CTRL write with SOFT_RESET raises ``ctl_srst`` from the next cycle. It stays
 high for at least eight cycles and falls after the first cycle, from the
-eighth on, in which ``eq_out_idle`` is high. CTRL.SOFT_RESET reads
-``ctl_srst``. While ``ctl_srst`` is high the job FIFO, the contexts, the
-boundary sequence, the holding registers and the status FIFO are cleared, no
-job starts, ends or posts, and no pulse goes to the datapath other than the
-coefficient writes. Registers, both banks, EVENTS and WCOEF_ADDR are kept.
+eighth on, in which both ``eq_out_idle`` and ``cs_out_idle`` are high.
+CTRL.SOFT_RESET reads ``ctl_srst``. While ``ctl_srst`` is high the job FIFO,
+the contexts with their PBCH waits, the boundary sequence, the holding
+registers, the status FIFO and the search running flag are cleared, no job
+starts, ends or posts, and no pulse goes to the datapath other than the
+coefficient writes. Registers, both banks, the noise biases, EVENTS and
+WCOEF_ADDR are kept.
 
 Storage
 -------
 
 The unit keeps its state in flip-flops. By count of the RTL declarations it
-holds 1,364 bits of job FIFO, 722 of contexts, 341 of staging registers, 233 of
-attach window, 196 of status FIFO and holding registers and about 300 of other
-registers and control state, about 3,150 bits in all. No multiplier is used.
-These counts are read from the RTL and were not measured by ``make synth``.
+holds 1,364 bits of job FIFO, 766 of contexts with their PBCH waits, 341 of
+staging registers, 233 of attach window, 196 of status FIFO and holding
+registers, 267 of SSB path and tracking settings, 128 of noise biases and
+about 330 of other registers and control state, about 3,630 bits in all. The
+results of the SSB path and tracking take no storage here. No multiplier is
+used. These counts are read from the RTL and were not measured by
+``make synth``.
 
 Verification
 ------------
@@ -222,8 +320,10 @@ The unit test in ``dv/unit/control`` runs with ``make test-control``. Its
 environment models the symbol grid (slot starts with frame and slot numbers,
 symbol ends, armed and running flags, commit and carrier takes with the slot
 renumbering of a numerology change, slips), the FFT drops, the equalizer's
-``eq_job_done`` and ``eq_out_idle``, the coefficient store with a random read
-latency, and the ingress figures and event pulses. A reference model of the
+``eq_job_done`` and ``eq_out_idle``, the control stream's PBCH ends, PDCCH
+finals and ``cs_out_idle``, a search unit that ends each search after a random
+time, the coefficient store with a random read latency, random values on the
+ingress, SSB path and tracking result buses, and their event pulses. A reference model of the
 specification and of the rules on this page, written as a class, steps with
 every cycle and predicts every output of the unit in every cycle: the read
 data, PSLVERR and PREADY of each transfer, the interrupt, every register and
@@ -240,11 +340,11 @@ the contexts, the soft reset and the interrupt.
      - Content
    * - regs
      - Reset value and access type of every register, read-only writes,
-       range checks, unmapped and misaligned addresses
+       range checks, every unmapped word and misaligned addresses
    * - strobes
      - Byte strobes on every read-write and action register
    * - jobs
-     - Job life cycle, every descriptor check, full FIFO
+     - Job life cycle, random descriptor faults, full FIFO
    * - late
      - Late and on-time jobs mixed in the FIFO, the half-period limit
    * - no_context
@@ -259,11 +359,13 @@ the contexts, the soft reset and the interrupt.
      - Takes, immediate copy, commit in a boundary cycle, numerology change
        with queued jobs, commit applied by a soft reset
    * - soft_reset
-     - Soft reset with ``eq_out_idle`` low, refused requests, a coefficient
-       read held over it, accesses in the first cycle after it
+     - Soft reset with ``eq_out_idle`` or ``cs_out_idle`` low or both,
+       refused requests, a coefficient read held over it, accesses in the
+       first cycle after it
    * - hw_reset
-     - Hardware reset in mid traffic and in mid transfer, access in the first
-       cycle after release
+     - Hardware reset alone, in mid traffic with searches, PBCH waits and
+       new settings, and in mid transfer, access in the first cycle after
+       release
    * - status
      - Overflow, pop and post in one cycle with a full and a non-full FIFO,
        two contexts ending in one cycle
@@ -277,17 +379,44 @@ the contexts, the soft reset and the interrupt.
      - The cases of the specification's concurrent-request table that reach
        this unit
    * - random
-     - Random traffic on every register, job kind, attach time, drop and event
+     - Random traffic on every register, job kind with and without PBCH,
+       attach time, drop, search and event
+   * - nbias
+     - Reset values, ``ctl_nbias`` without a commit, strobes, soft reset,
+       the holes around the block
+   * - carrier_phase
+     - CARRIER_PHASE taken at the subframe boundary while WINDOW is taken at
+       the slot boundary before it, copy by a soft reset and with the grid
+       stopped
+   * - search
+     - Start pulse, read-back until ``ssb_search_done``, start while running,
+       start in the cycle of the end, start during a soft reset, soft reset
+       in a search, the search settings
+   * - ssb_regs
+     - Every SSB path and tracking setting at its output, PEAK fields before
+       and after detection, MEAS and tracking results, holes, kept by the
+       soft reset and cleared by the hardware reset
+   * - events
+     - Each of events 12 to 17 alone with its mask and interrupt, set and
+       clear in one cycle
+   * - pbch
+     - Job end with PBCH in both orders and in one cycle, with PBCH none,
+       ignored PDCCH finals and other contexts, jobs without PDSCH, expiry
+       and abort while the PBCH is out, soft reset, random orders
+   * - two_layers
+     - Valid two-layer parts pushed and attached, and each descriptor fault
+       with two layers refused at push and at attach
 
 Results
 ~~~~~~~
 
-``make test-control`` runs the nineteen lines of ``dv/unit/control/tests.txt``
-in about 15 s of simulation, after a build of about two minutes. All of them
-pass. The random runs each cover 250 slots with job starts, attaches,
-expiries, late and NO_CONTEXT drops, aborts, lost status entries, soft resets,
-commits and coefficient reads, and each fails if it reaches no start, attach,
-expiry, late drop or status post.
+``make test-control`` runs the 27 lines of ``dv/unit/control/tests.txt`` in
+about 30 s of simulation, after a build of about 90 s with two build jobs.
+All of them pass. The random runs each cover 250 slots with job starts,
+attaches, expiries, late and NO_CONTEXT drops, aborts, lost status entries,
+PBCH waits, searches, soft resets, commits and coefficient reads, and each
+fails if it reaches no start, attach, expiry, late drop, status post, PBCH
+wait or search.
 
 .. list-table::
    :header-rows: 1
@@ -297,53 +426,74 @@ expiry, late drop or status post.
      - Checks
      - Cycles
    * - regs_s1
-     - 155,394
-     - 4,909
+     - 341,831
+     - 5,738
    * - strobes_s1
-     - 70,350
-     - 2,265
+     - 206,223
+     - 3,493
    * - jobs_s1
-     - 195,615
-     - 6,241
+     - 369,905
+     - 6,249
    * - late_s1
-     - 510,321
-     - 16,250
+     - 980,908
+     - 16,482
    * - no_context_s1
-     - 243,244
-     - 7,636
+     - 521,601
+     - 8,593
    * - attach_s1
-     - 1,538,161
-     - 49,070
+     - 2,904,186
+     - 48,965
    * - abort_s1
-     - 315,330
-     - 10,016
+     - 518,293
+     - 8,706
    * - commit_s1
-     - 748,867
-     - 23,724
+     - 1,377,377
+     - 23,156
    * - soft_reset_s1
-     - 312,775
-     - 9,958
+     - 596,118
+     - 10,031
    * - hw_reset_s1
-     - 191,494
-     - 6,175
+     - 708,520
+     - 11,956
    * - status_s1
-     - 706,833
-     - 22,549
+     - 1,286,779
+     - 21,662
    * - irq_s1
-     - 66,193
-     - 2,135
+     - 170,636
+     - 2,892
    * - wcoef_s1
-     - 40,908
-     - 1,304
+     - 73,276
+     - 1,234
    * - grid_s1
-     - 77,094
-     - 2,486
+     - 139,864
+     - 2,370
    * - concurrent_s1
-     - 203,905
-     - 6,570
+     - 353,293
+     - 5,984
    * - random_s1 to random_s4
-     - about 2,270,000 each
+     - about 4,300,000 each
      - about 72,000 each
+   * - nbias_s1
+     - 7,414
+     - 125
+   * - carrier_phase_s1
+     - 38,601
+     - 654
+   * - search_s1
+     - 242,616
+     - 4,111
+   * - ssb_regs_s1
+     - 116,734
+     - 1,977
+   * - events_s1
+     - 139,531
+     - 2,364
+   * - pbch_s1, pbch_s2
+     - about 1,230,000 each
+     - about 20,500 each
+   * - two_layers_s1
+     - 7,962,458
+     - 134,840
 
 The cycle figures given on this page (a coefficient read held for the
 store's latency plus two cycles, the boundary sequence, the post latency, the
@@ -355,7 +505,11 @@ Fault probes
 
 These are deliberate test bugs. Each one-line fault below was applied to a
 copy of the RTL, never to the product, and the copy was run against the test
-list until the first failing run.
+list. The first seventeen were run against the test list of the previous
+release, before the SSB path, tracking and PBCH rules were added, and were not
+run again. The last twelve were run against the current list of 27 runs,
+eleven of them before the directed drop step described below was added to the
+pbch test. The table gives the first failing run in list order.
 
 .. list-table::
    :header-rows: 1
@@ -401,6 +555,35 @@ list until the first failing run.
      - none, see below
    * - COMMIT during a soft reset waits for the grid
      - none, see below
+   * - A job with PBCH never waits for its PBCH end
+     - hw_reset_s1
+   * - Any kind of ``cs_final_done`` taken as a PBCH end
+     - random_s1
+   * - Soft reset released without ``cs_out_idle``
+     - soft_reset_s1
+   * - PORT1 allowed to equal PORT0
+     - random_s1
+   * - CARRIER_PHASE not copied at the subframe boundary
+     - commit_s1
+   * - SEARCH.START pulses again while a search runs
+     - hw_reset_s1
+   * - PEAKn_CELL half-frame bit not gated by DETECTED
+     - regs_s1
+   * - PBCH_DROP set by ``ssb_skipped``
+     - irq_s1
+   * - TRK_STATE LOST and UNLOCK swapped
+     - regs_s1
+   * - ``fft_drop`` taken while a job waits for its PBCH end
+     - pbch_s1
+   * - An NBRj_CELL write also writes NBRj_OFFSET
+     - regs_s1
+   * - ``ctl_slot_need`` kept while a job waits for its PBCH end
+     - random_s2
+
+The ``fft_drop`` fault first survived every run, because the random drops
+rarely met a job waiting for its PBCH end. The pbch test gained a directed
+drop and a second ``eq_job_done`` in that state, and the fault then failed
+pbch_s1 and pbch_s2.
 
 The two faults that survive change the unit only in the first cycle of a soft
 reset, when no APB transfer can complete and ``sym_grid_run`` is still high.
@@ -419,7 +602,14 @@ Limits of the test
   document: it pulses ``sym_commit_take`` and ``sym_carrier_take`` only while
   the request is high, sends ``eq_job_done`` only for attached jobs and
   ``fft_drop`` only for contexts with a PDSCH part. Behaviour outside that
-  contract is not exercised.
+  contract is not exercised. It also sends ``eq_job_done`` at most once per
+  job and a PBCH end at most once per job with PBCH, and ``ssb_search_done``
+  only while a search runs, except in directed steps of the search and
+  events tests.
+* The SSB path and tracking result buses carry random values. The tests check
+  where each value appears in the registers, not what it means.
+* ``pss_search_busy`` has no effect on the unit's outputs and is checked only
+  by the bound assertion.
 * The testbench's coefficient store is cleared by the hardware reset, which
   the interface specification implies but does not state for the coefficient
   sets.

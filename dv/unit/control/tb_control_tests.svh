@@ -1617,6 +1617,23 @@
     chk("directed context freed", ctl_ctx_valid[c], 1'b0);
     status_expect(8'h31, 0, "done after the PBCH");
 
+    $display("pbch: equalizer end and drop ignored while the PBCH is out");
+    pbch_job(8'h3C, 2, c);
+    eq_at(cyc + 5, c, 0);
+    steps(10);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    eq_at(cyc + 3, c, 1);
+    drop_sched_cycle.push_back(cyc + 6);
+    drop_sched_ctx.push_back(c);
+    steps(10);
+    chk("directed no abort after the data end", ctl_ctx_abort[c], 1'b0);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed no overrun after the data end", r[RFL_EV_REBUF_OVERRUN], 1'b0);
+    rd_expect(RFL_REG_STATUS, 0, "still waiting for the PBCH");
+    pbch_at(cyc + 2, c, PBCH_NONE);
+    steps(8);
+    status_expect(8'h3C, 0, "first data end kept");
+
     $display("pbch: final PBCH packet first, then the data output");
     pbch_job(8'h32, 2, c);
     pbch_at(cyc + 5, c, PBCH_FINAL);
