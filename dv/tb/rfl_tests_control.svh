@@ -62,10 +62,13 @@ class rfl_test_regs extends rfl_test;
     bit [11:0] read_only[$] = '{REG_ID, REG_STATE, REG_SAMPLE_TIME, REG_SLOT_TIME, REG_POSITION,
                                REG_INPUT_DROPS, REG_CARRIER_ACT, REG_WINDOW_ACT,
                                REG_CARRIER_PHASE_ACT, REG_DC_EST0, REG_DC_EST1, REG_PWR0, REG_PWR1,
-                               REG_CLIP, REG_STATUS, REG_STATUS_BEATS};
+                               REG_CLIP, REG_STATUS, REG_STATUS_BEATS, 12'h240, 12'h244, 12'h248,
+                               12'h24C, 12'h250, 12'h254, 12'h258, 12'h310, 12'h314, 12'h318,
+                               12'h31C, 12'h320, 12'h400, 12'h404, 12'h408, 12'h40C, 12'h44C};
     bit [11:0] unmapped[$] = '{12'h024, 12'h03C, 12'h04C, 12'h05C, 12'h06C, 12'h07C, 12'h09C,
                               12'h0A8, 12'h0BC, 12'h0D4, 12'h0FC, 12'h114, 12'h118, 12'h11C,
-                              12'h148, 12'h15C, 12'h188, 12'h200, 12'h800, 12'hFFC};
+                              12'h148, 12'h15C, 12'h188, 12'h1E0, 12'h21C, 12'h25C, 12'h30C,
+                              12'h324, 12'h3FC, 12'h450, 12'h800, 12'hFFC};
     env.watchdog.limit = 400_000;
     env.sys.rst_n = 1'b1;
     env.apb.idle();
@@ -92,7 +95,7 @@ class rfl_test_regs extends rfl_test;
     rfl_reset_values::check(env.apb, 1);
 
     rfl_log::info("field masks of the RW registers");
-    check_mask(REG_IRQ_MASK, 32'h0000_0FFF, "IRQ_MASK");
+    check_mask(REG_IRQ_MASK, 32'h0003_FFFF, "IRQ_MASK");
     check_mask(REG_GRID_TIME, 32'hFFFF_FFFF, "GRID_TIME");
     check_mask(REG_GRID_POS, 32'h03FF_001F, "GRID_POS");
     check_mask(REG_NCO_FREQ, 32'hFFFF_FFFF, "NCO_FREQ");

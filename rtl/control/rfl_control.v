@@ -124,6 +124,7 @@ module rfl_control (
     pss_peak_time,
     pss_peak_nid2,
     pss_peak_ffo,
+    ssb_res_ffo,
     pss_peak_metric,
     pss_search_busy,
     ssb_res_detected,
@@ -319,6 +320,7 @@ module rfl_control (
   input wire [RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_time;
   input wire [RFL_NPEAK*RFL_NID2_W-1:0] pss_peak_nid2;
   input wire [RFL_NPEAK*32-1:0] pss_peak_ffo;
+  input wire [RFL_NPEAK*32-1:0] ssb_res_ffo;
   input wire [RFL_NPEAK*RFL_METRIC_W-1:0] pss_peak_metric;
   input wire [RFL_NPEAK-1:0] ssb_res_detected;
   input wire [RFL_NPEAK*RFL_NID_W-1:0] ssb_res_nid;
@@ -651,6 +653,7 @@ module rfl_control (
       .pss_peak_time     (pss_peak_time),
       .pss_peak_nid2     (pss_peak_nid2),
       .pss_peak_ffo      (pss_peak_ffo),
+      .ssb_res_ffo       (ssb_res_ffo),
       .pss_peak_metric   (pss_peak_metric),
       .ssb_res_detected  (ssb_res_detected),
       .ssb_res_nid       (ssb_res_nid),

@@ -33,6 +33,7 @@ module rfl_control_ssb (
     pss_peak_time,
     pss_peak_nid2,
     pss_peak_ffo,
+    ssb_res_ffo,
     pss_peak_metric,
     ssb_res_detected,
     ssb_res_nid,
@@ -127,6 +128,7 @@ module rfl_control_ssb (
   input wire [RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_time;
   input wire [RFL_NPEAK*RFL_NID2_W-1:0] pss_peak_nid2;
   input wire [RFL_NPEAK*32-1:0] pss_peak_ffo;
+  input wire [RFL_NPEAK*32-1:0] ssb_res_ffo;
   input wire [RFL_NPEAK*RFL_METRIC_W-1:0] pss_peak_metric;
   input wire [RFL_NPEAK-1:0] ssb_res_detected;
   input wire [RFL_NPEAK*RFL_NID_W-1:0] ssb_res_nid;
@@ -284,7 +286,7 @@ module rfl_control_ssb (
     end
   end
 
-  // Search results, detection fields only once detected
+  // Search results, zero without a peak and detection fields only once detected
   wire peak_valid = pss_peak_valid[peak_sel];
   wire peak_detected = ssb_res_detected[peak_sel];
   wire [RFL_NID_W-1:0] peak_nid = peak_detected ? ssb_res_nid[peak_sel*RFL_NID_W+:RFL_NID_W]
@@ -301,22 +303,25 @@ module rfl_control_ssb (
     peak_half,
     peak_index,
     2'd0,
-    pss_peak_nid2[peak_sel*RFL_NID2_W+:RFL_NID2_W]
+    peak_valid ? pss_peak_nid2[peak_sel*RFL_NID2_W+:RFL_NID2_W] : {RFL_NID2_W{1'b0}}
   };
 
   reg [31:0] peak_word;
 
   always @(*) begin
     case (peak_field)
-      PEAK_TIME: peak_word = pss_peak_time[peak_sel*RFL_TIME_W+:RFL_TIME_W];
+      PEAK_TIME: peak_word = peak_valid ? pss_peak_time[peak_sel*RFL_TIME_W+:RFL_TIME_W] : 32'd0;
       PEAK_CELL: peak_word = peak_cell_word;
       PEAK_HF_TIME:
       peak_word = peak_detected ? ssb_res_hf_time[peak_sel*RFL_TIME_W+:RFL_TIME_W] : 32'd0;
-      PEAK_FFO: peak_word = pss_peak_ffo[peak_sel*32+:32];
+      PEAK_FFO:
+      peak_word = peak_detected ? ssb_res_ffo[peak_sel*32+:32]
+          : peak_valid ? pss_peak_ffo[peak_sel*32+:32] : 32'd0;
       PEAK_RSRP: peak_word = peak_detected ? ssb_res_rsrp[peak_sel*RFL_RSRP_W+:RFL_RSRP_W] : 32'd0;
       PEAK_SINR:
       peak_word = peak_detected ? {16'd0, ssb_res_sinr[peak_sel*RFL_SSINR_W+:RFL_SSINR_W]} : 32'd0;
-      default: peak_word = {16'd0, pss_peak_metric[peak_sel*RFL_METRIC_W+:RFL_METRIC_W]};
+      default:
+      peak_word = peak_valid ? {16'd0, pss_peak_metric[peak_sel*RFL_METRIC_W+:RFL_METRIC_W]} : 32'd0;
     endcase
   end
 

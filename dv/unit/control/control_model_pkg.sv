@@ -74,6 +74,7 @@ package control_model_pkg;
     bit [127:0] peak_time;
     bit [7:0]  peak_nid2;
     bit [127:0] peak_ffo;
+    bit [127:0] res_ffo;
     bit [63:0] peak_metric;
     bit [3:0]  res_detected;
     bit [39:0] res_nid;
@@ -527,10 +528,10 @@ package control_model_pkg;
       int f = ((int'(a) - 'h240) % 32) / 4;
       bit det = in.res_detected[n];
       case (f)
-        0: return in.peak_time[32*n+:32];
+        0: return in.peak_valid[n] ? in.peak_time[32*n+:32] : 0;
         1: begin
           peak_value = 0;
-          peak_value[1:0] = in.peak_nid2[2*n+:2];
+          if (in.peak_valid[n]) peak_value[1:0] = in.peak_nid2[2*n+:2];
           peak_value[30] = in.peak_valid[n];
           peak_value[31] = det;
           if (det) begin
@@ -541,10 +542,10 @@ package control_model_pkg;
           return peak_value;
         end
         2: return det ? in.res_hf_time[32*n+:32] : 0;
-        3: return in.peak_ffo[32*n+:32];
+        3: return det ? in.res_ffo[32*n+:32] : in.peak_valid[n] ? in.peak_ffo[32*n+:32] : 0;
         4: return det ? in.res_rsrp[32*n+:32] : 0;
         5: return det ? {16'd0, in.res_sinr[16*n+:16]} : 0;
-        default: return {16'd0, in.peak_metric[16*n+:16]};
+        default: return in.peak_valid[n] ? {16'd0, in.peak_metric[16*n+:16]} : 0;
       endcase
     endfunction
 

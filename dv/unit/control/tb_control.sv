@@ -71,6 +71,7 @@ module tb_control;
   logic [127:0] pss_peak_time = 0;
   logic [7:0] pss_peak_nid2 = 0;
   logic [127:0] pss_peak_ffo = 0;
+  logic [127:0] ssb_res_ffo = 0;
   logic [63:0] pss_peak_metric = 0;
   logic pss_search_busy = 0;
   logic [3:0] ssb_res_detected = 0;
@@ -290,6 +291,7 @@ module tb_control;
       .pss_peak_time        (pss_peak_time),
       .pss_peak_nid2        (pss_peak_nid2),
       .pss_peak_ffo         (pss_peak_ffo),
+      .ssb_res_ffo          (ssb_res_ffo),
       .pss_peak_metric      (pss_peak_metric),
       .pss_search_busy      (pss_search_busy),
       .ssb_res_detected     (ssb_res_detected),
@@ -634,6 +636,7 @@ module tb_control;
       for (int i = 0; i < 4; i++) begin
         pss_peak_time[32*i+:32] = $urandom;
         pss_peak_ffo[32*i+:32] = $urandom;
+        ssb_res_ffo[32*i+:32] = $urandom;
         ssb_res_hf_time[32*i+:32] = $urandom;
         ssb_res_rsrp[32*i+:32] = $urandom;
       end
@@ -947,6 +950,7 @@ module tb_control;
     in.peak_time = pss_peak_time;
     in.peak_nid2 = pss_peak_nid2;
     in.peak_ffo = pss_peak_ffo;
+    in.res_ffo = ssb_res_ffo;
     in.peak_metric = pss_peak_metric;
     in.res_detected = ssb_res_detected;
     in.res_nid = ssb_res_nid;

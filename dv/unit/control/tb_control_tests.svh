@@ -1469,6 +1469,8 @@
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_HF_TIME, 32'h3333_4444, "PEAK2_HF_TIME");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_RSRP, 32'h0001_2345, "PEAK2_RSRP");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_SINR, 32'h0000_0456, "PEAK2_SINR");
+    ssb_res_ffo[64+:32] = 32'h0000_0F0F;
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_FFO, 32'h0000_0F0F, "PEAK2_FFO refined");
     wr_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_TIME, 32'h0, 1, "PEAK2_TIME read only");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + 12'h1C, 0, "hole after PEAK2_METRIC");
 
