@@ -215,6 +215,9 @@ waits, the queued request starts when
   still needs enough samples, counting a gap of 7 samples to the next window,
   for the whole job of 3,200 cycles to end before the next window can start.
 
+A job never starts in the cycle in which a window takes its memories, so the
+two choices never meet on one memory.
+
 Because main transforms run back to back from the end of a window, a job in
 practice starts after antenna 1 of a symbol, in the engine's idle time before
 the next window ends. Between antenna 0 and antenna 1 a main transform always

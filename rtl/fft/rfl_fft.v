@@ -211,7 +211,6 @@ module rfl_fft (
   wire                   coll_busy;
   wire                   coll_big;
   wire [   FFT_MEMS-1:0] ssb_mem_busy;
-  wire [   FFT_MEMS-1:0] ssb_mem_claim;
   wire                   seq_req_ready;
   wire                   seq_done;
   wire [ FFT_XEXP_W-1:0] seq_done_exp;
@@ -266,7 +265,6 @@ module rfl_fft (
       .ro_busy        (ro_busy),
       .ro_done        (ro_done),
       .mem_ssb        (ssb_mem_busy),
-      .mem_claim      (ssb_mem_claim),
       .mem_idle       (mem_idle),
       .main_xf_pending(main_xf_pending),
       .coll_busy      (coll_busy),
@@ -324,6 +322,7 @@ module rfl_fft (
       .coll_busy        (coll_busy),
       .coll_big         (coll_big),
       .coll_wr_s2       (coll_wr_s2),
+      .win_start_s1     (win_valid_s1 && win_first_s1),
       .ssb_seq_req      (ssb_seq_req),
       .ssb_seq_take     (ssb_seq_take),
       .ssb_seq_copy     (ssb_seq_copy),
@@ -339,7 +338,6 @@ module rfl_fft (
       .seq_copy_peak1   (seq_copy_peak1),
       .ssb_mem          (ssb_mem),
       .ssb_mem_busy     (ssb_mem_busy),
-      .ssb_mem_claim    (ssb_mem_claim),
       .ssb_ro_start     (ssb_ro_start),
       .ssb_ro_upper     (ssb_ro_upper),
       .ssb_ro_shift     (ssb_ro_shift),

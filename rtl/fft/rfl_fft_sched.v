@@ -50,7 +50,6 @@ module rfl_fft_sched (
     ro_busy,
     ro_done,
     mem_ssb,
-    mem_claim,
     mem_idle,
     main_xf_pending,
     coll_busy,
@@ -123,9 +122,8 @@ module rfl_fft_sched (
   output wire ro_start_ant;
   input wire ro_busy;
   input wire ro_done;
-  // SSB jobs: memory held, memory taken in this cycle, and the main state they follow
+  // SSB jobs: memory held, and the main state they follow
   input wire [MEMS-1:0] mem_ssb;
-  input wire [MEMS-1:0] mem_claim;
   output wire [MEMS-1:0] mem_idle;
   output wire main_xf_pending;
   output wire coll_busy;
@@ -267,7 +265,7 @@ module rfl_fft_sched (
   end
 
   assign mem_idle = ~mem_main & ~mem_ssb;
-  wire [MEMS-1:0] avail = (~mem_main | mem_freed) & ~mem_ssb & ~mem_claim;
+  wire [MEMS-1:0] avail = (~mem_main | mem_freed) & ~mem_ssb;
 
   // Window start: take free memories, or drop the oldest symbol or the window
   //

@@ -17,6 +17,7 @@ module rfl_fft_ssb (
     coll_busy,
     coll_big,
     coll_wr_s2,
+    win_start_s1,
     ssb_seq_req,
     ssb_seq_take,
     ssb_seq_copy,
@@ -32,7 +33,6 @@ module rfl_fft_ssb (
     seq_copy_peak1,
     ssb_mem,
     ssb_mem_busy,
-    ssb_mem_claim,
     ssb_ro_start,
     ssb_ro_upper,
     ssb_ro_shift,
@@ -118,6 +118,7 @@ module rfl_fft_ssb (
   input wire coll_busy;
   input wire coll_big;
   input wire coll_wr_s2;
+  input wire win_start_s1;
   // Sequencer
   output wire ssb_seq_req;
   input wire ssb_seq_take;
@@ -135,7 +136,6 @@ module rfl_fft_ssb (
   // Memory of the job
   output reg [MEM_W-1:0] ssb_mem;
   output wire [MEMS-1:0] ssb_mem_busy;
-  output wire [MEMS-1:0] ssb_mem_claim;
   // SSB readout
   output wire ssb_ro_start;
   output wire ssb_ro_upper;
@@ -239,7 +239,9 @@ module rfl_fft_ssb (
   wire memory_ok = (idle_first != {MEMS{1'b0}}) &&
       ((idle_third != {MEMS{1'b0}}) || (coll_busy && (coll_count <= total_limit)));
   wire q_live = q_valid && queue_known && (queue_margin >= MARGIN_MIN);
-  wire start_want = (ssb_state == ST_IDLE) && q_live && engine_ok && memory_ok;
+  // Never start in the cycle a window takes its memories, so the two choices
+  // need not see each other
+  wire start_want = (ssb_state == ST_IDLE) && q_live && engine_ok && memory_ok && !win_start_s1;
   wire job_start = start_want && ssb_seq_take;
   wire q_skip = q_valid && queue_known && (queue_margin < MARGIN_MIN);
 
@@ -252,7 +254,6 @@ module rfl_fft_ssb (
   assign ssb_seq_rot = q_rot;
   assign ssb_seq_phase = q_phase;
   assign ssb_mem_busy = (ssb_state == ST_IDLE) ? {MEMS{1'b0}} : (4'b0001 << ssb_mem);
-  assign ssb_mem_claim = job_start ? idle_first : {MEMS{1'b0}};
 
   wire job_seq_done = job_seq_run && seq_done;
 
