@@ -58,13 +58,19 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   antennas with a continuous phase, gain with saturation to 12 bits, and a
   sample-time counter.
 - Symbol timing: grid placed at a programmed sample time, long and normal CPs
-  at 15 and 30 kHz, FFT window at a fixed advance into the CP, slips of one
-  sample per symbol that move the whole grid, numerology and window changes
-  through the commit protocol, and only the needed symbols sent on.
+  at 15 and 30 kHz, FFT window at a fixed advance into the CP with its samples
+  numbered from N - w so the advance puts no phase ramp on the subcarriers,
+  slips of one sample per symbol that move the whole grid, numerology and
+  window changes through the commit protocol, and only the needed symbols
+  sent on.
 - FFT: one radix-2 butterfly with one registered complex multiply, four
   banked one-port memories scheduled without bank conflicts, block floating
   point, bit-reversed readout of the carrier's subcarriers, holding and
-  dropping of symbols when the RE buffer is full.
+  dropping of symbols when the RE buffer is full, 1024-point windows packed
+  into one memory so that a change of numerology loses nothing, and SSB jobs
+  (rotated copy from the capture buffer, 256-point transforms of both
+  antennas, 240 subcarriers out) in the engine's spare time. PSS search and
+  SSB detection are not built, so the SSB ports are tied off in the top.
 - Buffers: four-slot RE buffer, two estimate sets, slot manager with holding
   for a pending PDSCH and release on abort, RE enumeration with DMRS CDM
   groups, SSB, CORESET and rate-matching rectangles, and the nearest-DMRS rule.
@@ -95,7 +101,8 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Last equalized element after the slot's last sample, 106 RB, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
 | Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
 | Cell ID and timing at -3 dB | 95 % of 100 captures | not measured: cell search is not built | none |
-| FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004 | `make test-fft` |
+| FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
+| FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
 | Equalizer cycles per RE | 13 or fewer | 8.00 | `make test-equalizer` |
 | Interpolator cycles per RE, one layer | 13 or fewer | 8.10 (type 1), 7.09 (type 2) | `make test-chest` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
@@ -124,6 +131,12 @@ weakness found by a test or by reasoning.
   rounding noise on Y, within the FFT's own accuracy bound, exceeds the fixed
   bound on x of the specification. The bound on x needs to allow for the
   channel power of the RE, or the FFT needs more precision.
+- The top-level data tests fail against the reference model, which still
+  demodulates each window from its first sample instead of numbering it from
+  N - w as the specification's Demodulation section requires, so the model
+  keeps the window advance's phase ramp and its estimates are worse than the
+  block's. With the model aligned the same way, `e2e_30k` still fails its
+  post-SINR bound at about 28 dB (586 against 668, bound 67).
 - NOISE_BIAS is one value for all jobs. With the default coefficient sets it
   fits DMRS type 1 interior RBs, so the reported SINR is off by about 1 dB for
   type 2 and by more in two-RB segments.
