@@ -383,15 +383,21 @@ Transform sequencer and records
 -------------------------------
 
 The transform sequencer (``rfl_fft_seq``) takes a request naming a memory, a
-base address (0, or 1024 for the upper half), ``log2 N`` and the input peak,
-runs the stages and returns the exponent. A request can be aborted, which also
-cancels the writebacks in flight.
+base address (0, 256 or 1024), ``log2 N``, the input peak and the starting
+exponent, runs the stages and returns the exponent. A copy request instead
+runs the 512 copy items of an SSB job as one pass and returns the peak of
+each antenna's words. A main request can be aborted, which also cancels the
+writebacks in flight.
 
 The schedule (``rfl_fft_sched``) keeps one record per symbol in flight. A
 record is numbered by the memory that holds its antenna 1 and holds the memory
 of antenna 0, whether it is packed, and the symbol's progress. A 4 x 4 age
 matrix orders the records, so the oldest symbol of any group is found without
-a search.
+a search. No main transform starts in the cycle in which a window takes its
+memories, which keeps the window's choice of memories off the paths into the
+sequencer. The SSB control (``rfl_fft_ssb``) holds the request queue, the
+capture write count and the job's steps, and a job holds the sequencer from
+its copy to the end of antenna 1.
 
 Verification
 ------------

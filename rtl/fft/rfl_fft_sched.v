@@ -307,11 +307,13 @@ module rfl_fft_sched (
   wire coll_end = coll_wr_s2 && win_last_s2;
 
   // Request transforms, oldest symbol first
-  wire [MEMS-1:0] xf_cand = rec_busy & ~rec_coll & ~(rec_xf0 & rec_xf1) & ~rec_kill & ~rec_replace;
+  // No transform starts in the cycle a window takes its memories, which keeps
+  // the window's choice off the path into the sequencer
+  wire [MEMS-1:0] xf_cand = rec_busy & ~rec_coll & ~(rec_xf0 & rec_xf1) & ~rec_kill;
   wire [MEM_W-1:0] xf_rec = encode(oldest(xf_cand));
   wire xf_ant = rec_xf0[xf_rec];
 
-  assign xf_req = xf_cand != {MEMS{1'b0}};
+  assign xf_req = (xf_cand != {MEMS{1'b0}}) && !win_start_s1;
   assign xf_mem = xf_ant ? xf_rec : rec_mem0[xf_rec];
   assign xf_upper = xf_ant && rec_packed[xf_rec];
   assign xf_log2n = rec_big[xf_rec] ? LOG2_15K : LOG2_30K;

@@ -878,7 +878,6 @@ module tb_fft;
   longint busy_15k = 0;
   longint busy_30k = 0;
   longint busy_packed = 0;
-  longint previous_finish = 0;
   int     written = 0;
 
   // Time held slots from the measured slot-to-done latency of one symbol
@@ -917,14 +916,15 @@ module tb_fft;
       check_antenna(s, ant, exps[ant]);
     end
     slot_release_at[s.bslot] = cycle + longint'(rnd_range(1, release_max));
-    if (s.t_last > previous_finish && s.t_grant == s.t_request) begin
+    // Time only a symbol that had the unit to itself from its last sample
+    if ((s.prev == null || (s.prev.outcome != OUT_NONE && s.prev.t_resolve < s.t_last)) &&
+        s.t_grant == s.t_request) begin
       longint busy = s.t_write_last - s.t_last;
       if (s.in_one && busy > busy_packed) busy_packed = busy;
       if (!s.in_one && s.mu == 0 && busy > busy_15k) busy_15k = busy;
       if (!s.in_one && s.mu == 1 && busy > busy_30k) busy_30k = busy;
     end
     written++;
-    previous_finish = cycle;
     if (s.unblock != 0 && !edge_calibrated) calibrate_edges(s);
     $display(
         "  cycle %0d: symbol %0d (slot %0d sym %0d, %0d points, NRB %0d) written, e %0d/%0d: %s",
