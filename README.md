@@ -96,7 +96,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 540,177 bits (530,972 in memories, 9,205 in flip-flops, all counted) | `make synth` |
+| Storage | at most 640,000 bits | 540,523 bits (531,076 in memories, 9,447 in flip-flops, all counted) | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 14 | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
 | Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
