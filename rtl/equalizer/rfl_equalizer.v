@@ -64,7 +64,7 @@ module rfl_equalizer (
 
   // Output queue: an item is admitted only with room for two beats of
   // every item in flight and of itself
-  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_DEPTH = 12;
   localparam integer OUT_AW = 4;
   localparam integer FLIGHT_W = OUT_AW + 2;
   localparam integer AGES = 4;
@@ -140,8 +140,9 @@ module rfl_equalizer (
   wire eq_accept_re = eq_accept && (che_eq_kind == RFL_RE_KIND_RE[0]);
 
   // The slot counter rests at the last slot in reset, so an item presented
-  // in the first cycle after a reset is taken at once
-  assign eq_che_ready = !srst && eq_period_end && eq_room;
+  // in the first cycle after a reset is taken at once. The reset itself
+  // gates the ready, which would otherwise be high while it is asserted.
+  assign eq_che_ready = rst_n && !srst && eq_period_end && eq_room;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

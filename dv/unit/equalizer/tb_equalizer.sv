@@ -19,12 +19,12 @@ module tb_equalizer;
   // quantization (2^-12 of g |Y|) plus the rotator's rounding (a quarter of a
   // y LSB), both through the gain g of the equalizer row. The rotator's angle
   // error turns x as a whole, so a rotated x also gets 2^-11 of its magnitude
-  // in each part.
+  // in each part. The two-layer SINR gets 0.75 LSB and 2^-12 of its value.
   localparam real IRC_ABS_TOL = 1.0;
   localparam real IRC_REL_TOL = 4.8828125e-4;
   localparam real IRC_Y_REL = 2.44140625e-4;
   localparam real IRC_Y_LSB = 0.25;
-  localparam real IRC_SINR_REL = 3.90625e-3;
+  localparam real IRC_SINR_REL = 2.44140625e-4;
   // Bound of the specification. The unit sees no FFT, so q is taken as the
   // smallest value the specification allows for the RE: its own largest I
   // or Q part over 256, at least one LSB of its exponent when that is above
@@ -1070,6 +1070,7 @@ module tb_equalizer;
       was_srst  = 1'b0;
       key_valid = 1'b0;
       if (m_data_tvalid !== 1'b0) fail("TVALID high in hardware reset");
+      if (eq_che_ready !== 1'b0) fail("input ready in hardware reset");
     end else begin
       // Input handshake: model the item and its record reads
       if (che_eq_valid && eq_che_ready) begin
