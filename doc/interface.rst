@@ -595,7 +595,7 @@ symbol (3.84 Msps for a 15 kHz SSB, 7.68 Msps for 30 kHz) and the gain of
 the ingress output in its passband. The half-band chain passes SSB
 subcarriers 8 to 231 with a loss of at most 0.5 dB, and the PSS correlator's
 stream (128 samples per PSS symbol) passes the PSS within 1 dB except its four
-outermost subcarriers on each side, which are attenuated by up to 6 dB. A
+outermost subcarriers on each side, which are attenuated by up to 6.1 dB. A
 symbol of the SSB whose useful part starts with decimated sample ``n0`` is
 transformed as
 
@@ -732,12 +732,14 @@ Carrier phase
 
 NR restarts the carrier phase at the start of each symbol's useful part, so a
 receiver that downconverts with a free-running oscillator sees every symbol
-rotated by a phase that depends on the carrier frequency. The block
-accumulates CARRIER_PHASE over the sample stream from the hardware reset on,
-``theta(t) = CARRIER_PHASE * t mod 2^32`` for sample time ``t``, records
+rotated by a phase that depends on the carrier frequency. The block keeps a
+32-bit carrier phase ``theta`` that is 0 after the hardware reset and advances
+by the active CARRIER_PHASE with every sample time, so with a constant word
+``theta(t) = CARRIER_PHASE * t mod 2^32`` at sample time ``t``. It records
 ``theta`` at the first sample after each symbol's CP, and rotates the symbol's
 REs by ``exp(+j 2 pi theta / 2^32)`` before equalization and before every DMRS
-or SSB phase comparison. With CARRIER_PHASE 0 nothing is rotated.
+or SSB phase comparison. The soft reset keeps ``theta``, like the sample time.
+With CARRIER_PHASE 0 nothing is rotated.
 
 Tracking
 --------
@@ -1244,5 +1246,7 @@ Concurrent requests
      - Both are added to the pending count.
    * - SEARCH.START while a search runs
      - No effect.
+   * - SEARCH.START during a soft reset
+     - No effect. No search starts and SEARCH.START reads 0.
    * - A write to NCO_FREQ and a tracking update
      - Both apply. The increment is NCO_FREQ plus TRK_FREQ.

@@ -49,12 +49,15 @@ Environment
    * - Data sink
      - AXI4-Stream sink with TREADY drawn in random runs at a set percentage,
        or held low or high by a test.
-   * - Control sink
-     - Keeps TREADY high and fails the test if the control stream ever shows
-       TVALID, because it is not carried in this release.
+   * - Control-stream checker
+     - AXI4-Stream sink with its own TREADY pattern or a hold. It checks that
+       a presented beat stays until taken, decodes every packet and keeps
+       it for the tests, see `Control stream`_.
    * - Firmware model
      - Services ``irq``: reads and clears EVENTS, drains the status FIFO into
-       the scoreboard, and checks that ``irq`` follows the masked events.
+       the scoreboard, and checks that ``irq`` follows the masked events. At
+       setup it loads the coefficient sets and writes each set's noise bias
+       to NBIAS0 to NBIAS7, read back.
    * - AGC model
      - On POWER_READY it reads PWR0, PWR1 and CLIP, checks them against the
        pairs sent, and sets GAIN at the next slot start for an output level of
@@ -95,9 +98,9 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
 * an aborted job's packet ends with exactly one beat that has TLAST, the abort
   flag, the tag and zero data;
 * I, Q and SINR of each beat against the model within the specification's
-  bounds (``0.02 + 0.02 |x|`` per component, 10 % plus 0.25 for SINR), once
-  the job's status has been read and its whole slot is in the reference
-  receiver;
+  bounds (``0.02 + 0.02 |x| + 4 q g`` per component, 10 % plus 0.25 for
+  SINR), once the job's status has been read and its whole slot is in the
+  reference receiver;
 * each status entry (tag, code, beat count) against the outcomes that the
   FIFO and context model allows, and STATUS_BEATS against the data beats seen
   for DONE;
@@ -105,15 +108,66 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
   closed by exactly one abort beat when it was open.
 
 ``tb_top`` holds concurrent assertions that TVALID stays high and TDATA,
-TLAST and TUSER stay stable until a beat is taken on both streams, that the
-control stream stays idle, and that the outputs are quiet while ``rst_n`` is
-low. Every test also fails on an event it does not expect and on a non-zero
+TLAST and TUSER stay stable until a beat is taken on both streams, and that
+the outputs are quiet while ``rst_n`` is low. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
 
+Control stream
+~~~~~~~~~~~~~~
+
+The control-stream checker applies the beat format and packet rules of the
+specification to every beat as it arrives:
+
+* the kind is 0, 1 or 2, and a new packet starts only after a TLAST, so a
+  beat of another kind or tag inside an open packet is an interleaving
+  error;
+* beats alternate between ``y`` with symbol and subcarrier (bit 63 clear)
+  and ``h`` with the noise variance (bit 63 set), TLAST never falls on a
+  first beat, the exponent stays constant, the symbol is the packet's own
+  and in range, and subcarriers rise;
+* an abort beat has TLAST, zero data and the packet's kind and tag, and
+  only closes a packet that has sent a beat, so there is exactly one per
+  dropped open packet;
+* PBCH packets of one tag leave in symbol order and PDCCH packets of one
+  tag in non-decreasing symbol order.
+
+The SSB tests compare the PBCH packets with the model RE by RE (see the
+reference model's SSB bounds) and check that each PBCH job posts its status
+only with its PBCH output finished.
+
 Post-equalization SINR is measured against the sent symbols, for the block
-and for the model, over every compared beat. The requirement's 0.5 dB target
-is stated for two layers, which this release does not carry, so the one-layer
-figure is printed as information and no test passes or fails on it.
+and for the model, over every compared beat of a test, and printed at its
+end.
+
+SINR target
+~~~~~~~~~~~
+
+The requirement's target, the block's post-equalization SINR within 0.5 dB of
+the model's at 20 dB SNR over 200 fixed-seed slots with two layers, is
+measured by the eight lines ``sinr_0`` to ``sinr_7`` of the test list. Each
+runs 25 slots (``+FIRST`` and ``+COUNT``) of test ``sinr`` at 30 kHz, on 51 RB
+with CRB0 3 and WINDOW 16, because a 30 kHz slot takes half the simulation
+time of a 15 kHz one. Slot ``i`` draws its job from a job generator seeded
+with 9000 + ``i`` and its channel from seed 7000 + ``i``: two layers, random
+DMRS type, ports, CDM groups, allocation, rate matching and PRG (2 RB, 4 RB
+or wideband), a random 2 x 2 unitary precoder per PRG, six paths of up to 10
+samples, 20 dB SNR and -36 dBFS at the input. TREADY stays high.
+
+Two figures are formed over every compared beat of the 200 slots, both as the
+block's value minus the model's:
+
+* reported SINR: the mean of ``10 log10`` of the beat's SINR field (the
+  model's value saturated like the field), each floored at 1/16, the field's
+  LSB;
+* measured SINR: ``10 log10`` of the sent symbols' power over the power of
+  ``x`` minus the sent symbol.
+
+The target is met when both lie within plus or minus 0.5 dB. Each line
+prints both figures per slot, marks the slots that miss 0.5 dB on their own,
+and writes its sums to ``sinr_<FIRST>.txt`` in its run folder.
+``scripts/sinr_target.py build/top`` adds them up over the 200 slots and
+fails when a slot is missing or a figure misses 0.5 dB. A line fails as any
+other test does, on a beat outside the bounds or an unexpected status.
 
 Tests
 -----
@@ -130,9 +184,12 @@ Tests
        registers, unmapped reads and writes, field masks, byte strobes,
        CARRIER and WINDOW range checks, COMMIT with the grid stopped,
        coefficient auto-increment, sign extension and wait states, SLIP
-       saturation, each invalid-descriptor case, FIFO full, EVENTS W1C and
-       ``irq``, and a soft reset that empties the FIFO without status.
-     - 14 invalid descriptor cases, PUSH_REFUSED, INVALID_DESC
+       saturation, CARRIER_PHASE and NBIAS0 to NBIAS7, each
+       invalid-descriptor case including two layers with PORT1 equal to
+       PORT0, in a CDM group with data and above 3 for type 1, FIFO full,
+       EVENTS W1C and ``irq``, and a soft reset that empties the FIFO
+       without status.
+     - 16 invalid descriptor cases, PUSH_REFUSED, INVALID_DESC
    * - ``e2e_30k``
      - Six random jobs at 30 kHz on 51 RB with random CRB0, random per-PRG
        precoding, SNR 20 to 35 dB, 70 % random TREADY and input jitter.
@@ -155,9 +212,19 @@ Tests
    * - ``latency_dmrs3_11``
      - As above with DMRS at 3 and 11, so symbols 8 to 10 wait for symbol 11.
      - Latency case 2 of the plan
+   * - ``latency2_dmrs3``, ``latency2_dmrs3_11``
+     - The two cases above with two layers on ports 0 and 1 (CDM 1, data in
+       the DMRS symbols) and a wideband precoder. The last beat must leave
+       within two symbol durations (2 x 32,880 cycles) of the slot's last
+       sample, and every beat is checked against the model.
+     - Latency target, design review R10
+   * - ``latency2_attach``
+     - ``latency2_dmrs3`` with the job pushed pending and its PDSCH part
+       attached 40 pairs before the end of symbol 4.
+     - Latency with a PDSCH attached at its deadline
    * - ``hw_reset``
-     - ``rst_n`` asserted in the middle of a slot with jobs in flight and
-       pairs presented during the reset. Outputs low, ``apb_pready`` low on the
+     - ``rst_n`` asserted in the middle of a slot with jobs in flight, inside
+       an open data packet, and pairs presented during the reset. Outputs low, ``apb_pready`` low on the
        first edge after release, an APB read and a pair in the first cycle
        after the second edge (the read completes without wait states, the
        pair shows in DC_EST0 and SAMPLE_TIME), reset values, then a new setup
@@ -208,11 +275,116 @@ Tests
        model, PWR and CLIP against the pairs sent, CLIP non-zero after the
        step to +2 dBFS, every job correct.
      - DC removal, power statistics, gain changes
+   * - ``layers_e2e``
+     - ``e2e_30k`` with two layers in every job: the first job covers the
+       whole carrier (RB 0 and RB 50) with an SSB over the PDSCH, the second
+       and third force PRG 2 and 4 RB with a precoder per PRG, 70 % random
+       TREADY and input jitter.
+     - Two layers at both carrier edges, under backpressure
+   * - ``layers_cdm``
+     - Nine two-layer jobs at 30 kHz on 32 RB, one per pair of ports and CDM
+       groups: type 1 ports (0, 1) with CDM 1 and (0, 2), (3, 1), (2, 3) with
+       CDM 2, type 2 ports (1, 0) with CDM 1, (0, 3), (2, 1) with CDM 2 and
+       (4, 5), (1, 4) with CDM 3, at 25 dB SNR and 80 % random TREADY.
+     - Ports sharing a CDM group, ports in different groups, two and three
+       CDM groups without data
+   * - ``layers_prg``
+     - Six two-layer jobs at 30 kHz on 51 RB with CRB0 3: PRG 2 RB, 4 RB and
+       wideband for each DMRS type, runs of 3 to 7 RBs from odd RBs (and
+       one full allocation) so PRG edges fall inside the runs, a random
+       precoder per PRG, RB groups of 2 to 12.
+     - Every PRG size with two layers, design review R7
+   * - ``layers_irc``
+     - Six jobs at 30 kHz on 51 RB at 20 dB SNR with an interferer on
+       antenna 1, 6 to 21 dB over the noise, in half of them also at antenna
+       0 with amplitude 0.5, through a random two-tap filter so its power
+       differs between RB groups. Five jobs have two layers, one has one
+       layer (MRC with ``sigma^2 = (R00 + R11) / 2``). The noise covariance
+       is seen through the IRC weights and the SINR of every beat.
+     - Noise covariance and SINR with colored interference
+   * - ``layers_overrun``, ``layers_soft_reset``, ``layers_hw_reset``
+     - ``overrun``, ``soft_reset`` and ``hw_reset`` with two-layer jobs: an
+       aborted job with one abort beat, and soft and hardware reset inside a
+       packet with an access in the first cycle after.
+     - Abort, soft and hardware reset with two layers
+   * - ``sinr_0`` to ``sinr_7``
+     - 25 slots each of the SINR target, see `SINR target`_.
+     - Post-equalization SINR target
+   * - ``cellsearch_0`` to ``cellsearch_7``
+     - The requirement's cell-search target, 100 captures split over eight
+       lines by ``+FIRST`` and ``+COUNT``. Each capture is 2 ms at -3 dB
+       per-antenna SNR with a random cell ID, a CFO uniform in plus or minus
+       20 kHz, a random half-frame position that leaves at least one whole
+       PSS in the window, a full burst, and a four-path channel with delays
+       up to 8 samples (260 ns). Even captures use a 15 kHz SSB (case A),
+       odd ones 30 kHz (cases B and C in turn), L 4 or 8 at random. A
+       hardware reset precedes even captures and a soft reset odd ones. Each
+       capture programs SSB_CFG and SEARCH_*, starts the search, waits for
+       SEARCH.START to clear and reads the PEAK registers. The line checks
+       the protocol (SEARCH reads 1 until the end, no end before the window,
+       SEARCH_DONE, PEAK field rules and ranking, registers cleared by each
+       reset) and prints one line per capture, hit or miss with its cause.
+       ``dv/py/cellsearch_figure.py`` sums the lines' captures and fails
+       below 95 correct, so the figure decides the target.
+     - Both SSB spacings, cases A, B, C, L 4 and 8, both resets
+   * - ``ssb_half_sc``
+     - Searches at +7.4 and -7.6 kHz CFO with a 15 kHz SSB at 6 dB. N_ID and
+       HF_TIME correct and PEAK FFO within 1 kHz.
+     - Offset near half a subcarrier
+   * - ``ssb_weak_early``
+     - A cell 8 dB weaker whose PSS ends 40 microseconds before the strongest
+       cell's. The strongest cell is detected with its N_ID and timing and
+       ranked first.
+     - Candidate replacement (C5)
+   * - ``ssb_reset``
+     - The hardware reset and the soft reset alone and in mid-search, each
+       followed by an APB access and a pair in its first cycle. PEAK
+       registers and SEARCH cleared, no SEARCH_DONE from the cut search, and
+       a new search finds its cell.
+     - Resets alone and in mid-search
+   * - ``ssb_30k_on_15k``
+     - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
+       centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
+       PBCH on every occasion, PDSCH on every RB clear of the SSB. PBCH
+       leaves on every occasion and matches the model RE by RE, MEAS0
+       within its bounds, every PDSCH beat within its bounds.
+     - R5
+   * - ``ssb_15k_on_30k``
+     - The same with a 15 kHz SSB (case A, index 1) 4.5 MHz above the centre
+       of a 30 kHz 51 RB carrier.
+     - R5
+   * - ``ssb_pdsch_overlap``
+     - A 15 kHz SSB on RBs 10 to 29 of a 15 kHz 52 RB carrier, a PDSCH on
+       every RB with the SSB rectangle, PBCH and the serving measurement in
+       the same slot.
+     - SSB overlapping the PDSCH
+   * - ``ssb_neighbours``
+     - Four neighbours 2 to 8 dB below the serving cell, coincident with it
+       (PSS offsets 0, 2, -3 and 5), 30 kHz SSB in symbols 2 to 5 on a
+       30 kHz carrier with a job in every monitored slot, SSB_SHARE 1, six
+       occasions. Every neighbour measured in any four occasions, every
+       result within its bounds.
+     - R13, C6
+   * - ``ssb_ctrl_hold``
+     - Control TREADY held low inside the first PBCH packet of an occasion
+       until past its last SSB symbol. Exactly one abort beat closes the
+       packet, no later packet of the occasion, PBCH_DROP, the job ends
+       DONE, and the next occasion's PBCH is complete and correct.
+     - R16, C3
+   * - ``ssb_cp_gap``
+     - Four neighbours on a 30 kHz carrier with PSS offsets of -300 to +160
+       samples, changed between occasions, so that their symbols become
+       ready around the data symbols' boundaries. Every data beat and every
+       posted SSB result within its bounds.
+     - C4
 
 Measured figures
 ----------------
 
-All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
+All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``,
+and the SINR target from ``scripts/sinr_target.py`` on its run folder. The
+figures below were measured with the model of this release against a top
+without two layers, so the two-layer figures are not measured yet.
 
 .. list-table::
    :header-rows: 1
@@ -221,6 +393,20 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
    * - Figure
      - Target
      - Measured
+   * - Last element after the slot's last sample, DMRS at 3, 106 RB, two
+       layers (``latency2_dmrs3``)
+     - 2 symbols
+     - not measured: the top refuses two-layer descriptors
+   * - Same, DMRS at 3 and 11, nearest rule (``latency2_dmrs3_11``)
+     - 2 symbols
+     - not measured, as above
+   * - Same, PDSCH attached at its deadline (``latency2_attach``)
+     - 2 symbols
+     - not measured, as above
+   * - Post-equalization SINR, 200 slots at 20 dB, two layers
+       (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``)
+     - within 0.5 dB of the model, reported and measured
+     - not measured, as above
    * - Last element after the slot's last sample, DMRS at 3, 106 RB, one layer
      - 2 symbols (two layers)
      - 34,080 cycles, 1.04 symbols
@@ -243,6 +429,11 @@ All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``.
      - about 5 minutes
      - 7 minutes 15 seconds (missed). ``make test`` runs the list in
        parallel, about a minute on eight cores
+   * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
+       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
+       ``dv/py/cellsearch_figure.py``
+     - at least 95 %
+     - not measured yet, the SSB path is not in the top
    * - Result of the test list
      - every test passes
      - 14 pass, 1 fails as a listed known issue
@@ -257,8 +448,8 @@ The lists were cut to one or two slots of traffic around each event.
 Known issues
 ------------
 
-One test fails and is listed with ``:known`` in ``dv/tb/tests.txt`` and in
-``dv/tb/known_issues.txt``. None of its checks was loosened.
+The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
+``dv/tb/known_issues.txt``. None of their checks was loosened.
 
 .. list-table::
    :header-rows: 1
@@ -270,9 +461,14 @@ One test fails and is listed with ``:known`` in ``dv/tb/tests.txt`` and in
    * - ``overrun``
      - TREADY low for 1.2 slots. The job started after the release within
        the bounds.
-     - 4 of 7,836 beats just outside the bounds. The same beats fail when
+     - 4 of 7,836 beats just outside the bounds of the earlier
+       specification, which had no ``4 q g`` term. The same beats fail when
        TREADY is never held low: they lie in a faded RB, where the FFT
-       rounding noise on Y is larger than the fixed bound on x allows.
+       rounding noise on Y is larger than the fixed bound on x allowed.
+   * - ``layers_*``, ``latency2_*``, ``sinr_*``
+     - Two-layer jobs received within the bounds.
+     - The top of this release refuses the NBIAS registers and every
+       descriptor with two layers.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -280,11 +476,35 @@ which was a testbench fault. The second showed an estimate set of an aborted
 job given to the next DMRS symbol while that job's REs were still in the
 channel estimator, which was fixed in the buffers.
 
-The specification now settles the earlier open questions: STATUS_BEATS of an
+The specification settles the earlier open questions: STATUS_BEATS of an
 ABORTED job counts the abort beat, and the slot at which the grid starts is a
-slot boundary like any other. Which NOISE_BIAS applies to a job whose
-estimation runs after the next slot boundary is still not stated, so no test
-changes NOISE_BIAS with jobs in flight.
+slot boundary like any other. Which NBIAS value applies to a job whose
+estimation runs after the next slot boundary is not stated beyond the rule
+that a set and its bias must not be rewritten while a job in flight uses
+them, so no test changes them with jobs in flight.
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Case
+     - Test
+     - What it checks
+   * - R7
+     - ``layers_prg``, also the PRG jobs of ``layers_e2e`` and every
+       ``sinr_*`` slot
+     - Two layers with a random precoder per PRG of 2 RB, 4 RB and
+       wideband, PRG edges inside the allocation's runs. Every beat's ``x``
+       and SINR, which carry the estimate and the noise covariance, within
+       the bounds of the model that never filters across a PRG edge.
+   * - R10
+     - ``latency2_dmrs3``, ``latency2_dmrs3_11``, ``latency2_attach``
+     - Both worst cases of the latency table at 106 RB with two layers, and
+       the PDSCH attached at its deadline. The last beat within two symbol
+       durations of the slot's last sample.
 
 Mutants
 -------
@@ -354,25 +574,13 @@ directed top-level test when the unit lands.
        a 3.5 GHz carrier at 30 kHz, with DMRS at 3 and 11. The symbol after
        each DMRS must equalize within the bounds and the NCO frequency must
        stay within its error bound.
-   * - C3
-     - The control stream held low in the middle of a PBCH packet until the
-       next PBCH symbol arrives. Exactly one abort beat closes the packet,
-       PDCCH packets follow, and the job ends.
-   * - C4
-     - A neighbour's SSB symbol ready just as a 30 kHz data symbol ends. No
-       SSB job may start in the CP gap, and every data and SSB result must be
-       correct.
-   * - C5
-     - A weak cell whose PSS ends 40 microseconds before the strongest cell's.
-       The strongest cell must be detected with its N_ID and timing.
-   * - C6
-     - Four synchronous neighbours at 30 kHz with the SSB in symbols 2 to 5 of
-       monitored slots. Every neighbour must be measured within the programmed
-       number of occasions.
 
 Not covered here
 ----------------
 
-The top-level tests do not cover two layers, cell search, tracking, PBCH and
-PDCCH output, because this release does not carry them. Coverage of the RTL's
-lines and branches is not measured by this target.
+The top-level tests do not cover tracking, the carrier phase and PDCCH
+output. CARRIER_PHASE stays 0 in every test. The SSB tests are written
+against the specification and wait for the SSB path in the top: until it is
+there, each of them fails at its first access to the SSB registers. PDCCH
+packets are checked for format and order only. Coverage of the RTL's lines
+and branches is not measured by this target.

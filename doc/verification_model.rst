@@ -31,18 +31,22 @@ Classes
        descriptor checks, ``is_pdsch_re`` and ``segments`` give the RE set and
        the filter segments.
    * - ``rfl_job_gen``
-     - Constrained-random one-layer jobs from its own seeded generator.
+     - Constrained-random one- and two-layer jobs from its own seeded
+       generator.
    * - ``rfl_wiener``
-     - Eight coefficient sets and the noise bias, with a default design.
+     - Eight coefficient sets and their noise biases, with a default design.
    * - ``rfl_chan_cfg``
-     - SNR, CFO, delay profile, per-PRG precoding, DC offset, level and seed
-       of the channel.
+     - SNR, CFO, delay profile, per-PRG precoding, interferer, DC offset,
+       level and seed of the channel.
    * - ``rfl_transceiver``
-     - OFDM transmitter, tapped-delay-line channel and 16-bit quantizer.
+     - OFDM transmitter, tapped-delay-line channel, interferer and 16-bit
+       quantizer.
    * - ``rfl_ref_rx``
-     - Ideal receiver: ingress, demodulation, estimation and MRC.
+     - Ideal receiver: ingress, demodulation, estimation, noise covariance,
+       MRC and MMSE-IRC.
    * - ``rfl_re_exp``
-     - One expected beat: symbol, subcarrier, layer, tag, ``x`` and SINR.
+     - One expected beat: symbol, subcarrier, layer, tag, ``x``, SINR, and
+       the ``q`` and ``g`` of its bound.
    * - ``rfl_bounds_ok``
      - Compares one beat of the block with its prediction. ``why`` stays
        empty when the beat is within bounds. ``rfl_bounds_pass`` returns the
@@ -64,28 +68,43 @@ symbol 0. The grid holds:
 
 * PDSCH symbols (QPSK, 16QAM or 64QAM of TS 38.211 section 5.1, unit average
   power, order chosen per job) on exactly the REs of ``is_pdsch_re``,
-* the PDSCH DMRS on every allocated RB of every DMRS symbol, with the
-  sequence and ``w_f`` of the specification and ``sqrt(CDM)`` amplitude,
+* the PDSCH DMRS of every port in use on every allocated RB of every DMRS
+  symbol, with the sequence, ``delta`` and ``w_f`` of the specification and
+  ``sqrt(CDM)`` times the amplitude of a PDSCH layer,
 * an SSB (PSS, SSS, PBCH DMRS and random PBCH QPSK) placed from subcarrier
   ``12*RB0`` of the SSB rectangle in four symbols starting at the rectangle's
   first symbol, with ``transceiver.cell_id`` and ``ssb_index``,
 * PDCCH QPSK with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB.
 
 REs of the CDM groups without data and of rate-matching patterns carry
-nothing. Subcarrier ``k`` is placed at ``(k - 6*NRB)`` times the spacing, the
-symbol is scaled by ``1/sqrt(N)`` and its CP is copied from its tail. No
-carrier phase is applied, because the block does not compensate one in this
-release.
+nothing. The DMRS REs are cleared before the ports are added, so a DMRS
+replaces anything else placed there, and two ports of one CDM group add up on
+the same REs. Subcarrier ``k`` is placed at ``(k - 6*NRB)`` times the
+spacing, the symbol is scaled by ``1/sqrt(N)`` and its CP is copied from its
+tail. No carrier phase is applied, so the tests leave CARRIER_PHASE at 0.
 
-PDSCH and DMRS REs are precoded per PRG of the job when
-``prg_precoder`` is set: each PRG draws a random unit-norm vector over two
-transmit antennas, so that every PRG sees a different effective channel. The
-SSB and PDCCH go out on the first transmit antenna only. Each (receive,
+The PDSCH layers and the DMRS of their ports go through a precoder ``W`` of
+two transmit antennas. Without ``prg_precoder`` one layer goes out on the
+first antenna and two layers on one antenna each. With ``prg_precoder`` each
+PRG of the job (2 RB, 4 RB or the whole carrier) draws its own precoder, so
+that every PRG sees a different effective channel: a random unit-norm vector
+for one layer, and for two layers a random 2 x 2 unitary matrix (Gram-Schmidt
+on a Gaussian matrix). Two layers share the power, so ``W`` carries a factor
+``1/sqrt(2)`` and ``snr_db`` keeps its meaning of total received power over
+noise. The SSB and PDCCH go out on the first transmit antenna only. Each (receive,
 transmit) antenna pair gets its own tapped delay line, drawn again for every
 slot. The first path has delay 0 and the others uniform delays up to
 ``max_delay_samples`` with an exponential power profile. Fractional delays
 use a Hann-windowed sinc of eight samples each side. The tail of the previous
 slot is kept, so consecutive slots join without a gap.
+
+With ``interference`` set, an interferer is added before the CFO: white
+Gaussian noise ``inr_db`` above the noise power, filtered by a two-tap filter
+``(1, b)`` drawn for every slot (``|Re b|`` and ``|Im b|`` below 0.4, so its
+power varies by a few dB across the carrier and from one RB group to the
+next), received at antenna 1 and, times ``coupling`` with a random phase, at
+antenna 0. ``true_cov`` gives the resulting noise covariance per RE in the
+units of the demodulated values, for the checks of the estimate.
 
 After the channel the transceiver adds white Gaussian noise, applies the CFO
 as a phase ramp that runs on across slots, scales to the level, adds the DC
@@ -106,9 +125,9 @@ defined as follows:
    * - ``dc``
      - Offset added to each antenna's I and Q after scaling, in LSBs.
 
-``tx_re(tag, sym, sc, re, im)`` returns the PDSCH symbol sent on an RE of the
-last slot generated with that tag, before precoding. It stops with an error
-for an RE that carried no PDSCH.
+``tx_re(tag, sym, sc, re, im, layer)`` returns the PDSCH symbol sent on a
+layer of an RE of the last slot generated with that tag, before precoding. It
+stops with an error for an RE that carried no PDSCH.
 
 With the reset gain (GAIN 4) the 12-bit ingress output saturates at 2047, so
 keep the level near -40 dBFS or lower the gain. Otherwise the block and the
@@ -133,15 +152,24 @@ rotated. The gain is applied without rounding and saturated to -2048 and
 
 ``predict(c, job, slot_first_pair, w, res)`` demodulates every PDSCH symbol
 of the job from the window ``w`` samples before the end of its CP, counting
-``slot_first_pair`` in pushed pairs. ``predict_shifted`` takes an extra
-per-symbol shift for slips and lost pairs within the slot. It then forms, for
-every DMRS symbol, the despread pilots, the segment filter with the left,
-right and interior sets, the residuals and the noise per RB group. Each PDSCH
-symbol uses the DMRS symbol of the specification's nearest-DMRS rule, for
-both the channel and the noise. The result lists one ``rfl_re_exp`` per
-beat in stream order. The last prediction's demodulated grid, estimates,
-noise and DMRS choice stay readable in ``y_re``, ``h_re``, ``noise_var`` and
-``dmrs_used`` for diagnosis.
+``slot_first_pair`` in pushed pairs, and rotates bin ``m`` of the N-point
+transform by ``exp(+j 2 pi m w / N)``, which is the specification's
+transform of the useful part. ``predict_shifted`` takes an extra per-symbol
+shift for slips and lost pairs within the slot. For every DMRS symbol and
+port in use it then forms the despread pilots with the port's ``delta`` and
+``w_f``, the segment filter with the left, right and interior sets, and the
+residuals. Each residual vector adds ``b(n) e e^H`` to the noise covariance
+``R`` of its RB group, with ``b(n)`` the noise bias of the set that smoothed
+the pilot, and ``R`` is the mean over the group's pilots of both ports. Each
+PDSCH symbol uses the DMRS symbol of the specification's nearest-DMRS rule,
+for both the channel and the covariance. One layer is equalized by MRC with
+``sigma^2 = (R00 + R11) / 2``, two layers by MMSE-IRC with
+``A = H H^H + R``, the inverse as ``adj(A) / det(A)``, the unbiased ``G``
+and ``SINR = nu / (1 - nu)``. The result lists one ``rfl_re_exp`` per beat in
+stream order. The last prediction's demodulated grid, estimates per layer and
+antenna, covariances, noise variances, FFT steps and DMRS choice stay
+readable in ``y_re``, ``h_re``, ``cov00`` to ``cov01_im``, ``noise_var``,
+``fft_step`` and ``dmrs_used`` for diagnosis.
 
 ``enumerate(c, job, res)`` gives the same beats with values zero and needs no
 samples. Tests that only check order and tags use it.
@@ -158,6 +186,12 @@ Where the specification leaves a choice, the model takes the following one.
      - The estimate before this pair's update.
    * - Noise variance for a data symbol
      - From the same DMRS symbol as its channel estimate.
+   * - ``P_a`` of the FFT rounding step ``q``
+     - The largest I or Q part over all N bins of the transform of the
+       Demodulation formula, window advance removed, before any bin is
+       dropped.
+   * - SINR when ``nu`` reaches 1 or the noise is 0
+     - 10^12, which the beat format saturates.
    * - Filter at a pilot for the residual
      - The set and window of the pilot's own RB, row ``k mod 12`` of the
        first subcarrier of its pair.
@@ -165,15 +199,17 @@ Where the specification leaves a choice, the model takes the following one.
      - Every symbol of the PDSCH mask in ``[l, d_n]``, whether or not it
        carries a PDSCH RE.
    * - RB group without pilots
-     - Noise 0, which never reaches a beat because such a group has no
+     - Covariance 0, which never reaches a beat because such a group has no
        PDSCH RE.
 
 Error bounds
 ------------
 
 ``rfl_bounds_ok`` applies the bounds of the specification to one beat:
-``0.02 + 0.02|x|`` on each of I and Q, with ``|x|`` the model's magnitude, and
-10 % of the model's SINR plus 0.25 on the SINR. Before the comparison the
+``0.02 + 0.02|x| + 4 q g`` on each of I and Q, with ``|x|`` the model's
+magnitude, ``q`` the FFT rounding step of the beat's symbol and ``g`` the
+norm of its equalizer row (``1/|h|`` for one layer), and 10 % of the model's
+SINR plus 0.25 on the SINR. Before the comparison the
 model's values are saturated to the beat format (I and Q to
 -8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
 in the same way. The testbench checks order, symbol, subcarrier, layer and
@@ -188,10 +224,10 @@ Every row is constrained to taps summing to one, so that a flat channel is
 passed without bias. ``make_for(lo, hi, snr_db)`` designs the same layout for
 another delay range given as fractions of N. Pilot positions assume the DMRS
 offset ``delta = 0``, so ports with another offset see a small interpolation
-error in the block and in the model alike. Because the taps are real, the
-phase ramp of the window advance is followed only approximately, and the
-estimate loses accuracy as WINDOW grows, more so at 30 kHz where the ramp per
-subcarrier is twice as steep.
+error in the block and in the model alike. Set 5 is designed at 5 dB instead
+of 20 dB: with two taps on the RB's own two pilots a 20 dB design nearly
+reproduces each pilot, and its residual keeps only about 1 % of the pilot
+noise, too little to estimate the noise from.
 
 .. list-table::
    :header-rows: 1
@@ -234,23 +270,31 @@ window, hence the two variants. The generator picks the short variant for
 PRG 2 RB, and for PRG 4 RB and wideband it trims every two-RB segment to one
 RB (switch this off with ``sets_aware = 0``).
 
-The noise bias is ``2 / rho`` with ``rho`` the mean residual noise factor of
-the type 1 interior set, because a despread pilot carries half the noise
-power of an RE. NOISE_BIAS is one value for every job, so type 2 jobs and
-edge RBs, whose residual factors differ, get a noise variance that is
-consistently off from the true noise. The block and the model share this
-offset, so it does not affect the comparison.
+Each set gets its own noise bias ``2 / rho``, with ``rho`` the mean noise
+factor of the residual at the RB's own pilots in the window position the set
+was designed for, because a despread pilot carries half the noise power of
+an RE. The firmware model writes them to NBIAS0 to NBIAS7. A set used in
+another position (an interior set in a segment shorter than its window) or
+on a port with ``delta`` not 0 gets a slightly different factor. The edge
+sets also amplify the interpolation error of a frequency-selective channel
+into the residual, so the estimate of ``R`` is reliable where interior sets
+dominate (long segments, large RB groups) and too large in short segments.
+The block and the model share these effects, so they do not affect the
+comparison.
 
 Random jobs
 -----------
 
-``random_job(c, frame, slot, tag)`` returns a valid one-layer job with PDSCH.
+``random_job(c, frame, slot, tag)`` returns a valid job with PDSCH, with two
+layers in ``pct_two_layers`` percent of the jobs.
 It draws mapping type A with the DMRS at symbol 2 or 3 and zero to three
 additional DMRS at the positions of TS 38.211, or mapping type B with the
 DMRS on the first PDSCH symbol. Allocations are the whole carrier, one run
 touching RB 0 or the last RB in some jobs, or runs with gaps. The DMRS type,
 CDM groups without data (1 to 2 for type 1, 1 to 3 for type 2), port, NSCID,
-N_ID, PRG, RBG (2 to 16) and modulation order are drawn uniformly.
+N_ID, PRG, RBG (2 to 16) and modulation order are drawn uniformly. A
+two-layer job draws PORT1 uniformly among the other ports of the CDM groups
+without data.
 
 CORESETs occupy symbols 0 to 2, an SSB of 20 RBs occupies four symbols, and
 rate-matching patterns cover up to eight RBs anywhere. SSB and CORESET
@@ -259,12 +303,142 @@ overwrite DMRS REs that the specification still counts as pilots. The
 percentages ``pct_pending``, ``pct_ssb``, ``pct_coreset``, ``pct_rm`` and
 ``pct_type_b`` set how often each feature appears.
 
+SSB model
+---------
+
+The SSB model in ``rfl_model_ssb.svh`` generates cells as the SSB path sees
+them and predicts what the block must report for them. It is used on its own
+for cell-search captures and, through the transmitter's ``air`` handle, added
+to the carrier's received signal in connected mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class or function
+     - Use
+   * - ``rfl_ssb_cfg``
+     - SSB_CFG in model terms: spacing, case, L and SHIFT. Gives the CP and
+       start of every SSB-numerology symbol of a half frame, the first symbol
+       of SSB ``i`` (TS 38.213 section 4.1), ``i_SSB``-bar for an index and
+       half frame, and the register word.
+   * - ``rfl_ssb_grid``
+     - The 240 x 4 SSB grid: PSS, SSS, PBCH DMRS from ``c_init`` of N_ID and
+       ``i_SSB``-bar (TS 38.211 section 7.4.1.4.1) and random PBCH QPSK on the
+       REs of section 7.4.3.1.
+   * - ``rfl_ssb_cell``
+     - One cell: N_ID, gain, half-frame timing and period, transmitted SSB
+       indices and its own tapped delay line. ``render`` adds its received
+       signal to a sample range, ``truth`` gives the expected results of one
+       of its SSBs.
+   * - ``rfl_ssb_air``
+     - The cells on the air for one SSB_CFG.
+   * - ``rfl_ssb_capture``
+     - A stand-alone capture: cells, white noise, CFO, level and 16-bit
+       quantization, without a carrier.
+   * - ``rfl_ssb_transform``
+     - The SSB transform of the specification on the ingress output kept by a
+       reference receiver.
+   * - ``rfl_pbch_expect``
+     - The PBCH REs of one SSB in stream order with ``y``, the local estimate
+       ``h`` and the noise variance of every packet.
+
+An SSB symbol is modulated at its own spacing with ``1/sqrt(N)`` per RE
+(``N`` 2048 for 15 kHz and 1024 for 30 kHz at 30.72 Msps). Subcarrier ``k``
+lies at ``SHIFT * 7.5 kHz + (k - 120)`` SSB spacings, and every subcarrier's
+phase restarts at the start of the symbol's useful part, as the carrier's own
+symbols do. The SSB therefore needs no alignment with the carrier's grid, and
+both spacings work on both carrier spacings. The cell's channel is the
+transmitter's tapped delay line, drawn once per cell from its seed. A PBCH
+payload is drawn from the cell's seed and the SSB's position, so the same SSB
+is rebuilt exactly whenever it is needed.
+
+Expected results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Result
+     - Model
+   * - N_ID, index, half frame
+     - The cell's own. ``i_SSB``-bar is ``i + 4 HF`` with L 4 and ``i`` with
+       L 8.
+   * - HF_TIME
+     - Sample time of the half frame's first sample plus the power-weighted
+       mean delay of the cell's paths over both antennas.
+   * - SS-RSRP
+     - ``256 (s g / sqrt(N))^2`` times the cell's channel power, averaged over
+       the SSS subcarriers and both antennas, where ``s`` is the input LSBs
+       per unit amplitude and ``g`` the ingress gain. This is the
+       specification's ``|H|^2 / 256`` for a half-band chain without loss.
+   * - SS-SINR
+     - The cell's channel power over the noise per sample plus the channel
+       power of every other cell on the same REs.
+   * - PBCH ``y``
+     - The SSB transform of the received pairs with the window at the
+       useful part's first sample, divided by the decimation (8 or 4), which
+       is the decimated stream's 256-point transform for an ideal half-band
+       chain.
+   * - PBCH ``h``, noise
+     - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
+       ``3/2`` times the mean squared difference of the LS estimates from
+       their RB's mean, over the symbol and both antennas.
+
+The per-RE SNR of a cell is its channel power at unit amplitude over the
+noise per sample, which is the transmitter's ``snr_db`` definition. In a
+capture the level sets the RMS of a cell's SSB symbols plus noise.
+
+Bounds
+~~~~~~
+
+The specification bounds HF_TIME and leaves the other SSB results without a
+bound. The testbench holds them to the following, which were chosen here and
+await the specification's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Bound
+   * - HF_TIME
+     - Within 2 samples of the model's, from the specification.
+   * - PEAKn_FFO
+     - Within 1 kHz of the true offset at 6 dB SNR.
+   * - SS-RSRP
+     - Within 1.5 dB of the model for an SS-SINR of 0 dB or more, 3 dB
+       from -10 to 0 dB, not checked below.
+   * - SS-SINR
+     - Within 3 dB of the model below 20 dB, at least 17 dB above.
+   * - MEASc_TIME
+     - Within two PSS-rate samples plus the mean delay and 2 samples of the
+       nominal PSS time.
+   * - PBCH ``y`` and ``h``
+     - After removing one phase and one phase slope per packet, within
+       ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the model per antenna, with
+       ``rms`` over the packet. The slope must match a window start within
+       half a decimated sample and one sample of the useful part's start.
+   * - PBCH noise variance
+     - Within 3 dB of the model, unless both are below 8 LSBs of the field.
+   * - PBCH decisions
+     - The MRC of the block's ``y`` and ``h`` falls in the model's QPSK
+       quadrant wherever the model's is 0.25 or more from an axis.
+
+The phase and slope are removed because the specification defines the SSB
+transform from the start of the useful part in decimated samples, which
+leaves the window's position within a decimated sample and the mixer's phase
+open.
+
 Cross-check against py3gpp
 --------------------------
 
-``dv/model/model_export.sv`` writes the model's data into a folder, and
-``dv/py/check_model_py3gpp.py`` compares it with py3gpp and NumPy. Build and
-run both from the repository root:
+``dv/model/model_export.sv`` writes the model's data into a folder,
+``dv/py/check_model_py3gpp.py`` compares it with py3gpp and NumPy, and
+``dv/py/check_mmse_numpy.py`` checks the two-layer equalizer and the noise
+covariance against a floating-point NumPy MMSE reference.
+``scripts/check_model.sh`` runs all three. By hand, from the repository root:
 
 .. code-block:: sh
 
@@ -274,8 +448,9 @@ run both from the repository root:
    mkdir -p build/model/out
    build/model/Vmodel_export +outdir=build/model/out
    python3 dv/py/check_model_py3gpp.py build/model/out
+   python3 dv/py/check_mmse_numpy.py build/model/out
 
-The script needs py3gpp and NumPy (``pip install py3gpp numpy``). It exits
+The scripts need py3gpp and NumPy (``pip install py3gpp numpy``). It exits
 with a non-zero status if a file is missing, empty or unparsable, if py3gpp
 cannot be imported, or if any comparison exceeds its tolerance.
 
@@ -305,28 +480,83 @@ cannot be imported, or if any comparison exceeds its tolerance.
      - ``nrOFDMModulate`` times ``sqrt(N)``, both numerologies
      - 1e-6 of RMS
    * - Demodulated grid
-     - ``nrOFDMDemodulate`` per symbol at the same window, after removing
-       the window phase ramp, and the sent grid
+     - ``nrOFDMDemodulate`` per symbol at the same window (which also takes
+       the window advance out), and the sent grid
      - 1e-6 of RMS
    * - Default Wiener sets
-     - row sums and the noise bias recomputed from the exported taps
+     - row sums, unused taps zero, and each set's noise bias recomputed
+       from the exported taps
      - 4/1024, 1 LSB
    * - MRC
      - NumPy unbiased one-layer MMSE, 200 random 2x1 cases
      - 1e-9 relative
+   * - MMSE-IRC (``check_mmse_numpy.py``)
+     - NumPy ``inv`` of ``H H^H + R``, the unbiased equalizer, and the SINR
+       again from the MMSE error covariance ``(I + H^H R^-1 H)^-1``, 300
+       random 2x2 cases with random Hermitian ``R``
+     - 1e-9 relative
    * - Receiver cases
-     - a NumPy receiver written from the specification, fed with four
-       received slots (ingress with DC, NCO and gain, demodulation,
-       despreading, filter, noise, DMRS choice, MRC), stage by stage and
-       beat by beat
+     - a NumPy receiver written from the specification, fed with eight
+       received slots (four of one layer, four of two, two of them with an
+       interferer), from ingress with DC, NCO and gain through demodulation,
+       despreading per port, filter, covariance, DMRS choice, MRC or
+       MMSE-IRC (``numpy.linalg.inv``) to ``q`` and ``g``, stage by stage
+       and beat by beat
      - order exact, values 1e-6 relative
+   * - Noise covariance (``check_mmse_numpy.py``)
+     - the true covariance of noise and interferer per RB group, two
+       slots with an interferer, full allocation, wideband, RB groups of 8
+     - mean over the groups within 0.1 of the trace, every group within 0.5
    * - Transceiver loopback
-     - the transmitted symbols, 12 random slots at 20 dB SNR
+     - the transmitted symbols, 12 random slots at 20 dB SNR, about half of
+       them with two layers
      - mean of measured minus predicted error power within 4 dB, every
-       slot's EVM below -8 dB
+       slot's EVM below -8 dB with one layer and -5 dB with two
+
+The SSB model has its own export, ``dv/model/ssb_export.sv``, and script,
+``dv/py/check_ssb_py3gpp.py``. ``scripts/check_model.sh`` builds and runs
+both after the checks above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Check
+     - Compared with
+     - Tolerance
+   * - SSB grid
+     - ``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` at ``nrPSSIndices``,
+       ``nrSSSIndices`` and ``nrPBCHDMRSIndices``, PBCH QPSK at exactly
+       ``nrPBCHIndices``, 16 cell IDs
+     - 1e-6
+   * - Burst timing
+     - TS 38.213 section 4.1 written again in Python, with the CP lengths of
+       ``nrOFDMModulate``, cases A, B and C with L 4 and 8, and ``i_SSB``-bar
+     - exact
+   * - SSB waveform
+     - a direct NumPy sum for whole and fractional shifts at both spacings,
+       and ``nrOFDMModulate`` times ``sqrt(N)`` where the shift is a whole
+       number of subcarriers
+     - 1e-6 of RMS
+   * - SSB transform, PBCH REs, estimates and noise
+     - a NumPy DFT of the exported ingress output and the specification's
+       formulas, RE order of ``nrPBCHIndices``, four faded captures
+     - 1e-6
+   * - Truth
+     - mean delay, RSRP and SINR recomputed from the exported paths and taps,
+       and at 6 dB against the RSRP and noise measured on the SSB's own
+       transform (its empty REs)
+     - 1e-6, then 1 dB and 1.5 dB
+   * - PBCH loopback
+     - the transmitted PBCH QPSK at 40 dB
+     - every RE decided right
 
 The NumPy receiver follows the same reading of the specification as the
-model, so it catches coding faults but not a misreading shared by both. The loopback check is a sanity check of the whole chain. Its
-predicted error power (the mean of ``1/SINR``) leaves out the estimation
-error and carries the noise-bias offset described above, so the tolerance is
-loose.
+model, so it catches coding faults but not a misreading shared by both. The
+SINR identity of the MMSE-IRC check does not use the specification's
+formula, so it also checks that reading. The loopback check is a sanity
+check of the whole chain. Its predicted error power (the mean of
+``1/SINR``) leaves out the estimation error and carries the noise-bias
+effects described above, so the tolerance is loose. With two layers the
+error power is set by the few REs whose 2 x 2 channel is nearly singular,
+hence the looser EVM limit.

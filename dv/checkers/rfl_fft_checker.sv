@@ -30,9 +30,9 @@ module rfl_fft_checker #(
     input logic [          3:0] fft_done_exp1,
     input logic                 fft_drop,
     // Internal: request cancel
-    input logic [          1:0] rec_kill,
-    input logic [          1:0] rec_replace,
-    input logic                 slot_req_pair,
+    input logic [          3:0] rec_kill,
+    input logic [          3:0] rec_replace,
+    input logic [          1:0] slot_req_rec,
     // Internal: memory lanes and owners
     input logic [          3:0] mem_l0_en,
     input logic [         43:0] mem_l0_addr,
@@ -46,7 +46,23 @@ module rfl_fft_checker #(
     input logic [          3:0] mem_ro_on,
     input logic [          1:0] seq_mem,
     input logic                 seq_rd_en,
-    input logic                 seq_wr_en
+    input logic                 seq_wr_en,
+    // Internal: SSB jobs against the main schedule
+    input logic                 ssb_seq_run,
+    input logic [          3:0] ssb_mem_busy,
+    input logic                 main_xf_req,
+    input logic                 win_start,
+    input logic [          3:0] win_avail,
+    // SSB requests and results
+    input logic                 ssb_req_valid,
+    input logic                 ssb_req_ready,
+    input logic [          9:0] ssb_req_pos,
+    input logic [         15:0] ssb_req_rot,
+    input logic [         15:0] ssb_req_phase,
+    input logic                 ssb_valid,
+    input logic                 ssb_ant,
+    input logic [          7:0] ssb_sc,
+    input logic                 ssb_last
 );
 
   `include "rfl_defs.vh"
@@ -125,7 +141,7 @@ module rfl_fft_checker #(
   endgenerate
 
   // Slot request is held until taken, dropped or discarded
-  wire chk_req_cancel = rec_kill[slot_req_pair] || rec_replace[slot_req_pair];
+  wire chk_req_cancel = rec_kill[slot_req_rec] || rec_replace[slot_req_rec];
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
@@ -203,24 +219,53 @@ module rfl_fft_checker #(
       sym_win_valid && sym_win_first, 2
   ));
 
-  // Window input protocol
+  // SSB jobs never hold the engine while a main transform waits, never share
+  // a memory with collection, and leave room for any window that starts
+  a_ssb_main_first :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) !(ssb_seq_run && main_xf_req));
+  a_ssb_not_collected :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) (mem_coll_on & ssb_mem_busy) == '0);
+  a_ssb_window_room :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      win_start && (ssb_mem_busy != '0) |-> $countones(win_avail) >= 2);
+
+  // SSB request held until taken, results in order with last on the final word
+  a_ssb_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_req_valid && !ssb_req_ready |=> ssb_req_valid && $stable(ssb_req_pos) &&
+      $stable(ssb_req_rot) && $stable(ssb_req_phase));
+  a_ssb_sc_range :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_valid |-> ssb_sc < 8'(RFL_SSB_NSC));
+  a_ssb_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      ssb_valid |-> ssb_last == (ssb_ant && ssb_sc == 8'(RFL_SSB_NSC - 1)));
+
+  // Window input protocol: N samples numbered (n - w) mod N
   logic [AW-1:0] chk_next_idx;
+  int            chk_win_count;
+
+  function automatic int fft_size(input logic mu);
+    return mu ? RFL_FFT_N30 : RFL_FFT_N15;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (sym_win_valid) begin
-      chk_next_idx <= sym_win_idx + 1'b1;
+      chk_next_idx  <= AW'((int'(sym_win_idx) + 1) % fft_size(sym_win_mu));
+      chk_win_count <= sym_win_first ? 1 : chk_win_count + 1;
     end
   end
 
-  a_win_first_zero :
+  a_win_first_advance :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      sym_win_valid && sym_win_first |-> sym_win_idx == '0);
+      sym_win_valid && sym_win_first |->
+      (sym_win_idx == '0) || (int'(sym_win_idx) >= fft_size(sym_win_mu) - RFL_WIN_MAX) &&
+      (int'(sym_win_idx) < fft_size(sym_win_mu)));
   a_win_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       sym_win_valid && !sym_win_first |-> sym_win_idx == chk_next_idx);
-  a_win_last_end :
+  a_win_last_count :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      sym_win_valid && sym_win_last |->
-      sym_win_idx == (sym_win_mu ? AW'(RFL_FFT_N30 - 1) : AW'(RFL_FFT_N15 - 1)));
+      sym_win_valid && sym_win_last |-> !sym_win_first && chk_win_count + 1 == fft_size(sym_win_mu));
 
 endmodule
