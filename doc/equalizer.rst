@@ -542,9 +542,8 @@ Results
      - 4.3e-5
      - ``make test-equalizer``
 
-The datapath has seven lanes: three of 17 x 17 bits and four of 16 x 16 bits.
-With the two-layer estimates, the noise covariance and the records tied to
-zero in the top, ``make synth`` lists six of them, because the tied inputs
-reduce the group A lanes. The reciprocal's two products are 16 x 10 and
-10 x 18 bits. The rotator, the normalizer and the align-add use adders and
-shifters only.
+The datapath has seven lanes, three of 17 x 17 bits and four of 16 x 16 bits,
+and the reciprocal's two products are 16 x 10 and 10 x 18 bits. ``make synth``
+lists each of them with its operand widths after width reduction, so a lane
+whose operands the top ties to constants drops out of its list. The rotator,
+the normalizer and the align-add use adders and shifters only.

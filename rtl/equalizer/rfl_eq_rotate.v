@@ -27,7 +27,6 @@ module rfl_eq_rotate (
   localparam integer EXACT_DROP = FRAC_W - OUT_FRAC_W;
   localparam [ITER_W-1:0] ITER_LAST = NITER[ITER_W-1:0];
   localparam [ITER_W-1:0] ITER_IDLE = 4'd15;
-  localparam [ANGLE_W-1:0] HALF_QUADRANT = 19'h10000;
   localparam signed [PART_W-1:0] ROUND_HALF = 37'sh80000;
 
   input wire clk;
@@ -80,14 +79,11 @@ module rfl_eq_rotate (
   reg signed [PART_W-1:0] eq_part_lo[0:3];
   reg eq_exact_s1;
 
-  // Nearest quarter turn and the residual angle, in [-1/8, 1/8) turn
-  wire [ANGLE_W-1:0] eq_angle_biased = eq_rot_angle + HALF_QUADRANT;
-  wire [1:0] eq_quadrant = eq_angle_biased[ANGLE_W-1-:2];
-  wire signed [Z_W-1:0] eq_residual = $signed(
-      {2'b00, eq_angle_biased[ANGLE_W-3:0]}
-  ) - $signed(
-      HALF_QUADRANT
-  );
+  // Nearest quarter turn and the residual angle, in [-1/8, 1/8) turn. The
+  // residual is the angle below a quarter turn read as signed, so it needs
+  // no adder.
+  wire [1:0] eq_quadrant = eq_rot_angle[ANGLE_W-1-:2] + {1'b0, eq_rot_angle[ANGLE_W-3]};
+  wire signed [Z_W-1:0] eq_residual = {{2{eq_rot_angle[ANGLE_W-3]}}, eq_rot_angle[ANGLE_W-3:0]};
 
   wire [RFL_CPLX_W-1:0] eq_load_y[0:1];
   assign eq_load_y[0] = eq_rot_y0;
