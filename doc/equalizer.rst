@@ -386,8 +386,10 @@ the larger y exponent.
        differ. SINR: 0.75 + 1.5e-4 of the value
    * - Two layers, or rotated
      - ``x``: 1 + 2^-11 ``|v|`` + ``4096 g (2^-12 |Y| + 2^(e-2))``, and
-       2^-11 of ``|x|`` more when rotated. SINR of two layers: 0.75 + 2^-12
-       of the value
+       2^-11 of ``|x|`` more when rotated. SINR of two layers: 0.75 +
+       ``(2^-12 + 2^-14 c)`` of the value, with
+       ``c = lambda_max(R) |h_o|^2 / (det R + s_o)`` for the other layer
+       ``o``
 
 The terms come from these steps.
 
@@ -398,6 +400,11 @@ The terms come from these steps.
   terms that are not negative and keep about 2^-14.
 * The reciprocal (4.3e-5), the 15-bit ``nu'`` mantissa of the SINR and the
   ``zm`` rounding (2^-15) add up to about 1e-4 of the value.
+* The rounding of ``adj(R) h_o`` to 16 bits moves ``s_o`` by up to about
+  ``2^-15 lambda_max(R) |h_o|^2``. Against the denominator ``det R + s_o`` this
+  is the factor ``c``, which is large only for a nearly singular ``R`` (a
+  strong interferer). In ``interferer_s21``, with interference up to 50 dB
+  over the noise, the SINR error stayed near 0.1 % of the value.
 * Rotation: the CORDIC residual of at most ``atan(2^-12)`` turns ``x`` as a
   whole by 2.4e-4 rad, and the iterations and the three fraction bits round
   each part of ``y`` by less than a quarter of a y LSB.
@@ -504,6 +511,9 @@ the layer count, numerology and ``NRB`` are drawn per job.
        timing ramp only, and both
    * - ``phase_one_layer_s20``
      - One-layer jobs with random records of both kinds
+   * - ``interferer_s21``
+     - Two-layer jobs of realistic items where half of the colored noise is
+       one interferer up to 50 dB over white noise, ``sigma^2 (I + p v v^H)``
 
 The checker asserts that a presented beat is held unchanged until it is taken,
 that TUSER bits 15:9 are zero, that an abort beat carries TLAST and zero data,

@@ -19,12 +19,15 @@ module tb_equalizer;
   // quantization (2^-12 of g |Y|) plus the rotator's rounding (a quarter of a
   // y LSB), both through the gain g of the equalizer row. The rotator's angle
   // error turns x as a whole, so a rotated x also gets 2^-11 of its magnitude
-  // in each part. The two-layer SINR gets 0.75 LSB and 2^-12 of its value.
+  // in each part. The two-layer SINR gets 0.75 LSB and 2^-12 of its value,
+  // and 2^-14 lambda_max(R) |h_o|^2 / (det R + s_o) of it for the rounding of
+  // adj(R) h_o, which a nearly singular R magnifies.
   localparam real IRC_ABS_TOL = 1.0;
   localparam real IRC_REL_TOL = 4.8828125e-4;
   localparam real IRC_Y_REL = 2.44140625e-4;
   localparam real IRC_Y_LSB = 0.25;
   localparam real IRC_SINR_REL = 2.44140625e-4;
+  localparam real IRC_SINR_COND = 6.103515625e-5;
   // Bound of the specification. The unit sees no FFT, so q is taken as the
   // smallest value the specification allows for the RE: its own largest I
   // or Q part over 256, at least one LSB of its exponent when that is above
@@ -194,6 +197,7 @@ module tb_equalizer;
   int    layer_percent;
   int    trk_mode;
   int    ill_percent;
+  int    inr_max;
 
   // Counters
   int    errors;
@@ -348,6 +352,8 @@ module tb_equalizer;
     int r_re[2][2];
     int r_im[2][2];
     irc_t res;
+    real lam_max;
+    real hpow[2];
     longint theta;
     bit rotated;
     real ymax, ye, hscale, gain, sigma2, q;
@@ -441,6 +447,11 @@ module tb_equalizer;
     r_re[1][0] = it.r01i;
     r_im[1][0] = -it.r01q;
     res = irc_reference(h_re, h_im, it.hexp, r_re, r_im, it.nexp, yv);
+    // Largest eigenvalue of R and the power of each layer's column
+    lam_max = (0.5 * (it.r00 + it.r11) + $sqrt(0.25 * (1.0 * it.r00 - it.r11) * (1.0 * it.r00 - it.r11) +
+                                                 1.0 * it.r01i * it.r01i + 1.0 * it.r01q * it.r01q))
+        * pow2(it.nexp);
+    for (int l = 0; l < 2; l++) hpow[l] = cabs2(hm[0][l]) + cabs2(hm[1][l]);
     for (int l = 0; l < 2; l++) begin
       b.layer = l[0];
       b.last = it.last && (l == 1);
@@ -455,6 +466,7 @@ module tb_equalizer;
       b.spec_abs = SPEC_X_ABS + 4.0 * q * res.gain[l] * X_SCALE;
       b.sinr_abs = MRC_ABS_TOL;
       b.sinr_rel = IRC_SINR_REL;
+      if (res.den[l] > 0.0) b.sinr_rel += IRC_SINR_COND * lam_max * hpow[1-l] / res.den[l];
       exp_q.push_back(b);
     end
   endfunction
@@ -621,19 +633,36 @@ module tb_equalizer;
   // a 16-bit mantissa whose largest diagonal entry is in [2^14, 2^16)
   function automatic void gen_cov(ref item_t it, input real sigma2, input bit colored,
                                   output cpx_t rf[2][2]);
-    /* verilator no_inline_task */
-    real rho, phi, f, top, unit;
+    real rho, phi, f, top, unit, d0, d1, c_re, c_im, inr, mag;
+    cpx_t v0, v1;
     f = colored ? (0.2 + 4.8 * urand()) : 1.0;
     rho = colored ? ((urand() < 0.3) ? (0.99 + 0.0099 * urand()) : urand()) : 0.0;
     phi = TWO_PI * urand();
-    top = (f > 1.0) ? f * sigma2 : sigma2;
+    d0 = sigma2;
+    d1 = f * sigma2;
+    c_re = rho * $sqrt(f) * sigma2 * $cos(phi);
+    c_im = rho * $sqrt(f) * sigma2 * $sin(phi);
+    if (colored && inr_max > 0 && $urandom_range(0, 1) == 1) begin
+      // One interferer of up to INR dB over white noise: sigma^2 (I + p v v^H)
+      inr  = $pow(10.0, inr_max * urand() / 10.0);
+      v0   = cx(gauss(), gauss());
+      v1   = cx(gauss(), gauss());
+      mag  = $sqrt(cabs2(v0) + cabs2(v1));
+      v0   = cscale(v0, 1.0 / mag);
+      v1   = cscale(v1, 1.0 / mag);
+      d0   = sigma2 * (1.0 + inr * cabs2(v0));
+      d1   = sigma2 * (1.0 + inr * cabs2(v1));
+      c_re = sigma2 * inr * cmul(v0, cconj(v1)).re;
+      c_im = sigma2 * inr * cmul(v0, cconj(v1)).im;
+    end
+    top = (d1 > d0) ? d1 : d0;
     it.nexp =
         clip(int'($floor($ln(top) / $ln(2.0))) - (($urandom_range(0, 1) == 0) ? 15 : 14), -32, 31);
     unit = pow2(it.nexp);
-    it.r00 = clip(iround(sigma2 / unit), 0, 65535);
-    it.r11 = clip(iround(f * sigma2 / unit), 0, 65535);
-    it.r01i = clip(iround(rho * $sqrt(f) * sigma2 * $cos(phi) / unit), -32768, 32767);
-    it.r01q = clip(iround(rho * $sqrt(f) * sigma2 * $sin(phi) / unit), -32768, 32767);
+    it.r00 = clip(iround(d0 / unit), 0, 65535);
+    it.r11 = clip(iround(d1 / unit), 0, 65535);
+    it.r01i = clip(iround(c_re / unit), -32768, 32767);
+    it.r01q = clip(iround(c_im / unit), -32768, 32767);
     // Keep the quantized matrix positive semidefinite
     while (1.0 * it.r01i * it.r01i + 1.0 * it.r01q * it.r01q > 1.0 * it.r00 * it.r11) begin
       it.r01i = it.r01i * 15 / 16;
@@ -649,7 +678,6 @@ module tb_equalizer;
   // Two layers: random, ill-conditioned or near-singular channels, white or
   // colored noise
   function automatic item_t gen_irc(int kind);
-    /* verilator no_inline_task */
     item_t it;
     int scale;
     real snr, power, sigma2, eps, l1_gain, c00, c10, c11;
@@ -709,7 +737,6 @@ module tb_equalizer;
   endfunction
 
   function automatic item_t gen_irc_wild();
-    /* verilator no_inline_task */
     item_t it;
     cpx_t  rf [2][2];
     it = gen_wild();
@@ -721,7 +748,6 @@ module tb_equalizer;
   endfunction
 
   function automatic item_t gen_irc_edge();
-    /* verilator no_inline_task */
     item_t it;
     it = gen_irc($urandom_range(0, 2));
     case ($urandom_range(
@@ -1618,6 +1644,7 @@ module tb_equalizer;
     if (!$value$plusargs("LAYERS=%d", layer_percent)) layer_percent = 50;
     if (!$value$plusargs("TRK=%d", trk_mode)) trk_mode = 0;
     if (!$value$plusargs("ILL=%d", ill_percent)) ill_percent = 30;
+    if (!$value$plusargs("INR=%d", inr_max)) inr_max = 0;
     ready_hold = 0;
     process::self().srandom(seed);
     $display(

@@ -61,6 +61,7 @@ typedef struct {
   cpx_t x[2];
   real  sinr[2];
   real  gain[2];
+  real  den[2];
   bit   zero[2];
   bit   sinr_inf[2];
 } irc_t;
@@ -157,6 +158,7 @@ function automatic irc_t irc_reference(input int h_re[2][2], input int h_im[2][2
     result.x[l] = cx(0.0, 0.0);
     result.sinr[l] = 0.0;
     result.gain[l] = 0.0;
+    result.den[l] = 0.0;
     result.zero[l] = 1'b1;
     result.sinr_inf[l] = 1'b0;
   end
@@ -184,6 +186,7 @@ function automatic irc_t irc_reference(input int h_re[2][2], input int h_im[2][2
     // SINR = nu' / (det(A) - nu'), both on 2 base
     nu = nu <<< (2 * hexp - base);
     den = det - nu;
+    result.den[l] = big_to_real(den) * pow2(2 * base);
     if (den <= 0) result.sinr_inf[l] = 1'b1;
     else result.sinr[l] = big_to_real(nu) / big_to_real(den);
   end
