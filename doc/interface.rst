@@ -432,7 +432,10 @@ With two layers it uses MMSE-IRC. With ``A = H H^H + R``,
 * ``SINR_l = nu_l / (1 - nu_l)``.
 
 The block forms ``A^-1`` as ``adj(A) / det(A)`` and ``SINR_l`` as
-``nu'_l / (det(A) - nu'_l)`` with ``nu'_l = det(A) nu_l``.
+``nu'_l / (det(A) - nu'_l)`` with ``nu'_l = det(A) nu_l``, evaluated in forms
+that avoid the cancellation of large terms. Where ``nu'_l`` is not positive
+(a singular ``A``), the beat carries ``x = 0`` and SINR 0. SINR saturates at
+65535.
 
 Every value on the stream is held to these definitions within the bounds below,
 which cover the fixed-point datapath. ``g`` is the norm of the RE's row of

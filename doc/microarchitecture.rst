@@ -174,6 +174,11 @@ stays the one-layer noise variance ``(R00 + R11) / 2``. The equalizer reads
 the layer count from the context's descriptor. ``che_eq_dsym`` names the DMRS
 symbol whose estimate the RE uses, for the phase correction.
 
+The equalizer reads the tracking records of an RE's symbol and of its DMRS
+symbol through ``eq_trk_rd_*`` in the two cycles after it takes the first RE
+of a new symbol, DMRS symbol or context. A symbol's records must therefore not
+change while its REs are in the equalizer.
+
 The noise biases of the eight coefficient sets reach the chest as
 ``ctl_nbias``, set ``s`` in bits ``[s*16 +: 16]``.
 
