@@ -65,7 +65,7 @@ class rfl_test_regs extends rfl_test;
                                REG_CLIP, REG_STATUS, REG_STATUS_BEATS};
     bit [11:0] unmapped[$] = '{12'h024, 12'h03C, 12'h04C, 12'h05C, 12'h06C, 12'h07C, 12'h09C,
                               12'h0A8, 12'h0BC, 12'h0D4, 12'h0FC, 12'h114, 12'h118, 12'h11C,
-                              12'h148, 12'h15C, 12'h188, 12'h200, 12'h800, 12'hFFC};
+                              12'h148, 12'h15C, 12'h188, 12'h1E0, 12'h800, 12'hFFC};
     env.watchdog.limit = 400_000;
     env.sys.rst_n = 1'b1;
     env.apb.idle();
@@ -92,7 +92,7 @@ class rfl_test_regs extends rfl_test;
     rfl_reset_values::check(env.apb, 1);
 
     rfl_log::info("field masks of the RW registers");
-    check_mask(REG_IRQ_MASK, 32'h0000_0FFF, "IRQ_MASK");
+    check_mask(REG_IRQ_MASK, 32'h0003_FFFF, "IRQ_MASK");
     check_mask(REG_GRID_TIME, 32'hFFFF_FFFF, "GRID_TIME");
     check_mask(REG_GRID_POS, 32'h03FF_001F, "GRID_POS");
     check_mask(REG_NCO_FREQ, 32'hFFFF_FFFF, "NCO_FREQ");
