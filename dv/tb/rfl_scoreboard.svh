@@ -47,11 +47,19 @@ class rfl_scoreboard extends rfl_beat_listener;
   bit reset_cut = 0;
   int shift[14];
 
+  // Every compared beat goes to this file with +BEAT_DUMP=<path>, for diagnosis
+  int dump_fd = 0;
+
   function new();
+    string path;
     dut_sinr = new("block");
     model_sinr = new("model");
     dut_demap = new();
     model_demap = new();
+    if ($value$plusargs("BEAT_DUMP=%s", path)) begin
+      dump_fd = $fopen(path, "w");
+      if (dump_fd == 0) rfl_log::error($sformatf("cannot write %s", path));
+    end
   endfunction
 
   function void add_job(rfl_tb_job j);
@@ -268,6 +276,10 @@ class rfl_scoreboard extends rfl_beat_listener;
     for (int i = 0; i < n; i++) begin
       rfl_decode_beat(j.beats[i].tdata, x_re, x_im, sinr, sym, sc, layer);
       beats_checked++;
+      if (dump_fd != 0)
+        $fdisplay(dump_fd, "%0d %0d %0d %0d %.5f %.5f %.5f %.5f %.4f %.4f %.5f %.5e", j.job.tag, sym,
+                  sc, layer, x_re, x_im, expected[i].x_re, expected[i].x_im, sinr,
+                  expected[i].sinr, expected[i].q, expected[i].g);
       if (!rfl_model_io::bounds(expected[i], x_re, x_im, sinr, why)) begin
         value_errors++;
         errors_here++;

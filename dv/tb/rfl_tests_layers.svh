@@ -168,6 +168,10 @@ class rfl_test_sinr extends rfl_test_layers_base;
     void'($value$plusargs("COUNT=%d", count));
     void'($value$plusargs("OUTDIR=%s", outdir));
     env.watchdog.limit = 64'(count + 6) * 64'(c.slot_len()) * 15;
+
+    // Keep running past beats outside the bounds, so the figures of every
+    // slot are written. The scoreboard reports at most six lines per job.
+    rfl_log::max_errors = 1000;
     rfl_log::info($sformatf("SINR slots %0d to %0d at 30 kHz, 51 RB, 20 dB SNR, two layers", first,
                             first + count - 1));
     p.push_back(env.add_plan(c));

@@ -123,6 +123,7 @@ class rfl_test_latency extends rfl_test;
     rfl_tb_job j;
     real symbol_cycles = real'((144 + 2048) * 15);
     real latency;
+    string case_name;
     env.watchdog.limit = 64'd6 * 64'(c.slot_len()) * 15;
     void'(env.add_plan(c));
     p = env.add_plan(c);
@@ -165,12 +166,11 @@ class rfl_test_latency extends rfl_test;
       rfl_log::error("latency: the job's packet never ended");
     end else begin
       latency = real'(longint'(j.end_cycle) - longint'(env.drv.mark_cycle)) / symbol_cycles;
-      rfl_log::info($sformatf({"latency, %s%s, 106 RB, %0d layer(s): last element %0d cycles ",
+      case_name = (which == 0) ? "PDSCH from symbol 0, DMRS at 3" : "DMRS at 3 and 11, nearest rule";
+      if (attach_late) case_name = {case_name, ", attached at the deadline"};
+      rfl_log::info($sformatf({"latency, %s, 106 RB, %0d layer(s): last element %0d cycles ",
                                "after the slot's last sample, %.2f symbol durations (requirement 2)"},
-                              (which == 0) ? "PDSCH from symbol 0, DMRS at 3" :
-                              "DMRS at 3 and 11, nearest rule",
-                              attach_late ? ", attached at the deadline" : "", layers,
-                              j.end_cycle - env.drv.mark_cycle, latency));
+                              case_name, layers, j.end_cycle - env.drv.mark_cycle, latency));
       if (latency > 2.0)
         rfl_log::error($sformatf("latency %.2f symbol durations exceeds 2", latency));
     end
