@@ -381,10 +381,10 @@ Tests
 Measured figures
 ----------------
 
-All figures come from ``make test-top`` on the seeds in ``dv/tb/tests.txt``,
-and the SINR target from ``scripts/sinr_target.py`` on its run folder. The
-figures below were measured with the model of this release against a top
-without two layers, so the two-layer figures are not measured yet.
+The figures come from the lines of ``dv/tb/tests.txt`` on their seeds, run
+through ``scripts/run_tests.sh`` as ``make test-top`` does, and the SINR
+target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
+``sinr_7``.
 
 .. list-table::
    :header-rows: 1
@@ -393,82 +393,74 @@ without two layers, so the two-layer figures are not measured yet.
    * - Figure
      - Target
      - Measured
-   * - Last element after the slot's last sample, DMRS at 3, 106 RB, two
-       layers (``latency2_dmrs3``)
+   * - Last element after the slot's last sample, 106 RB, two layers, PDSCH
+       from symbol 0 and DMRS at 3 (``latency2_dmrs3``)
      - 2 symbols
-     - not measured: the top refuses two-layer descriptors
+     - 40,391 cycles, 1.23 symbols
    * - Same, DMRS at 3 and 11, nearest rule (``latency2_dmrs3_11``)
      - 2 symbols
-     - not measured, as above
-   * - Same, PDSCH attached at its deadline (``latency2_attach``)
+     - 40,391 cycles, 1.23 symbols
+   * - Same as ``latency2_dmrs3``, PDSCH attached 40 pairs before its
+       deadline (``latency2_attach``)
      - 2 symbols
-     - not measured, as above
+     - 40,391 cycles, 1.23 symbols
+   * - Same, one layer (``latency_dmrs3``, ``latency_dmrs3_11``)
+     - 2 symbols
+     - 40,364 cycles, 1.23 symbols
    * - Post-equalization SINR, 200 slots at 20 dB, two layers
-       (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``)
-     - within 0.5 dB of the model, reported and measured
-     - not measured, as above
-   * - Last element after the slot's last sample, DMRS at 3, 106 RB, one layer
-     - 2 symbols (two layers)
-     - 34,080 cycles, 1.04 symbols
-   * - Last element after the slot's last sample, DMRS at 3 and 11, 106 RB,
-       one layer
-     - 2 symbols (two layers)
-     - 34,080 cycles, 1.04 symbols
-   * - Post-equalization SINR against the sent symbols, ``e2e_30k``, one
-       layer, six slots at 20 to 35 dB SNR, block and model
-     - within 0.5 dB of the model (two layers, 200 slots at 20 dB)
-     - 12.77 dB and 12.77 dB, difference 0.00 dB over 24,478 elements
-   * - Same, ``e2e_15k``, three slots
-     - as above
-     - 14.29 dB and 14.29 dB, difference 0.00 dB over 14,282 elements
-   * - Hard-decision bit error rate of the demapper model, ``e2e_30k``, block
-       and model
-     - none
-     - 8.82e-2 and 8.80e-2 over 93,500 bits
-   * - Run time of the test list on one core, tests run one after another
-     - about 5 minutes
-     - 7 minutes 15 seconds (missed). ``make test`` runs the list in
-       parallel, about a minute on eight cores
-   * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
-       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
-       ``dv/py/cellsearch_figure.py``
-     - at least 95 %
-     - not measured yet, the SSB path is not in the top
-   * - Result of the test list
+       (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``), block minus
+       model
+     - within 0.5 dB, reported and measured
+     - reported -0.02 dB (13.26 against 13.28 dB), measured -0.01 dB (8.92
+       against 8.93 dB), over 1,255,148 beats. No slot misses 0.5 dB on its
+       own. 11,980 beats are outside the bounds, see Known issues
+   * - Wall time of one ``sinr_*`` line, 25 slots
+     - about 3 minutes
+     - 168 to 271 seconds with two lines in parallel on a machine loaded
+       about 2.5 times over its cores. A one-layer run of the same test on
+       a lighter load took 78 seconds
+   * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
-     - 14 pass, 1 fails as a listed known issue
+     - 15 pass, 10 fail as listed known issues
 
-The latency cases are run with one layer because this release carries no
-second layer, so they are a lower bound on the two-layer figure the
-requirement states. The SINR figures are information only, as said above. The
-run time misses its target because the design simulates at about 50,000
-cycles per second under Verilator, and a 30 kHz slot takes 230,400 cycles.
-The lists were cut to one or two slots of traffic around each event.
+The latency is the same in every case because the backlog of the waiting
+symbols clears well before the slot ends, so the last symbol's transform and
+equalization set it. The reported SINR is the mean of per-beat dB values,
+while the measured SINR is set by the weakest REs, which is why the two
+differ by about 4 dB for the model as for the block.
 
 Known issues
 ------------
 
 The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
-``dv/tb/known_issues.txt``. None of their checks was loosened.
+``dv/tb/known_issues.txt`` with their cases. None of their checks was
+loosened. The failures fall into three groups.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 22 39 39
 
-   * - Test
+   * - Tests
      - Stimulus and expected outcome
      - Seen
-   * - ``overrun``
-     - TREADY low for 1.2 slots. The job started after the release within
-       the bounds.
-     - 4 of 7,836 beats just outside the bounds of the earlier
-       specification, which had no ``4 q g`` term. The same beats fail when
-       TREADY is never held low: they lie in a faded RB, where the FFT
-       rounding noise on Y is larger than the fixed bound on x allowed.
-   * - ``layers_*``, ``latency2_*``, ``sinr_*``
-     - Two-layer jobs received within the bounds.
-     - The top of this release refuses the NBIAS registers and every
-       descriptor with two layers.
+   * - ``overrun``, ``no_context``, ``cfo`` (one layer), and most failing
+       beats of ``layers_*``, ``latency2_dmrs3`` and ``sinr_*``
+     - SINR within 10 % plus 0.25 of the model.
+     - Whole RB groups off by 10 to 36 %, in one-layer jobs only in groups
+       whose pilots all come from left edge sets at 30 dB SNR, where the
+       residual is small against the pilot. In two-layer jobs also single
+       REs. ``overrun``, ``no_context`` and ``cfo`` passed before the
+       specification gave each set its own noise bias and removed the
+       window advance.
+   * - ``layers_e2e``, ``layers_prg``, ``latency2_dmrs3``, ``sinr_*``
+     - I and Q within ``0.02 + 0.02 |x| + 4 q g``.
+     - Outside at layers whose model SINR is below about 0.4, where the
+       unbiased equalizer divides by a small ``nu``.
+   * - ``layers_prg``, ``layers_irc``, ``sinr_*``
+     - I and Q within the bound on every subcarrier.
+     - On the DC subcarrier ``6 NRB`` the median error is half the bound,
+       against 0.07 of it elsewhere, and some beats fall outside. The input
+       level is -36 dBFS in these tests.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
