@@ -310,9 +310,10 @@ Tests
    * - ``sinr_0`` to ``sinr_7``
      - 25 slots each of the SINR target, see `SINR target`_.
      - Post-equalization SINR target
-   * - ``cellsearch_0`` to ``cellsearch_7``
-     - The requirement's cell-search target, 100 captures split over eight
-       lines by ``+FIRST`` and ``+COUNT``. Each capture is 2 ms at -3 dB
+   * - ``cellsearch_0`` to ``cellsearch_12``
+     - The requirement's cell-search target, 100 captures split over 13
+       lines of seven or eight by ``+FIRST`` and ``+COUNT``, so that a line
+       takes about three minutes. Each capture is 2 ms at -3 dB
        per-antenna SNR with a random cell ID, a CFO uniform in plus or minus
        20 kHz, a random half-frame position that leaves at least one whole
        PSS in the window, a full burst, and a four-path channel with delays
@@ -430,7 +431,7 @@ without two layers, so the two-layer figures are not measured yet.
      - 7 minutes 15 seconds (missed). ``make test`` runs the list in
        parallel, about a minute on eight cores
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
-       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
+       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_12`` summed by
        ``dv/py/cellsearch_figure.py``
      - at least 95 %
      - not measured yet, the SSB path is not in the top

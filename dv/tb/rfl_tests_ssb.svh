@@ -146,7 +146,10 @@ virtual class rfl_test_ssb extends rfl_test;
     else if (r.best.nid2() != t.cell_id % 3) r.cause = "wrong N_ID2";
     else if (r.best.nid() != t.cell_id) r.cause = "wrong N_ID1";
     else begin
-      r.timing_error = real'(longint'(r.best.hf_time)) - truth_time;
+      // Sample times wrap at 2^32, so a half frame that began before sample
+      // time 0 reads as a large value
+      longint whole = longint'($floor(truth_time));
+      r.timing_error = real'(int'(r.best.hf_time - 32'(whole))) - (truth_time - real'(whole));
       if (rfl_tb_abs(r.timing_error) > 2.0)
         r.cause = $sformatf("timing error %.1f samples", r.timing_error);
       else r.hit = 1;
