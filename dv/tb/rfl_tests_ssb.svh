@@ -797,7 +797,7 @@ class rfl_test_connected extends rfl_test_ssb;
                             occasions));
     foreach (nbr[i])
       rfl_log::info($sformatf("neighbour %0d: N_ID %0d, %.0f dB, PSS offset %0d in %s half frames",
-                              i / 2, nbr[i].cell_id, nbr[i].gain_db, nbr[i].hf_first % RFL_HALF_FRAME,
+                              i / 2, nbr[i].cell_id, nbr[i].gain_db, nbr_offset[i % 2][i / 2],
                               (i % 2) ? "odd" : "even"));
     bring_up_connected();
     if (mode == CtrlHold) fork hold_through(1); join_none
