@@ -269,6 +269,10 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     rfl_log::info($sformatf("cell search captures %0d to %0d at %.0f dB per-antenna SNR", first,
                             first + count - 1, SnrDb));
     env.watchdog.limit = 64'(count) * 64'(Window + Extra + 4000) * 15 + 2_000_000;
+
+    // Run every capture to the end even when the protocol checks fail, so
+    // that the line still reports its part of the figure
+    rfl_log::max_errors = 1000;
     start_bare();
     env.hardware_reset();
     for (int n = first; n < first + count; n++) capture(n);
