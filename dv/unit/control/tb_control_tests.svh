@@ -1469,6 +1469,8 @@
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_HF_TIME, 32'h3333_4444, "PEAK2_HF_TIME");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_RSRP, 32'h0001_2345, "PEAK2_RSRP");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_SINR, 32'h0000_0456, "PEAK2_SINR");
+    ssb_res_ffo[64+:32] = 32'h0000_0F0F;
+    rd_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_FFO, 32'h0000_0F0F, "PEAK2_FFO refined");
     wr_expect(RFL_REG_PEAK_BASE + 12'h40 + RFL_PEAK_TIME, 32'h0, 1, "PEAK2_TIME read only");
     rd_expect(RFL_REG_PEAK_BASE + 12'h40 + 12'h1C, 0, "hole after PEAK2_METRIC");
 
@@ -1616,6 +1618,23 @@
     steps(8);
     chk("directed context freed", ctl_ctx_valid[c], 1'b0);
     status_expect(8'h31, 0, "done after the PBCH");
+
+    $display("pbch: equalizer end and drop ignored while the PBCH is out");
+    pbch_job(8'h3C, 2, c);
+    eq_at(cyc + 5, c, 0);
+    steps(10);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    eq_at(cyc + 3, c, 1);
+    drop_sched_cycle.push_back(cyc + 6);
+    drop_sched_ctx.push_back(c);
+    steps(10);
+    chk("directed no abort after the data end", ctl_ctx_abort[c], 1'b0);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed no overrun after the data end", r[RFL_EV_REBUF_OVERRUN], 1'b0);
+    rd_expect(RFL_REG_STATUS, 0, "still waiting for the PBCH");
+    pbch_at(cyc + 2, c, PBCH_NONE);
+    steps(8);
+    status_expect(8'h3C, 0, "first data end kept");
 
     $display("pbch: final PBCH packet first, then the data output");
     pbch_job(8'h32, 2, c);
