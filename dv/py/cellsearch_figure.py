@@ -9,7 +9,7 @@ import sys
 
 CAPTURES = 100
 TARGET = 95
-LINE = re.compile(r"^\[\d+\] CAPTURE (\d+) (HIT|MISS) (.*)$")
+LINE = re.compile(r"^\[\d+\] CAPTURE (\d+) +(HIT|MISS) (.*)$")
 
 
 def main():
