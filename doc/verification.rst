@@ -310,9 +310,10 @@ Tests
    * - ``sinr_0`` to ``sinr_7``
      - 25 slots each of the SINR target, see `SINR target`_.
      - Post-equalization SINR target
-   * - ``cellsearch_0`` to ``cellsearch_7``
-     - The requirement's cell-search target, 100 captures split over eight
-       lines by ``+FIRST`` and ``+COUNT``. Each capture is 2 ms at -3 dB
+   * - ``cellsearch_0`` to ``cellsearch_12``
+     - The requirement's cell-search target, 100 captures split over 13
+       lines of seven or eight by ``+FIRST`` and ``+COUNT``, so that a line
+       takes about three minutes. Each capture is 2 ms at -3 dB
        per-antenna SNR with a random cell ID, a CFO uniform in plus or minus
        20 kHz, a random half-frame position that leaves at least one whole
        PSS in the window, a full burst, and a four-path channel with delays
@@ -419,6 +420,11 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - 168 to 271 seconds with two lines in parallel on a machine loaded
        about 2.5 times over its cores. A one-layer run of the same test on
        a lighter load took 78 seconds
+   * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
+       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
+       ``dv/py/cellsearch_figure.py``
+     - at least 95 %
+     - see the README's measured results
    * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
      - 15 pass, 10 fail as listed known issues
