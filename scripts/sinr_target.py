@@ -60,7 +60,8 @@ def main():
     print(f"sinr_target: {len(short)} slots short of {TARGET_DB} dB on their own: {short[:20]}")
     ok = abs(reported) <= TARGET_DB and abs(measured) <= TARGET_DB
     print(f"sinr_target: {'PASS' if ok else 'FAIL'}, target within {TARGET_DB} dB of the model")
-    return 0 if ok else 1
+    # Exit 3 marks a missed target, apart from a run that could not be read
+    return 0 if ok else 3
 
 
 if __name__ == "__main__":

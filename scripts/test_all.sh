@@ -54,5 +54,23 @@ grep -E "^(PASS|FAIL|KNOWN) " $build/test_top.log | sed 's/^/      /'
 pass=$((pass + p)); fail=$((fail + f))
 echo "test: top: $p passed, $f failed, $k known"
 
+# Target figures summed over the parallel top-level runs; a missed target
+# (exit 3) counts as known only when dv/tb/known_issues.txt lists it
+run_figure() {
+  local name=$1; shift
+  local rc=0
+  "$@" > "$build/figure_$name.log" 2>&1 || rc=$?
+  grep -E "^(miss|problem|cellsearch_figure|sinr_target):" "$build/figure_$name.log" | sed 's/^/      /'
+  if [[ $rc == 0 ]]; then
+    pass=$((pass + 1)); echo "test: figure $name met"
+  elif [[ $rc == 3 ]] && grep -q "^figure_$name " dv/tb/known_issues.txt; then
+    echo "test: figure $name missed (listed known issue)"
+  else
+    fail=$((fail + 1)); echo "test: figure $name FAILED"
+  fi
+}
+run_figure cellsearch python3 dv/py/cellsearch_figure.py "$build/top"
+run_figure sinr python3 scripts/sinr_target.py "$build/top"
+
 echo "test: $pass passed, $fail failed"
 [[ $fail == 0 ]]

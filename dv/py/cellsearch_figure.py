@@ -53,9 +53,12 @@ def main():
         print(f"problem: {problem}")
     print(f"cellsearch_figure: {hits} of {CAPTURES} captures correct (target {TARGET}), "
           f"{len(results)} captures reported by {len(logs)} logs")
-    if problems or hits < TARGET:
+    if problems:
         print("cellsearch_figure: FAIL")
         return 1
+    if hits < TARGET:
+        print("cellsearch_figure: FAIL, target missed")
+        return 3
     print("cellsearch_figure: PASS")
     return 0
 
