@@ -80,7 +80,8 @@ time equals ``ctl_grid_time`` is the first CP sample of symbol 0 of slot
   ``ctl_carrier_req`` was high, and the unit adopts ``ctl_prog_mu`` from that
   slot on. Slot numbers restart at ``subframe * 2^mu`` after a change.
 * The window samples of every needed symbol on ``sym_win_*``: ``sym_win_idx``
-  runs from 0 to N-1, ``sym_win_first`` and ``sym_win_last`` mark the ends, and
+  is ``(n - w) mod N`` for window sample ``n``, so it starts at ``N - w`` and
+  wraps, ``sym_win_first`` and ``sym_win_last`` mark the ends, and
   ``sym_win_sym``, ``sym_win_slot``, ``sym_win_ctx`` and ``sym_win_mu`` are
   stable for the whole window. A symbol is needed when ``ctl_slot_job`` and its
   bit of ``ctl_slot_need`` are high at the window's first sample.
@@ -172,6 +173,11 @@ With two layers the chest adds ``h2`` (rx 0) and ``h3`` (rx 1) of layer 1 on
 stays the one-layer noise variance ``(R00 + R11) / 2``. The equalizer reads
 the layer count from the context's descriptor. ``che_eq_dsym`` names the DMRS
 symbol whose estimate the RE uses, for the phase correction.
+
+The equalizer reads the tracking records of an RE's symbol and of its DMRS
+symbol through ``eq_trk_rd_*`` in the two cycles after it takes the first RE
+of a new symbol, DMRS symbol or context. A symbol's records must therefore not
+change while its REs are in the equalizer.
 
 The noise biases of the eight coefficient sets reach the chest as
 ``ctl_nbias``, set ``s`` in bits ``[s*16 +: 16]``.
