@@ -7,6 +7,8 @@ rtl/control/rfl_control_pdregs.v
 rtl/control/rfl_control_stage.v
 rtl/control/rfl_control_status.v
 rtl/control/rfl_control_jobs.v
+rtl/control/rfl_control_ssb.v
+rtl/control/rfl_control_trk.v
 rtl/control/rfl_control.v
 rtl/ingress/rfl_ingress_sine_rom.v
 rtl/ingress/rfl_ingress_dc.v
@@ -22,6 +24,8 @@ rtl/fft/rfl_fft_mem.v
 rtl/fft/rfl_fft_seq.v
 rtl/fft/rfl_fft_bfly.v
 rtl/fft/rfl_fft_readout.v
+rtl/fft/rfl_fft_sched.v
+rtl/fft/rfl_fft_ssb.v
 rtl/fft/rfl_fft.v
 rtl/buffers/rfl_buffers_rb.v
 rtl/buffers/rfl_buffers_slots.v
@@ -40,6 +44,41 @@ rtl/chest/rfl_chest_interp.v
 rtl/chest/rfl_chest.v
 rtl/equalizer/rfl_eq_recip_table.v
 rtl/equalizer/rfl_eq_recip.v
+rtl/equalizer/rfl_eq_lane.v
+rtl/equalizer/rfl_eq_norm.v
+rtl/equalizer/rfl_eq_rotate.v
+rtl/equalizer/rfl_eq_terms.v
+rtl/equalizer/rfl_eq_weights.v
+rtl/equalizer/rfl_eq_combine.v
 rtl/equalizer/rfl_eq_out.v
 rtl/equalizer/rfl_equalizer.v
+rtl/pss_search/rfl_pss_sine_rom.v
+rtl/pss_search/rfl_pss_mixer.v
+rtl/pss_search/rfl_pss_hb1.v
+rtl/pss_search/rfl_pss_hb_coef.v
+rtl/pss_search/rfl_pss_hb_engine.v
+rtl/pss_search/rfl_pss_capture.v
+rtl/pss_search/rfl_pss_replica_rom.v
+rtl/pss_search/rfl_pss_corr.v
+rtl/pss_search/rfl_pss_metric.v
+rtl/pss_search/rfl_pss_peak.v
+rtl/pss_search/rfl_pss_atan_rom.v
+rtl/pss_search/rfl_pss_list.v
+rtl/pss_search/rfl_pss_search.v
+rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_front.v
+rtl/ssb_detect/rfl_ssb_stats.v
+rtl/ssb_detect/rfl_ssb_smooth.v
+rtl/ssb_detect/rfl_ssb_sss.v
+rtl/ssb_detect/rfl_ssb_dmrs.v
+rtl/ssb_detect/rfl_ssb_cordic.v
+rtl/ssb_detect/rfl_ssb_div.v
+rtl/ssb_detect/rfl_ssb_final.v
+rtl/ssb_detect/rfl_ssb_cand.v
+rtl/ssb_detect/rfl_ssb_sched.v
+rtl/ssb_detect/rfl_ssb_seq.v
+rtl/ssb_detect/rfl_ssb_pbch.v
+rtl/ssb_detect/rfl_ssb_meas.v
+rtl/ssb_detect/rfl_ssb_detect.v
+rtl/buffers/rfl_buffers_cstream.v
 rtl/top/rfl_top.v
