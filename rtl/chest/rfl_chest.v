@@ -457,7 +457,8 @@ module rfl_chest (
   );
 
   // Share the filter bank. The pilot window forgets a set when it is
-  // released.
+  // released and when a DMRS job takes it, because the buffers can also
+  // release a set that never passed through the RE stream.
   wire ip_req_valid;
   wire fir_ip_ready;
   wire ip_req_set;
@@ -479,7 +480,8 @@ module rfl_chest (
 
   always @(*) begin
     for (flush_index = 0; flush_index < RFL_NESET; flush_index = flush_index + 1) begin
-      win_flush[flush_index] = che_set_free && (che_set_free_id == flush_index[RFL_ESET_W-1:0]);
+      win_flush[flush_index] = (che_set_free && (che_set_free_id == flush_index[RFL_ESET_W-1:0])) ||
+          (job_take && (buf_che_set == flush_index[RFL_ESET_W-1:0]));
     end
   end
 
