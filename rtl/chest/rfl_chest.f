@@ -7,4 +7,5 @@ rtl/chest/rfl_chest_fir.v
 rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
+rtl/chest/rfl_chest_track.v
 rtl/chest/rfl_chest.v

@@ -81,7 +81,14 @@ module rfl_chest (
     che_eq_r11,
     che_eq_r01,
     che_eq_nexp,
-    che_eq_dsym
+    che_eq_dsym,
+    che_trk_valid,
+    che_trk_ctx,
+    che_trk_sym,
+    che_trk_slope,
+    che_trk_dphase_valid,
+    che_trk_dphase,
+    che_trk_dsym_prev
 );
 
   `include "rfl_defs.vh"
@@ -187,6 +194,13 @@ module rfl_chest (
   output wire [2*RFL_NCOV_W-1:0] che_eq_r01;
   output wire [RFL_NEXP_W-1:0] che_eq_nexp;
   output wire [RFL_SYM_W-1:0] che_eq_dsym;
+  output wire che_trk_valid;
+  output wire [RFL_CTX_W-1:0] che_trk_ctx;
+  output wire [RFL_SYM_W-1:0] che_trk_sym;
+  output wire [2*RFL_HVAL_W-1:0] che_trk_slope;
+  output wire che_trk_dphase_valid;
+  output wire [2*RFL_HVAL_W-1:0] che_trk_dphase;
+  output wire [RFL_SYM_W-1:0] che_trk_dsym_prev;
 
   // Track the DMRS job
   reg [STATE_W-1:0] job_state;
@@ -218,6 +232,8 @@ module rfl_chest (
   wire [2:0] job_port0 = desc[RFL_D_PORT0_LSB+:3];
   wire [2:0] job_port1 = desc[RFL_D_PORT1_LSB+:3];
   wire job_layers = desc[RFL_D_LAYERS_BIT];
+  wire [RFL_FRAME_W-1:0] job_frame = desc[RFL_D_FRAME_LSB+:RFL_FRAME_W];
+  wire [RFL_NSYM-1:0] job_dmrs = desc[RFL_D_DMSYM_LSB+:RFL_NSYM];
   wire [1:0] job_cdm = desc[RFL_D_CDM_LSB+:2];
   wire job_nscid = desc[RFL_D_NSCID_BIT];
   wire [15:0] job_nid = desc[RFL_D_NID_LSB+:16];
@@ -320,6 +336,9 @@ module rfl_chest (
   wire ls_we;
   wire [RFL_EST_AW-1:0] ls_addr;
   wire [RFL_CPLX_W-1:0] ls_wdata;
+  wire [1:0] ls_trk_value;
+  wire ls_trk_segf;
+  wire [3:0] ls_trk_chunk;
 
   rfl_chest_ls u_ls (
       .clk              (clk),
@@ -334,6 +353,7 @@ module rfl_chest (
       .che_job_port1    (job_port1),
       .che_job_layers   (job_layers),
       .che_job_cdm      (job_cdm),
+      .che_job_prg      (job_prg),
       .che_job_nscid    (job_nscid),
       .che_job_nid      (job_nid),
       .che_job_slot     (job_slot),
@@ -361,7 +381,40 @@ module rfl_chest (
       .buf_rb_rdata     (buf_rb_rdata),
       .che_ls_we        (ls_we),
       .che_ls_addr      (ls_addr),
-      .che_ls_wdata     (ls_wdata)
+      .che_ls_wdata     (ls_wdata),
+      .che_ls_trk_value (ls_trk_value),
+      .che_ls_trk_segf  (ls_trk_segf),
+      .che_ls_trk_chunk (ls_trk_chunk)
+  );
+
+  // Measure the phase slope and the phase against the previous DMRS symbol
+  rfl_chest_track u_track (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .srst                (srst),
+      .che_trk_start       (job_start),
+      .che_trk_end         (ls_done),
+      .che_trk_abort       (job_abort),
+      .che_job_ctx         (job_ctx),
+      .che_job_frame       (job_frame),
+      .che_job_slot        (job_slot),
+      .che_job_dmrs        (job_dmrs),
+      .che_job_sym         (job_sym),
+      .che_job_ports       ({job_layers, job_port1, job_port0}),
+      .che_job_pexp0       (job_pexp0),
+      .che_job_pexp1       (job_pexp1),
+      .che_ls_we           (ls_we),
+      .che_ls_wdata        (ls_wdata),
+      .che_ls_trk_value    (ls_trk_value),
+      .che_ls_trk_segf     (ls_trk_segf),
+      .che_ls_trk_chunk    (ls_trk_chunk),
+      .che_trk_valid       (che_trk_valid),
+      .che_trk_ctx         (che_trk_ctx),
+      .che_trk_sym         (che_trk_sym),
+      .che_trk_slope       (che_trk_slope),
+      .che_trk_dphase_valid(che_trk_dphase_valid),
+      .che_trk_dphase      (che_trk_dphase),
+      .che_trk_dsym_prev   (che_trk_dsym_prev)
   );
 
   // Smooth the pilots

@@ -13,6 +13,7 @@ module rfl_chest_ls (
     che_job_port1,
     che_job_layers,
     che_job_cdm,
+    che_job_prg,
     che_job_nscid,
     che_job_nid,
     che_job_slot,
@@ -40,7 +41,10 @@ module rfl_chest_ls (
     buf_rb_rdata,
     che_ls_we,
     che_ls_addr,
-    che_ls_wdata
+    che_ls_wdata,
+    che_ls_trk_value,
+    che_ls_trk_segf,
+    che_ls_trk_chunk
 );
 
   `include "rfl_defs.vh"
@@ -58,6 +62,7 @@ module rfl_chest_ls (
   localparam integer S_W = RFL_IQ_W + 3;
   localparam integer K_W = S_W + 9;
   localparam integer ROUND_SH = 10;
+  localparam integer CHUNK_W = 4;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -93,6 +98,7 @@ module rfl_chest_ls (
   input wire [2:0] che_job_port1;
   input wire che_job_layers;
   input wire [1:0] che_job_cdm;
+  input wire [1:0] che_job_prg;
   input wire che_job_nscid;
   input wire [15:0] che_job_nid;
   input wire [RFL_SLOT_W-1:0] che_job_slot;
@@ -121,6 +127,9 @@ module rfl_chest_ls (
   output reg che_ls_we;
   output reg [RFL_EST_AW-1:0] che_ls_addr;
   output reg [RFL_CPLX_W-1:0] che_ls_wdata;
+  output reg [1:0] che_ls_trk_value;
+  output reg che_ls_trk_segf;
+  output reg [CHUNK_W-1:0] che_ls_trk_chunk;
 
   // Divide by three bit by bit
   function [RFL_RB_W-1:0] div3;
@@ -178,6 +187,7 @@ module rfl_chest_ls (
   reg [1:0] walk_pair;
   reg [1:0] walk_sub;
   reg walk_pass;
+  reg walk_break;
   reg [PIL_W-1:0] walk_pilot;
   reg [BITS_W-1:0] bit_buf;
   reg [BCNT_W-1:0] bit_cnt;
@@ -192,6 +202,8 @@ module rfl_chest_ls (
   reg rq_layer0;
   reg rq_take1;
   reg rq_diff1;
+  reg rq_segf;
+  reg [CHUNK_W-1:0] rq_chunk;
   reg [PIL_W-1:0] rq_pilot;
 
   wire [1:0] pilots_rb = che_job_type ? 2'd2 : 2'd3;
@@ -212,6 +224,13 @@ module rfl_chest_ls (
   wire read_fire = walking && rb_alloc && rq_free;
   wire skip_fire = walking && !rb_alloc;
   wire read_last = (walk_sub == 2'd3) && (walk_pass || !two_pass);
+
+  // Mark the first pilot of a segment: after an RB gap, at the first RB and
+  // at a PRG boundary
+  wire [1:0] crb_lsb = che_job_crb0[1:0] + walk_rb[1:0];
+  wire prg_bound = (che_job_prg == RFL_PRG_2RB) ? !crb_lsb[0] :
+      (che_job_prg == RFL_PRG_4RB) ? (crb_lsb == 2'd0) : 1'b0;
+  wire seg_first = (walk_pair == 2'd0) && (walk_break || prg_bound);
   wire pair_done = (read_fire && read_last) || skip_fire;
   wire walk_end = pair_done && pair_last && rb_is_last;
 
@@ -259,6 +278,7 @@ module rfl_chest_ls (
       walk_pair <= 2'd0;
       walk_sub <= 2'd0;
       walk_pass <= 1'b0;
+      walk_break <= 1'b0;
       che_rb_req <= 1'b0;
     end else if (srst) begin
       ls_state <= ST_IDLE;
@@ -272,6 +292,7 @@ module rfl_chest_ls (
       walk_pair <= 2'd0;
       walk_sub <= 2'd0;
       walk_pass <= 1'b0;
+      walk_break <= 1'b0;
       che_rb_req <= 1'b0;
     end else begin
       che_ls_done <= 1'b0;
@@ -304,13 +325,14 @@ module rfl_chest_ls (
         end
         ST_REQ: begin
           if (seq_req_ready) begin
-            ls_state  <= ST_RUN;
-            seq_done  <= 1'b0;
-            bit_cnt   <= {BCNT_W{1'b0}};
-            walk_rb   <= ls_first;
+            ls_state <= ST_RUN;
+            seq_done <= 1'b0;
+            bit_cnt <= {BCNT_W{1'b0}};
+            walk_rb <= ls_first;
             walk_pair <= 2'd0;
-            walk_sub  <= 2'd0;
+            walk_sub <= 2'd0;
             walk_pass <= 1'b0;
+            walk_break <= 1'b1;
           end
         end
         ST_RUN: begin
@@ -341,6 +363,11 @@ module rfl_chest_ls (
         if (walk_sub == 2'd3) begin
           walk_pass <= two_pass && !walk_pass;
         end
+      end
+      if (skip_fire) begin
+        walk_break <= 1'b1;
+      end else if (pair_done) begin
+        walk_break <= 1'b0;
       end
       if (pair_done) begin
         if (pair_last) begin
@@ -439,6 +466,8 @@ module rfl_chest_ls (
       rq_layer0 <= walk_pass;
       rq_take1 <= che_job_layers && !two_pass;
       rq_diff1 <= che_job_port1[0];
+      rq_segf <= seg_first;
+      rq_chunk <= walk_rb[RFL_RB_W-1:RFL_RB_W-CHUNK_W];
       rq_pilot <= walk_pilot;
     end
   end
@@ -453,6 +482,8 @@ module rfl_chest_ls (
   reg tag_take1_s1;
   reg tag_diff1_s1;
   reg [PIL_W-1:0] tag_pilot_s1;
+  reg tag_segf_s1;
+  reg [CHUNK_W-1:0] tag_chunk_s1;
   reg tag_rx_s2;
   reg tag_kp_s2;
   reg tag_ca_s2;
@@ -462,6 +493,8 @@ module rfl_chest_ls (
   reg tag_take1_s2;
   reg tag_diff1_s2;
   reg [PIL_W-1:0] tag_pilot_s2;
+  reg tag_segf_s2;
+  reg [CHUNK_W-1:0] tag_chunk_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,6 +519,8 @@ module rfl_chest_ls (
     tag_take1_s1 <= rq_take1;
     tag_diff1_s1 <= rq_diff1;
     tag_pilot_s1 <= rq_pilot;
+    tag_segf_s1 <= rq_segf;
+    tag_chunk_s1 <= rq_chunk;
     tag_rx_s2 <= tag_rx_s1;
     tag_kp_s2 <= tag_kp_s1;
     tag_ca_s2 <= tag_ca_s1;
@@ -495,6 +530,8 @@ module rfl_chest_ls (
     tag_take1_s2 <= tag_take1_s1;
     tag_diff1_s2 <= tag_diff1_s1;
     tag_pilot_s2 <= tag_pilot_s1;
+    tag_segf_s2 <= tag_segf_s1;
+    tag_chunk_s2 <= tag_chunk_s1;
   end
 
   // Descramble: conj(r)*y*sqrt(2) = s_a*((yI + ab*yQ) + j(yQ - ab*yI))
@@ -512,6 +549,8 @@ module rfl_chest_ls (
   reg desp_take1_s1;
   reg desp_diff1_s1;
   reg [PIL_W-1:0] desp_pilot_s1;
+  reg desp_segf_s1;
+  reg [CHUNK_W-1:0] desp_chunk_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -535,6 +574,8 @@ module rfl_chest_ls (
       desp_take1_s1 <= tag_take1_s2;
       desp_diff1_s1 <= tag_diff1_s2;
       desp_pilot_s1 <= tag_pilot_s2;
+      desp_segf_s1 <= tag_segf_s2;
+      desp_chunk_s1 <= tag_chunk_s2;
     end
   end
 
@@ -549,6 +590,8 @@ module rfl_chest_ls (
   reg desp_take1_s2;
   reg desp_diff1_s2;
   reg [PIL_W-1:0] desp_pilot_s2;
+  reg desp_segf_s2;
+  reg [CHUNK_W-1:0] desp_chunk_s2;
 
   wire signed [S_W-1:0] term_re = desp_neg_s1 ? -{{2{desp_re_s1[U_W-1]}}, desp_re_s1} :
       {{2{desp_re_s1[U_W-1]}}, desp_re_s1};
@@ -582,6 +625,8 @@ module rfl_chest_ls (
       desp_take1_s2 <= desp_take1_s1;
       desp_diff1_s2 <= desp_diff1_s1;
       desp_pilot_s2 <= desp_pilot_s1;
+      desp_segf_s2 <= desp_segf_s1;
+      desp_chunk_s2 <= desp_chunk_s1;
     end
   end
 
@@ -657,8 +702,14 @@ module rfl_chest_ls (
   reg sc_take1_s2;
   reg sc_take1_s3;
   reg [PIL_W-1:0] sc_pilot_s1;
+  reg sc_segf_s1;
+  reg [CHUNK_W-1:0] sc_chunk_s1;
   reg [PIL_W-1:0] sc_pilot_s2;
+  reg sc_segf_s2;
+  reg [CHUNK_W-1:0] sc_chunk_s2;
   reg [PIL_W-1:0] sc_pilot_s3;
+  reg sc_segf_s3;
+  reg [CHUNK_W-1:0] sc_chunk_s3;
   reg [RFL_EST_AW-1:0] second_addr;
   reg [RFL_CPLX_W-1:0] second_data;
 
@@ -690,18 +741,24 @@ module rfl_chest_ls (
       sc_layer0_s1 <= desp_layer0_s2;
       sc_take1_s1 <= desp_take1_s2;
       sc_pilot_s1 <= desp_pilot_s2;
+      sc_segf_s1 <= desp_segf_s2;
+      sc_chunk_s1 <= desp_chunk_s2;
     end
     if (sc_v_s1) begin
       sc_rx_s2 <= sc_rx_s1;
       sc_layer0_s2 <= sc_layer0_s1;
       sc_take1_s2 <= sc_take1_s1;
       sc_pilot_s2 <= sc_pilot_s1;
+      sc_segf_s2 <= sc_segf_s1;
+      sc_chunk_s2 <= sc_chunk_s1;
     end
     if (sc_v_s2) begin
       sc_rx_s3 <= sc_rx_s2;
       sc_layer0_s3 <= sc_layer0_s2;
       sc_take1_s3 <= sc_take1_s2;
       sc_pilot_s3 <= sc_pilot_s2;
+      sc_segf_s3 <= sc_segf_s2;
+      sc_chunk_s3 <= sc_chunk_s2;
     end
   end
 
@@ -727,13 +784,17 @@ module rfl_chest_ls (
 
   always @(posedge clk) begin
     if (sc_v_s3) begin
-      che_ls_addr  <= base_first + pilot_wide;
+      che_ls_addr <= base_first + pilot_wide;
       che_ls_wdata <= sc_out[0+:2*RFL_IQ_W];
-      second_addr  <= base_second + pilot_wide;
-      second_data  <= sc_out[2*RFL_IQ_W+:2*RFL_IQ_W];
+      che_ls_trk_value <= {sc_rx_s3, sc_layer0_s3};
+      che_ls_trk_segf <= sc_segf_s3;
+      che_ls_trk_chunk <= sc_chunk_s3;
+      second_addr <= base_second + pilot_wide;
+      second_data <= sc_out[2*RFL_IQ_W+:2*RFL_IQ_W];
     end else if (second_pend) begin
-      che_ls_addr  <= second_addr;
+      che_ls_addr <= second_addr;
       che_ls_wdata <= second_data;
+      che_ls_trk_value[0] <= 1'b1;
     end
   end
 

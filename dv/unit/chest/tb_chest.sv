@@ -100,89 +100,103 @@ module tb_chest;
   logic [        2*RFL_NCOV_W-1:0] che_eq_r01;
   logic [          RFL_NEXP_W-1:0] che_eq_nexp;
   logic [           RFL_SYM_W-1:0] che_eq_dsym;
+  logic                            che_trk_valid;
+  logic [           RFL_CTX_W-1:0] che_trk_ctx;
+  logic [           RFL_SYM_W-1:0] che_trk_sym;
+  logic [                    31:0] che_trk_slope;
+  logic                            che_trk_dphase_valid;
+  logic [                    31:0] che_trk_dphase;
+  logic [           RFL_SYM_W-1:0] che_trk_dsym_prev;
 
   rfl_chest u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .srst             (srst),
-      .ctl_ctx_desc     (ctl_ctx_desc),
-      .ctl_ctx_abort    (ctl_ctx_abort),
-      .ctl_nbias        (ctl_nbias),
-      .ctl_wcoef_we     (ctl_wcoef_we),
-      .ctl_wcoef_re     (ctl_wcoef_re),
-      .ctl_wcoef_addr   (ctl_wcoef_addr),
-      .ctl_wcoef_wdata  (ctl_wcoef_wdata),
-      .che_wcoef_rvalid (che_wcoef_rvalid),
-      .che_wcoef_rdata  (che_wcoef_rdata),
-      .buf_che_valid    (buf_che_valid),
-      .che_buf_ready    (che_buf_ready),
-      .buf_che_slot     (buf_che_slot),
-      .buf_che_ctx      (buf_che_ctx),
-      .buf_che_sym      (buf_che_sym),
-      .buf_che_set      (buf_che_set),
-      .buf_che_exp0     (buf_che_exp0),
-      .buf_che_exp1     (buf_che_exp1),
-      .che_buf_done     (che_buf_done),
-      .che_rb_req       (che_rb_req),
-      .che_rb_slot      (che_rb_slot),
-      .che_rb_ant       (che_rb_ant),
-      .che_rb_sc        (che_rb_sc),
-      .buf_rb_gnt       (buf_rb_gnt),
-      .buf_rb_rvalid    (buf_rb_rvalid),
-      .buf_rb_rdata     (buf_rb_rdata),
-      .che_es_en        (che_es_en),
-      .che_es_we        (che_es_we),
-      .che_es_addr      (che_es_addr),
-      .che_es_wdata     (che_es_wdata),
-      .buf_es_rdata     (buf_es_rdata),
-      .buf_re_valid     (buf_re_valid),
-      .che_re_ready     (che_re_ready),
-      .buf_re_kind      (buf_re_kind),
-      .buf_re_abort     (buf_re_abort),
-      .buf_re_last      (buf_re_last),
-      .buf_re_ctx       (buf_re_ctx),
-      .buf_re_sym       (buf_re_sym),
-      .buf_re_sc        (buf_re_sc),
-      .buf_re_set       (buf_re_set),
-      .buf_re_set_last  (buf_re_set_last),
-      .buf_re_y0        (buf_re_y0),
-      .buf_re_y1        (buf_re_y1),
-      .buf_re_exp0      (buf_re_exp0),
-      .buf_re_exp1      (buf_re_exp1),
-      .che_set_free     (che_set_free),
-      .che_set_free_id  (che_set_free_id),
-      .che_seq_req_valid(che_seq_req_valid),
-      .seq_req_ready    (seq_req_ready),
-      .che_seq_req_cinit(che_seq_req_cinit),
-      .che_seq_req_start(che_seq_req_start),
-      .che_seq_req_words(che_seq_req_words),
-      .seq_out_valid    (seq_out_valid),
-      .che_seq_out_ready(che_seq_out_ready),
-      .seq_out_data     (seq_out_data),
-      .seq_out_last     (seq_out_last),
-      .che_eq_valid     (che_eq_valid),
-      .eq_che_ready     (eq_che_ready),
-      .che_eq_kind      (che_eq_kind),
-      .che_eq_abort     (che_eq_abort),
-      .che_eq_last      (che_eq_last),
-      .che_eq_ctx       (che_eq_ctx),
-      .che_eq_sym       (che_eq_sym),
-      .che_eq_sc        (che_eq_sc),
-      .che_eq_y0        (che_eq_y0),
-      .che_eq_y1        (che_eq_y1),
-      .che_eq_yexp0     (che_eq_yexp0),
-      .che_eq_yexp1     (che_eq_yexp1),
-      .che_eq_h0        (che_eq_h0),
-      .che_eq_h1        (che_eq_h1),
-      .che_eq_h2        (che_eq_h2),
-      .che_eq_h3        (che_eq_h3),
-      .che_eq_hexp      (che_eq_hexp),
-      .che_eq_nvar      (che_eq_nvar),
-      .che_eq_r00       (che_eq_r00),
-      .che_eq_r11       (che_eq_r11),
-      .che_eq_r01       (che_eq_r01),
-      .che_eq_nexp      (che_eq_nexp),
-      .che_eq_dsym      (che_eq_dsym)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .srst                (srst),
+      .ctl_ctx_desc        (ctl_ctx_desc),
+      .ctl_ctx_abort       (ctl_ctx_abort),
+      .ctl_nbias           (ctl_nbias),
+      .ctl_wcoef_we        (ctl_wcoef_we),
+      .ctl_wcoef_re        (ctl_wcoef_re),
+      .ctl_wcoef_addr      (ctl_wcoef_addr),
+      .ctl_wcoef_wdata     (ctl_wcoef_wdata),
+      .che_wcoef_rvalid    (che_wcoef_rvalid),
+      .che_wcoef_rdata     (che_wcoef_rdata),
+      .buf_che_valid       (buf_che_valid),
+      .che_buf_ready       (che_buf_ready),
+      .buf_che_slot        (buf_che_slot),
+      .buf_che_ctx         (buf_che_ctx),
+      .buf_che_sym         (buf_che_sym),
+      .buf_che_set         (buf_che_set),
+      .buf_che_exp0        (buf_che_exp0),
+      .buf_che_exp1        (buf_che_exp1),
+      .che_buf_done        (che_buf_done),
+      .che_rb_req          (che_rb_req),
+      .che_rb_slot         (che_rb_slot),
+      .che_rb_ant          (che_rb_ant),
+      .che_rb_sc           (che_rb_sc),
+      .buf_rb_gnt          (buf_rb_gnt),
+      .buf_rb_rvalid       (buf_rb_rvalid),
+      .buf_rb_rdata        (buf_rb_rdata),
+      .che_es_en           (che_es_en),
+      .che_es_we           (che_es_we),
+      .che_es_addr         (che_es_addr),
+      .che_es_wdata        (che_es_wdata),
+      .buf_es_rdata        (buf_es_rdata),
+      .buf_re_valid        (buf_re_valid),
+      .che_re_ready        (che_re_ready),
+      .buf_re_kind         (buf_re_kind),
+      .buf_re_abort        (buf_re_abort),
+      .buf_re_last         (buf_re_last),
+      .buf_re_ctx          (buf_re_ctx),
+      .buf_re_sym          (buf_re_sym),
+      .buf_re_sc           (buf_re_sc),
+      .buf_re_set          (buf_re_set),
+      .buf_re_set_last     (buf_re_set_last),
+      .buf_re_y0           (buf_re_y0),
+      .buf_re_y1           (buf_re_y1),
+      .buf_re_exp0         (buf_re_exp0),
+      .buf_re_exp1         (buf_re_exp1),
+      .che_set_free        (che_set_free),
+      .che_set_free_id     (che_set_free_id),
+      .che_seq_req_valid   (che_seq_req_valid),
+      .seq_req_ready       (seq_req_ready),
+      .che_seq_req_cinit   (che_seq_req_cinit),
+      .che_seq_req_start   (che_seq_req_start),
+      .che_seq_req_words   (che_seq_req_words),
+      .seq_out_valid       (seq_out_valid),
+      .che_seq_out_ready   (che_seq_out_ready),
+      .seq_out_data        (seq_out_data),
+      .seq_out_last        (seq_out_last),
+      .che_eq_valid        (che_eq_valid),
+      .eq_che_ready        (eq_che_ready),
+      .che_eq_kind         (che_eq_kind),
+      .che_eq_abort        (che_eq_abort),
+      .che_eq_last         (che_eq_last),
+      .che_eq_ctx          (che_eq_ctx),
+      .che_eq_sym          (che_eq_sym),
+      .che_eq_sc           (che_eq_sc),
+      .che_eq_y0           (che_eq_y0),
+      .che_eq_y1           (che_eq_y1),
+      .che_eq_yexp0        (che_eq_yexp0),
+      .che_eq_yexp1        (che_eq_yexp1),
+      .che_eq_h0           (che_eq_h0),
+      .che_eq_h1           (che_eq_h1),
+      .che_eq_h2           (che_eq_h2),
+      .che_eq_h3           (che_eq_h3),
+      .che_eq_hexp         (che_eq_hexp),
+      .che_eq_nvar         (che_eq_nvar),
+      .che_eq_r00          (che_eq_r00),
+      .che_eq_r11          (che_eq_r11),
+      .che_eq_r01          (che_eq_r01),
+      .che_eq_nexp         (che_eq_nexp),
+      .che_eq_dsym         (che_eq_dsym),
+      .che_trk_valid       (che_trk_valid),
+      .che_trk_ctx         (che_trk_ctx),
+      .che_trk_sym         (che_trk_sym),
+      .che_trk_slope       (che_trk_slope),
+      .che_trk_dphase_valid(che_trk_dphase_valid),
+      .che_trk_dphase      (che_trk_dphase),
+      .che_trk_dsym_prev   (che_trk_dsym_prev)
   );
 
   // ------------------------------------------------------------------
@@ -202,6 +216,7 @@ module tb_chest;
   int force_prg;
   int force_pattern;
   int force_layers;
+  int force_dmrs;
   int force_group;
   bit colored;
   int nbias[8];
@@ -356,11 +371,15 @@ module tb_chest;
     bit nv_skip[64];
     bit done;
     bit aborted;
+    bit unused;
+    real phase;
+    real tau;
   endclass
 
   class job_c;
     int id;
     int ctx;
+    int frame;
     int slot;
     int nrb;
     int crb0;
@@ -465,6 +484,8 @@ module tb_chest;
       logic [RFL_D_W-1:0] d;
       d = '0;
       d[RFL_D_SLOT_LSB+:RFL_SLOT_W] = slot[RFL_SLOT_W-1:0];
+      d[RFL_D_FRAME_LSB+:RFL_FRAME_W] = frame[RFL_FRAME_W-1:0];
+      foreach (dm[k]) d[RFL_D_DMSYM_LSB+dm[k].sym] = 1'b1;
       d[RFL_D_PDSCH_BIT] = 1'b1;
       d[RFL_D_NRB_LSB+:RFL_RB_W] = nrb[RFL_RB_W-1:0];
       d[RFL_D_CRB0_LSB+:RFL_CRB_W] = crb0[RFL_CRB_W-1:0];
@@ -1047,7 +1068,8 @@ module tb_chest;
     j = new();
     j.id = id;
     j.ctx = id % 2;
-    j.slot = $urandom_range(0, 19);
+    j.slot = id % 20;
+    j.frame = id / 20;
     j.dtype = (force_type >= 0) ? force_type : $urandom_range(0, 1);
     j.cdm = (force_cdm > 0) ? force_cdm : $urandom_range(1, (j.dtype == 0) ? 2 : 3);
     j.layers = (force_layers > 0) ? force_layers : $urandom_range(1, 2);
@@ -1196,16 +1218,21 @@ module tb_chest;
         for (int l = 0; l < j.layers; l++)
         for (int kp = 0; kp < 2; kp++) begin
           int k, m;
-          real wf, r_re, r_im;
+          real wf, r_re, r_im, rot;
           k = 12 * r + j.pilot_offset(l, np, kp);
           m = 2 * n + kp;
           wf = (j.port[l] % 2 == 1 && kp == 1) ? -1.0 : 1.0;
           r_re = (1.0 - 2.0 * real'(c[2*m])) / SQRT2;
           r_im = (1.0 - 2.0 * real'(c[2*m+1])) / SQRT2;
           clean_use[k] = 1'b1;
+          // Common phase and timing offset of this DMRS symbol
+          rot = d.phase + 6.283185307179586 * d.tau * real'(k) / 2048.0;
           for (int rx = 0; rx < 2; rx++) begin
-            clean_re[rx][k] += wf * beta * (j.chan_re[rx][l][k] * r_re - j.chan_im[rx][l][k] * r_im);
-            clean_im[rx][k] += wf * beta * (j.chan_re[rx][l][k] * r_im + j.chan_im[rx][l][k] * r_re);
+            real c_re, c_im;
+            c_re = j.chan_re[rx][l][k] * $cos(rot) - j.chan_im[rx][l][k] * $sin(rot);
+            c_im = j.chan_re[rx][l][k] * $sin(rot) + j.chan_im[rx][l][k] * $cos(rot);
+            clean_re[rx][k] += wf * beta * (c_re * r_re - c_im * r_im);
+            clean_im[rx][k] += wf * beta * (c_re * r_im + c_im * r_re);
           end
         end
       end
@@ -1462,11 +1489,262 @@ module tb_chest;
   endtask
 
   // ------------------------------------------------------------------
+  // Tracking measurements: one per DMRS symbol whose despreading ended
+  // without an abort
+  class trk_c;
+    int ctx;
+    int sym;
+    int sl_re;
+    int sl_im;
+    bit dp_valid;
+    int dp_re;
+    int dp_im;
+    int dsym_prev;
+  endclass
+
+  trk_c trk_q[$];
+  int trk_checked;
+  int trk_skipped;
+  int dph_checked;
+  int dph_skipped;
+  real dph_cost_sum;
+  real dph_cost_max;
+  int dph_cost_n;
+
+  always @(posedge clk) begin
+    if (debug_noise && u_dut.u_track.fin_v1)
+      $display(
+          "[%0d] DUT slope sums %0d %0d", cycle, u_dut.u_track.slope_re, u_dut.u_track.slope_im
+      );
+    if (rst_n && !srst && che_trk_valid) begin
+      trk_c t;
+      t = new();
+      t.ctx = int'(che_trk_ctx);
+      t.sym = int'(che_trk_sym);
+      t.sl_re = sext(int'(che_trk_slope[15:0]), 16);
+      t.sl_im = sext(int'(che_trk_slope[31:16]), 16);
+      t.dp_valid = che_trk_dphase_valid;
+      t.dp_re = sext(int'(che_trk_dphase[15:0]), 16);
+      t.dp_im = sext(int'(che_trk_dphase[31:16]), 16);
+      t.dsym_prev = int'(che_trk_dsym_prev);
+      trk_q.push_back(t);
+    end
+  end
+
+  function automatic real wrap(input real a);
+    while (a > 3.141592653589793) a -= 6.283185307179586;
+    while (a < -3.141592653589793) a += 6.283185307179586;
+    return a;
+  endfunction
+
+  // Check a scaled output against its reference sum: the larger part lies
+  // in [2^14, 2^15) and the angle is that of the reference within the
+  // error bound of the reduced precision
+  task automatic check_angle(input string what, input int got_re, input int got_im,
+                             input real ref_re, input real ref_im, input real err,
+                             output bit skipped);
+    real mag, bound, diff;
+    int big;
+    mag = $sqrt(ref_re * ref_re + ref_im * ref_im);
+    skipped = 1'b0;
+    if (mag == 0.0 || err > 0.5 * mag) begin
+      skipped = 1'b1;
+      return;
+    end
+    big = (got_re < 0) ? -got_re : got_re;
+    if (((got_im < 0) ? -got_im : got_im) > big) big = (got_im < 0) ? -got_im : got_im;
+    checks += 2;
+    if (big < 16383 || big > 32768)
+      fail($sformatf("%s: scaled output (%0d,%0d) outside [2^14, 2^15)", what, got_re, got_im));
+    bound = $asin(err / mag) + 2.0 / 16384.0;
+    diff  = wrap($atan2(real'(got_im), real'(got_re)) - $atan2(ref_im, ref_re));
+    if (abs_r(diff) > bound)
+      fail($sformatf(
+           "%s: angle %f, reference %f, bound %f",
+           what,
+           $atan2(
+               real'(got_im), real'(got_re)
+           ),
+           $atan2(
+               ref_im, ref_re
+           ),
+           bound
+           ));
+  endtask
+
+  // Check the measurement of DMRS symbol k of a job. The slope reference
+  // is the sum over values in use and neighbouring pilots of one segment
+  // of h(n) conj(h(n+1)), from the stored pilots; the block cuts each part
+  // to 10 bits, which moves it by up to 3 LSBs.
+  task automatic check_track(job_c j, int k);
+    dmrs_c d, dp;
+    trk_c t;
+    real sl_re, sl_im, sl_err, dp_re, dp_im, dp_err, full_re, full_im;
+    bit skipped;
+    int found;
+    d = j.dm[k];
+    found = -1;
+    foreach (trk_q[i]) if (found < 0 && trk_q[i].ctx == j.ctx && trk_q[i].sym == d.sym) found = i;
+    checks++;
+    if (d.aborted) begin
+      if (found >= 0) trk_q.delete(found);
+      return;
+    end
+    if (found < 0) begin
+      fail($sformatf("job %0d DMRS symbol %0d: no tracking measurement", j.id, d.sym));
+      return;
+    end
+    t = trk_q[found];
+    trk_q.delete(found);
+    if (found != 0) fail("tracking measurements out of order");
+
+    sl_re  = 0.0;
+    sl_im  = 0.0;
+    sl_err = 0.0;
+    for (int v = 0; v < 4; v++) begin
+      int rx;
+      real lsb, al;
+      rx = v / 2;
+      if (v % 2 >= j.layers) continue;
+      lsb = pow2(d.pexp[rx]);
+      al  = pow2(2 * d.pexp_max);
+      for (int r = 0; r < j.nrb; r++) begin
+        if (!j.alloc[r]) continue;
+        for (int np = 0; np < j.pilots; np++) begin
+          int p, rn;
+          real a, b, c, e;
+          p = j.rb_base[r] + np;
+          if (np == j.pilots - 1) begin
+            rn = r + 1;
+            if (rn >= j.nrb) continue;
+            if (!j.alloc[rn] || j.seg_first_rb[rn] != j.seg_first_rb[r]) continue;
+          end
+          a = d.st_re[v*MAXPIL+p];
+          b = d.st_im[v*MAXPIL+p];
+          c = d.st_re[v*MAXPIL+p+1];
+          e = d.st_im[v*MAXPIL+p+1];
+          sl_re += a * c + b * e;
+          sl_im += b * c - a * e;
+          sl_err += (6.0 * (abs_r(
+              a
+          ) + abs_r(
+              b
+          ) + abs_r(
+              c
+          ) + abs_r(
+              e
+          )) / lsb + 18.0) * lsb * lsb + ((d.pexp[rx] != d.pexp_max) ? 2.0 * al : 0.0);
+        end
+      end
+    end
+    check_angle($sformatf("job %0d DMRS symbol %0d slope", j.id, d.sym), t.sl_re, t.sl_im, sl_re,
+                sl_im, sl_err, skipped);
+    if (skipped) trk_skipped++;
+    else trk_checked++;
+
+    // The phase difference exists for every DMRS symbol but the first of
+    // its job, against the one just before it
+    checks++;
+    if (t.dp_valid != (k > 0) || (k > 0 && t.dsym_prev != j.dm[k-1].sym))
+      fail($sformatf(
+           "job %0d DMRS symbol %0d: phase difference valid %0d against symbol %0d",
+           j.id,
+           d.sym,
+           t.dp_valid,
+           t.dsym_prev
+           ));
+    if (k == 0 || !t.dp_valid) return;
+    dp = j.dm[k-1];
+
+    // Reference: sums over chunks of 8 carrier RBs of this symbol's pilots
+    // times the conjugate of the previous symbol's chunk sums
+    dp_re = 0.0;
+    dp_im = 0.0;
+    dp_err = 0.0;
+    full_re = 0.0;
+    full_im = 0.0;
+    for (int ch = 0; ch < 14; ch++) begin
+      real s1_re[4], s1_im[4], s2_re[4], s2_im[4], n1, big_int, m1, m2, step1;
+      n1 = 0.0;
+      big_int = 0.0;
+      for (int v = 0; v < 4; v++) begin
+        s1_re[v] = 0.0;
+        s1_im[v] = 0.0;
+        s2_re[v] = 0.0;
+        s2_im[v] = 0.0;
+        if (v % 2 >= j.layers) continue;
+        for (int r = 8 * ch; r < 8 * ch + 8 && r < j.nrb; r++) begin
+          if (!j.alloc[r]) continue;
+          for (int np = 0; np < j.pilots; np++) begin
+            int p;
+            real a1, b1, a2, b2;
+            p  = j.rb_base[r] + np;
+            a1 = dp.st_re[v*MAXPIL+p];
+            b1 = dp.st_im[v*MAXPIL+p];
+            a2 = d.st_re[v*MAXPIL+p];
+            b2 = d.st_im[v*MAXPIL+p];
+            s1_re[v] += a1;
+            s1_im[v] += b1;
+            s2_re[v] += a2;
+            s2_im[v] += b2;
+            full_re += a2 * a1 + b2 * b1;
+            full_im += b2 * a1 - a2 * b1;
+            if (v == 0) n1 += 1.0;
+          end
+        end
+        // Largest part of the chunk in units of the cut pilots
+        if (abs_r(s1_re[v]) / (4.0 * pow2(dp.pexp[v/2])) > big_int)
+          big_int = abs_r(s1_re[v]) / (4.0 * pow2(dp.pexp[v/2]));
+        if (abs_r(s1_im[v]) / (4.0 * pow2(dp.pexp[v/2])) > big_int)
+          big_int = abs_r(s1_im[v]) / (4.0 * pow2(dp.pexp[v/2]));
+      end
+      if (n1 == 0.0) continue;
+      for (int v = 0; v < 4; v++) begin
+        if (v % 2 >= j.layers) continue;
+        dp_re += s2_re[v] * s1_re[v] + s2_im[v] * s1_im[v];
+        dp_im += s2_im[v] * s1_re[v] - s2_re[v] * s1_im[v];
+        // Cut pilots move each part of a sum by 3 LSBs per pilot, and the
+        // previous symbol's sums keep 10 bits of their chunk's largest part
+        step1 = 4.0 * pow2(dp.pexp[v/2]) * ((big_int > 256.0) ? big_int / 256.0 : 1.0);
+        m1 = 3.0 * n1 * pow2(dp.pexp[v/2]) + step1;
+        m2 = 3.0 * n1 * pow2(d.pexp[v/2]);
+        dp_err += 2.0 * (m2 * (abs_r(
+            s1_re[v]
+        ) + abs_r(
+            s1_im[v]
+        )) + m1 * (abs_r(
+            s2_re[v]
+        ) + abs_r(
+            s2_im[v]
+        )) + 2.0 * m1 * m2) + 4.0 * pow2(
+            dp.pexp_max + d.pexp_max + 4
+        );
+      end
+    end
+    check_angle($sformatf("job %0d DMRS symbol %0d phase difference", j.id, d.sym), t.dp_re,
+                t.dp_im, dp_re, dp_im, dp_err, skipped);
+    if (skipped) dph_skipped++;
+    else begin
+      real cost;
+      dph_checked++;
+      cost = abs_r(wrap($atan2(dp_im, dp_re) - $atan2(full_im, full_re)));
+      dph_cost_sum += cost;
+      dph_cost_n++;
+      if (cost > dph_cost_max) dph_cost_max = cost;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // DMRS jobs
   int ctx_busy[RFL_NCTX];
   int dmrs_jobs;
   int dmrs_aborted;
   int last_dmrs_cycles;
+
+  function automatic int k_of(job_c j, dmrs_c d);
+    foreach (j.dm[k]) if (j.dm[k] == d) return k;
+    return -1;
+  endfunction
 
   task automatic run_dmrs(job_c j, dmrs_c d);
     int waited;
@@ -1528,9 +1806,10 @@ module tb_chest;
       @(posedge clk);
       model_after_done(j, d);
     end
+    check_track(j, k_of(j, d));
     // A DMRS symbol that no data symbol uses is released by the buffers
     // without passing through the RE stream
-    set_state[d.set] = j.unused ? SET_FREE : SET_READY;
+    set_state[d.set] = (j.unused || d.unused) ? SET_FREE : SET_READY;
     d.done = 1'b1;
     $display(
         "[%0d] job %0d DMRS symbol %0d on set %0d done%s (%0d pilots, type %0d, cdm %0d, prg %0d)",
@@ -1609,6 +1888,7 @@ module tb_chest;
     end
     if (j.no_res) begin
       foreach (j.dm[k]) begin
+        if (j.dm[k].unused) continue;
         it = new();
         it.ctx = j.ctx;
         it.kind = 1'b1;
@@ -1631,6 +1911,7 @@ module tb_chest;
       dmrs_c d;
       int sym_here;
       d = j.dm[ds];
+      if (d.unused) continue;
       for (int sidx = 0; sidx < nsym; sidx++) begin
         int keep_pct;
         sym_here = d.sym + sidx;
@@ -1761,10 +2042,17 @@ module tb_chest;
       job_c j;
       j = new_job(id);
       n_dm = ($urandom_range(0, 4) == 0 && test_name != "abort" && !one_set) ? 2 : 1;
+      if (force_dmrs > 0) n_dm = (force_dmrs == 3) ? $urandom_range(2, 3) : force_dmrs;
       for (int k = 0; k < n_dm; k++) begin
         dmrs_c d;
         d = new();
-        d.sym = (k == 0) ? $urandom_range(1, 4) : $urandom_range(8, 11);
+        if (n_dm == 3) d.sym = 1 + 4 * k + $urandom_range(0, 2);
+        else d.sym = (k == 0) ? $urandom_range(1, 4) : $urandom_range(8, 11);
+        // With three DMRS symbols the first serves no data symbol, so that
+        // its set is free again for the third
+        d.unused = (n_dm == 3 && k == 0);
+        d.phase = urand(0.0, 6.283185307179586);
+        d.tau = urand(-2.0, 2.0);
         d.set = -1;
         d.expo[0] = $urandom_range(4, 12);
         d.expo[1] = ($urandom_range(0, 2) == 0) ? d.expo[0] + $urandom_range(0, 3) - 1 : d.expo[0];
@@ -1802,6 +2090,7 @@ module tb_chest;
   task automatic reset_models();
     drive_q.delete();
     expect_q.delete();
+    trk_q.delete();
     for (int s = 0; s < NSET; s++) begin
       set_state[s] = SET_FREE;
       set_last_sent[s] = 0;
@@ -1950,6 +2239,7 @@ module tb_chest;
     if (!$value$plusargs("NRBMAX=%d", nrb_max)) nrb_max = RFL_RB_MAX;
     one_set = $test$plusargs("ONESET");
     if (!$value$plusargs("LAYERS=%d", force_layers)) force_layers = 0;
+    if (!$value$plusargs("DMRS=%d", force_dmrs)) force_dmrs = 0;
     if (!$value$plusargs("GROUP=%d", force_group)) force_group = 0;
     colored = $test$plusargs("COLOR");
     if (!$value$plusargs("UNUSED=%d", unused_pct)) unused_pct = 0;
@@ -2031,6 +2321,19 @@ module tb_chest;
         fail($sformatf("set %0d: %0d frees for %0d last items", s, frees_seen[s], set_last_sent[s]
              ));
     end
+    $display(
+        "tb_chest: tracking: %0d slopes checked (%0d skipped as noise), %0d phase differences checked (%0d skipped)",
+        trk_checked, trk_skipped, dph_checked, dph_skipped);
+    if (dph_cost_n > 0)
+      $display(
+          "TRACKING chunk sums against the per-pilot phase difference: mean %0.4f rad, largest %0.4f rad over %0d",
+          dph_cost_sum / real'(dph_cost_n),
+          dph_cost_max,
+          dph_cost_n
+      );
+    checks++;
+    if (trk_q.size() != 0)
+      fail($sformatf("%0d tracking measurements with no DMRS job", trk_q.size()));
     $display(
         "tb_chest: %0d DMRS jobs (%0d aborted), %0d items, %0d estimates checked, %0d noise checks skipped, %0d checks, %0d errors",
         dmrs_jobs, dmrs_aborted, items_checked, res_checked, skipped_noise, checks, errors);
