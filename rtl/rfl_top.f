@@ -37,6 +37,7 @@ rtl/chest/rfl_chest_fir.v
 rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
+rtl/chest/rfl_chest_track.v
 rtl/chest/rfl_chest.v
 rtl/equalizer/rfl_eq_recip_table.v
 rtl/equalizer/rfl_eq_recip.v
