@@ -53,6 +53,8 @@ bind rfl_chest rfl_chest_checker u_chest_checker (
     .residual_in      (u_fir.sm_done_s5),
     .cov_left         (u_fir.cov_left),
     .cov_fire         (u_fir.cov_fire),
+    .che_trk_valid    (che_trk_valid),
+    .trk_busy         (u_track.meas_busy),
     .ctl_wcoef_we     (ctl_wcoef_we),
     .ctl_wcoef_re     (ctl_wcoef_re),
     .che_wcoef_rvalid (che_wcoef_rvalid)

@@ -60,6 +60,9 @@ module rfl_chest_checker (
     input logic         residual_in,
     input logic [  1:0] cov_left,
     input logic         cov_fire,
+    // Tracking
+    input logic         che_trk_valid,
+    input logic         trk_busy,
     input logic         ctl_wcoef_we,
     input logic         ctl_wcoef_re,
     input logic         che_wcoef_rvalid
@@ -148,6 +151,13 @@ module rfl_chest_checker (
   a_residual_room :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       residual_in |-> (cov_left == 2'b00) || (cov_fire && cov_left != 2'b11));
+
+  // One tracking pulse per measurement, after its despreading
+  a_trk_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) che_trk_valid |=> !che_trk_valid);
+
+  a_trk_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) che_trk_valid |-> !trk_busy);
 
   // Internal queues never overflow
   a_group_room :
