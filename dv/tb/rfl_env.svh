@@ -21,7 +21,7 @@ class rfl_env extends rfl_gain_listener;
   rfl_apb_driver apb;
   rfl_sample_driver drv;
   rfl_axis_sink data_sink;
-  rfl_ctrl_sink ctrl_sink;
+  rfl_cs_checker ctrl_sink;
   rfl_watchdog watchdog;
   rfl_scoreboard sb;
   rfl_firmware fw;
@@ -76,7 +76,7 @@ class rfl_env extends rfl_gain_listener;
     tx = new(seed);
     drv = new(in_vif, sys, tx, seed + 11);
     data_sink = new("data", data_vif, seed + 23);
-    ctrl_sink = new(ctrl_vif, sys);
+    ctrl_sink = new(ctrl_vif, sys, seed + 29);
     watchdog = new(sys, 64'd20_000_000);
     sb = new();
     sb.tx = tx;
@@ -537,11 +537,10 @@ class rfl_env extends rfl_gain_listener;
                             c.crb0, c.win));
     apb.write(REG_CARRIER, c.carrier_word());
     apb.write(REG_WINDOW, c.window_word());
-    apb.write(REG_NOISE_BIAS, 32'(wiener.noise_bias));
     commit_now();
     apb.read_check(REG_CARRIER_ACT, c.carrier_word(), '1, "CARRIER_ACT");
     apb.read_check(REG_WINDOW_ACT, c.window_word(), '1, "WINDOW_ACT");
-    apb.read_check(REG_NOISE_BIAS_ACT, 32'(wiener.noise_bias), '1, "NOISE_BIAS_ACT");
+    load_biases();
     c_active = c.copy();
     c_programmed = c.copy();
     load_coefficients();
@@ -558,6 +557,14 @@ class rfl_env extends rfl_gain_listener;
       if (!value[CTRL_COMMIT]) return;
     end
     rfl_log::error("CTRL.COMMIT still reads 1 with the grid stopped");
+  endtask
+
+  // Noise bias of each coefficient set, read back
+  task load_biases();
+    for (int set = 0; set < 8; set++) apb.write(REG_NBIAS0 + 12'(4 * set), 32'(wiener.nbias[set]));
+    for (int set = 0; set < 8; set++)
+      apb.read_check(REG_NBIAS0 + 12'(4 * set), 32'(wiener.nbias[set]), '1,
+                     $sformatf("NBIAS%0d", set));
   endtask
 
   task load_coefficients();

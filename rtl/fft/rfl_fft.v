@@ -31,7 +31,24 @@ module rfl_fft (
     fft_done_exp0,
     fft_done_exp1,
     fft_drop,
-    fft_drop_ctx
+    fft_drop_ctx,
+    pss_cap_wr,
+    pss_cap_wr_addr,
+    fft_cap_rd_en,
+    fft_cap_rd_addr,
+    pss_cap_rd_data,
+    ssb_fft_req_valid,
+    fft_ssb_req_ready,
+    ssb_fft_req_pos,
+    ssb_fft_req_rot,
+    ssb_fft_req_phase,
+    fft_ssb_skip,
+    fft_ssb_valid,
+    fft_ssb_ant,
+    fft_ssb_sc,
+    fft_ssb_data,
+    fft_ssb_exp,
+    fft_ssb_last
 );
 
   `include "rfl_defs.vh"
@@ -72,8 +89,26 @@ module rfl_fft (
   output reg [RFL_EXP_W-1:0] fft_done_exp1;
   output reg fft_drop;
   output reg [RFL_CTX_W-1:0] fft_drop_ctx;
+  // SSB capture buffer
+  input wire pss_cap_wr;
+  input wire [RFL_CAP_AW-1:0] pss_cap_wr_addr;
+  output wire fft_cap_rd_en;
+  output wire [RFL_CAP_AW-1:0] fft_cap_rd_addr;
+  input wire [2*RFL_SSB_CPLX_W-1:0] pss_cap_rd_data;
+  // SSB requests and results
+  input wire ssb_fft_req_valid;
+  output wire fft_ssb_req_ready;
+  input wire [RFL_CAP_AW-1:0] ssb_fft_req_pos;
+  input wire [RFL_SSB_ROT_W-1:0] ssb_fft_req_rot;
+  input wire [RFL_SSB_ROT_W-1:0] ssb_fft_req_phase;
+  output wire fft_ssb_skip;
+  output wire fft_ssb_valid;
+  output wire fft_ssb_ant;
+  output wire [RFL_SSB_SC_W-1:0] fft_ssb_sc;
+  output wire [RFL_CPLX_W-1:0] fft_ssb_data;
+  output wire [RFL_EXP_W-1:0] fft_ssb_exp;
+  output wire fft_ssb_last;
 
-  localparam integer FFT_PAIRS = 2;
   localparam integer FFT_MEMS = 4;
   localparam integer FFT_MEM_W = 2;
   localparam integer FFT_AW = RFL_FFT_AW;
@@ -81,24 +116,16 @@ module rfl_fft (
   localparam integer FFT_XEXP_W = 6;
   localparam integer FFT_SHIFT_W = 4;
   localparam integer FFT_LOG2_W = 4;
-  localparam [FFT_LOG2_W-1:0] FFT_LOG2_15K = 4'd11;
-  localparam [FFT_LOG2_W-1:0] FFT_LOG2_30K = 4'd10;
-  localparam [FFT_SHIFT_W-1:0] FFT_SHIFT_MAX = 4'd15;
-
-  // Descriptor fields of a context
-  function [RFL_SLOT_W-1:0] desc_slot;
-    input [RFL_CTX_W-1:0] ctx;
-    begin
-      desc_slot = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_SLOT_LSB+:RFL_SLOT_W];
-    end
-  endfunction
-
-  function [RFL_RB_W-1:0] desc_nrb;
-    input [RFL_CTX_W-1:0] ctx;
-    begin
-      desc_nrb = ctl_ctx_desc[ctx*RFL_D_W+RFL_D_NRB_LSB+:RFL_RB_W];
-    end
-  endfunction
+  localparam integer FFT_HALF_W = FFT_AW - 1;
+  localparam [FFT_AW-1:0] FFT_UPPER_1024 = 11'd1024;
+  localparam [FFT_AW-1:0] FFT_UPPER_256 = 11'd256;
+  localparam [FFT_LOG2_W-1:0] FFT_LOG2_SSB = 4'd8;
+  // A copy is one pass, as the last stage of a transform
+  localparam [FFT_LOG2_W-1:0] FFT_LOG2_COPY = 4'd1;
+  localparam integer FFT_SSB_NRB_I = RFL_SSB_NSC / 12;
+  localparam [RFL_RB_W-1:0] FFT_SSB_NRB = FFT_SSB_NRB_I[RFL_RB_W-1:0];
+  // SSB copy words are twice the sample, which the exponent takes back
+  localparam [FFT_XEXP_W-1:0] FFT_SSB_EXP0 = -6'sd1;
 
   // Ones' complement magnitude of both parts
   function [FFT_PEAK_W-1:0] word_mag;
@@ -156,249 +183,209 @@ module rfl_fft (
     win_a1_s2    <= win_a1_s1;
   end
 
-  // Keep one symbol record per memory pair
+  // Schedule symbols over the memories
 
-  wire [FFT_PAIRS-1:0] rec_busy;
-  wire [FFT_PAIRS-1:0] rec_coll;
-  wire [FFT_PAIRS-1:0] rec_xf0;
-  wire [FFT_PAIRS-1:0] rec_xf1;
-  wire [FFT_PAIRS-1:0] rec_slot;
-  wire [FFT_PAIRS-1:0] rec_ro0;
-  reg last_pair;
+  wire                   coll_wr_s2;
+  wire [  FFT_MEM_W-1:0] coll_mem0;
+  wire [  FFT_MEM_W-1:0] coll_mem1;
+  wire                   coll_packed;
+  wire                   xf_req;
+  wire                   xf_take;
+  wire [  FFT_MEM_W-1:0] xf_mem;
+  wire                   xf_upper;
+  wire [ FFT_LOG2_W-1:0] xf_log2n;
+  wire [ FFT_PEAK_W-1:0] xf_peak;
+  wire                   xf_abort;
+  wire                   ro_start;
+  wire [  FFT_MEM_W-1:0] ro_start_mem;
+  wire                   ro_start_upper;
+  wire [ FFT_LOG2_W-1:0] ro_start_log2n;
+  wire [   RFL_RB_W-1:0] ro_start_nrb;
+  wire [FFT_SHIFT_W-1:0] ro_start_shift;
+  wire [RFL_BSLOT_W-1:0] ro_start_slot;
+  wire                   ro_start_ant;
+  wire                   ro_busy;
+  wire                   ro_done;
+  wire [   FFT_MEMS-1:0] mem_idle;
+  wire                   main_xf_pending;
+  wire                   coll_busy;
+  wire                   coll_big;
+  wire [   FFT_MEMS-1:0] ssb_mem_busy;
+  wire                   seq_req_ready;
+  wire                   seq_done;
+  wire [ FFT_XEXP_W-1:0] seq_done_exp;
 
-  reg [RFL_CTX_W-1:0] rec_ctx[0:FFT_PAIRS-1];
-  reg [RFL_SYM_W-1:0] rec_sym[0:FFT_PAIRS-1];
-  reg [RFL_SLOT_W-1:0] rec_wslot[0:FFT_PAIRS-1];
-  reg rec_mu[0:FFT_PAIRS-1];
-  reg [RFL_RB_W-1:0] rec_nrb[0:FFT_PAIRS-1];
-  reg [RFL_BSLOT_W-1:0] rec_slot_id[0:FFT_PAIRS-1];
-  reg [FFT_XEXP_W-1:0] rec_exp[0:FFT_MEMS-1];
-  reg [FFT_PEAK_W-1:0] coll_peak[0:FFT_MEMS-1];
+  rfl_fft_sched u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srst           (srst),
+      .win_start_s1   (win_valid_s1 && win_first_s1),
+      .win_ctx_s1     (win_ctx_s1),
+      .win_sym_s1     (win_sym_s1),
+      .win_slot_s1    (win_slot_s1),
+      .win_mu_s1      (win_mu_s1),
+      .win_valid_s2   (win_valid_s2),
+      .win_last_s2    (win_last_s2),
+      .win_mag0_s2    (word_mag(win_a0_s2)),
+      .win_mag1_s2    (word_mag(win_a1_s2)),
+      .coll_wr_s2     (coll_wr_s2),
+      .coll_mem0      (coll_mem0),
+      .coll_mem1      (coll_mem1),
+      .coll_packed    (coll_packed),
+      .ctl_ctx_desc   (ctl_ctx_desc),
+      .ctl_ctx_abort  (ctl_ctx_abort),
+      .fft_slot_req   (fft_slot_req),
+      .fft_slot_ctx   (fft_slot_ctx),
+      .fft_slot_sym   (fft_slot_sym),
+      .buf_slot_ready (buf_slot_ready),
+      .buf_slot_id    (buf_slot_id),
+      .fft_sym_done   (fft_sym_done),
+      .fft_done_slot  (fft_done_slot),
+      .fft_done_exp0  (fft_done_exp0),
+      .fft_done_exp1  (fft_done_exp1),
+      .fft_drop       (fft_drop),
+      .fft_drop_ctx   (fft_drop_ctx),
+      .xf_req         (xf_req),
+      .xf_take        (xf_take),
+      .xf_mem         (xf_mem),
+      .xf_upper       (xf_upper),
+      .xf_log2n       (xf_log2n),
+      .xf_peak        (xf_peak),
+      .xf_abort       (xf_abort),
+      .seq_done       (seq_done),
+      .seq_done_exp   (seq_done_exp),
+      .ro_start       (ro_start),
+      .ro_start_mem   (ro_start_mem),
+      .ro_start_upper (ro_start_upper),
+      .ro_start_log2n (ro_start_log2n),
+      .ro_start_nrb   (ro_start_nrb),
+      .ro_start_shift (ro_start_shift),
+      .ro_start_slot  (ro_start_slot),
+      .ro_start_ant   (ro_start_ant),
+      .ro_busy        (ro_busy),
+      .ro_done        (ro_done),
+      .mem_ssb        (ssb_mem_busy),
+      .mem_idle       (mem_idle),
+      .main_xf_pending(main_xf_pending),
+      .coll_busy      (coll_busy),
+      .coll_big       (coll_big)
+  );
 
-  reg slot_req_pair;
+  // Run SSB jobs in the engine's spare time
 
-  // Transform sequencer and readout status
-  wire seq_req_ready;
-  wire seq_done;
-  wire [FFT_XEXP_W-1:0] seq_done_exp;
-  wire [FFT_MEM_W-1:0] seq_mem;
-  wire ro_busy;
-  wire ro_done;
-  wire [FFT_MEM_W-1:0] ro_rd_mem;
-  wire seq_pair = seq_mem[1];
-  wire ro_pair = ro_rd_mem[1];
-  wire ro_ant = ro_rd_mem[0];
+  wire                     ssb_seq_req;
+  wire                     ssb_seq_take;
+  wire                     ssb_seq_copy;
+  wire [    FFT_MEM_W-1:0] ssb_seq_mem;
+  wire                     ssb_seq_upper;
+  wire [   FFT_PEAK_W-1:0] ssb_seq_peak;
+  wire [   RFL_CAP_AW-1:0] ssb_seq_pos;
+  wire [RFL_SSB_ROT_W-1:0] ssb_seq_rot;
+  wire [RFL_SSB_ROT_W-1:0] ssb_seq_phase;
+  wire [   FFT_PEAK_W-1:0] seq_copy_peak0;
+  wire [   FFT_PEAK_W-1:0] seq_copy_peak1;
+  wire [    FFT_MEM_W-1:0] ssb_mem;
+  wire                     ssb_ro_start;
+  wire                     ssb_ro_upper;
+  wire [  FFT_SHIFT_W-1:0] ssb_ro_shift;
+  wire                     ssb_ro_ant;
+  wire                     ssb_ro_busy;
+  wire                     ssb_ro_done;
+  wire                     ssb_ro_rd_en;
+  wire [    FFT_MEM_W-1:0] ssb_ro_rd_mem;
+  wire [       FFT_AW-1:0] ssb_ro_rd_addr;
+  wire [       FFT_AW-1:0] ssb_ro_rd_base;
+  wire [   RFL_CPLX_W-1:0] ssb_ro_rdata;
+  wire                     ssb_wr_valid;
+  wire                     ssb_wr_ant;
+  wire [   RFL_CPLX_W-1:0] ssb_wr_data;
+  // The SSB readout has no slot and 240 subcarriers
+  // verilator lint_off UNUSEDSIGNAL
+  wire [     RFL_SC_W-1:0] ssb_wr_sc;
+  wire [  RFL_BSLOT_W-1:0] ssb_wr_slot;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Take the pair not collected last as the older one
-  wire old_pair = rec_busy[~last_pair] ? ~last_pair : last_pair;
-  wire young_pair = ~old_pair;
+  rfl_fft_ssb u_ssb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .pss_cap_wr       (pss_cap_wr),
+      .pss_cap_wr_addr  (pss_cap_wr_addr),
+      .ssb_fft_req_valid(ssb_fft_req_valid),
+      .fft_ssb_req_ready(fft_ssb_req_ready),
+      .ssb_fft_req_pos  (ssb_fft_req_pos),
+      .ssb_fft_req_rot  (ssb_fft_req_rot),
+      .ssb_fft_req_phase(ssb_fft_req_phase),
+      .fft_ssb_skip     (fft_ssb_skip),
+      .mem_idle         (mem_idle),
+      .main_xf_pending  (main_xf_pending),
+      .coll_busy        (coll_busy),
+      .coll_big         (coll_big),
+      .coll_wr_s2       (coll_wr_s2),
+      .win_start_s1     (win_valid_s1 && win_first_s1),
+      .ssb_seq_req      (ssb_seq_req),
+      .ssb_seq_take     (ssb_seq_take),
+      .ssb_seq_copy     (ssb_seq_copy),
+      .ssb_seq_mem      (ssb_seq_mem),
+      .ssb_seq_upper    (ssb_seq_upper),
+      .ssb_seq_peak     (ssb_seq_peak),
+      .ssb_seq_pos      (ssb_seq_pos),
+      .ssb_seq_rot      (ssb_seq_rot),
+      .ssb_seq_phase    (ssb_seq_phase),
+      .seq_done         (seq_done),
+      .seq_done_exp     (seq_done_exp),
+      .seq_copy_peak0   (seq_copy_peak0),
+      .seq_copy_peak1   (seq_copy_peak1),
+      .ssb_mem          (ssb_mem),
+      .ssb_mem_busy     (ssb_mem_busy),
+      .ssb_ro_start     (ssb_ro_start),
+      .ssb_ro_upper     (ssb_ro_upper),
+      .ssb_ro_shift     (ssb_ro_shift),
+      .ssb_ro_ant       (ssb_ro_ant),
+      .ssb_ro_busy      (ssb_ro_busy),
+      .ssb_ro_done      (ssb_ro_done),
+      .ssb_wr_valid     (ssb_wr_valid),
+      .ssb_wr_ant       (ssb_wr_ant),
+      .ssb_wr_sc        (ssb_wr_sc[RFL_SSB_SC_W-1:0]),
+      .ssb_wr_data      (ssb_wr_data),
+      .fft_ssb_valid    (fft_ssb_valid),
+      .fft_ssb_ant      (fft_ssb_ant),
+      .fft_ssb_sc       (fft_ssb_sc),
+      .fft_ssb_data     (fft_ssb_data),
+      .fft_ssb_exp      (fft_ssb_exp),
+      .fft_ssb_last     (fft_ssb_last)
+  );
 
-  // Take the slot
-  wire grant_any = fft_slot_req && buf_slot_ready;
-  wire [FFT_PAIRS-1:0] grant = {grant_any && slot_req_pair, grant_any && !slot_req_pair};
+  // Give the engine to a running SSB job first, which starts only while no
+  // main transform waits
+  assign ssb_seq_take = ssb_seq_req && seq_req_ready;
+  assign xf_take = xf_req && seq_req_ready && !ssb_seq_req;
 
-  // Discard an aborted or stale symbol that holds no slot
-  wire [FFT_PAIRS-1:0] rec_stale;
-  wire [FFT_PAIRS-1:0] rec_kill;
+  wire seq_pick_ssb = ssb_seq_req;
+  wire [FFT_MEM_W-1:0] seq_req_mem = seq_pick_ssb ? ssb_seq_mem : xf_mem;
+  wire [FFT_AW-1:0] seq_req_base = seq_pick_ssb ? (ssb_seq_upper ? FFT_UPPER_256 : {FFT_AW{1'b0}}) :
+      (xf_upper ? FFT_UPPER_1024 : {FFT_AW{1'b0}});
 
-  genvar gp;
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_kill
-      wire [RFL_SLOT_W-1:0] owner_slot = desc_slot(rec_ctx[gp]);
+  // Write antenna 1 of a packed window one cycle later, into the upper half
+  reg coll_up_s3;
+  reg [FFT_MEM_W-1:0] coll_up_mem_s3;
+  reg [FFT_HALF_W-1:0] coll_up_idx_s3;
+  reg [RFL_CPLX_W-1:0] coll_up_data_s3;
 
-      assign rec_stale[gp] = ctl_ctx_abort[rec_ctx[gp]] || (owner_slot != rec_wslot[gp]);
-      assign rec_kill[gp]  = rec_busy[gp] && !rec_slot[gp] && !grant[gp] && rec_stale[gp];
-    end
-  endgenerate
-
-  // Free the pair when antenna 1 is read out
-  wire [FFT_PAIRS-1:0] rec_finish = {ro_done && ro_ant && ro_pair, ro_done && ro_ant && !ro_pair};
-
-  // Window start: pick the memory pair, discard, or drop
-  //
-  // A free pair is taken first, so a pair freed by a discard is reused
-  // before a held symbol is dropped. A held symbol that already has its slot
-  // keeps its memories, and the new window is dropped instead.
-  wire win_start = win_valid_s1 && win_first_s1;
-  wire win_ok = !ctl_ctx_abort[win_ctx_s1] && (desc_slot(win_ctx_s1) == win_slot_s1);
-  wire coll_tgt = (rec_busy[~last_pair] && !rec_busy[last_pair]) ? last_pair : ~last_pair;
-  wire tgt_locked = rec_busy[coll_tgt] && (rec_slot[coll_tgt] || grant[coll_tgt]) &&
-      !rec_finish[coll_tgt];
-  wire coll_start = win_start && win_ok && !tgt_locked;
-  wire drop_new = win_start && win_ok && tgt_locked;
-  wire drop_old = coll_start && rec_busy[coll_tgt] && !rec_kill[coll_tgt] && !rec_finish[coll_tgt];
-  wire [FFT_PAIRS-1:0] rec_replace = {coll_start && coll_tgt, coll_start && !coll_tgt};
-
-  // Collect into the pair started last
-  wire coll_wr = win_valid_s2 && rec_coll[last_pair];
-  wire coll_end = coll_wr && win_last_s2;
-
-  // Request transforms, older symbol first
-  wire [FFT_PAIRS-1:0] xf_cand;
-
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_cand
-      assign xf_cand[gp] = rec_busy[gp] && !rec_coll[gp] && !(rec_xf0[gp] && rec_xf1[gp]) &&
-          !rec_kill[gp] && !rec_replace[gp];
-    end
-  endgenerate
-
-  wire xf_pair = xf_cand[old_pair] ? old_pair : young_pair;
-  wire xf_req = xf_cand[xf_pair];
-  wire [FFT_MEM_W-1:0] xf_mem = {xf_pair, rec_xf0[xf_pair]};
-  wire [FFT_LOG2_W-1:0] xf_log2n = rec_mu[xf_pair] ? FFT_LOG2_30K : FFT_LOG2_15K;
-  wire seq_running = !seq_req_ready && !seq_done;
-  wire seq_abort = seq_running && (rec_kill[seq_pair] || rec_replace[seq_pair]);
-
-  // Request a slot for the oldest symbol without one, once antenna 0 is done
-  wire req_pair = (rec_busy[old_pair] && !rec_slot[old_pair]) ? old_pair : young_pair;
-  wire req_want = rec_busy[req_pair] && !rec_slot[req_pair] && rec_xf0[req_pair] &&
-      !rec_kill[req_pair] && !rec_replace[req_pair] && !grant_any;
-
-  // Read out the oldest symbol, antenna 0 then 1
-  wire ro_can0 = rec_busy[old_pair] && rec_slot[old_pair] && !rec_ro0[old_pair];
-  wire ro_can1 = rec_busy[old_pair] && rec_slot[old_pair] && rec_ro0[old_pair] && rec_xf1[old_pair];
-  wire ro_start = !ro_busy && (ro_can0 || ro_can1);
-  wire [FFT_MEM_W-1:0] ro_start_mem = {old_pair, rec_ro0[old_pair]};
-  wire [FFT_XEXP_W-1:0] ro_exp = rec_exp[ro_start_mem];
-  wire [FFT_XEXP_W-1:0] ro_exp_neg = ~ro_exp + 1'b1;
-  wire [FFT_SHIFT_W-1:0] ro_shift = !ro_exp[FFT_XEXP_W-1] ? {FFT_SHIFT_W{1'b0}} :
-      (ro_exp_neg[FFT_XEXP_W-1:FFT_SHIFT_W] != 0) ? FFT_SHIFT_MAX : ro_exp_neg[FFT_SHIFT_W-1:0];
-
-  // Report the exponent, never below zero since the readout folds it in
-  function [RFL_EXP_W-1:0] out_exp;
-    input [FFT_XEXP_W-1:0] value;
-    begin
-      out_exp = value[FFT_XEXP_W-1] ? {RFL_EXP_W{1'b0}} : value[RFL_EXP_W-1:0];
-    end
-  endfunction
-
-  // Update the record state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pair <= 1'b0;
+      coll_up_s3 <= 1'b0;
     end else if (srst) begin
-      last_pair <= 1'b0;
-    end else if (coll_start) begin
-      last_pair <= coll_tgt;
-    end
-  end
-
-  generate
-    for (gp = 0; gp < FFT_PAIRS; gp = gp + 1) begin : g_rec
-      reg  busy_q;
-      reg  coll_q;
-      reg  xf0_q;
-      reg  xf1_q;
-      reg  slot_q;
-      reg  ro0_q;
-      wire here_coll_end = coll_end && (last_pair == gp);
-      wire here_xf_done = seq_done && (seq_pair == gp);
-      wire here_ro_done = ro_done && (ro_pair == gp) && !ro_ant;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (srst) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (rec_replace[gp]) begin
-          busy_q <= 1'b1;
-          coll_q <= 1'b1;
-          xf0_q  <= 1'b0;
-          xf1_q  <= 1'b0;
-          slot_q <= 1'b0;
-          ro0_q  <= 1'b0;
-        end else if (rec_kill[gp] || rec_finish[gp]) begin
-          busy_q <= 1'b0;
-          coll_q <= 1'b0;
-        end else begin
-          if (here_coll_end) begin
-            coll_q <= 1'b0;
-          end
-          if (here_xf_done && !seq_mem[0]) begin
-            xf0_q <= 1'b1;
-          end
-          if (here_xf_done && seq_mem[0]) begin
-            xf1_q <= 1'b1;
-          end
-          if (grant[gp]) begin
-            slot_q <= 1'b1;
-          end
-          if (here_ro_done) begin
-            ro0_q <= 1'b1;
-          end
-        end
-      end
-
-      assign rec_busy[gp] = busy_q;
-      assign rec_coll[gp] = coll_q;
-      assign rec_xf0[gp]  = xf0_q;
-      assign rec_xf1[gp]  = xf1_q;
-      assign rec_slot[gp] = slot_q;
-      assign rec_ro0[gp]  = ro0_q;
-    end
-  endgenerate
-
-  // Store the record contents
-  always @(posedge clk) begin
-    if (coll_start) begin
-      rec_ctx[coll_tgt]   <= win_ctx_s1;
-      rec_sym[coll_tgt]   <= win_sym_s1;
-      rec_wslot[coll_tgt] <= win_slot_s1;
-      rec_mu[coll_tgt]    <= win_mu_s1;
-      rec_nrb[coll_tgt]   <= desc_nrb(win_ctx_s1);
-      coll_peak[{coll_tgt, 1'b0}] <= {FFT_PEAK_W{1'b0}};
-      coll_peak[{coll_tgt, 1'b1}] <= {FFT_PEAK_W{1'b0}};
-    end
-    if (coll_wr) begin
-      coll_peak[{last_pair, 1'b0}] <= coll_peak[{last_pair, 1'b0}] | word_mag(win_a0_s2);
-      coll_peak[{last_pair, 1'b1}] <= coll_peak[{last_pair, 1'b1}] | word_mag(win_a1_s2);
-    end
-    if (seq_done) begin
-      rec_exp[seq_mem] <= seq_done_exp;
-    end
-    if (grant_any) begin
-      rec_slot_id[slot_req_pair] <= buf_slot_id;
-    end
-  end
-
-  // Drive the slot request, drop and done pulses
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_slot_req  <= 1'b0;
-      slot_req_pair <= 1'b0;
-      fft_drop      <= 1'b0;
-      fft_sym_done  <= 1'b0;
-    end else if (srst) begin
-      fft_slot_req  <= 1'b0;
-      slot_req_pair <= 1'b0;
-      fft_drop      <= 1'b0;
-      fft_sym_done  <= 1'b0;
+      coll_up_s3 <= 1'b0;
     end else begin
-      fft_slot_req  <= req_want;
-      slot_req_pair <= req_pair;
-      fft_drop      <= drop_new || drop_old;
-      fft_sym_done  <= |rec_finish;
+      coll_up_s3 <= coll_wr_s2 && coll_packed;
     end
   end
 
   always @(posedge clk) begin
-    fft_slot_ctx  <= rec_ctx[req_pair];
-    fft_slot_sym  <= rec_sym[req_pair];
-    fft_drop_ctx  <= drop_new ? win_ctx_s1 : rec_ctx[coll_tgt];
-    fft_done_slot <= rec_slot_id[ro_pair];
-    fft_done_exp0 <= out_exp(rec_exp[{ro_pair, 1'b0}]);
-    fft_done_exp1 <= out_exp(rec_exp[{ro_pair, 1'b1}]);
+    coll_up_mem_s3  <= coll_mem0;
+    coll_up_idx_s3  <= win_idx_s2[FFT_HALF_W-1:0];
+    coll_up_data_s3 <= win_a1_s2;
   end
 
   // Connect engine, readout and memories
@@ -412,6 +399,11 @@ module rfl_fft (
   wire [            9:0] seq_tw_idx;
   wire [FFT_SHIFT_W-1:0] seq_shift;
   wire [ FFT_PEAK_W-1:0] bf_out_mag;
+  wire [ FFT_PEAK_W-1:0] bf_mag_b;
+  wire                   seq_copy;
+  wire                   seq_copy_s2;
+  wire                   seq_copy_ant_s2;
+  wire                   seq_copy_neg_s2;
   wire [           12:0] tw_cos;
   wire [           12:0] tw_sin;
   wire [ RFL_CPLX_W-1:0] bf_rd_a;
@@ -420,30 +412,48 @@ module rfl_fft (
   wire [ RFL_CPLX_W-1:0] bf_wr_b;
   wire                   ro_rd_en;
   wire [     FFT_AW-1:0] ro_rd_addr;
+  wire [     FFT_AW-1:0] ro_rd_base;
   wire [ RFL_CPLX_W-1:0] ro_rdata;
+  wire [  FFT_MEM_W-1:0] ro_rd_mem;
+  wire [  FFT_MEM_W-1:0] seq_mem;
 
   rfl_fft_seq u_seq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .srst         (srst),
-      .seq_req_valid(xf_req),
-      .seq_req_ready(seq_req_ready),
-      .seq_req_mem  (xf_mem),
-      .seq_req_log2n(xf_log2n),
-      .seq_req_peak (coll_peak[xf_mem]),
-      .seq_abort    (seq_abort),
-      .seq_done     (seq_done),
-      .seq_done_exp (seq_done_exp),
-      .seq_mem      (seq_mem),
-      .seq_rd_en    (seq_rd_en),
-      .seq_rd_addr_a(seq_rd_addr_a),
-      .seq_rd_addr_b(seq_rd_addr_b),
-      .seq_wr_en    (seq_wr_en),
-      .seq_wr_addr_a(seq_wr_addr_a),
-      .seq_wr_addr_b(seq_wr_addr_b),
-      .seq_tw_idx   (seq_tw_idx),
-      .seq_shift    (seq_shift),
-      .bf_out_mag   (bf_out_mag)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srst           (srst),
+      .seq_req_valid  (ssb_seq_req || xf_req),
+      .seq_req_ready  (seq_req_ready),
+      .seq_req_mem    (seq_req_mem),
+      .seq_req_log2n  (seq_pick_ssb ? (ssb_seq_copy ? FFT_LOG2_COPY : FFT_LOG2_SSB) : xf_log2n),
+      .seq_req_base   (seq_req_base),
+      .seq_req_peak   (seq_pick_ssb ? ssb_seq_peak : xf_peak),
+      .seq_req_exp    (seq_pick_ssb ? FFT_SSB_EXP0 : {FFT_XEXP_W{1'b0}}),
+      .seq_req_copy   (seq_pick_ssb && ssb_seq_copy),
+      .seq_req_pos    (ssb_seq_pos),
+      .seq_req_rot    (ssb_seq_rot),
+      .seq_req_phase  (ssb_seq_phase),
+      .seq_abort      (xf_abort),
+      .seq_done       (seq_done),
+      .seq_done_exp   (seq_done_exp),
+      .seq_mem        (seq_mem),
+      .seq_rd_en      (seq_rd_en),
+      .seq_rd_addr_a  (seq_rd_addr_a),
+      .seq_rd_addr_b  (seq_rd_addr_b),
+      .seq_wr_en      (seq_wr_en),
+      .seq_wr_addr_a  (seq_wr_addr_a),
+      .seq_wr_addr_b  (seq_wr_addr_b),
+      .seq_copy       (seq_copy),
+      .seq_cap_rd_en  (fft_cap_rd_en),
+      .seq_cap_rd_addr(fft_cap_rd_addr),
+      .seq_copy_s2    (seq_copy_s2),
+      .seq_copy_ant_s2(seq_copy_ant_s2),
+      .seq_copy_neg_s2(seq_copy_neg_s2),
+      .seq_copy_peak0 (seq_copy_peak0),
+      .seq_copy_peak1 (seq_copy_peak1),
+      .seq_tw_idx     (seq_tw_idx),
+      .seq_shift      (seq_shift),
+      .bf_out_mag     (bf_out_mag),
+      .bf_mag_b       (bf_mag_b)
   );
 
   rfl_fft_twiddle u_twiddle (
@@ -462,7 +472,8 @@ module rfl_fft (
       .bf_shift  (seq_shift),
       .bf_wr_a   (bf_wr_a),
       .bf_wr_b   (bf_wr_b),
-      .bf_out_mag(bf_out_mag)
+      .bf_out_mag(bf_out_mag),
+      .bf_mag_b  (bf_mag_b)
   );
 
   rfl_fft_readout u_readout (
@@ -471,16 +482,18 @@ module rfl_fft (
       .srst          (srst),
       .ro_start      (ro_start),
       .ro_start_mem  (ro_start_mem),
-      .ro_start_log2n(rec_mu[old_pair] ? FFT_LOG2_30K : FFT_LOG2_15K),
-      .ro_start_nrb  (rec_nrb[old_pair]),
-      .ro_start_shift(ro_shift),
-      .ro_start_slot (rec_slot_id[old_pair]),
-      .ro_start_ant  (rec_ro0[old_pair]),
+      .ro_start_log2n(ro_start_log2n),
+      .ro_start_base (ro_start_upper ? FFT_UPPER_1024 : {FFT_AW{1'b0}}),
+      .ro_start_nrb  (ro_start_nrb),
+      .ro_start_shift(ro_start_shift),
+      .ro_start_slot (ro_start_slot),
+      .ro_start_ant  (ro_start_ant),
       .ro_busy       (ro_busy),
       .ro_done       (ro_done),
       .ro_rd_en      (ro_rd_en),
       .ro_rd_mem     (ro_rd_mem),
       .ro_rd_addr    (ro_rd_addr),
+      .ro_rd_base    (ro_rd_base),
       .ro_rdata      (ro_rdata),
       .fft_wr_valid  (fft_wr_valid),
       .fft_wr_slot   (fft_wr_slot),
@@ -488,6 +501,43 @@ module rfl_fft (
       .fft_wr_sc     (fft_wr_sc),
       .fft_wr_data   (fft_wr_data)
   );
+
+  // Read SSB results through a readout of their own, 240 subcarriers
+  rfl_fft_readout u_ssb_readout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .ro_start      (ssb_ro_start),
+      .ro_start_mem  (ssb_mem),
+      .ro_start_log2n(FFT_LOG2_SSB),
+      .ro_start_base (ssb_ro_upper ? FFT_UPPER_256 : {FFT_AW{1'b0}}),
+      .ro_start_nrb  (FFT_SSB_NRB),
+      .ro_start_shift(ssb_ro_shift),
+      .ro_start_slot ({RFL_BSLOT_W{1'b0}}),
+      .ro_start_ant  (ssb_ro_ant),
+      .ro_busy       (ssb_ro_busy),
+      .ro_done       (ssb_ro_done),
+      .ro_rd_en      (ssb_ro_rd_en),
+      .ro_rd_mem     (ssb_ro_rd_mem),
+      .ro_rd_addr    (ssb_ro_rd_addr),
+      .ro_rd_base    (ssb_ro_rd_base),
+      .ro_rdata      (ssb_ro_rdata),
+      .fft_wr_valid  (ssb_wr_valid),
+      .fft_wr_slot   (ssb_wr_slot),
+      .fft_wr_ant    (ssb_wr_ant),
+      .fft_wr_sc     (ssb_wr_sc),
+      .fft_wr_data   (ssb_wr_data)
+  );
+
+  // Feed a copy sample, sign-extended, as a or as -b for the upper half turn
+  wire [RFL_SSB_CPLX_W-1:0] cap_word = seq_copy_ant_s2 ?
+      pss_cap_rd_data[2*RFL_SSB_CPLX_W-1:RFL_SSB_CPLX_W] : pss_cap_rd_data[RFL_SSB_CPLX_W-1:0];
+  wire [RFL_CPLX_W-1:0] cap_sample = {
+    {(RFL_IQ_W - RFL_SSB_IQ_W) {cap_word[RFL_SSB_CPLX_W-1]}},
+    cap_word[RFL_SSB_CPLX_W-1:RFL_SSB_IQ_W],
+    {(RFL_IQ_W - RFL_SSB_IQ_W) {cap_word[RFL_SSB_IQ_W-1]}},
+    cap_word[RFL_SSB_IQ_W-1:0]
+  };
 
   // Steer collection, engine and readout lanes, never two on one memory
   wire [FFT_MEMS-1:0] mem_l0_en;
@@ -501,6 +551,7 @@ module rfl_fft (
   wire [FFT_MEMS*FFT_AW-1:0] mem_l3_addr;
   wire [FFT_MEMS-1:0] mem_coll_on;
   wire [FFT_MEMS-1:0] mem_ro_on;
+  wire [RFL_CPLX_W-1:0] mem_l0_wdata[0:FFT_MEMS-1];
   wire [RFL_CPLX_W-1:0] mem_l0_rdata[0:FFT_MEMS-1];
   wire [RFL_CPLX_W-1:0] mem_l1_rdata[0:FFT_MEMS-1];
 
@@ -509,16 +560,23 @@ module rfl_fft (
     for (gm = 0; gm < FFT_MEMS; gm = gm + 1) begin : g_mem
       wire seq_here = (seq_mem == gm);
       wire seq_rd = seq_rd_en && seq_here;
+      wire coll_a0 = coll_wr_s2 && (coll_mem0 == gm);
+      wire coll_a1 = coll_wr_s2 && !coll_packed && (coll_mem1 == gm);
+      wire coll_up = coll_up_s3 && (coll_up_mem_s3 == gm);
 
-      assign mem_coll_on[gm] = coll_wr && (last_pair == gm[1]);
-      assign mem_ro_on[gm] = ro_rd_en && (ro_rd_mem == gm);
+      assign mem_coll_on[gm] = coll_a0 || coll_a1 || coll_up;
+      wire ssb_ro = ssb_ro_rd_en && (ssb_ro_rd_mem == gm);
+
+      assign mem_ro_on[gm] = (ro_rd_en && (ro_rd_mem == gm)) || ssb_ro;
       assign mem_l0_en[gm] = mem_coll_on[gm] || seq_rd || mem_ro_on[gm];
       assign mem_l0_we[gm] = mem_coll_on[gm];
-      assign mem_l0_addr[gm*FFT_AW+:FFT_AW] = mem_coll_on[gm] ? win_idx_s2 :
-          seq_rd ? seq_rd_addr_a : ro_rd_addr;
+      assign mem_l0_addr[gm*FFT_AW+:FFT_AW] = (coll_a0 || coll_a1) ? win_idx_s2 :
+          coll_up ? {1'b1, coll_up_idx_s3} : seq_rd ? seq_rd_addr_a :
+          ssb_ro ? (ssb_ro_rd_addr | ssb_ro_rd_base) : (ro_rd_addr | ro_rd_base);
+      assign mem_l0_wdata[gm] = coll_a0 ? win_a0_s2 : coll_a1 ? win_a1_s2 : coll_up_data_s3;
       assign mem_l1_en[gm] = seq_rd;
       assign mem_l1_addr[gm*FFT_AW+:FFT_AW] = seq_rd_addr_b;
-      assign mem_l2_en[gm] = seq_wr_en && seq_here;
+      assign mem_l2_en[gm] = seq_wr_en && seq_here && !seq_copy;
       assign mem_l2_addr[gm*FFT_AW+:FFT_AW] = seq_wr_addr_a;
       assign mem_l3_en[gm] = seq_wr_en && seq_here;
       assign mem_l3_addr[gm*FFT_AW+:FFT_AW] = seq_wr_addr_b;
@@ -528,7 +586,7 @@ module rfl_fft (
           .l0_en   (mem_l0_en[gm]),
           .l0_we   (mem_l0_we[gm]),
           .l0_addr (mem_l0_addr[gm*FFT_AW+:FFT_AW]),
-          .l0_wdata(gm[0] ? win_a1_s2 : win_a0_s2),
+          .l0_wdata(mem_l0_wdata[gm]),
           .l0_rdata(mem_l0_rdata[gm]),
           .l1_en   (mem_l1_en[gm]),
           .l1_addr (mem_l1_addr[gm*FFT_AW+:FFT_AW]),
@@ -543,8 +601,11 @@ module rfl_fft (
     end
   endgenerate
 
-  assign bf_rd_a  = mem_l0_rdata[seq_mem];
-  assign bf_rd_b  = mem_l1_rdata[seq_mem];
+  assign bf_rd_a = !seq_copy_s2 ? mem_l0_rdata[seq_mem] :
+      seq_copy_neg_s2 ? {RFL_CPLX_W{1'b0}} : cap_sample;
+  assign bf_rd_b = !seq_copy_s2 ? mem_l1_rdata[seq_mem] :
+      seq_copy_neg_s2 ? cap_sample : {RFL_CPLX_W{1'b0}};
   assign ro_rdata = mem_l0_rdata[ro_rd_mem];
+  assign ssb_ro_rdata = mem_l0_rdata[ssb_ro_rd_mem];
 
 endmodule

@@ -21,7 +21,6 @@ localparam [11:0] RFL_REG_INPUT_DROPS = 12'h020;
 localparam [11:0] RFL_REG_CARRIER = 12'h040;
 localparam [11:0] RFL_REG_WINDOW = 12'h044;
 localparam [11:0] RFL_REG_CARRIER_PHASE = 12'h048;
-localparam [11:0] RFL_REG_NOISE_BIAS = 12'h048;
 
 // Grid placement and slips
 localparam [11:0] RFL_REG_GRID_TIME = 12'h050;
@@ -32,7 +31,6 @@ localparam [11:0] RFL_REG_SLIP = 12'h058;
 localparam [11:0] RFL_REG_CARRIER_ACT = 12'h060;
 localparam [11:0] RFL_REG_WINDOW_ACT = 12'h064;
 localparam [11:0] RFL_REG_CARRIER_PHASE_ACT = 12'h068;
-localparam [11:0] RFL_REG_NOISE_BIAS_ACT = 12'h068;
 
 // Ingress, applied at once
 localparam [11:0] RFL_REG_ING_CTRL = 12'h080;
@@ -92,7 +90,6 @@ localparam [11:0] RFL_REG_NBR_BASE = 12'h220;
 localparam [11:0] RFL_NBR_STRIDE = 12'h008;
 localparam [11:0] RFL_NBR_CELL = 12'h000;
 localparam [11:0] RFL_NBR_OFFSET = 12'h004;
-localparam integer RFL_NNBR = 4;
 
 // Search results, one block per peak
 localparam [11:0] RFL_REG_PEAK_BASE = 12'h240;
@@ -104,7 +101,6 @@ localparam [11:0] RFL_PEAK_FFO = 12'h00C;
 localparam [11:0] RFL_PEAK_RSRP = 12'h010;
 localparam [11:0] RFL_PEAK_SINR = 12'h014;
 localparam [11:0] RFL_PEAK_METRIC = 12'h018;
-localparam integer RFL_NPEAK = 4;
 
 // Tracking
 localparam [11:0] RFL_REG_TRK_CTRL = 12'h300;
@@ -123,7 +119,6 @@ localparam [11:0] RFL_MEAS_TIME = 12'h000;
 localparam [11:0] RFL_MEAS_RSRP = 12'h004;
 localparam [11:0] RFL_MEAS_SINR = 12'h008;
 localparam [11:0] RFL_MEAS_STATUS = 12'h00C;
-localparam integer RFL_NMEAS = 5;
 
 // CTRL bits
 localparam integer RFL_CTRL_SOFT_RESET = 0;

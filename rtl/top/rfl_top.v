@@ -31,14 +31,13 @@ module rfl_top (
     output wire [63:0] m_ctrl_tdata,
     output wire        m_ctrl_tlast,
     output wire [15:0] m_ctrl_tuser,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        m_ctrl_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Interrupt
     output wire        irq
 );
 
   `include "rfl_defs.vh"
+  `include "rfl_regs.vh"
 
   localparam integer SEQ_USERS = 2;
 
@@ -52,203 +51,345 @@ module rfl_top (
   );
 
   // Control outputs
-  wire                            ctl_srst;
-  wire [                     3:0] ctl_ing_dc_shift;
-  wire                            ctl_ing_dc_freeze;
-  wire [                     2:0] ctl_ing_gain;
-  wire [                     4:0] ctl_ing_pwr_log2;
-  wire [                    31:0] ctl_ing_nco_freq;
-  wire                            ctl_grid_start;
-  wire [          RFL_TIME_W-1:0] ctl_grid_time;
-  wire [         RFL_FRAME_W-1:0] ctl_grid_frame;
-  wire [          RFL_SLOT_W-1:0] ctl_grid_slot;
-  wire                            ctl_act_mu;
-  wire [           RFL_WIN_W-1:0] ctl_act_win;
-  wire [                    15:0] ctl_act_noise_bias;
-  // Every coefficient set takes NOISE_BIAS until control has NBIAS0 to 7
-  wire [       RFL_WSET_N*16-1:0] ctl_nbias = {RFL_WSET_N{ctl_act_noise_bias}};
-  wire                            ctl_commit_req;
-  wire [           RFL_WIN_W-1:0] ctl_prog_win;
-  wire                            ctl_carrier_req;
-  wire                            ctl_prog_mu;
-  wire                            ctl_slip_req;
-  wire                            ctl_slip_late;
-  wire                            ctl_slot_job;
-  wire [           RFL_CTX_W-1:0] ctl_slot_ctx;
-  wire [            RFL_NSYM-1:0] ctl_slot_need;
-  wire [    RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
-  wire [            RFL_NCTX-1:0] ctl_ctx_valid;
-  wire [            RFL_NCTX-1:0] ctl_ctx_abort;
-  wire                            ctl_job_start;
-  wire [           RFL_CTX_W-1:0] ctl_job_ctx;
-  wire                            ctl_attach;
-  wire [           RFL_CTX_W-1:0] ctl_attach_ctx;
-  wire                            ctl_attach_expire;
-  wire [           RFL_CTX_W-1:0] ctl_attach_expire_ctx;
-  wire                            ctl_wcoef_we;
-  wire                            ctl_wcoef_re;
-  wire [        RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
-  wire [         RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
+  wire                                ctl_srst;
+  wire [                         3:0] ctl_ing_dc_shift;
+  wire                                ctl_ing_dc_freeze;
+  wire [                         2:0] ctl_ing_gain;
+  wire [                         4:0] ctl_ing_pwr_log2;
+  wire [                        31:0] ctl_ing_nco_freq;
+  wire                                ctl_grid_start;
+  wire [              RFL_TIME_W-1:0] ctl_grid_time;
+  wire [             RFL_FRAME_W-1:0] ctl_grid_frame;
+  wire [              RFL_SLOT_W-1:0] ctl_grid_slot;
+  wire                                ctl_act_mu;
+  wire [               RFL_WIN_W-1:0] ctl_act_win;
+  wire [           RFL_WSET_N*16-1:0] ctl_nbias;
+  wire                                ctl_commit_req;
+  wire [               RFL_WIN_W-1:0] ctl_prog_win;
+  wire                                ctl_carrier_req;
+  wire                                ctl_prog_mu;
+  wire                                ctl_slip_req;
+  wire                                ctl_slip_late;
+  wire                                ctl_slot_job;
+  wire [               RFL_CTX_W-1:0] ctl_slot_ctx;
+  wire [                RFL_NSYM-1:0] ctl_slot_need;
+  wire [        RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
+  wire [                RFL_NCTX-1:0] ctl_ctx_valid;
+  wire [                RFL_NCTX-1:0] ctl_ctx_abort;
+  wire                                ctl_job_start;
+  wire [               RFL_CTX_W-1:0] ctl_job_ctx;
+  wire                                ctl_attach;
+  wire [               RFL_CTX_W-1:0] ctl_attach_ctx;
+  wire                                ctl_attach_expire;
+  wire [               RFL_CTX_W-1:0] ctl_attach_expire_ctx;
+  wire                                ctl_wcoef_we;
+  wire                                ctl_wcoef_re;
+  wire [            RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
+  wire [             RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
+
+  // Control to tracking, read by the tracking unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                        31:0] ctl_act_carrier_phase;
+  wire                                ctl_trk_freq_en;
+  wire                                ctl_trk_time_en;
+  wire                                ctl_trk_phase_en;
+  wire [                         3:0] ctl_trk_kf_p;
+  wire [                         3:0] ctl_trk_kf_i;
+  wire [                         3:0] ctl_trk_kt_p;
+  wire [                         3:0] ctl_trk_kt_i;
+  wire [                        15:0] ctl_trk_hold;
+  wire [                        15:0] ctl_trk_tlimit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Control to the SSB path
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                ctl_ssb_mu;
+  wire [                         1:0] ctl_ssb_case;
+  wire                                ctl_ssb_l8;
+  wire [                        15:0] ctl_ssb_shift;
+  wire                                ctl_search_start;
+  wire [                        23:0] ctl_search_len;
+  wire [                        15:0] ctl_search_thresh;
+  wire [                         7:0] ctl_search_spacing;
+  wire [                        15:0] ctl_search_det;
+  wire                                ctl_serv_en;
+  wire [               RFL_NID_W-1:0] ctl_serv_nid;
+  wire [           RFL_SSB_IDX_W-1:0] ctl_serv_index;
+  wire                                ctl_serv_hf;
+  wire [                         2:0] ctl_serv_period;
+  wire [                         3:0] ctl_ssb_share;
+  wire [                RFL_NNBR-1:0] ctl_nbr_en;
+  wire [      RFL_NNBR*RFL_NID_W-1:0] ctl_nbr_nid;
+  wire [             RFL_NNBR*16-1:0] ctl_nbr_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tracking results
+  wire [                        31:0] trk_freq = 32'd0;
+  wire [                        31:0] trk_drift = 32'd0;
+  wire [                        31:0] trk_time = 32'd0;
+  wire [                        31:0] trk_tdrift = 32'd0;
+  wire                                trk_hold = 1'b0;
+  wire                                trk_lost = 1'b0;
+  wire                                trk_unlock = 1'b0;
+  wire [                        15:0] trk_slips = 16'd0;
+  wire                                trk_lost_ev = 1'b0;
+  wire                                trk_unlock_ev = 1'b0;
+
+  // PSS search outputs
+  wire                                pss_cap_wr;
+  wire [              RFL_CAP_AW-1:0] pss_cap_wr_addr;
+  wire [              RFL_TIME_W-1:0] pss_cap_wr_time;
+  wire [        2*RFL_SSB_CPLX_W-1:0] pss_cap_rd_data;
+  wire                                pss_cand_valid;
+  wire [              RFL_PEAK_W-1:0] pss_cand_entry;
+  wire [              RFL_TIME_W-1:0] pss_cand_time;
+  wire [              RFL_CAP_AW-1:0] pss_cand_pos;
+  wire [              RFL_NID2_W-1:0] pss_cand_nid2;
+  wire [           RFL_SSB_ROT_W-1:0] pss_cand_rot;
+  wire [            RFL_METRIC_W-1:0] pss_cand_metric;
+  wire [               RFL_NPEAK-1:0] pss_peak_valid;
+  wire [    RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_time;
+  wire [    RFL_NPEAK*RFL_NID2_W-1:0] pss_peak_nid2;
+  wire [    RFL_NPEAK*RFL_TIME_W-1:0] pss_peak_ffo;
+  wire [  RFL_NPEAK*RFL_METRIC_W-1:0] pss_peak_metric;
+  wire [               RFL_NPEAK-1:0] pss_peak_new;
+  wire                                pss_search_busy;
+  wire                                pss_search_end;
+
+  // SSB detection outputs
+  wire                                ssb_fft_req_valid;
+  wire [              RFL_CAP_AW-1:0] ssb_fft_req_pos;
+  wire [           RFL_SSB_ROT_W-1:0] ssb_fft_req_rot;
+  wire [           RFL_SSB_ROT_W-1:0] ssb_fft_req_phase;
+  wire                                ssb_seq_req_valid;
+  wire [         RFL_SEQ_CINIT_W-1:0] ssb_seq_req_cinit;
+  wire [         RFL_SEQ_START_W-1:0] ssb_seq_req_start;
+  wire [         RFL_SEQ_WORDS_W-1:0] ssb_seq_req_words;
+  wire                                ssb_seq_out_ready;
+  wire [               RFL_NPEAK-1:0] ssb_res_detected;
+  wire [     RFL_NPEAK*RFL_NID_W-1:0] ssb_res_nid;
+  wire [ RFL_NPEAK*RFL_SSB_IDX_W-1:0] ssb_res_index;
+  wire [               RFL_NPEAK-1:0] ssb_res_half;
+  wire [    RFL_NPEAK*RFL_TIME_W-1:0] ssb_res_hf_time;
+  wire [    RFL_NPEAK*RFL_RSRP_W-1:0] ssb_res_rsrp;
+  wire [   RFL_NPEAK*RFL_SSINR_W-1:0] ssb_res_sinr;
+  wire [    RFL_NPEAK*RFL_TIME_W-1:0] ssb_res_ffo;
+  wire                                ssb_search_done;
+  wire [               RFL_NCELL-1:0] ssb_meas_valid;
+  wire [    RFL_NCELL*RFL_TIME_W-1:0] ssb_meas_time;
+  wire [    RFL_NCELL*RFL_RSRP_W-1:0] ssb_meas_rsrp;
+  wire [   RFL_NCELL*RFL_SSINR_W-1:0] ssb_meas_sinr;
+  wire [RFL_NCELL*RFL_MEAS_CNT_W-1:0] ssb_meas_count;
+  wire [               RFL_NCELL-1:0] ssb_meas_skipped;
+  wire                                ssb_meas_post;
+  wire                                ssb_skipped;
+  // Tracking references, read once the tracking unit is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                ssb_trk_valid;
+  wire [           RFL_TRK_REF_W-1:0] ssb_trk_phase;
+  wire [           RFL_TRK_REF_W-1:0] ssb_trk_slope;
+  wire [              RFL_TIME_W-1:0] ssb_trk_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                ssb_pbch_drop;
+  wire                                ssb_pbch_none;
+  wire [               RFL_CTX_W-1:0] ssb_pbch_none_ctx;
+  wire                                ssb_cs_valid;
+  wire [        RFL_TUSER_KIND_W-1:0] ssb_cs_kind;
+  wire [               RFL_TAG_W-1:0] ssb_cs_tag;
+  wire [               RFL_CTX_W-1:0] ssb_cs_ctx;
+  wire [         RFL_TUSER_EXP_W-1:0] ssb_cs_exp;
+  wire [               RFL_SYM_W-1:0] ssb_cs_sym;
+  wire [                RFL_SC_W-1:0] ssb_cs_sc;
+  wire [              RFL_CPLX_W-1:0] ssb_cs_y0;
+  wire [              RFL_CPLX_W-1:0] ssb_cs_y1;
+  wire [              RFL_CPLX_W-1:0] ssb_cs_h0;
+  wire [              RFL_CPLX_W-1:0] ssb_cs_h1;
+  wire [           RFL_CS_NVAR_W-1:0] ssb_cs_nvar;
+  wire                                ssb_cs_last;
+  wire                                ssb_cs_abort;
+  wire                                ssb_cs_final;
+
+  // Control-stream output stage
+  wire                                cs_ssb_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                cs_che_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                cs_final_done;
+  wire [               RFL_CTX_W-1:0] cs_final_ctx;
+  wire [        RFL_TUSER_KIND_W-1:0] cs_final_kind;
+  wire                                cs_out_idle;
 
   // Ingress outputs
-  wire                            ing_smp_valid;
-  wire [          RFL_CPLX_W-1:0] ing_smp_a0;
-  wire [          RFL_CPLX_W-1:0] ing_smp_a1;
-  wire [          RFL_TIME_W-1:0] ing_smp_time;
-  wire [          RFL_TIME_W-1:0] ing_time;
-  wire                            ing_overrun;
-  wire [                    31:0] ing_drops;
-  wire [                    31:0] ing_dc_est0;
-  wire [                    31:0] ing_dc_est1;
-  wire [                    31:0] ing_pwr0;
-  wire [                    31:0] ing_pwr1;
-  wire [                    15:0] ing_clip0;
-  wire [                    15:0] ing_clip1;
-  wire                            ing_pwr_ready;
+  wire                                ing_smp_valid;
+  wire [              RFL_CPLX_W-1:0] ing_smp_a0;
+  wire [              RFL_CPLX_W-1:0] ing_smp_a1;
+  wire [              RFL_TIME_W-1:0] ing_smp_time;
+  wire [              RFL_TIME_W-1:0] ing_time;
+  wire                                ing_overrun;
+  wire [                        31:0] ing_drops;
+  wire [                        31:0] ing_dc_est0;
+  wire [                        31:0] ing_dc_est1;
+  wire [                        31:0] ing_pwr0;
+  wire [                        31:0] ing_pwr1;
+  wire [                        15:0] ing_clip0;
+  wire [                        15:0] ing_clip1;
+  wire                                ing_pwr_ready;
 
   // Symbol timing outputs
-  wire                            sym_win_valid;
-  wire [          RFL_CPLX_W-1:0] sym_win_a0;
-  wire [          RFL_CPLX_W-1:0] sym_win_a1;
-  wire [          RFL_FFT_AW-1:0] sym_win_idx;
-  wire                            sym_win_first;
-  wire                            sym_win_last;
-  wire [           RFL_SYM_W-1:0] sym_win_sym;
-  wire [          RFL_SLOT_W-1:0] sym_win_slot;
-  wire [           RFL_CTX_W-1:0] sym_win_ctx;
-  wire                            sym_win_mu;
-  wire                            sym_slot_start;
-  wire [         RFL_FRAME_W-1:0] sym_frame;
-  wire [          RFL_SLOT_W-1:0] sym_slot;
-  wire [           RFL_SYM_W-1:0] sym_sym;
-  wire                            sym_sym_end;
-  wire [           RFL_SYM_W-1:0] sym_end_sym;
-  wire [          RFL_TIME_W-1:0] sym_slot_time;
-  wire                            sym_grid_run;
-  wire                            sym_grid_armed;
-  wire                            sym_grid_started;
-  wire                            sym_commit_take;
-  wire                            sym_carrier_take;
-  wire                            sym_mu;
-  wire [                     3:0] sym_slip_pending;
+  wire                                sym_win_valid;
+  wire [              RFL_CPLX_W-1:0] sym_win_a0;
+  wire [              RFL_CPLX_W-1:0] sym_win_a1;
+  wire [              RFL_FFT_AW-1:0] sym_win_idx;
+  wire                                sym_win_first;
+  wire                                sym_win_last;
+  wire [               RFL_SYM_W-1:0] sym_win_sym;
+  wire [              RFL_SLOT_W-1:0] sym_win_slot;
+  wire [               RFL_CTX_W-1:0] sym_win_ctx;
+  wire                                sym_win_mu;
+  wire                                sym_slot_start;
+  wire [             RFL_FRAME_W-1:0] sym_frame;
+  wire [              RFL_SLOT_W-1:0] sym_slot;
+  wire [               RFL_SYM_W-1:0] sym_sym;
+  wire                                sym_sym_end;
+  wire [               RFL_SYM_W-1:0] sym_end_sym;
+  wire [              RFL_TIME_W-1:0] sym_slot_time;
+  wire                                sym_grid_run;
+  wire                                sym_grid_armed;
+  wire                                sym_grid_started;
+  wire                                sym_commit_take;
+  wire                                sym_carrier_take;
+  wire                                sym_mu;
+  wire [                         3:0] sym_slip_pending;
 
   // FFT outputs
-  wire                            fft_slot_req;
-  wire [           RFL_CTX_W-1:0] fft_slot_ctx;
-  wire [           RFL_SYM_W-1:0] fft_slot_sym;
-  wire                            fft_wr_valid;
-  wire [         RFL_BSLOT_W-1:0] fft_wr_slot;
-  wire                            fft_wr_ant;
-  wire [            RFL_SC_W-1:0] fft_wr_sc;
-  wire [          RFL_CPLX_W-1:0] fft_wr_data;
-  wire                            fft_sym_done;
-  wire [         RFL_BSLOT_W-1:0] fft_done_slot;
-  wire [           RFL_EXP_W-1:0] fft_done_exp0;
-  wire [           RFL_EXP_W-1:0] fft_done_exp1;
-  wire                            fft_drop;
-  wire [           RFL_CTX_W-1:0] fft_drop_ctx;
+  wire                                fft_slot_req;
+  wire [               RFL_CTX_W-1:0] fft_slot_ctx;
+  wire [               RFL_SYM_W-1:0] fft_slot_sym;
+  wire                                fft_wr_valid;
+  wire [             RFL_BSLOT_W-1:0] fft_wr_slot;
+  wire                                fft_wr_ant;
+  wire [                RFL_SC_W-1:0] fft_wr_sc;
+  wire [              RFL_CPLX_W-1:0] fft_wr_data;
+  wire                                fft_sym_done;
+  wire [             RFL_BSLOT_W-1:0] fft_done_slot;
+  wire [               RFL_EXP_W-1:0] fft_done_exp0;
+  wire [               RFL_EXP_W-1:0] fft_done_exp1;
+  wire                                fft_drop;
+  wire [               RFL_CTX_W-1:0] fft_drop_ctx;
+  // SSB jobs of the FFT
+  wire                                fft_cap_rd_en;
+  wire [              RFL_CAP_AW-1:0] fft_cap_rd_addr;
+  wire                                fft_ssb_req_ready;
+  wire                                fft_ssb_skip;
+  wire                                fft_ssb_valid;
+  wire                                fft_ssb_ant;
+  wire [            RFL_SSB_SC_W-1:0] fft_ssb_sc;
+  wire [              RFL_CPLX_W-1:0] fft_ssb_data;
+  wire [               RFL_EXP_W-1:0] fft_ssb_exp;
+  wire                                fft_ssb_last;
 
   // Buffer outputs
-  wire                            buf_slot_ready;
-  wire [         RFL_BSLOT_W-1:0] buf_slot_id;
-  wire                            buf_che_valid;
-  wire [         RFL_BSLOT_W-1:0] buf_che_slot;
-  wire [           RFL_CTX_W-1:0] buf_che_ctx;
-  wire [           RFL_SYM_W-1:0] buf_che_sym;
-  wire [          RFL_ESET_W-1:0] buf_che_set;
-  wire [           RFL_EXP_W-1:0] buf_che_exp0;
-  wire [           RFL_EXP_W-1:0] buf_che_exp1;
-  wire                            buf_rb_gnt;
-  wire                            buf_rb_rvalid;
-  wire [          RFL_CPLX_W-1:0] buf_rb_rdata;
-  wire [RFL_NESET*RFL_CPLX_W-1:0] buf_es_rdata;
-  wire                            buf_re_valid;
-  wire                            buf_re_kind;
-  wire                            buf_re_abort;
-  wire                            buf_re_last;
-  wire [           RFL_CTX_W-1:0] buf_re_ctx;
-  wire [           RFL_SYM_W-1:0] buf_re_sym;
-  wire [            RFL_SC_W-1:0] buf_re_sc;
-  wire [          RFL_ESET_W-1:0] buf_re_set;
-  wire                            buf_re_set_last;
-  wire [          RFL_CPLX_W-1:0] buf_re_y0;
-  wire [          RFL_CPLX_W-1:0] buf_re_y1;
-  wire [           RFL_EXP_W-1:0] buf_re_exp0;
-  wire [           RFL_EXP_W-1:0] buf_re_exp1;
+  wire                                buf_slot_ready;
+  wire [             RFL_BSLOT_W-1:0] buf_slot_id;
+  wire                                buf_che_valid;
+  wire [             RFL_BSLOT_W-1:0] buf_che_slot;
+  wire [               RFL_CTX_W-1:0] buf_che_ctx;
+  wire [               RFL_SYM_W-1:0] buf_che_sym;
+  wire [              RFL_ESET_W-1:0] buf_che_set;
+  wire [               RFL_EXP_W-1:0] buf_che_exp0;
+  wire [               RFL_EXP_W-1:0] buf_che_exp1;
+  wire                                buf_rb_gnt;
+  wire                                buf_rb_rvalid;
+  wire [              RFL_CPLX_W-1:0] buf_rb_rdata;
+  wire [    RFL_NESET*RFL_CPLX_W-1:0] buf_es_rdata;
+  wire                                buf_re_valid;
+  wire                                buf_re_kind;
+  wire                                buf_re_abort;
+  wire                                buf_re_last;
+  wire [               RFL_CTX_W-1:0] buf_re_ctx;
+  wire [               RFL_SYM_W-1:0] buf_re_sym;
+  wire [                RFL_SC_W-1:0] buf_re_sc;
+  wire [              RFL_ESET_W-1:0] buf_re_set;
+  wire                                buf_re_set_last;
+  wire [              RFL_CPLX_W-1:0] buf_re_y0;
+  wire [              RFL_CPLX_W-1:0] buf_re_y1;
+  wire [               RFL_EXP_W-1:0] buf_re_exp0;
+  wire [               RFL_EXP_W-1:0] buf_re_exp1;
 
   // Channel estimation outputs
-  wire                            che_buf_ready;
-  wire                            che_buf_done;
-  wire                            che_rb_req;
-  wire [         RFL_BSLOT_W-1:0] che_rb_slot;
-  wire                            che_rb_ant;
-  wire [            RFL_SC_W-1:0] che_rb_sc;
-  wire [           RFL_NESET-1:0] che_es_en;
-  wire [           RFL_NESET-1:0] che_es_we;
-  wire [RFL_NESET*RFL_EST_AW-1:0] che_es_addr;
-  wire [RFL_NESET*RFL_CPLX_W-1:0] che_es_wdata;
-  wire                            che_re_ready;
-  wire                            che_set_free;
-  wire [          RFL_ESET_W-1:0] che_set_free_id;
-  wire                            che_wcoef_rvalid;
-  wire [         RFL_WCOEF_W-1:0] che_wcoef_rdata;
-  wire                            che_eq_valid;
-  wire                            che_eq_kind;
-  wire                            che_eq_abort;
-  wire                            che_eq_last;
-  wire [           RFL_CTX_W-1:0] che_eq_ctx;
-  wire [           RFL_SYM_W-1:0] che_eq_sym;
-  wire [            RFL_SC_W-1:0] che_eq_sc;
-  wire [          RFL_CPLX_W-1:0] che_eq_y0;
-  wire [          RFL_CPLX_W-1:0] che_eq_y1;
-  wire [           RFL_EXP_W-1:0] che_eq_yexp0;
-  wire [           RFL_EXP_W-1:0] che_eq_yexp1;
-  wire [        2*RFL_HVAL_W-1:0] che_eq_h0;
-  wire [        2*RFL_HVAL_W-1:0] che_eq_h1;
-  wire [          RFL_HEXP_W-1:0] che_eq_hexp;
-  wire [          RFL_NVAR_W-1:0] che_eq_nvar;
-  wire [          RFL_NEXP_W-1:0] che_eq_nexp;
-  // Two-layer estimates and covariance; the equalizer takes them once it
-  // equalizes two layers
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        2*RFL_HVAL_W-1:0] che_eq_h2;
-  wire [        2*RFL_HVAL_W-1:0] che_eq_h3;
-  wire [          RFL_NCOV_W-1:0] che_eq_r00;
-  wire [          RFL_NCOV_W-1:0] che_eq_r11;
-  wire [        2*RFL_NCOV_W-1:0] che_eq_r01;
-  wire [           RFL_SYM_W-1:0] che_eq_dsym;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                che_buf_ready;
+  wire                                che_buf_done;
+  wire                                che_rb_req;
+  wire [             RFL_BSLOT_W-1:0] che_rb_slot;
+  wire                                che_rb_ant;
+  wire [                RFL_SC_W-1:0] che_rb_sc;
+  wire [               RFL_NESET-1:0] che_es_en;
+  wire [               RFL_NESET-1:0] che_es_we;
+  wire [    RFL_NESET*RFL_EST_AW-1:0] che_es_addr;
+  wire [    RFL_NESET*RFL_CPLX_W-1:0] che_es_wdata;
+  wire                                che_re_ready;
+  wire                                che_set_free;
+  wire [              RFL_ESET_W-1:0] che_set_free_id;
+  wire                                che_wcoef_rvalid;
+  wire [             RFL_WCOEF_W-1:0] che_wcoef_rdata;
+  wire                                che_eq_valid;
+  wire                                che_eq_kind;
+  wire                                che_eq_abort;
+  wire                                che_eq_last;
+  wire [               RFL_CTX_W-1:0] che_eq_ctx;
+  wire [               RFL_SYM_W-1:0] che_eq_sym;
+  wire [                RFL_SC_W-1:0] che_eq_sc;
+  wire [              RFL_CPLX_W-1:0] che_eq_y0;
+  wire [              RFL_CPLX_W-1:0] che_eq_y1;
+  wire [               RFL_EXP_W-1:0] che_eq_yexp0;
+  wire [               RFL_EXP_W-1:0] che_eq_yexp1;
+  wire [            2*RFL_HVAL_W-1:0] che_eq_h0;
+  wire [            2*RFL_HVAL_W-1:0] che_eq_h1;
+  wire [              RFL_HEXP_W-1:0] che_eq_hexp;
+  wire [              RFL_NVAR_W-1:0] che_eq_nvar;
+  wire [              RFL_NEXP_W-1:0] che_eq_nexp;
+  wire [            2*RFL_HVAL_W-1:0] che_eq_h2;
+  wire [            2*RFL_HVAL_W-1:0] che_eq_h3;
+  wire [              RFL_NCOV_W-1:0] che_eq_r00;
+  wire [              RFL_NCOV_W-1:0] che_eq_r11;
+  wire [            2*RFL_NCOV_W-1:0] che_eq_r01;
+  wire [               RFL_SYM_W-1:0] che_eq_dsym;
   // Tracking measurements, for the tracking unit
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                            che_trk_valid;
-  wire [           RFL_CTX_W-1:0] che_trk_ctx;
-  wire [           RFL_SYM_W-1:0] che_trk_sym;
-  wire [        2*RFL_HVAL_W-1:0] che_trk_slope;
-  wire                            che_trk_dphase_valid;
-  wire [        2*RFL_HVAL_W-1:0] che_trk_dphase;
-  wire [           RFL_SYM_W-1:0] che_trk_dsym_prev;
+  wire                                che_trk_valid;
+  wire [               RFL_CTX_W-1:0] che_trk_ctx;
+  wire [               RFL_SYM_W-1:0] che_trk_sym;
+  wire [            2*RFL_HVAL_W-1:0] che_trk_slope;
+  wire                                che_trk_dphase_valid;
+  wire [            2*RFL_HVAL_W-1:0] che_trk_dphase;
+  wire [               RFL_SYM_W-1:0] che_trk_dsym_prev;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                            che_seq_req_valid;
-  wire [                    30:0] che_seq_req_cinit;
-  wire [                    16:0] che_seq_req_start;
-  wire [                     6:0] che_seq_req_words;
-  wire                            che_seq_out_ready;
+  wire                                che_seq_req_valid;
+  wire [                        30:0] che_seq_req_cinit;
+  wire [                        16:0] che_seq_req_start;
+  wire [                         6:0] che_seq_req_words;
+  wire                                che_seq_out_ready;
 
-  // Sequence generator outputs; user 1 has no requester yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [           SEQ_USERS-1:0] seq_req_ready;
-  wire [           SEQ_USERS-1:0] seq_out_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [                    23:0] seq_out_data;
-  wire                            seq_out_last;
+  // Sequence generator outputs
+  wire [               SEQ_USERS-1:0] seq_req_ready;
+  wire [               SEQ_USERS-1:0] seq_out_valid;
+  wire [                        23:0] seq_out_data;
+  wire                                seq_out_last;
 
   // Equalizer outputs
-  wire                            eq_che_ready;
-  wire                            eq_job_done;
-  wire [           RFL_CTX_W-1:0] eq_job_ctx;
-  wire                            eq_job_aborted;
-  wire [      RFL_BEAT_CNT_W-1:0] eq_job_beats;
-  wire                            eq_out_idle;
+  wire                                eq_che_ready;
+  wire                                eq_job_done;
+  wire [               RFL_CTX_W-1:0] eq_job_ctx;
+  wire                                eq_job_aborted;
+  wire [          RFL_BEAT_CNT_W-1:0] eq_job_beats;
+  wire                                eq_out_idle;
+  // Tracking records are tied to zero until tracking drives them, so nothing
+  // reads the record port yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                eq_trk_rd_en;
+  wire [               RFL_CTX_W-1:0] eq_trk_rd_ctx;
+  wire [               RFL_SYM_W-1:0] eq_trk_rd_sym;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control, registers and jobs
   rfl_control u_control (
@@ -277,7 +418,75 @@ module rfl_top (
       .ctl_grid_slot        (ctl_grid_slot),
       .ctl_act_mu           (ctl_act_mu),
       .ctl_act_win          (ctl_act_win),
-      .ctl_act_noise_bias   (ctl_act_noise_bias),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .ctl_nbias            (ctl_nbias),
+      .ctl_trk_freq_en      (ctl_trk_freq_en),
+      .ctl_trk_time_en      (ctl_trk_time_en),
+      .ctl_trk_phase_en     (ctl_trk_phase_en),
+      .ctl_trk_kf_p         (ctl_trk_kf_p),
+      .ctl_trk_kf_i         (ctl_trk_kf_i),
+      .ctl_trk_kt_p         (ctl_trk_kt_p),
+      .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_hold         (ctl_trk_hold),
+      .ctl_trk_tlimit       (ctl_trk_tlimit),
+      .trk_freq             (trk_freq),
+      .trk_drift            (trk_drift),
+      .trk_time             (trk_time),
+      .trk_tdrift           (trk_tdrift),
+      .trk_hold             (trk_hold),
+      .trk_lost             (trk_lost),
+      .trk_unlock           (trk_unlock),
+      .trk_slips            (trk_slips),
+      .trk_lost_ev          (trk_lost_ev),
+      .trk_unlock_ev        (trk_unlock_ev),
+      .ctl_ssb_mu           (ctl_ssb_mu),
+      .ctl_ssb_case         (ctl_ssb_case),
+      .ctl_ssb_l8           (ctl_ssb_l8),
+      .ctl_ssb_shift        (ctl_ssb_shift),
+      .ctl_search_start     (ctl_search_start),
+      .ctl_search_len       (ctl_search_len),
+      .ctl_search_thresh    (ctl_search_thresh),
+      .ctl_search_spacing   (ctl_search_spacing),
+      .ctl_search_det       (ctl_search_det),
+      .ctl_serv_en          (ctl_serv_en),
+      .ctl_serv_nid         (ctl_serv_nid),
+      .ctl_serv_index       (ctl_serv_index),
+      .ctl_serv_hf          (ctl_serv_hf),
+      .ctl_serv_period      (ctl_serv_period),
+      .ctl_ssb_share        (ctl_ssb_share),
+      .ctl_nbr_en           (ctl_nbr_en),
+      .ctl_nbr_nid          (ctl_nbr_nid),
+      .ctl_nbr_offset       (ctl_nbr_offset),
+      .pss_peak_valid       (pss_peak_valid),
+      .pss_peak_time        (pss_peak_time),
+      .pss_peak_nid2        (pss_peak_nid2),
+      .pss_peak_ffo         (pss_peak_ffo),
+      .ssb_res_ffo          (ssb_res_ffo),
+      .pss_peak_metric      (pss_peak_metric),
+      .pss_search_busy      (pss_search_busy),
+      .ssb_res_detected     (ssb_res_detected),
+      .ssb_res_nid          (ssb_res_nid),
+      .ssb_res_index        (ssb_res_index),
+      .ssb_res_half         (ssb_res_half),
+      .ssb_res_hf_time      (ssb_res_hf_time),
+      .ssb_res_rsrp         (ssb_res_rsrp),
+      .ssb_res_sinr         (ssb_res_sinr),
+      .ssb_search_done      (ssb_search_done),
+      .ssb_meas_valid       (ssb_meas_valid),
+      .ssb_meas_time        (ssb_meas_time),
+      .ssb_meas_rsrp        (ssb_meas_rsrp),
+      .ssb_meas_sinr        (ssb_meas_sinr),
+      .ssb_meas_count       (ssb_meas_count),
+      .ssb_meas_skipped     (ssb_meas_skipped),
+      .ssb_meas_post        (ssb_meas_post),
+      .ssb_skipped          (ssb_skipped),
+      .ssb_pbch_drop        (ssb_pbch_drop),
+      .ssb_pbch_none        (ssb_pbch_none),
+      .ssb_pbch_none_ctx    (ssb_pbch_none_ctx),
+      .cs_final_done        (cs_final_done),
+      .cs_final_ctx         (cs_final_ctx),
+      .cs_final_kind        (cs_final_kind),
+      .cs_out_idle          (cs_out_idle),
       .ctl_commit_req       (ctl_commit_req),
       .ctl_prog_win         (ctl_prog_win),
       .ctl_carrier_req      (ctl_carrier_req),
@@ -418,37 +627,54 @@ module rfl_top (
 
   // FFT
   rfl_fft u_fft (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .srst          (ctl_srst),
-      .sym_win_valid (sym_win_valid),
-      .sym_win_a0    (sym_win_a0),
-      .sym_win_a1    (sym_win_a1),
-      .sym_win_idx   (sym_win_idx),
-      .sym_win_first (sym_win_first),
-      .sym_win_last  (sym_win_last),
-      .sym_win_sym   (sym_win_sym),
-      .sym_win_slot  (sym_win_slot),
-      .sym_win_ctx   (sym_win_ctx),
-      .sym_win_mu    (sym_win_mu),
-      .ctl_ctx_desc  (ctl_ctx_desc),
-      .ctl_ctx_abort (ctl_ctx_abort),
-      .fft_slot_req  (fft_slot_req),
-      .fft_slot_ctx  (fft_slot_ctx),
-      .fft_slot_sym  (fft_slot_sym),
-      .buf_slot_ready(buf_slot_ready),
-      .buf_slot_id   (buf_slot_id),
-      .fft_wr_valid  (fft_wr_valid),
-      .fft_wr_slot   (fft_wr_slot),
-      .fft_wr_ant    (fft_wr_ant),
-      .fft_wr_sc     (fft_wr_sc),
-      .fft_wr_data   (fft_wr_data),
-      .fft_sym_done  (fft_sym_done),
-      .fft_done_slot (fft_done_slot),
-      .fft_done_exp0 (fft_done_exp0),
-      .fft_done_exp1 (fft_done_exp1),
-      .fft_drop      (fft_drop),
-      .fft_drop_ctx  (fft_drop_ctx)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .srst             (ctl_srst),
+      .sym_win_valid    (sym_win_valid),
+      .sym_win_a0       (sym_win_a0),
+      .sym_win_a1       (sym_win_a1),
+      .sym_win_idx      (sym_win_idx),
+      .sym_win_first    (sym_win_first),
+      .sym_win_last     (sym_win_last),
+      .sym_win_sym      (sym_win_sym),
+      .sym_win_slot     (sym_win_slot),
+      .sym_win_ctx      (sym_win_ctx),
+      .sym_win_mu       (sym_win_mu),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .ctl_ctx_abort    (ctl_ctx_abort),
+      .fft_slot_req     (fft_slot_req),
+      .fft_slot_ctx     (fft_slot_ctx),
+      .fft_slot_sym     (fft_slot_sym),
+      .buf_slot_ready   (buf_slot_ready),
+      .buf_slot_id      (buf_slot_id),
+      .fft_wr_valid     (fft_wr_valid),
+      .fft_wr_slot      (fft_wr_slot),
+      .fft_wr_ant       (fft_wr_ant),
+      .fft_wr_sc        (fft_wr_sc),
+      .fft_wr_data      (fft_wr_data),
+      .fft_sym_done     (fft_sym_done),
+      .fft_done_slot    (fft_done_slot),
+      .fft_done_exp0    (fft_done_exp0),
+      .fft_done_exp1    (fft_done_exp1),
+      .fft_drop         (fft_drop),
+      .fft_drop_ctx     (fft_drop_ctx),
+      .pss_cap_wr       (pss_cap_wr),
+      .pss_cap_wr_addr  (pss_cap_wr_addr),
+      .fft_cap_rd_en    (fft_cap_rd_en),
+      .fft_cap_rd_addr  (fft_cap_rd_addr),
+      .pss_cap_rd_data  (pss_cap_rd_data),
+      .ssb_fft_req_valid(ssb_fft_req_valid),
+      .fft_ssb_req_ready(fft_ssb_req_ready),
+      .ssb_fft_req_pos  (ssb_fft_req_pos),
+      .ssb_fft_req_rot  (ssb_fft_req_rot),
+      .ssb_fft_req_phase(ssb_fft_req_phase),
+      .fft_ssb_skip     (fft_ssb_skip),
+      .fft_ssb_valid    (fft_ssb_valid),
+      .fft_ssb_ant      (fft_ssb_ant),
+      .fft_ssb_sc       (fft_ssb_sc),
+      .fft_ssb_data     (fft_ssb_data),
+      .fft_ssb_exp      (fft_ssb_exp),
+      .fft_ssb_last     (fft_ssb_last)
   );
 
   // RE buffer, estimate sets and RE enumeration
@@ -610,21 +836,20 @@ module rfl_top (
       .che_trk_dsym_prev   (che_trk_dsym_prev)
   );
 
-  // Gold sequence generator; user 1 is reserved for PBCH DMRS requests
-  // from SSB detection and stays idle until that unit is built
+  // Gold sequence generator, user 0 the chest and user 1 SSB detection
   rfl_seqgen #(
       .NUSER(SEQ_USERS)
   ) u_seqgen (
       .clk          (clk),
       .rst_n        (rst_n_sync),
       .srst         (ctl_srst),
-      .usr_req_valid({1'b0, che_seq_req_valid}),
+      .usr_req_valid({ssb_seq_req_valid, che_seq_req_valid}),
       .seq_req_ready(seq_req_ready),
-      .usr_req_cinit({31'd0, che_seq_req_cinit}),
-      .usr_req_start({17'd0, che_seq_req_start}),
-      .usr_req_words({7'd0, che_seq_req_words}),
+      .usr_req_cinit({ssb_seq_req_cinit, che_seq_req_cinit}),
+      .usr_req_start({ssb_seq_req_start, che_seq_req_start}),
+      .usr_req_words({ssb_seq_req_words, che_seq_req_words}),
       .seq_out_valid(seq_out_valid),
-      .usr_out_ready({1'b1, che_seq_out_ready}),
+      .usr_out_ready({ssb_seq_out_ready, che_seq_out_ready}),
       .seq_out_data (seq_out_data),
       .seq_out_last (seq_out_last)
   );
@@ -643,15 +868,26 @@ module rfl_top (
       .che_eq_ctx    (che_eq_ctx),
       .che_eq_sym    (che_eq_sym),
       .che_eq_sc     (che_eq_sc),
+      .che_eq_dsym   (che_eq_dsym),
       .che_eq_y0     (che_eq_y0),
       .che_eq_y1     (che_eq_y1),
       .che_eq_yexp0  (che_eq_yexp0),
       .che_eq_yexp1  (che_eq_yexp1),
       .che_eq_h0     (che_eq_h0),
       .che_eq_h1     (che_eq_h1),
+      .che_eq_h2     (che_eq_h2),
+      .che_eq_h3     (che_eq_h3),
       .che_eq_hexp   (che_eq_hexp),
       .che_eq_nvar   (che_eq_nvar),
+      .che_eq_r00    (che_eq_r00),
+      .che_eq_r11    (che_eq_r11),
+      .che_eq_r01    (che_eq_r01),
       .che_eq_nexp   (che_eq_nexp),
+      .eq_trk_rd_en  (eq_trk_rd_en),
+      .eq_trk_rd_ctx (eq_trk_rd_ctx),
+      .eq_trk_rd_sym (eq_trk_rd_sym),
+      .trk_rec_phase ({RFL_TRK_PHASE_W{1'b0}}),
+      .trk_rec_time  ({RFL_TRK_TIME_W{1'b0}}),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
       .m_data_tdata  (m_data_tdata),
@@ -664,11 +900,192 @@ module rfl_top (
       .eq_out_idle   (eq_out_idle)
   );
 
-  // The control stream carries PDCCH and PBCH packets, whose units are not
-  // built yet, so it stays idle and its TREADY is not looked at
-  assign m_ctrl_tvalid = 1'b0;
-  assign m_ctrl_tdata  = 64'd0;
-  assign m_ctrl_tlast  = 1'b0;
-  assign m_ctrl_tuser  = 16'd0;
+  // PSS search and SSB capture
+  rfl_pss_search u_pss_search (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .srst              (ctl_srst),
+      .ing_smp_valid     (ing_smp_valid),
+      .ing_smp_a0        (ing_smp_a0),
+      .ing_smp_a1        (ing_smp_a1),
+      .ing_smp_time      (ing_smp_time),
+      .ctl_ssb_mu        (ctl_ssb_mu),
+      .ctl_ssb_shift     (ctl_ssb_shift),
+      .ctl_search_start  (ctl_search_start),
+      .ctl_search_len    (ctl_search_len),
+      .ctl_search_thresh (ctl_search_thresh),
+      .ctl_search_spacing(ctl_search_spacing),
+      .pss_cap_wr        (pss_cap_wr),
+      .pss_cap_wr_addr   (pss_cap_wr_addr),
+      .pss_cap_wr_time   (pss_cap_wr_time),
+      .fft_cap_rd_en     (fft_cap_rd_en),
+      .fft_cap_rd_addr   (fft_cap_rd_addr),
+      .pss_cap_rd_data   (pss_cap_rd_data),
+      .pss_cand_valid    (pss_cand_valid),
+      .pss_cand_entry    (pss_cand_entry),
+      .pss_cand_time     (pss_cand_time),
+      .pss_cand_pos      (pss_cand_pos),
+      .pss_cand_nid2     (pss_cand_nid2),
+      .pss_cand_rot      (pss_cand_rot),
+      .pss_cand_metric   (pss_cand_metric),
+      .pss_peak_valid    (pss_peak_valid),
+      .pss_peak_time     (pss_peak_time),
+      .pss_peak_nid2     (pss_peak_nid2),
+      .pss_peak_ffo      (pss_peak_ffo),
+      .pss_peak_metric   (pss_peak_metric),
+      .pss_peak_new      (pss_peak_new),
+      .pss_search_busy   (pss_search_busy),
+      .pss_search_end    (pss_search_end)
+  );
+
+  // SSB detection and measurement
+  rfl_ssb_detect u_ssb_detect (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .srst             (ctl_srst),
+      .pss_cand_valid   (pss_cand_valid),
+      .pss_cand_entry   (pss_cand_entry),
+      .pss_cand_time    (pss_cand_time),
+      .pss_cand_pos     (pss_cand_pos),
+      .pss_cand_nid2    (pss_cand_nid2),
+      .pss_cand_rot     (pss_cand_rot),
+      .pss_cand_metric  (pss_cand_metric),
+      .pss_peak_new     (pss_peak_new),
+      .pss_cap_wr       (pss_cap_wr),
+      .pss_cap_wr_addr  (pss_cap_wr_addr),
+      .pss_cap_wr_time  (pss_cap_wr_time),
+      .pss_search_busy  (pss_search_busy),
+      .pss_search_end   (pss_search_end),
+      .ctl_search_det   (ctl_search_det),
+      .ctl_ssb_mu       (ctl_ssb_mu),
+      .ctl_ssb_case     (ctl_ssb_case),
+      .ctl_ssb_l8       (ctl_ssb_l8),
+      .ctl_serv_en      (ctl_serv_en),
+      .ctl_serv_nid     (ctl_serv_nid),
+      .ctl_serv_index   (ctl_serv_index),
+      .ctl_serv_hf      (ctl_serv_hf),
+      .ctl_serv_period  (ctl_serv_period),
+      .ctl_nbr_en       (ctl_nbr_en),
+      .ctl_nbr_nid      (ctl_nbr_nid),
+      .ctl_nbr_offset   (ctl_nbr_offset),
+      .ctl_ssb_share    (ctl_ssb_share),
+      .ctl_slot_job     (ctl_slot_job),
+      .ctl_slot_ctx     (ctl_slot_ctx),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .sym_slot_start   (sym_slot_start),
+      .sym_frame        (sym_frame),
+      .sym_slot         (sym_slot),
+      .sym_slot_time    (sym_slot_time),
+      .sym_mu           (sym_mu),
+      .ssb_fft_req_valid(ssb_fft_req_valid),
+      .fft_ssb_req_ready(fft_ssb_req_ready),
+      .ssb_fft_req_pos  (ssb_fft_req_pos),
+      .ssb_fft_req_rot  (ssb_fft_req_rot),
+      .ssb_fft_req_phase(ssb_fft_req_phase),
+      .fft_ssb_skip     (fft_ssb_skip),
+      .fft_ssb_valid    (fft_ssb_valid),
+      .fft_ssb_ant      (fft_ssb_ant),
+      .fft_ssb_sc       (fft_ssb_sc),
+      .fft_ssb_data     (fft_ssb_data),
+      .fft_ssb_exp      (fft_ssb_exp),
+      .fft_ssb_last     (fft_ssb_last),
+      .ssb_seq_req_valid(ssb_seq_req_valid),
+      .seq_req_ready    (seq_req_ready[1]),
+      .ssb_seq_req_cinit(ssb_seq_req_cinit),
+      .ssb_seq_req_start(ssb_seq_req_start),
+      .ssb_seq_req_words(ssb_seq_req_words),
+      .seq_out_valid    (seq_out_valid[1]),
+      .ssb_seq_out_ready(ssb_seq_out_ready),
+      .seq_out_data     (seq_out_data),
+      .seq_out_last     (seq_out_last),
+      .ssb_res_detected (ssb_res_detected),
+      .ssb_res_nid      (ssb_res_nid),
+      .ssb_res_index    (ssb_res_index),
+      .ssb_res_half     (ssb_res_half),
+      .ssb_res_hf_time  (ssb_res_hf_time),
+      .ssb_res_rsrp     (ssb_res_rsrp),
+      .ssb_res_sinr     (ssb_res_sinr),
+      .ssb_res_ffo      (ssb_res_ffo),
+      .ssb_search_done  (ssb_search_done),
+      .ssb_meas_valid   (ssb_meas_valid),
+      .ssb_meas_time    (ssb_meas_time),
+      .ssb_meas_rsrp    (ssb_meas_rsrp),
+      .ssb_meas_sinr    (ssb_meas_sinr),
+      .ssb_meas_count   (ssb_meas_count),
+      .ssb_meas_skipped (ssb_meas_skipped),
+      .ssb_meas_post    (ssb_meas_post),
+      .ssb_skipped      (ssb_skipped),
+      .ssb_trk_valid    (ssb_trk_valid),
+      .ssb_trk_phase    (ssb_trk_phase),
+      .ssb_trk_slope    (ssb_trk_slope),
+      .ssb_trk_time     (ssb_trk_time),
+      .ssb_pbch_drop    (ssb_pbch_drop),
+      .ssb_pbch_none    (ssb_pbch_none),
+      .ssb_pbch_none_ctx(ssb_pbch_none_ctx),
+      .ssb_cs_valid     (ssb_cs_valid),
+      .cs_ssb_ready     (cs_ssb_ready),
+      .ssb_cs_kind      (ssb_cs_kind),
+      .ssb_cs_tag       (ssb_cs_tag),
+      .ssb_cs_ctx       (ssb_cs_ctx),
+      .ssb_cs_exp       (ssb_cs_exp),
+      .ssb_cs_sym       (ssb_cs_sym),
+      .ssb_cs_sc        (ssb_cs_sc),
+      .ssb_cs_y0        (ssb_cs_y0),
+      .ssb_cs_y1        (ssb_cs_y1),
+      .ssb_cs_h0        (ssb_cs_h0),
+      .ssb_cs_h1        (ssb_cs_h1),
+      .ssb_cs_nvar      (ssb_cs_nvar),
+      .ssb_cs_last      (ssb_cs_last),
+      .ssb_cs_abort     (ssb_cs_abort),
+      .ssb_cs_final     (ssb_cs_final)
+  );
+
+  // Control stream; the PDCCH source is idle until the chest sends PDCCH
+  rfl_buffers_cstream u_cstream (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .srst         (ctl_srst),
+      .ssb_cs_valid (ssb_cs_valid),
+      .cs_ssb_ready (cs_ssb_ready),
+      .ssb_cs_kind  (ssb_cs_kind),
+      .ssb_cs_tag   (ssb_cs_tag),
+      .ssb_cs_ctx   (ssb_cs_ctx),
+      .ssb_cs_exp   (ssb_cs_exp),
+      .ssb_cs_sym   (ssb_cs_sym),
+      .ssb_cs_sc    (ssb_cs_sc),
+      .ssb_cs_y0    (ssb_cs_y0),
+      .ssb_cs_y1    (ssb_cs_y1),
+      .ssb_cs_h0    (ssb_cs_h0),
+      .ssb_cs_h1    (ssb_cs_h1),
+      .ssb_cs_nvar  (ssb_cs_nvar),
+      .ssb_cs_last  (ssb_cs_last),
+      .ssb_cs_abort (ssb_cs_abort),
+      .ssb_cs_final (ssb_cs_final),
+      .che_cs_valid (1'b0),
+      .cs_che_ready (cs_che_ready),
+      .che_cs_kind  ({RFL_TUSER_KIND_W{1'b0}}),
+      .che_cs_tag   ({RFL_TAG_W{1'b0}}),
+      .che_cs_ctx   ({RFL_CTX_W{1'b0}}),
+      .che_cs_exp   ({RFL_TUSER_EXP_W{1'b0}}),
+      .che_cs_sym   ({RFL_SYM_W{1'b0}}),
+      .che_cs_sc    ({RFL_SC_W{1'b0}}),
+      .che_cs_y0    ({RFL_CPLX_W{1'b0}}),
+      .che_cs_y1    ({RFL_CPLX_W{1'b0}}),
+      .che_cs_h0    ({RFL_CPLX_W{1'b0}}),
+      .che_cs_h1    ({RFL_CPLX_W{1'b0}}),
+      .che_cs_nvar  ({RFL_CS_NVAR_W{1'b0}}),
+      .che_cs_last  (1'b0),
+      .che_cs_abort (1'b0),
+      .che_cs_final (1'b0),
+      .m_ctrl_tvalid(m_ctrl_tvalid),
+      .m_ctrl_tready(m_ctrl_tready),
+      .m_ctrl_tdata (m_ctrl_tdata),
+      .m_ctrl_tlast (m_ctrl_tlast),
+      .m_ctrl_tuser (m_ctrl_tuser),
+      .cs_final_done(cs_final_done),
+      .cs_final_ctx (cs_final_ctx),
+      .cs_final_kind(cs_final_kind),
+      .cs_out_idle  (cs_out_idle)
+  );
 
 endmodule

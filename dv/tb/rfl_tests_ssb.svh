@@ -1,0 +1,1081 @@
+// SSB path tests
+
+// One PEAKn register set
+class rfl_peak;
+  int n;
+  bit [31:0] time_word;
+  bit [31:0] cell_word;
+  bit [31:0] hf_time;
+  bit [31:0] ffo;
+  bit [31:0] rsrp;
+  bit [31:0] sinr;
+  bit [31:0] metric;
+
+  function bit valid();
+    return cell_word[30];
+  endfunction
+
+  function bit detected();
+    return cell_word[31];
+  endfunction
+
+  function int nid2();
+    return int'(cell_word[1:0]);
+  endfunction
+
+  function int nid();
+    return int'(cell_word[25:16]);
+  endfunction
+
+  function int index();
+    return int'(cell_word[6:4]);
+  endfunction
+
+  function int hf();
+    return int'(cell_word[7]);
+  endfunction
+
+  function real metric_value();
+    return real'(metric[15:0]) / 65536.0;
+  endfunction
+
+  function real ffo_hz();
+    return real'($signed(ffo)) * RFL_FS_HZ / 4294967296.0;
+  endfunction
+
+  function string sprint();
+    if (!valid()) return $sformatf("peak %0d empty", n);
+    if (!detected())
+      return $sformatf("peak %0d N_ID2 %0d at %0d, M %.3f, not detected", n, nid2(), time_word,
+                       metric_value());
+    return $sformatf("peak %0d N_ID %0d index %0d hf %0d at %0d, HF_TIME %0d, M %.3f", n, nid(),
+                     index(), hf(), time_word, hf_time, metric_value());
+  endfunction
+endclass
+
+// Result of one search against the truth of its strongest cell
+class rfl_search_result;
+  bit hit;
+  string cause;
+  real timing_error;
+  rfl_peak best;
+endclass
+
+virtual class rfl_test_ssb extends rfl_test;
+  rfl_peak peaks[4];
+  int protocol_errors = 0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function void protocol(string msg);
+    protocol_errors++;
+    rfl_log::error(msg);
+  endfunction
+
+  task read_peaks();
+    bit [11:0] base;
+    for (int n = 0; n < 4; n++) begin
+      peaks[n] = new();
+      peaks[n].n = n;
+      base = REG_PEAK0 + 12'(PEAK_STRIDE * n);
+      env.apb.read(base + 12'h00, peaks[n].time_word);
+      env.apb.read(base + 12'h04, peaks[n].cell_word);
+      env.apb.read(base + 12'h08, peaks[n].hf_time);
+      env.apb.read(base + 12'h0C, peaks[n].ffo);
+      env.apb.read(base + 12'h10, peaks[n].rsrp);
+      env.apb.read(base + 12'h14, peaks[n].sinr);
+      env.apb.read(base + 12'h18, peaks[n].metric);
+    end
+  endtask
+
+  // Field rules of the PEAK registers that hold whatever the channel does
+  function void check_peak_rules(rfl_ssb_cfg cfg, longint window_first, longint window_len,
+                                 bit [15:0] thresh);
+    bit seen_empty = 0;
+    real last_metric = 2.0;
+    foreach (peaks[n]) begin
+      rfl_peak p = peaks[n];
+      if ((p.cell_word & 32'h3C00_FF08) != 0)
+        protocol($sformatf("PEAK%0d_CELL 0x%08h: unlisted bits set", n, p.cell_word));
+      if (p.sinr[31:16] != 0 || p.metric[31:16] != 0)
+        protocol($sformatf("PEAK%0d SINR 0x%08h METRIC 0x%08h: unlisted bits set", n, p.sinr,
+                           p.metric));
+      if (!p.valid()) begin
+        seen_empty = 1;
+        if (p.detected()) protocol($sformatf("PEAK%0d DETECTED without VALID", n));
+        continue;
+      end
+      if (seen_empty) protocol($sformatf("PEAK%0d valid after an empty peak", n));
+      if (p.nid2() > 2) protocol($sformatf("PEAK%0d N_ID2 %0d", n, p.nid2()));
+      if (p.metric[15:0] < thresh)
+        protocol($sformatf("PEAK%0d METRIC 0x%04h below THRESH 0x%04h", n, p.metric[15:0],
+                           thresh));
+      if (p.metric_value() > last_metric)
+        protocol($sformatf("PEAK%0d METRIC %.4f above the peak before it", n, p.metric_value()));
+      last_metric = p.metric_value();
+      // Allow one PSS-rate sample of a 15 kHz SSB at either end
+      if (longint'(p.time_word) < window_first - 16 ||
+          longint'(p.time_word) >= window_first + window_len + 16)
+        protocol($sformatf("PEAK%0d TIME %0d outside the window %0d to %0d", n, p.time_word,
+                           window_first, window_first + window_len - 1));
+      if (p.detected()) begin
+        if (p.nid() > 1007 || p.nid() % 3 != p.nid2())
+          protocol($sformatf("PEAK%0d N_ID %0d with N_ID2 %0d", n, p.nid(), p.nid2()));
+        if (!cfg.l8 && p.index() > 3)
+          protocol($sformatf("PEAK%0d SSB index %0d with L 4", n, p.index()));
+      end
+    end
+  endfunction
+
+  // The best detected peak against a cell's truth
+  function rfl_search_result judge(rfl_ssb_truth t, longint t0);
+    rfl_search_result r = new();
+    real truth_time = real'(t0) + t.hf_time_exact;
+    r.hit = 0;
+    r.timing_error = 0.0;
+    foreach (peaks[n])
+      if (peaks[n].valid() && peaks[n].detected()) begin
+        r.best = peaks[n];
+        break;
+      end
+    if (!peaks[0].valid()) r.cause = "no peak";
+    else if (r.best == null)
+      r.cause = (peaks[0].nid2() != t.cell_id % 3) ? "wrong N_ID2" : "not detected";
+    else if (r.best.nid2() != t.cell_id % 3) r.cause = "wrong N_ID2";
+    else if (r.best.nid() != t.cell_id) r.cause = "wrong N_ID1";
+    else begin
+      // Sample times wrap at 2^32, so a half frame that began before sample
+      // time 0 reads as a large value
+      longint whole = longint'($floor(truth_time));
+      r.timing_error = real'(int'(r.best.hf_time - 32'(whole))) - (truth_time - real'(whole));
+      if (rfl_tb_abs(r.timing_error) > 2.0)
+        r.cause = $sformatf("timing error %.1f samples", r.timing_error);
+      else r.hit = 1;
+    end
+    return r;
+  endfunction
+
+  task program_search(rfl_ssb_cfg cfg, int len = 61440, bit [31:0] thresh = 32'h0010_1800,
+                      bit [31:0] det = 32'h0000_4000);
+    env.apb.write(REG_SSB_CFG, cfg.word());
+    env.apb.read_check(REG_SSB_CFG, cfg.word(), 32'hFFFF_000F, "SSB_CFG");
+    env.apb.write(REG_SEARCH_LEN, 32'(len));
+    env.apb.write(REG_SEARCH_THRESH, thresh);
+    env.apb.write(REG_SEARCH_DET, det);
+  endtask
+
+  // Start a search on the pairs queued in the transmitter and wait for its
+  // end; returns the sample time of the first pair
+  task search(int len, output longint t0, output bit ended);
+    bit [31:0] value;
+    longint g0;
+    env.apb.read(REG_EVENTS, value);
+    if (value[EV_SEARCH_DONE]) protocol("SEARCH_DONE set before the search started");
+    env.apb.write(REG_SEARCH, 32'h1);
+    env.apb.read(REG_SEARCH, value);
+    if (value != 32'h1) protocol($sformatf("SEARCH reads 0x%08h after START", value));
+    t0 = env.drv.sample_time;
+    g0 = env.drv.gen_next;
+    env.drv.enabled = 1;
+    ended = 0;
+    while (env.tx.samples.size() > 64) begin
+      rfl_clock::cycles(4096);
+      env.apb.read(REG_SEARCH, value);
+      if (value[0]) continue;
+      ended = 1;
+      break;
+    end
+    env.drv.enabled = 0;
+    rfl_clock::cycles(32);
+    if (!ended) begin
+      protocol($sformatf("SEARCH.START still 1 after %0d pairs", env.drv.gen_next - g0));
+      env.tx.samples.delete();
+      return;
+    end
+    if (env.drv.gen_next - g0 < len)
+      protocol($sformatf("search ended after %0d pairs of a %0d-pair window",
+                         env.drv.gen_next - g0, len));
+    env.apb.read(REG_EVENTS, value);
+    if (!value[EV_SEARCH_DONE]) protocol("SEARCH_DONE not set at the end of the search");
+    env.apb.write(REG_EVENTS, 32'(1 << EV_SEARCH_DONE));
+    rfl_log::info($sformatf("search ended %0d pairs after it started", env.drv.gen_next - g0));
+    env.tx.samples.delete();
+  endtask
+
+  // Hardware reset, or a soft reset waited out by polling CTRL
+  task reset_block(bit hardware);
+    bit [31:0] value;
+    int polls;
+    if (hardware) env.hardware_reset();
+    else begin
+      env.apb.write(REG_CTRL, 32'h1);
+      env.soft_reset_wait(polls);
+    end
+    env.apb.read_check(REG_SEARCH, 32'h0, '1, "SEARCH after a reset");
+    for (int n = 0; n < 4; n++)
+      env.apb.read_check(REG_PEAK0 + 12'(PEAK_STRIDE * n) + 12'h04, 32'h0, '1,
+                         "PEAKn_CELL after a reset");
+    env.apb.read(REG_EVENTS, value);
+    if (value != 0) env.apb.write(REG_EVENTS, value);
+  endtask
+
+  function rfl_chan_cfg short_channel();
+    rfl_chan_cfg ch = new();
+    ch.ntaps = 4;
+    ch.max_delay_samples = 8.0;
+    return ch;
+  endfunction
+
+  // A cell with one burst whose SSB first_ssb has its PSS at pss_gen
+  function rfl_ssb_cell burst_cell(rfl_ssb_cfg cfg, int cell_id, int unsigned seed,
+                                   longint pss_gen, int first_ssb, bit [7:0] mask,
+                                   rfl_chan_cfg ch = null);
+    rfl_ssb_cell c = new(cell_id, seed, (ch == null) ? short_channel() : ch);
+    c.hf_first = pss_gen - cfg.useful_start(first_ssb, 0);
+    c.hf_bit = 0;
+    c.period_hf = 4;
+    c.ssb_mask = mask;
+    return c;
+  endfunction
+
+  task start_bare();
+    env.sys.rst_n = 1'b1;
+    env.apb.idle();
+    env.drv.idle();
+    env.start();
+    env.fw.active = 0;
+  endtask
+endclass
+
+// Cell search captures of the requirement's target, FIRST to FIRST + COUNT - 1
+class rfl_test_cellsearch extends rfl_test_ssb;
+  int first = 0;
+  int count = 13;
+  int hits = 0;
+  int misses = 0;
+  localparam int Window = 61440;
+  localparam int Extra = 30720;
+  localparam real SnrDb = -3.0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+    void'($value$plusargs("FIRST=%d", first));
+    void'($value$plusargs("COUNT=%d", count));
+  endfunction
+
+  virtual task run();
+    rfl_log::info($sformatf("cell search captures %0d to %0d at %.0f dB per-antenna SNR", first,
+                            first + count - 1, SnrDb));
+    env.watchdog.limit = 64'(count) * 64'(Window + Extra + 4000) * 15 + 2_000_000;
+
+    // Run every capture to the end even when the protocol checks fail, so
+    // that the line still reports its part of the figure
+    rfl_log::max_errors = 1000;
+    start_bare();
+    env.hardware_reset();
+    for (int n = first; n < first + count; n++) capture(n);
+    rfl_log::info($sformatf("cell search captures %0d to %0d: %0d correct, %0d missed", first,
+                            first + count - 1, hits, misses));
+    rfl_log::info({"this line passes when every capture ran with the protocol intact; ",
+                   "the figure over all 100 captures decides the target"});
+    env.finish();
+  endtask
+
+  task capture(int n);
+    int unsigned seed = 32'd7000 + 32'(n);
+    rfl_rng rng = new(seed);
+    int mu = n % 2;
+    int ssb_case = (mu == 0) ? RFL_SSB_CASE_A : ((n / 2) % 2 == 0) ? RFL_SSB_CASE_B : RFL_SSB_CASE_C;
+    rfl_ssb_cfg cfg = new(mu, ssb_case, rng.chance(50), 0);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell serving;
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    int cell_id = rng.range(0, 1007);
+    real cfo = (rng.uniform() * 2.0 - 1.0) * 20.0e3;
+    longint hf, t0;
+    real scale, noise_var;
+    bit ended;
+    int in_window = 0, errors_before = protocol_errors;
+    string line;
+
+    // Draw the burst so that at least one PSS lies whole in the window
+    do begin
+      hf = longint'(rng.range(-cfg.ssb_start(cfg.max_ssb() - 1), Window - 4096));
+      in_window = 0;
+      for (int i = 0; i < cfg.max_ssb(); i++)
+        if (hf + cfg.ssb_start(i) >= 0 && hf + cfg.useful_start(i, 1) <= Window) in_window++;
+    end while (in_window == 0);
+    serving = new(cell_id, seed, short_channel());
+    serving.hf_first = hf;
+    serving.period_hf = 4;
+    serving.ssb_mask = cfg.l8 ? 8'hFF : 8'h0F;
+    air.cells.push_back(serving);
+    rfl_ssb_capture::make(air, SnrDb, cfo, -40.0, Window + Extra, seed, env.tx.samples, scale,
+                          noise_var);
+    t = serving.truth(cfg, 0, 0, scale, 1.0, noise_var);
+
+    reset_block(n % 2 == 0);
+    program_search(cfg, Window);
+    search(Window, t0, ended);
+    read_peaks();
+    check_peak_rules(cfg, t0, Window, 16'h1800);
+    r = judge(t, t0);
+    if (r.hit) hits++;
+    else misses++;
+
+    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window",
+                     n, r.hit ? "HIT" : "MISS", seed, cell_id, cfg.sprint(), cfo,
+                     real'(t0) + t.hf_time_exact, in_window);
+    if (r.best != null)
+      line = {line, $sformatf("; best detected %s, HF_TIME error %.1f, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
+                              r.best.sprint(), r.timing_error, r.best.ffo_hz() - cfo,
+                              10.0 * $log10((real'(r.best.rsrp) / 256.0 + 1.0e-9) / t.rsrp),
+                              10.0 * $log10(real'(r.best.sinr[15:0]) / 64.0 + 1.0e-9),
+                              10.0 * $log10(t.sinr))};
+    else line = {line, $sformatf("; %s", peaks[0].sprint())};
+    if (!r.hit) line = {line, $sformatf("; cause: %s", r.cause)};
+    if (protocol_errors != errors_before) line = {line, "; protocol error"};
+    rfl_log::info(line);
+    if (!ended) rfl_log::info("the search did not end, so its capture counts as a miss");
+  endtask
+endclass
+
+// Directed searches: a weak early cell, half-subcarrier offsets
+class rfl_test_search_directed extends rfl_test_ssb;
+  int which;
+
+  function new(rfl_env env, string name, int which);
+    super.new(env, name);
+    this.which = which;
+  endfunction
+
+  virtual task run();
+    env.watchdog.limit = 64'd6_000_000;
+    start_bare();
+    env.hardware_reset();
+    if (which == 0) weak_early();
+    else begin
+      half_subcarrier(7.4e3, 1);
+      half_subcarrier(-7.6e3, 2);
+    end
+    env.finish();
+  endtask
+
+  // A weak cell whose PSS ends 40 us before the strongest cell's
+  task weak_early();
+    rfl_ssb_cfg cfg = new(0, RFL_SSB_CASE_A, 0, 0);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell weak_cell, strong_cell;
+    rfl_ssb_truth t_weak, t_strong;
+    rfl_search_result r;
+    longint pss = 20000, t0;
+    real scale, noise_var;
+    bit ended;
+    weak_cell = burst_cell(cfg, 121, 501, pss, 0, 8'h01);
+    strong_cell = burst_cell(cfg, 860, 502, pss + 1229, 0, 8'h01);
+    weak_cell.gain_db = -8.0;
+    air.cells.push_back(weak_cell);
+    air.cells.push_back(strong_cell);
+    rfl_ssb_capture::make(air, 10.0, 1500.0, -40.0, 61440 + 30720, 503, env.tx.samples, scale,
+                          noise_var);
+    t_weak = weak_cell.truth(cfg, 0, 0, scale, 1.0, noise_var);
+    t_strong = strong_cell.truth(cfg, 0, 0, scale, 1.0, noise_var);
+    rfl_log::info($sformatf("weak cell %s", t_weak.sprint()));
+    rfl_log::info($sformatf("strong cell %s", t_strong.sprint()));
+    program_search(cfg);
+    search(61440, t0, ended);
+    read_peaks();
+    foreach (peaks[n]) rfl_log::info(peaks[n].sprint());
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+    r = judge(t_strong, t0);
+    if (!r.hit) rfl_log::error($sformatf("strongest cell not found: %s", r.cause));
+    else rfl_log::info($sformatf("strongest cell detected, HF_TIME error %.1f", r.timing_error));
+    if (r.best != null && r.best.n != 0)
+      rfl_log::error($sformatf("the best-ranked peak is not the strongest cell's (%s)",
+                               peaks[0].sprint()));
+  endtask
+
+  // Offsets near half a subcarrier of a 15 kHz SSB, measured and detected
+  task half_subcarrier(real cfo, int seed);
+    rfl_ssb_cfg cfg = new(0, RFL_SSB_CASE_A, 0, 0);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell c = burst_cell(cfg, 17 + 300 * seed, 600 + seed, 21000, 1, 8'h0F);
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    longint t0;
+    real scale, noise_var, ffo_error;
+    bit ended;
+    reset_block(seed % 2 == 0);
+    air.cells.push_back(c);
+    rfl_ssb_capture::make(air, 6.0, cfo, -40.0, 61440 + 30720, 610 + seed, env.tx.samples,
+                          scale, noise_var);
+    t = c.truth(cfg, 0, 1, scale, 1.0, noise_var);
+    rfl_log::info($sformatf("offset %.0f Hz: %s", cfo, t.sprint()));
+    program_search(cfg);
+    search(61440, t0, ended);
+    read_peaks();
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+    r = judge(t, t0);
+    if (!r.hit) begin
+      rfl_log::error($sformatf("offset %.0f Hz: cell not found: %s", cfo, r.cause));
+      return;
+    end
+    ffo_error = r.best.ffo_hz() - cfo;
+    rfl_log::info($sformatf("offset %.0f Hz: FFO %.0f Hz, error %.0f Hz, HF_TIME error %.1f",
+                            cfo, r.best.ffo_hz(), ffo_error, r.timing_error));
+    if (rfl_tb_abs(ffo_error) > 1000.0)
+      rfl_log::error($sformatf("offset %.0f Hz: FFO error %.0f Hz beyond 1 kHz", cfo,
+                               ffo_error));
+  endtask
+endclass
+
+// Resets alone and in mid-search, with an APB access and a pair in the first
+// cycle after each
+class rfl_test_ssb_reset extends rfl_test_ssb;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A capture with a strong cell for the search after each reset
+  function rfl_ssb_truth queue_capture(rfl_ssb_cfg cfg, int seed, output real scale);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell c = burst_cell(cfg, 3 * seed + 1, 900 + seed, 15000 + 1000 * seed, 0, 8'h03);
+    real noise_var;
+    air.cells.push_back(c);
+    env.tx.samples.delete();
+    rfl_ssb_capture::make(air, 10.0, -3000.0, -40.0, 61440 + 30720, 910 + seed, env.tx.samples,
+                          scale, noise_var);
+    return c.truth(cfg, 0, 0, scale, 1.0, noise_var);
+  endfunction
+
+  task expect_found(rfl_ssb_cfg cfg, rfl_ssb_truth t, string what);
+    longint t0;
+    bit ended;
+    rfl_search_result r;
+    program_search(cfg);
+    search(61440, t0, ended);
+    read_peaks();
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+    r = judge(t, t0);
+    if (!r.hit) rfl_log::error($sformatf("search after %s: %s", what, r.cause));
+    else rfl_log::info($sformatf("search after %s finds N_ID %0d, HF_TIME error %.1f", what,
+                                 t.cell_id, r.timing_error));
+  endtask
+
+  // Release rst_n, then an APB read and a pair in the first cycle after the second edge
+  task hardware_reset_first_cycle();
+    bit [31:0] value;
+    rfl_clock::to_fall();
+    env.sys.rst_n = 1'b0;
+    env.apb.idle();
+    env.drv.idle();
+    rfl_clock::cycles(20);
+    env.sys.rst_n = 1'b1;
+    env.drv.sample_time = 0;
+    rfl_clock::cycles(2);
+    env.apb.lock.get();
+    env.apb.vif.psel = 1'b1;
+    env.apb.vif.penable = 1'b0;
+    env.apb.vif.pwrite = 1'b0;
+    env.apb.vif.paddr = REG_ID;
+    env.in_vif.valid = 1'b1;
+    {env.in_vif.a1_q, env.in_vif.a1_i, env.in_vif.a0_q, env.in_vif.a0_i} = {48'h0, 16'd16384};
+    env.drv.sample_time++;
+    rfl_clock::to_fall();
+    env.in_vif.valid = 1'b0;
+    env.apb.vif.penable = 1'b1;
+    rfl_clock::to_sample();
+    if (env.apb.vif.pready !== 1'b1 || env.apb.vif.prdata !== RFL_ID_VALUE)
+      rfl_log::error($sformatf("ID read right after the hardware reset: PREADY %b, PRDATA 0x%08h",
+                               env.apb.vif.pready, env.apb.vif.prdata));
+    rfl_clock::to_fall();
+    env.apb.vif.psel = 1'b0;
+    env.apb.vif.penable = 1'b0;
+    env.apb.lock.put();
+    rfl_clock::cycles(40);
+    env.apb.read(REG_DC_EST0, value);
+    if (value[15:0] == 0) rfl_log::error("the pair of the first cycle after rst_n did not reach the DC estimate");
+    env.apb.read_check(REG_SAMPLE_TIME, 32'h1, '1, "SAMPLE_TIME after the first pair");
+  endtask
+
+  // Soft reset with CTRL polled and a pair in every read cycle
+  task soft_reset_first_cycle();
+    bit [31:0] value;
+    int polls;
+    env.apb.write(REG_CTRL, 32'h1);
+    env.soft_reset_poll_with_pairs({48'h0, 16'd16384}, polls);
+    rfl_clock::cycles(40);
+    env.apb.read(REG_DC_EST0, value);
+    if (value[15:0] == 0) rfl_log::error("the pair of the first cycle after the soft reset did not reach the DC estimate");
+    rfl_log::info($sformatf("soft reset ended after %0d polls", polls));
+  endtask
+
+  task expect_cleared(string what);
+    bit [31:0] value;
+    env.apb.read_check(REG_SEARCH, 32'h0, '1, {"SEARCH after ", what});
+    env.apb.read(REG_EVENTS, value);
+    if (value[EV_SEARCH_DONE]) rfl_log::error({"SEARCH_DONE set by a search that ", what, " ended"});
+    if (value != 0) env.apb.write(REG_EVENTS, value);
+    for (int n = 0; n < 4; n++)
+      for (int r = 0; r < 7; r++)
+        env.apb.read_check(REG_PEAK0 + 12'(PEAK_STRIDE * n + 4 * r), 32'h0, '1,
+                           {"PEAK register after ", what});
+  endtask
+
+  virtual task run();
+    rfl_ssb_cfg cfg15 = new(0, RFL_SSB_CASE_A, 0, 0);
+    rfl_ssb_cfg cfg30 = new(1, RFL_SSB_CASE_C, 0, 0);
+    rfl_ssb_truth t;
+    real scale;
+    longint t0;
+    bit [31:0] value;
+    env.watchdog.limit = 64'd10_000_000;
+    start_bare();
+
+    rfl_log::info("hardware reset alone");
+    hardware_reset_first_cycle();
+    expect_cleared("the hardware reset");
+    t = queue_capture(cfg15, 1, scale);
+    expect_found(cfg15, t, "the hardware reset");
+
+    rfl_log::info("soft reset alone");
+    soft_reset_first_cycle();
+    expect_cleared("the soft reset");
+    t = queue_capture(cfg30, 2, scale);
+    expect_found(cfg30, t, "the soft reset");
+
+    rfl_log::info("soft reset in mid-search");
+    t = queue_capture(cfg15, 3, scale);
+    program_search(cfg15);
+    env.apb.write(REG_SEARCH, 32'h1);
+    env.drv.enabled = 1;
+    rfl_clock::cycles(30000 * 15);
+    env.drv.enabled = 0;
+    env.tx.samples.delete();
+    soft_reset_first_cycle();
+    expect_cleared("a soft reset");
+    t = queue_capture(cfg15, 4, scale);
+    expect_found(cfg15, t, "a soft reset in mid-search");
+
+    rfl_log::info("hardware reset in mid-search");
+    t = queue_capture(cfg30, 5, scale);
+    program_search(cfg30);
+    env.apb.write(REG_SEARCH, 32'h1);
+    env.drv.enabled = 1;
+    rfl_clock::cycles(40000 * 15);
+    env.drv.enabled = 0;
+    env.tx.samples.delete();
+    hardware_reset_first_cycle();
+    expect_cleared("a hardware reset");
+    env.apb.read_check(REG_SSB_CFG, 32'h0, '1, "SSB_CFG after the hardware reset");
+    t = queue_capture(cfg30, 6, scale);
+    expect_found(cfg30, t, "a hardware reset in mid-search");
+    env.finish();
+  endtask
+endclass
+
+// Connected mode: serving cell, neighbours, PBCH output and measurements.
+// Occasion 0 follows the grid start and is not checked.
+class rfl_test_connected extends rfl_test_ssb;
+  localparam int Mixed30On15 = 0;
+  localparam int Mixed15On30 = 1;
+  localparam int Overlap = 2;
+  localparam int Neighbours = 3;
+  localparam int CtrlHold = 4;
+  localparam int CpGap = 5;
+
+  int mode;
+  rfl_carrier c;
+  rfl_ssb_cfg cfg;
+  rfl_ssb_air air;
+  rfl_ssb_cell serving;
+  rfl_ssb_cell nbr[$];
+  int nbr_offset[2][4];
+  bit [3:0] nbr_enabled = 0;
+  int index = 1;
+  int occasions = 3;
+  int share = 0;
+  real snr_db = 20.0;
+  longint time_offset;
+  int tag_of[int];
+  int meas_count[5];
+  int measured_at[5][$];
+  bit [105:0] alloc;
+  rfl_rect job_ssb;
+  int pbch_dropped_at = 0;
+  int planned;
+
+  function new(rfl_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+    job_ssb = new();
+  endfunction
+
+  function real gain_lin();
+    return $pow(2.0, real'(env.gain)) / 16.0;
+  endfunction
+
+  // Scenario of each test
+  function void scenario();
+    int sc_lo, sc_hi;
+    case (mode)
+      Mixed30On15: begin
+        c = carrier(0, 106, 4);
+        cfg = new(1, RFL_SSB_CASE_C, 0, -600);
+      end
+      Mixed15On30: begin
+        c = carrier(1, 51, 4);
+        cfg = new(0, RFL_SSB_CASE_A, 0, 600);
+      end
+      Overlap: begin
+        c = carrier(0, 52, 0);
+        cfg = new(0, RFL_SSB_CASE_A, 0, 2 * (12 * 10 + 120 - 6 * 52));
+        job_ssb.rb0 = 10;
+        job_ssb.nrb = 20;
+        job_ssb.sym = 14'h0F00;
+        occasions = 2;
+      end
+      Neighbours: begin
+        c = carrier(1, 51, 0);
+        cfg = new(1, RFL_SSB_CASE_C, 0, 0);
+        index = 0;
+        occasions = 6;
+        share = 1;
+        nbr_enabled = 4'hF;
+        nbr_offset[0] = '{0, 2, -3, 5};
+        nbr_offset[1] = '{0, 2, -3, 5};
+      end
+      CtrlHold: begin
+        c = carrier(1, 51, 0);
+        cfg = new(1, RFL_SSB_CASE_C, 0, 0);
+      end
+      default: begin
+        c = carrier(1, 51, 0);
+        cfg = new(1, RFL_SSB_CASE_C, 0, 0);
+        index = 0;
+        occasions = 3;
+        nbr_enabled = 4'hF;
+        nbr_offset[0] = '{-300, -120, -40, -10};
+        nbr_offset[1] = '{0, 15, 50, 160};
+      end
+    endcase
+
+    // PDSCH on every RB clear of the SSB by one RB, or on all with rate matching
+    alloc = 0;
+    for (int r = 0; r < c.nrb; r++) begin
+      real lo_hz = real'(12 * r - 6 * c.nrb) * c.scs_hz() - c.scs_hz();
+      real hi_hz = real'(12 * r + 12 - 6 * c.nrb) * c.scs_hz() + c.scs_hz();
+      if (mode == Overlap || hi_hz < cfg.sc_hz(0) - cfg.scs_hz() || lo_hz > cfg.sc_hz(239) + cfg.scs_hz())
+        alloc[r] = 1;
+    end
+
+    // Keep the PDSCH off the carrier's centre RBs, whose symbol 0 after a
+    // slot without a job fails the data bounds for a reason outside the SSB path
+    for (int r = c.nrb / 2 - 1; r <= c.nrb / 2 + 1; r++) alloc[r] = 0;
+  endfunction
+
+  function int slot_of(longint gen);
+    return int'(gen / c.slot_len());
+  endfunction
+
+  function longint pss_gen(int o);
+    return longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, 0);
+  endfunction
+
+  // Cells on the air: serving, and neighbours whose offsets change per half frame
+  function void build_air(int unsigned seed);
+    rfl_chan_cfg ch = short_channel();
+    air = new(cfg);
+    serving = new(env.rng.range(0, 1007), seed, ch);
+    serving.hf_first = 0;
+    serving.period_hf = 1;
+    serving.ssb_mask = 8'(1 << index);
+    air.cells.push_back(serving);
+    for (int j = 0; j < 4; j++) begin
+      if (!nbr_enabled[j]) continue;
+      for (int parity = 0; parity < 2; parity++) begin
+        rfl_ssb_cell n = new(env.rng.range(0, 1007), seed + 10 * j + parity + 1, ch);
+        if (parity == 1) n.cell_id = nbr[$].cell_id;
+        n.hf_first = longint'(parity) * RFL_HALF_FRAME + nbr_offset[parity][j];
+        n.period_hf = 2;
+        n.hf_bit = parity;
+        n.ssb_mask = serving.ssb_mask;
+        n.gain_db = -2.0 * real'(j + 1);
+        nbr.push_back(n);
+        air.cells.push_back(n);
+      end
+    end
+    env.tx.air = air;
+    env.tx.grid_ssb = 0;
+  endfunction
+
+  task program_connected(int parity);
+    bit [31:0] serv = 0;
+    serv[9:0] = serving.cell_id[9:0];
+    serv[18:16] = index[2:0];
+    serv[19] = 1'b0;
+    serv[22:20] = 3'd0;
+    serv[31] = 1'b1;
+    env.apb.write(REG_SSB_CFG, cfg.word());
+    env.apb.write(REG_SSB_SHARE, 32'(share));
+    for (int j = 0; j < 4; j++) begin
+      bit [31:0] cell_reg = 0;
+      if (nbr_enabled[j]) begin
+        cell_reg[9:0] = nbr[2 * j].cell_id[9:0];
+        cell_reg[31] = 1'b1;
+      end
+      env.apb.write(REG_NBR_CELL0 + 12'(8 * j), cell_reg);
+    end
+    program_offsets(parity);
+    env.apb.write(REG_SSB_SERV, serv);
+  endtask
+
+  task program_offsets(int parity);
+    for (int j = 0; j < 4; j++)
+      env.apb.write(REG_NBR_OFFSET0 + 12'(8 * j), {16'h0, 16'(nbr_offset[parity][j])});
+  endtask
+
+  // Plans with a job in the slot of every occasion's serving PSS
+  function void plan_slots();
+    int last = slot_of(pss_gen(occasions)) + 1;
+    rfl_chan_cfg ch;
+    env.job_gen.pct_pending = 0;
+    env.job_gen.pct_ssb = 0;
+    env.job_gen.pct_coreset = 0;
+    env.job_gen.pct_rm = 0;
+    env.job_gen.pct_type_b = 0;
+    for (int s = 0; s <= last; s++) begin
+      rfl_slot_plan p;
+      ch = new();
+      ch.snr_db = snr_db;
+      ch.ntaps = 2;
+      ch.max_delay_samples = 3.0;
+      ch.level_dbfs = -30.0;
+      ch.seed = env.rng.next32();
+      p = env.add_plan(c, null, ch);
+      for (int o = 1; o <= occasions; o++) begin
+        if (slot_of(pss_gen(o)) != s) continue;
+        void'(env.random_job(p));
+        p.job.alloc = alloc;
+        env.job_gen.fit_segments(c, p.job);
+        p.job.pdsch_sym = 14'h3FFF;
+        p.job.dmrs_sym = 14'h0004;
+        p.job.ssb = job_ssb.copy();
+        p.job.pbch = 1;
+        tag_of[o] = int'(p.job.tag);
+      end
+    end
+    planned = last + 1;
+  endfunction
+
+  // Bring-up of the environment with the SSB registers set before the grid starts
+  task bring_up_connected();
+    env.sys.rst_n = 1'b1;
+    env.apb.idle();
+    env.drv.idle();
+    env.planned = planned;
+    env.start();
+    env.hardware_reset();
+    env.configure(c);
+    program_connected(0);
+    while (env.gen_seq < env.lookahead + 1) rfl_clock::cycles(64);
+    env.new_epoch();
+    env.start_grid(0);
+    env.drv.enabled = 1;
+    time_offset = env.sample_time_of(0);
+  endtask
+
+  virtual task run();
+    env.allowed_events[EV_SSB_MEAS] = 1;
+    if (mode == CtrlHold) env.allowed_events[EV_PBCH_DROP] = 1;
+    if (mode == CpGap || mode == Neighbours) env.allowed_events[EV_SSB_SKIPPED] = 1;
+    scenario();
+    build_air(env.seed * 16 + 5);
+    plan_slots();
+    env.watchdog.limit = 64'(occasions + 3) * RFL_HALF_FRAME * 15;
+    rfl_log::info($sformatf("%s: carrier %0d kHz %0d RB, %s, serving N_ID %0d index %0d, %0d occasions",
+                            name, c.mu ? 30 : 15, c.nrb, cfg.sprint(), serving.cell_id, index,
+                            occasions));
+    foreach (nbr[i])
+      rfl_log::info($sformatf("neighbour %0d: N_ID %0d, %.0f dB, PSS offset %0d in %s half frames",
+                              i / 2, nbr[i].cell_id, nbr[i].gain_db, nbr_offset[i % 2][i / 2],
+                              (i % 2) ? "odd" : "even"));
+    bring_up_connected();
+    if (mode == CtrlHold) fork hold_through(1); join_none
+    for (int o = 0; o <= occasions; o++) occasion(o);
+    env.drain();
+    if (mode == CtrlHold) begin
+      expect_event(EV_PBCH_DROP);
+      if (pbch_dropped_at == 0) rfl_log::error("the hold did not cut a PBCH packet");
+    end
+    if (mode == Neighbours) check_share_bound();
+    env.finish();
+  endtask
+
+  // Wait for an occasion's results and check them
+  task occasion(int o);
+    int seq = slot_of(pss_gen(o));
+    env.wait_slot(seq + 1, 0.6);
+    if (mode == CpGap) program_offsets((o + 1) % 2);
+    check_meas(o);
+    if (o >= 1 && tag_of.exists(o)) check_pbch(o, 8'(tag_of[o]));
+  endtask
+
+  function real interference(rfl_ssb_cell own, int o);
+    real sum = 0.0;
+    foreach (air.cells[i]) begin
+      rfl_ssb_cell other = air.cells[i];
+      if (other == own) continue;
+      if (other.period_hf == 2 && (o % 2) != other.hf_bit) continue;
+      sum += other.sss_power(cfg);
+    end
+    return sum;
+  endfunction
+
+  // MEAS registers of the serving cell and the neighbours after occasion o
+  task check_meas(int o);
+    bit [31:0] t_word, rsrp, sinr, status;
+    rfl_ssb_cell cell_of[5];
+    int count, posted;
+    cell_of[0] = serving;
+    for (int j = 0; j < 4; j++) cell_of[j+1] = nbr_enabled[j] ? nbr[2 * j + (o % 2)] : null;
+    for (int m = 0; m < 5; m++) begin
+      bit [11:0] base = REG_MEAS0 + 12'(MEAS_STRIDE * m);
+      rfl_ssb_truth t;
+      real noise_var, rsrp_db, sinr_db, truth_time, step;
+      if (cell_of[m] == null) continue;
+      env.apb.read(base + 12'h0, t_word);
+      env.apb.read(base + 12'h4, rsrp);
+      env.apb.read(base + 12'h8, sinr);
+      env.apb.read(base + 12'hC, status);
+      count = int'(status[15:0]);
+      posted = (count - meas_count[m] + 65536) % 65536;
+      meas_count[m] = count;
+      if (o == 0) continue;
+      if (m == 0 && (posted != 1 || status[16]))
+        rfl_log::error($sformatf("occasion %0d: serving cell posted %0d results, SKIPPED %0d", o,
+                                 posted, status[16]));
+      if (posted > 1)
+        rfl_log::error($sformatf("occasion %0d: cell %0d posted %0d results in one occasion", o, m,
+                                 posted));
+      if (posted == 0) begin
+        rfl_log::info($sformatf("occasion %0d: cell %0d not measured (SKIPPED %0d)", o, m,
+                                status[16]));
+        continue;
+      end
+      measured_at[m].push_back(o);
+      if (!status[31]) rfl_log::error($sformatf("occasion %0d: MEAS%0d_STATUS not VALID", o, m));
+      noise_var = $pow(10.0, -snr_db / 10.0);
+      t = cell_of[m].truth(cfg, (m == 0) ? o : o / 2, index, env.tx.last_scale, gain_lin(),
+                           noise_var, interference(cell_of[m], o));
+      rsrp_db = 10.0 * $log10((real'(rsrp) / 256.0 + 1.0e-9) / t.rsrp);
+      sinr_db = 10.0 * $log10(real'(sinr[15:0]) / 64.0 + 1.0e-9);
+      truth_time = real'(time_offset) + real'(o) * RFL_HALF_FRAME + cfg.useful_start(index, 0) +
+          ((m == 0) ? 0.0 : real'(nbr_offset[o % 2][m-1]));
+      step = 256.0 / real'(cfg.decim()) / 2.0;
+      rfl_log::info($sformatf("occasion %0d: cell %0d (N_ID %0d) TIME %0d (nominal %.0f), RSRP %.2f dB and SINR %.1f dB against truth %s",
+                              o, m, t.cell_id, t_word, truth_time, rsrp_db, sinr_db, t.sprint()));
+      if (rfl_tb_abs(rsrp_db) > ((t.sinr >= 1.0) ? 1.5 : 3.0) && t.sinr >= 0.1)
+        rfl_log::error($sformatf("occasion %0d: cell %0d RSRP %.2f dB from the model, bound %.1f dB",
+                                 o, m, rsrp_db, (t.sinr >= 1.0) ? 1.5 : 3.0));
+      if (10.0 * $log10(t.sinr) < 20.0 && rfl_tb_abs(sinr_db - 10.0 * $log10(t.sinr)) > 3.0)
+        rfl_log::error($sformatf("occasion %0d: cell %0d SINR %.1f dB, model %.1f dB, bound 3 dB",
+                                 o, m, sinr_db, 10.0 * $log10(t.sinr)));
+      if (10.0 * $log10(t.sinr) >= 20.0 && sinr_db < 17.0)
+        rfl_log::error($sformatf("occasion %0d: cell %0d SINR %.1f dB, model %.1f dB, at least 17 dB expected",
+                                 o, m, sinr_db, 10.0 * $log10(t.sinr)));
+      if (rfl_tb_abs(real'(longint'(t_word)) - truth_time) > 2.0 * step + t.mean_delay + 2.0)
+        rfl_log::error($sformatf("occasion %0d: cell %0d TIME %0d, nominal PSS at %.0f", o, m,
+                                 t_word, truth_time));
+    end
+  endtask
+
+  // Every enabled neighbour measured in any 4 SHARE occasions
+  function void check_share_bound();
+    int window = 4 * share;
+    for (int m = 1; m < 5; m++) begin
+      if (!nbr_enabled[m-1]) continue;
+      for (int first = 1; first + window - 1 <= occasions; first++) begin
+        bit found = 0;
+        foreach (measured_at[m][i])
+          if (measured_at[m][i] >= first && measured_at[m][i] < first + window) found = 1;
+        if (!found)
+          rfl_log::error($sformatf("neighbour %0d not measured in occasions %0d to %0d (SSB_SHARE %0d)",
+                                   m - 1, first, first + window - 1, share));
+      end
+      rfl_log::info($sformatf("neighbour %0d measured in %0d of %0d occasions", m - 1,
+                              measured_at[m].size(), occasions));
+    end
+  endfunction
+
+  // Hold TREADY low from inside a PBCH packet of occasion o past its last symbol
+  task hold_through(int o);
+    longint release_gen = longint'(o) * RFL_HALF_FRAME +
+        cfg.sym_start(cfg.first_symbol(index) + 4) + 2000;
+    env.wait_gen(longint'(o) * RFL_HALF_FRAME);
+    while (!(env.ctrl_sink.open != null && env.ctrl_sink.open.kind == CS_KIND_PBCH &&
+             env.ctrl_sink.open.beats.size() >= 20))
+      rfl_clock::cycles(8);
+    env.ctrl_sink.hold_low = 1;
+    pbch_dropped_at = env.ctrl_sink.open.sym;
+    rfl_log::info($sformatf("control stream held in PBCH symbol %0d", pbch_dropped_at));
+    env.wait_gen(release_gen);
+    env.ctrl_sink.hold_low = 0;
+    rfl_log::info("control stream released");
+  endtask
+
+  // PBCH packets of occasion o against the model, RE by RE
+  task check_pbch(int o, bit [7:0] tag);
+    rfl_cs_packet list[$];
+    rfl_pbch_exp e;
+    rfl_ssb_occasion occ = serving.occasion(cfg, o, index);
+    longint useful[4];
+    int expect_packets = (mode == CtrlHold && o == 1) ? pbch_dropped_at : 3;
+    for (int s = 0; s < 4; s++)
+      useful[s] = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, s) - env.epoch_gen0;
+    rfl_pbch_expect(env.drv.ref_rx, cfg, useful, serving.cell_id, occ.issb_bar, 0.0, occ, e);
+    check_expectation(o, e);
+    env.ctrl_sink.find(CS_KIND_PBCH, tag, list);
+
+    // The job ends only once its PBCH output has finished
+    if (!env.sb.jobs.exists(int'(tag)) || !env.sb.jobs[int'(tag)].status_seen)
+      rfl_log::error($sformatf("occasion %0d: job tag %0d has posted no status", o, tag));
+    else if (list.size() > 0 && env.sb.jobs[int'(tag)].status_cycle < list[$].last_cycle)
+      rfl_log::error($sformatf("occasion %0d: status of tag %0d read at cycle %0d, before its last PBCH beat at %0d",
+                               o, tag, env.sb.jobs[int'(tag)].status_cycle, list[$].last_cycle));
+    if (list.size() != expect_packets) begin
+      rfl_log::error($sformatf("occasion %0d: %0d PBCH packets of tag %0d, expected %0d", o,
+                               list.size(), tag, expect_packets));
+      return;
+    end
+    foreach (list[i]) begin
+      bit last_cut = (mode == CtrlHold && o == 1 && i == list.size() - 1);
+      if (list[i].sym != i + 1)
+        rfl_log::error($sformatf("occasion %0d: PBCH packet %0d has symbol %0d", o, i, list[i].sym));
+      else if (list[i].aborted != last_cut)
+        rfl_log::error($sformatf("occasion %0d: %s abort %0d, expected %0d", o, list[i].name(),
+                                 list[i].aborted, last_cut));
+      else compare_pbch(o, list[i], e.res[i], e.noise[i], last_cut);
+    end
+  endtask
+
+  // Check the testbench's own alignment: the model's PBCH expectation must
+  // equalize to the transmitted QPSK
+  function void check_expectation(int o, rfl_pbch_exp e);
+    int wrong = 0, total = 0;
+    real z_re, z_im, pw;
+    for (int s = 0; s < 3; s++)
+      foreach (e.res[s][i]) begin
+        rfl_pbch_mrc(e.res[s][i].y_re, e.res[s][i].y_im, e.res[s][i].h_re, e.res[s][i].h_im, z_re,
+                     z_im, pw);
+        if ((z_re > 0.0) != (e.res[s][i].tx_re > 0.0) || (z_im > 0.0) != (e.res[s][i].tx_im > 0.0))
+          wrong++;
+        total++;
+      end
+    if (wrong * 20 > total)
+      rfl_log::error($sformatf("testbench: occasion %0d model PBCH decides %0d of %0d REs wrongly",
+                               o, wrong, total));
+    else rfl_log::info($sformatf("occasion %0d: model PBCH decides %0d of %0d REs wrongly", o, wrong,
+                                 total));
+  endfunction
+
+  // Values within the bounds after removing the common phase and the phase
+  // ramp of the window position, which the specification leaves open
+  function void compare_pbch(int o, rfl_cs_packet p, rfl_pbch_re exp[$], real v_model, bit cut);
+    int n = p.res(), errors_here = 0, v = serving.cell_id % 4;
+    real acc_re = 0.0, acc_im = 0.0, slope_re = 0.0, slope_im = 0.0, phi0, phi1, delta;
+    real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
+    real worst_y = 0.0, worst_h = 0.0, v_db;
+    int flips = 0;
+    if (n > exp.size() || (!cut && n != exp.size())) begin
+      rfl_log::error($sformatf("occasion %0d: %s has %0d REs, model %0d", o, p.name(), n,
+                               exp.size()));
+      if (n > exp.size()) n = exp.size();
+    end
+    for (int i = 0; i < n; i++)
+      if (p.sc[i] != exp[i].sc) begin
+        rfl_log::error($sformatf("occasion %0d: %s RE %0d at subcarrier %0d, model %0d", o,
+                                 p.name(), i, p.sc[i], exp[i].sc));
+        return;
+      end
+    if (n < 2) return;
+
+    // Fit the phase and its slope across subcarriers
+    for (int i = 0; i < n; i++) begin
+      real cr = 0.0, ci = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        cr += p.y_re[a][i] * exp[i].y_re[a] + p.y_im[a][i] * exp[i].y_im[a];
+        ci += p.y_im[a][i] * exp[i].y_re[a] - p.y_re[a][i] * exp[i].y_im[a];
+        rms_y += exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2;
+        rms_h += exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2;
+      end
+      c_re.push_back(cr);
+      c_im.push_back(ci);
+      if (i > 0 && p.sc[i] == p.sc[i-1] + 1) begin
+        slope_re += cr * c_re[i-1] + ci * c_im[i-1];
+        slope_im += ci * c_re[i-1] - cr * c_im[i-1];
+      end
+    end
+    rms_y = $sqrt(rms_y / (2.0 * n));
+    rms_h = $sqrt(rms_h / (2.0 * n));
+    phi1 = $atan2(slope_im, slope_re);
+    for (int i = 0; i < n; i++) begin
+      real a = -phi1 * p.sc[i];
+      acc_re += c_re[i] * $cos(a) - c_im[i] * $sin(a);
+      acc_im += c_re[i] * $sin(a) + c_im[i] * $cos(a);
+    end
+    phi0 = $atan2(acc_im, acc_re);
+    delta = -phi1 * real'(cfg.fft_size()) / (2.0 * RFL_PI);
+    if (rfl_tb_abs(delta) > real'(cfg.decim()) / 2.0 + 1.0)
+      rfl_log::error($sformatf("occasion %0d: %s window %.2f samples from the useful part's start",
+                               o, p.name(), delta));
+
+    // Each RE's y and h, and the hard decisions of their MRC
+    for (int i = 0; i < n; i++) begin
+      real ay = phi0 + phi1 * p.sc[i];
+      real ah = phi0 + phi1 * (12 * (p.sc[i] / 12) + v + 4);
+      real yb_re[2], yb_im[2], hb_re[2], hb_im[2], ey, eh, z_re, z_im, zm_re, zm_im, pw;
+      for (int a = 0; a < 2; a++) begin
+        yb_re[a] = p.y_re[a][i] * $cos(ay) + p.y_im[a][i] * $sin(ay);
+        yb_im[a] = p.y_im[a][i] * $cos(ay) - p.y_re[a][i] * $sin(ay);
+        hb_re[a] = p.h_re[a][i] * $cos(ah) + p.h_im[a][i] * $sin(ah);
+        hb_im[a] = p.h_im[a][i] * $cos(ah) - p.h_re[a][i] * $sin(ah);
+        ey = $sqrt((yb_re[a] - exp[i].y_re[a]) ** 2 + (yb_im[a] - exp[i].y_im[a]) ** 2);
+        eh = $sqrt((hb_re[a] - exp[i].h_re[a]) ** 2 + (hb_im[a] - exp[i].h_im[a]) ** 2);
+        if (ey / (rms_y + 1.0e-12) > worst_y) worst_y = ey / (rms_y + 1.0e-12);
+        if (eh / (rms_h + 1.0e-12) > worst_h) worst_h = eh / (rms_h + 1.0e-12);
+        if (ey > 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y + 2.0 * unit ||
+            eh > 0.1 * $sqrt(exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2) + 0.03 * rms_h + 2.0 * unit) begin
+          errors_here++;
+          if (errors_here <= 5)
+            rfl_log::error($sformatf("occasion %0d: %s subcarrier %0d antenna %0d: y (%.1f, %.1f) model (%.1f, %.1f), h (%.1f, %.1f) model (%.1f, %.1f)",
+                                     o, p.name(), p.sc[i], a, yb_re[a], yb_im[a], exp[i].y_re[a],
+                                     exp[i].y_im[a], hb_re[a], hb_im[a], exp[i].h_re[a],
+                                     exp[i].h_im[a]));
+        end
+      end
+      rfl_pbch_mrc(yb_re, yb_im, hb_re, hb_im, z_re, z_im, pw);
+      rfl_pbch_mrc(exp[i].y_re, exp[i].y_im, exp[i].h_re, exp[i].h_im, zm_re, zm_im, pw);
+      if ((rfl_tb_abs(zm_re) > 0.25 && (z_re > 0.0) != (zm_re > 0.0)) ||
+          (rfl_tb_abs(zm_im) > 0.25 && (z_im > 0.0) != (zm_im > 0.0)))
+        flips++;
+      if (p.noise[i] != p.noise[0])
+        rfl_log::error($sformatf("occasion %0d: %s noise variance changes inside the packet", o,
+                                 p.name()));
+    end
+    if (flips > 0)
+      rfl_log::error($sformatf("occasion %0d: %s: %0d REs equalize to another QPSK point than the model's",
+                               o, p.name(), flips));
+
+    // Noise variance within 3 dB, or both near the field's resolution
+    v_db = 10.0 * $log10((p.noise[0] + 1.0e-12) / v_model);
+    if (rfl_tb_abs(v_db) > 3.0 && (v_model > 8.0 * unit * unit / 64.0 || p.noise[0] > 8.0 * unit * unit / 64.0))
+      rfl_log::error($sformatf("occasion %0d: %s noise variance %.2f, model %.2f", o, p.name(),
+                               p.noise[0], v_model));
+    rfl_log::info($sformatf("occasion %0d: %s, %0d REs, window %.2f samples off, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
+                            o, p.name(), n, delta, worst_y, worst_h, v_db, errors_here));
+  endfunction
+endclass
