@@ -2,6 +2,8 @@ dv/checkers/rfl_control_checker.sv
 dv/checkers/rfl_control_bind.sv
 dv/checkers/rfl_ingress_checker.sv
 dv/checkers/rfl_ingress_bind.sv
+dv/checkers/rfl_ingress_nco_checker.sv
+dv/checkers/rfl_ingress_nco_bind.sv
 dv/checkers/rfl_symbol_timing_checker.sv
 dv/checkers/rfl_symbol_timing_bind.sv
 dv/checkers/rfl_fft_checker.sv

@@ -14,10 +14,14 @@ module rfl_ingress (
     input  wire [ 2:0] ctl_ing_gain,
     input  wire [ 4:0] ctl_ing_pwr_log2,
     input  wire [31:0] ctl_ing_nco_freq,
+    input  wire [31:0] ctl_act_carrier_phase,
+    input  wire [31:0] trk_freq,
+    input  wire        trk_freq_update,
     output reg         ing_smp_valid,
     output reg  [23:0] ing_smp_a0,
     output wire [23:0] ing_smp_a1,
     output reg  [31:0] ing_smp_time,
+    output reg  [15:0] ing_smp_carrier,
     output reg  [31:0] ing_time,
     output reg         ing_overrun,
     output reg  [31:0] ing_drops,
@@ -35,7 +39,8 @@ module rfl_ingress (
   localparam integer ING_FIFO_DEPTH = 16;
   localparam integer ING_FIFO_AW = 4;
   localparam integer ING_PAIR_W = 4 * RFL_IN_W;
-  localparam integer ING_FIFO_W = ING_PAIR_W + RFL_TIME_W;
+  localparam integer ING_CARRIER_W = 16;
+  localparam integer ING_FIFO_W = ING_PAIR_W + RFL_TIME_W + ING_CARRIER_W;
   localparam integer ING_DRAIN_GAP = 8;
   localparam integer ING_GAP_W = 3;
   localparam integer ING_SHIFT_W = 4;
@@ -79,6 +84,8 @@ module rfl_ingress (
   reg [RFL_IN_W-1:0] ing_a1_q_s1;
   reg [RFL_TIME_W-1:0] ing_time_s1;
   reg [RFL_TIME_W-1:0] ing_time_s8;
+  reg [ING_CARRIER_W-1:0] ing_carrier_s1;
+  reg [ING_CARRIER_W-1:0] ing_carrier_s8;
   reg [ING_SHIFT_W-1:0] ing_shift_s1;
   reg ing_freeze_s1;
   reg [ING_LOG2_W-1:0] ing_log2_s1;
@@ -119,6 +126,20 @@ module rfl_ingress (
     end
   end
 
+  // Carrier phase, one step of the active word per sample time like the counter
+  reg [RFL_TIME_W-1:0] ing_carrier;
+  wire [ING_FIFO_W-1:0] ing_entry = {
+    ing_carrier[RFL_TIME_W-1-:ING_CARRIER_W], ing_time, in_a1_q, in_a1_i, in_a0_q, in_a0_i
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_carrier <= {RFL_TIME_W{1'b0}};
+    end else if (in_valid) begin
+      ing_carrier <= ing_carrier + ctl_act_carrier_phase;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_overrun <= 1'b0;
@@ -144,7 +165,7 @@ module rfl_ingress (
       .srst      (srst),
       .in_valid  (ing_push),
       .in_ready  (ing_fifo_ready),
-      .in_data   ({ing_time, in_a1_q, in_a1_i, in_a0_q, in_a0_i}),
+      .in_data   (ing_entry),
       .out_valid (ing_fifo_valid),
       .out_ready (ing_drain),
       .out_data  (ing_fifo_data),
@@ -180,7 +201,7 @@ module rfl_ingress (
   // Capture the pair and its settings
   always @(posedge clk) begin
     if (ing_drain) begin
-      {ing_time_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
+      {ing_carrier_s1, ing_time_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
       ing_shift_s1 <= ing_shift_clamped;
       ing_freeze_s1 <= ctl_ing_dc_freeze;
       ing_log2_s1 <= ctl_ing_pwr_log2;
@@ -188,6 +209,7 @@ module rfl_ingress (
     end
     if (ing_stage[ING_ST_LATE_CFG]) begin
       ing_time_s8 <= ing_time_s1;
+      ing_carrier_s8 <= ing_carrier_s1;
       ing_gain_s8 <= ing_gain_s1;
     end
   end
@@ -241,15 +263,17 @@ module rfl_ingress (
       .dc_int   (ing_dc_est1[2*RFL_IN_W-1:RFL_IN_W])
   );
 
-  // NCO, advanced when the pair leaves the FIFO
+  // NCO, advanced when the pair leaves the FIFO, by NCO_FREQ plus the loop's word
   rfl_ingress_nco u_nco (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .srst    (srst),
-      .nco_step(ing_drain),
-      .nco_freq(ctl_ing_nco_freq),
-      .nco_sin (ing_nco_sin),
-      .nco_cos (ing_nco_cos)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .nco_step    (ing_drain),
+      .nco_freq    (ctl_ing_nco_freq),
+      .nco_trk_freq(trk_freq),
+      .nco_trk_load(trk_freq_update),
+      .nco_sin     (ing_nco_sin),
+      .nco_cos     (ing_nco_cos)
   );
 
   // Complex multiplier slots: both power squares, then both derotations
@@ -319,8 +343,9 @@ module rfl_ingress (
 
   always @(posedge clk) begin
     if (ing_stage[ING_ST_OUT0]) begin
-      ing_smp_a0   <= {ing_gain_im, ing_gain_re};
+      ing_smp_a0 <= {ing_gain_im, ing_gain_re};
       ing_smp_time <= ing_time_s8;
+      ing_smp_carrier <= ing_carrier_s8;
     end
   end
 

@@ -6,6 +6,8 @@ module rfl_ingress_nco (
     input  wire        srst,
     input  wire        nco_step,
     input  wire [31:0] nco_freq,
+    input  wire [31:0] nco_trk_freq,
+    input  wire        nco_trk_load,
     output reg  [15:0] nco_sin,
     output reg  [15:0] nco_cos
 );
@@ -25,6 +27,7 @@ module rfl_ingress_nco (
   localparam integer NCO_OUT_W = 16;
 
   reg  [NCO_PHASE_W-1:0] nco_phase;
+  reg  [NCO_PHASE_W-1:0] nco_trk;
   reg  [ NCO_USED_W-1:0] nco_phase_s1;
   reg                    nco_fold_sin;
   reg                    nco_fold_cos;
@@ -55,14 +58,27 @@ module rfl_ingress_nco (
   wire [NCO_DELTA_W-1:0] nco_rom_delta = nco_rom_data[NCO_ROM_W-1-:NCO_DELTA_W];
   wire [  NCO_OUT_W-1:0] nco_signed = nco_neg_s4 ? -{1'b0, nco_mag_s4} : {1'b0, nco_mag_s4};
 
+  // Hold the loop's word between symbol boundaries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_trk <= {NCO_PHASE_W{1'b0}};
+    end else if (srst) begin
+      nco_trk <= {NCO_PHASE_W{1'b0}};
+    end else if (nco_trk_load) begin
+      nco_trk <= nco_trk_freq;
+    end
+  end
+
   // Advance the phase once per pair; configuration never reloads it
+  wire [NCO_PHASE_W-1:0] nco_inc = nco_freq + nco_trk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_phase <= {NCO_PHASE_W{1'b0}};
     end else if (srst) begin
       nco_phase <= {NCO_PHASE_W{1'b0}};
     end else if (nco_step) begin
-      nco_phase <= nco_phase + nco_freq;
+      nco_phase <= nco_phase + nco_inc;
     end
   end
 

@@ -28,11 +28,15 @@ module tb_ingress;
   logic [ 2:0] ctl_ing_gain = 3'd0;
   logic [ 4:0] ctl_ing_pwr_log2 = 5'd4;
   logic [31:0] ctl_ing_nco_freq = '0;
+  logic [31:0] ctl_act_carrier_phase = '0;
+  logic [31:0] trk_freq = '0;
+  logic        trk_freq_update = 1'b0;
 
   wire         ing_smp_valid;
   wire  [23:0] ing_smp_a0;
   wire  [23:0] ing_smp_a1;
   wire  [31:0] ing_smp_time;
+  wire  [15:0] ing_smp_carrier;
   wire  [31:0] ing_time;
   wire         ing_overrun;
   wire  [31:0] ing_drops;
@@ -60,10 +64,14 @@ module tb_ingress;
       .ctl_ing_gain     (ctl_ing_gain),
       .ctl_ing_pwr_log2 (ctl_ing_pwr_log2),
       .ctl_ing_nco_freq (ctl_ing_nco_freq),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .trk_freq         (trk_freq),
+      .trk_freq_update  (trk_freq_update),
       .ing_smp_valid    (ing_smp_valid),
       .ing_smp_a0       (ing_smp_a0),
       .ing_smp_a1       (ing_smp_a1),
       .ing_smp_time     (ing_smp_time),
+      .ing_smp_carrier  (ing_smp_carrier),
       .ing_time         (ing_time),
       .ing_overrun      (ing_overrun),
       .ing_drops        (ing_drops),
@@ -94,11 +102,13 @@ module tb_ingress;
   typedef struct {
     logic [15:0] comp[4];
     logic [31:0] stamp;
+    logic [31:0] carrier;
   } pair_t;
 
   typedef struct {
     longint    cycle;
     logic [31:0] stamp;
+    logic [31:0] carrier;
     real       expect_val[4];
     real       bound[4];
     int        dcx[4];
@@ -127,6 +137,8 @@ module tb_ingress;
   longint      m_dc[4];
   longint      m_dc_seen[4];
   logic [31:0] m_phase;
+  logic [31:0] m_trk;
+  logic [31:0] m_carrier;
   longint      m_pwr_sum[2];
   int          m_pwr_clip[2];
   int          m_pwr_count;
@@ -144,6 +156,8 @@ module tb_ingress;
   longint      outputs_seen;
   longint      windows_seen;
   longint      freq_changes;
+  longint      trk_updates;
+  longint      carrier_changes;
   real         worst_excess;
   real         worst_phase;
   real         worst_rel;
@@ -195,6 +209,7 @@ module tb_ingress;
     m_fifo.delete();
     m_gap = 0;
     m_phase = '0;
+    m_trk = '0;
     for (int k = 0; k < 4; k++) m_dc[k] = 0;
     m_pwr_count = 0;
     m_pwr_log2 = 0;
@@ -216,6 +231,7 @@ module tb_ingress;
     model_clear_datapath();
     model_cancel_after(-1);
     m_time = '0;
+    m_carrier = '0;
     for (int k = 0; k < 4; k++) m_dc_seen[k] = 0;
     for (int a = 0; a < 2; a++) begin
       m_pwr_seen[a]  = '0;
@@ -292,9 +308,10 @@ module tb_ingress;
       m_pwr_count = 0;
     end
 
-    // Derotation by the accumulated phase, then the gain
+    // Derotation by the accumulated phase, then the gain; the increment is
+    // NCO_FREQ plus the loop word taken at its last update
     theta = TWO_PI * real'(m_phase) / 4294967296.0;
-    m_phase = m_phase + ctl_ing_nco_freq;
+    m_phase = m_phase + ctl_ing_nco_freq + m_trk;
     scale = real'(1 << gain) / 16.0;
     for (int a = 0; a < 2; a++) begin
       real re;
@@ -312,6 +329,7 @@ module tb_ingress;
     item.gain = gain;
     item.cycle = n + LAT_OUT;
     item.stamp = pair.stamp;
+    item.carrier = pair.carrier;
     m_out.push_back(item);
   endtask
 
@@ -351,6 +369,7 @@ module tb_ingress;
         pair.comp[2] = in_a1_i;
         pair.comp[3] = in_a1_q;
         pair.stamp = m_time;
+        pair.carrier = m_carrier;
         m_fifo.push_back(pair);
         m_accept_total++;
       end
@@ -360,7 +379,11 @@ module tb_ingress;
       end
     end
     m_overrun = drop;
-    if (in_valid) m_time = m_time + 1;
+    if (!srst && trk_freq_update) m_trk = trk_freq;
+    if (in_valid) begin
+      m_time = m_time + 1;
+      m_carrier = m_carrier + ctl_act_carrier_phase;
+    end
   endtask
 
   // Compare every output with the model in the current cycle
@@ -402,6 +425,7 @@ module tb_ingress;
       item = m_out.pop_front();
       check_eq("ing_smp_valid", ing_smp_valid, 1);
       check_eq("ing_smp_time", ing_smp_time, item.stamp);
+      check_eq("ing_smp_carrier", ing_smp_carrier, item.carrier[31:16]);
       got[0] = sext12(ing_smp_a0[11:0]);
       got[1] = sext12(ing_smp_a0[23:12]);
       got[2] = sext12(ing_smp_a1[11:0]);
@@ -468,6 +492,8 @@ module tb_ingress;
   int     clip_rate;
   int     cfg_rate;
   int     freq_rate;
+  int     trk_rate;
+  int     carrier_rate;
   int     srst_rate;
   int     reset_rate;
   int     srst_left;
@@ -552,6 +578,19 @@ module tb_ingress;
       endcase
       freq_changes++;
     end
+    trk_freq_update = 1'b0;
+    if (trk_rate > 0 && rnd_range(1, trk_rate) == 1) begin
+      trk_freq = (rnd_range(0, 1) == 0) ? rnd() : 32'(rnd_range(-300000, 300000));
+      trk_freq_update = 1'b1;
+      trk_updates++;
+    end else if (trk_rate > 0 && rnd_range(1, trk_rate) == 1) begin
+      // A word change without the strobe must not reach the NCO
+      trk_freq = rnd();
+    end
+    if (carrier_rate > 0 && rnd_range(1, carrier_rate) == 1) begin
+      ctl_act_carrier_phase = rnd();
+      carrier_changes++;
+    end
 
     // Pair pattern
     if (mode_left == 0) new_mode();
@@ -593,6 +632,8 @@ module tb_ingress;
     clip_rate = 0;
     cfg_rate = 0;
     freq_rate = 0;
+    trk_rate = 0;
+    carrier_rate = 0;
     srst_rate = 0;
     reset_rate = 0;
     case (test_name)
@@ -615,23 +656,31 @@ module tb_ingress;
       end
       "phase": begin
         freq_rate = 60;
+        trk_rate = 80;
+        carrier_rate = 500;
         run_cycles = 600000;
       end
       "srst": begin
         cfg_rate = 1500;
         freq_rate = 2000;
+        trk_rate = 500;
+        carrier_rate = 3000;
         clip_rate = 300;
         srst_rate = 3000;
       end
       "hwreset": begin
         cfg_rate = 1500;
         freq_rate = 2000;
+        trk_rate = 500;
+        carrier_rate = 3000;
         clip_rate = 300;
         reset_rate = 4000;
       end
       "random": begin
         cfg_rate = 900;
         freq_rate = 900;
+        trk_rate = 300;
+        carrier_rate = 2000;
         clip_rate = 200;
         srst_rate = 20000;
         reset_rate = 40000;
@@ -643,6 +692,7 @@ module tb_ingress;
     ctl_ing_gain = 3'd0;
     ctl_ing_dc_freeze = (test_name == "phase");
     ctl_ing_nco_freq = rnd();
+    ctl_act_carrier_phase = rnd();
     if (test_name == "power") ctl_ing_pwr_log2 = 5'd5;
     if (test_name == "power_long") ctl_ing_pwr_log2 = 5'd16;
     cycle = 0;
@@ -681,6 +731,7 @@ module tb_ingress;
       @(negedge clk);
       check_outputs(cycle);
       in_valid = 1'b0;
+      trk_freq_update = 1'b0;
       srst = 1'b0;
       rst_n = 1'b1;
       model_step(cycle);
@@ -691,12 +742,15 @@ module tb_ingress;
     if (test_name == "power" && windows_seen < 100) fail("too few power windows");
     if (test_name == "fifo" && m_drop_total < 100) fail("too few overflow drops");
     if (test_name == "phase" && freq_changes < 1000) fail("too few frequency changes");
+    if (test_name == "phase" && trk_updates < 1000) fail("too few loop updates");
     if (test_name == "power_long" && (windows_seen < 2 || m_clip_seen[0] != 16'hFFFF)) begin
       fail("long windows did not complete with a saturated clip count");
     end
 
     $display("tb_ingress: %0d pairs out, %0d accepted, %0d dropped, %0d windows, %0d freq changes",
              outputs_seen, m_accept_total, m_drop_total, windows_seen, freq_changes);
+    $display("tb_ingress: %0d loop word updates, %0d carrier word changes", trk_updates,
+             carrier_changes);
     $display("tb_ingress: worst error beyond rounding %f LSB, %e of |I|+|Q| scaled",
              worst_excess, worst_rel);
     $display("tb_ingress: worst phase error %e rad", worst_phase);
