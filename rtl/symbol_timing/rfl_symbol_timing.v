@@ -8,6 +8,7 @@ module rfl_symbol_timing (
     input  wire [23:0] ing_smp_a0,
     input  wire [23:0] ing_smp_a1,
     input  wire [31:0] ing_smp_time,
+    input  wire [15:0] ing_smp_carrier,
     input  wire        ctl_grid_start,
     input  wire [31:0] ctl_grid_time,
     input  wire [ 9:0] ctl_grid_frame,
@@ -20,6 +21,8 @@ module rfl_symbol_timing (
     input  wire        ctl_prog_mu,
     input  wire        ctl_slip_req,
     input  wire        ctl_slip_late,
+    input  wire        trk_slip_req,
+    input  wire        trk_slip_late,
     input  wire        ctl_slot_job,
     input  wire [ 0:0] ctl_slot_ctx,
     input  wire [13:0] ctl_slot_need,
@@ -46,7 +49,19 @@ module rfl_symbol_timing (
     output reg         sym_commit_take,
     output reg         sym_carrier_take,
     output reg         sym_mu,
-    output reg  [ 3:0] sym_slip_pending
+    output reg  [ 3:0] sym_slip_pending,
+    output reg         sym_slip_take,
+    output reg         sym_slip_take_late,
+    output reg         sym_cp_end,
+    output reg  [31:0] sym_cp_end_time,
+    output reg  [ 3:0] sym_cp_end_sym,
+    output reg  [ 0:0] sym_cp_end_ctx,
+    output reg         sym_cp_end_job,
+    output reg  [15:0] sym_cp_end_carrier,
+    output wire        sym_cpc_valid,
+    output wire [ 3:0] sym_cpc_sym,
+    output wire        sym_cpc_mu,
+    output wire [31:0] sym_cpc_value
 );
 
   `include "rfl_defs.vh"
@@ -104,13 +119,16 @@ module rfl_symbol_timing (
   wire st_need = ctl_slot_job && ctl_slot_need[sym_sym];
   wire st_send = (st_at_wstart && st_need) || (st_run_sample && st_win_on && st_win_send && !st_at_wstart);
 
+  wire st_at_cp_end = st_run_sample && (st_pos == {{(ST_POS_W - ST_CP_W) {1'b0}}, st_cp});
+
   wire st_slip_take = st_sym_start && (st_pending != {ST_SLIP_W{1'b0}});
   wire signed [ST_SLIP_W-1:0] st_slip_dir = st_pending[ST_SLIP_W-1] ? -1 : 1;
   wire signed [ST_SLIP_W:0] st_pending_sum = $signed(
       {st_pending[ST_SLIP_W-1], st_pending}
   ) - (st_slip_take ? $signed(
       {st_slip_dir[ST_SLIP_W-1], st_slip_dir}
-  ) : 0) + (ctl_slip_req ? (ctl_slip_late ? 1 : -1) : 0);
+  ) : 0) + (ctl_slip_req ? (ctl_slip_late ? 1 : -1) : 0) +
+      (trk_slip_req ? (trk_slip_late ? 1 : -1) : 0);
 
   wire [RFL_WIN_W-1:0] st_act_win = (ctl_act_win > ST_WIN_MAX) ? ST_WIN_MAX : ctl_act_win;
   wire [RFL_WIN_W-1:0] st_prog_win = (ctl_prog_win > ST_WIN_MAX) ? ST_WIN_MAX : ctl_prog_win;
@@ -317,24 +335,64 @@ module rfl_symbol_timing (
     end
   end
 
-  // Window samples and symbol end
+  // Window samples, symbol end, CP end and slips taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_win_valid <= 1'b0;
-      sym_sym_end   <= 1'b0;
-      sym_end_sym   <= {RFL_SYM_W{1'b0}};
+      sym_win_valid      <= 1'b0;
+      sym_sym_end        <= 1'b0;
+      sym_end_sym        <= {RFL_SYM_W{1'b0}};
+      sym_cp_end         <= 1'b0;
+      sym_slip_take      <= 1'b0;
+      sym_slip_take_late <= 1'b0;
     end else if (srst) begin
-      sym_win_valid <= 1'b0;
-      sym_sym_end   <= 1'b0;
-      sym_end_sym   <= {RFL_SYM_W{1'b0}};
+      sym_win_valid      <= 1'b0;
+      sym_sym_end        <= 1'b0;
+      sym_end_sym        <= {RFL_SYM_W{1'b0}};
+      sym_cp_end         <= 1'b0;
+      sym_slip_take      <= 1'b0;
+      sym_slip_take_late <= 1'b0;
     end else begin
-      sym_win_valid <= st_send;
-      sym_sym_end   <= st_at_slast;
+      sym_win_valid      <= st_send;
+      sym_sym_end        <= st_at_slast;
+      sym_cp_end         <= st_at_cp_end;
+      sym_slip_take      <= st_slip_take;
+      sym_slip_take_late <= st_slip_take && !st_slip_dir[ST_SLIP_W-1];
       if (st_at_slast) begin
         sym_end_sym <= sym_sym;
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (st_at_cp_end) begin
+      sym_cp_end_time    <= ing_smp_time;
+      sym_cp_end_sym     <= sym_sym;
+      sym_cp_end_ctx     <= ctl_slot_ctx;
+      sym_cp_end_job     <= ctl_slot_job;
+      sym_cp_end_carrier <= ing_smp_carrier;
+    end
+  end
+
+  // CP correlation of every sent symbol
+  rfl_symbol_timing_cpc u_cpc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .cpc_sample   (st_run_sample),
+      .cpc_pos      (st_pos),
+      .cpc_cp       (st_cp),
+      .cpc_slast    (st_slast),
+      .cpc_param    (st_param_s3),
+      .cpc_mu       (sym_mu),
+      .cpc_sym      (sym_sym),
+      .cpc_send     (st_win_send),
+      .cpc_a0       (ing_smp_a0),
+      .cpc_a1       (ing_smp_a1),
+      .sym_cpc_valid(sym_cpc_valid),
+      .sym_cpc_sym  (sym_cpc_sym),
+      .sym_cpc_mu   (sym_cpc_mu),
+      .sym_cpc_value(sym_cpc_value)
+  );
 
   always @(posedge clk) begin
     if (st_send) begin

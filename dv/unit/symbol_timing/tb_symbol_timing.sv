@@ -14,6 +14,7 @@ module tb_symbol_timing;
   logic [23:0] ing_smp_a0 = '0;
   logic [23:0] ing_smp_a1 = '0;
   logic [31:0] ing_smp_time = '0;
+  logic [15:0] ing_smp_carrier = '0;
   logic        ctl_grid_start = 1'b0;
   logic [31:0] ctl_grid_time = '0;
   logic [ 9:0] ctl_grid_frame = '0;
@@ -26,6 +27,8 @@ module tb_symbol_timing;
   logic        ctl_prog_mu = 1'b0;
   logic        ctl_slip_req = 1'b0;
   logic        ctl_slip_late = 1'b0;
+  logic        trk_slip_req = 1'b0;
+  logic        trk_slip_late = 1'b0;
   logic        ctl_slot_job = 1'b0;
   logic [ 0:0] ctl_slot_ctx = '0;
   logic [13:0] ctl_slot_need = '0;
@@ -54,6 +57,18 @@ module tb_symbol_timing;
   wire         sym_carrier_take;
   wire         sym_mu;
   wire  [ 3:0] sym_slip_pending;
+  wire         sym_slip_take;
+  wire         sym_slip_take_late;
+  wire         sym_cp_end;
+  wire  [31:0] sym_cp_end_time;
+  wire  [ 3:0] sym_cp_end_sym;
+  wire  [ 0:0] sym_cp_end_ctx;
+  wire         sym_cp_end_job;
+  wire  [15:0] sym_cp_end_carrier;
+  wire         sym_cpc_valid;
+  wire  [ 3:0] sym_cpc_sym;
+  wire         sym_cpc_mu;
+  wire  [31:0] sym_cpc_value;
 
   localparam int HALF_PERIOD = 5;
   localparam int PERIOD = 2 * HALF_PERIOD;
@@ -69,6 +84,7 @@ module tb_symbol_timing;
       .ing_smp_a0      (ing_smp_a0),
       .ing_smp_a1      (ing_smp_a1),
       .ing_smp_time    (ing_smp_time),
+      .ing_smp_carrier (ing_smp_carrier),
       .ctl_grid_start  (ctl_grid_start),
       .ctl_grid_time   (ctl_grid_time),
       .ctl_grid_frame  (ctl_grid_frame),
@@ -81,6 +97,8 @@ module tb_symbol_timing;
       .ctl_prog_mu     (ctl_prog_mu),
       .ctl_slip_req    (ctl_slip_req),
       .ctl_slip_late   (ctl_slip_late),
+      .trk_slip_req    (trk_slip_req),
+      .trk_slip_late   (trk_slip_late),
       .ctl_slot_job    (ctl_slot_job),
       .ctl_slot_ctx    (ctl_slot_ctx),
       .ctl_slot_need   (ctl_slot_need),
@@ -107,7 +125,19 @@ module tb_symbol_timing;
       .sym_commit_take (sym_commit_take),
       .sym_carrier_take(sym_carrier_take),
       .sym_mu          (sym_mu),
-      .sym_slip_pending(sym_slip_pending)
+      .sym_slip_pending(sym_slip_pending),
+      .sym_slip_take   (sym_slip_take),
+      .sym_slip_take_late(sym_slip_take_late),
+      .sym_cp_end      (sym_cp_end),
+      .sym_cp_end_time (sym_cp_end_time),
+      .sym_cp_end_sym  (sym_cp_end_sym),
+      .sym_cp_end_ctx  (sym_cp_end_ctx),
+      .sym_cp_end_job  (sym_cp_end_job),
+      .sym_cp_end_carrier(sym_cp_end_carrier),
+      .sym_cpc_valid   (sym_cpc_valid),
+      .sym_cpc_sym     (sym_cpc_sym),
+      .sym_cpc_mu      (sym_cpc_mu),
+      .sym_cpc_value   (sym_cpc_value)
   );
 
   // Random numbers
@@ -122,6 +152,21 @@ module tb_symbol_timing;
 
   function automatic int rnd_range(int low, int high);
     return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  // A second stream for the CP signal, the carrier phase and tracking slips,
+  // so that the older tests keep their stimulus
+  longint unsigned rng2_state;
+
+  function automatic int unsigned rnd2();
+    rng2_state = rng2_state ^ (rng2_state << 13);
+    rng2_state = rng2_state ^ (rng2_state >> 7);
+    rng2_state = rng2_state ^ (rng2_state << 17);
+    return rng2_state[31:0];
+  endfunction
+
+  function automatic int rnd2_range(int low, int high);
+    return low + int'(rnd2() % (high - low + 1));
   endfunction
 
   // Grid model: every boundary is kept as an absolute sample count from the grid start
@@ -147,6 +192,26 @@ module tb_symbol_timing;
   bit          g_win_send;
   logic [ 0:0] g_win_ctx;
   int          g_slips_taken;
+  longint      g_cp_end;
+  longint      g_cstart;
+  longint      g_tstart;
+  int          g_cp_i[128][2];
+  int          g_cp_q[128][2];
+  longint      g_acc_re;
+  longint      g_acc_im;
+
+  // CP correlation expected from the specification: the last span samples of
+  // the CP against the last span samples of the symbol, quantized to 8 bits
+  typedef struct {
+    int     sym;
+    int     mu;
+    int     value_re;
+    int     value_im;
+  } cpc_t;
+
+  cpc_t        cpc_expect[$];
+  longint      cpc_checked;
+  longint      cp_ends;
 
   // Expected outputs for the next cycle
   typedef struct {
@@ -166,6 +231,14 @@ module tb_symbol_timing;
     bit          started;
     bit          commit_take;
     bit          carrier_take;
+    bit          slip_take;
+    bit          slip_take_late;
+    bit          cp_end;
+    logic [31:0] cp_end_time;
+    int          cp_end_sym;
+    logic [0:0]  cp_end_ctx;
+    bit          cp_end_job;
+    logic [15:0] cp_end_carrier;
   } expect_t;
 
   expect_t e_next;
@@ -181,6 +254,28 @@ module tb_symbol_timing;
 
   function automatic int clamp_win(int w);
     return (w > WIN_MAX) ? WIN_MAX : w;
+  endfunction
+
+  function automatic int cpc_span(int mu);
+    return (mu == 1) ? 64 : 128;
+  endfunction
+
+  // 12-bit part to 8 bits: round half up, saturate
+  function automatic int quantize8(logic [11:0] part);
+    int value;
+    value = int'($signed(part));
+    value = (value + 8) >>> 4;
+    if (value > 127) value = 127;
+    if (value < -128) value = -128;
+    return value;
+  endfunction
+
+  function automatic int scale16(longint value, int mu);
+    longint scaled;
+    scaled = value >>> ((mu == 1) ? 7 : 8);
+    if (scaled > 32767) scaled = 32767;
+    if (scaled < -32768) scaled = -32768;
+    return int'(scaled);
   endfunction
 
   // Statistics
@@ -259,6 +354,8 @@ module tb_symbol_timing;
     if (g_pending < 0) slip = -1;
     if (slip > 0) slips_late++;
     if (slip < 0) slips_early++;
+    e_next.slip_take = (slip != 0);
+    e_next.slip_take_late = (slip > 0);
     g_pending -= slip;
     g_nominal_offset += slip;
     if (g_nominal_offset > max_offset) max_offset = g_nominal_offset;
@@ -269,6 +366,9 @@ module tb_symbol_timing;
     g_sym_win = g_win;
     g_win_end = g_win_begin + fft_size(g_mu) - 1;
     g_next_begin = g_count + cp + fft_size(g_mu);
+    g_cp_end = g_count + cp;
+    g_cstart = g_cp_end - cpc_span(g_mu);
+    g_tstart = g_next_begin - cpc_span(g_mu);
     g_win_send = 1'b0;
     symbols_seen++;
   endtask
@@ -277,6 +377,7 @@ module tb_symbol_timing;
   task automatic model_step();
     e_next = '{default: 0};
     if (!rst_n || srst) begin
+      cpc_expect.delete();
       g_armed = 1'b0;
       g_run = 1'b0;
       g_pending = 0;
@@ -289,6 +390,7 @@ module tb_symbol_timing;
     end
 
     if (ctl_grid_start) begin
+      cpc_expect.delete();
       g_armed = 1'b1;
       g_run = 1'b0;
       g_start_time = ctl_grid_time;
@@ -338,16 +440,83 @@ module tb_symbol_timing;
           e_next.sym_end = 1'b1;
           e_next.end_sym = g_sym;
         end
+        if (g_count == g_cp_end) begin
+          e_next.cp_end = 1'b1;
+          e_next.cp_end_time = ing_smp_time;
+          e_next.cp_end_sym = g_sym;
+          e_next.cp_end_ctx = ctl_slot_ctx;
+          e_next.cp_end_job = ctl_slot_job;
+          e_next.cp_end_carrier = ing_smp_carrier;
+          cp_ends++;
+        end
+        model_cpc();
       end
     end
 
-    // Slip requests count after any slip taken in this cycle
-    if (ctl_slip_req) begin
-      g_pending += ctl_slip_late ? 1 : -1;
+    // Slip requests count after any slip taken in this cycle, firmware and
+    // tracking alike
+    if (ctl_slip_req || trk_slip_req) begin
+      if (ctl_slip_req) g_pending += ctl_slip_late ? 1 : -1;
+      if (trk_slip_req) g_pending += trk_slip_late ? 1 : -1;
       if (g_pending > SLIP_MAX) g_pending = SLIP_MAX;
       if (g_pending < -SLIP_MAX) g_pending = -SLIP_MAX;
     end
   endtask
+
+  // CP buffer and correlation of the current sample
+  task automatic model_cpc();
+    logic [23:0] pair[2];
+    int idx;
+    pair[0] = ing_smp_a0;
+    pair[1] = ing_smp_a1;
+    if (g_count >= g_cstart && g_count < g_cp_end) begin
+      idx = int'(g_count - g_cstart);
+      for (int a = 0; a < 2; a++) begin
+        g_cp_i[idx][a] = quantize8(pair[a][11:0]);
+        g_cp_q[idx][a] = quantize8(pair[a][23:12]);
+      end
+    end
+    if (g_win_send && g_count >= g_tstart) begin
+      idx = int'(g_count - g_tstart);
+      if (idx == 0) begin
+        g_acc_re = 0;
+        g_acc_im = 0;
+      end
+      for (int a = 0; a < 2; a++) begin
+        int ti;
+        int tq;
+        ti = quantize8(pair[a][11:0]);
+        tq = quantize8(pair[a][23:12]);
+        g_acc_re += longint'(g_cp_i[idx][a] * ti + g_cp_q[idx][a] * tq);
+        g_acc_im += longint'(g_cp_q[idx][a] * ti - g_cp_i[idx][a] * tq);
+      end
+      if (g_count == g_next_begin - 1) begin
+        cpc_t item;
+        item.sym = g_sym;
+        item.mu = g_mu;
+        item.value_re = scale16(g_acc_re, g_mu);
+        item.value_im = scale16(g_acc_im, g_mu);
+        cpc_expect.push_back(item);
+      end
+    end
+  endtask
+
+  // CP correlation results come out in quiet cycles, so a monitor takes them
+  always @(negedge clk) begin
+    if (rst_n && sym_cpc_valid) begin
+      if (cpc_expect.size() == 0) begin
+        fail("CP correlation without a sent symbol");
+      end else begin
+        cpc_t item;
+        item = cpc_expect.pop_front();
+        check_eq("sym_cpc_sym", sym_cpc_sym, item.sym);
+        check_eq("sym_cpc_mu", sym_cpc_mu, item.mu);
+        check_eq("sym_cpc_value I", $signed(sym_cpc_value[15:0]), item.value_re);
+        check_eq("sym_cpc_value Q", $signed(sym_cpc_value[31:16]), item.value_im);
+        cpc_checked++;
+      end
+    end
+  end
 
   task automatic check_outputs(expect_t e);
     check_eq("sym_grid_run", sym_grid_run, g_run);
@@ -365,6 +534,16 @@ module tb_symbol_timing;
     check_eq("sym_mu", sym_mu, g_mu);
     check_eq("sym_slot_time", sym_slot_time, g_slot_time);
     check_eq("sym_win_valid", sym_win_valid, e.win_valid);
+    check_eq("sym_slip_take", sym_slip_take, e.slip_take);
+    if (e.slip_take) check_eq("sym_slip_take_late", sym_slip_take_late, e.slip_take_late);
+    check_eq("sym_cp_end", sym_cp_end, e.cp_end);
+    if (e.cp_end) begin
+      check_eq("sym_cp_end_time", sym_cp_end_time, e.cp_end_time);
+      check_eq("sym_cp_end_sym", sym_cp_end_sym, e.cp_end_sym);
+      check_eq("sym_cp_end_ctx", sym_cp_end_ctx, e.cp_end_ctx);
+      check_eq("sym_cp_end_job", sym_cp_end_job, e.cp_end_job);
+      check_eq("sym_cp_end_carrier", sym_cp_end_carrier, e.cp_end_carrier);
+    end
     if (e.win_valid) begin
       check_eq("sym_win_a0", sym_win_a0, e.win_a0);
       check_eq("sym_win_a1", sym_win_a1, e.win_a1);
@@ -407,6 +586,43 @@ module tb_symbol_timing;
   longint      next_step_cycle;
   bit          pulse_driven;
 
+  // Sample pairs: random words, or a signal with a cyclic prefix so that the
+  // correlation is large; the symbol model drives its own CP copies
+  int          sig_mode;
+  int          sig_hist_i[4096][2];
+  int          sig_hist_q[4096][2];
+  longint      sig_count;
+
+  function automatic logic [11:0] rnd12(int amplitude);
+    return 12'(rnd2_range(-amplitude, amplitude));
+  endfunction
+
+  task automatic make_pair();
+    if (sig_mode == 0) begin
+      ing_smp_a0 = 24'(rnd());
+      ing_smp_a1 = 24'(rnd());
+    end else begin
+      // Repeat the pair of 1024 samples ago half of the time, so the CP and
+      // its copy agree at 30 kHz wherever the grid is
+      for (int a = 0; a < 2; a++) begin
+        int i;
+        int q;
+        if (sig_count >= 1024 && rnd2_range(0, 1) == 0) begin
+          i = sig_hist_i[(sig_count - 1024) % 4096][a];
+          q = sig_hist_q[(sig_count - 1024) % 4096][a];
+        end else begin
+          i = int'($signed(rnd12(2047)));
+          q = int'($signed(rnd12(2047)));
+        end
+        sig_hist_i[sig_count % 4096][a] = i;
+        sig_hist_q[sig_count % 4096][a] = q;
+        if (a == 0) ing_smp_a0 = {12'(q), 12'(i)};
+        else ing_smp_a1 = {12'(q), 12'(i)};
+      end
+      sig_count++;
+    end
+  endtask
+
   task automatic arm_grid();
     ctl_grid_start = 1'b1;
     ctl_grid_time = next_time + 32'(rnd_range(5, 300));
@@ -430,6 +646,7 @@ module tb_symbol_timing;
     // One-cycle requests end here
     ctl_grid_start = 1'b0;
     ctl_slip_req = 1'b0;
+    trk_slip_req = 1'b0;
     ing_smp_valid = 1'b0;
     sample_step = (cycle == next_sample_cycle);
 
@@ -484,32 +701,38 @@ module tb_symbol_timing;
       // Sample pairs; a skipped time stands for a pair lost to an overrun
       ing_smp_valid = 1'b1;
       ing_smp_time = next_time;
-      ing_smp_a0 = 24'(rnd());
-      ing_smp_a1 = 24'(rnd());
+      ing_smp_carrier = 16'(rnd2());
+      make_pair();
       next_time = next_time + 1;
       if (skip_rate > 0 && rnd_range(1, skip_rate) == 1) next_time = next_time + 1;
       next_sample_cycle = cycle + rnd_range(gap_min, gap_max);
       samples_in++;
     end
 
-    // Slips, random or one per symbol in long runs
+    // Slips, random or one per symbol in long runs, from firmware and tracking
     if (slip_run) begin
       if (sym_sym_end && run_late_left > 0) begin
-        ctl_slip_req = 1'b1;
-        ctl_slip_late = 1'b1;
+        trk_slip_req = 1'b1;
+        trk_slip_late = 1'b1;
         run_late_left--;
       end else if (sym_sym_end && run_late_left == 0 && run_early_left > 0) begin
         ctl_slip_req = 1'b1;
         ctl_slip_late = 1'b0;
         run_early_left--;
       end
-    end else if (slip_rate > 0 && rnd_range(1, slip_rate) == 1) begin
-      ctl_slip_req = 1'b1;
-      ctl_slip_late = 1'(rnd());
+    end else begin
+      if (slip_rate > 0 && rnd_range(1, slip_rate) == 1) begin
+        ctl_slip_req = 1'b1;
+        ctl_slip_late = 1'(rnd());
+      end
+      if (slip_rate > 0 && rnd2_range(1, slip_rate) == 1) begin
+        trk_slip_req = 1'b1;
+        trk_slip_late = 1'(rnd2());
+      end
     end
 
     // A pulse or a sample needs the next cycle as a step, to end it and check its outputs
-    pulse_driven = ing_smp_valid || ctl_grid_start || ctl_slip_req;
+    pulse_driven = ing_smp_valid || ctl_grid_start || ctl_slip_req || trk_slip_req;
     next_step_cycle = next_sample_cycle;
     if (srst && srst_end_cycle < next_step_cycle) next_step_cycle = srst_end_cycle;
     if (!rst_n && reset_end_cycle < next_step_cycle) next_step_cycle = reset_end_cycle;
@@ -544,6 +767,8 @@ module tb_symbol_timing;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     rng_state = 64'hD1B54A32D192ED03 ^ (longint'(seed) << 8);
     void'(rnd());
+    rng2_state = 64'h8CB92BA72F3D8DD7 ^ (longint'(seed) << 8);
+    void'(rnd2());
 
     gap_min = 8;
     gap_max = 20;
@@ -558,6 +783,10 @@ module tb_symbol_timing;
     restart_rate = 0;
     all_needed = 1'b0;
     start_mu = -1;
+    sig_mode = 0;
+    sig_count = 0;
+    cpc_checked = 0;
+    cp_ends = 0;
     run_late_left = 0;
     run_early_left = 0;
     case (test_name)
@@ -568,6 +797,7 @@ module tb_symbol_timing;
       end
       "mu1": begin
         start_mu = 1;
+        sig_mode = 1;
         all_needed = 1'b1;
         run_samples = 3 * 15360 + 5000;
       end
@@ -597,6 +827,7 @@ module tb_symbol_timing;
       end
       "slip_run": begin
         start_mu = 1;
+        sig_mode = 1;
         all_needed = 1'b1;
         slip_run = 1;
         run_late_left = 150;
@@ -689,6 +920,10 @@ module tb_symbol_timing;
     if (test_name == "carrier" && carriers < 2) fail("too few numerology changes");
     if (test_name == "slip_run" && (slips_late < 150 || slips_early < 150)) fail("slip run too short");
 
+    if (cpc_expect.size() != 0) fail("CP correlation results missing at the end");
+    if (windows_sent > 2 && cpc_checked == 0) fail("no CP correlation result");
+    if (cp_ends < symbols_seen - grid_starts - 2) fail("CP end events missing");
+    $display("tb_symbol_timing: %0d CP correlations checked, %0d CP ends", cpc_checked, cp_ends);
     $display("tb_symbol_timing: %0d samples, %0d symbols, %0d slots, %0d windows sent, %0d left out",
              samples_in, symbols_seen, slots_seen, windows_sent, windows_skipped);
     $display("tb_symbol_timing: %0d grid starts, %0d frame wraps, %0d commits, %0d numerology changes",
