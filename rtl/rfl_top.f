@@ -17,6 +17,7 @@ rtl/ingress/rfl_ingress_cmul.v
 rtl/ingress/rfl_ingress_power.v
 rtl/ingress/rfl_ingress_gain.v
 rtl/ingress/rfl_ingress.v
+rtl/symbol_timing/rfl_symbol_timing_cpc.v
 rtl/symbol_timing/rfl_symbol_timing.v
 rtl/fft/rfl_fft_twiddle_rom.v
 rtl/fft/rfl_fft_twiddle.v

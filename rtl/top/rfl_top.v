@@ -134,6 +134,9 @@ module rfl_top (
   wire [                    15:0] trk_slips = 16'd0;
   wire                            trk_lost_ev = 1'b0;
   wire                            trk_unlock_ev = 1'b0;
+  wire                            trk_freq_update = 1'b0;
+  wire                            trk_slip_req = 1'b0;
+  wire                            trk_slip_late = 1'b0;
 
   // PSS search outputs
   wire                              pss_cap_wr;
@@ -271,6 +274,23 @@ module rfl_top (
   wire                            sym_carrier_take;
   wire                            sym_mu;
   wire [                     3:0] sym_slip_pending;
+
+  // Ingress and symbol timing to tracking, read by the tracking unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                    15:0] ing_smp_carrier;
+  wire                            sym_slip_take;
+  wire                            sym_slip_take_late;
+  wire                            sym_cp_end;
+  wire [          RFL_TIME_W-1:0] sym_cp_end_time;
+  wire [           RFL_SYM_W-1:0] sym_cp_end_sym;
+  wire [           RFL_CTX_W-1:0] sym_cp_end_ctx;
+  wire                            sym_cp_end_job;
+  wire [                    15:0] sym_cp_end_carrier;
+  wire                            sym_cpc_valid;
+  wire [           RFL_SYM_W-1:0] sym_cpc_sym;
+  wire                            sym_cpc_mu;
+  wire [                    31:0] sym_cpc_value;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // FFT outputs
   wire                            fft_slot_req;
@@ -559,10 +579,14 @@ module rfl_top (
       .ctl_ing_gain     (ctl_ing_gain),
       .ctl_ing_pwr_log2 (ctl_ing_pwr_log2),
       .ctl_ing_nco_freq (ctl_ing_nco_freq),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .trk_freq         (trk_freq),
+      .trk_freq_update  (trk_freq_update),
       .ing_smp_valid    (ing_smp_valid),
       .ing_smp_a0       (ing_smp_a0),
       .ing_smp_a1       (ing_smp_a1),
       .ing_smp_time     (ing_smp_time),
+      .ing_smp_carrier  (ing_smp_carrier),
       .ing_time         (ing_time),
       .ing_overrun      (ing_overrun),
       .ing_drops        (ing_drops),
@@ -584,6 +608,7 @@ module rfl_top (
       .ing_smp_a0      (ing_smp_a0),
       .ing_smp_a1      (ing_smp_a1),
       .ing_smp_time    (ing_smp_time),
+      .ing_smp_carrier (ing_smp_carrier),
       .ctl_grid_start  (ctl_grid_start),
       .ctl_grid_time   (ctl_grid_time),
       .ctl_grid_frame  (ctl_grid_frame),
@@ -596,6 +621,8 @@ module rfl_top (
       .ctl_prog_mu     (ctl_prog_mu),
       .ctl_slip_req    (ctl_slip_req),
       .ctl_slip_late   (ctl_slip_late),
+      .trk_slip_req    (trk_slip_req),
+      .trk_slip_late   (trk_slip_late),
       .ctl_slot_job    (ctl_slot_job),
       .ctl_slot_ctx    (ctl_slot_ctx),
       .ctl_slot_need   (ctl_slot_need),
@@ -622,7 +649,19 @@ module rfl_top (
       .sym_commit_take (sym_commit_take),
       .sym_carrier_take(sym_carrier_take),
       .sym_mu          (sym_mu),
-      .sym_slip_pending(sym_slip_pending)
+      .sym_slip_pending(sym_slip_pending),
+      .sym_slip_take   (sym_slip_take),
+      .sym_slip_take_late(sym_slip_take_late),
+      .sym_cp_end      (sym_cp_end),
+      .sym_cp_end_time (sym_cp_end_time),
+      .sym_cp_end_sym  (sym_cp_end_sym),
+      .sym_cp_end_ctx  (sym_cp_end_ctx),
+      .sym_cp_end_job  (sym_cp_end_job),
+      .sym_cp_end_carrier(sym_cp_end_carrier),
+      .sym_cpc_valid   (sym_cpc_valid),
+      .sym_cpc_sym     (sym_cpc_sym),
+      .sym_cpc_mu      (sym_cpc_mu),
+      .sym_cpc_value   (sym_cpc_value)
   );
 
   // FFT
