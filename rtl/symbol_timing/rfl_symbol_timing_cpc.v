@@ -34,8 +34,6 @@ module rfl_symbol_timing_cpc (
   localparam integer CPC_OUT_W = 16;
   localparam integer CPC_SPAN15 = 128;
   localparam integer CPC_SPAN30 = 64;
-  localparam integer CPC_SHIFT15 = 8;
-  localparam integer CPC_SHIFT30 = 7;
 
   // Quantize a 12-bit part to 8 bits, rounded and saturated
   function [CPC_Q_W-1:0] quantize;
@@ -137,6 +135,15 @@ module rfl_symbol_timing_cpc (
   reg signed [CPC_ACC_W-1:0] cpc_acc_re;
   reg signed [CPC_ACC_W-1:0] cpc_acc_im;
   reg cpc_done;
+  reg cpc_fit_busy;
+  reg signed [CPC_ACC_W-1:0] cpc_fit_re;
+  reg signed [CPC_ACC_W-1:0] cpc_fit_im;
+
+  wire cpc_fits_re = (cpc_fit_re[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b0}})
+      || (cpc_fit_re[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b1}});
+  wire cpc_fits_im = (cpc_fit_im[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b0}})
+      || (cpc_fit_im[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b1}});
+  wire cpc_fits = cpc_fits_re && cpc_fits_im;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +153,7 @@ module rfl_symbol_timing_cpc (
       cpc_pr_valid  <= 1'b0;
       cpc_sm_valid  <= 1'b0;
       cpc_done      <= 1'b0;
+      cpc_fit_busy  <= 1'b0;
       sym_cpc_valid <= 1'b0;
     end else if (srst) begin
       cpc_rd_valid  <= 1'b0;
@@ -154,6 +162,7 @@ module rfl_symbol_timing_cpc (
       cpc_pr_valid  <= 1'b0;
       cpc_sm_valid  <= 1'b0;
       cpc_done      <= 1'b0;
+      cpc_fit_busy  <= 1'b0;
       sym_cpc_valid <= 1'b0;
     end else begin
       cpc_rd_valid  <= cpc_in_tail;
@@ -162,7 +171,8 @@ module rfl_symbol_timing_cpc (
       cpc_pr_valid  <= cpc_op_valid;
       cpc_sm_valid  <= cpc_pr_valid;
       cpc_done      <= cpc_sm_valid && cpc_sm_ant && cpc_sm_last;
-      sym_cpc_valid <= cpc_done;
+      cpc_fit_busy  <= cpc_done || (cpc_fit_busy && !cpc_fits);
+      sym_cpc_valid <= cpc_fit_busy && cpc_fits;
     end
   end
 
@@ -222,30 +232,20 @@ module rfl_symbol_timing_cpc (
       end
     end
 
+    // Halve the sum until both parts fit 16 bits; only its angle is used
+    if (cpc_done || (cpc_fit_busy && !cpc_fits)) begin
+      cpc_fit_re <= cpc_done ? cpc_acc_re : cpc_fit_re >>> 1;
+      cpc_fit_im <= cpc_done ? cpc_acc_im : cpc_fit_im >>> 1;
+    end
     if (cpc_done) begin
-      sym_cpc_sym   <= cpc_sym_l;
-      sym_cpc_mu    <= cpc_mu_l;
-      sym_cpc_value <= {scale(cpc_acc_im, cpc_mu_l), scale(cpc_acc_re, cpc_mu_l)};
+      sym_cpc_sym <= cpc_sym_l;
+      sym_cpc_mu  <= cpc_mu_l;
+    end
+    if (cpc_fit_busy && cpc_fits) begin
+      sym_cpc_value <= {cpc_fit_im[CPC_OUT_W-1:0], cpc_fit_re[CPC_OUT_W-1:0]};
     end
   end
 
-  // Divide the sum by twice the span and saturate to 16 bits
-  function [CPC_OUT_W-1:0] scale;
-    input [CPC_ACC_W-1:0] value;
-    input mu;
-    reg [CPC_ACC_W-1:0] shifted;
-    reg fits;
-    begin
-      shifted = mu ? {{CPC_SHIFT30{value[CPC_ACC_W-1]}}, value[CPC_ACC_W-1:CPC_SHIFT30]} :
-          {{CPC_SHIFT15{value[CPC_ACC_W-1]}}, value[CPC_ACC_W-1:CPC_SHIFT15]};
-      fits = (shifted[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b0}}) ||
-          (shifted[CPC_ACC_W-1:CPC_OUT_W-1] == {(CPC_ACC_W - CPC_OUT_W + 1) {1'b1}});
-      if (fits) begin
-        scale = shifted[CPC_OUT_W-1:0];
-      end else begin
-        scale = shifted[CPC_ACC_W-1] ? {1'b1, {(CPC_OUT_W - 1) {1'b0}}} : {1'b0, {(CPC_OUT_W - 1) {1'b1}}};
-      end
-    end
-  endfunction
+
 
 endmodule

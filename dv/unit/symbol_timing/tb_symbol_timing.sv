@@ -270,12 +270,15 @@ module tb_symbol_timing;
     return value;
   endfunction
 
-  function automatic int scale16(longint value, int mu);
-    longint scaled;
-    scaled = value >>> ((mu == 1) ? 7 : 8);
-    if (scaled > 32767) scaled = 32767;
-    if (scaled < -32768) scaled = -32768;
-    return int'(scaled);
+  // Halve both parts, rounding down, until both fit 16 bits
+  function automatic int fit_shift(longint re, longint im);
+    int shift;
+    shift = 0;
+    while ((re >>> shift) > 32767 || (re >>> shift) < -32768 || (im >>> shift) > 32767
+           || (im >>> shift) < -32768) begin
+      shift++;
+    end
+    return shift;
   endfunction
 
   // Statistics
@@ -494,8 +497,8 @@ module tb_symbol_timing;
         cpc_t item;
         item.sym = g_sym;
         item.mu = g_mu;
-        item.value_re = scale16(g_acc_re, g_mu);
-        item.value_im = scale16(g_acc_im, g_mu);
+        item.value_re = int'(g_acc_re >>> fit_shift(g_acc_re, g_acc_im));
+        item.value_im = int'(g_acc_im >>> fit_shift(g_acc_re, g_acc_im));
         cpc_expect.push_back(item);
       end
     end
