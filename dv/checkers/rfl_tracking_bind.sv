@@ -1,0 +1,32 @@
+// Tracking checker binding
+
+bind rfl_tracking rfl_tracking_checker u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .srst                (srst),
+    .ctl_trk_time_en     (ctl_trk_time_en),
+    .sym_grid_run        (sym_grid_run),
+    .sym_sym_end         (sym_sym_end),
+    .sym_slip_pending    (sym_slip_pending),
+    .sym_cpc_valid       (sym_cpc_valid),
+    .che_trk_valid       (che_trk_valid),
+    .che_trk_dphase_valid(che_trk_dphase_valid),
+    .ssb_trk_valid       (ssb_trk_valid),
+    .cp_pend             (u_meas.cp_pend),
+    .dslope_pend         (u_meas.dslope_pend),
+    .dphase_pend         (u_meas.dphase_pend),
+    .ssb_phase_pend      (u_meas.ssb_phase_pend),
+    .ssb_slope_pend      (u_meas.ssb_slope_pend),
+    .eq_trk_rd_en        (eq_trk_rd_en),
+    .eq_trk_rd_sym       (eq_trk_rd_sym),
+    .trk_freq            (trk_freq),
+    .trk_freq_update     (trk_freq_update),
+    .trk_slip_req        (trk_slip_req),
+    .trk_slips           (trk_slips),
+    .trk_lost            (trk_lost),
+    .trk_lost_ev         (trk_lost_ev),
+    .trk_unlock          (trk_unlock),
+    .trk_unlock_ev       (trk_unlock_ev),
+    .trk_rec_phase       (trk_rec_phase),
+    .trk_rec_time        (trk_rec_time)
+);

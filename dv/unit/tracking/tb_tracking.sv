@@ -1,0 +1,1344 @@
+// Tracking unit testbench
+
+module tb_tracking;
+
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real TWO32 = 4294967296.0;
+  localparam int NRB = 24;
+  localparam int NSC = 12 * NRB;
+  localparam int HALF_SPAN = 6 * NRB;
+  localparam int WIN = 16;
+  localparam int LEAD = 64;
+  localparam int NSYM = 14;
+  localparam int NMAX = 2048;
+  localparam int LAG = 12;
+  localparam real AMPLITUDE = 300.0;
+  localparam int CHEST_DELAY = 300;
+  localparam int READ_DELAY = 40;
+
+  // Clock, resets and the three units in a closed loop
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic srst = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic        in_valid = 1'b0;
+  logic [15:0] in_a0_i = '0;
+  logic [15:0] in_a0_q = '0;
+  logic [15:0] in_a1_i = '0;
+  logic [15:0] in_a1_q = '0;
+  logic [31:0] ctl_ing_nco_freq = '0;
+  logic [31:0] ctl_act_carrier_phase = '0;
+  logic        ctl_grid_start = 1'b0;
+  logic [31:0] ctl_grid_time = '0;
+  logic [ 4:0] ctl_grid_slot = '0;
+  logic        ctl_act_mu = 1'b1;
+  logic        ctl_slip_req = 1'b0;
+  logic        ctl_slip_late = 1'b0;
+  logic        ctl_slot_job = 1'b1;
+  logic [ 0:0] ctl_slot_ctx = '0;
+  logic        ctl_trk_freq_en = 1'b0;
+  logic        ctl_trk_time_en = 1'b0;
+  logic        ctl_trk_phase_en = 1'b0;
+  logic [ 3:0] ctl_trk_kf_p = 4'd3;
+  logic [ 3:0] ctl_trk_kf_i = 4'd8;
+  logic [ 3:0] ctl_trk_kt_p = 4'd1;
+  logic [ 3:0] ctl_trk_kt_i = 4'd4;
+  logic [15:0] ctl_trk_hold = 16'd20;
+  logic [15:0] ctl_trk_tlimit = 16'd1024;
+  logic        che_trk_valid = 1'b0;
+  logic [31:0] che_trk_slope = '0;
+  logic        che_trk_dphase_valid = 1'b0;
+  logic [31:0] che_trk_dphase = '0;
+  logic [ 0:0] che_trk_ctx = '0;
+  logic [ 3:0] che_trk_sym = '0;
+  logic [ 3:0] che_trk_dsym_prev = '0;
+  logic        ssb_trk_valid = 1'b0;
+  logic [31:0] ssb_trk_phase = '0;
+  logic [31:0] ssb_trk_slope = '0;
+  logic [31:0] ssb_trk_time = '0;
+  logic        eq_trk_rd_en = 1'b0;
+  logic [ 0:0] eq_trk_rd_ctx = '0;
+  logic [ 3:0] eq_trk_rd_sym = '0;
+
+  wire         ing_smp_valid;
+  wire  [23:0] ing_smp_a0;
+  wire  [23:0] ing_smp_a1;
+  wire  [31:0] ing_smp_time;
+  wire  [15:0] ing_smp_carrier;
+  wire  [31:0] ing_time;
+  wire         sym_win_valid;
+  wire  [23:0] sym_win_a0;
+  wire  [23:0] sym_win_a1;
+  wire  [10:0] sym_win_idx;
+  wire         sym_win_first;
+  wire         sym_win_last;
+  wire  [ 3:0] sym_win_sym;
+  wire  [ 4:0] sym_win_slot;
+  wire  [ 0:0] sym_win_ctx;
+  wire         sym_win_mu;
+  wire         sym_slot_start;
+  wire  [ 9:0] sym_frame;
+  wire  [ 4:0] sym_slot;
+  wire  [ 3:0] sym_sym;
+  wire         sym_sym_end;
+  wire  [ 3:0] sym_end_sym;
+  wire  [31:0] sym_slot_time;
+  wire         sym_grid_run;
+  wire         sym_grid_armed;
+  wire         sym_grid_started;
+  wire         sym_mu;
+  wire  [ 3:0] sym_slip_pending;
+  wire         sym_slip_take;
+  wire         sym_slip_take_late;
+  wire         sym_cp_end;
+  wire  [31:0] sym_cp_end_time;
+  wire  [ 3:0] sym_cp_end_sym;
+  wire  [ 0:0] sym_cp_end_ctx;
+  wire         sym_cp_end_job;
+  wire  [15:0] sym_cp_end_carrier;
+  wire         sym_cpc_valid;
+  wire  [ 3:0] sym_cpc_sym;
+  wire         sym_cpc_mu;
+  wire  [31:0] sym_cpc_value;
+  wire  [15:0] trk_rec_phase;
+  wire  [15:0] trk_rec_time;
+  wire  [31:0] trk_freq;
+  wire         trk_freq_update;
+  wire         trk_slip_req;
+  wire         trk_slip_late;
+  wire  [31:0] trk_drift;
+  wire  [31:0] trk_time;
+  wire  [31:0] trk_tdrift;
+  wire         trk_hold;
+  wire         trk_lost;
+  wire         trk_unlock;
+  wire  [15:0] trk_slips;
+  wire         trk_lost_ev;
+  wire         trk_unlock_ev;
+
+  // Unused unit outputs
+  wire  [31:0] ing_drops;
+  wire         ing_overrun;
+  wire  [31:0] ing_dc_est0;
+  wire  [31:0] ing_dc_est1;
+  wire  [31:0] ing_pwr0;
+  wire  [31:0] ing_pwr1;
+  wire  [15:0] ing_clip0;
+  wire  [15:0] ing_clip1;
+  wire         ing_pwr_ready;
+  wire         sym_commit_take;
+  wire         sym_carrier_take;
+
+  rfl_ingress u_ingress (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .srst                 (srst),
+      .in_valid             (in_valid),
+      .in_a0_i              (in_a0_i),
+      .in_a0_q              (in_a0_q),
+      .in_a1_i              (in_a1_i),
+      .in_a1_q              (in_a1_q),
+      .ctl_ing_dc_shift     (4'd15),
+      .ctl_ing_dc_freeze    (1'b1),
+      .ctl_ing_gain         (3'd4),
+      .ctl_ing_pwr_log2     (5'd12),
+      .ctl_ing_nco_freq     (ctl_ing_nco_freq),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .trk_freq             (trk_freq),
+      .trk_freq_update      (trk_freq_update),
+      .ing_smp_valid        (ing_smp_valid),
+      .ing_smp_a0           (ing_smp_a0),
+      .ing_smp_a1           (ing_smp_a1),
+      .ing_smp_time         (ing_smp_time),
+      .ing_smp_carrier      (ing_smp_carrier),
+      .ing_time             (ing_time),
+      .ing_overrun          (ing_overrun),
+      .ing_drops            (ing_drops),
+      .ing_dc_est0          (ing_dc_est0),
+      .ing_dc_est1          (ing_dc_est1),
+      .ing_pwr0             (ing_pwr0),
+      .ing_pwr1             (ing_pwr1),
+      .ing_clip0            (ing_clip0),
+      .ing_clip1            (ing_clip1),
+      .ing_pwr_ready        (ing_pwr_ready)
+  );
+
+  rfl_symbol_timing u_symbol_timing (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .ing_smp_valid     (ing_smp_valid),
+      .ing_smp_a0        (ing_smp_a0),
+      .ing_smp_a1        (ing_smp_a1),
+      .ing_smp_time      (ing_smp_time),
+      .ing_smp_carrier   (ing_smp_carrier),
+      .ctl_grid_start    (ctl_grid_start),
+      .ctl_grid_time     (ctl_grid_time),
+      .ctl_grid_frame    (10'd0),
+      .ctl_grid_slot     (ctl_grid_slot),
+      .ctl_act_mu        (ctl_act_mu),
+      .ctl_act_win       (7'(WIN)),
+      .ctl_commit_req    (1'b0),
+      .ctl_prog_win      (7'(WIN)),
+      .ctl_carrier_req   (1'b0),
+      .ctl_prog_mu       (ctl_act_mu),
+      .ctl_slip_req      (ctl_slip_req),
+      .ctl_slip_late     (ctl_slip_late),
+      .trk_slip_req      (trk_slip_req),
+      .trk_slip_late     (trk_slip_late),
+      .ctl_slot_job      (ctl_slot_job),
+      .ctl_slot_ctx      (ctl_slot_ctx),
+      .ctl_slot_need     (14'h3FFF),
+      .sym_win_valid     (sym_win_valid),
+      .sym_win_a0        (sym_win_a0),
+      .sym_win_a1        (sym_win_a1),
+      .sym_win_idx       (sym_win_idx),
+      .sym_win_first     (sym_win_first),
+      .sym_win_last      (sym_win_last),
+      .sym_win_sym       (sym_win_sym),
+      .sym_win_slot      (sym_win_slot),
+      .sym_win_ctx       (sym_win_ctx),
+      .sym_win_mu        (sym_win_mu),
+      .sym_slot_start    (sym_slot_start),
+      .sym_frame         (sym_frame),
+      .sym_slot          (sym_slot),
+      .sym_sym           (sym_sym),
+      .sym_sym_end       (sym_sym_end),
+      .sym_end_sym       (sym_end_sym),
+      .sym_slot_time     (sym_slot_time),
+      .sym_grid_run      (sym_grid_run),
+      .sym_grid_armed    (sym_grid_armed),
+      .sym_grid_started  (sym_grid_started),
+      .sym_commit_take   (sym_commit_take),
+      .sym_carrier_take  (sym_carrier_take),
+      .sym_mu            (sym_mu),
+      .sym_slip_pending  (sym_slip_pending),
+      .sym_slip_take     (sym_slip_take),
+      .sym_slip_take_late(sym_slip_take_late),
+      .sym_cp_end        (sym_cp_end),
+      .sym_cp_end_time   (sym_cp_end_time),
+      .sym_cp_end_sym    (sym_cp_end_sym),
+      .sym_cp_end_ctx    (sym_cp_end_ctx),
+      .sym_cp_end_job    (sym_cp_end_job),
+      .sym_cp_end_carrier(sym_cp_end_carrier),
+      .sym_cpc_valid     (sym_cpc_valid),
+      .sym_cpc_sym       (sym_cpc_sym),
+      .sym_cpc_mu        (sym_cpc_mu),
+      .sym_cpc_value     (sym_cpc_value)
+  );
+
+  rfl_tracking dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .srst                 (srst),
+      .ctl_trk_freq_en      (ctl_trk_freq_en),
+      .ctl_trk_time_en      (ctl_trk_time_en),
+      .ctl_trk_phase_en     (ctl_trk_phase_en),
+      .ctl_trk_kf_p         (ctl_trk_kf_p),
+      .ctl_trk_kf_i         (ctl_trk_kf_i),
+      .ctl_trk_kt_p         (ctl_trk_kt_p),
+      .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_hold         (ctl_trk_hold),
+      .ctl_trk_tlimit       (ctl_trk_tlimit),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .ctl_ssb_mu           (ctl_act_mu),
+      .ing_smp_valid        (ing_smp_valid),
+      .sym_grid_run         (sym_grid_run),
+      .sym_grid_started     (sym_grid_started),
+      .sym_mu               (sym_mu),
+      .sym_slot_start       (sym_slot_start),
+      .sym_slot_time        (sym_slot_time),
+      .sym_sym_end          (sym_sym_end),
+      .sym_slip_pending     (sym_slip_pending),
+      .sym_slip_take        (sym_slip_take),
+      .sym_slip_take_late   (sym_slip_take_late),
+      .sym_cp_end           (sym_cp_end),
+      .sym_cp_end_sym       (sym_cp_end_sym),
+      .sym_cp_end_ctx       (sym_cp_end_ctx),
+      .sym_cp_end_job       (sym_cp_end_job),
+      .sym_cp_end_carrier   (sym_cp_end_carrier),
+      .sym_cpc_valid        (sym_cpc_valid),
+      .sym_cpc_mu           (sym_cpc_mu),
+      .sym_cpc_value        (sym_cpc_value),
+      .che_trk_valid        (che_trk_valid),
+      .che_trk_slope        (che_trk_slope),
+      .che_trk_dphase_valid (che_trk_dphase_valid),
+      .che_trk_dphase       (che_trk_dphase),
+      .che_trk_ctx          (che_trk_ctx),
+      .che_trk_sym          (che_trk_sym),
+      .che_trk_dsym_prev    (che_trk_dsym_prev),
+      .ssb_trk_valid        (ssb_trk_valid),
+      .ssb_trk_phase        (ssb_trk_phase),
+      .ssb_trk_slope        (ssb_trk_slope),
+      .ssb_trk_time         (ssb_trk_time),
+      .eq_trk_rd_en         (eq_trk_rd_en),
+      .eq_trk_rd_ctx        (eq_trk_rd_ctx),
+      .eq_trk_rd_sym        (eq_trk_rd_sym),
+      .trk_rec_phase        (trk_rec_phase),
+      .trk_rec_time         (trk_rec_time),
+      .trk_freq             (trk_freq),
+      .trk_freq_update      (trk_freq_update),
+      .trk_slip_req         (trk_slip_req),
+      .trk_slip_late        (trk_slip_late),
+      .trk_drift            (trk_drift),
+      .trk_time             (trk_time),
+      .trk_tdrift           (trk_tdrift),
+      .trk_hold             (trk_hold),
+      .trk_lost             (trk_lost),
+      .trk_unlock           (trk_unlock),
+      .trk_slips            (trk_slips),
+      .trk_lost_ev          (trk_lost_ev),
+      .trk_unlock_ev        (trk_unlock_ev)
+  );
+
+  // Random numbers
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  function automatic real uniform();
+    return (real'(rnd()) + 0.5) / TWO32;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(TWO_PI * uniform());
+  endfunction
+
+  // Reporting
+  string  test_name;
+  int     seed;
+  longint cycle;
+  longint checks;
+  int     errors;
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors >= 10) $fatal(1, "TEST FAILED: too many errors");
+  endtask
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real wrap_pi(real angle);
+    while (angle > TWO_PI / 2) angle -= TWO_PI;
+    while (angle < -TWO_PI / 2) angle += TWO_PI;
+    return angle;
+  endfunction
+
+  function automatic int s16(logic [15:0] value);
+    return int'($signed(value));
+  endfunction
+
+  function automatic int s32(logic [31:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // Radix-2 transform in place, exp(-j) forward and exp(+j) inverse, no scaling
+  real fre[NMAX];
+  real fim[NMAX];
+
+  task automatic fft(int n, bit inverse);
+    int j;
+    j = 0;
+    for (int i = 1; i < n; i++) begin
+      int bit_value;
+      bit_value = n >> 1;
+      while (j & bit_value) begin
+        j ^= bit_value;
+        bit_value >>= 1;
+      end
+      j |= bit_value;
+      if (i < j) begin
+        real t;
+        t = fre[i];
+        fre[i] = fre[j];
+        fre[j] = t;
+        t = fim[i];
+        fim[i] = fim[j];
+        fim[j] = t;
+      end
+    end
+    for (int len = 2; len <= n; len <<= 1) begin
+      real angle;
+      angle = (inverse ? TWO_PI : -TWO_PI) / real'(len);
+      for (int i = 0; i < n; i += len) begin
+        for (int k = 0; k < len / 2; k++) begin
+          real wr;
+          real wi;
+          real ur;
+          real ui;
+          real vr;
+          real vi;
+          wr = $cos(angle * k);
+          wi = $sin(angle * k);
+          ur = fre[i+k];
+          ui = fim[i+k];
+          vr = fre[i+k+len/2] * wr - fim[i+k+len/2] * wi;
+          vi = fre[i+k+len/2] * wi + fim[i+k+len/2] * wr;
+          fre[i+k] = ur + vr;
+          fim[i+k] = ui + vi;
+          fre[i+k+len/2] = ur - vr;
+          fim[i+k+len/2] = ui - vi;
+        end
+      end
+    end
+  endtask
+
+  // Transmitter: random QPSK on NSC subcarriers, an N-point inverse transform,
+  // the CP, a carrier phase restarted at every useful part, a frequency offset
+  // per sample, two flat antennas and noise
+  int          tx_mu;
+  int          tx_n;
+  int          tx_sym;
+  longint      tx_slot;
+  int          tx_pos;
+  int          tx_len;
+  int          tx_cp;
+  longint      tx_index;
+  real         tx_re[2][NMAX+160];
+  real         tx_im[2][NMAX+160];
+  real         x_re[2][NSYM][NSC];
+  real         x_im[2][NSYM][NSC];
+  longint      u_rx[2][NSYM];
+  logic [31:0] cfo_phase;
+  logic [31:0] f_true;
+  real         noise_sigma;
+  real         gain_re[2];
+  real         gain_im[2];
+  longint      rx_time;
+  longint      tx_to_rx;
+  real         last_re[2];
+  real         last_im[2];
+
+  function automatic int cp_length(int mu, int sym);
+    if (mu == 1) return (sym == 0) ? 88 : 72;
+    return (sym == 0 || sym == 7) ? 160 : 144;
+  endfunction
+
+  task automatic tx_new_symbol();
+    real scale;
+    real theta;
+    int  key;
+    key = int'(tx_slot % 2);
+    for (int i = 0; i < tx_n; i++) begin
+      fre[i] = 0.0;
+      fim[i] = 0.0;
+    end
+    for (int k = 0; k < NSC; k++) begin
+      int bin;
+      x_re[key][tx_sym][k] = (rnd() & 1) ? 0.70710678 : -0.70710678;
+      x_im[key][tx_sym][k] = (rnd() & 1) ? 0.70710678 : -0.70710678;
+      bin = (k - HALF_SPAN + tx_n) % tx_n;
+      fre[bin] = x_re[key][tx_sym][k];
+      fim[bin] = x_im[key][tx_sym][k];
+    end
+    fft(tx_n, 1'b1);
+    tx_cp = cp_length(tx_mu, tx_sym);
+    tx_len = tx_cp + tx_n;
+    scale = AMPLITUDE / $sqrt(real'(NSC));
+
+    // Carrier phase restarted at the useful part, on the transmitter's own count
+    theta = -TWO_PI * real'(32'(longint'(ctl_act_carrier_phase) * (tx_index + tx_cp))) / TWO32;
+    for (int n = 0; n < tx_len; n++) begin
+      int  src;
+      real re;
+      real im;
+      src = (n < tx_cp) ? n + tx_n - tx_cp : n - tx_cp;
+      re = (fre[src] * $cos(theta) - fim[src] * $sin(theta)) * scale;
+      im = (fre[src] * $sin(theta) + fim[src] * $cos(theta)) * scale;
+      for (int a = 0; a < 2; a++) begin
+        tx_re[a][n] = re * gain_re[a] - im * gain_im[a];
+        tx_im[a][n] = re * gain_im[a] + im * gain_re[a];
+      end
+    end
+    tx_pos = 0;
+  endtask
+
+  // Next transmitted sample of both antennas, with the offset and the noise
+  task automatic tx_next(output real re[2], output real im[2]);
+    real phase;
+    if (tx_pos == tx_cp) u_rx[int'(tx_slot%2)][tx_sym] = tx_index + tx_to_rx;
+    phase = TWO_PI * real'(cfo_phase) / TWO32;
+    for (int a = 0; a < 2; a++) begin
+      re[a] = tx_re[a][tx_pos] * $cos(phase) - tx_im[a][tx_pos] * $sin(phase) + noise_sigma * gauss();
+      im[a] = tx_re[a][tx_pos] * $sin(phase) + tx_im[a][tx_pos] * $cos(phase) + noise_sigma * gauss();
+    end
+    cfo_phase = cfo_phase + f_true;
+    tx_index++;
+    tx_pos++;
+    if (tx_pos == tx_len) begin
+      tx_sym++;
+      if (tx_sym == NSYM) begin
+        tx_sym = 0;
+        tx_slot++;
+      end
+      tx_new_symbol();
+    end
+  endtask
+
+  function automatic logic [15:0] to16(real value);
+    int rounded;
+    rounded = $rtoi(value + ((value < 0.0) ? -0.5 : 0.5));
+    if (rounded > 32767) rounded = 32767;
+    if (rounded < -32768) rounded = -32768;
+    return 16'(rounded);
+  endfunction
+
+  // Sample clock: a pair inserted or dropped every drift_period pairs, and
+  // one-off jumps
+  int     drift_period;
+  int     drift_dir;
+  int     drift_count;
+  int     jump_left;
+  longint inserted;
+  longint deleted;
+
+  task automatic send_pair();
+    real re[2];
+    real im[2];
+    if (jump_left > 0) begin
+      jump_left--;
+      re = last_re;
+      im = last_im;
+      tx_to_rx++;
+      inserted++;
+    end else if (drift_period > 0 && ++drift_count >= drift_period && drift_dir > 0) begin
+      drift_count = 0;
+      re = last_re;
+      im = last_im;
+      tx_to_rx++;
+      inserted++;
+    end else begin
+      if (drift_period > 0 && drift_count >= drift_period && drift_dir < 0) begin
+        drift_count = 0;
+        tx_next(re, im);
+        tx_to_rx--;
+        deleted++;
+      end
+      tx_next(re, im);
+    end
+    last_re = re;
+    last_im = im;
+    in_valid = 1'b1;
+    in_a0_i = to16(re[0]);
+    in_a0_q = to16(im[0]);
+    in_a1_i = to16(re[1]);
+    in_a1_q = to16(im[1]);
+    rx_time++;
+  endtask
+
+  // Channel estimates of the received windows, per antenna and subcarrier
+  real    win_re[2][NMAX];
+  real    win_im[2][NMAX];
+  real    h_re[NSYM][2][NSC];
+  real    h_im[NSYM][2][NSC];
+  bit     h_ok[NSYM];
+  longint cp_end_rx[NSYM];
+  longint win_start_time;
+  int     slot_ctx[32];
+
+  task automatic estimate(int slot, int sym);
+    int key;
+    int n;
+    key = slot % 2;
+    n = (sym_win_mu == 1'b1) ? 1024 : 2048;
+    for (int a = 0; a < 2; a++) begin
+      for (int i = 0; i < n; i++) begin
+        fre[i] = win_re[a][i];
+        fim[i] = win_im[a][i];
+      end
+      fft(n, 1'b0);
+      for (int k = 0; k < NSC; k++) begin
+        int bin;
+        bin = (k - HALF_SPAN + n) % n;
+        h_re[sym][a][k] = fre[bin] * x_re[key][sym][k] + fim[bin] * x_im[key][sym][k];
+        h_im[sym][a][k] = fim[bin] * x_re[key][sym][k] - fre[bin] * x_im[key][sym][k];
+      end
+    end
+    h_ok[sym] = 1'b1;
+  endtask
+
+  // Sum of h1 conj(h2) over both antennas, at a subcarrier lag
+  task automatic correlate(int s1, int s2, int lag, output real re, output real im);
+    re = 0.0;
+    im = 0.0;
+    for (int a = 0; a < 2; a++) begin
+      for (int k = 0; k + lag < NSC; k++) begin
+        re += h_re[s1][a][k] * h_re[s2][a][k+lag] + h_im[s1][a][k] * h_im[s2][a][k+lag];
+        im += h_im[s1][a][k] * h_re[s2][a][k+lag] - h_re[s1][a][k] * h_im[s2][a][k+lag];
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] pack(real re, real im);
+    real peak;
+    peak = (fabs(re) > fabs(im)) ? fabs(re) : fabs(im);
+    if (peak == 0.0) return '0;
+    return {16'($rtoi(im / peak * 16000.0)), 16'($rtoi(re / peak * 16000.0))};
+  endfunction
+
+  // References for the loops, and record checks, scheduled after each window
+  bit          chest_on;
+  bit          ssb_on;
+  int          ssb_every;
+  longint      che_cycle;
+  logic [31:0] che_slope_value;
+  logic [31:0] che_dphase_value;
+  bit          che_dphase_on;
+  logic [ 0:0] che_ctx_value;
+  int          che_sym_value;
+  longint      ssb_cycle;
+  logic [31:0] ssb_phase_value;
+  logic [31:0] ssb_slope_value;
+  logic [31:0] ssb_time_value;
+  longint      read_cycle;
+  int          read_sym;
+  int          read_dmrs;
+  logic [ 0:0] read_ctx;
+  longint      last_ref_cycle;
+  longint      refs_sent;
+
+  // Record check: the equalizer's correction applied to a symbol's estimate
+  // must bring it onto the DMRS estimate
+  bit          rec_check_on;
+  real         rec_phase_bound;
+  real         rec_time_bound;
+  real         worst_rec_phase;
+  real         worst_rec_time;
+  longint      rec_checked;
+  int          rec_phase_sym;
+  int          rec_time_sym;
+
+  task automatic check_records(int sym, int dmrs, logic [15:0] p_sym, logic [15:0] t_sym,
+                               logic [15:0] p_dmrs, logic [15:0] t_dmrs);
+    real dphi;
+    real dtau;
+    real c_re;
+    real c_im;
+    real s1_re;
+    real s1_im;
+    real s2_re;
+    real s2_im;
+    real cr[2][NSC];
+    real ci[2][NSC];
+    real err_phase;
+    real err_time;
+    int  n;
+    n = (tx_mu == 1) ? 1024 : 2048;
+    dphi = real'(s16(p_sym - p_dmrs)) / 65536.0;
+    dtau = real'(s16(t_sym) - s16(t_dmrs)) / 256.0;
+    c_re = 0.0;
+    c_im = 0.0;
+    for (int a = 0; a < 2; a++) begin
+      for (int k = 0; k < NSC; k++) begin
+        real angle;
+        angle = -TWO_PI * (dphi + dtau * real'(k - HALF_SPAN) / real'(n));
+        cr[a][k] = h_re[sym][a][k] * $cos(angle) - h_im[sym][a][k] * $sin(angle);
+        ci[a][k] = h_re[sym][a][k] * $sin(angle) + h_im[sym][a][k] * $cos(angle);
+        c_re += cr[a][k] * h_re[dmrs][a][k] + ci[a][k] * h_im[dmrs][a][k];
+        c_im += ci[a][k] * h_re[dmrs][a][k] - cr[a][k] * h_im[dmrs][a][k];
+      end
+    end
+    err_phase = $atan2(c_im, c_re);
+    s1_re = 0.0;
+    s1_im = 0.0;
+    for (int a = 0; a < 2; a++) begin
+      for (int k = 0; k + LAG < NSC; k++) begin
+        s1_re += cr[a][k] * cr[a][k+LAG] + ci[a][k] * ci[a][k+LAG];
+        s1_im += ci[a][k] * cr[a][k+LAG] - cr[a][k] * ci[a][k+LAG];
+      end
+    end
+    correlate(dmrs, dmrs, LAG, s2_re, s2_im);
+    err_time = wrap_pi($atan2(s1_im, s1_re) - $atan2(s2_im, s2_re)) * real'(n) / (TWO_PI * LAG);
+    if (rec_check_on) begin
+      rec_checked++;
+      if (fabs(err_phase) > worst_rec_phase) begin
+        worst_rec_phase = fabs(err_phase);
+        rec_phase_sym = sym;
+      end
+      if (fabs(err_time) > worst_rec_time) begin
+        worst_rec_time = fabs(err_time);
+        rec_time_sym = sym;
+      end
+      check(fabs(err_phase) <= rec_phase_bound, $sformatf(
+            "symbol %0d against DMRS %0d: phase error %f rad after the record correction",
+            sym, dmrs, err_phase));
+      check(fabs(err_time) <= rec_time_bound, $sformatf(
+            "symbol %0d against DMRS %0d: timing error %f samples after the record correction",
+            sym, dmrs, err_time));
+    end
+  endtask
+
+  // Timing of the grid against the signal, and the window inside the CP
+  bit     grid_check_on;
+  int     grid_bound;
+  int     worst_grid;
+  longint windows;
+
+  task automatic window_done(int slot, int sym, logic [0:0] ctx);
+    longint offset;
+    real    re;
+    real    im;
+    estimate(slot, sym);
+    cp_end_rx[sym] = win_start_time + WIN;
+    windows++;
+
+    // Grid CP end against the signal's useful part, in samples
+    offset = cp_end_rx[sym] - u_rx[slot%2][sym];
+    if (grid_check_on) begin
+      if (offset > worst_grid) worst_grid = int'(offset);
+      if (-offset > worst_grid) worst_grid = int'(-offset);
+      check(offset <= grid_bound && offset >= -grid_bound, $sformatf(
+            "slot %0d symbol %0d: grid %0d samples from the signal", slot, sym, offset));
+    end
+    check(offset <= WIN && offset >= -(cp_length(tx_mu, sym) - WIN), $sformatf(
+          "slot %0d symbol %0d: window outside the CP, %0d samples", slot, sym, offset));
+
+    // DMRS in symbols 2 and 11
+    if (chest_on && (sym == 2 || sym == 11)) begin
+      correlate(sym, sym, LAG, re, im);
+      che_slope_value = pack(re, im);
+      che_dphase_on = 1'b0;
+      if (sym == 11 && h_ok[2]) begin
+        correlate(11, 2, 0, re, im);
+        che_dphase_value = pack(re, im);
+        che_dphase_on = 1'b1;
+      end
+      che_ctx_value = ctx;
+      che_sym_value = sym;
+      che_cycle = cycle + CHEST_DELAY;
+    end
+
+    // SSB symbols 1 and 3 on symbols 3 and 5
+    if (ssb_on && sym == 5 && h_ok[3] && (slot % ssb_every) == 0) begin
+      real re2;
+      real im2;
+      correlate(5, 3, 0, re, im);
+      ssb_phase_value = pack(re, im);
+      correlate(3, 3, LAG, re, im);
+      correlate(5, 5, LAG, re2, im2);
+      ssb_slope_value = pack(re + re2, im + im2);
+      ssb_time_value = 32'(cp_end_rx[3]);
+      ssb_cycle = cycle + CHEST_DELAY;
+    end
+
+    // Records of this symbol and of DMRS symbol 2
+    if (sym >= 3 && h_ok[2]) begin
+      read_sym = sym;
+      read_dmrs = 2;
+      read_ctx = ctx;
+      read_cycle = cycle + READ_DELAY;
+    end
+  endtask
+
+  // Frequency against the truth
+  bit     freq_check_on;
+  real    freq_bound_hz;
+  real    worst_freq_hz;
+
+  function automatic real freq_error_hz();
+    logic [31:0] total;
+    total = f_true - ctl_ing_nco_freq - trk_freq;
+    return real'(s32(total)) * 30.72e6 / TWO32;
+  endfunction
+
+  function automatic logic [31:0] hz(real value);
+    return 32'($rtoi(value * TWO32 / 30.72e6));
+  endfunction
+
+  // Measurement errors per kind against the true residual, read from the
+  // engine's result
+  real worst_meas_hz[5];
+  longint meas_count[5];
+  real worst_meas_time[5];
+  longint meas_time_count[5];
+  real meas_bound_hz[5];
+
+  always @(negedge clk) begin
+    if (rst_n && !srst && dut.meas_time_valid && test_name == "open" && slots_seen >= settle_slots) begin
+      int  kind;
+      real got;
+      kind = int'(dut.u_meas.ms_kind);
+      got = real'(s32(dut.meas_value)) / 256.0;
+      meas_time_count[kind]++;
+      if (fabs(got - init_offset) > worst_meas_time[kind]) worst_meas_time[kind] = fabs(got - init_offset);
+      check(fabs(got - init_offset) < 0.1, $sformatf("timing measurement of kind %0d: %f samples, expected %0d",
+                                                     kind, got, init_offset));
+    end
+    if (rst_n && !srst && dut.meas_freq_valid && freq_check_on) begin
+      int  kind;
+      real truth;
+      real got;
+      kind = int'(dut.u_meas.ms_kind);
+      truth = real'(s32(f_true - ctl_ing_nco_freq - u_ingress.u_nco.nco_trk)) * 30.72e6 / TWO32;
+      got = real'(s32(dut.meas_value)) * 30.72e6 / TWO32;
+      meas_count[kind]++;
+      if (fabs(got - truth) > worst_meas_hz[kind]) worst_meas_hz[kind] = fabs(got - truth);
+      if (test_name == "open") begin
+        check(fabs(got - truth) < meas_bound_hz[kind], $sformatf(
+              "frequency measurement of kind %0d: %0.1f Hz, expected %0.1f Hz", kind, got, truth));
+      end
+    end
+  end
+
+  // Grid placement at a transmitted slot start
+  task automatic arm_grid(int offset);
+    longint next_slot_rx;
+    longint next_slot;
+    longint index;
+    int     sym;
+    // Next slot start on the transmitter's count, then on the receiver's
+    index = tx_index - tx_pos;
+    sym = tx_sym;
+    next_slot = tx_slot;
+    while (sym != 0 || index <= tx_index + 200) begin
+      index += cp_length(tx_mu, sym) + tx_n;
+      sym++;
+      if (sym == NSYM) begin
+        sym = 0;
+        next_slot++;
+      end
+    end
+    next_slot_rx = index + tx_to_rx;
+    ctl_grid_start = 1'b1;
+    ctl_grid_time = 32'(next_slot_rx + offset);
+    ctl_grid_slot = 5'(next_slot % (10 << tx_mu));
+    for (int s = 0; s < NSYM; s++) h_ok[s] = 1'b0;
+  endtask
+
+  // Test settings
+  logic [15:0] rec_hold_phase;
+  logic [15:0] rec_hold_time;
+  bit     arm_after_reset;
+  bit     reset_done;
+  longint quiet_until;
+  longint run_slots;
+  longint slots_seen;
+  int     settle_slots;
+  int     init_offset;
+  longint step_slot;
+  real    step_hz;
+  real    ramp_hz;
+  longint no_ref_from;
+  longint no_ref_to;
+  longint jump_slot;
+  int     jump_size;
+  longint reset_slot;
+  bit     reset_hard;
+  longint drift_turn_slot;
+
+  // Hold-over bookkeeping
+  int          slots_since_ref;
+  bit          lost_seen;
+  int          lost_at_slots;
+  logic [31:0] freq_at_slot[$];
+  logic [31:0] drift_at_slot[$];
+  longint      unlock_events;
+  longint      slips_seen;
+
+  task automatic configure();
+    tx_mu = 1;
+    run_slots = 30;
+    settle_slots = 6;
+    init_offset = 0;
+    step_slot = -1;
+    step_hz = 0.0;
+    ramp_hz = 0.0;
+    no_ref_from = -1;
+    no_ref_to = -1;
+    jump_slot = -1;
+    jump_size = 0;
+    reset_slot = -1;
+    reset_hard = 1'b0;
+    drift_turn_slot = -1;
+    drift_period = 0;
+    drift_dir = 1;
+    chest_on = 1'b1;
+    ssb_on = 1'b0;
+    ssb_every = 1;
+    noise_sigma = 10.0;
+    f_true = '0;
+    rec_phase_bound = 0.07;
+    rec_time_bound = 0.2;
+    grid_bound = 1;
+    freq_bound_hz = 40.0;
+    ctl_trk_freq_en = 1'b1;
+    ctl_trk_time_en = 1'b1;
+    ctl_trk_phase_en = 1'b1;
+    ctl_act_carrier_phase = '0;
+    ctl_ing_nco_freq = '0;
+    case (test_name)
+      "open": begin
+        // Loops open: every measurement against a known offset and timing
+        ctl_trk_freq_en = 1'b0;
+        ctl_trk_time_en = 1'b0;
+        ctl_trk_phase_en = 1'b0;
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
+        f_true = hz(1200.0);
+        init_offset = 0;
+        ssb_on = 1'b1;
+        run_slots = 12;
+        settle_slots = 2;
+        freq_bound_hz = 1e9;
+      end
+      "pull_in": begin
+        f_true = hz(3000.0);
+        ctl_ing_nco_freq = hz(-200.0);
+        step_slot = 16;
+        step_hz = 1000.0;
+        settle_slots = 10;
+        run_slots = 32;
+      end
+      "pull_in_mu0": begin
+        tx_mu = 0;
+        f_true = hz(2000.0);
+        step_slot = 12;
+        step_hz = -700.0;
+        settle_slots = 8;
+        run_slots = 26;
+      end
+      "drift": begin
+        // 3.5 GHz carrier and a sample clock 100 ppm fast, then 330 ppm slow
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
+        f_true = hz(500.0);
+        drift_period = 10000;
+        drift_turn_slot = 16;
+        init_offset = 2;
+        run_slots = 34;
+      end
+      "ssb": begin
+        ctl_act_carrier_phase = 32'(longint'(2.1e9 / 30.72e6 * TWO32));
+        chest_on = 1'b0;
+        ssb_on = 1'b1;
+        ssb_every = 2;
+        f_true = hz(-800.0);
+        drift_period = 12000;
+        ctl_trk_hold = 16'd3;
+        run_slots = 30;
+      end
+      "hold": begin
+        f_true = hz(300.0);
+        ramp_hz = 25.0;
+        ctl_trk_hold = 16'd4;
+        no_ref_from = 12;
+        no_ref_to = 20;
+        run_slots = 26;
+        freq_bound_hz = 60.0;
+      end
+      "unlock": begin
+        f_true = hz(400.0);
+        ctl_trk_tlimit = 16'd512;
+        jump_slot = 10;
+        jump_size = 12;
+        run_slots = 24;
+      end
+      "srst", "hwreset": begin
+        f_true = hz(1500.0);
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
+        drift_period = 20000;
+        reset_slot = 10;
+        reset_hard = (test_name == "hwreset");
+        run_slots = 28;
+      end
+      default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
+    endcase
+    tx_n = (tx_mu == 1) ? 1024 : 2048;
+    ctl_act_mu = 1'(tx_mu);
+  endtask
+
+  // One reset of the three units, then a grid start at the next slot
+  longint after_reset_cycle;
+  bit     after_reset_checks;
+
+  task automatic do_reset();
+    int length;
+    length = rnd_range(1, 30);
+    $display("  cycle %0d: %s reset of %0d cycles in slot %0d", cycle,
+             reset_hard ? "hardware" : "soft", length, slots_seen);
+    if (reset_hard) rst_n = 1'b0;
+    else srst = 1'b1;
+    for (int c = 0; c < length; c++) begin
+      @(negedge clk);
+      cycle++;
+      in_valid = 1'b0;
+      che_trk_valid = 1'b0;
+      che_trk_dphase_valid = 1'b0;
+      ssb_trk_valid = 1'b0;
+      eq_trk_rd_en = 1'b0;
+      if (cycle % 15 == 0) begin
+        // Pairs keep coming from the air and advance the sample time
+        send_pair();
+        if (reset_hard) rx_time = 0;
+      end
+    end
+    rst_n = 1'b1;
+    srst = 1'b0;
+    if (reset_hard) rx_time = 0;
+    tx_to_rx = rx_time - tx_index;
+
+    // First cycle after the reset: a record read and an SSB reference
+    eq_trk_rd_en = 1'b1;
+    eq_trk_rd_ctx = 1'b0;
+    eq_trk_rd_sym = 4'd3;
+    ssb_trk_valid = 1'b1;
+    ssb_trk_phase = 32'h0000_4000;
+    ssb_trk_slope = 32'h2000_3000;
+    ssb_trk_time = 32'(rx_time);
+    after_reset_cycle = cycle + 1;
+    after_reset_checks = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "pull_in";
+    rng_state = 64'hA0761D6478BD642F ^ (longint'(seed) << 16);
+    void'(rnd());
+    configure();
+    $display("tb_tracking: test %s seed %0d, %0d slots at %0d kHz", test_name, seed, run_slots,
+             15 << tx_mu);
+
+    gain_re[0] = 1.0;
+    gain_im[0] = 0.0;
+    gain_re[1] = 0.6;
+    gain_im[1] = 0.55;
+    cycle = 0;
+    checks = 0;
+    rx_time = 0;
+    tx_index = 0;
+    tx_sym = 0;
+    tx_slot = 0;
+    tx_to_rx = LEAD;
+    cfo_phase = '0;
+    che_cycle = -1;
+    ssb_cycle = -1;
+    read_cycle = -1;
+    slots_seen = 0;
+    worst_grid = 0;
+    worst_freq_hz = 0.0;
+    worst_rec_phase = 0.0;
+    worst_rec_time = 0.0;
+    last_ref_cycle = 0;
+    slots_since_ref = 0;
+    lost_seen = 1'b0;
+    lost_at_slots = -1;
+    after_reset_checks = 1'b0;
+    reset_done = 1'b0;
+    arm_after_reset = 1'b0;
+    quiet_until = 0;
+    jump_left = 0;
+    drift_count = 0;
+    inserted = 0;
+    deleted = 0;
+    windows = 0;
+    refs_sent = 0;
+    rec_checked = 0;
+    unlock_events = 0;
+    slips_seen = 0;
+    window_open = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      worst_meas_hz[k] = 0.0;
+      meas_count[k] = 0;
+      worst_meas_time[k] = 0.0;
+      meas_time_count[k] = 0;
+    end
+    meas_bound_hz[0] = 0.0;
+    meas_bound_hz[1] = 10.0;
+    meas_bound_hz[2] = 0.0;
+    meas_bound_hz[3] = 40.0;
+    meas_bound_hz[4] = 100.0;
+    for (int a = 0; a < 2; a++) begin
+      last_re[a] = 0.0;
+      last_im[a] = 0.0;
+    end
+    tx_new_symbol();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Noise until the first transmitted slot, with the grid armed for it
+    while (slots_seen < run_slots) begin
+      @(negedge clk);
+      cycle++;
+      observe();
+      if (errors > 0 && cycle > 50000000) break;
+      drive();
+    end
+    finish();
+  end
+
+  // Outputs of the cycle just ended
+  longint rx_last_sample_time;
+  bit     window_open;
+
+  task automatic observe();
+    // Window samples
+    if (sym_win_valid) begin
+      if (sym_win_first) begin
+        win_start_time = longint'(ing_smp_time);
+        window_open = 1'b1;
+      end
+      win_re[0][sym_win_idx] = real'($signed(sym_win_a0[11:0]));
+      win_im[0][sym_win_idx] = real'($signed(sym_win_a0[23:12]));
+      win_re[1][sym_win_idx] = real'($signed(sym_win_a1[11:0]));
+      win_im[1][sym_win_idx] = real'($signed(sym_win_a1[23:12]));
+      if (sym_win_last && window_open) begin
+        window_open = 1'b0;
+        if (sym_win_sym == 4'd0) begin
+          for (int s = 0; s < NSYM; s++) h_ok[s] = 1'b0;
+        end
+        window_done(int'(sym_win_slot), int'(sym_win_sym), sym_win_ctx);
+      end
+    end
+
+    // Slots: contexts, frequency and hold-over checks
+    if (sym_slot_start) begin
+      slots_seen++;
+      ctl_slot_ctx = ~ctl_slot_ctx;
+      slots_since_ref++;
+      freq_at_slot.push_back(trk_freq);
+      drift_at_slot.push_back(trk_drift);
+      if (slots_seen % 4 == 0) begin
+        $display("  slot %0d: freq error %0.1f Hz, drift %0d, time %0d/256, tdrift %0d, slips %0d, windows %0d",
+                 slots_seen, freq_error_hz(), s32(trk_drift), s32(trk_time), s32(trk_tdrift), trk_slips, windows);
+      end
+      if (freq_check_on) begin
+        if (fabs(freq_error_hz()) > worst_freq_hz) worst_freq_hz = fabs(freq_error_hz());
+        check(fabs(freq_error_hz()) <= freq_bound_hz, $sformatf(
+              "frequency error %0.1f Hz at slot %0d", freq_error_hz(), slots_seen));
+      end
+    end
+    if (trk_unlock_ev) unlock_events++;
+    if (trk_slip_req) slips_seen++;
+    if (trk_lost_ev) begin
+      lost_seen = 1'b1;
+      lost_at_slots = slots_since_ref;
+    end
+
+    // First cycles after a reset: outputs cleared, the read returns zero and
+    // the reference is taken
+    if (after_reset_checks && cycle == after_reset_cycle) begin
+      check(trk_rec_phase == 16'd0 && trk_rec_time == 16'd0, "record read after the reset is not zero");
+      check(trk_freq == '0 && trk_drift == '0 && trk_tdrift == '0 && trk_slips == '0 && !trk_lost
+            && !trk_hold && !trk_unlock, "tracking state not cleared by the reset");
+    end
+    if (after_reset_checks && cycle == after_reset_cycle + 60) begin
+      check(trk_time != '0, "SSB reference in the first cycle after the reset was not taken");
+      after_reset_checks = 1'b0;
+    end
+  endtask
+
+  // Inputs of the next cycle
+  task automatic drive();
+    ctl_grid_start = 1'b0;
+    in_valid = 1'b0;
+    che_trk_valid = 1'b0;
+    che_trk_dphase_valid = 1'b0;
+    ssb_trk_valid = 1'b0;
+    eq_trk_rd_en = 1'b0;
+
+    // Checks once settled, and again some slots after each step, jump or reset
+    freq_check_on = (slots_seen >= settle_slots) && (slots_seen >= quiet_until);
+    rec_check_on = freq_check_on && (test_name != "open");
+    grid_check_on = freq_check_on && (test_name != "open");
+    ctl_slot_job = !(no_ref_from >= 0 && slots_seen >= no_ref_from && slots_seen < no_ref_to);
+    if (no_ref_from >= 0 && slots_seen >= no_ref_from && slots_seen < no_ref_to + settle_slots) begin
+      freq_check_on = 1'b0;
+      rec_check_on = 1'b0;
+      grid_check_on = 1'b0;
+    end
+
+    // Record reads, two cycles in a row, data one cycle later
+    if (read_cycle == cycle) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_ctx = read_ctx;
+      eq_trk_rd_sym = 4'(read_sym);
+    end else if (read_cycle + 1 == cycle) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_ctx = read_ctx;
+      eq_trk_rd_sym = 4'(read_dmrs);
+      rec_hold_phase = trk_rec_phase;
+      rec_hold_time = trk_rec_time;
+    end else if (read_cycle + 2 == cycle) begin
+      check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_time, trk_rec_phase, trk_rec_time);
+    end
+
+    // References
+    if (che_cycle == cycle) begin
+      che_trk_valid = 1'b1;
+      che_trk_slope = che_slope_value;
+      che_trk_ctx = che_ctx_value;
+      che_trk_sym = 4'(che_sym_value);
+      che_trk_dphase_valid = che_dphase_on;
+      che_trk_dphase = che_dphase_value;
+      che_trk_dsym_prev = 4'd2;
+      last_ref_cycle = cycle;
+      slots_since_ref = 0;
+      refs_sent++;
+    end
+    if (ssb_cycle == cycle) begin
+      ssb_trk_valid = 1'b1;
+      ssb_trk_phase = ssb_phase_value;
+      ssb_trk_slope = ssb_slope_value;
+      ssb_trk_time = ssb_time_value;
+      last_ref_cycle = cycle;
+      slots_since_ref = 0;
+      refs_sent++;
+    end
+
+    // Events of the run
+    if (slots_seen == step_slot && step_hz != 0.0) begin
+      quiet_until = slots_seen + settle_slots;
+      f_true = f_true + hz(step_hz);
+      $display("  cycle %0d: frequency step of %0.0f Hz", cycle, step_hz);
+      step_hz = 0.0;
+    end
+    if (slots_seen == jump_slot && jump_size != 0) begin
+      quiet_until = slots_seen + settle_slots;
+      jump_left = jump_size;
+      $display("  cycle %0d: timing jump of %0d samples", cycle, jump_size);
+      jump_size = 0;
+    end
+    if (slots_seen == drift_turn_slot) begin
+      quiet_until = slots_seen + settle_slots;
+      drift_dir = -1;
+      drift_period = 3000;
+      drift_turn_slot = -1;
+      $display("  cycle %0d: sample clock now 330 ppm slow", cycle);
+    end
+    if (slots_seen == reset_slot && !reset_done && sym_sym == 4'd6 && cycle % 15 == 7) begin
+      reset_done = 1'b1;
+      quiet_until = slots_seen + settle_slots + 2;
+      do_reset();
+      arm_after_reset = 1'b1;
+      return;
+    end
+    if (arm_after_reset && cycle > after_reset_cycle + 80) begin
+      arm_after_reset = 1'b0;
+      arm_grid(0);
+    end
+
+    // Pairs every fifteen cycles, and the grid armed for the first slot
+    if (cycle % 15 == 0) begin
+      if (rx_time < LEAD) begin
+        in_valid = 1'b1;
+        in_a0_i = to16(noise_sigma * gauss());
+        in_a0_q = to16(noise_sigma * gauss());
+        in_a1_i = to16(noise_sigma * gauss());
+        in_a1_q = to16(noise_sigma * gauss());
+        rx_time++;
+      end else begin
+        if (ramp_hz != 0.0 && tx_pos == 0 && tx_sym == 0) f_true = f_true + hz(ramp_hz / 1.0);
+        send_pair();
+      end
+    end
+    if (cycle == 20) begin
+      ctl_grid_start = 1'b1;
+      ctl_grid_time = 32'(LEAD + init_offset);
+      ctl_grid_slot = 5'd0;
+    end
+  endtask
+
+  task automatic finish();
+    string names[5];
+    names[0] = "DMRS slope";
+    names[1] = "DMRS phase";
+    names[2] = "SSB slope";
+    names[3] = "SSB phase";
+    names[4] = "CP correlation";
+
+    // Outcomes by test
+    if (rec_checked < 20 && test_name != "open") fail($sformatf("only %0d record checks", rec_checked));
+    if (test_name == "open") begin
+      check(meas_count[1] >= 5 && meas_count[3] >= 5 && meas_count[4] >= 50, "too few frequency measurements");
+      check(meas_time_count[0] >= 5 && meas_time_count[2] >= 5, "too few timing measurements");
+    end
+    if (test_name == "drift") begin
+      check(slips_seen >= 30, $sformatf("only %0d slips under drift", slips_seen));
+    end
+    if (test_name == "ssb") begin
+      check(meas_count[3] >= 5, "too few SSB phase measurements");
+      check(!trk_lost && !lost_seen, "SSB references every second slot must keep tracking");
+    end
+    if (test_name == "hold") begin
+      check(lost_seen, "tracking lost was not raised");
+      check(lost_at_slots == int'(ctl_trk_hold) + 1, $sformatf(
+            "tracking lost after %0d slots without a reference, expected %0d", lost_at_slots,
+            ctl_trk_hold + 1));
+      check(!trk_lost, "tracking lost still set after references came back");
+      // Without references the frequency follows the drift exactly, symbol by symbol
+      for (int s = int'(no_ref_from) + 2; s < int'(no_ref_to) - 1; s++) begin
+        logic [31:0] moved;
+        logic [31:0] drift_then;
+        moved = freq_at_slot[s+1] - freq_at_slot[s];
+        drift_then = drift_at_slot[s];
+        check(moved == 32'(NSYM) * drift_then, $sformatf(
+              "hold-over slot %0d: frequency moved by %0d, drift %0d per symbol", s, s32(moved),
+              s32(drift_then)));
+      end
+      begin
+        logic [31:0] learned;
+        learned = drift_at_slot[no_ref_from+2];
+        check(learned != 32'd0, "no drift was learned before the hold-over");
+      end
+    end
+    if (test_name == "unlock") begin
+      check(unlock_events >= 1, "timing unlock was not raised");
+      check(!trk_unlock, "timing still unlocked at the end");
+    end
+    if (test_name == "pull_in" || test_name == "pull_in_mu0") begin
+      check(worst_freq_hz <= freq_bound_hz, "pull-in missed");
+    end
+
+    $display("tb_tracking: %0d windows, %0d references, %0d record checks, %0d slips, %0d inserted and %0d dropped pairs",
+             windows, refs_sent, rec_checked, slips_seen, inserted, deleted);
+    $display("tb_tracking: worst frequency error %0.1f Hz once settled, final %0.1f Hz", worst_freq_hz,
+             freq_error_hz());
+    $display("tb_tracking: worst record phase error %0.4f rad (symbol %0d), timing %0.3f samples (symbol %0d)",
+             worst_rec_phase, rec_phase_sym, worst_rec_time, rec_time_sym);
+    $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
+             worst_grid, unlock_events);
+    for (int k = 0; k < 5; k++) begin
+      if (meas_count[k] > 0) begin
+        $display("tb_tracking: %s, %0d frequency measurements, worst error %0.1f Hz once settled",
+                 names[k], meas_count[k], worst_meas_hz[k]);
+      end
+      if (meas_time_count[k] > 0) begin
+        $display("tb_tracking: %s, %0d timing measurements, worst error %0.3f samples",
+                 names[k], meas_time_count[k], worst_meas_time[k]);
+      end
+    end
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
+    $finish;
+  endtask
+
+  // Cycle watchdog
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > longint'(run_slots + 4) * 15 * 30720 + 100000) begin
+      $fatal(1, "TEST FAILED: watchdog at cycle %0d", watchdog_cycles);
+    end
+  end
+
+endmodule
