@@ -381,7 +381,7 @@ module rfl_symbol_timing (
       .cpc_sample   (st_run_sample),
       .cpc_pos      (st_pos),
       .cpc_cp       (st_cp),
-      .cpc_slast    (st_slast),
+      .cpc_win      (st_win),
       .cpc_param    (st_param_s3),
       .cpc_mu       (sym_mu),
       .cpc_sym      (sym_sym),

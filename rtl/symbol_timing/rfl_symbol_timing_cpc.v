@@ -7,7 +7,7 @@ module rfl_symbol_timing_cpc (
     input  wire        cpc_sample,
     input  wire [11:0] cpc_pos,
     input  wire [ 7:0] cpc_cp,
-    input  wire [11:0] cpc_slast,
+    input  wire [ 6:0] cpc_win,
     input  wire        cpc_param,
     input  wire        cpc_mu,
     input  wire [ 3:0] cpc_sym,
@@ -24,7 +24,7 @@ module rfl_symbol_timing_cpc (
 
   localparam integer CPC_POS_W = RFL_FFT_AW + 1;
   localparam integer CPC_CP_W = 8;
-  localparam integer CPC_DEPTH = 128;
+  localparam integer CPC_DEPTH = 96;
   localparam integer CPC_AW = 7;
   localparam integer CPC_Q_W = 8;
   localparam integer CPC_WORD_W = 4 * CPC_Q_W;
@@ -32,8 +32,10 @@ module rfl_symbol_timing_cpc (
   localparam integer CPC_SUM_W = CPC_PROD_W + 1;
   localparam integer CPC_ACC_W = 25;
   localparam integer CPC_OUT_W = 16;
-  localparam integer CPC_SPAN15 = 128;
-  localparam integer CPC_SPAN30 = 64;
+  localparam integer CPC_SPAN15 = 96;
+  localparam integer CPC_SPAN30 = 48;
+  localparam [CPC_POS_W-1:0] CPC_N15 = RFL_FFT_N15[CPC_POS_W-1:0];
+  localparam [CPC_POS_W-1:0] CPC_N30 = RFL_FFT_N30[CPC_POS_W-1:0];
 
   // Quantize a 12-bit part to 8 bits, rounded and saturated
   function [CPC_Q_W-1:0] quantize;
@@ -49,29 +51,47 @@ module rfl_symbol_timing_cpc (
     end
   endfunction
 
-  // Correlation span of the symbol, set once its lengths are known
+  // Correlation span: up to span CP samples that end where the window
+  // starts, never the first CP sample, and their copies N samples later
   reg [CPC_CP_W-1:0] cpc_cstart;
+  reg [CPC_CP_W-1:0] cpc_cend;
   reg [CPC_POS_W-1:0] cpc_tstart;
+  reg [CPC_POS_W-1:0] cpc_tend;
   reg [RFL_SYM_W-1:0] cpc_sym_l;
   reg cpc_mu_l;
+  reg cpc_param_s2;
 
   wire [CPC_CP_W-1:0] cpc_span = cpc_mu ? CPC_SPAN30[CPC_CP_W-1:0] : CPC_SPAN15[CPC_CP_W-1:0];
+  wire [CPC_CP_W-1:0] cpc_wstart = cpc_cp - {1'b0, cpc_win};
+  wire [CPC_POS_W-1:0] cpc_n = cpc_mu_l ? CPC_N30 : CPC_N15;
 
-  always @(posedge clk) begin
-    if (cpc_param) begin
-      cpc_cstart <= cpc_cp - cpc_span;
-      cpc_tstart <= cpc_slast + 1'b1 - {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_span};
-      cpc_sym_l  <= cpc_sym;
-      cpc_mu_l   <= cpc_mu;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpc_param_s2 <= 1'b0;
+    end else if (srst) begin
+      cpc_param_s2 <= 1'b0;
+    end else begin
+      cpc_param_s2 <= cpc_param;
     end
   end
 
-  // The last span samples of the CP go into the buffer, and the last span
-  // samples of the symbol, their copies N later, read them back
+  always @(posedge clk) begin
+    if (cpc_param) begin
+      cpc_cend <= cpc_wstart;
+      cpc_cstart <= (cpc_wstart > cpc_span) ? cpc_wstart - cpc_span : {{(CPC_CP_W - 1) {1'b0}}, 1'b1};
+      cpc_sym_l <= cpc_sym;
+      cpc_mu_l <= cpc_mu;
+    end
+    if (cpc_param_s2) begin
+      cpc_tstart <= {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_cstart} + cpc_n;
+      cpc_tend   <= {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_cend} + cpc_n - 1'b1;
+    end
+  end
+
   wire [CPC_POS_W-1:0] cpc_cstart_pos = {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_cstart};
-  wire [CPC_POS_W-1:0] cpc_cp_pos = {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_cp};
-  wire cpc_in_cp = cpc_sample && (cpc_pos >= cpc_cstart_pos) && (cpc_pos < cpc_cp_pos);
-  wire cpc_in_tail = cpc_sample && cpc_send && (cpc_pos >= cpc_tstart);
+  wire [CPC_POS_W-1:0] cpc_cend_pos = {{(CPC_POS_W - CPC_CP_W) {1'b0}}, cpc_cend};
+  wire cpc_in_cp = cpc_sample && (cpc_pos >= cpc_cstart_pos) && (cpc_pos < cpc_cend_pos);
+  wire cpc_in_tail = cpc_sample && cpc_send && (cpc_pos >= cpc_tstart) && (cpc_pos <= cpc_tend);
   wire [CPC_AW-1:0] cpc_waddr = cpc_pos[CPC_AW-1:0] - cpc_cstart[CPC_AW-1:0];
   wire [CPC_AW-1:0] cpc_raddr = cpc_pos[CPC_AW-1:0] - cpc_tstart[CPC_AW-1:0];
   wire [CPC_WORD_W-1:0] cpc_word = {
@@ -180,7 +200,7 @@ module rfl_symbol_timing_cpc (
     if (cpc_in_tail) begin
       cpc_tail     <= cpc_word;
       cpc_rd_first <= (cpc_pos == cpc_tstart);
-      cpc_rd_last  <= (cpc_pos == cpc_slast);
+      cpc_rd_last  <= (cpc_pos == cpc_tend);
     end
 
     // Load antenna 0 from the read stage and keep antenna 1 for the next cycle

@@ -194,14 +194,17 @@ module tb_symbol_timing;
   int          g_slips_taken;
   longint      g_cp_end;
   longint      g_cstart;
+  longint      g_cend;
   longint      g_tstart;
-  int          g_cp_i[128][2];
-  int          g_cp_q[128][2];
+  longint      g_tend;
+  int          g_cp_i[96][2];
+  int          g_cp_q[96][2];
   longint      g_acc_re;
   longint      g_acc_im;
 
-  // CP correlation expected from the specification: the last span samples of
-  // the CP against the last span samples of the symbol, quantized to 8 bits
+  // CP correlation expected from the specification: up to span CP samples
+  // ending at the window start, never the first, against their copies N
+  // samples later, quantized to 8 bits
   typedef struct {
     int     sym;
     int     mu;
@@ -257,7 +260,7 @@ module tb_symbol_timing;
   endfunction
 
   function automatic int cpc_span(int mu);
-    return (mu == 1) ? 64 : 128;
+    return (mu == 1) ? 48 : 96;
   endfunction
 
   // 12-bit part to 8 bits: round half up, saturate
@@ -370,8 +373,11 @@ module tb_symbol_timing;
     g_win_end = g_win_begin + fft_size(g_mu) - 1;
     g_next_begin = g_count + cp + fft_size(g_mu);
     g_cp_end = g_count + cp;
-    g_cstart = g_cp_end - cpc_span(g_mu);
-    g_tstart = g_next_begin - cpc_span(g_mu);
+    g_cend = g_win_begin;
+    g_cstart = g_win_begin - cpc_span(g_mu);
+    if (g_cstart < g_count + 1) g_cstart = g_count + 1;
+    g_tstart = g_cstart + fft_size(g_mu);
+    g_tend = g_cend - 1 + fft_size(g_mu);
     g_win_send = 1'b0;
     symbols_seen++;
   endtask
@@ -472,14 +478,14 @@ module tb_symbol_timing;
     int idx;
     pair[0] = ing_smp_a0;
     pair[1] = ing_smp_a1;
-    if (g_count >= g_cstart && g_count < g_cp_end) begin
+    if (g_count >= g_cstart && g_count < g_cend) begin
       idx = int'(g_count - g_cstart);
       for (int a = 0; a < 2; a++) begin
         g_cp_i[idx][a] = quantize8(pair[a][11:0]);
         g_cp_q[idx][a] = quantize8(pair[a][23:12]);
       end
     end
-    if (g_win_send && g_count >= g_tstart) begin
+    if (g_win_send && g_count >= g_tstart && g_count <= g_tend) begin
       idx = int'(g_count - g_tstart);
       if (idx == 0) begin
         g_acc_re = 0;
@@ -493,7 +499,7 @@ module tb_symbol_timing;
         g_acc_re += longint'(g_cp_i[idx][a] * ti + g_cp_q[idx][a] * tq);
         g_acc_im += longint'(g_cp_q[idx][a] * ti - g_cp_i[idx][a] * tq);
       end
-      if (g_count == g_next_begin - 1) begin
+      if (g_count == g_tend) begin
         cpc_t item;
         item.sym = g_sym;
         item.mu = g_mu;
