@@ -63,6 +63,8 @@ module rfl_trk_loops (
   reg signed [LP_W-1:0] lp_f_prop;
   reg signed [LP_W-1:0] lp_f_int;
   reg signed [LP_W-1:0] lp_f_rest;
+  reg lp_f_valid2;
+  reg signed [LP_W-1:0] lp_rho_diff;
   reg signed [LP_W-1:0] lp_t_prop;
   reg signed [LP_W-1:0] lp_t_int;
 
@@ -71,18 +73,29 @@ module rfl_trk_loops (
   wire signed [LP_W-1:0] meas_fp = meas >>> ctl_trk_kf_p;
   wire signed [LP_W-1:0] meas_fi = meas >>> ctl_trk_kf_i;
   wire signed [LP_W-1:0] meas_tp = meas_time16 >>> ctl_trk_kt_p;
-  wire signed [LP_W-1:0] meas_ti = meas_time16 >>> ctl_trk_kt_i;
+
+  // A timing error beyond the limit is mostly a jump, not drift, so the drift
+  // term takes it clipped to the limit
+  wire signed [LP_W-1:0] limit = {
+    {(LP_W - LP_OUT16_W - LP_TIME_FRAC) {1'b0}}, ctl_trk_tlimit, {LP_TIME_FRAC{1'b0}}
+  };
+  wire signed [LP_W-1:0] meas_clipped = (meas_time16 > limit) ? limit : (meas_time16 < -limit) ? -limit : meas_time16;
+  wire signed [LP_W-1:0] meas_ti = meas_clipped >>> ctl_trk_kt_i;
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lp_f_valid <= 1'b0;
-      lp_t_valid <= 1'b0;
+      lp_f_valid  <= 1'b0;
+      lp_f_valid2 <= 1'b0;
+      lp_t_valid  <= 1'b0;
     end else if (srst) begin
-      lp_f_valid <= 1'b0;
-      lp_t_valid <= 1'b0;
+      lp_f_valid  <= 1'b0;
+      lp_f_valid2 <= 1'b0;
+      lp_t_valid  <= 1'b0;
     end else begin
-      lp_f_valid <= meas_freq_valid;
-      lp_t_valid <= meas_time_valid;
+      lp_f_valid  <= meas_freq_valid;
+      lp_f_valid2 <= lp_f_valid;
+      lp_t_valid  <= meas_time_valid;
     end
   end
 
@@ -91,6 +104,9 @@ module rfl_trk_loops (
       lp_f_prop <= ctl_trk_freq_en ? meas_fp : {LP_W{1'b0}};
       lp_f_int  <= ctl_trk_freq_en ? meas_fi : {LP_W{1'b0}};
       lp_f_rest <= ctl_trk_freq_en ? meas - meas_fp : meas;
+    end
+    if (lp_f_valid) begin
+      lp_rho_diff <= lp_f_rest - $signed(loop_rho);
     end
     if (meas_time_valid) begin
       lp_t_prop <= ctl_trk_time_en ? meas_tp : {LP_W{1'b0}};
@@ -102,6 +118,7 @@ module rfl_trk_loops (
   // every symbol end the drift added and the NCO word published
   wire freq_sym = sym_sym_end && sym_grid_run && ctl_trk_freq_en;
   wire signed [LP_W-1:0] freq_step = lp_f_valid ? lp_f_prop : {LP_W{1'b0}};
+  wire signed [LP_W-1:0] rho_step = lp_rho_diff >>> ctl_trk_kf_p;
   wire signed [LP_W-1:0] drift_step = freq_sym ? $signed(trk_drift) : {LP_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -123,7 +140,11 @@ module rfl_trk_loops (
       lp_freq <= lp_freq + freq_step + drift_step;
       if (lp_f_valid) begin
         trk_drift <= trk_drift + lp_f_int;
-        loop_rho  <= lp_f_rest;
+      end
+      // The residual left after each correction, smoothed with the
+      // proportional gain so that measurement noise stays out of the records
+      if (lp_f_valid2) begin
+        loop_rho <= loop_rho + rho_step;
       end
       if (ing_smp_valid) begin
         loop_phase <= loop_phase + loop_rho;

@@ -418,13 +418,15 @@ module tb_tracking;
   real         x_re[2][NSYM][NSC];
   real         x_im[2][NSYM][NSC];
   longint      u_rx[2][NSYM];
+  real         frac_rx[2][NSYM];
+  real         tx_frac;
+  int          tx_pre;
   logic [31:0] cfo_phase;
   logic [31:0] f_true;
   real         noise_sigma;
   real         gain_re[2];
   real         gain_im[2];
   longint      rx_time;
-  longint      tx_to_rx;
   real         last_re[2];
   real         last_im[2];
 
@@ -433,11 +435,43 @@ module tb_tracking;
     return (sym == 0 || sym == 7) ? 160 : 144;
   endfunction
 
+  // Sample clock: the signal delay grows at drift_ppm, its whole samples
+  // inserted or dropped between symbols and its fraction applied to the
+  // symbol as a cyclic delay, plus one-off jumps
+  real    drift_ppm;
+  real    delay_ref;
+  longint delay_ref_index;
+  longint delay_whole;
+  longint inserted;
+  longint deleted;
+
+  function automatic real delay_now();
+    return delay_ref + drift_ppm * 1.0e-6 * real'(tx_index - delay_ref_index);
+  endfunction
+
+  task automatic set_drift(real ppm);
+    delay_ref = delay_now();
+    delay_ref_index = tx_index;
+    drift_ppm = ppm;
+  endtask
+
   task automatic tx_new_symbol();
-    real scale;
-    real theta;
-    int  key;
+    real    scale;
+    real    theta;
+    int     key;
+    real    delay;
+    longint whole;
     key = int'(tx_slot % 2);
+    delay = delay_now();
+    whole = longint'($floor(delay));
+    tx_frac = delay - real'(whole);
+    tx_pre = 0;
+    if (whole > delay_whole) begin
+      tx_pre = int'(whole - delay_whole);
+      inserted += whole - delay_whole;
+    end else if (whole < delay_whole) begin
+      deleted += delay_whole - whole;
+    end
     for (int i = 0; i < tx_n; i++) begin
       fre[i] = 0.0;
       fim[i] = 0.0;
@@ -447,8 +481,9 @@ module tb_tracking;
       x_re[key][tx_sym][k] = (rnd() & 1) ? 0.70710678 : -0.70710678;
       x_im[key][tx_sym][k] = (rnd() & 1) ? 0.70710678 : -0.70710678;
       bin = (k - HALF_SPAN + tx_n) % tx_n;
-      fre[bin] = x_re[key][tx_sym][k];
-      fim[bin] = x_im[key][tx_sym][k];
+      theta = -TWO_PI * real'(k - HALF_SPAN) * tx_frac / real'(tx_n);
+      fre[bin] = x_re[key][tx_sym][k] * $cos(theta) - x_im[key][tx_sym][k] * $sin(theta);
+      fim[bin] = x_re[key][tx_sym][k] * $sin(theta) + x_im[key][tx_sym][k] * $cos(theta);
     end
     fft(tx_n, 1'b1);
     tx_cp = cp_length(tx_mu, tx_sym);
@@ -469,19 +504,34 @@ module tb_tracking;
         tx_im[a][n] = re * gain_im[a] + im * gain_re[a];
       end
     end
-    tx_pos = 0;
+    // Dropped samples come off the start of the CP; they were sent, so the
+    // transmitter's count still passes them
+    tx_pos = (whole < delay_whole) ? int'(delay_whole - whole) : 0;
+    tx_index += tx_pos;
+    delay_whole = whole;
   endtask
 
-  // Next transmitted sample of both antennas, with the offset and the noise
-  task automatic tx_next(output real re[2], output real im[2]);
-    real phase;
-    if (tx_pos == tx_cp) u_rx[int'(tx_slot%2)][tx_sym] = tx_index + tx_to_rx;
-    phase = TWO_PI * real'(cfo_phase) / TWO32;
-    for (int a = 0; a < 2; a++) begin
-      re[a] = tx_re[a][tx_pos] * $cos(phase) - tx_im[a][tx_pos] * $sin(phase) + noise_sigma * gauss();
-      im[a] = tx_re[a][tx_pos] * $sin(phase) + tx_im[a][tx_pos] * $cos(phase) + noise_sigma * gauss();
+  // Next transmitted sample of both antennas
+  task automatic tx_next(output real re[2], output real im[2], output bit useful_start);
+    useful_start = 1'b0;
+    if (tx_pre > 0) begin
+      tx_pre--;
+      re = last_re;
+      im = last_im;
+      return;
     end
-    cfo_phase = cfo_phase + f_true;
+    if (tx_pos == tx_cp) begin
+      useful_start = 1'b1;
+      frac_rx[int'(tx_slot%2)][tx_sym] = tx_frac;
+      u_key = int'(tx_slot % 2);
+      u_sym = tx_sym;
+    end
+    for (int a = 0; a < 2; a++) begin
+      re[a] = tx_re[a][tx_pos];
+      im[a] = tx_im[a][tx_pos];
+    end
+    last_re = re;
+    last_im = im;
     tx_index++;
     tx_pos++;
     if (tx_pos == tx_len) begin
@@ -502,46 +552,31 @@ module tb_tracking;
     return 16'(rounded);
   endfunction
 
-  // Sample clock: a pair inserted or dropped every drift_period pairs, and
-  // one-off jumps
-  int     drift_period;
-  int     drift_dir;
-  int     drift_count;
-  int     jump_left;
-  longint inserted;
-  longint deleted;
+  int u_key;
+  int u_sym;
 
   task automatic send_pair();
     real re[2];
     real im[2];
-    if (jump_left > 0) begin
-      jump_left--;
-      re = last_re;
-      im = last_im;
-      tx_to_rx++;
-      inserted++;
-    end else if (drift_period > 0 && ++drift_count >= drift_period && drift_dir > 0) begin
-      drift_count = 0;
-      re = last_re;
-      im = last_im;
-      tx_to_rx++;
-      inserted++;
-    end else begin
-      if (drift_period > 0 && drift_count >= drift_period && drift_dir < 0) begin
-        drift_count = 0;
-        tx_next(re, im);
-        tx_to_rx--;
-        deleted++;
-      end
-      tx_next(re, im);
+    real out_re[2];
+    real out_im[2];
+    real phase;
+    bit  useful_start;
+    tx_next(re, im, useful_start);
+    if (useful_start) u_rx[u_key][u_sym] = rx_time;
+
+    // Frequency offset per received pair, then noise
+    phase = TWO_PI * real'(cfo_phase) / TWO32;
+    for (int a = 0; a < 2; a++) begin
+      out_re[a] = re[a] * $cos(phase) - im[a] * $sin(phase) + noise_sigma * gauss();
+      out_im[a] = re[a] * $sin(phase) + im[a] * $cos(phase) + noise_sigma * gauss();
     end
-    last_re = re;
-    last_im = im;
+    cfo_phase = cfo_phase + f_true;
     in_valid = 1'b1;
-    in_a0_i = to16(re[0]);
-    in_a0_q = to16(im[0]);
-    in_a1_i = to16(re[1]);
-    in_a1_q = to16(im[1]);
+    in_a0_i = to16(out_re[0]);
+    in_a0_q = to16(out_im[0]);
+    in_a1_i = to16(out_re[1]);
+    in_a1_q = to16(out_im[1]);
     rx_time++;
   endtask
 
@@ -553,7 +588,8 @@ module tb_tracking;
   bit     h_ok[NSYM];
   longint cp_end_rx[NSYM];
   longint win_start_time;
-  int     slot_ctx[32];
+  int     slot_slips;
+  int     slips_at_sym[NSYM];
 
   task automatic estimate(int slot, int sym);
     int key;
@@ -689,25 +725,28 @@ module tb_tracking;
 
   // Timing of the grid against the signal, and the window inside the CP
   bit     grid_check_on;
-  int     grid_bound;
+  real    grid_bound_real;
   int     worst_grid;
   longint windows;
 
   task automatic window_done(int slot, int sym, logic [0:0] ctx);
     longint offset;
+    real    offset_real;
     real    re;
     real    im;
     estimate(slot, sym);
     cp_end_rx[sym] = win_start_time + WIN;
+    slips_at_sym[sym] = slot_slips;
     windows++;
 
     // Grid CP end against the signal's useful part, in samples
-    offset = cp_end_rx[sym] - u_rx[slot%2][sym];
+    offset_real = real'(cp_end_rx[sym] - u_rx[slot%2][sym]) - frac_rx[slot%2][sym];
+    offset = longint'($floor(offset_real + 0.5));
     if (grid_check_on) begin
       if (offset > worst_grid) worst_grid = int'(offset);
       if (-offset > worst_grid) worst_grid = int'(-offset);
-      check(offset <= grid_bound && offset >= -grid_bound, $sformatf(
-            "slot %0d symbol %0d: grid %0d samples from the signal", slot, sym, offset));
+      check(fabs(offset_real) <= grid_bound_real, $sformatf(
+            "slot %0d symbol %0d: grid %f samples from the signal", slot, sym, offset_real));
     end
     check(offset <= WIN && offset >= -(cp_length(tx_mu, sym) - WIN), $sformatf(
           "slot %0d symbol %0d: window outside the CP, %0d samples", slot, sym, offset));
@@ -727,15 +766,22 @@ module tb_tracking;
       che_cycle = cycle + CHEST_DELAY;
     end
 
-    // SSB symbols 1 and 3 on symbols 3 and 5
+    // SSB symbols 1 and 3 on symbols 3 and 5. The SSB path places its
+    // symbols from the slot start and does not follow later slips, so the
+    // slope is moved back by the slips taken in the slot before each symbol.
     if (ssb_on && sym == 5 && h_ok[3] && (slot % ssb_every) == 0) begin
       real re2;
       real im2;
+      real turn3;
+      real turn5;
       correlate(5, 3, 0, re, im);
       ssb_phase_value = pack(re, im);
       correlate(3, 3, LAG, re, im);
       correlate(5, 5, LAG, re2, im2);
-      ssb_slope_value = pack(re + re2, im + im2);
+      turn3 = TWO_PI * LAG * real'(slips_at_sym[3]) / real'(tx_n);
+      turn5 = TWO_PI * LAG * real'(slips_at_sym[5]) / real'(tx_n);
+      ssb_slope_value = pack(re * $cos(turn3) - im * $sin(turn3) + re2 * $cos(turn5) - im2 * $sin(turn5),
+                             re * $sin(turn3) + im * $cos(turn3) + re2 * $sin(turn5) + im2 * $cos(turn5));
       ssb_time_value = 32'(cp_end_rx[3]);
       ssb_cycle = cycle + CHEST_DELAY;
     end
@@ -817,10 +863,11 @@ module tb_tracking;
         next_slot++;
       end
     end
-    next_slot_rx = index + tx_to_rx;
+    next_slot_rx = rx_time + tx_pre + (index - tx_index);
     ctl_grid_start = 1'b1;
     ctl_grid_time = 32'(next_slot_rx + offset);
     ctl_grid_slot = 5'(next_slot % (10 << tx_mu));
+    $display("  cycle %0d: grid armed for slot %0d at sample time %0d", cycle, ctl_grid_slot, ctl_grid_time);
     for (int s = 0; s < NSYM; s++) h_ok[s] = 1'b0;
   endtask
 
@@ -869,8 +916,7 @@ module tb_tracking;
     reset_slot = -1;
     reset_hard = 1'b0;
     drift_turn_slot = -1;
-    drift_period = 0;
-    drift_dir = 1;
+    drift_ppm = 0.0;
     chest_on = 1'b1;
     ssb_on = 1'b0;
     ssb_every = 1;
@@ -878,7 +924,8 @@ module tb_tracking;
     f_true = '0;
     rec_phase_bound = 0.07;
     rec_time_bound = 0.2;
-    grid_bound = 1;
+    grid_bound_real = 1.0;
+    slot_slips = 0;
     freq_bound_hz = 40.0;
     ctl_trk_freq_en = 1'b1;
     ctl_trk_time_en = 1'b1;
@@ -916,23 +963,26 @@ module tb_tracking;
         run_slots = 26;
       end
       "drift": begin
-        // 3.5 GHz carrier and a sample clock 100 ppm fast, then 330 ppm slow
+        // 3.5 GHz carrier and a sample clock 300 ppm off one way, then the other
         ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
         f_true = hz(500.0);
-        drift_period = 10000;
-        drift_turn_slot = 16;
+        drift_ppm = 300.0;
+        drift_turn_slot = 18;
         init_offset = 2;
-        run_slots = 34;
+        settle_slots = 8;
+        grid_bound_real = 1.25;
+        run_slots = 36;
       end
       "ssb": begin
         ctl_act_carrier_phase = 32'(longint'(2.1e9 / 30.72e6 * TWO32));
         chest_on = 1'b0;
         ssb_on = 1'b1;
-        ssb_every = 2;
+        ssb_every = 1;
         f_true = hz(-800.0);
-        drift_period = 12000;
+        drift_ppm = 30.0;
         ctl_trk_hold = 16'd3;
-        run_slots = 30;
+        settle_slots = 12;
+        run_slots = 36;
       end
       "hold": begin
         f_true = hz(300.0);
@@ -953,7 +1003,7 @@ module tb_tracking;
       "srst", "hwreset": begin
         f_true = hz(1500.0);
         ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
-        drift_period = 20000;
+        drift_ppm = 50.0;
         reset_slot = 10;
         reset_hard = (test_name == "hwreset");
         run_slots = 28;
@@ -992,7 +1042,6 @@ module tb_tracking;
     rst_n = 1'b1;
     srst = 1'b0;
     if (reset_hard) rx_time = 0;
-    tx_to_rx = rx_time - tx_index;
 
     // First cycle after the reset: a record read and an SSB reference
     eq_trk_rd_en = 1'b1;
@@ -1000,7 +1049,7 @@ module tb_tracking;
     eq_trk_rd_sym = 4'd3;
     ssb_trk_valid = 1'b1;
     ssb_trk_phase = 32'h0000_4000;
-    ssb_trk_slope = 32'h2000_3000;
+    ssb_trk_slope = 32'h0040_3000;
     ssb_trk_time = 32'(rx_time);
     after_reset_cycle = cycle + 1;
     after_reset_checks = 1'b1;
@@ -1025,7 +1074,9 @@ module tb_tracking;
     tx_index = 0;
     tx_sym = 0;
     tx_slot = 0;
-    tx_to_rx = LEAD;
+    delay_ref = 0.0;
+    delay_ref_index = 0;
+    delay_whole = 0;
     cfo_phase = '0;
     che_cycle = -1;
     ssb_cycle = -1;
@@ -1043,8 +1094,6 @@ module tb_tracking;
     reset_done = 1'b0;
     arm_after_reset = 1'b0;
     quiet_until = 0;
-    jump_left = 0;
-    drift_count = 0;
     inserted = 0;
     deleted = 0;
     windows = 0;
@@ -1110,6 +1159,9 @@ module tb_tracking;
     end
 
     // Slots: contexts, frequency and hold-over checks
+    // A slip taken with the slot start moves the slot's later symbols too
+    if (sym_slot_start) slot_slips = 0;
+    if (sym_slip_take) slot_slips += sym_slip_take_late ? 1 : -1;
     if (sym_slot_start) begin
       slots_seen++;
       ctl_slot_ctx = ~ctl_slot_ctx;
@@ -1213,16 +1265,15 @@ module tb_tracking;
     end
     if (slots_seen == jump_slot && jump_size != 0) begin
       quiet_until = slots_seen + settle_slots;
-      jump_left = jump_size;
+      delay_ref += real'(jump_size);
       $display("  cycle %0d: timing jump of %0d samples", cycle, jump_size);
       jump_size = 0;
     end
     if (slots_seen == drift_turn_slot) begin
       quiet_until = slots_seen + settle_slots;
-      drift_dir = -1;
-      drift_period = 3000;
+      set_drift(-drift_ppm);
       drift_turn_slot = -1;
-      $display("  cycle %0d: sample clock now 330 ppm slow", cycle);
+      $display("  cycle %0d: sample clock drift now %0.0f ppm", cycle, drift_ppm);
     end
     if (slots_seen == reset_slot && !reset_done && sym_sym == 4'd6 && cycle % 15 == 7) begin
       reset_done = 1'b1;
@@ -1238,7 +1289,7 @@ module tb_tracking;
 
     // Pairs every fifteen cycles, and the grid armed for the first slot
     if (cycle % 15 == 0) begin
-      if (rx_time < LEAD) begin
+      if (cycle < 15 * LEAD + 15) begin
         in_valid = 1'b1;
         in_a0_i = to16(noise_sigma * gauss());
         in_a0_q = to16(noise_sigma * gauss());
