@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 VL_BUILD_JOBS ?= 4
 
-UNITS := control ingress symbol_timing fft buffers seqgen chest equalizer pss_search ssb_detect
+UNITS := control ingress symbol_timing fft buffers seqgen chest equalizer pss_search ssb_detect tracking
 RTL_INC := -Irtl/include
 TOP_F := rtl/rfl_top.f
 
