@@ -741,6 +741,14 @@ REs by ``exp(+j 2 pi theta / 2^32)`` before equalization and before every DMRS
 or SSB phase comparison. The soft reset keeps ``theta``, like the sample time.
 With CARRIER_PHASE 0 nothing is rotated.
 
+A slip moves the grid but not the symbol on the air, so the phase recorded at
+a CP end is ``theta`` there less one CARRIER_PHASE for every late slip and plus
+one for every early slip taken since the last reset. A new word takes effect
+with the first pair that arrives after its copy at the subframe boundary, a
+few sample times after the boundary's first sample, so records inside one slot
+differ by exactly the word times their sample-time difference. Records keep the
+upper 16 bits.
+
 Tracking
 --------
 
@@ -761,6 +769,63 @@ Without a DMRS or SSB reference the loops hold their frequency and drift.
 After TRK_HOLD slots without one, TRACK_LOST is set and TRK_STATE.LOST reads
 1 until a reference arrives. A timing error beyond TRK_TLIMIT sets
 TIMING_UNLOCK, and slips continue at one per symbol.
+
+**Measurements.** Each reference gives an angle in 2^-16 turns.
+
+* CP correlation of a transformed symbol: the angle of the sum of
+  ``r[n] conj(r[n+N])`` over both antennas and over the CP samples ``n`` from
+  ``max(1, CP_l - w - S)`` to ``CP_l - w - 1``, with ``S`` 96 at 15 kHz and 48
+  at 30 kHz, each part of ``r`` first rounded to 8 bits as
+  ``round(x / 16)`` saturated to -128 and 127. The frequency error is
+  ``e = -angle * 2^16 / N`` in NCO_FREQ units.
+* DMRS phase between DMRS symbols ``p < d`` of one job: the angle of
+  ``sum h_d conj(h_p)``, less the difference of the two symbols' phase
+  records, wrapped to half a turn, times ``2^16 / ((d - p) T)`` with ``T``
+  2192 (15 kHz) or 1096 (30 kHz) sample pairs, plus the residual ``rho`` when
+  both records were written with PHASE_EN set.
+* PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
+  ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
+  ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.
+* Slope of ``sum h(k) conj(h(k+12))`` over subcarriers 12 apart: the timing
+  ``tau_m = -angle * N / 12`` in 2^-16 sample pairs, ``N`` of the estimate's
+  subcarrier spacing. A DMRS slope is compared with the timing record of its
+  symbol, an SSB slope with the timing at the start of its slot.
+
+**Loops.** The timing ``tau`` is the position of the grid against the signal,
+positive when the grid is late, and TRK_TIME reads ``tau / 256``.
+
+* A frequency error ``e`` adds ``e * 2^-KF_P`` to the loop frequency and
+  ``e * 2^-KF_I`` to TRK_DRIFT when FREQ_EN is set. The residual ``rho``
+  moves by ``2^-KF_P`` of the way toward ``e`` less the frequency step just
+  taken.
+* At every symbol end of a running grid TRK_DRIFT is added to the loop
+  frequency when FREQ_EN is set, TRK_FREQ takes the loop frequency, and the
+  NCO uses NCO_FREQ plus TRK_FREQ from the next pair on.
+* A timing error ``d`` (the measured timing less its reference) adds
+  ``d * 2^-KT_P`` to ``tau``, and ``d`` clipped to plus or minus TRK_TLIMIT
+  times ``2^-KT_I`` to TRK_TDRIFT when TIME_EN is set.
+* At every symbol end of a running grid with TIME_EN set, TRK_TDRIFT is added
+  to ``tau``, and when no slip is pending and ``tau`` is more than three
+  quarters of a sample pair off, one slip toward zero is requested. Every slip
+  taken by the grid, from tracking or from SLIP, moves ``tau`` by one sample
+  pair, and a grid start clears ``tau``.
+
+**Records.** At the CP end of every symbol of a slot with a job, the record of
+the job's context and that symbol is written: the phase
+``Phi - theta'`` and the timing ``tau / 256`` saturated to 16 bits, where
+``theta'`` is the recorded carrier phase and ``Phi`` accumulates ``rho`` once
+per pair (0 while PHASE_EN is clear), both in 2^-16 turns. The equalizer
+rotates an RE of symbol ``l`` using DMRS symbol ``d`` by
+``exp(-j 2 pi ((P(l) - P(d)) / 2^16 + (R(l) - R(d)) (k - 6 NRB) / (256 N)))``
+with ``P`` and ``R`` the phase and timing records. A record not written since
+the last reset reads as zero.
+
+**Hold-over.** Slot starts are counted from the last DMRS or SSB measurement.
+TRK_STATE.HOLD reads 1 while the count is 2 or more, and LOST is set with
+TRACK_LOST when it reaches TRK_HOLD + 1. A reference clears both. UNLOCK
+reads 1 while ``|TRK_TIME|`` exceeds TRK_TLIMIT, and TIMING_UNLOCK is set as
+it rises. The soft reset clears the loops, their results, the state and the
+records.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +856,7 @@ TIMING_UNLOCK, and slips continue at one per symbol.
    * - 0x314
      - TRK_DRIFT
      - RO
-     - Frequency drift in NCO_FREQ units per slot, two's complement
+     - Frequency drift in NCO_FREQ units per symbol, two's complement
    * - 0x318
      - TRK_TIME
      - RO
