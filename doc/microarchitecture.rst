@@ -228,7 +228,8 @@ results go to control as packed buses (``ssb_res_*`` per peak entry,
 ``ssb_meas_*`` per cell) with the event strobes ``ssb_search_done``,
 ``ssb_meas_post``, ``ssb_skipped`` and ``ssb_pbch_drop``. For tracking it
 pulses ``ssb_trk_valid`` per serving occasion with the PBCH-DMRS phase
-product ``ssb_trk_phase`` and the subcarrier slope product ``ssb_trk_slope``.
+product ``ssb_trk_phase`` and the subcarrier slope product ``ssb_trk_slope``
+(see `Tracking`_).
 
 Control stream
 --------------
@@ -246,3 +247,61 @@ packet's last beat, and pulses ``cs_final_done`` with ``cs_final_ctx`` and
 PBCH set has finished its PBCH output without a final packet.
 ``cs_out_idle`` is high when no control packet is open; during a soft reset
 the stage first closes an open packet with one aborted beat.
+
+Tracking
+--------
+
+Ingress carries the carrier phase with every pair: ``ing_smp_carrier`` holds
+the upper 16 bits of the carrier phase at ``ing_smp_time``. Ingress adds
+``trk_freq`` to NCO_FREQ from the pair after a ``trk_freq_update`` pulse.
+
+Symbol timing pulses ``sym_cp_end`` on the first sample after each CP with
+``sym_cp_end_time``, ``sym_cp_end_sym``, ``sym_cp_end_ctx`` and
+``sym_cp_end_job`` (``ctl_slot_ctx`` and ``ctl_slot_job`` in that cycle) and
+``sym_cp_end_carrier`` (that pair's ``ing_smp_carrier``). It pulses
+``sym_slip_take`` with ``sym_slip_take_late`` when a slip of either source is
+taken, and adds ``trk_slip_req`` (``trk_slip_late`` high to lengthen) to the
+pending count like ``ctl_slip_req``. For every symbol it sends,
+``sym_cpc_valid`` carries the CP correlation on ``sym_cpc_value``
+(``{Q[15:0], I[15:0]}``, the sum halved until both parts fit 16 bits) with
+``sym_cpc_sym`` and ``sym_cpc_mu``, a few cycles after the last sample of the
+span.
+
+References come as complex sums ``{Q[15:0], I[15:0]}`` of any common scale,
+because tracking uses only their angle. A zero sum is ignored. None of them
+may be sent again before tracking has taken the previous one of its kind,
+which takes under 30 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signals
+     - Content
+   * - ``che_trk_valid``, ``che_trk_slope``
+     - Sum of ``h(k) conj(h(k+12))`` over the pilots of DMRS symbol
+       ``che_trk_sym`` of context ``che_trk_ctx``, both antennas and the
+       ports in use, pilot pairs 12 subcarriers apart inside one PRG
+   * - ``che_trk_dphase_valid``, ``che_trk_dphase``
+     - Sum of ``h_d(k) conj(h_p(k))`` over the same pilots, for DMRS symbol
+       ``d = che_trk_sym`` against the job's previous DMRS symbol
+       ``p = che_trk_dsym_prev`` with the same ports, both of context
+       ``che_trk_ctx``, estimates as received (no carrier phase removed)
+   * - ``ssb_trk_valid``, ``ssb_trk_phase``
+     - Sum over the PBCH-DMRS REs and both antennas of ``h_3(k) conj(h_1(k))``
+       of the serving cell's SSB symbols 3 and 1, with the SSB path's own
+       rotation and mixer phase removed and the carrier phase left in
+   * - ``ssb_trk_slope``
+     - Sum of ``h(k) conj(h(k+12))`` over the serving cell's SSS REs, SSB
+       subcarriers 12 apart, both antennas
+   * - ``ssb_trk_time``
+     - Sample time of the first useful sample of SSB symbol 1, placed from
+       the start of its slot without the grid's later slips
+
+The equalizer reads records with ``eq_trk_rd_en``, ``eq_trk_rd_ctx`` and
+``eq_trk_rd_sym``, and ``trk_rec_phase`` and ``trk_rec_time`` hold the record
+from the cycle after the read until the next read. Results go to control on
+``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``, ``trk_hold``,
+``trk_lost``, ``trk_unlock``, ``trk_slips`` and the event strobes
+``trk_lost_ev`` and ``trk_unlock_ev``. Tracking also reads ``ctl_ssb_mu``,
+``ctl_act_carrier_phase`` and ``ing_smp_valid``.
