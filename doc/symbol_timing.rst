@@ -26,6 +26,9 @@ Ports
    * - ``ing_smp_valid``, ``ing_smp_a0``, ``ing_smp_a1``, ``ing_smp_time``
      - 1, 24, 24, 32
      - Pairs from ingress, at least eight cycles apart
+   * - ``ing_smp_carrier``
+     - 16
+     - Upper bits of the pair's carrier phase
    * - ``ctl_grid_start``
      - 1
      - Pulse that arms the grid with ``ctl_grid_time``, ``ctl_grid_frame`` and
@@ -41,7 +44,10 @@ Ports
      - Numerology to adopt at the next subframe boundary
    * - ``ctl_slip_req``, ``ctl_slip_late``
      - 1, 1
-     - One slip request, later (high) or earlier (low)
+     - One slip request from firmware, later (high) or earlier (low)
+   * - ``trk_slip_req``, ``trk_slip_late``
+     - 1, 1
+     - One slip request from tracking, in the same form
    * - ``ctl_slot_job``, ``ctl_slot_ctx``, ``ctl_slot_need``
      - 1, 1, 14
      - Job of the current slot, its context and the symbols it needs
@@ -73,6 +79,22 @@ Ports
    * - ``sym_slip_pending``
      - 4
      - Pending slips, two's complement
+   * - ``sym_slip_take``, ``sym_slip_take_late``
+     - 1, 1
+     - Pulse when a slip is taken, and its direction
+   * - ``sym_cp_end``, ``sym_cp_end_time``, ``sym_cp_end_sym``
+     - 1, 32, 4
+     - Pulse on the first sample after a CP, its sample time and symbol
+   * - ``sym_cp_end_ctx``, ``sym_cp_end_job``, ``sym_cp_end_carrier``
+     - 1, 1, 16
+     - ``ctl_slot_ctx``, ``ctl_slot_job`` and ``ing_smp_carrier`` of that
+       sample
+   * - ``sym_cpc_valid``, ``sym_cpc_value``
+     - 1, 32
+     - CP correlation of a sent symbol, ``{Q[15:0], I[15:0]}``
+   * - ``sym_cpc_sym``, ``sym_cpc_mu``
+     - 4, 1
+     - Its symbol and numerology
 
 Every output that belongs to a pair (window sample, events, counters) is
 registered and appears in the cycle after that pair's ``ing_smp_valid``. The
@@ -173,13 +195,15 @@ Control holds a request high until it sees the matching take pulse.
 Slips
 ~~~~~
 
-Each ``ctl_slip_req`` pulse adds one to the pending count (``ctl_slip_late``
-high) or subtracts one (low). The count saturates at plus and minus 7 and
+Each ``ctl_slip_req`` or ``trk_slip_req`` pulse adds one to the pending count
+(``ctl_slip_late`` or ``trk_slip_late`` high) or subtracts one (low), and
+pulses from both sources in one cycle both count. The count saturates at plus and minus 7 and
 reads on ``sym_slip_pending``. At the first sample of every symbol, the grid
 start included, one pending slip is taken when the count is not zero: the
 symbol's CP becomes one sample longer for a late slip or one sample shorter for
-an early one, and the count moves one step toward zero. A request in the same
-cycle as a take is added after the take.
+an early one, and the count moves one step toward zero, and
+``sym_slip_take`` pulses with the direction on ``sym_slip_take_late``. A
+request in the same cycle as a take is added after the take.
 
 Because a slip changes only ``CP_l``, the window start, the symbol end and
 every later boundary and event move by one sample together. The window start
@@ -197,8 +221,29 @@ symbol's CP length, window start, window end and symbol end, one adder per
 stage, and the counters of the following symbol are prepared between samples.
 The per-sample work is then a few comparisons of the 12-bit position.
 
-The CP buffer for the CP correlation of the tracking loop is not part of this
-release. The unit has no port for it yet.
+CP end and CP correlation
+-------------------------
+
+On the first sample after the CP of every symbol, at position ``CP_l``, the
+unit pulses ``sym_cp_end`` with the sample's time and carrier phase and with
+the slot's job and context in that cycle. Tracking records each symbol's
+carrier phase and timing there.
+
+For the frequency loop the unit keeps a CP buffer (``rfl_symbol_timing_cpc``,
+one ``rfl_ram_1r1w`` of 96 words of 32 bits). Every part of the pairs at CP
+positions ``n`` from ``max(1, CP_l - w - S)`` to ``CP_l - w - 1`` is rounded
+to 8 bits as ``round(x / 16)``, saturated to -128 and 127, and written at
+address ``n`` less the span's start, with ``S`` 96 at 15 kHz and 48 at
+30 kHz. The span ends where the window starts, so a grid that is late by up
+to ``w`` samples still pairs every sample with its copy, and the first CP
+sample is left out because the span is only known three cycles after it. For
+a symbol that is sent, each pair N positions later is rounded the same way
+and multiplied with its stored copy: one complex multiplier of 8 by 8 bits
+forms ``a conj(b)`` for antenna 0 and then antenna 1, with registers after the
+operands, the products and the sums, and two 25-bit accumulators add the
+results. After the last pair the sum is halved until both parts fit 16 bits,
+one bit per cycle, and ``sym_cpc_valid`` pulses with it between 8 and 17
+cycles after that pair. Symbols that are not sent give no correlation.
 
 Verification
 ------------
@@ -239,6 +284,15 @@ exercised.
        cycle after the reset ends
    * - ``random``
      - All of the above together
+
+The model also forms every CP correlation from the pairs it drove, with the
+rounding and halving above, and a monitor compares each ``sym_cpc_value``
+bit for bit, whenever it comes. ``sym_cp_end`` with its time, symbol, job,
+context and carrier phase, and every ``sym_slip_take``, are compared in the
+cycle they are due. ``slip_run`` sends its late slips from tracking and its
+early ones from firmware, and the random tests mix both sources. ``mu1`` and
+``slip_run`` drive pairs that repeat the pair of 1024 samples earlier half of
+the time, so the correlation has a large and exact value.
 
 The checker asserts the invariants on the outputs alone: each symbol is at
 most one sample longer or shorter than nominal, each window starts exactly

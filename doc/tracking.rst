@@ -1,0 +1,340 @@
+Tracking
+========
+
+The tracking unit (``rfl_tracking``) keeps the receiver on the cell's
+frequency and timing once the grid runs. It turns every reference it gets
+into an angle, removes from it what is already known (the carrier phase and
+the prediction of its own records), scales it into a frequency or timing
+error and feeds two loops. The frequency loop drives the NCO of ingress
+through ``trk_freq``. The timing loop moves the grid by single-sample slips
+through symbol timing. For every symbol of a job the unit writes a record of
+phase and timing that the equalizer reads to rotate the symbol onto its DMRS
+estimate.
+
+References are rare against the clock (a few per symbol at most), so one
+engine serves them all in turn: one CORDIC, one 17 by 18 bit multiplier and a
+few adders. The loops run on adders and shifts.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Width
+     - Function
+   * - ``ctl_trk_freq_en``, ``ctl_trk_time_en``, ``ctl_trk_phase_en``
+     - 1 each
+     - Loop enables and the residual part of the phase records (TRK_CTRL)
+   * - ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``
+     - 4 each
+     - Loop gains as right shifts
+   * - ``ctl_trk_hold``, ``ctl_trk_tlimit``
+     - 16, 16
+     - Hold-over limit in slots, timing limit in 1/256 sample pairs
+   * - ``ctl_act_carrier_phase``, ``ctl_ssb_mu``
+     - 32, 1
+     - Carrier phase word and the SSB subcarrier spacing
+   * - ``ing_smp_valid``
+     - 1
+     - One pair, for the residual phase
+   * - ``sym_grid_run``, ``sym_grid_started``, ``sym_mu``
+     - 1, 1, 1
+     - Grid state
+   * - ``sym_slot_start``, ``sym_slot_time``, ``sym_sym_end``
+     - 1, 32, 1
+     - Slot and symbol boundaries
+   * - ``sym_slip_pending``, ``sym_slip_take``, ``sym_slip_take_late``
+     - 4, 1, 1
+     - Pending slips and every slip taken
+   * - ``sym_cp_end``, ``sym_cp_end_sym``, ``sym_cp_end_ctx``,
+       ``sym_cp_end_job``, ``sym_cp_end_carrier``
+     - 1, 4, 1, 1, 16
+     - CP end of a symbol, for its record
+   * - ``sym_cpc_valid``, ``sym_cpc_mu``, ``sym_cpc_value``
+     - 1, 1, 32
+     - CP correlation of a sent symbol
+   * - ``che_trk_valid``, ``che_trk_slope``
+     - 1, 32
+     - DMRS slope of symbol ``che_trk_sym`` of context ``che_trk_ctx``
+   * - ``che_trk_dphase_valid``, ``che_trk_dphase``, ``che_trk_ctx``,
+       ``che_trk_sym``, ``che_trk_dsym_prev``
+     - 1, 32, 1, 4, 4
+     - DMRS phase product of two DMRS symbols of one job
+   * - ``ssb_trk_valid``, ``ssb_trk_phase``, ``ssb_trk_slope``,
+       ``ssb_trk_time``
+     - 1, 32, 32, 32
+     - PBCH-DMRS phase product and slope of the serving SSB
+   * - ``eq_trk_rd_en``, ``eq_trk_rd_ctx``, ``eq_trk_rd_sym``
+     - 1, 1, 4
+     - Record read from the equalizer
+   * - ``trk_rec_phase``, ``trk_rec_time``
+     - 16, 16
+     - The record, from the cycle after the read until the next read
+   * - ``trk_freq``, ``trk_freq_update``
+     - 32, 1
+     - NCO word and its strobe at every symbol end
+   * - ``trk_slip_req``, ``trk_slip_late``
+     - 1, 1
+     - Slip request to symbol timing
+   * - ``trk_drift``, ``trk_time``, ``trk_tdrift``
+     - 32 each
+     - TRK_DRIFT, TRK_TIME and TRK_TDRIFT
+   * - ``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips``
+     - 1, 1, 1, 16
+     - TRK_STATE
+   * - ``trk_lost_ev``, ``trk_unlock_ev``
+     - 1, 1
+     - TRACK_LOST and TIMING_UNLOCK events
+
+The contents of the reference sums are defined in the microarchitecture
+(section Tracking). The unit reads only their angles.
+
+Measurements
+------------
+
+``rfl_trk_meas`` holds one captured reference of each kind: DMRS slope, DMRS
+phase, SSB slope, SSB phase and CP correlation. A capture that arrives while
+the previous one of its kind still waits would overwrite it, and the bound
+checker asserts that this never happens. When the engine is idle it takes the
+waiting reference of highest priority in that order. ``rfl_trk_cordic`` folds
+the sum into the right half plane and runs sixteen vectoring iterations, one
+per cycle, with a 20-bit angle rounded to 2^-16 turns. A zero sum is dropped.
+While the angle forms, the engine reads the unit's own copy of the phase and
+timing records of the DMRS symbols involved. Then, in three more cycles, it
+corrects the angle, multiplies it by a scale factor (the product alone in its
+stage) and adds an offset. An item takes about 22 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Kind
+     - Angle correction
+     - Result
+   * - CP correlation
+     - negated
+     - frequency error, the angle times ``2^16 / N``
+   * - DMRS phase
+     - less the difference of the two phase records, which removes the
+       carrier phase and the residual the records already hold
+     - frequency error, times ``2^26 / ((d - p) T) / 2^10``, plus the residual
+       when both records hold it
+   * - SSB phase
+     - plus ``(CARRIER_PHASE - rho) dT`` over the two symbols
+     - frequency error, times ``2^26 / (2 T) / 2^10``, plus the residual
+   * - DMRS slope
+     - negated
+     - timing, times ``N / 12``, less the DMRS symbol's timing record
+   * - SSB slope
+     - negated
+     - timing, times ``N / 12``, less the timing at the start of its slot
+
+``T`` is the normal-CP symbol length (2192 or 1096 sample pairs) and ``dT``
+is two SSB symbols (4384 or 2192), formed with three shifted adds. The
+reciprocals ``2^26 / (d T)`` for both spacings and distances 1 to 13 are a
+constant table (``rfl_trk_recip_rom``), generated by
+``scripts/gen_trk_recip_table.py``. Using ``T`` also for a distance that
+holds a long CP makes a frequency measurement up to 0.8 % small, which only
+scales the loop gain. With ``--report`` the script prints these errors.
+
+Removing the prediction before the angle is wrapped means a DMRS phase over
+up to 13 symbols measures only what the records did not foresee, so it is
+unambiguous as long as the residual is known to within half a turn over the
+distance.
+
+Loops
+-----
+
+``rfl_trk_loops`` holds the state. A frequency error ``e`` is shifted by the
+gains in the cycle after it arrives and applied in the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Action
+   * - Frequency error ``e``
+     - With FREQ_EN: loop frequency plus ``e >> KF_P``, TRK_DRIFT plus
+       ``e >> KF_I``. The residual ``rho`` moves by ``>> KF_P`` of the way to
+       ``e`` less the step just taken (``e`` itself without FREQ_EN).
+   * - Timing error ``d``
+     - With TIME_EN: ``tau`` plus ``d >> KT_P``, TRK_TDRIFT plus ``d``
+       clipped to TRK_TLIMIT ``>> KT_I``, both in 2^-16 sample pairs. A jump
+       beyond the limit moves the timing at once but teaches the drift no
+       more than the limit.
+   * - Symbol end of a running grid
+     - TRK_FREQ takes the loop frequency and ``trk_freq_update`` pulses. With
+       FREQ_EN the loop frequency adds TRK_DRIFT. With TIME_EN ``tau`` adds
+       TRK_TDRIFT, and a slip is requested when no slip is pending and
+       ``tau`` is beyond three quarters of a sample pair.
+   * - Slip taken by the grid
+     - ``tau`` moves one sample pair, later for a late slip. Firmware slips
+       count like tracking slips.
+   * - Grid start
+     - ``tau`` cleared.
+   * - Every pair
+     - The residual phase ``Phi`` adds ``rho``.
+
+Both the drift and the frequency update run at the symbol rate, the rate of
+the CP correlation, which makes the loop an ordinary second-order loop per
+symbol. Leaving out the one symbol that a measurement takes to reach the
+NCO, the reset gains (``KF_P`` 4, ``KF_I`` 8) put its poles at a magnitude of
+0.97 per symbol with a damping of 0.5, and the gains of the tests (``KF_P`` 3,
+``KF_I`` 8) make it critically damped with a time constant of 16 symbols. The residual ``rho`` is smoothed with the proportional gain so that
+the noise of single CP correlations stays out of the records.
+
+The slip threshold of three quarters of a sample leaves a quarter of a sample
+of hysteresis after each slip, so noise does not make the grid step back and
+forth. A slip is requested one cycle after a symbol end and is taken at the
+next symbol start, so at most one is requested per symbol. The symbol timing
+checker asserts that the grid moves at most one sample per symbol and that
+each window stays ``w`` samples before the end of its CP.
+
+Records
+-------
+
+At the CP end of every symbol of a slot with a job the unit writes the
+record of that context and symbol into two copies of 28 words (context times
+14 plus symbol): one read by the equalizer, one by the engine. The phase
+record is the upper 16 bits of ``Phi`` (zero with PHASE_EN clear) less the
+carrier phase of ``sym_cp_end_carrier`` corrected for slips, and the timing
+record is ``tau / 256`` saturated to 16 bits. The slip correction is a 32-bit
+sum that adds CARRIER_PHASE for every late slip and subtracts it for every
+early one. The engine's copy also keeps whether PHASE_EN was set. A valid bit
+per record, cleared by the soft reset, makes an unwritten record read zero.
+The equalizer's read returns in the next cycle and holds until the next read.
+
+Hold-over and status
+--------------------
+
+A 17-bit counter counts slot starts and is cleared by every DMRS or SSB
+measurement. HOLD is set while it is 2 or more, and LOST, with a one-cycle
+``trk_lost_ev``, once it exceeds TRK_HOLD. UNLOCK is set while the magnitude
+of TRK_TIME exceeds TRK_TLIMIT, with ``trk_unlock_ev`` as it rises. During
+hold-over no reference arrives, so the frequency keeps adding its drift every
+symbol and the timing its own drift, and slips go on as the timing asks.
+
+The SSB timing reference is compared with the timing at the start of its
+slot, which leaves out the sample-clock drift over the SSB's distance from
+the slot start. At 10 ppm and 30 kHz that is under 0.01 sample pairs per
+symbol of distance, but at the exaggerated drift of the ``ssb`` test it shows
+as a record timing error of up to 0.18 sample pairs.
+
+Resets
+------
+
+Both resets clear the loops, their results, the slip correction, the record
+valid bits, the captured references and the engine. The first cycle after a
+reset takes a reference and a record read like any other.
+
+Area
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Size
+   * - Records, 28 x 32 bits for the equalizer and 28 x 33 for the engine
+     - 1,820 bits
+   * - CP buffer in symbol timing, 96 x 32 bits
+     - 3,072 bits
+   * - Together, against the 6,144 bits of the plan
+     - 4,892 bits
+   * - Multipliers of 12 bits or wider (17 by 18)
+     - 1
+   * - CP correlator multipliers in symbol timing (8 by 8)
+     - 4
+
+Verification
+------------
+
+``make test-tracking`` builds ``tb_tracking`` around ``rfl_ingress``,
+``rfl_symbol_timing`` and ``rfl_tracking`` in a closed loop, with the bound
+checkers of all three (``rfl_ingress_nco_checker`` for the NCO continuity,
+``rfl_symbol_timing_checker`` for the one-sample and ISI-free window rules and
+``rfl_tracking_checker``). Its transmitter draws random QPSK on 288
+subcarriers, builds each symbol with an inverse transform and its CP, restarts
+the carrier phase at every useful part on its own sample count, adds a
+frequency offset per received pair, two flat antennas and noise at about
+26 dB, and delays the signal by a sample-clock drift: whole samples are
+inserted or dropped between symbols and the fraction is applied to the
+symbol as a cyclic delay. Its chest model transforms every received window,
+forms the LS estimates against the transmitted symbol, and sends the DMRS
+slope of symbols 2 and 11 and their phase product, or SSB products from
+symbols 3 and 5. All references thus come from the samples the units
+delivered.
+
+The testbench checks the loops against the truth it applied. After settling,
+the frequency error at every slot start must stay below 40 Hz (60 Hz in
+``hold``), the grid must stay within one sample pair of the signal (1.25 under
+the 300 ppm drift) and every window must lie inside the CP. For every symbol
+it reads the symbol's and DMRS symbol 2's records through the equalizer's
+port, rotates the symbol's estimate as the equalizer would, and requires the
+remaining common phase against the DMRS estimate below 0.07 rad and the
+remaining timing below 0.2 sample pairs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus and checks
+   * - ``open``
+     - Loops off, 1,200 Hz offset, 3.5 GHz carrier. Every frequency
+       measurement against the true residual (DMRS phase 10 Hz, SSB phase
+       40 Hz, CP 100 Hz) and every timing measurement against the true grid
+       position (0.1 sample pairs)
+   * - ``pull_in``
+     - 3,200 Hz to pull in, then a 1 kHz step, 30 kHz
+   * - ``pull_in_mu0``
+     - 2 kHz, then a -700 Hz step, 15 kHz
+   * - ``drift``
+     - 3.5 GHz carrier, grid starting 2 samples late, sample clock 300 ppm
+       off one way and then the other, many slips of both directions
+   * - ``ssb``
+     - SSB references only, every slot, 2.1 GHz carrier, 30 ppm drift
+   * - ``hold``
+     - A frequency ramp of 25 Hz per slot, then 8 slots without a job.
+       TRACK_LOST must rise after exactly TRK_HOLD + 1 slot starts, the
+       frequency must move by exactly 14 drift steps per slot, and LOST must
+       clear when references return
+   * - ``unlock``
+     - A jump of 12 samples with TRK_TLIMIT at 2 samples: TIMING_UNLOCK must
+       rise, and tracking must lock again
+   * - ``srst``, ``hwreset``
+     - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
+       first cycle after it a record read must return zero, every result
+       must be clear, and an SSB reference presented in that cycle must be
+       taken. The grid is started again and the loops must lock again
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Figure (``make test-tracking``, seed 1)
+     - Value
+   * - Largest frequency error once settled, over ``pull_in``, ``pull_in_mu0``,
+       ``drift``, ``ssb``, ``unlock``, ``srst`` and ``hwreset``
+     - 26.7 Hz
+   * - Largest common phase left after the record correction, all tests
+     - 0.062 rad (``ssb``), 0.050 rad elsewhere
+   * - Largest timing left after the record correction
+     - 0.183 sample pairs (``ssb``), 0.140 (``unlock``), 0.069 (``drift``)
+   * - Slips in ``drift``, with the window inside the CP throughout
+     - 164
+   * - Measurement errors with the loops open (``open``): DMRS phase, SSB
+       phase, CP correlation, DMRS slope, SSB slope
+     - 4.3 Hz, 28.2 Hz, 67.1 Hz, 0.047 and 0.016 sample pairs
+   * - Checker failures (NCO continuity, one slip per symbol, window inside
+       the ISI-free part, no lost reference)
+     - 0
+
+The chest and SSB detection do not yet produce their references, so the
+DMRS and SSB sums in these tests come from the testbench's own estimates.
+Every test runs one seed, and the random stimulus stays fixed by it.
