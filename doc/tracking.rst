@@ -288,8 +288,10 @@ remaining timing below 0.2 sample pairs.
    * - ``open``
      - Loops off, 1,200 Hz offset, 3.5 GHz carrier. Every frequency
        measurement against the true residual (DMRS phase 10 Hz, SSB phase
-       40 Hz, CP 100 Hz) and every timing measurement against the true grid
-       position (0.1 sample pairs)
+       40 Hz, CP 100 Hz), every timing measurement against the true grid
+       position (0.1 sample pairs), and every pair of records read back: the
+       phase records must differ by the carrier word times the distance of
+       their CP ends, to one LSB, and the timing records must be zero
    * - ``pull_in``
      - 3,200 Hz to pull in, then a 1 kHz step, 30 kHz
    * - ``pull_in_mu0``

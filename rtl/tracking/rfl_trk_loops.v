@@ -220,9 +220,19 @@ module rfl_trk_loops (
   assign loop_time16 = time16_fits ? trk_time[LP_OUT16_W-1:0] :
       trk_time[LP_W-1] ? {1'b1, {(LP_OUT16_W - 1) {1'b0}}} : {1'b0, {(LP_OUT16_W - 1) {1'b1}}};
 
-  // Unlock beyond the timing limit
-  wire [LP_W-1:0] time_abs = trk_time[LP_W-1] ? -trk_time : trk_time;
+  // Unlock beyond the timing limit, the magnitude registered first
+  reg [LP_W-1:0] time_abs;
   wire unlock_now = time_abs > {{(LP_W - LP_OUT16_W) {1'b0}}, ctl_trk_tlimit};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_abs <= {LP_W{1'b0}};
+    end else if (srst) begin
+      time_abs <= {LP_W{1'b0}};
+    end else begin
+      time_abs <= trk_time[LP_W-1] ? -trk_time : trk_time;
+    end
+  end
 
   // Slots since the last DMRS or SSB reference, for hold-over and loss
   wire ref_seen = (meas_freq_valid || meas_time_valid) && meas_ref;

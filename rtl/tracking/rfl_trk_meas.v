@@ -266,7 +266,9 @@ module rfl_trk_meas (
   wire [MS_PART_W-1:0] ssb_angle = cordic_angle + ms_wrap;
   wire signed [MS_ANGLE_W-1:0] negated = -{cordic_angle[MS_PART_W-1], cordic_angle};
   wire dist_ok = (ms_sym > ms_prev);
-  wire ssb_now = $signed(ms_time - slot_time_now) >= 0;
+  // Whether the SSB lies in the current slot, settled while the angle forms
+  wire [RFL_TIME_W-1:0] ssb_age = ms_time - slot_time_now;
+  reg ssb_now;
   wire [MS_VALUE_W-1:0] ssb_tau = ssb_now ? slot_tau_now : slot_tau_prev;
   wire [MS_VALUE_W-1:0] prod_scaled = {
     {(MS_VALUE_W - MS_PROD_W + MS_FRAC) {ms_prod[MS_PROD_W-1]}}, ms_prod[MS_PROD_W-1:MS_FRAC]
@@ -355,6 +357,7 @@ module rfl_trk_meas (
     end
     if (ms_state == ST_ANGLE) begin
       ms_wrap <= wrap_sum[MS_VALUE_W-1:MS_PART_W];
+      ssb_now <= !ssb_age[RFL_TIME_W-1];
     end
 
     // Record words arrive one cycle after each read

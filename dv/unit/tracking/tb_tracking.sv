@@ -660,6 +660,7 @@ module tb_tracking;
   real         worst_rec_phase;
   real         worst_rec_time;
   longint      rec_checked;
+  longint      rec_exact;
   int          rec_phase_sym;
   int          rec_time_sym;
 
@@ -694,6 +695,23 @@ module tb_tracking;
       end
     end
     err_phase = $atan2(c_im, c_re);
+
+    // With the loops open and no slip the records are the carrier phase alone:
+    // their difference is the word times the CP-end distance, and the timing
+    // records are zero
+    if (test_name == "open" && slots_seen >= settle_slots) begin
+      logic [31:0] span;
+      logic [15:0] want;
+      int          diff;
+      span = ctl_act_carrier_phase * 32'(cp_end_rx[sym] - cp_end_rx[dmrs]);
+      want = -span[31:16];
+      diff = s16(p_sym - p_dmrs - want);
+      rec_exact++;
+      check(diff >= -1 && diff <= 1, $sformatf(
+            "records of symbols %0d and %0d differ by %0d, carrier phase gives %0d", sym, dmrs,
+            s16(p_sym - p_dmrs), s16(want)));
+      check(t_sym == 16'd0 && t_dmrs == 16'd0, "timing record not zero with the timing loop off");
+    end
     s1_re = 0.0;
     s1_im = 0.0;
     for (int a = 0; a < 2; a++) begin
@@ -1099,6 +1117,7 @@ module tb_tracking;
     windows = 0;
     refs_sent = 0;
     rec_checked = 0;
+    rec_exact = 0;
     unlock_events = 0;
     slips_seen = 0;
     window_open = 1'b0;
@@ -1321,6 +1340,7 @@ module tb_tracking;
     if (test_name == "open") begin
       check(meas_count[1] >= 5 && meas_count[3] >= 5 && meas_count[4] >= 50, "too few frequency measurements");
       check(meas_time_count[0] >= 5 && meas_time_count[2] >= 5, "too few timing measurements");
+      check(rec_exact >= 50, "too few record read-backs");
     end
     if (test_name == "drift") begin
       check(slips_seen >= 30, $sformatf("only %0d slips under drift", slips_seen));
@@ -1365,6 +1385,7 @@ module tb_tracking;
              freq_error_hz());
     $display("tb_tracking: worst record phase error %0.4f rad (symbol %0d), timing %0.3f samples (symbol %0d)",
              worst_rec_phase, rec_phase_sym, worst_rec_time, rec_time_sym);
+    if (rec_exact > 0) $display("tb_tracking: %0d record pairs read back against the carrier phase", rec_exact);
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
     for (int k = 0; k < 5; k++) begin
