@@ -339,4 +339,4 @@ remaining timing below 0.2 sample pairs.
 
 The chest and SSB detection do not yet produce their references, so the
 DMRS and SSB sums in these tests come from the testbench's own estimates.
-Every test runs one seed, and the random stimulus stays fixed by it.
+The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.
