@@ -83,4 +83,9 @@ rtl/ssb_detect/rfl_ssb_pbch.v
 rtl/ssb_detect/rfl_ssb_meas.v
 rtl/ssb_detect/rfl_ssb_detect.v
 rtl/buffers/rfl_buffers_cstream.v
+rtl/tracking/rfl_trk_cordic.v
+rtl/tracking/rfl_trk_recip_rom.v
+rtl/tracking/rfl_trk_meas.v
+rtl/tracking/rfl_trk_loops.v
+rtl/tracking/rfl_tracking.v
 rtl/top/rfl_top.v

@@ -16,3 +16,11 @@ dv/checkers/rfl_chest_checker.sv
 dv/checkers/rfl_chest_bind.sv
 dv/checkers/rfl_equalizer_checker.sv
 dv/checkers/rfl_equalizer_bind.sv
+dv/checkers/rfl_pss_search_checker.sv
+dv/checkers/rfl_pss_search_bind.sv
+dv/checkers/rfl_ssb_detect_checker.sv
+dv/checkers/rfl_ssb_detect_bind.sv
+dv/checkers/rfl_buffers_cstream_checker.sv
+dv/checkers/rfl_buffers_cstream_bind.sv
+dv/checkers/rfl_tracking_checker.sv
+dv/checkers/rfl_tracking_bind.sv

@@ -85,10 +85,7 @@ module rfl_top (
   wire                                ctl_wcoef_we;
   wire                                ctl_wcoef_re;
   wire [            RFL_WCOEF_AW-1:0] ctl_wcoef_addr;
-  wire [             RFL_WCOEF_W-1:0] ctl_wcoef_wdata;
-
-  // Control to tracking, read by the tracking unit
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             RFL_WCOEF_W-1:0] ctl_wcoef_wdata;  // Control to tracking
   wire [                        31:0] ctl_act_carrier_phase;
   wire                                ctl_trk_freq_en;
   wire                                ctl_trk_time_en;
@@ -99,7 +96,6 @@ module rfl_top (
   wire [                         3:0] ctl_trk_kt_i;
   wire [                        15:0] ctl_trk_hold;
   wire [                        15:0] ctl_trk_tlimit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control to the SSB path
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,20 +119,22 @@ module rfl_top (
   wire [             RFL_NNBR*16-1:0] ctl_nbr_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tracking results
-  wire [                        31:0] trk_freq = 32'd0;
-  wire [                        31:0] trk_drift = 32'd0;
-  wire [                        31:0] trk_time = 32'd0;
-  wire [                        31:0] trk_tdrift = 32'd0;
-  wire                                trk_hold = 1'b0;
-  wire                                trk_lost = 1'b0;
-  wire                                trk_unlock = 1'b0;
-  wire [                        15:0] trk_slips = 16'd0;
-  wire                                trk_lost_ev = 1'b0;
-  wire                                trk_unlock_ev = 1'b0;
-  wire                                trk_freq_update = 1'b0;
-  wire                                trk_slip_req = 1'b0;
-  wire                                trk_slip_late = 1'b0;
+  // Tracking outputs
+  wire [                        31:0] trk_freq;
+  wire [                        31:0] trk_drift;
+  wire [                        31:0] trk_time;
+  wire [                        31:0] trk_tdrift;
+  wire                                trk_hold;
+  wire                                trk_lost;
+  wire                                trk_unlock;
+  wire [                        15:0] trk_slips;
+  wire                                trk_lost_ev;
+  wire                                trk_unlock_ev;
+  wire                                trk_freq_update;
+  wire                                trk_slip_req;
+  wire                                trk_slip_late;
+  wire [         RFL_TRK_PHASE_W-1:0] trk_rec_phase;
+  wire [          RFL_TRK_TIME_W-1:0] trk_rec_time;
 
   // PSS search outputs
   wire                                pss_cap_wr;
@@ -186,13 +184,10 @@ module rfl_top (
   wire [               RFL_NCELL-1:0] ssb_meas_skipped;
   wire                                ssb_meas_post;
   wire                                ssb_skipped;
-  // Tracking references, read once the tracking unit is in
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                ssb_trk_valid;
   wire [           RFL_TRK_REF_W-1:0] ssb_trk_phase;
   wire [           RFL_TRK_REF_W-1:0] ssb_trk_slope;
   wire [              RFL_TIME_W-1:0] ssb_trk_time;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                ssb_pbch_drop;
   wire                                ssb_pbch_none;
   wire [               RFL_CTX_W-1:0] ssb_pbch_none_ctx;
@@ -264,21 +259,22 @@ module rfl_top (
   wire                                sym_mu;
   wire [                         3:0] sym_slip_pending;
 
-  // Ingress and symbol timing to tracking, read by the tracking unit
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Ingress and symbol timing to tracking
   wire [                        15:0] ing_smp_carrier;
   wire                                sym_slip_take;
   wire                                sym_slip_take_late;
   wire                                sym_cp_end;
-  wire [              RFL_TIME_W-1:0] sym_cp_end_time;
   wire [               RFL_SYM_W-1:0] sym_cp_end_sym;
   wire [               RFL_CTX_W-1:0] sym_cp_end_ctx;
   wire                                sym_cp_end_job;
   wire [                        15:0] sym_cp_end_carrier;
   wire                                sym_cpc_valid;
-  wire [               RFL_SYM_W-1:0] sym_cpc_sym;
   wire                                sym_cpc_mu;
   wire [                        31:0] sym_cpc_value;
+  // Time stamps that only the checkers and tests look at
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              RFL_TIME_W-1:0] sym_cp_end_time;
+  wire [               RFL_SYM_W-1:0] sym_cpc_sym;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FFT outputs
@@ -373,9 +369,7 @@ module rfl_top (
   wire [              RFL_NCOV_W-1:0] che_eq_r00;
   wire [              RFL_NCOV_W-1:0] che_eq_r11;
   wire [            2*RFL_NCOV_W-1:0] che_eq_r01;
-  wire [               RFL_SYM_W-1:0] che_eq_dsym;
-  // Tracking measurements, for the tracking unit
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               RFL_SYM_W-1:0] che_eq_dsym;  // Tracking measurements
   wire                                che_trk_valid;
   wire [               RFL_CTX_W-1:0] che_trk_ctx;
   wire [               RFL_SYM_W-1:0] che_trk_sym;
@@ -383,7 +377,6 @@ module rfl_top (
   wire                                che_trk_dphase_valid;
   wire [            2*RFL_HVAL_W-1:0] che_trk_dphase;
   wire [               RFL_SYM_W-1:0] che_trk_dsym_prev;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                che_seq_req_valid;
   wire [                        30:0] che_seq_req_cinit;
   wire [                        16:0] che_seq_req_start;
@@ -403,13 +396,9 @@ module rfl_top (
   wire                                eq_job_aborted;
   wire [          RFL_BEAT_CNT_W-1:0] eq_job_beats;
   wire                                eq_out_idle;
-  // Tracking records are tied to zero until tracking drives them, so nothing
-  // reads the record port yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                eq_trk_rd_en;
   wire [               RFL_CTX_W-1:0] eq_trk_rd_ctx;
   wire [               RFL_SYM_W-1:0] eq_trk_rd_sym;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control, registers and jobs
   rfl_control u_control (
@@ -566,102 +555,102 @@ module rfl_top (
 
   // Ingress
   rfl_ingress u_ingress (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .srst             (ctl_srst),
-      .in_valid         (in_valid),
-      .in_a0_i          (in_a0_i),
-      .in_a0_q          (in_a0_q),
-      .in_a1_i          (in_a1_i),
-      .in_a1_q          (in_a1_q),
-      .ctl_ing_dc_shift (ctl_ing_dc_shift),
-      .ctl_ing_dc_freeze(ctl_ing_dc_freeze),
-      .ctl_ing_gain     (ctl_ing_gain),
-      .ctl_ing_pwr_log2 (ctl_ing_pwr_log2),
-      .ctl_ing_nco_freq (ctl_ing_nco_freq),
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .srst                 (ctl_srst),
+      .in_valid             (in_valid),
+      .in_a0_i              (in_a0_i),
+      .in_a0_q              (in_a0_q),
+      .in_a1_i              (in_a1_i),
+      .in_a1_q              (in_a1_q),
+      .ctl_ing_dc_shift     (ctl_ing_dc_shift),
+      .ctl_ing_dc_freeze    (ctl_ing_dc_freeze),
+      .ctl_ing_gain         (ctl_ing_gain),
+      .ctl_ing_pwr_log2     (ctl_ing_pwr_log2),
+      .ctl_ing_nco_freq     (ctl_ing_nco_freq),
       .ctl_act_carrier_phase(ctl_act_carrier_phase),
-      .trk_freq         (trk_freq),
-      .trk_freq_update  (trk_freq_update),
-      .ing_smp_valid    (ing_smp_valid),
-      .ing_smp_a0       (ing_smp_a0),
-      .ing_smp_a1       (ing_smp_a1),
-      .ing_smp_time     (ing_smp_time),
-      .ing_smp_carrier  (ing_smp_carrier),
-      .ing_time         (ing_time),
-      .ing_overrun      (ing_overrun),
-      .ing_drops        (ing_drops),
-      .ing_dc_est0      (ing_dc_est0),
-      .ing_dc_est1      (ing_dc_est1),
-      .ing_pwr0         (ing_pwr0),
-      .ing_pwr1         (ing_pwr1),
-      .ing_clip0        (ing_clip0),
-      .ing_clip1        (ing_clip1),
-      .ing_pwr_ready    (ing_pwr_ready)
+      .trk_freq             (trk_freq),
+      .trk_freq_update      (trk_freq_update),
+      .ing_smp_valid        (ing_smp_valid),
+      .ing_smp_a0           (ing_smp_a0),
+      .ing_smp_a1           (ing_smp_a1),
+      .ing_smp_time         (ing_smp_time),
+      .ing_smp_carrier      (ing_smp_carrier),
+      .ing_time             (ing_time),
+      .ing_overrun          (ing_overrun),
+      .ing_drops            (ing_drops),
+      .ing_dc_est0          (ing_dc_est0),
+      .ing_dc_est1          (ing_dc_est1),
+      .ing_pwr0             (ing_pwr0),
+      .ing_pwr1             (ing_pwr1),
+      .ing_clip0            (ing_clip0),
+      .ing_clip1            (ing_clip1),
+      .ing_pwr_ready        (ing_pwr_ready)
   );
 
   // Symbol grid and FFT window
   rfl_symbol_timing u_symbol_timing (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .srst            (ctl_srst),
-      .ing_smp_valid   (ing_smp_valid),
-      .ing_smp_a0      (ing_smp_a0),
-      .ing_smp_a1      (ing_smp_a1),
-      .ing_smp_time    (ing_smp_time),
-      .ing_smp_carrier (ing_smp_carrier),
-      .ctl_grid_start  (ctl_grid_start),
-      .ctl_grid_time   (ctl_grid_time),
-      .ctl_grid_frame  (ctl_grid_frame),
-      .ctl_grid_slot   (ctl_grid_slot),
-      .ctl_act_mu      (ctl_act_mu),
-      .ctl_act_win     (ctl_act_win),
-      .ctl_commit_req  (ctl_commit_req),
-      .ctl_prog_win    (ctl_prog_win),
-      .ctl_carrier_req (ctl_carrier_req),
-      .ctl_prog_mu     (ctl_prog_mu),
-      .ctl_slip_req    (ctl_slip_req),
-      .ctl_slip_late   (ctl_slip_late),
-      .trk_slip_req    (trk_slip_req),
-      .trk_slip_late   (trk_slip_late),
-      .ctl_slot_job    (ctl_slot_job),
-      .ctl_slot_ctx    (ctl_slot_ctx),
-      .ctl_slot_need   (ctl_slot_need),
-      .sym_win_valid   (sym_win_valid),
-      .sym_win_a0      (sym_win_a0),
-      .sym_win_a1      (sym_win_a1),
-      .sym_win_idx     (sym_win_idx),
-      .sym_win_first   (sym_win_first),
-      .sym_win_last    (sym_win_last),
-      .sym_win_sym     (sym_win_sym),
-      .sym_win_slot    (sym_win_slot),
-      .sym_win_ctx     (sym_win_ctx),
-      .sym_win_mu      (sym_win_mu),
-      .sym_slot_start  (sym_slot_start),
-      .sym_frame       (sym_frame),
-      .sym_slot        (sym_slot),
-      .sym_sym         (sym_sym),
-      .sym_sym_end     (sym_sym_end),
-      .sym_end_sym     (sym_end_sym),
-      .sym_slot_time   (sym_slot_time),
-      .sym_grid_run    (sym_grid_run),
-      .sym_grid_armed  (sym_grid_armed),
-      .sym_grid_started(sym_grid_started),
-      .sym_commit_take (sym_commit_take),
-      .sym_carrier_take(sym_carrier_take),
-      .sym_mu          (sym_mu),
-      .sym_slip_pending(sym_slip_pending),
-      .sym_slip_take   (sym_slip_take),
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .srst              (ctl_srst),
+      .ing_smp_valid     (ing_smp_valid),
+      .ing_smp_a0        (ing_smp_a0),
+      .ing_smp_a1        (ing_smp_a1),
+      .ing_smp_time      (ing_smp_time),
+      .ing_smp_carrier   (ing_smp_carrier),
+      .ctl_grid_start    (ctl_grid_start),
+      .ctl_grid_time     (ctl_grid_time),
+      .ctl_grid_frame    (ctl_grid_frame),
+      .ctl_grid_slot     (ctl_grid_slot),
+      .ctl_act_mu        (ctl_act_mu),
+      .ctl_act_win       (ctl_act_win),
+      .ctl_commit_req    (ctl_commit_req),
+      .ctl_prog_win      (ctl_prog_win),
+      .ctl_carrier_req   (ctl_carrier_req),
+      .ctl_prog_mu       (ctl_prog_mu),
+      .ctl_slip_req      (ctl_slip_req),
+      .ctl_slip_late     (ctl_slip_late),
+      .trk_slip_req      (trk_slip_req),
+      .trk_slip_late     (trk_slip_late),
+      .ctl_slot_job      (ctl_slot_job),
+      .ctl_slot_ctx      (ctl_slot_ctx),
+      .ctl_slot_need     (ctl_slot_need),
+      .sym_win_valid     (sym_win_valid),
+      .sym_win_a0        (sym_win_a0),
+      .sym_win_a1        (sym_win_a1),
+      .sym_win_idx       (sym_win_idx),
+      .sym_win_first     (sym_win_first),
+      .sym_win_last      (sym_win_last),
+      .sym_win_sym       (sym_win_sym),
+      .sym_win_slot      (sym_win_slot),
+      .sym_win_ctx       (sym_win_ctx),
+      .sym_win_mu        (sym_win_mu),
+      .sym_slot_start    (sym_slot_start),
+      .sym_frame         (sym_frame),
+      .sym_slot          (sym_slot),
+      .sym_sym           (sym_sym),
+      .sym_sym_end       (sym_sym_end),
+      .sym_end_sym       (sym_end_sym),
+      .sym_slot_time     (sym_slot_time),
+      .sym_grid_run      (sym_grid_run),
+      .sym_grid_armed    (sym_grid_armed),
+      .sym_grid_started  (sym_grid_started),
+      .sym_commit_take   (sym_commit_take),
+      .sym_carrier_take  (sym_carrier_take),
+      .sym_mu            (sym_mu),
+      .sym_slip_pending  (sym_slip_pending),
+      .sym_slip_take     (sym_slip_take),
       .sym_slip_take_late(sym_slip_take_late),
-      .sym_cp_end      (sym_cp_end),
-      .sym_cp_end_time (sym_cp_end_time),
-      .sym_cp_end_sym  (sym_cp_end_sym),
-      .sym_cp_end_ctx  (sym_cp_end_ctx),
-      .sym_cp_end_job  (sym_cp_end_job),
+      .sym_cp_end        (sym_cp_end),
+      .sym_cp_end_time   (sym_cp_end_time),
+      .sym_cp_end_sym    (sym_cp_end_sym),
+      .sym_cp_end_ctx    (sym_cp_end_ctx),
+      .sym_cp_end_job    (sym_cp_end_job),
       .sym_cp_end_carrier(sym_cp_end_carrier),
-      .sym_cpc_valid   (sym_cpc_valid),
-      .sym_cpc_sym     (sym_cpc_sym),
-      .sym_cpc_mu      (sym_cpc_mu),
-      .sym_cpc_value   (sym_cpc_value)
+      .sym_cpc_valid     (sym_cpc_valid),
+      .sym_cpc_sym       (sym_cpc_sym),
+      .sym_cpc_mu        (sym_cpc_mu),
+      .sym_cpc_value     (sym_cpc_value)
   );
 
   // FFT
@@ -925,8 +914,8 @@ module rfl_top (
       .eq_trk_rd_en  (eq_trk_rd_en),
       .eq_trk_rd_ctx (eq_trk_rd_ctx),
       .eq_trk_rd_sym (eq_trk_rd_sym),
-      .trk_rec_phase ({RFL_TRK_PHASE_W{1'b0}}),
-      .trk_rec_time  ({RFL_TRK_TIME_W{1'b0}}),
+      .trk_rec_phase (trk_rec_phase),
+      .trk_rec_time  (trk_rec_time),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
       .m_data_tdata  (m_data_tdata),
@@ -1125,6 +1114,71 @@ module rfl_top (
       .cs_final_ctx (cs_final_ctx),
       .cs_final_kind(cs_final_kind),
       .cs_out_idle  (cs_out_idle)
+  );
+
+  // Frequency and timing tracking, per-symbol records
+  rfl_tracking u_tracking (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .srst                 (ctl_srst),
+      .ctl_trk_freq_en      (ctl_trk_freq_en),
+      .ctl_trk_time_en      (ctl_trk_time_en),
+      .ctl_trk_phase_en     (ctl_trk_phase_en),
+      .ctl_trk_kf_p         (ctl_trk_kf_p),
+      .ctl_trk_kf_i         (ctl_trk_kf_i),
+      .ctl_trk_kt_p         (ctl_trk_kt_p),
+      .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_hold         (ctl_trk_hold),
+      .ctl_trk_tlimit       (ctl_trk_tlimit),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
+      .ctl_ssb_mu           (ctl_ssb_mu),
+      .ing_smp_valid        (ing_smp_valid),
+      .sym_grid_run         (sym_grid_run),
+      .sym_grid_started     (sym_grid_started),
+      .sym_mu               (sym_mu),
+      .sym_slot_start       (sym_slot_start),
+      .sym_slot_time        (sym_slot_time),
+      .sym_sym_end          (sym_sym_end),
+      .sym_slip_pending     (sym_slip_pending),
+      .sym_slip_take        (sym_slip_take),
+      .sym_slip_take_late   (sym_slip_take_late),
+      .sym_cp_end           (sym_cp_end),
+      .sym_cp_end_sym       (sym_cp_end_sym),
+      .sym_cp_end_ctx       (sym_cp_end_ctx),
+      .sym_cp_end_job       (sym_cp_end_job),
+      .sym_cp_end_carrier   (sym_cp_end_carrier),
+      .sym_cpc_valid        (sym_cpc_valid),
+      .sym_cpc_mu           (sym_cpc_mu),
+      .sym_cpc_value        (sym_cpc_value),
+      .che_trk_valid        (che_trk_valid),
+      .che_trk_slope        (che_trk_slope),
+      .che_trk_dphase_valid (che_trk_dphase_valid),
+      .che_trk_dphase       (che_trk_dphase),
+      .che_trk_ctx          (che_trk_ctx),
+      .che_trk_sym          (che_trk_sym),
+      .che_trk_dsym_prev    (che_trk_dsym_prev),
+      .ssb_trk_valid        (ssb_trk_valid),
+      .ssb_trk_phase        (ssb_trk_phase),
+      .ssb_trk_slope        (ssb_trk_slope),
+      .ssb_trk_time         (ssb_trk_time),
+      .eq_trk_rd_en         (eq_trk_rd_en),
+      .eq_trk_rd_ctx        (eq_trk_rd_ctx),
+      .eq_trk_rd_sym        (eq_trk_rd_sym),
+      .trk_rec_phase        (trk_rec_phase),
+      .trk_rec_time         (trk_rec_time),
+      .trk_freq             (trk_freq),
+      .trk_freq_update      (trk_freq_update),
+      .trk_slip_req         (trk_slip_req),
+      .trk_slip_late        (trk_slip_late),
+      .trk_drift            (trk_drift),
+      .trk_time             (trk_time),
+      .trk_tdrift           (trk_tdrift),
+      .trk_hold             (trk_hold),
+      .trk_lost             (trk_lost),
+      .trk_unlock           (trk_unlock),
+      .trk_slips            (trk_slips),
+      .trk_lost_ev          (trk_lost_ev),
+      .trk_unlock_ev        (trk_unlock_ev)
   );
 
 endmodule
