@@ -62,6 +62,7 @@ module rfl_chest_checker (
     input logic         cov_fire,
     // Tracking
     input logic         che_trk_valid,
+    input logic         che_trk_dphase_valid,
     input logic         trk_busy,
     input logic         ctl_wcoef_we,
     input logic         ctl_wcoef_re,
@@ -155,6 +156,11 @@ module rfl_chest_checker (
   // One tracking pulse per measurement, after its despreading
   a_trk_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || srst) che_trk_valid |=> !che_trk_valid);
+
+  // The DMRS-to-DMRS phase is a pulse that comes with its slope
+  a_trk_dphase_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      che_trk_dphase_valid |-> che_trk_valid);
 
   a_trk_after_busy :
   assert property (@(posedge clk) disable iff (!rst_n || srst) che_trk_valid |-> !trk_busy);

@@ -412,6 +412,7 @@ module rfl_chest_track (
       fin_v1 <= 1'b0;
       fin_v2 <= 1'b0;
       che_trk_valid <= 1'b0;
+      che_trk_dphase_valid <= 1'b0;
     end else if (srst) begin
       meas_busy <= 1'b0;
       meas_abort <= 1'b0;
@@ -421,11 +422,13 @@ module rfl_chest_track (
       fin_v1 <= 1'b0;
       fin_v2 <= 1'b0;
       che_trk_valid <= 1'b0;
+      che_trk_dphase_valid <= 1'b0;
     end else begin
       meas_end <= 1'b0;
       fin_v1 <= 1'b0;
       fin_v2 <= fin_v1;
       che_trk_valid <= fin_v2;
+      che_trk_dphase_valid <= fin_v2 && fin_dph;
       if (che_trk_start) begin
         meas_busy  <= 1'b1;
         meas_abort <= 1'b0;
@@ -500,7 +503,6 @@ module rfl_chest_track (
       che_trk_ctx <= meas_owner[OWNER_W-1-:RFL_CTX_W];
       che_trk_slope <= {sl_im_out[OUT_W-1:0], sl_re_out[OUT_W-1:0]};
       che_trk_dphase <= fin_dph ? {dp_im_out[OUT_W-1:0], dp_re_out[OUT_W-1:0]} : {(2 * OUT_W) {1'b0}};
-      che_trk_dphase_valid <= fin_dph;
     end
     if (che_trk_start) begin
       che_trk_sym <= che_job_sym;
