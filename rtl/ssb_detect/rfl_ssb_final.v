@@ -280,10 +280,11 @@ module rfl_ssb_final (
   wire [PWR_W+16:0] noise_wide = fin_full ? noise_wide_sss : noise_wide_both;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // RSRP register value S 2^(2 eref + 6) / 2^8, saturated
+  // RSRP register value S 2^(2 eref + 6) 16 / 2^8, saturated: the capture
+  // words the FFT transforms are a quarter of the ingress samples
   wire [5:0] rsrp_shift = {1'b0, fin_eref, 1'b0};
   wire [PWR_W+31:0] rsrp_wide = {32'd0, signal8} << rsrp_shift;
-  wire [PWR_W+31:0] rsrp_scaled = rsrp_wide >> 2;
+  wire [PWR_W+31:0] rsrp_scaled = rsrp_wide << 2;
   wire rsrp_over = (rsrp_scaled[PWR_W+31:RFL_RSRP_W] != 0);
 
   wire [SSS_W+15:0] sss_num = sss_best_corr_s[SSS_W-1] ? {(SSS_W + 16) {1'b0}} :

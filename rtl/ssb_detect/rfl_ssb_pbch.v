@@ -719,7 +719,7 @@ module rfl_ssb_pbch (
           RO_IDLE: begin
             if (pkt_ready && live) begin
               ro_state <= RO_H;
-              job_exp <= {1'b0, pb_eref} + 5'd1;
+              job_exp <= {1'b0, pb_eref} + 5'd3;
               ro_sym <= pkt_sym;
               ro_rb <= 5'd0;
               ro_kin <= 4'd0;

@@ -268,7 +268,9 @@ module rfl_ssb_seq (
   wire [RFL_NID_W-1:0] nbr_nid = ctl_nbr_nid[nbr_idx*RFL_NID_W+:RFL_NID_W];
   wire [RFL_TIME_W-1:0] pick_pss = (pick_cell == 3'd0) ? occ_pss :
       occ_pss + {{(RFL_TIME_W - RFL_NBR_OFF_W) {nbr_off[RFL_NBR_OFF_W-1]}}, nbr_off};
-  wire [RFL_TIME_W-1:0] advance_back = ctl_ssb_mu ? ADVANCE * 4 : ADVANCE * 8;
+  // A search window starts A samples into the CP; connected-mode windows
+  // start at the useful part, as the SSB transform is defined
+  wire [RFL_TIME_W-1:0] advance_back = job_conn ? 32'd0 : ctl_ssb_mu ? ADVANCE * 4 : ADVANCE * 8;
   assign job_pss_time = job_t_win + advance_back;
 
   // Window of the requested symbol in the capture buffer

@@ -16,6 +16,9 @@ module tb_ssb_detect;
   localparam int WATCHDOG = 400000;
   localparam real TWO_PI = 6.283185307179586;
   localparam real SIG_RMS = 40.0;
+  // The capture holds a quarter of the ingress samples, so SSB transform
+  // units are four capture units
+  localparam real CAP_GAIN = 4.0;
 
   // ---------------------------------------------------------------------
   // DUT and its neighbours
@@ -989,7 +992,7 @@ module tb_ssb_detect;
     for (int a = 0; a < 2; a++) begin
       for (int k = 56; k <= 182; k++) begin
         chan(cl, a, k, hr, hi);
-        sum += (hr * hr + hi * hi) * amp_scale * amp_scale;
+        sum += (hr * hr + hi * hi) * amp_scale * amp_scale * CAP_GAIN * CAP_GAIN;
       end
     end
     return sum / 254.0;
@@ -1077,7 +1080,7 @@ module tb_ssb_detect;
     hf_err = int'($signed(ssb_res_hf_time[entry*32+:32] - hf_expect));
     rsrp_true = true_rsrp_reg(cl);
     rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
-    sinr_true = rsrp_true / (256.0 * sigma * sigma);
+    sinr_true = rsrp_true / (256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN);
     sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
 
     det_total++;
@@ -1554,7 +1557,7 @@ module tb_ssb_detect;
       end
       if (!m.skip) begin
         real rsrp_true = true_rsrp_reg(occ_cell[o][m.cidx]);
-        real interf = 256.0 * sigma * sigma;
+        real interf = 256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN;
         real sinr_true;
         real err = 10.0 * $log10((m.rsrp + 1.0) / rsrp_true);
         real rsrp_tol = (m.cidx == 0 && strict) ? 1.0 : 3.0;
@@ -1583,14 +1586,14 @@ module tb_ssb_detect;
       int o = -1;
       real dphi;
       real slope_exp;
-      int lag = ctl_ssb_mu ? 16 : 32;
       for (int q = 0; q < nocc; q++) if (trk_log[i].time_v == entry_time(occ_cell[q][0].pss_abs)) o = q;
       if (o < 0) begin
         fail("tracking reference with a PSS time of no occasion");
         continue;
       end
       dphi = TWO_PI * occ_cell[o][0].cfo_hz * 548.0 / ssb_rate_hz();
-      slope_exp = TWO_PI * real'(lag) * 4.0 / 256.0;
+      // Connected-mode windows start at the useful part
+      slope_exp = 0.0;
       if (!strict) continue;
       if ($cos(trk_log[i].phase - dphi) < 0.97)
         fail($sformatf("occasion %0d tracking phase %.3f, expected %.3f", o, trk_log[i].phase, dphi));
@@ -1629,7 +1632,7 @@ module tb_ssb_detect;
   // One PBCH packet: header, RE set and order, y, h and the noise variance
   task automatic check_pbch_packet(input int o, input int sym, input pkt_t pkt);
     cell_t cl = occ_cell[o][0];
-    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN) - 4;
+    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN);
     int v = cl.nid % 4;
     // An aborted packet carries no exponent in its closing beat; its beats
     // before it are checked with the exponent the unit used
@@ -1662,8 +1665,8 @@ module tb_ssb_detect;
       for (int k = 0; k < NSC; k++) begin
         if (sym == 2 && k >= 48 && k < 192) continue;
         if (k % 4 == v) begin
-          real yr = real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
-          real yi = real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+          real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+          real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
           real rr, ri;
           rfl_qpsk(c[2*m], c[2*m+1], rr, ri);
           ls_re[a][k/12][(k%12)/4] = yr * rr + yi * ri;
@@ -1712,8 +1715,8 @@ module tb_ssb_detect;
       if (b1[63] || !b2[63] || b1[51:48] != 4'(sym) || b1[62:52] != 11'(k))
         fail($sformatf("occasion %0d symbol %0d beat of subcarrier %0d: %h %h", o, sym, k, b1, b2));
       for (int a = 0; a < 2; a++) begin
-        real yr = real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
-        real yi = real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+        real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+        real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
         real gr = real'($signed(b1[a*24+:12])) * unit;
         real gi = real'($signed(b1[a*24+12+:12])) * unit;
         real hr = real'($signed(b2[a*24+:12])) * unit;
