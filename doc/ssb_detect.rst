@@ -143,7 +143,9 @@ brought to the cell's common scale as
 
 ``v = round(w * 2^(e - eref - 3))``, saturated to 10 bits,
 
-so ``v`` stands for ``v * 2^(eref + 3)`` in SSB transform units. The three
+so ``v`` stands for ``v * 2^(eref + 3)`` of the FFT's SSB words. The FFT
+transforms the capture words, which are a quarter of the ingress samples, so
+one FFT unit is four units of the SSB transform of the specification. The three
 bits of headroom keep an antenna or symbol that comes back with a larger
 exponent from saturating. The stage also gives each word its band index
 ``n = k - 56`` (PSS and SSS on ``k`` = 56 to 182), its RB, its PBCH DMRS flag
@@ -154,8 +156,11 @@ Windows
 -------
 
 Every request names the capture address of the symbol's first window sample.
-The window starts 4 SSB samples into the CP (the advance ``A``), which keeps
-it clear of the next symbol for timing errors of up to 4 samples. The symbols
+In a search the window starts 4 SSB samples into the CP (the advance ``A``),
+which keeps it clear of the next symbol for timing errors of up to 4 samples.
+In connected mode the timing is known and the window starts at the useful
+part, as the SSB transform is defined, so the PBCH values and the slope carry
+no advance. The symbols
 of one SSB are 274 SSB samples apart: the long CP of the first symbol of each
 half subframe never falls inside an SSB of case A, B or C (case A SSBs start
 at symbol 2 or 1 modulo 7, case B and C ones at 2, 4, 6 or 8 modulo 14, and
@@ -291,8 +296,9 @@ The noise per RE is estimated from second differences of the SSS channel
 removes a linear phase across subcarriers. The signal is
 ``S = mean |H2|^2 - N`` over the 254 SSS REs, at least 0. The results are
 
-* RSRP register ``= S`` in SSB transform units (``RSRP = S / 256``, 8
-  fractional bits), saturated to 32 bits,
+* RSRP register ``= 16 S`` in SSB transform units (``RSRP = 16 S / 256``, 8
+  fractional bits, the 16 for the capture's quarter scale), saturated to 32
+  bits,
 * SINR register ``= floor(64 S / N)``, saturated to 65535.
 
 Connected mode
@@ -351,9 +357,11 @@ variance sums ``|3 U_i - sum U|^2`` over the DMRS REs, with
 
 Once a symbol is stored, its packet is read out: per RB one cycle for ``h``,
 then its nine data REs, at most one read in flight beyond the two-item output
-queue. Items carry ``E = eref + 1``, ``y`` and ``h`` as the 10-bit words shifted
-up by two, ``v = nvar 1024`` (saturated to 15 bits), symbol 1 to 3, ``k`` and
-FINAL on symbol 3's packet.
+queue. Items carry ``E = eref + 3`` (two for the shift and two for the
+capture's quarter scale), ``y`` and ``h`` as the 10-bit words shifted up by
+two, ``v = nvar 1024`` (saturated to 15 bits), symbol 1 to 3, ``k`` and FINAL
+on symbol 3's packet. With 10-bit capture words ``eref`` stays below 8, so
+``E`` fits its field.
 
 The next PBCH symbol overtakes a packet that is still being read: the reads
 stop, the items already queued are sent, an abort item closes the packet if
