@@ -962,8 +962,8 @@ class rfl_test_connected extends rfl_test_ssb;
     end
   endtask
 
-  // Check the testbench's own alignment: the model's PBCH expectation must
-  // equalize to the transmitted QPSK
+  // Check the testbench's own alignment: without neighbours on the same REs
+  // the model's PBCH expectation must equalize to the transmitted QPSK
   function void check_expectation(int o, rfl_pbch_exp e);
     int wrong = 0, total = 0;
     real z_re, z_im, pw;
@@ -975,7 +975,7 @@ class rfl_test_connected extends rfl_test_ssb;
           wrong++;
         total++;
       end
-    if (wrong * 20 > total)
+    if (wrong * 20 > total && nbr_enabled == 0)
       rfl_log::error($sformatf("testbench: occasion %0d model PBCH decides %0d of %0d REs wrongly",
                                o, wrong, total));
     else rfl_log::info($sformatf("occasion %0d: model PBCH decides %0d of %0d REs wrongly", o, wrong,
