@@ -326,9 +326,9 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     if (r.hit) hits++;
     else misses++;
 
-    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window",
+    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window, SS-SINR %.1f dB",
                      n, r.hit ? "HIT" : "MISS", seed, cell_id, cfg.sprint(), cfo,
-                     real'(t0) + t.hf_time_exact, in_window);
+                     real'(t0) + t.hf_time_exact, in_window, 10.0 * $log10(t.sinr));
     if (r.best != null)
       line = {line, $sformatf("; best detected %s, HF_TIME error %.1f, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
                               r.best.sprint(), r.timing_error, r.best.ffo_hz() - cfo,
