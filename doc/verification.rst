@@ -434,7 +434,9 @@ without two layers, so the two-layer figures are not measured yet.
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_12`` summed by
        ``dv/py/cellsearch_figure.py``
      - at least 95 %
-     - not measured yet, the SSB path is not in the top
+     - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
+       HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
+       peak, 1 wrong N_ID1, 1 wrong N_ID2. Each line takes 94 to 178 s
    * - Result of the test list
      - every test passes
      - 14 pass, 1 fails as a listed known issue
@@ -470,6 +472,13 @@ The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
      - Two-layer jobs received within the bounds.
      - The top of this release refuses the NBIAS registers and every
        descriptor with two layers.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``,
+       ``ssb_neighbours``, ``ssb_ctrl_hold``, ``ssb_cp_gap``
+     - Connected mode: a MEAS result per cell and occasion, three PBCH
+       packets per occasion, and each PBCH job DONE after its PBCH.
+     - No MEAS result and no PBCH beat. A job with JOB_FLAGS.PBCH never
+       posts a status, so its context stays busy and a later job is dropped
+       with NO_CONTEXT. SSB detection carries search mode only.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -506,6 +515,32 @@ Design review cases
      - Both worst cases of the latency table at 106 RB with two layers, and
        the PDSCH attached at its deadline. The last beat within two symbol
        durations of the slot's last sample.
+   * - R5
+     - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``
+     - A 30 kHz SSB on a 15 kHz carrier and the reverse, with a full-slot
+       PDSCH keeping the FFT busy. The serving cell measured and its PBCH
+       sent and correct on every occasion.
+   * - R13, C6
+     - ``ssb_neighbours``
+     - Four coincident neighbours with a 30 kHz SSB in symbols 2 to 5 of
+       monitored slots and SSB_SHARE 1. Every neighbour measured in any four
+       occasions, every result within its bounds.
+   * - R14
+     - ``cellsearch_0`` to ``cellsearch_12``
+     - The cell-search target, which the PSS band-edge loss of the half-band
+       chain bears on.
+   * - R16, C3
+     - ``ssb_ctrl_hold``
+     - Control stream held through an SSB occasion: one abort beat,
+       PBCH_DROP, no later packet, and the job still ends.
+   * - C4
+     - ``ssb_cp_gap``
+     - Neighbour symbols ready around a 30 kHz data symbol's boundary. Every
+       data beat and SSB result within its bounds.
+   * - C5
+     - ``ssb_weak_early``
+     - A weak early peak ahead of the strongest cell. The strongest cell is
+       detected and ranked first.
 
 Mutants
 -------
