@@ -326,9 +326,9 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     if (r.hit) hits++;
     else misses++;
 
-    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window",
+    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window, SS-SINR %.1f dB",
                      n, r.hit ? "HIT" : "MISS", seed, cell_id, cfg.sprint(), cfo,
-                     real'(t0) + t.hf_time_exact, in_window);
+                     real'(t0) + t.hf_time_exact, in_window, 10.0 * $log10(t.sinr));
     if (r.best != null)
       line = {line, $sformatf("; best detected %s, HF_TIME error %.1f, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
                               r.best.sprint(), r.timing_error, r.best.ffo_hz() - cfo,
@@ -962,8 +962,8 @@ class rfl_test_connected extends rfl_test_ssb;
     end
   endtask
 
-  // Check the testbench's own alignment: the model's PBCH expectation must
-  // equalize to the transmitted QPSK
+  // Check the testbench's own alignment: without neighbours on the same REs
+  // the model's PBCH expectation must equalize to the transmitted QPSK
   function void check_expectation(int o, rfl_pbch_exp e);
     int wrong = 0, total = 0;
     real z_re, z_im, pw;
@@ -975,7 +975,7 @@ class rfl_test_connected extends rfl_test_ssb;
           wrong++;
         total++;
       end
-    if (wrong * 20 > total)
+    if (wrong * 20 > total && nbr_enabled == 0)
       rfl_log::error($sformatf("testbench: occasion %0d model PBCH decides %0d of %0d REs wrongly",
                                o, wrong, total));
     else rfl_log::info($sformatf("occasion %0d: model PBCH decides %0d of %0d REs wrongly", o, wrong,
