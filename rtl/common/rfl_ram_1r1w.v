@@ -14,20 +14,51 @@ module rfl_ram_1r1w #(
     output reg  [WIDTH-1:0] ram_rdata
 );
 
-  // Behavioural model: a read of the address written in the same cycle
-  // returns the old word, as the register-file macros do
-  reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+`ifdef RFL_ASAP7_MACROS
+  // The flow takes arrays over 4,096 bits from the platform's macros
+  localparam integer USE_MACROS = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`else
+  localparam integer USE_MACROS = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (ram_wen) begin
-      ram_mem[ram_waddr] <= ram_wdata;
-    end
-  end
+  generate
+    if (USE_MACROS != 0) begin : g_macros
+      wire [WIDTH-1:0] macro_rdata;
 
-  always @(posedge clk) begin
-    if (ram_ren) begin
-      ram_rdata <= ram_mem[ram_raddr];
+      rfl_ram_1r1w_macros #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH),
+          .AW   (AW)
+      ) u_macros (
+          .clk      (clk),
+          .ram_wen  (ram_wen),
+          .ram_waddr(ram_waddr),
+          .ram_wdata(ram_wdata),
+          .ram_ren  (ram_ren),
+          .ram_raddr(ram_raddr),
+          .ram_rdata(macro_rdata)
+      );
+
+      always @(*) begin
+        ram_rdata = macro_rdata;
+      end
+    end else begin : g_array
+      // Behavioural model: a read of the address written in the same cycle
+      // returns the old word, as the register-file macros do
+      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (ram_wen) begin
+          ram_mem[ram_waddr] <= ram_wdata;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ram_ren) begin
+          ram_rdata <= ram_mem[ram_raddr];
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
