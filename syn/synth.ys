@@ -8,4 +8,3 @@ wreduce
 memory -nomap
 opt_clean
 stat
-write_json build/synth/rfl_top.json

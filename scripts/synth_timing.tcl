@@ -1,0 +1,59 @@
+# Pre-placement timing of the synthesized netlist
+
+# Read the slow-corner libraries, the netlist and the constraints. Message
+# 1212 is a known quirk of the platform's Liberty files.
+suppress_message STA 1212
+foreach lib $::env(RFL_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(RFL_NETLIST)
+link_design rfl_top
+read_sdc $::env(RFL_SDC)
+
+# Leave out recovery and removal checks: the reset nets get their buffer
+# trees only at placement, so only data pins are timed here
+set sta_recovery_removal_checks_enabled 0
+
+set out [open $::env(RFL_TIMING_OUT) w]
+
+proc ps {seconds} {
+  return [sta::format_time $seconds 1]
+}
+
+# Count cells and flip-flops, and list the macros
+set macros {}
+foreach cell [get_cells *] {
+  set lib_cell [get_property [get_lib_cells -of_objects $cell] name]
+  if {[string match fake* $lib_cell]} {
+    lappend macros "macro [get_full_name $cell] $lib_cell"
+  }
+}
+puts $out "cells [llength [get_cells *]]"
+puts $out "macros [llength $macros]"
+puts $out "registers [llength [all_registers -edge_triggered]]"
+foreach line $macros {
+  puts $out $line
+}
+
+# Write every timed endpoint with its worst path, worst first
+set ends [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -sort_by_slack]
+set excluded 0
+foreach path_end $ends {
+  set role [$path_end check_role]
+  if {$role ne "setup" && $role ne "output setup"} {
+    incr excluded
+    continue
+  }
+  set path [$path_end path]
+  set start [get_full_name [[$path start_path] pin]]
+  set end [get_full_name [[$path_end vertex] pin]]
+  puts $out "path [ps [$path_end slack]] $start $end"
+}
+puts $out "excluded $excluded"
+puts $out "end"
+close $out
+
+# Keep the full report of the worst path for reading
+report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance slew} \
+  > $::env(RFL_WORST_PATH)
