@@ -51,7 +51,7 @@ elab:
 	scripts/elab.sh
 
 synth:
-	scripts/synth.sh
+	BUILD=$(BUILD) scripts/synth.sh
 
 mutants:
 	python3 scripts/mutants.py run
