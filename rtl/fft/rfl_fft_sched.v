@@ -50,7 +50,6 @@ module rfl_fft_sched (
     ro_busy,
     ro_done,
     mem_ssb,
-    mem_claim,
     mem_idle,
     main_xf_pending,
     coll_busy,
@@ -123,9 +122,8 @@ module rfl_fft_sched (
   output wire ro_start_ant;
   input wire ro_busy;
   input wire ro_done;
-  // SSB jobs: memory held, memory taken in this cycle, and the main state they follow
+  // SSB jobs: memory held, and the main state they follow
   input wire [MEMS-1:0] mem_ssb;
-  input wire [MEMS-1:0] mem_claim;
   output wire [MEMS-1:0] mem_idle;
   output wire main_xf_pending;
   output wire coll_busy;
@@ -267,7 +265,7 @@ module rfl_fft_sched (
   end
 
   assign mem_idle = ~mem_main & ~mem_ssb;
-  wire [MEMS-1:0] avail = (~mem_main | mem_freed) & ~mem_ssb & ~mem_claim;
+  wire [MEMS-1:0] avail = (~mem_main | mem_freed) & ~mem_ssb;
 
   // Window start: take free memories, or drop the oldest symbol or the window
   //
@@ -309,11 +307,13 @@ module rfl_fft_sched (
   wire coll_end = coll_wr_s2 && win_last_s2;
 
   // Request transforms, oldest symbol first
-  wire [MEMS-1:0] xf_cand = rec_busy & ~rec_coll & ~(rec_xf0 & rec_xf1) & ~rec_kill & ~rec_replace;
+  // No transform starts in the cycle a window takes its memories, which keeps
+  // the window's choice off the path into the sequencer
+  wire [MEMS-1:0] xf_cand = rec_busy & ~rec_coll & ~(rec_xf0 & rec_xf1) & ~rec_kill;
   wire [MEM_W-1:0] xf_rec = encode(oldest(xf_cand));
   wire xf_ant = rec_xf0[xf_rec];
 
-  assign xf_req = xf_cand != {MEMS{1'b0}};
+  assign xf_req = (xf_cand != {MEMS{1'b0}}) && !win_start_s1;
   assign xf_mem = xf_ant ? xf_rec : rec_mem0[xf_rec];
   assign xf_upper = xf_ant && rec_packed[xf_rec];
   assign xf_log2n = rec_big[xf_rec] ? LOG2_15K : LOG2_30K;
