@@ -116,7 +116,8 @@ def parse_timing(path):
     paths = []
     ended = False
     patterns = {
-        "count": re.compile(r"^(cells|macros|registers|excluded) (\d+)$"),
+        "count": re.compile(r"^(cells|macros|registers|excluded|reset_endpoints|reset_failing) (\d+)$"),
+        "reset": re.compile(r"^reset_worst (-?\d+(?:\.\d+)?) (\S+) (\S+)$"),
         "macro": re.compile(r"^macro (\S+) (\S+)$"),
         "path": re.compile(r"^path (-?\d+(?:\.\d+)?) (\S+) (\S+)$"),
     }
@@ -132,6 +133,10 @@ def parse_timing(path):
             if match:
                 counts[match.group(1)] = int(match.group(2))
                 continue
+            match = patterns["reset"].match(line)
+            if match:
+                counts["reset_worst"] = (float(match.group(1)), match.group(2), match.group(3))
+                continue
             match = patterns["macro"].match(line)
             if match:
                 macros.append((match.group(1), match.group(2)))
@@ -141,7 +146,7 @@ def parse_timing(path):
                 paths.append((float(match.group(1)), match.group(2), match.group(3)))
                 continue
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
-    for key in ("cells", "macros", "registers", "excluded"):
+    for key in ("cells", "macros", "registers", "excluded", "reset_endpoints", "reset_failing"):
         if key not in counts:
             raise ReportError(f"{path}: no {key} line")
     if not ended:
@@ -247,12 +252,18 @@ def timing_section(counts, paths, lines):
     failing = [p for p in paths if p[0] < 0]
     tns = sum(p[0] for p in failing)
     lines.append(f"Timing before placement at {CLOCK_PS} ps, slow corner (WC), data pins only")
-    lines.append("  Reset recovery and removal checks are not timed: the reset nets are not")
+    lines.append("  Resets are excluded: recovery and removal checks are not timed, and paths")
+    lines.append("  from the reset synchronizer are left out, because the reset nets are not")
     lines.append("  buffered before placement. Wires have no parasitics yet.")
     lines.append(f"  worst setup slack: {worst:.1f} ps")
     lines.append(f"  endpoints timed: {len(paths)}, failing: {len(failing)}, "
                  f"total negative slack: {tns:.1f} ps")
     lines.append(f"  endpoints left out (not a data pin): {counts['excluded']}")
+    lines.append(f"  left out: {counts['reset_endpoints']} endpoints reached from the reset "
+                 f"synchronizer, {counts['reset_failing']} of them failing")
+    if "reset_worst" in counts:
+        slack, start, end = counts["reset_worst"]
+        lines.append(f"    worst {slack:.1f} ps from {instance_of(start)} to {end}")
 
     units = defaultdict(list)
     for slack, start, end in paths:

@@ -2,7 +2,7 @@
 
 # Read the slow-corner libraries, the netlist and the constraints. Message
 # 1212 is a known quirk of the platform's Liberty files.
-suppress_message STA 1212
+suppress_msg 1212
 foreach lib $::env(RFL_LIBS) {
   read_liberty $lib
 }
@@ -34,6 +34,30 @@ puts $out "registers [llength [all_registers -edge_triggered]]"
 foreach line $macros {
   puts $out $line
 }
+
+# Report the worst path from the reset synchronizer on its own, then leave
+# such paths out. Its output drives every asynchronous reset pin through one
+# unbuffered net, so before placement their delay means nothing.
+set reset_cells [get_cells u_reset_sync.*]
+if {[llength $reset_cells] == 0} {
+  error "no reset synchronizer cells found"
+}
+set reset_ends [find_timing_paths -path_delay max -from $reset_cells \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+set reset_failing 0
+foreach path_end $reset_ends {
+  if {[$path_end slack] < 0} {
+    incr reset_failing
+  }
+}
+puts $out "reset_endpoints [llength $reset_ends]"
+puts $out "reset_failing $reset_failing"
+if {[llength $reset_ends] > 0} {
+  set path_end [lindex $reset_ends 0]
+  puts $out "reset_worst [ps [$path_end slack]] [get_full_name [[[$path_end path] start_path] pin]]\
+ [get_full_name [[$path_end vertex] pin]]"
+}
+set_false_path -from $reset_cells
 
 # Write every timed endpoint with its worst path, worst first
 set ends [find_timing_paths -path_delay max -group_path_count 1000000 \
