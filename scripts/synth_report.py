@@ -316,8 +316,9 @@ def main():
             area = parse_stat(args.stat)
             lines.append("")
             lines.append("Flow synthesis for ASAP7 at 460.8 MHz")
+            # The timer counts the macros among the registers
             lines.append(f"  cells: {counts['cells']} (of which {counts['macros']} macros, "
-                         f"{counts['registers']} flip-flops)")
+                         f"{counts['registers'] - counts['macros']} flip-flops)")
             lines.append(f"  cell area: {area:.1f} um2, macros included")
             for bits, size, width, writable, src in sorted(flow_memories(args.flow_mem), reverse=True):
                 if writable and bits > MACRO_MIN_BITS:

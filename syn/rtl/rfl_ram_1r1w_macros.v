@@ -87,7 +87,7 @@ module rfl_ram_1r1w_macros #(
   wire [   ROW_W-1:0] read_addr_row;
 
   generate
-    if (AW > MACRO_AW) begin : g_row_addr
+    if (AW >= MACRO_AW) begin : g_long_addr
       assign macro_waddr = ram_waddr[MACRO_AW-1:0];
       assign macro_raddr = ram_raddr[MACRO_AW-1:0];
     end else begin : g_short_addr

@@ -170,7 +170,7 @@ module rfl_ram_sp_macros #(
   wire [   ROW_W-1:0] row;
 
   generate
-    if (AW > MACRO_AW) begin : g_row_addr
+    if (AW >= MACRO_AW) begin : g_long_addr
       assign macro_addr = ram_addr[MACRO_AW-1:0];
     end else begin : g_short_addr
       assign macro_addr = {{(MACRO_AW - AW) {1'b0}}, ram_addr};
