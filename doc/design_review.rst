@@ -46,7 +46,8 @@ specification.
      - Serious
      - A slip moves the whole grid by one sample. The window placement inside
        the CP is fixed.
-     - ``test-symbol_timing`` (hundreds of slips both ways), top test
+     - ``test-symbol_timing`` (hundreds of slips both ways), ``test-tracking``
+       (``drift``, 300 ppm each way with the window-room assertion), top test
        ``slip_window``
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
@@ -54,7 +55,9 @@ specification.
      - Serious
      - SSB jobs start at any transform boundary with an idle memory, and the
        capture buffer holds 768 samples of 10-bit I/Q.
-     - Not yet covered: the SSB path is not built
+     - ``test-fft`` (``ssb_load15``, ``ssb_load30``, longest wait against
+       the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``
+       (listed known issues, see the README)
    * - R6
      - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
        the job must be complete at the slot boundary.
@@ -70,14 +73,16 @@ specification.
      - The PRG size is in the job, and every PRG boundary is an edge for the
        interpolator and the smoothing residuals.
      - ``test-chest`` (channel differing per PRG), top tests ``e2e_15k`` and
-       ``e2e_30k`` with per-PRG precoding
+       ``e2e_30k`` with per-PRG precoding, ``layers_prg`` and ``sinr_0`` to
+       ``sinr_7`` with two layers (listed known issues, see the README)
    * - R8
      - A DMRS phase compared across slots injects up to 500 Hz into the
        frequency loop every slot.
      - Serious
      - Phases are compared only between DMRS symbols of one job or within one
        SSB.
-     - Not yet covered: tracking is not built
+     - ``test-chest`` (phase only within one job), ``test-tracking``. No
+       top-level tracking test yet
    * - R9
      - The noise variance in PDCCH beats comes from an older PDSCH slot, or is
        zero after reset.
@@ -90,7 +95,10 @@ specification.
      - Serious
      - Nearest DMRS with ties to the earlier, waiting runs capped at three
        stored symbols, and an equalizer at 13 cycles per RE or fewer.
-     - ``test-buffers`` (assignment), top tests ``latency_dmrs3`` and ``latency_dmrs3_11``
+     - ``test-buffers`` (assignment), top tests ``latency_dmrs3`` and
+       ``latency_dmrs3_11``, with two layers ``latency2_dmrs3_11``,
+       ``latency2_attach`` and ``latency2_dmrs3`` (latency met, beat bounds a
+       listed known issue)
    * - R11
      - The multiplier table counted the ingress complex multiply as fewer
        than four multipliers.
@@ -107,13 +115,15 @@ specification.
        order skips the same cells every occasion.
      - Minor
      - Serving cell first, neighbours in rotation, results time-stamped.
-     - Not yet covered: the SSB path is not built
+     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
+       listed known issue)
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.
      - Minor
-     - 8 kbit budget, band-edge loss to be stated in the specification.
-     - Not yet covered: the search path is not built
+     - 8 kbit budget, band-edge loss stated in the specification.
+     - ``test-pss_search`` (band-edge and alias figures), top tests
+       ``cellsearch_0`` to ``cellsearch_12``
    * - R15
      - Nothing said what happens to a job that finds both contexts busy.
      - Minor
@@ -125,20 +135,24 @@ specification.
      - Minor
      - PBCH REs wait in the SSB working store, and an overtaken occasion is
        dropped and reported.
-     - Not yet covered: the PBCH path is not built
+     - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold`` (a
+       listed known issue)
    * - R17
      - A carrier change waited for an idle boundary that never comes with a
        job in every slot.
      - Minor
      - Applied at the next 1 ms boundary, with jobs in flight keeping their
        own copy.
-     - ``test-symbol_timing``, ``test-control``, top test ``carrier``
+     - ``test-symbol_timing``, ``test-control``, ``test-fft`` (``change_s5``,
+       ``change_back``, ``change_hold``, ``change_back_hold``), top test
+       ``carrier``
    * - R18
      - With butterflies in natural order no four-bank map is conflict-free.
      - Minor
      - Banks by address parities, butterflies reordered within each stage,
        odd writeback latency, a bubble at each stage boundary.
-     - ``test-fft`` with the bound bank-conflict assertion
+     - ``test-fft`` with the bound bank-conflict assertion, also in the SSB
+       tests
    * - C1
      - NR restarts the carrier phase at each symbol, so with a free-running
        oscillator at 3.5 GHz and 30 kHz the symbol after a DMRS is rotated by
@@ -147,8 +161,9 @@ specification.
      - A programmed carrier phase word, a per-symbol phase record, and a
        rotation before equalization and before any phase comparison, with the
        same phase in the transmitter model.
-     - Not yet covered: the equalizer's phase rotation and tracking are not
-       built. The rule is in the specification and the case in the test plan
+     - ``test-tracking`` (records with the carrier phase), ``test-equalizer``
+       (rotation by random records). No top-level test at a 3.5 GHz carrier
+       yet
    * - C2
      - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
        the estimate is the PDSCH channel times the square root of two, the
@@ -165,7 +180,9 @@ specification.
      - Serious
      - An open PBCH packet is closed with one abort beat, and the PBCH output
        counts as finished for the job's end.
-     - Not yet covered: the PBCH path is not built
+     - ``test-ssb_detect`` (``pbch_drop_s13``, ``cstream_srst_s8``),
+       ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (a listed known
+       issue)
    * - C4
      - An SSB job started in the CP gap before a symbol still uses its memory
        when unstallable sample collection begins (1,080 cycles of CP at 30 kHz
@@ -173,14 +190,16 @@ specification.
      - Serious
      - An SSB job starts only if it also finishes, readout included, before
        collection into its memory begins.
-     - Not yet covered: SSB jobs in the FFT are not built
+     - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
+       ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
+       test ``ssb_cp_gap`` (a listed known issue)
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.
      - Serious
      - A better peak replaces the candidate under detection while its PSS is
        still in the capture buffer.
-     - Not yet covered: cell search is not built
+     - ``test-ssb_detect`` (``replace_s9``), top test ``ssb_weak_early``
    * - C6
      - At 30 kHz the serving cell takes every SSB job of an occasion, and a
        synchronous neighbour's PSS is overwritten 1.9 symbols after it ends,
@@ -188,4 +207,5 @@ specification.
      - Serious
      - On a programmed share of occasions one neighbour's PSS and SSS jobs
        take priority over the serving cell, rotating through the neighbours.
-     - Not yet covered: neighbour measurement is not built
+     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
+       listed known issue)
