@@ -39,7 +39,9 @@ specification.
      - Output stages close an open packet with one abort beat before leaving
        reset, the sample-time counter is kept, the grid must be started again,
        and flushed jobs post no status.
-     - ``test-equalizer``, ``test-control``, top test ``soft_reset`` (a listed known issue, see the README)
+     - ``test-equalizer``, ``test-control``, ``test-ssb_detect``
+       (``cstream_srst_s8``), top tests ``soft_reset`` and
+       ``layers_soft_reset``
    * - R4
      - Slips that only move the window offset run out after 64 samples of
        drift, and slot boundaries drift away from the air interface.
