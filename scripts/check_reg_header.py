@@ -121,6 +121,33 @@ def parse_status_codes():
     return codes
 
 
+# Register-group counts that the header repeats from the widths include
+GROUP_COUNTS = ("RFL_NNBR", "RFL_NPEAK", "RFL_NMEAS")
+DEFS_INT = re.compile(r"^localparam\s+integer\s+(\w+)\s*=\s*(\w+)(?:\s*\+\s*(\d+))?\s*;")
+
+
+def parse_group_counts():
+    values = {}
+    for line in read_lines(DEFS_VH):
+        match = DEFS_INT.match(line.strip())
+        if not match:
+            continue
+        name, base, add = match.groups()
+        if base.isdigit():
+            value = int(base)
+        elif base in values:
+            value = values[base]
+        else:
+            continue
+        values[name] = value + int(add or 0)
+    counts = {}
+    for name in GROUP_COUNTS:
+        if name not in values:
+            fail(f"{name} not found in {DEFS_VH.name}")
+        counts[name] = values[name]
+    return counts
+
+
 def parse_header():
     defines = {}
     guard_open = False
@@ -375,6 +402,7 @@ def main():
     print(f"check_reg_header: reading {REGS_VH.relative_to(ROOT)} and {DEFS_VH.relative_to(ROOT)}")
     expected = parse_regs_vh()
     expected.update(parse_status_codes())
+    expected.update(parse_group_counts())
     print(f"check_reg_header: reading {HEADER.relative_to(ROOT)}")
     found = parse_header()
 
