@@ -575,20 +575,20 @@ the behaviour it breaks. The remaining survivors are settled as follows.
      - Equivalent. Reset values of sequence generator registers that are
        loaded before every use. Proved by ``scripts/mutant_equiv.py``, an
        unbounded PDR proof of a miter of the whole unit after reset.
-   * - m29
-     - Equivalent. The enable of the post-SINR register only saves
-       switching, because its inputs do not change between the slots that
-       load it. Proved by ``scripts/mutant_equiv.py``.
-   * - m22
-     - Waived. The two FFT memory pairs are identical, so the reset value of
-       the last-pair record only decides which pair takes the first symbol,
-       and no port carries the pair index.
    * - m32
      - Waived. The extra loads of the NCO cosine register are overwritten by
        the cosine cycle before the derotator reads it. The miter proof could
        not be run on the ingress, whose netlist holds undefined bits.
 
 The proofs run as part of ``make mutants``.
+
+When two layers, tracking and the SSB path were added, the lines of nine rows
+changed or went away: m06 and m08 (control), m22 (FFT, the last-pair record
+that the FFT no longer has), m25 to m27 (channel estimation), m29 and m30
+(equalizer) and m31 (control). They left the table, and m34 to m42 were drawn
+in their place with the same script: channel estimation 2, equalizer 1,
+control 2, and the new units' first share, PSS search 2, tracking 1 and SSB
+detection 1.
 
 Planned tests for units not yet built
 -------------------------------------
