@@ -46,7 +46,10 @@ make check
 
 which runs `make lint`, `make elab`, `make test` and `make mutants` in turn.
 CI runs it through `.ci/run`, which first installs the Python packages it needs.
-Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
+The run time of `make check` on a clean clone was not measured for this
+release. On a machine shared with other builds, `make test` took 55 minutes
+and `make mutants` 23 minutes, so the aim of 10 minutes for lint, test and
+elab is likely missed. Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
 | Target | What it does |
 |---|---|
