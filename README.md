@@ -182,8 +182,7 @@ target, or a weakness found by a test or by reasoning.
 - CARRIER_PHASE is not removed from SSB symbols, so the SSB tracking phase
   includes it. No top-level test covers tracking or the carrier phase yet.
 - The PDCCH path (CORESET read-back, PDCCH DMRS estimation, PDCCH packets) is
-  built and unit-tested on its own branch of work but not in this release, so
-  CORESET rectangles only take part in rate matching.
+  not in this release, so CORESET rectangles only take part in rate matching.
 - Storage is 644,590 bits by `make synth`, 4,590 over the limit of 640,000; the flip-flops (29,111, every pipeline register included) have grown most with the new units, counting every flip-flop as storage.
 - PSS search unit test `pss_edge64_s1` fails against the 6 dB band-edge figure
   that the specification stated before (6.03 dB measured at a quarter of the
