@@ -1,0 +1,278 @@
+Synthesis
+=========
+
+``make synth`` synthesizes ``rfl_top`` twice. A coarse Yosys pass keeps
+memories and multipliers as cells and counts them against the storage and
+multiplier targets of the requirements. The OpenROAD flow then synthesizes the
+design for ASAP7 at 460.8 MHz, with every RAM over 4,096 bits built from the
+platform's macros, and OpenSTA times the netlist before placement. The report
+is printed and written to ``build/synth/report.txt``.
+
+You run it with::
+
+    make synth
+
+or ``make BUILD=<folder> synth`` to work in another build folder.
+``FLOW_HOME`` must point to the ``flow`` folder of the OpenROAD flow scripts,
+and Yosys, OpenSTA (``sta``), Verilator and slang must be on ``PATH``. The
+target is not part of ``make check``. It takes about half an hour, nearly all
+of it in the flow's technology mapping.
+
+Steps
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Step
+     - Tool
+     - Output in ``build/synth``
+   * - RAM wrapper test, behavioural and macro branches
+     - Verilator
+     - ``ram_array/run.log``, ``ram_macros/run.log``
+   * - Lint of the macro branch at every array shape of the design
+     - Verilator ``-Wall``, slang
+     - ``lint_*.log``
+   * - Coarse synthesis
+     - Yosys (``syn/synth.ys``)
+     - ``coarse.json``, the storage and multiplier sections of the report
+   * - Flow synthesis
+     - OpenROAD flow (``syn/config.mk``, ``syn/constraint.sdc``)
+     - ``flow/results/asap7/rfl_top/base/1_2_yosys.v`` and ``1_synth.odb``,
+       log in ``flow.log``
+   * - Timing before placement
+     - OpenSTA (``scripts/synth_timing.tcl``)
+     - ``timing.txt`` (every endpoint with its worst path),
+       ``worst_path.txt``
+   * - Report
+     - ``scripts/synth_report.py``
+     - ``report.txt``
+
+The target fails when a step fails, when the report misses a section or meets
+a line it cannot parse, when a writable array over 4,096 bits is left outside
+the macros, or when storage or multipliers are over target. Negative slack is
+reported but does not fail ``make synth``: timing is signed off by
+``make pnr`` after placement and routing.
+
+Storage and multipliers
+-----------------------
+
+Storage counts the logical bits of every RAM, ROM, register file and
+flip-flop in the coarse netlist, before any macro mapping, so the macros'
+unused bits are not counted. Flip-flop bits are listed per unit. Multipliers
+are listed with their operand widths after width reduction, in three groups:
+real multipliers with both operands 12 bits or wider (the counted ones),
+narrower multipliers (the PSS and SSB arithmetic among them), and
+multipliers by a constant.
+
+RAM macros
+----------
+
+The wrappers ``rfl_ram_sp`` (one port) and ``rfl_ram_1r1w`` (one read and
+one write port) hold a behavioural array unless ``RFL_ASAP7_MACROS`` is
+defined, and only ``syn/config.mk`` defines it. With the define, an array
+over 4,096 bits is built by ``rfl_ram_sp_macros`` or ``rfl_ram_1r1w_macros``
+(in ``syn/rtl``) from a grid of macros, tiled in depth and in width:
+
+* ``rfl_ram_sp`` uses the platform's fakeram macros, which have one port and
+  no write mask.
+* ``rfl_ram_1r1w`` uses the fakeregfile macros, which have one read and one
+  write port. Their write mask is tied to all ones.
+
+The macro shape is chosen from the wrapper's parameters: the one whose tiling
+takes the least floor area, counting each macro's LEF footprint grown by the
+2 um placement halo on every side, and on a tie the one with fewer tiles.
+The halo is ``MACRO_PLACE_HALO`` of ``syn/config.mk`` and is repeated in the
+two tiling modules, so the two must change together. The address bits above
+the macro depth select a row of macros. A row-select register, loaded on each
+read, steers the read data, so a depth-tiled array has a multiplexer after
+the macro outputs. The padding bits of the last column are written as zero
+and never read. Smaller arrays stay behavioural and become flip-flops.
+
+.. list-table:: Macro mapping, measured by ``make synth``
+   :header-rows: 1
+   :widths: 34 12 22 12 10
+
+   * - Array
+     - Depth x width
+     - Macro
+     - Rows x columns
+     - Macros
+   * - RE buffer slots and estimate sets (``u_buffers``, 10 arrays)
+     - 1272 x 24
+     - ``fakeram7_256x32``
+     - 5 x 1
+     - 50
+   * - FFT memory banks (``u_fft``, 16 arrays)
+     - 512 x 24
+     - ``fakeram_512x8``
+     - 1 x 3
+     - 48
+   * - Wiener coefficient sets (``u_chest.u_fir.u_coef_ram``)
+     - 768 x 12
+     - ``fakeram_512x8``
+     - 2 x 2
+     - 4
+   * - Noise covariance (``u_chest.u_noise.u_noise_ram``)
+     - 106 x 64
+     - ``fakeregfile_128x64``
+     - 1 x 1
+     - 1
+   * - SSB capture buffer (``u_pss_search.u_capture.u_ram``)
+     - 768 x 40
+     - ``fakeregfile_128x64``
+     - 6 x 1
+     - 6
+   * - PSS correlator delay line (``u_pss_search.u_corr.u_line``)
+     - 144 x 32
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+   * - SSB detection working store (``u_ssb_detect``, 3 arrays)
+     - 256 x 20
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 6
+
+The fake macros carry timing and layout views only. The wrappers rely on two
+properties that the memories replacing them must have: the read data holds
+while a macro is not read, including during a write, and a register-file read
+of the word written in the same cycle returns the old word. The behavioural
+models in ``syn/macros`` have exactly these properties. They are used in
+simulation only, because the flow takes the macros from their Liberty and LEF
+views.
+
+The FFT twiddle table is a 5,888-bit constant ROM, which synthesis turns into
+logic. ``SYNTH_MEMORY_MAX_BITS`` is raised to 6,144 so the flow accepts it,
+and the report checks on its own that no writable array over 4,096 bits is
+left in the flow's netlist.
+
+Wrapper test
+~~~~~~~~~~~~
+
+``dv/unit/common/tb_ram.sv`` runs one tester per array shape of the design
+(the seven shapes of the table) and one small 48 x 48 array that stays
+behavioural. Each tester keeps its own reference array and checks the read
+port after every clock edge. It writes every word, reads every word back in
+both orders, holds the read data through idle cycles and through a write to
+the word just read, and then runs 20,000 random operations with addresses
+drawn more often at the ends and near multiples of 32 and 64 (the macro row
+boundaries). The one-read one-write testers also read and write the same word
+in one cycle. ``make synth`` builds the testbench twice, with and without
+``RFL_ASAP7_MACROS`` (the macro build adds ``dv/unit/common/macros.f``), and
+both must pass. The test checks the tiling logic against the behavioural
+models of the macros, not the macros themselves.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` gives the clock and the delays of every port. Times are
+in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Item
+     - Max
+     - Min
+     - Reason
+   * - ``clk`` period
+     - 2170
+     -
+     - 460.8 MHz, fifteen cycles per sample pair
+   * - Input delay, every input but ``clk``
+     - 651
+     - 30
+     - Inputs come from flip-flops in the neighbouring blocks. Their
+       clock-to-q and the wiring across the SoC may take 30 % of the cycle.
+       The earliest change is the fastest clock-to-q at the fast corner,
+       about 34 ps, with no wire delay credited.
+   * - Output delay, every output
+     - 651
+     - -30
+     - Outputs go to flip-flops in the neighbouring blocks. Their wiring,
+       input logic and setup may take 30 % of the cycle. The minimum is the
+       receiving flip-flop's hold time at the fast corner, up to about 30 ps.
+   * - Input drive
+     -
+     -
+     - ``BUFx2_ASAP7_75t_R``, so input slews are not ideal
+   * - Output load
+     -
+     -
+     - 4 fF, about four buffer inputs
+
+The asynchronous reset ``rst_n`` reaches only the reset synchronizer and has
+the same delays as the other inputs. There are no timing exceptions.
+
+Timing before placement
+-----------------------
+
+OpenSTA reads the flow's netlist with the slow-corner (WC) libraries and the
+macros' Liberty views, and reports the setup slack of every endpoint: the
+data pins of flip-flops, the input pins of the macros and the outputs. The
+clock is ideal and wires have no parasitics. Reset recovery and removal
+checks are not timed, because the reset nets get their buffer trees only at
+placement.
+
+Each endpoint is given to the unit of its first hierarchy level under
+``rfl_top`` (``u_fft``, ``u_chest`` and so on). Outputs go to ``ports``. A
+few flip-flops lose their names in synthesis and are listed as
+``(unnamed)``. The report gives, per unit, the number of endpoints, the
+failing ones, the worst slack and the total negative slack, then the worst
+path of each unit and the 20 worst paths overall, with start and end points.
+The full report of the worst path is in ``build/synth/worst_path.txt``.
+
+There is no separate ``make synth-timing``. The timing step needs the flow's
+netlist, and the flow's synthesis takes nearly all of the run, so a separate
+target would save little.
+
+Measured results
+----------------
+
+Measured by ``make synth``, with the part-select of the first known issue
+zero-extended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Storage (coarse synthesis, against 640,000 bits)
+     - 631,557 bits
+   * - Real multipliers of 12 bits or wider (against 32)
+     - 24
+   * - Cells after flow synthesis
+     - 336,588, of which 117 macros and 42,428 flip-flops
+   * - Cell area, macros included
+     - 74,923 um2
+   * - Worst setup slack before placement, slow corner, resets excluded
+     - +37.5 ps (``u_ssb_detect``), no failing endpoint
+   * - Endpoints reached from the reset synchronizer (left out)
+     - 612, of which 611 fail before placement
+   * - Wall time of ``make synth``
+     - 26 minutes, of which 23 in the flow's synthesis, on a loaded
+       eight-core machine
+
+Known issues
+~~~~~~~~~~~~
+
+* ``make synth`` stops in the coarse synthesis on this release, because slang
+  rejects the part-select ``mag_reg[NORM_W-1:0]`` of ``rfl_ssb_sss``, which is
+  wider than ``mag_reg``. ``make lint`` and ``make elab`` stop on it too.
+* The worst path is in SSB detection, from the accumulators ``a1_re`` and
+  ``a1_im`` through the magnitude approximation into ``mag1`` of
+  ``rfl_ssb_dmrs``, all in one cycle. An earlier flow run on a slightly older
+  source gave -102 ps on the same path, so it has no margin for wires.
+* Before placement, 611 data endpoints fail on paths from the reset
+  synchronizer, because its output net drives every asynchronous reset pin
+  without buffers. They are paths that use ``rst_n`` as data (the equalizer's
+  input ready, ``apb_pready`` and the logic behind them), and they are timed
+  only after placement.
+* The wrappers rely on macros whose read data holds while they are not read,
+  which the fake macros do not state.
+* No placement or routing has been run, so wire delay, clock skew and hold are
+  not yet known.
