@@ -24,7 +24,7 @@ resource elements with their post-SINR to the demapper over AXI4-Stream.
 | `doc/` | the interface specification, the microarchitecture of each unit, the design review and the verification plan |
 | `sw/` | the C register header |
 | `scripts/` | the thin scripts behind the make targets |
-| `syn/` | synthesis settings |
+| `syn/` | synthesis settings, the flow configuration and constraints for ASAP7, and the RAM macro tiling |
 
 ## Building and testing
 
@@ -48,7 +48,7 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 | `make test` | every unit test, the register-header and py3gpp cross-checks, and the top-level tests, on fixed seeds |
 | `make test-<unit>` | one unit's tests |
 | `make test-top` | the top-level tests |
-| `make synth` | storage bits per array and every multiplier with its operand widths |
+| `make synth` | storage bits per array, every multiplier with its operand widths, and ASAP7 synthesis with RAM macros and timing before placement (`doc/synthesis.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
 
 ## Features in this release
@@ -98,6 +98,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 |---|---|---|---|
 | Storage | at most 640,000 bits | 540,523 bits (531,076 in memories, 9,447 in flip-flops, all counted) | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 14 | `make synth` |
+| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +37.5 ps before placement, resets excluded | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
 | Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
 | Cell ID and timing at -3 dB | 95 % of 100 captures | not measured: cell search is not built | none |
@@ -111,8 +112,9 @@ the review findings in `doc/design_review.rst`, the reference model in
 four are proved equivalent and two are waived with their reasons (see the
 mutants section of `doc/verification.rst`).
 
-Timing at 460.8 MHz has not been run through the place-and-route flow
-(`make pnr` does not exist yet), so the pipelining is by design only.
+Timing at 460.8 MHz has been checked only on the synthesized netlist before
+placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
+(`make pnr`) does not exist yet.
 
 ## Known issues
 
