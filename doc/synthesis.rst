@@ -164,6 +164,10 @@ in one cycle. ``make synth`` builds the testbench twice, with and without
 both must pass. The test checks the tiling logic against the behavioural
 models of the macros, not the macros themselves.
 
+The top-level tests ``e2e_30k`` and ``e2e_15k`` also pass on the macro
+branch, built like ``make test-top`` with ``+define+RFL_ASAP7_MACROS`` and
+``-f dv/unit/common/macros.f`` added. ``make synth`` does not run them.
+
 Constraints
 -----------
 
