@@ -17,6 +17,7 @@ rtl/ingress/rfl_ingress_cmul.v
 rtl/ingress/rfl_ingress_power.v
 rtl/ingress/rfl_ingress_gain.v
 rtl/ingress/rfl_ingress.v
+rtl/symbol_timing/rfl_symbol_timing_cpc.v
 rtl/symbol_timing/rfl_symbol_timing.v
 rtl/fft/rfl_fft_twiddle_rom.v
 rtl/fft/rfl_fft_twiddle.v
@@ -41,6 +42,7 @@ rtl/chest/rfl_chest_fir.v
 rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
+rtl/chest/rfl_chest_track.v
 rtl/chest/rfl_chest.v
 rtl/equalizer/rfl_eq_recip_table.v
 rtl/equalizer/rfl_eq_recip.v
@@ -75,6 +77,15 @@ rtl/ssb_detect/rfl_ssb_cordic.v
 rtl/ssb_detect/rfl_ssb_div.v
 rtl/ssb_detect/rfl_ssb_final.v
 rtl/ssb_detect/rfl_ssb_cand.v
+rtl/ssb_detect/rfl_ssb_sched.v
+rtl/ssb_detect/rfl_ssb_seq.v
+rtl/ssb_detect/rfl_ssb_pbch.v
+rtl/ssb_detect/rfl_ssb_meas.v
 rtl/ssb_detect/rfl_ssb_detect.v
 rtl/buffers/rfl_buffers_cstream.v
+rtl/tracking/rfl_trk_cordic.v
+rtl/tracking/rfl_trk_recip_rom.v
+rtl/tracking/rfl_trk_meas.v
+rtl/tracking/rfl_trk_loops.v
+rtl/tracking/rfl_tracking.v
 rtl/top/rfl_top.v

@@ -14,8 +14,9 @@ module rfl_ssb_stats #(
     s_pow,
     s_noise,
     s_slope,
-    s_lag_fine,
+    s_lag,
     stats_clear,
+    stats_clear_all,
     stats_clear_cell,
     stats_clear_slope,
     stats_busy,
@@ -36,8 +37,6 @@ module rfl_ssb_stats #(
   localparam integer LINE_AW = 5;
   localparam integer N_W = 7;
   localparam integer DIFF_W = IQ_W + 2;
-  localparam [N_W-1:0] LAG_FINE = 7'd32;
-  localparam [N_W-1:0] LAG_COARSE = 7'd8;
   localparam signed [DIFF_W-1:0] DIFF_MAX = 12'sd511;
   localparam signed [DIFF_W-1:0] DIFF_MIN = -12'sd512;
 
@@ -51,8 +50,9 @@ module rfl_ssb_stats #(
   input wire s_pow;
   input wire s_noise;
   input wire s_slope;
-  input wire s_lag_fine;
+  input wire [5:0] s_lag;
   input wire stats_clear;
+  input wire stats_clear_all;
   input wire [CELL_W-1:0] stats_clear_cell;
   input wire stats_clear_slope;
   output wire stats_busy;
@@ -66,8 +66,8 @@ module rfl_ssb_stats #(
   reg [RFL_SSB_CPLX_W-1:0] h_prev1;
   reg [RFL_SSB_CPLX_W-1:0] h_prev2;
   wire [N_W-1:0] cur_n = s_first ? {N_W{1'b0}} : in_n;
-  wire [N_W-1:0] cur_lag = s_lag_fine ? LAG_FINE : LAG_COARSE;
-  wire [N_W-1:0] cur_back = cur_n - cur_lag;
+  wire [N_W-1:0] cur_lag = {1'b0, s_lag};
+  wire [LINE_AW-1:0] cur_back = cur_n[LINE_AW-1:0] - cur_lag[LINE_AW-1:0];
 
   function [IQ_W-1:0] second_diff;
     input [IQ_W-1:0] older;
@@ -109,7 +109,7 @@ module rfl_ssb_stats #(
       .ram_waddr(cur_n[LINE_AW-1:0]),
       .ram_wdata(s_h),
       .ram_ren  (line_ren),
-      .ram_raddr(cur_back[LINE_AW-1:0]),
+      .ram_raddr(cur_back),
       .ram_rdata(line_rdata)
   );
 
@@ -255,15 +255,15 @@ module rfl_ssb_stats #(
       stats_slope_im <= {SLOPE_W{1'b0}};
     end else begin
       for (c = 0; c < NCELL; c = c + 1) begin
-        if (stats_clear && (stats_clear_cell == c[CELL_W-1:0])) begin
+        if (stats_clear && (stats_clear_all || (stats_clear_cell == c[CELL_W-1:0]))) begin
           acc_pow[c]   <= {POW_W{1'b0}};
           acc_noise[c] <= {NOISE_W{1'b0}};
         end else if (p3_valid && (p3_cell == c[CELL_W-1:0])) begin
           if (p3_pow) begin
-            acc_pow[c] <= acc_pow[c] + p3_pow_sum;
+            acc_pow[c] <= acc_pow[c] + {{(POW_W - PROD_W - 1) {1'b0}}, p3_pow_sum};
           end
           if (p3_noise) begin
-            acc_noise[c] <= acc_noise[c] + p3_diff_sum;
+            acc_noise[c] <= acc_noise[c] + {{(NOISE_W - PROD_W - 1) {1'b0}}, p3_diff_sum};
           end
         end
       end
@@ -271,8 +271,8 @@ module rfl_ssb_stats #(
         stats_slope_re <= {SLOPE_W{1'b0}};
         stats_slope_im <= {SLOPE_W{1'b0}};
       end else if (p3_valid && p3_slope) begin
-        stats_slope_re <= stats_slope_re + p3_re;
-        stats_slope_im <= stats_slope_im + p3_im;
+        stats_slope_re <= stats_slope_re + {{(SLOPE_W - PROD_W - 1) {p3_re[PROD_W]}}, p3_re};
+        stats_slope_im <= stats_slope_im + {{(SLOPE_W - PROD_W - 1) {p3_im[PROD_W]}}, p3_im};
       end
     end
   end
