@@ -105,8 +105,12 @@ def coarse_section(path, lines):
     real = len(groups["counted"])
     lines.append(f"Real multipliers of {WIDE} bits or wider: {real} against the limit of {MULT_LIMIT}")
 
-    ok = storage <= STORAGE_LIMIT and real <= MULT_LIMIT
-    return ok, mems
+    problems = []
+    if storage > STORAGE_LIMIT:
+        problems.append(f"storage {storage} bits over {STORAGE_LIMIT}")
+    if real > MULT_LIMIT:
+        problems.append(f"{real} real multipliers over {MULT_LIMIT}")
+    return problems, mems
 
 
 def parse_timing(path):
@@ -306,11 +310,11 @@ def main():
     args = parser.parse_args()
 
     lines = []
-    ok = True
+    problems = []
     worst = None
     try:
-        coarse_ok, arrays = coarse_section(args.coarse, lines)
-        ok &= coarse_ok
+        coarse_problems, arrays = coarse_section(args.coarse, lines)
+        problems += coarse_problems
         if args.timing:
             counts, macros, paths = parse_timing(args.timing)
             area = parse_stat(args.stat)
@@ -323,17 +327,17 @@ def main():
             for bits, size, width, writable, src in sorted(flow_memories(args.flow_mem), reverse=True):
                 if writable and bits > MACRO_MIN_BITS:
                     lines.append(f"  NOT MAPPED in the flow: {size} x {width} from {src}")
-                    ok = False
-            ok &= macro_section(macros, arrays, lines)
+                    problems.append("an array over 4,096 bits is left in the flow's netlist")
+            if not macro_section(macros, arrays, lines):
+                problems.append("an array over 4,096 bits is not on macros")
             worst = timing_section(counts, paths, lines)
         if args.times:
             lines.append("Wall time: " + args.times)
     except (ReportError, OSError, ValueError, KeyError) as error:
-        lines.append(f"synth: report FAILED: {error}")
-        ok = False
+        problems.append(f"report failed: {error}")
 
-    if not ok:
-        lines.append("synth: FAILED or OVER TARGET")
+    if problems:
+        lines.append("synth: FAILED: " + "; ".join(problems))
     elif worst is None:
         lines.append("synth: done, within the storage and multiplier targets (no timing run)")
     else:
@@ -343,7 +347,7 @@ def main():
     with open(args.out, "w") as f:
         f.write(text)
     sys.stdout.write(text)
-    return 0 if ok else 1
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":
