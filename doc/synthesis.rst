@@ -236,8 +236,7 @@ target would save little.
 Measured results
 ----------------
 
-Measured by ``make synth``, with the part-select of the first known issue
-zero-extended.
+Measured by ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -245,33 +244,50 @@ zero-extended.
 
    * - Figure
      - Value
-   * - Storage (coarse synthesis, against 640,000 bits)
-     - 631,557 bits
-   * - Real multipliers of 12 bits or wider (against 32)
+   * - Storage (coarse synthesis), target at most 640,000 bits
+     - 644,590 bits, over target, so ``make synth`` fails
+   * - Real multipliers of 12 bits or wider, target at most 32
      - 24
    * - Cells after flow synthesis
-     - 336,588, of which 117 macros and 42,428 flip-flops
+     - 425,274, of which 117 macros and 53,632 flip-flops
    * - Cell area, macros included
-     - 74,923 um2
+     - 86,489 um2
    * - Worst setup slack before placement, slow corner, resets excluded
-     - +37.5 ps (``u_ssb_detect``), no failing endpoint
+     - -144.1 ps (``u_ssb_detect``), 58 failing endpoints, total negative
+       slack -6,786 ps
    * - Endpoints reached from the reset synchronizer (left out)
-     - 612, of which 611 fail before placement
+     - 636, of which 634 fail before placement
    * - Wall time of ``make synth``
-     - 26 minutes, of which 23 in the flow's synthesis, on a loaded
+     - 28 minutes, of which 26 in the flow's synthesis, on a loaded
        eight-core machine
+
+.. list-table:: Failing paths before placement
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Unit
+     - Worst ps
+     - Path
+   * - ``u_ssb_detect``
+     - -144.1
+     - 55 endpoints. The accumulators ``a1_re``, ``a1_im``, ``a3_re`` and
+       ``a3_im`` of ``rfl_ssb_dmrs`` go through the whole magnitude
+       approximation (absolute values, compare, select, shift and add, final
+       compare) into ``mag1`` and ``mag3`` in one cycle.
+   * - ``u_chest``
+     - -42.6
+     - 3 endpoints. In ``rfl_chest_track`` the exponent compare and
+       differences, the variable shift of ``dp_re_term`` and the accumulation
+       into ``dph_re`` and ``dph_im`` are in one cycle.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``make synth`` stops in the coarse synthesis on this release, because slang
-  rejects the part-select ``mag_reg[NORM_W-1:0]`` of ``rfl_ssb_sss``, which is
-  wider than ``mag_reg``. ``make lint`` and ``make elab`` stop on it too.
-* The worst path is in SSB detection, from the accumulators ``a1_re`` and
-  ``a1_im`` through the magnitude approximation into ``mag1`` of
-  ``rfl_ssb_dmrs``, all in one cycle. An earlier flow run on a slightly older
-  source gave -102 ps on the same path, so it has no margin for wires.
-* Before placement, 611 data endpoints fail on paths from the reset
+* Storage is over the 640,000-bit target by 4,590 bits.
+* The paths of the table above fail before placement, and ``u_ingress`` has
+  only 31.8 ps from the control's NCO frequency register into the phase
+  accumulator ``nco_phase``.
+* Before placement, 634 data endpoints fail on paths from the reset
   synchronizer, because its output net drives every asynchronous reset pin
   without buffers. They are paths that use ``rst_n`` as data (the equalizer's
   input ready, ``apb_pready`` and the logic behind them), and they are timed
