@@ -96,9 +96,9 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 540,523 bits (531,076 in memories, 9,447 in flip-flops, all counted) | `make synth` |
-| Real multipliers of 12 bits or wider | at most 32 | 14 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +37.5 ps before placement, resets excluded | `make synth` |
+| Storage | at most 640,000 bits | 644,590 bits (615,479 in memories, 29,111 in flip-flops, all counted), over target | `make synth` |
+| Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
+| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets | 2 symbols, with two layers | 1.04 symbols with one layer | `make test-top` (`latency_dmrs3`, `latency_dmrs3_11`) |
 | Post-equalization SINR against the model | within 0.5 dB, two layers, 200 slots at 20 dB | not measured: two layers are not built. One layer: 0.00 dB difference over 24,478 elements | `make test-top` (`e2e_30k`) |
 | Cell ID and timing at -3 dB | 95 % of 100 captures | not measured: cell search is not built | none |
