@@ -34,7 +34,7 @@ stream for the decoder.
 | `doc/` | the interface specification, the microarchitecture of each unit, the design review and the verification plan |
 | `sw/` | the C register header |
 | `scripts/` | the thin scripts behind the make targets |
-| `syn/` | synthesis settings, the flow's configuration and constraints, and the macro-mapped RAM wrappers with models of the macros |
+| `syn/` | synthesis settings, the flow configuration and constraints for ASAP7, and the RAM macro tiling |
 
 ## Building and testing
 
@@ -58,7 +58,7 @@ elab is likely missed. Verilator 5.052, slang, Yosys, Python 3 with NumPy and py
 | `make test` | every unit test, the register-header, py3gpp and NumPy cross-checks, the top-level tests on fixed seeds, and the cell-search and SINR figures summed over their parallel runs |
 | `make test-<unit>` | one unit's tests |
 | `make test-top` | the top-level tests |
-| `make synth` | storage bits per array, every multiplier with its operand widths, and the OpenROAD flow's synthesis for ASAP7 at 460.8 MHz with the setup slack before placement |
+| `make synth` | storage bits per array, every multiplier with its operand widths, and ASAP7 synthesis with RAM macros and timing before placement (`doc/synthesis.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
 
 ## Features in this release
@@ -134,6 +134,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 |---|---|---|---|
 | Storage | at most 640,000 bits | 644,590 bits (615,479 in memories, 29,111 in flip-flops, all counted): over the limit | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
+| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,391 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.02 dB, measured against the sent symbols -0.01 dB; 11,980 of 1,255,148 beats outside the per-beat bounds (known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
 | Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 84 of 100 (missed): 10 peaks not declared detected, 3 half-frame times 2.4 to 3.6 samples off, 1 capture without a peak, 1 wrong N_ID1, 1 wrong N_ID2 | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
@@ -148,10 +149,9 @@ killed, 3 proved equivalent and 1 waived with its reason. Nine rows whose
 lines changed in this release were dropped and nine new rows were drawn across
 the changed and new units (see the mutants section of `doc/verification.rst`).
 
-Timing at 460.8 MHz: `make synth` takes the design through the OpenROAD
-flow's synthesis for ASAP7 and reports the setup slack before placement
-(`doc/synthesis.rst`). The place-and-route flow (`make pnr`) does not exist
-yet.
+Timing at 460.8 MHz has been checked only on the synthesized netlist before
+placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
+(`make pnr`) does not exist yet.
 
 ## Known issues
 
@@ -196,4 +196,8 @@ target, or a weakness found by a test or by reasoning.
 - Mutant rows m39 and m40 (PSS search) and m41 (tracking) survive their unit
   tests without a proof or a new test, so those two units are not yet in
   `make mutants`.
+- Setup timing before placement fails at 460.8 MHz by up to 144 ps on 58
+  endpoints: the magnitude step of SSB detection's PBCH-DMRS search and the
+  DMRS phase accumulation of the chest's tracking measurement each need one
+  more pipeline stage (`make synth`).
 - Coverage, formal proofs and the place-and-route flow are not set up yet.
