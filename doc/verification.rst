@@ -436,7 +436,8 @@ without two layers, so the two-layer figures are not measured yet.
      - at least 95 %
      - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
        HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
-       peak, 1 wrong N_ID1, 1 wrong N_ID2. Each line takes 94 to 178 s
+       peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
+       SS-SINR below -5 dB. Each line takes 94 to 215 s
    * - Result of the test list
      - every test passes
      - 14 pass, 1 fails as a listed known issue
