@@ -229,6 +229,7 @@ class rfl_env extends rfl_gain_listener;
     p.gen_first = tx.sample_count;
     tx.gen_slot(p.c, p.frame, p.slot, tx_job, p.ch);
     p.generated = 1;
+    p.scale = tx.last_scale;
 
     // Queue the pushes and attaches that fall in this slot
     foreach (plans[i]) begin

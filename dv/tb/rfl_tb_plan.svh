@@ -34,6 +34,7 @@ class rfl_slot_plan;
   // Filled by the environment
   longint gen_first = -1;
   bit generated = 0;
+  real scale = 0.0;
 endclass
 
 // SINR figures of one job: reported SINR in dB, and the error against the

@@ -607,6 +607,7 @@ class rfl_test_connected extends rfl_test_ssb;
   rfl_rect job_ssb;
   int pbch_dropped_at = 0;
   int planned;
+  bit serving_skipped[int];
 
   function new(rfl_env env, string name, int mode);
     super.new(env, name);
@@ -663,11 +664,13 @@ class rfl_test_connected extends rfl_test_ssb;
       end
     endcase
 
-    // PDSCH on every RB clear of the SSB by one RB, or on all with rate matching
+    // PDSCH on every RB at least four RBs clear of the SSB, because the other
+    // numerology's REs leak into the SSB's subcarriers, or on all with rate
+    // matching
     alloc = 0;
     for (int r = 0; r < c.nrb; r++) begin
-      real lo_hz = real'(12 * r - 6 * c.nrb) * c.scs_hz() - c.scs_hz();
-      real hi_hz = real'(12 * r + 12 - 6 * c.nrb) * c.scs_hz() + c.scs_hz();
+      real lo_hz = real'(12 * r - 6 * c.nrb - 48) * c.scs_hz();
+      real hi_hz = real'(12 * r + 12 - 6 * c.nrb + 48) * c.scs_hz();
       if (mode == Overlap || hi_hz < cfg.sc_hz(0) - cfg.scs_hz() || lo_hz > cfg.sc_hz(239) + cfg.scs_hz())
         alloc[r] = 1;
     end
@@ -791,7 +794,10 @@ class rfl_test_connected extends rfl_test_ssb;
   virtual task run();
     env.allowed_events[EV_SSB_MEAS] = 1;
     if (mode == CtrlHold) env.allowed_events[EV_PBCH_DROP] = 1;
-    if (mode == CpGap || mode == Neighbours) env.allowed_events[EV_SSB_SKIPPED] = 1;
+    if (mode == CpGap || mode == Neighbours) begin
+      env.allowed_events[EV_SSB_SKIPPED] = 1;
+      env.allowed_events[EV_PBCH_DROP] = (mode == Neighbours);
+    end
     scenario();
     build_air(env.seed * 16 + 5);
     plan_slots();
@@ -855,7 +861,12 @@ class rfl_test_connected extends rfl_test_ssb;
       posted = (count - meas_count[m] + 65536) % 65536;
       meas_count[m] = count;
       if (o == 0) continue;
-      if (m == 0 && (posted != 1 || status[16]))
+      // With SSB_SHARE set a neighbour may go first and push the serving cell out
+      if (m == 0 && posted == 0 && status[16] && share > 0) begin
+        serving_skipped[o] = 1;
+        rfl_log::info($sformatf("occasion %0d: serving cell skipped after a neighbour's priority",
+                                o));
+      end else if (m == 0 && (posted != 1 || status[16]))
         rfl_log::error($sformatf("occasion %0d: serving cell posted %0d results, SKIPPED %0d", o,
                                  posted, status[16]));
       if (posted > 1)
@@ -869,7 +880,7 @@ class rfl_test_connected extends rfl_test_ssb;
       measured_at[m].push_back(o);
       if (!status[31]) rfl_log::error($sformatf("occasion %0d: MEAS%0d_STATUS not VALID", o, m));
       noise_var = $pow(10.0, -snr_db / 10.0);
-      t = cell_of[m].truth(cfg, (m == 0) ? o : o / 2, index, env.tx.last_scale, gain_lin(),
+      t = cell_of[m].truth(cfg, (m == 0) ? o : o / 2, index, env.plans[slot_of(pss_gen(o))].scale, gain_lin(),
                            noise_var, interference(cell_of[m], o));
       rsrp_db = 10.0 * $log10((real'(rsrp) / 256.0 + 1.0e-9) / t.rsrp);
       sinr_db = 10.0 * $log10(real'(sinr[15:0]) / 64.0 + 1.0e-9);
@@ -934,6 +945,7 @@ class rfl_test_connected extends rfl_test_ssb;
     rfl_ssb_occasion occ = serving.occasion(cfg, o, index);
     longint useful[4];
     int expect_packets = (mode == CtrlHold && o == 1) ? pbch_dropped_at : 3;
+    bit may_drop = serving_skipped.exists(o);
     for (int s = 0; s < 4; s++)
       useful[s] = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, s) - env.epoch_gen0;
     rfl_pbch_expect(env.drv.ref_rx, cfg, useful, serving.cell_id, occ.issb_bar, 0.0, occ, e);
@@ -946,13 +958,19 @@ class rfl_test_connected extends rfl_test_ssb;
     else if (list.size() > 0 && env.sb.jobs[int'(tag)].status_cycle < list[$].last_cycle)
       rfl_log::error($sformatf("occasion %0d: status of tag %0d read at cycle %0d, before its last PBCH beat at %0d",
                                o, tag, env.sb.jobs[int'(tag)].status_cycle, list[$].last_cycle));
+    if (may_drop && list.size() <= 3) begin
+      expect_packets = list.size();
+      rfl_log::info($sformatf("occasion %0d: serving cell skipped, %0d PBCH packets sent", o,
+                              list.size()));
+    end
     if (list.size() != expect_packets) begin
       rfl_log::error($sformatf("occasion %0d: %0d PBCH packets of tag %0d, expected %0d", o,
                                list.size(), tag, expect_packets));
       return;
     end
     foreach (list[i]) begin
-      bit last_cut = (mode == CtrlHold && o == 1 && i == list.size() - 1);
+      bit last_cut = (mode == CtrlHold && o == 1 && i == list.size() - 1) ||
+          (may_drop && i == list.size() - 1 && list[i].aborted);
       if (list[i].sym != i + 1)
         rfl_log::error($sformatf("occasion %0d: PBCH packet %0d has symbol %0d", o, i, list[i].sym));
       else if (list[i].aborted != last_cut)
@@ -986,7 +1004,7 @@ class rfl_test_connected extends rfl_test_ssb;
   // ramp of the window position, which the specification leaves open
   function void compare_pbch(int o, rfl_cs_packet p, rfl_pbch_re exp[$], real v_model, bit cut);
     int n = p.res(), errors_here = 0, v = serving.cell_id % 4;
-    real acc_re = 0.0, acc_im = 0.0, slope_re = 0.0, slope_im = 0.0, phi0, phi1, delta;
+    real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
     real worst_y = 0.0, worst_h = 0.0, v_db;
     int flips = 0;
@@ -1003,9 +1021,12 @@ class rfl_test_connected extends rfl_test_ssb;
       end
     if (n < 2) return;
 
-    // Fit the phase and its slope across subcarriers
+    // Fit the phase and its slope across subcarriers by the largest
+    // coherent sum over window offsets of -16 to +16 samples
     for (int i = 0; i < n; i++) begin
-      real cr = 0.0, ci = 0.0;
+      real cr, ci;
+      cr = 0.0;
+      ci = 0.0;
       for (int a = 0; a < 2; a++) begin
         cr += p.y_re[a][i] * exp[i].y_re[a] + p.y_im[a][i] * exp[i].y_im[a];
         ci += p.y_im[a][i] * exp[i].y_re[a] - p.y_re[a][i] * exp[i].y_im[a];
@@ -1014,18 +1035,26 @@ class rfl_test_connected extends rfl_test_ssb;
       end
       c_re.push_back(cr);
       c_im.push_back(ci);
-      if (i > 0 && p.sc[i] == p.sc[i-1] + 1) begin
-        slope_re += cr * c_re[i-1] + ci * c_im[i-1];
-        slope_im += ci * c_re[i-1] - cr * c_im[i-1];
-      end
     end
     rms_y = $sqrt(rms_y / (2.0 * n));
     rms_h = $sqrt(rms_h / (2.0 * n));
-    phi1 = $atan2(slope_im, slope_re);
-    for (int i = 0; i < n; i++) begin
-      real a = -phi1 * p.sc[i];
-      acc_re += c_re[i] * $cos(a) - c_im[i] * $sin(a);
-      acc_im += c_re[i] * $sin(a) + c_im[i] * $cos(a);
+    best = -1.0;
+    phi1 = 0.0;
+    for (int step = -320; step <= 320; step++) begin
+      real trial = -2.0 * RFL_PI * (0.05 * step) / real'(cfg.fft_size());
+      real sum_re = 0.0, sum_im = 0.0;
+      for (int i = 0; i < n; i++) begin
+        real a = -trial * p.sc[i];
+        if (p.sc[i] < 8 || p.sc[i] > 231) continue;
+        sum_re += c_re[i] * $cos(a) - c_im[i] * $sin(a);
+        sum_im += c_re[i] * $sin(a) + c_im[i] * $cos(a);
+      end
+      if (sum_re * sum_re + sum_im * sum_im > best) begin
+        best = sum_re * sum_re + sum_im * sum_im;
+        phi1 = trial;
+        acc_re = sum_re;
+        acc_im = sum_im;
+      end
     end
     phi0 = $atan2(acc_im, acc_re);
     delta = -phi1 * real'(cfg.fft_size()) / (2.0 * RFL_PI);
@@ -1033,11 +1062,13 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::error($sformatf("occasion %0d: %s window %.2f samples from the useful part's start",
                                o, p.name(), delta));
 
-    // Each RE's y and h, and the hard decisions of their MRC
+    // Each RE's y and h, and the hard decisions of their MRC, in the
+    // passband of the half-band chain (SSB subcarriers 8 to 231) only
     for (int i = 0; i < n; i++) begin
       real ay = phi0 + phi1 * p.sc[i];
       real ah = phi0 + phi1 * (12 * (p.sc[i] / 12) + v + 4);
       real yb_re[2], yb_im[2], hb_re[2], hb_im[2], ey, eh, z_re, z_im, zm_re, zm_im, pw;
+      if (p.sc[i] < 8 || p.sc[i] > 231) continue;
       for (int a = 0; a < 2; a++) begin
         yb_re[a] = p.y_re[a][i] * $cos(ay) + p.y_im[a][i] * $sin(ay);
         yb_im[a] = p.y_im[a][i] * $cos(ay) - p.y_re[a][i] * $sin(ay);
@@ -1070,11 +1101,29 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::error($sformatf("occasion %0d: %s: %0d REs equalize to another QPSK point than the model's",
                                o, p.name(), flips));
 
-    // Noise variance within 3 dB, or both near the field's resolution
+    // Noise variance within 3 dB, or both near the field's resolution. The
+    // model's value is saturated to the 15-bit field first, as the beat's is.
+    if (v_model > 32767.0 * unit * unit / 64.0) begin
+      rfl_log::info($sformatf("occasion %0d: %s: model noise variance %.1f saturates the field at %.1f",
+                              o, p.name(), v_model, 32767.0 * unit * unit / 64.0));
+      v_model = 32767.0 * unit * unit / 64.0;
+    end
     v_db = 10.0 * $log10((p.noise[0] + 1.0e-12) / v_model);
     if (rfl_tb_abs(v_db) > 3.0 && (v_model > 8.0 * unit * unit / 64.0 || p.noise[0] > 8.0 * unit * unit / 64.0))
       rfl_log::error($sformatf("occasion %0d: %s noise variance %.2f, model %.2f", o, p.name(),
                                p.noise[0], v_model));
+    // Show the residual phase across the packet when REs fail
+    if (errors_here > 0) begin
+      string trace = "";
+      for (int i = 0; i < n; i += 6)
+        trace = {trace, $sformatf(" %0d:%.0f", p.sc[i],
+                                  180.0 / RFL_PI * $atan2(c_im[i] * $cos(phi0 + phi1 * p.sc[i]) -
+                                                          c_re[i] * $sin(phi0 + phi1 * p.sc[i]),
+                                                          c_re[i] * $cos(phi0 + phi1 * p.sc[i]) +
+                                                          c_im[i] * $sin(phi0 + phi1 * p.sc[i])))};
+      rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
+                              p.name(), trace));
+    end
     rfl_log::info($sformatf("occasion %0d: %s, %0d REs, window %.2f samples off, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
                             o, p.name(), n, delta, worst_y, worst_h, v_db, errors_here));
   endfunction
