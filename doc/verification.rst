@@ -346,7 +346,8 @@ Tests
    * - ``ssb_30k_on_15k``
      - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
        centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
-       PBCH on every occasion, PDSCH on every RB clear of the SSB. PBCH
+       PBCH on every occasion, PDSCH on every RB at least four RBs clear of
+       the SSB and off the carrier's centre RBs. PBCH
        leaves on every occasion and matches the model RE by RE, MEAS0
        within its bounds, every PDSCH beat within its bounds.
      - R5
@@ -364,7 +365,8 @@ Tests
        (PSS offsets 0, 2, -3 and 5), 30 kHz SSB in symbols 2 to 5 on a
        30 kHz carrier with a job in every monitored slot, SSB_SHARE 1, six
        occasions. Every neighbour measured in any four occasions, every
-       result within its bounds.
+       result within its bounds. Because a neighbour goes first on every
+       occasion, the serving cell may be skipped, and its PBCH then dropped.
      - R13, C6
    * - ``ssb_ctrl_hold``
      - Control TREADY held low inside the first PBCH packet of an occasion

@@ -416,12 +416,16 @@ await the specification's own.
      - Within two PSS-rate samples plus the mean delay and 2 samples of the
        nominal PSS time.
    * - PBCH ``y`` and ``h``
-     - After removing one phase and one phase slope per packet, within
+     - On SSB subcarriers 8 to 231, the passband of the half-band chain,
+       after removing one phase and one phase slope per packet: within
        ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the model per antenna, with
-       ``rms`` over the packet. The slope must match a window start within
-       half a decimated sample and one sample of the useful part's start.
+       ``rms`` over the packet. The slope is the window offset, from -16 to
+       +16 samples in steps of 0.05, with the largest coherent sum of
+       ``y y_model*`` over the packet, and must lie within half a decimated
+       sample plus one sample of the useful part's start.
    * - PBCH noise variance
      - Within 3 dB of the model, unless both are below 8 LSBs of the field.
+       The model's value is first saturated to the 15-bit field.
    * - PBCH decisions
      - The MRC of the block's ``y`` and ``h`` falls in the model's QPSK
        quadrant wherever the model's is 0.25 or more from an axis.
