@@ -346,7 +346,7 @@ Tests
    * - ``ssb_30k_on_15k``
      - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
        centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
-       PBCH on every occasion, PDSCH on every RB at least four RBs clear of
+       PBCH on every occasion, PDSCH on every RB at least 2 MHz clear of
        the SSB and off the carrier's centre RBs. PBCH
        leaves on every occasion and matches the model RE by RE, MEAS0
        within its bounds, every PDSCH beat within its bounds.

@@ -664,13 +664,13 @@ class rfl_test_connected extends rfl_test_ssb;
       end
     endcase
 
-    // PDSCH on every RB at least four RBs clear of the SSB, because the other
-    // numerology's REs leak into the SSB's subcarriers, or on all with rate
-    // matching
+    // PDSCH on every RB at least 2 MHz clear of the SSB, or on all with rate
+    // matching. The half-band chain's stopband is not specified, so a closer
+    // PDSCH would leak into the SSB's edge subcarriers by an unknown amount.
     alloc = 0;
     for (int r = 0; r < c.nrb; r++) begin
-      real lo_hz = real'(12 * r - 6 * c.nrb - 48) * c.scs_hz();
-      real hi_hz = real'(12 * r + 12 - 6 * c.nrb + 48) * c.scs_hz();
+      real lo_hz = real'(12 * r - 6 * c.nrb) * c.scs_hz() - 2.0e6;
+      real hi_hz = real'(12 * r + 12 - 6 * c.nrb) * c.scs_hz() + 2.0e6;
       if (mode == Overlap || hi_hz < cfg.sc_hz(0) - cfg.scs_hz() || lo_hz > cfg.sc_hz(239) + cfg.scs_hz())
         alloc[r] = 1;
     end
