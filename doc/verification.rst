@@ -472,13 +472,21 @@ loosened. The failures fall into three groups.
      - On the DC subcarrier ``6 NRB`` the median error is half the bound,
        against 0.07 of it elsewhere, and some beats fall outside. The input
        level is -36 dBFS in these tests.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``,
-       ``ssb_neighbours``, ``ssb_ctrl_hold``, ``ssb_cp_gap``
-     - Connected mode: a MEAS result per cell and occasion, three PBCH
-       packets per occasion, and each PBCH job DONE after its PBCH.
-     - No MEAS result and no PBCH beat. A job with JOB_FLAGS.PBCH never
-       posts a status, so its context stays busy and a later job is dropped
-       with NO_CONTEXT. SSB detection carries search mode only.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
+     - PBCH ``y`` and ``h`` on subcarriers 8 to 231 within the SSB model's
+       bounds.
+     - A few REs per packet off by 7 to 16 % of the packet's RMS. With a
+       15 kHz SSB the window starts 5 samples after the useful part's start.
+       ``ssb_15k_on_30k`` also shows the data-path SINR issue of a one-RB
+       segment.
+   * - ``ssb_neighbours``
+     - Neighbour SS-SINR within 3 dB and SS-RSRP within its bound.
+     - The four-occasion bound holds, but weak coincident neighbours read
+       4.5 to 5.6 dB above the model's SS-SINR.
+   * - ``ssb_cp_gap``
+     - Serving SS-SINR within 3 dB, every data beat within its bounds.
+     - Serving SS-SINR 6 to 9 dB above the model with offset neighbours,
+       and 416 data beats about 11 % low in SINR.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
