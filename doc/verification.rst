@@ -429,7 +429,7 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
        HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
        peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
-       SS-SINR below -5 dB. Each line takes 94 to 215 s
+       SS-SINR below -5 dB. Each line took 94 to 272 s on a shared machine
    * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
      - 15 pass, 10 fail as listed known issues
