@@ -346,7 +346,8 @@ Tests
    * - ``ssb_30k_on_15k``
      - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
        centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
-       PBCH on every occasion, PDSCH on every RB clear of the SSB. PBCH
+       PBCH on every occasion, PDSCH on every RB at least 2 MHz clear of
+       the SSB and off the carrier's centre RBs. PBCH
        leaves on every occasion and matches the model RE by RE, MEAS0
        within its bounds, every PDSCH beat within its bounds.
      - R5
@@ -364,7 +365,8 @@ Tests
        (PSS offsets 0, 2, -3 and 5), 30 kHz SSB in symbols 2 to 5 on a
        30 kHz carrier with a job in every monitored slot, SSB_SHARE 1, six
        occasions. Every neighbour measured in any four occasions, every
-       result within its bounds.
+       result within its bounds. Because a neighbour goes first on every
+       occasion, the serving cell may be skipped, and its PBCH then dropped.
      - R13, C6
    * - ``ssb_ctrl_hold``
      - Control TREADY held low inside the first PBCH packet of an occasion
@@ -426,7 +428,8 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - at least 95 %
      - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
        HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
-       peak, 1 wrong N_ID1, 1 wrong N_ID2. Each line takes 94 to 178 s
+       peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
+       SS-SINR below -5 dB. Each line took 94 to 272 s on a shared machine
    * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
      - 15 pass, 10 fail as listed known issues
@@ -469,13 +472,21 @@ loosened. The failures fall into three groups.
      - On the DC subcarrier ``6 NRB`` the median error is half the bound,
        against 0.07 of it elsewhere, and some beats fall outside. The input
        level is -36 dBFS in these tests.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``,
-       ``ssb_neighbours``, ``ssb_ctrl_hold``, ``ssb_cp_gap``
-     - Connected mode: a MEAS result per cell and occasion, three PBCH
-       packets per occasion, and each PBCH job DONE after its PBCH.
-     - No MEAS result and no PBCH beat. A job with JOB_FLAGS.PBCH never
-       posts a status, so its context stays busy and a later job is dropped
-       with NO_CONTEXT. SSB detection carries search mode only.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
+     - PBCH ``y`` and ``h`` on subcarriers 8 to 231 within the SSB model's
+       bounds.
+     - A few REs per packet off by 7 to 16 % of the packet's RMS. With a
+       15 kHz SSB the window starts 5 samples after the useful part's start.
+       ``ssb_15k_on_30k`` also shows the data-path SINR issue of a one-RB
+       segment.
+   * - ``ssb_neighbours``
+     - Neighbour SS-SINR within 3 dB and SS-RSRP within its bound.
+     - The four-occasion bound holds, but weak coincident neighbours read
+       4.5 to 5.6 dB above the model's SS-SINR.
+   * - ``ssb_cp_gap``
+     - Serving SS-SINR within 3 dB, every data beat within its bounds.
+     - Serving SS-SINR 6 to 9 dB above the model with offset neighbours,
+       and 416 data beats about 11 % low in SINR.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
