@@ -9,6 +9,11 @@ units="control ingress symbol_timing fft buffers seqgen chest equalizer pss_sear
 pass=0
 fail=0
 
+# Top-level tests in the background, so their long runs overlap the units
+echo "test: top-level tests started in the background"
+make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1 &
+top_pid=$!
+
 # Unit tests in parallel, one log each
 echo "test: unit tests ($units)"
 printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
@@ -42,8 +47,8 @@ run_check seqgen_py3gpp python3 dv/py/check_seqgen_py3gpp.py "$build/unit_seqgen
 run_check model_py3gpp scripts/check_model.sh
 
 # Top-level tests
-echo "test: top-level tests"
-if make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1; then :; fi
+echo "test: waiting for the top-level tests"
+wait $top_pid || true
 if [[ -f $build/top/summary ]]; then
   read -r p f k < $build/top/summary
 else
