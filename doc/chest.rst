@@ -164,7 +164,7 @@ scaled in two more stages.
        ``hexp = p_max - 2``, ``p_max`` the larger block exponent of the two
        antennas and ``d = p_max - p`` for the antenna
    * - Residual of a pilot
-     - ``round(acc * 2^-12)`` saturated to 12 bits, in pilot LSBs
+     - ``round(acc * 2^-8)`` saturated to 16 bits, in 1/16 pilot LSB
 
 ``acc`` is the sum of the coefficient (shifted to 12 fraction bits) times the
 pilot words, so ``h * 2^hexp`` is the interpolated PDSCH channel within half
@@ -176,8 +176,13 @@ A smoothing request's residuals are fed back into the bank as one covariance
 operation per layer, which takes priority over taps. With ``a + jb`` the
 residual at rx 0 and ``c + jd`` at rx 1, its eight lanes form ``a^2``,
 ``b^2``, ``c^2``, ``d^2``, ``ac``, ``bd``, ``bc`` and ``ad``, and the next
-stage sums them into ``|e0|^2``, ``|e1|^2`` and ``e0 conj(e1)``. The terms are
-aligned to ``p_max`` by shifting right by ``2 d0``, ``2 d1`` and ``d0 + d1``.
+stage sums them into ``|e0|^2``, ``|e1|^2`` and ``e0 conj(e1)``. The four
+residuals are cut to the 12-bit operands with one right shift of 0 to 4,
+chosen from the largest of them, and the sums are shifted back by twice that,
+so a residual keeps 11 significant bits whatever its size. This matters at
+high SNR, where a residual is often below one pilot LSB. The sums keep eight
+fraction bits of a pilot LSB squared and are aligned to ``p_max`` by
+shifting right by ``2 d0``, ``2 d1`` and ``d0 + d1``.
 
 Smoothing and noise covariance
 ------------------------------
@@ -351,9 +356,9 @@ Storage
      - 1,162
    * - Pilot window, 8 x 96
      - 768
-   * - Closed-group FIFO 2 x 201, pass-through FIFO 4 x 75, estimate FIFO
+   * - Closed-group FIFO 2 x 233, pass-through FIFO 4 x 75, estimate FIFO
        2 x 128, metadata FIFO 2 x 75
-     - 1,108
+     - 1,172
    * - Tracking chunk sums 8 x 15 and previous pilots 4 x 20
      - 200
 
@@ -407,8 +412,8 @@ specification:
   LSB), exactly for the identity sets, and zero layer 1 values for one layer,
 * every ``R00``, ``R11``, ``Re R01`` and ``Im R01`` against ``n * mean of b e
   e^H`` from the model pilots and from the stored pilots, with bounds for the
-  pilot rounding, the residual rounding and alignment and 1e-3 of the larger
-  diagonal term, ``che_eq_nvar`` against ``(R00 + R11) / 2`` of the same
+  pilot rounding, the residual's rounding to 1/16 LSB and cut to its
+  operand, the alignment and 1e-3 of the larger diagonal term, ``che_eq_nvar`` against ``(R00 + R11) / 2`` of the same
   word, and the saturated word above the range,
 * the DMRS symbol of every RE,
 * the angle of every phase slope and phase difference against the reference
@@ -464,6 +469,9 @@ covariance operations and the coefficient port timing.
    * - ``flush_*``
      - every job on one set, half of them with a DMRS symbol that no data
        symbol uses, which the buffers release without the RE stream
+   * - ``small_residual_*``
+     - small channel and little noise, one-RB segments, so that most
+       residuals are below a few pilot LSBs
    * - ``track_*``
      - jobs with two or three DMRS symbols (in three, the first serves no
        data symbol), both types, one and two layers, PRG sizes
@@ -477,7 +485,11 @@ covariance operations and the coefficient port timing.
 
 The flush tests fail on the unit as it was before the pilot window was
 flushed on a DMRS job's take: the next job on the set reused the stale pilots
-for its smoothing pass and its REs.
+for its smoothing pass and its REs. The ``small_residual`` tests, and the
+covariance checks of most random tests, fail on the unit as it was when a
+residual was rounded to a whole pilot LSB before its products, with terms
+off by 1 to 3 % of their value (``small_residual_s80``: ``R00`` 3.32e8
+against 3.22e8 from the stored pilots, bound 5.2e6).
 
 .. list-table:: Measured (``make test-chest``, ``throughput_s26``)
    :header-rows: 1

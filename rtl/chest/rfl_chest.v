@@ -102,8 +102,8 @@ module rfl_chest (
   localparam integer PEXP_SET_W = 2 * PEXP_W;
   localparam integer CLASS_W = 2;
   localparam integer BIAS_W = 16;
-  localparam integer DIAG_W = 24;
-  localparam integer CROSS_W = 25;
+  localparam integer DIAG_W = 32;
+  localparam integer CROSS_W = 33;
   localparam integer NZ_W = 64;
   localparam integer NZ_AW = 7;
 

@@ -69,8 +69,12 @@ module rfl_chest_fir (
   localparam integer ACC_W = PROD_W + 3;
   localparam integer RND_W = ACC_W + 1;
   localparam integer SH_W = 5;
-  localparam integer DIAG_W = 2 * B_W;
-  localparam integer CROSS_W = 2 * B_W + 1;
+  localparam integer E_W = B_W + 4;
+  localparam integer NORM_W = 3;
+  localparam integer PAIR_W = 2 * B_W + 1;
+  localparam integer DIAG_W = 2 * B_W + 8;
+  localparam integer CROSS_W = DIAG_W + 1;
+  localparam [4:0] NORM_TOP = 5'd10;
   localparam integer ENTRY_W = WORDS * RFL_CPLX_W;
 
   // Estimate set layout, (rx*2 + layer)*318 + pilot, in load order
@@ -79,9 +83,9 @@ module rfl_chest_fir (
   localparam [RFL_EST_AW-1:0] BASE_RX0_L1 = 11'd318;
   localparam [RFL_EST_AW-1:0] BASE_RX1_L1 = 11'd954;
 
-  // Result shifts: estimates keep two fraction bits, residuals none
+  // Result shifts: estimates keep two fraction bits, residuals four
   localparam [SH_W-1:0] SH_INTERP = 5'd10;
-  localparam [SH_W-1:0] SH_RESID = 5'd12;
+  localparam [SH_W-1:0] SH_RESID = 5'd8;
   localparam signed [A_W-1:0] UNIT_TAP = 15'sd4096;
 
   localparam CL_SMOOTH = 1'b0;
@@ -153,15 +157,29 @@ module rfl_chest_fir (
     end
   endfunction
 
-  function [B_W-1:0] sat_e;
+  function [E_W-1:0] sat_e;
     input signed [RND_W-1:0] value;
     begin
-      if (value > $signed({{(RND_W - B_W + 1) {1'b0}}, {(B_W - 1) {1'b1}}})) begin
-        sat_e = {1'b0, {(B_W - 1) {1'b1}}};
-      end else if (value < $signed({{(RND_W - B_W + 1) {1'b1}}, {(B_W - 1) {1'b0}}})) begin
-        sat_e = {1'b1, {(B_W - 1) {1'b0}}};
+      if (value > $signed({{(RND_W - E_W + 1) {1'b0}}, {(E_W - 1) {1'b1}}})) begin
+        sat_e = {1'b0, {(E_W - 1) {1'b1}}};
+      end else if (value < $signed({{(RND_W - E_W + 1) {1'b1}}, {(E_W - 1) {1'b0}}})) begin
+        sat_e = {1'b1, {(E_W - 1) {1'b0}}};
       end else begin
-        sat_e = value[B_W-1:0];
+        sat_e = value[E_W-1:0];
+      end
+    end
+  endfunction
+
+  // Find the leading one of a 16-bit magnitude
+  function [4:0] msb16;
+    input [E_W-1:0] value;
+    integer i;
+    begin
+      msb16 = 5'd0;
+      for (i = 0; i < E_W; i = i + 1) begin
+        if (value[i]) begin
+          msb16 = i[4:0];
+        end
       end
     end
   endfunction
@@ -217,7 +235,7 @@ module rfl_chest_fir (
 
   // Hold the residuals of a smoothing request for its covariance
   reg [1:0] cov_left;
-  reg [LANES*B_W-1:0] cov_err;
+  reg [LANES*E_W-1:0] cov_err;
   reg [GRP_W-1:0] cov_group;
   reg cov_rbend;
   reg [CLASS_W-1:0] cov_class;
@@ -443,7 +461,27 @@ module rfl_chest_fir (
   wire [ENTRY_W-1:0] tap_entry = {
     win_w3[tap_slot], win_w2[tap_slot], win_w1[tap_slot], win_w0[tap_slot]
   };
-  wire [4*B_W-1:0] cov_abcd = cov_layer ? cov_err[4*B_W+:4*B_W] : cov_err[0+:4*B_W];
+  wire [4*E_W-1:0] cov_abcd = cov_layer ? cov_err[4*E_W+:4*E_W] : cov_err[0+:4*E_W];
+
+  // Cut a covariance operation's residuals to the 12-bit operands with one
+  // shift, so that small residuals keep their fraction bits
+  reg [E_W-1:0] cov_mag;
+  integer mag_part;
+
+  always @(*) begin
+    cov_mag = {E_W{1'b0}};
+    for (mag_part = 0; mag_part < 4; mag_part = mag_part + 1) begin
+      cov_mag = cov_mag | (cov_abcd[mag_part*E_W+:E_W] ^ {E_W{cov_abcd[mag_part*E_W+E_W-1]}});
+    end
+  end
+
+  wire [4:0] cov_msb = msb16(cov_mag);
+  // A saturated residual has its leading one at bit 14, so the shift stays
+  // below 5
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] cov_norm_wide = (cov_msb > NORM_TOP) ? cov_msb - NORM_TOP : 5'd0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NORM_W-1:0] cov_norm = cov_norm_wide[NORM_W-1:0];
 
   reg op_valid_s1;
   reg op_cov_s1;
@@ -457,6 +495,7 @@ module rfl_chest_fir (
   reg [SHIFT_W-1:0] op_shift1_s1;
   reg [GRP_W-1:0] op_group_s1;
   reg op_rbend_s1;
+  reg [NORM_W-1:0] op_norm_s1;
   reg [CLASS_W-1:0] op_class_s1;
   reg [LANES*B_W-1:0] op_b_s1;
 
@@ -483,8 +522,9 @@ module rfl_chest_fir (
       op_shift1_s1 <= req_shift1;
       op_group_s1 <= cov_fire ? cov_group : req_group;
       op_rbend_s1 <= cov_fire ? cov_rbend : req_rbend;
+      op_norm_s1 <= cov_norm;
       op_class_s1 <= cov_fire ? cov_class : req_class;
-      op_b_s1 <= cov_fire ? {{(4 * B_W) {1'b0}}, cov_abcd} : tap_entry;
+      op_b_s1 <= cov_fire ? {{(LANES * B_W - 4 * E_W) {1'b0}}, cov_abcd} : tap_entry;
     end
   end
 
@@ -501,6 +541,7 @@ module rfl_chest_fir (
   reg [GRP_W-1:0] op_group_s2;
   reg op_rbend_s2;
   reg [CLASS_W-1:0] op_class_s2;
+  reg [NORM_W-1:0] op_norm_s2;
 
   wire signed [A_W-1:0] coef_tap = $signed(
       {{(A_W - RFL_WCOEF_W - 2) {coef_rdata[RFL_WCOEF_W-1]}}, coef_rdata, 2'b00}
@@ -508,10 +549,17 @@ module rfl_chest_fir (
   wire signed [A_W-1:0] coef_eff = op_self_s1 ? coef_tap - UNIT_TAP : coef_tap;
 
   // Covariance products a*a, b*b, c*c, d*d, a*c, b*d, b*c, a*d
-  wire [B_W-1:0] err_a = op_b_s1[0*B_W+:B_W];
-  wire [B_W-1:0] err_b = op_b_s1[1*B_W+:B_W];
-  wire [B_W-1:0] err_c = op_b_s1[2*B_W+:B_W];
-  wire [B_W-1:0] err_d = op_b_s1[3*B_W+:B_W];
+  // The shift leaves each residual within the operand's width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [E_W-1:0] cut_a = $signed(op_b_s1[0*E_W+:E_W]) >>> op_norm_s1;
+  wire signed [E_W-1:0] cut_b = $signed(op_b_s1[1*E_W+:E_W]) >>> op_norm_s1;
+  wire signed [E_W-1:0] cut_c = $signed(op_b_s1[2*E_W+:E_W]) >>> op_norm_s1;
+  wire signed [E_W-1:0] cut_d = $signed(op_b_s1[3*E_W+:E_W]) >>> op_norm_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [B_W-1:0] err_a = cut_a[B_W-1:0];
+  wire [B_W-1:0] err_b = cut_b[B_W-1:0];
+  wire [B_W-1:0] err_c = cut_c[B_W-1:0];
+  wire [B_W-1:0] err_d = cut_d[B_W-1:0];
   wire [LANES*B_W-1:0] cov_a_s1 = {err_a, err_b, err_b, err_a, err_d, err_c, err_b, err_a};
   wire [LANES*B_W-1:0] cov_b_s1 = {err_d, err_c, err_d, err_c, err_d, err_c, err_b, err_a};
 
@@ -538,6 +586,7 @@ module rfl_chest_fir (
       op_group_s2 <= op_group_s1;
       op_rbend_s2 <= op_rbend_s1;
       op_class_s2 <= op_class_s1;
+      op_norm_s2 <= op_norm_s1;
     end
   end
 
@@ -554,6 +603,7 @@ module rfl_chest_fir (
   reg [GRP_W-1:0] op_group_s3;
   reg op_rbend_s3;
   reg [CLASS_W-1:0] op_class_s3;
+  reg [NORM_W-1:0] op_norm_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,6 +628,7 @@ module rfl_chest_fir (
       op_group_s3 <= op_group_s2;
       op_rbend_s3 <= op_rbend_s2;
       op_class_s3 <= op_class_s2;
+      op_norm_s3 <= op_norm_s2;
     end
   end
 
@@ -591,11 +642,12 @@ module rfl_chest_fir (
   reg [GRP_W-1:0] group_s4;
   reg rbend_s4;
   reg [CLASS_W-1:0] class_s4;
-  reg [DIAG_W-1:0] r00_s4;
-  reg [DIAG_W-1:0] r11_s4;
-  reg signed [CROSS_W-1:0] re_s4;
-  reg signed [CROSS_W-1:0] im_s4;
-  wire [LANES*CROSS_W-1:0] lane_pair_s3;
+  reg [PAIR_W-2:0] r00_s4;
+  reg [PAIR_W-2:0] r11_s4;
+  reg signed [PAIR_W-1:0] re_s4;
+  reg signed [PAIR_W-1:0] im_s4;
+  reg [NORM_W-1:0] norm_s4;
+  wire [LANES*PAIR_W-1:0] lane_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -610,18 +662,18 @@ module rfl_chest_fir (
     end
   end
 
-  wire signed [CROSS_W-1:0] pr0 = lane_pair_s3[0*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr1 = lane_pair_s3[1*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr2 = lane_pair_s3[2*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr3 = lane_pair_s3[3*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr4 = lane_pair_s3[4*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr5 = lane_pair_s3[5*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr6 = lane_pair_s3[6*CROSS_W+:CROSS_W];
-  wire signed [CROSS_W-1:0] pr7 = lane_pair_s3[7*CROSS_W+:CROSS_W];
+  wire signed [PAIR_W-1:0] pr0 = lane_pair_s3[0*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr1 = lane_pair_s3[1*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr2 = lane_pair_s3[2*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr3 = lane_pair_s3[3*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr4 = lane_pair_s3[4*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr5 = lane_pair_s3[5*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr6 = lane_pair_s3[6*PAIR_W+:PAIR_W];
+  wire signed [PAIR_W-1:0] pr7 = lane_pair_s3[7*PAIR_W+:PAIR_W];
   // Squares are never negative and their sum fits the unsigned width
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CROSS_W-1:0] sum00 = pr0 + pr1;
-  wire [CROSS_W-1:0] sum11 = pr2 + pr3;
+  wire [PAIR_W-1:0] sum00 = pr0 + pr1;
+  wire [PAIR_W-1:0] sum11 = pr2 + pr3;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -635,10 +687,11 @@ module rfl_chest_fir (
       shift1_s4 <= op_shift1_s3;
     end
     if (op_valid_s3 && op_cov_s3) begin
-      r00_s4 <= sum00[DIAG_W-1:0];
-      r11_s4 <= sum11[DIAG_W-1:0];
-      re_s4  <= pr4 + pr5;
-      im_s4  <= pr6 - pr7;
+      r00_s4  <= sum00[PAIR_W-2:0];
+      r11_s4  <= sum11[PAIR_W-2:0];
+      norm_s4 <= op_norm_s3;
+      re_s4   <= pr4 + pr5;
+      im_s4   <= pr6 - pr7;
     end
   end
 
@@ -656,6 +709,17 @@ module rfl_chest_fir (
   reg [DIAG_W-1:0] r11_s5;
   reg signed [CROSS_W-1:0] re_s5;
   reg signed [CROSS_W-1:0] im_s5;
+
+  // Undo the operand cut and keep eight fraction bits of a pilot LSB
+  // squared, then align to the larger exponent
+  wire [DIAG_W-1:0] r00_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, r00_s4} << {norm_s4, 1'b0};
+  wire [DIAG_W-1:0] r11_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, r11_s4} << {norm_s4, 1'b0};
+  wire signed [CROSS_W-1:0] re_up = $signed(
+      {{(CROSS_W - PAIR_W) {re_s4[PAIR_W-1]}}, re_s4}
+  ) <<< {norm_s4, 1'b0};
+  wire signed [CROSS_W-1:0] im_up = $signed(
+      {{(CROSS_W - PAIR_W) {im_s4[PAIR_W-1]}}, im_s4}
+  ) <<< {norm_s4, 1'b0};
   reg [GRP_W-1:0] cov_group_s5;
   reg cov_rbend_s5;
   reg [CLASS_W-1:0] cov_class_s5;
@@ -686,10 +750,10 @@ module rfl_chest_fir (
       class_s5  <= class_s4;
     end
     if (cov_done_s4) begin
-      r00_s5 <= r00_s4 >> {che_sm_shift0, 1'b0};
-      r11_s5 <= r11_s4 >> {che_sm_shift1, 1'b0};
-      re_s5 <= re_s4 >>> sh_cross;
-      im_s5 <= im_s4 >>> sh_cross;
+      r00_s5 <= r00_up >> {che_sm_shift0, 1'b0};
+      r11_s5 <= r11_up >> {che_sm_shift1, 1'b0};
+      re_s5 <= re_up >>> sh_cross;
+      im_s5 <= im_up >>> sh_cross;
       cov_group_s5 <= group_s4;
       cov_rbend_s5 <= rbend_s4;
       cov_class_s5 <= class_s4;
@@ -698,7 +762,7 @@ module rfl_chest_fir (
 
   // Lanes: layer*4 + rx*2 + (0 for I, 1 for Q)
   wire [LANES*RFL_HVAL_W-1:0] lane_h_s6;
-  wire [LANES*B_W-1:0] lane_e_s6;
+  wire [LANES*E_W-1:0] lane_e_s6;
 
   genvar gl;
   generate
@@ -744,9 +808,9 @@ module rfl_chest_fir (
       end
 
       // Pass the product of two residuals, which fits below the lane width
-      assign lane_pair_s3[gl*CROSS_W+:CROSS_W] = prod_s3[CROSS_W-1:0];
+      assign lane_pair_s3[gl*PAIR_W+:PAIR_W] = prod_s3[PAIR_W-1:0];
       assign lane_h_s6[gl*RFL_HVAL_W+:RFL_HVAL_W] = sat_h(val_s6);
-      assign lane_e_s6[gl*B_W+:B_W] = sat_e(val_s6);
+      assign lane_e_s6[gl*E_W+:E_W] = sat_e(val_s6);
     end
   endgenerate
 

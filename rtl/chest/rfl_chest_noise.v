@@ -31,10 +31,10 @@ module rfl_chest_noise (
   localparam integer GRP_W = 6;
   localparam integer CLASS_W = 2;
   localparam integer NRB_W = 5;
-  localparam integer IN_DW = 24;
-  localparam integer IN_XW = 25;
-  localparam integer COL_DW = 27;
-  localparam integer COL_XW = 28;
+  localparam integer IN_DW = 32;
+  localparam integer IN_XW = 33;
+  localparam integer COL_DW = 35;
+  localparam integer COL_XW = 36;
   localparam integer BIAS_W = 16;
   localparam integer STEP_W = 3;
   localparam integer SER_DW = COL_DW + BIAS_W;
@@ -73,8 +73,9 @@ module rfl_chest_noise (
   localparam [STATE_W-1:0] ST_WRITE = 3'd6;
 
   // Exponent offset: 15 and 14 from the two normalizations, 12 from the
-  // fraction bits of the bias, 11 from the reciprocal mantissa
-  localparam signed [XP_W-1:0] XP_OFFSET = 8'sd52;
+  // fraction bits of the bias, 11 from the reciprocal mantissa and 8 from
+  // the fraction bits of the residual products
+  localparam signed [XP_W-1:0] XP_OFFSET = 8'sd60;
   localparam signed [XP_W-1:0] XP_MAX = 8'sd31;
   localparam signed [XP_W-1:0] XP_MIN = -8'sd32;
   localparam [1:0] CDM_TWO = 2'd2;

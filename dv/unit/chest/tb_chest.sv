@@ -1443,29 +1443,42 @@ module tb_chest;
           sum2[g][1] += bias * (em_re[1] * em_re[1] + em_im[1] * em_im[1]) * lsb[1] * lsb[1];
           sum2[g][2] += bias * (em_re[0] * em_re[1] + em_im[0] * em_im[1]) * lsb[0] * lsb[1];
           sum2[g][3] += bias * (em_im[0] * em_re[1] - em_re[0] * em_im[1]) * lsb[0] * lsb[1];
-          // Residuals rounded to a pilot LSB, then aligned to the larger
-          // exponent with the low bits dropped
-          al = pow2(2 * d.pexp_max);
-          err2[g][0] += bias * ((abs_r(
-              em_re[0]
-          ) + abs_r(
-              em_im[0]
-          ) + 0.5) * lsb[0] * lsb[0] + ((d.pexp[0] != d.pexp_max) ? al : 0.0));
-          err2[g][1] += bias * ((abs_r(
-              em_re[1]
-          ) + abs_r(
-              em_im[1]
-          ) + 0.5) * lsb[1] * lsb[1] + ((d.pexp[1] != d.pexp_max) ? al : 0.0));
-          for (int t = 2; t < 4; t++)
-          err2[g][t] += bias * ((0.5 * (abs_r(
-              em_re[0]
-          ) + abs_r(
-              em_im[0]
-          ) + abs_r(
-              em_re[1]
-          ) + abs_r(
-              em_im[1]
-          )) + 0.5) * lsb[0] * lsb[1] + ((d.pexp[0] != d.pexp[1]) ? al : 0.0));
+          // Residuals kept to 1/16 LSB, cut to 12-bit operands with a shift
+          // common to the operation, then aligned to the larger exponent
+          // with the low bits dropped
+          begin
+            real big_op, step;
+            int r;
+            big_op = 0.0;
+            for (int rx = 0; rx < 2; rx++) begin
+              if (abs_r(em_re[rx]) > big_op) big_op = abs_r(em_re[rx]);
+              if (abs_r(em_im[rx]) > big_op) big_op = abs_r(em_im[rx]);
+            end
+            r = 0;
+            while (r < 4 && big_op * 16.0 >= 1024.0 * pow2(r)) r++;
+            step = (pow2(r) + 0.5) / 16.0;
+            al   = pow2(2 * d.pexp_max - 8);
+            err2[g][0] += bias * ((2.0 * step * (abs_r(
+                em_re[0]
+            ) + abs_r(
+                em_im[0]
+            )) + 2.0 * step * step) * lsb[0] * lsb[0] + al);
+            err2[g][1] += bias * ((2.0 * step * (abs_r(
+                em_re[1]
+            ) + abs_r(
+                em_im[1]
+            )) + 2.0 * step * step) * lsb[1] * lsb[1] + al);
+            for (int t = 2; t < 4; t++)
+            err2[g][t] += bias * ((step * (abs_r(
+                em_re[0]
+            ) + abs_r(
+                em_im[0]
+            ) + abs_r(
+                em_re[1]
+            ) + abs_r(
+                em_im[1]
+            )) + 2.0 * step * step) * lsb[0] * lsb[1] + al);
+          end
           cnt[g] += 1.0;
         end
       end
