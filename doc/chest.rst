@@ -546,6 +546,10 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
      - 21 (4)
      - 0.013 rad, 0.049 rad
 
+Every run also prints the mean ratio of the block's ``R00`` and ``R11`` to
+those from the model pilots before their rounding to 12 bits:
+1.0009 over 6,506 values in ``small_residual_s80`` (``make test-chest``).
+
 The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8
 multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 8

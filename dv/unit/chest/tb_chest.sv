@@ -788,6 +788,9 @@ module tb_chest;
 
   // Check the noise terms against both expectations. The noise word
   // saturates at its largest exponent with R01 cleared.
+  real ratio_sum;
+  int  ratio_n;
+
   task automatic check_noise(input item_c e);
     real got[4];
     real nv, lsb, big1, big2;
@@ -810,6 +813,13 @@ module tb_chest;
            "nvar %0d is not (R00 + R11)/2 of %0d and %0d", che_eq_nvar, che_eq_r00, che_eq_r11));
     big1 = (e.cov1.v[0] > e.cov1.v[1]) ? e.cov1.v[0] : e.cov1.v[1];
     big2 = (e.cov2.v[0] > e.cov2.v[1]) ? e.cov2.v[0] : e.cov2.v[1];
+    // Ratio of the block's diagonal terms to those of the unrounded model
+    // pilots, which shows what the 12-bit pilot words add
+    for (int t = 0; t < 2; t++)
+      if (e.cov1.v[t] > 0.0) begin
+        ratio_sum += got[t] / e.cov1.v[t];
+        ratio_n++;
+      end
     if (big2 > nv_max) begin
       checks++;
       if (che_eq_r00 != 16'h7fff || che_eq_r11 != 16'h7fff || che_eq_r01 != 0 || nexp != 31)
@@ -2343,6 +2353,12 @@ module tb_chest;
           dph_cost_sum / real'(dph_cost_n),
           dph_cost_max,
           dph_cost_n
+      );
+    if (ratio_n > 0)
+      $display(
+          "NOISE diagonal terms against those of the unrounded model pilots: mean ratio %0.4f over %0d",
+          ratio_sum / real'(ratio_n),
+          ratio_n
       );
     checks++;
     if (trk_q.size() != 0)
