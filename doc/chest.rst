@@ -554,7 +554,7 @@ The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8
 multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 8
 of 10 by 10 bits for tracking and one of 7 by 11 bits for the group index,
-19,862 bits in memories and tables and 5,547 flip-flops. The plan gave the
+19,926 bits in memories and tables and 5,831 flip-flops. The plan gave the
 unit 6 multipliers. The bank needs 8 to form both layers of a tap in one
 cycle, because 4 would take 16 cycles per RE for type 1 and 6 would take 12
 cycles per RE before any smoothing pass. In the whole-block ``make synth``
