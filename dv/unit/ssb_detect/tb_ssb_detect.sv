@@ -16,6 +16,9 @@ module tb_ssb_detect;
   localparam int WATCHDOG = 400000;
   localparam real TWO_PI = 6.283185307179586;
   localparam real SIG_RMS = 40.0;
+  // The capture holds a quarter of the ingress samples, so SSB transform
+  // units are four capture units
+  localparam real CAP_GAIN = 4.0;
 
   // ---------------------------------------------------------------------
   // DUT and its neighbours
@@ -253,9 +256,9 @@ module tb_ssb_detect;
 
   bit debug;
   always @(posedge clk) begin
-    if (debug && u_dut.seq_state != $past(u_dut.seq_state))
-      $display("%0d: seq state %0d sym %0d replace %0d pending %0d", cycle, u_dut.seq_state,
-               u_dut.job_sym, u_dut.job_replace, u_dut.job_pending);
+    if (debug && u_dut.u_seq.seq_state != $past(u_dut.u_seq.seq_state))
+      $display("%0d: seq state %0d sym %0d replace %0d pending %0d", cycle, u_dut.u_seq.seq_state,
+               u_dut.u_seq.job_sym, u_dut.u_seq.job_replace, u_dut.u_seq.job_pending);
     if (debug && fft_ssb_valid && fft_ssb_last) $display("%0d: fft last word", cycle);
     if (debug && ssb_fft_req_valid && fft_ssb_req_ready)
       $display("%0d: fft request pos %0d rot %0d phase %0d", cycle, ssb_fft_req_pos,
@@ -271,6 +274,8 @@ module tb_ssb_detect;
   int cap_period;
   int fft_min;
   int fft_max;
+  real max_delay_full;
+  real snr_db_arg;
   int errors;
   int checks;
   longint cycle;
@@ -284,6 +289,7 @@ module tb_ssb_detect;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n || srst) reset_gen <= reset_gen + 1;
     if (cycle - last_progress > WATCHDOG) begin
       $display("ERROR: watchdog, no progress for %0d cycles", WATCHDOG);
       $fatal(1, "TEST FAILED: watchdog");
@@ -360,6 +366,13 @@ module tb_ssb_detect;
   // ---------------------------------------------------------------------
   // FFT model: one-entry queue, random start delay, skip when overwritten
   bit fft_busy;
+  int reset_gen;
+  typedef struct {
+    int re[2][NSC];
+    int im[2][NSC];
+    int e[2];
+  } sent_t;
+  sent_t sent[longint];
   int fft_requests;
   int fft_skips;
   int fft_force_skip;  // skip the request with this number, -1 for none
@@ -375,12 +388,13 @@ module tb_ssb_detect;
     real peak;
     int exp_a;
     int my_number = fft_requests;
+    int gen = reset_gen;
     last_abs = cap_count - 1;
     a0 = last_abs - ((longint'(last_abs % CAP_N) - pos + CAP_N) % CAP_N);
     if (a0 + 255 > last_abs) fail($sformatf("SSB request at pos %0d before its last sample", pos));
     delay = rng.range(fft_min, fft_max);
     repeat (delay) @(negedge clk);
-    if (srst || !rst_n) return;
+    if (gen != reset_gen) return;
     last_abs = cap_count - 1;
     if (a0 <= last_abs - CAP_N + (300 / cap_period) + 1 || my_number == fft_force_skip) begin
       fft_skips++;
@@ -402,8 +416,10 @@ module tb_ssb_detect;
       rfl_fft::run(re[a], im[a], 1'b0);
     end
     if (debug) $display("%0d: fft start a0 %0d last %0d", cycle, a0, last_abs);
-    // Transform time, then the words of antenna 0 and 1 with random gaps
+    // Transform time, then the words of antenna 0 and 1 with random gaps;
+    // the words are kept for the PBCH checks
     repeat (rng.range(200, 600)) @(negedge clk);
+    if (gen != reset_gen) return;
     for (int a = 0; a < 2; a++) begin
       peak = 0.0;
       for (int k = 0; k < NSC; k++) begin
@@ -414,11 +430,14 @@ module tb_ssb_detect;
       exp_a = 0;
       while (peak / (2.0 ** exp_a) > 1449.0) exp_a++;
       if (rng.chance(30) && peak / (2.0 ** (exp_a + 1)) > 256.0) exp_a++;
+      sent[a0].e[a] = exp_a;
       for (int k = 0; k < NSC; k++) begin
         int bin = (k - 120 + NFFT) % NFFT;
         int wr = int'($floor(re[a][bin] / (2.0 ** exp_a) + 0.5));
         int wi = int'($floor(im[a][bin] / (2.0 ** exp_a) + 0.5));
-        if (srst || !rst_n) begin
+        sent[a0].re[a][k] = wr;
+        sent[a0].im[a][k] = wi;
+        if (gen != reset_gen) begin
           fft_ssb_valid = 1'b0;
           return;
         end
@@ -459,6 +478,7 @@ module tb_ssb_detect;
         @(negedge clk);
         fft_busy = 1'b1;
         fft_requests++;
+        last_progress = cycle;
         fft_serve(pos, rot, phase);
         fft_busy = 1'b0;
       end
@@ -480,6 +500,344 @@ module tb_ssb_detect;
     end
   end
   assign usr_out_ready[0] = 1'b1;
+
+
+  // ---------------------------------------------------------------------
+  // Control-stream stage: fed by the DUT, or by two testbench sources in
+  // the cstream tests
+  typedef struct packed {
+    logic final_pkt;
+    logic abort;
+    logic last;
+    logic [14:0] nvar;
+    logic [23:0] h1;
+    logic [23:0] h0;
+    logic [23:0] y1;
+    logic [23:0] y0;
+    logic [10:0] sc;
+    logic [3:0] sym;
+    logic [4:0] exp;
+    logic [0:0] ctx;
+    logic [7:0] tag;
+    logic [1:0] kind;
+  } cs_item_t;
+
+  bit cs_tb_mode;
+  cs_item_t src_item[2];
+  logic src_valid[2];
+  logic cs_che_ready;
+  logic cs_ssb_in_ready;
+  logic m_ctrl_tvalid;
+  logic m_ctrl_tready;
+  logic [63:0] m_ctrl_tdata;
+  logic m_ctrl_tlast;
+  logic [15:0] m_ctrl_tuser;
+  logic cs_final_done;
+  logic [0:0] cs_final_ctx;
+  logic [1:0] cs_final_kind;
+  logic cs_out_idle;
+
+  wire cs_item_t dut_item = '{
+      final_pkt: ssb_cs_final,
+      abort: ssb_cs_abort,
+      last: ssb_cs_last,
+      nvar: ssb_cs_nvar,
+      h1: ssb_cs_h1,
+      h0: ssb_cs_h0,
+      y1: ssb_cs_y1,
+      y0: ssb_cs_y0,
+      sc: ssb_cs_sc,
+      sym: ssb_cs_sym,
+      exp: ssb_cs_exp,
+      ctx: ssb_cs_ctx,
+      tag: ssb_cs_tag,
+      kind: ssb_cs_kind
+  };
+  wire cs_item_t ssb_side = cs_tb_mode ? src_item[0] : dut_item;
+  wire ssb_side_valid = cs_tb_mode ? src_valid[0] : ssb_cs_valid;
+  assign cs_ssb_ready = cs_ssb_in_ready && !cs_tb_mode;
+
+  rfl_buffers_cstream u_cs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .ssb_cs_valid (ssb_side_valid),
+      .cs_ssb_ready (cs_ssb_in_ready),
+      .ssb_cs_kind  (ssb_side.kind),
+      .ssb_cs_tag   (ssb_side.tag),
+      .ssb_cs_ctx   (ssb_side.ctx),
+      .ssb_cs_exp   (ssb_side.exp),
+      .ssb_cs_sym   (ssb_side.sym),
+      .ssb_cs_sc    (ssb_side.sc),
+      .ssb_cs_y0    (ssb_side.y0),
+      .ssb_cs_y1    (ssb_side.y1),
+      .ssb_cs_h0    (ssb_side.h0),
+      .ssb_cs_h1    (ssb_side.h1),
+      .ssb_cs_nvar  (ssb_side.nvar),
+      .ssb_cs_last  (ssb_side.last),
+      .ssb_cs_abort (ssb_side.abort),
+      .ssb_cs_final (ssb_side.final_pkt),
+      .che_cs_valid (src_valid[1]),
+      .cs_che_ready (cs_che_ready),
+      .che_cs_kind  (src_item[1].kind),
+      .che_cs_tag   (src_item[1].tag),
+      .che_cs_ctx   (src_item[1].ctx),
+      .che_cs_exp   (src_item[1].exp),
+      .che_cs_sym   (src_item[1].sym),
+      .che_cs_sc    (src_item[1].sc),
+      .che_cs_y0    (src_item[1].y0),
+      .che_cs_y1    (src_item[1].y1),
+      .che_cs_h0    (src_item[1].h0),
+      .che_cs_h1    (src_item[1].h1),
+      .che_cs_nvar  (src_item[1].nvar),
+      .che_cs_last  (src_item[1].last),
+      .che_cs_abort (src_item[1].abort),
+      .che_cs_final (src_item[1].final_pkt),
+      .m_ctrl_tvalid(m_ctrl_tvalid),
+      .m_ctrl_tready(m_ctrl_tready),
+      .m_ctrl_tdata (m_ctrl_tdata),
+      .m_ctrl_tlast (m_ctrl_tlast),
+      .m_ctrl_tuser (m_ctrl_tuser),
+      .cs_final_done(cs_final_done),
+      .cs_final_ctx (cs_final_ctx),
+      .cs_final_kind(cs_final_kind),
+      .cs_out_idle  (cs_out_idle)
+  );
+
+  // Expected beats per source, in order
+  typedef struct {
+    logic [63:0] data;
+    logic last;
+    logic [15:0] user;
+    bit final_pkt;
+    int ctx;
+  } beat_exp_t;
+
+  beat_exp_t cs_expect[2][$];
+  int cs_ready_percent;
+  int cs_beats;
+  int cs_packets;
+  int cs_aborts;
+  int cs_finals_expected;
+  int cs_finals_seen;
+  int cs_cur_src;  // source of the open output packet, -1 at a boundary
+  bit cs_flush;  // soft reset: the queued beats are gone
+  bit cs_stop;  // sources abandon their packets
+  int cs_gen;
+
+  function automatic beat_exp_t beat_of(input cs_item_t it, input bit second);
+    beat_exp_t b;
+    b.user = {it.abort ? 5'd0 : it.exp, it.kind, it.abort, it.tag};
+    b.final_pkt = it.final_pkt;
+    b.ctx = int'(it.ctx);
+    if (it.abort) begin
+      b.data = 64'd0;
+      b.last = 1'b1;
+    end else if (!second) begin
+      b.data = {1'b0, it.sc, it.sym, it.y1, it.y0};
+      b.last = 1'b0;
+    end else begin
+      b.data = {1'b1, it.nvar, it.h1, it.h0};
+      b.last = it.last;
+    end
+    return b;
+  endfunction
+
+  // Output monitor: every beat must be the next one of the packet's source.
+  // During a soft reset only the beat presented when it started and one
+  // closing abort beat may follow.
+  bit cs_open;
+  logic [7:0] cs_open_tag;
+  logic [1:0] cs_open_kind;
+  bit flush_pres;
+  logic [63:0] flush_data;
+  logic [15:0] flush_user;
+  logic flush_last;
+  int flush_closes;
+
+  always @(posedge clk) begin
+    if (rst_n && cs_tb_mode && m_ctrl_tvalid && m_ctrl_tready) begin
+      int src;
+      beat_exp_t e;
+      cs_beats++;
+      if (cs_flush) begin
+        if (flush_pres && m_ctrl_tdata == flush_data && m_ctrl_tuser == flush_user &&
+            m_ctrl_tlast == flush_last) begin
+          flush_pres = 1'b0;
+        end else if (cs_open && m_ctrl_tlast && m_ctrl_tdata == 64'd0 &&
+                     m_ctrl_tuser == {5'd0, cs_open_kind, 1'b1, cs_open_tag}) begin
+          flush_closes++;
+        end else begin
+          fail($sformatf("control beat %h/%h during the soft reset", m_ctrl_tdata, m_ctrl_tuser));
+        end
+      end else begin
+        src = cs_cur_src;
+        if (src < 0) begin
+          for (int q = 0; q < 2; q++) begin
+            if (cs_expect[q].size() > 0 && cs_expect[q][0].data == m_ctrl_tdata &&
+                cs_expect[q][0].user == m_ctrl_tuser && cs_expect[q][0].last == m_ctrl_tlast)
+              src = q;
+          end
+        end
+        if (src < 0 || cs_expect[src].size() == 0) begin
+          fail($sformatf("control beat %h/%h matches no source", m_ctrl_tdata, m_ctrl_tuser));
+        end else begin
+          e = cs_expect[src].pop_front();
+          if (e.data != m_ctrl_tdata || e.user != m_ctrl_tuser || e.last != m_ctrl_tlast)
+            fail($sformatf("control beat %h/%h/%0d, expected %h/%h/%0d", m_ctrl_tdata,
+                           m_ctrl_tuser, m_ctrl_tlast, e.data, e.user, e.last));
+          if (m_ctrl_tlast && e.final_pkt) begin
+            cs_finals_expected++;
+            if (!cs_final_done || cs_final_ctx != e.ctx[0] || cs_final_kind != e.user[10:9])
+              fail("final packet not reported with its context and kind");
+          end else if (cs_final_done) begin
+            fail("final report without a final packet");
+          end
+        end
+        cs_cur_src = m_ctrl_tlast ? -1 : src;
+      end
+      if (m_ctrl_tuser[8]) cs_aborts++;
+      if (m_ctrl_tlast) cs_packets++;
+      cs_open = !m_ctrl_tlast;
+      cs_open_tag = m_ctrl_tuser[7:0];
+      cs_open_kind = m_ctrl_tuser[10:9];
+      last_progress <= cycle;
+    end
+    if (rst_n && cs_tb_mode && cs_final_done) begin
+      cs_finals_seen++;
+      if (srst) fail("final packet reported during a soft reset");
+    end
+    if (rst_n && srst && (cs_ssb_in_ready || cs_che_ready)) fail("control stage ready during soft reset");
+  end
+
+  // Stability of a presented beat
+  logic [63:0] cs_hold_data;
+  logic [15:0] cs_hold_user;
+  logic cs_hold_last;
+  logic cs_hold;
+  always @(posedge clk) begin
+    if (rst_n && cs_hold) begin
+      if (!m_ctrl_tvalid) fail("TVALID dropped without a handshake");
+      else if (m_ctrl_tdata != cs_hold_data || m_ctrl_tuser != cs_hold_user ||
+               m_ctrl_tlast != cs_hold_last)
+        fail("control beat changed while waiting");
+    end
+    cs_hold <= rst_n && m_ctrl_tvalid && !m_ctrl_tready;
+    cs_hold_data <= m_ctrl_tdata;
+    cs_hold_user <= m_ctrl_tuser;
+    cs_hold_last <= m_ctrl_tlast;
+  end
+
+  // Handshakes of the testbench sources as the stage saw them
+  logic src_took[2];
+  always @(posedge clk) begin
+    src_took[0] <= src_valid[0] && cs_ssb_in_ready;
+    src_took[1] <= src_valid[1] && cs_che_ready;
+  end
+
+  // TREADY with stalls
+  bit cs_hold_low;
+  always @(negedge clk) begin
+    m_ctrl_tready = cs_hold_low ? 1'b0 :
+        (cs_ready_percent >= 100) ? 1'b1 : rng.chance(cs_ready_percent);
+  end
+
+  // One testbench source: packets of random REs, some aborted after their
+  // first RE
+  task automatic cs_source(input int s, input int packets);
+    int gen = cs_gen;
+    for (int p = 0; p < packets; p++) begin
+      int n = rng.range(1, 12);
+      int abort_at = rng.chance(15) ? rng.range(1, n) : -1;
+      cs_item_t it;
+      if (gen != cs_gen) return;
+      it.kind = (s == 0) ? 2'd2 : 2'(rng.range(0, 1));
+      it.tag = 8'(rng.range(0, 255));
+      it.ctx = 1'(rng.range(0, 1));
+      it.exp = 5'(rng.range(0, 31));
+      it.sym = 4'(rng.range(0, 13));
+      it.nvar = 15'(rng.next32());
+      it.final_pkt = rng.chance(30);
+      for (int r = 0; r < n; r++) begin
+        it.abort = (r == abort_at);
+        it.last = (r == n - 1) && !it.abort;
+        it.sc = 11'(rng.range(0, 1271));
+        it.y0 = 24'(rng.next32());
+        it.y1 = 24'(rng.next32());
+        it.h0 = 24'(rng.next32());
+        it.h1 = 24'(rng.next32());
+        src_item[s] = it;
+        src_valid[s] = 1'b1;
+        do @(negedge clk); while (!src_took[s] && !cs_stop);
+        if (!src_took[s] || gen != cs_gen) begin
+          src_valid[s] = 1'b0;
+          return;
+        end
+        cs_expect[s].push_back(beat_of(it, 1'b0));
+        if (!it.abort) cs_expect[s].push_back(beat_of(it, 1'b1));
+        src_valid[s] = 1'b0;
+        if (rng.chance(30)) repeat (rng.range(1, 4)) @(negedge clk);
+        if (it.abort) break;
+      end
+    end
+  endtask
+
+
+  // Soft reset of the control stage in mid-traffic
+  task automatic cs_soft_reset();
+    @(negedge clk);
+    cs_stop = 1'b1;
+    cs_flush = 1'b1;
+    flush_pres = m_ctrl_tvalid;
+    flush_data = m_ctrl_tdata;
+    flush_user = m_ctrl_tuser;
+    flush_last = m_ctrl_tlast;
+    flush_closes = 0;
+    cs_expect[0].delete();
+    cs_expect[1].delete();
+    cs_cur_src = -1;
+    srst = 1'b1;
+    if (debug) $display("%0d: control soft reset, beat presented %0d, open %0d", cycle, flush_pres, cs_open);
+    repeat (8) @(negedge clk);
+    while (!cs_out_idle) @(negedge clk);
+    srst = 1'b0;
+    if (flush_pres) fail("beat presented at the soft reset was not completed");
+    if (cs_open) fail("packet left open by the soft reset");
+    cs_flush = 1'b0;
+    cs_stop = 1'b0;
+    cs_gen++;
+    checks++;
+
+    // An item presented in the first cycle after the reset is taken
+    if (cs_tb_mode) begin
+      cs_item_t it;
+      it = '0;
+      it.kind = 2'd2;
+      it.tag = 8'(rng.range(0, 255));
+      it.last = 1'b1;
+      it.sc = 11'(rng.range(0, 239));
+      src_item[0] = it;
+      src_valid[0] = 1'b1;
+      @(negedge clk);
+      src_valid[0] = 1'b0;
+      if (!src_took[0]) fail("item in the first cycle after the reset was refused");
+      else begin
+        cs_expect[0].push_back(beat_of(it, 1'b0));
+        cs_expect[0].push_back(beat_of(it, 1'b1));
+      end
+    end
+  endtask
+
+  task automatic cs_drain_wait();
+    int waited = 0;
+    while (cs_expect[0].size() > 0 || cs_expect[1].size() > 0 || m_ctrl_tvalid) begin
+      @(negedge clk);
+      if (++waited > 20000) begin
+        fail("control stream did not drain");
+        return;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------
   // SSB reference of TS 38.211 sections 7.4.2, 7.4.1.4 and 7.4.3
@@ -604,7 +962,8 @@ module tb_ssb_detect;
   endfunction
 
   // Random fading channel: up to four taps over max_delay SSB samples
-  function automatic void random_channel(ref cell_t cl, input real max_delay);
+  function automatic cell_t random_channel(input cell_t cl_in, input real max_delay);
+    cell_t cl = cl_in;
     real total = 0.0;
     cl.ntaps = (max_delay > 0.0) ? rng.range(1, 4) : 1;
     for (int l = 0; l < cl.ntaps; l++) begin
@@ -623,6 +982,7 @@ module tb_ssb_detect;
         cl.tap_im[a][l] /= $sqrt(total);
       end
     end
+    return cl;
   endfunction
 
   // Mean |H|^2 over the SSS REs of both antennas, in SSB transform units
@@ -632,7 +992,7 @@ module tb_ssb_detect;
     for (int a = 0; a < 2; a++) begin
       for (int k = 56; k <= 182; k++) begin
         chan(cl, a, k, hr, hi);
-        sum += (hr * hr + hi * hi) * amp_scale * amp_scale;
+        sum += (hr * hr + hi * hi) * amp_scale * amp_scale * CAP_GAIN * CAP_GAIN;
       end
     end
     return sum / 254.0;
@@ -701,6 +1061,50 @@ module tb_ssb_detect;
   real sinr_err_sum;
   int sinr_count;
 
+  // Compare one peak entry with the truth of its cell
+  task automatic check_entry(input int trial, input int entry, input cell_t cl, input real sigma,
+                             input real snr_db, input bit strict);
+    bit [31:0] hf_expect;
+    int hf_err;
+    int got_nid, got_idx, got_half;
+    bit got_det;
+    real rsrp_true, rsrp_got, sinr_true, sinr_got;
+    string why;
+    // Expected results
+    got_det = ssb_res_detected[entry];
+    got_nid = int'(ssb_res_nid[entry*10+:10]);
+    got_idx = int'(ssb_res_index[entry*3+:3]);
+    got_half = int'(ssb_res_half[entry]);
+    hf_expect = entry_time(cl.pss_abs) + 32'(int'($floor((cl.frac + mean_delay(cl)) * cap_rate + 0.5))) -
+        32'(pss_offset(cl.ibar));
+    hf_err = int'($signed(ssb_res_hf_time[entry*32+:32] - hf_expect));
+    rsrp_true = true_rsrp_reg(cl);
+    rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
+    sinr_true = rsrp_true / (256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN);
+    sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+
+    det_total++;
+    why = "";
+    if (!got_det) why = "not detected";
+    else if (got_nid != cl.nid) why = $sformatf("N_ID %0d", got_nid);
+    else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
+    else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
+    else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
+    if (why == "") begin
+      det_ok++;
+      time_ok++;
+      rsrp_err_max = (fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) > rsrp_err_max) ?
+          fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) : rsrp_err_max;
+      sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
+      sinr_count++;
+    end
+    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
+             trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cl.cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
+             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
+    if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
+    checks++;
+  endtask
+
   task automatic search_trial(input int trial, input real snr_db, input real cfo_hz,
                               input real max_delay, input bit strict);
     cell_t cl;
@@ -714,12 +1118,6 @@ module tb_ssb_detect;
     real rot_err;
     real sigma;
     int entry = rng.range(0, 3);
-    bit [31:0] hf_expect;
-    int hf_err;
-    int got_nid, got_idx, got_half;
-    bit got_det;
-    real rsrp_true, rsrp_got, sinr_true, sinr_got;
-    string why;
 
     cl.nid = rng.range(0, 1007);
     cl.ibar = rng.range(0, 7);
@@ -727,7 +1125,7 @@ module tb_ssb_detect;
     cl.cfo_hz = cfo_hz;
     cl.gain = 1.0;
     cl.frac = rng.uniform();
-    random_channel(cl, max_delay);
+    cl = random_channel(cl, max_delay);
 
     // Noise per sample for the SNR per RE of a unit-gain channel
     sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
@@ -763,38 +1161,590 @@ module tb_ssb_detect;
     pss_search_end = 1'b0;
     wait_done(600000);
 
-    // Expected results
-    got_det = ssb_res_detected[entry];
-    got_nid = int'(ssb_res_nid[entry*10+:10]);
-    got_idx = int'(ssb_res_index[entry*3+:3]);
-    got_half = int'(ssb_res_half[entry]);
-    hf_expect = entry_time(cl.pss_abs) + 32'(int'($floor((cl.frac + mean_delay(cl)) * cap_rate + 0.5))) -
-        32'(pss_offset(cl.ibar));
-    hf_err = int'($signed(ssb_res_hf_time[entry*32+:32] - hf_expect));
-    rsrp_true = true_rsrp_reg(cl);
-    rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
-    sinr_true = rsrp_true / (256.0 * sigma * sigma);
-    sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+    check_entry(trial, entry, cl, sigma, snr_db, strict);
+  endtask
 
-    det_total++;
-    why = "";
-    if (!got_det) why = "not detected";
-    else if (got_nid != cl.nid) why = $sformatf("N_ID %0d", got_nid);
-    else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
-    else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
-    else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
-    if (why == "") begin
-      det_ok++;
-      time_ok++;
-      rsrp_err_max = (fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) > rsrp_err_max) ?
-          fabs(10.0 * $log10((rsrp_got + 1.0) / rsrp_true)) : rsrp_err_max;
-      sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
-      sinr_count++;
+
+  // Two cells: the first candidate is offered, then the second while the
+  // first is being detected. With replace set the second has the larger
+  // metric and must replace the first, whose entry then has no result.
+  task automatic two_cell_trial(input int trial, input bit replace);
+    cell_t cl[2];
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 2200;
+    real sigma;
+    int entry[2];
+    int metric[2];
+    real snr[2];
+    int keep;
+
+    snr[0] = replace ? 3.0 : 15.0;
+    snr[1] = replace ? 15.0 : 3.0;
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (3.0 / 10.0));
+    first = cap_count + 50;
+    for (int c = 0; c < 2; c++) begin
+      cl[c].nid = rng.range(0, 1007);
+      cl[c].ibar = rng.range(0, 7);
+      cl[c].cfo_hz = real'(rng.range(-5000, 5000));
+      cl[c].gain = $sqrt(10.0 ** ((snr[c] - 3.0) / 10.0));
+      cl[c].frac = 0.0;
+      cl[c] = random_channel(cl[c], 0.0);
+      cl[c].pss_abs = first + 100 + c * rng.range(150, 400);
     end
-    $display("trial %0d: nid %0d ibar %0d snr %.1f cfo %.0f taps %0d: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
-             trial, cl.nid, cl.ibar, snr_db, cfo_hz, cl.ntaps, (why == "") ? "ok" : why,
-             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
-    if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
+    if (cl[1].nid % 3 == cl[0].nid % 3) cl[1].nid = (cl[1].nid + 1) % 1008;
+    entry[0] = 1;
+    entry[1] = 0;
+    metric[0] = replace ? 2000 : 40000;
+    metric[1] = replace ? 30000 : 1000;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    add_ssb(cl[0], first, sig_re, sig_im);
+    add_ssb(cl[1], first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      offer(entry[c], cl[c].pss_abs, cl[c].nid % 3,
+            int'($floor(cl[c].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), metric[c]);
+    end
+    while (cap_count < first + len) @(negedge clk);
+    pss_search_end = 1'b1;
+    pss_search_busy = 1'b0;
+    @(negedge clk);
+    pss_search_end = 1'b0;
+    wait_done(600000);
+
+    keep = replace ? 1 : 0;
+    if (ssb_res_detected[entry[1-keep]])
+      fail($sformatf("trial %0d: the %s candidate has a result", trial,
+                     replace ? "replaced" : "refused"));
+    check_entry(trial, entry[keep], cl[keep], sigma, snr[keep], 1'b1);
+  endtask
+
+  // Soft or hardware reset at a random point of a detection; the next
+  // search must run normally
+  task automatic reset_trial(input int trial, input bit hard);
+    cell_t cl;
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 1700;
+    real sigma;
+    int wait_cycles;
+    bit done_seen;
+
+    cl.nid = rng.range(0, 1007);
+    cl.ibar = rng.range(0, 7);
+    cl.cfo_hz = 0.0;
+    cl.gain = 1.0;
+    cl.frac = 0.0;
+    cl = random_channel(cl, 0.0);
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0);
+    first = cap_count + 50;
+    cl.pss_abs = first + 150;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    add_ssb(cl, first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    offer(0, cl.pss_abs, cl.nid % 3, 0, 20000);
+    wait_cycles = rng.range(10, 30000);
+    done_seen = 1'b0;
+    repeat (wait_cycles) begin
+      @(negedge clk);
+      if (ssb_search_done) done_seen = 1'b1;
+    end
+    if (debug) $display("%0d: reset in state %0d", cycle, u_dut.u_seq.seq_state);
+    if (hard) begin
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+    end else begin
+      srst = 1'b1;
+      repeat (rng.range(1, 12)) begin
+        @(negedge clk);
+        if (ssb_search_done) fail("search done during a soft reset");
+      end
+      srst = 1'b0;
+    end
+    pss_search_busy = 1'b0;
+    if (ssb_res_detected != 4'd0) fail("results survive the reset");
+    if (ssb_fft_req_valid || ssb_seq_req_valid) fail("request pending after the reset");
+    // Let the testbench's own FFT and sequence traffic of the old search end
+    repeat (4000) begin
+      @(negedge clk);
+      if (ssb_search_done) fail("search done after the reset");
+    end
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Connected mode: a running grid, the serving cell and neighbours in every
+  // occasion, PBCH jobs, and the records of everything the unit reports
+  localparam int NOCC_MAX = 16;
+
+  bit grid_on;
+  longint grid_first;  // absolute entry of the first slot boundary
+  int slot_entries;
+  int slots_per_frame;
+  int grid_frame0;
+  longint grid_next;
+  int grid_count;
+
+  // Jobs by slot count from the first boundary
+  bit job_pbch[int];
+  int job_tag[int];
+  int job_ctx[int];
+
+  always @(negedge clk) begin
+    sym_slot_start = 1'b0;
+    if (grid_on && cap_count > grid_first + longint'(grid_count) * slot_entries) begin
+      int frame_n;
+      int slot_n;
+      frame_n = (grid_frame0 + grid_count / slots_per_frame) % 1024;
+      slot_n = grid_count % slots_per_frame;
+      sym_slot_start = 1'b1;
+      sym_frame = 10'(frame_n);
+      sym_slot = 5'(slot_n);
+      sym_slot_time = entry_time(grid_first + longint'(grid_count) * slot_entries);
+      ctl_slot_job = job_pbch.exists(grid_count);
+      if (job_pbch.exists(grid_count)) begin
+        ctl_slot_ctx = 1'(job_ctx[grid_count]);
+        ctl_ctx_desc = '0;
+        ctl_ctx_desc[job_ctx[grid_count]*RFL_D_W+RFL_D_PBCH_BIT] = job_pbch[grid_count];
+        ctl_ctx_desc[job_ctx[grid_count]*RFL_D_W+RFL_D_TAG_LSB+:8] = 8'(job_tag[grid_count]);
+      end
+      grid_count++;
+    end
+  end
+
+  // Records
+  typedef struct {
+    int cidx;
+    bit skip;
+    bit [31:0] time_v;
+    real rsrp;
+    real sinr;
+  } meas_rec_t;
+  meas_rec_t meas_log[$];
+  typedef struct {
+    bit [31:0] time_v;
+    real phase;
+    real slope;
+  } trk_rec_t;
+  trk_rec_t trk_log[$];
+  typedef struct {
+    logic [15:0] first_user;
+    logic [15:0] user;
+    logic [63:0] data[$];
+  } pkt_t;
+  pkt_t pkt_log[$];
+  pkt_t pkt_cur;
+  int none_log[$];
+  int drop_count;
+  int nv_saturated;
+  int aborted_pkts;
+  bit skip_values;
+  int final_ctx_log[$];
+
+  function automatic real angle_of(input logic [31:0] v);
+    real re = real'($signed(v[15:0]));
+    real im = real'($signed(v[31:16]));
+    return $atan2(im, re);
+  endfunction
+
+  // The cell of a posted result, one cycle ahead of the result strobes
+  int post_cell;
+  always @(posedge clk) begin
+    if (u_dut.meas_post) post_cell <= int'(u_dut.job_cell);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !srst && !cs_tb_mode) begin
+      if (ssb_meas_post || ssb_skipped) begin
+        meas_rec_t m;
+        m.cidx = post_cell;
+        m.skip = ssb_skipped;
+        m.time_v = ssb_meas_time[m.cidx*32+:32];
+        m.rsrp = real'(ssb_meas_rsrp[m.cidx*32+:32]);
+        m.sinr = real'(ssb_meas_sinr[m.cidx*16+:16]) / 64.0;
+        meas_log.push_back(m);
+        last_progress <= cycle;
+      end
+      if (ssb_trk_valid) begin
+        trk_rec_t t;
+        t.time_v = ssb_trk_time;
+        t.phase = angle_of(ssb_trk_phase);
+        t.slope = angle_of(ssb_trk_slope);
+        trk_log.push_back(t);
+      end
+      if (m_ctrl_tvalid && m_ctrl_tready) begin
+        if (pkt_cur.data.size() == 0) pkt_cur.first_user = m_ctrl_tuser;
+        pkt_cur.user = m_ctrl_tuser;
+        pkt_cur.data.push_back(m_ctrl_tdata);
+        if (m_ctrl_tlast) begin
+          pkt_log.push_back(pkt_cur);
+          pkt_cur.data.delete();
+        end
+        last_progress <= cycle;
+      end
+      if (ssb_pbch_none) none_log.push_back(int'(ssb_pbch_none_ctx));
+      if (ssb_pbch_drop) drop_count++;
+      if (cs_final_done) begin
+        final_ctx_log.push_back(int'(cs_final_ctx));
+        if (cs_final_kind != 2'd2) fail("final report of another kind");
+      end
+    end
+  end
+
+  // One connected-mode run: nocc occasions of the serving cell (every half
+  // frame), nnbr neighbours, PBCH jobs in the PSS slots of pbch_mask
+  cell_t occ_cell[NOCC_MAX][5];
+  int occ_nbr_off[4];
+
+  task automatic connected_run(input int nocc, input int nnbr, input int share,
+                               input int pbch_mask, input real snr_db, input int serv_index,
+                               input real nbr_db, input int hold_mask);
+    longint first;
+    int len;
+    real sig_re[2][];
+    real sig_im[2][];
+    real sigma;
+    int half_entries;
+    int off_entries;
+    int slot_q;
+    int nid_serv;
+    int nids[5];
+    real gains[5];
+    cell_t cl;
+
+    meas_log.delete();
+    trk_log.delete();
+    pkt_log.delete();
+    none_log.delete();
+    final_ctx_log.delete();
+    drop_count = 0;
+    job_pbch.delete();
+    job_tag.delete();
+    job_ctx.delete();
+
+    // Grid: the first slot boundary a little after now, frame 4 slot 0
+    slot_entries = 30720 / cap_rate;
+    slots_per_frame = 10;
+    half_entries = 5 * slot_entries;
+    grid_first = cap_count + 400;
+    grid_frame0 = 4;
+    grid_count = 0;
+    off_entries = pss_offset(serv_index) / cap_rate;
+    slot_q = pss_offset(serv_index) / 30720;
+
+    // Cells: serving plus neighbours at offsets of whole entries
+    nid_serv = rng.range(0, 1007);
+    nids[0] = nid_serv;
+    gains[0] = 1.0;
+    for (int j = 0; j < 4; j++) begin
+      nids[j+1] = (nid_serv + 1 + rng.range(0, 300) + 301 * j) % 1008;
+      gains[j+1] = $sqrt(10.0 ** ((nbr_db - real'(rng.range(0, 4))) / 10.0));
+      occ_nbr_off[j] = rng.range(-1024 / cap_rate, 1024 / cap_rate) * cap_rate;
+    end
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
+    first = grid_first - 100;
+    len = (nocc - 1) * half_entries + off_entries + 2 * 1024 / cap_rate + 1600;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    for (int o = 0; o < nocc; o++) begin
+      for (int c = 0; c <= nnbr; c++) begin
+        cl.nid = nids[c];
+        cl.ibar = (serv_index % 4) + 4 * (o % 2);
+        cl.cfo_hz = (c == 0) ? real'(rng.range(-150, 150)) : real'(rng.range(-400, 400));
+        cl.gain = gains[c];
+        cl.frac = 0.0;
+        cl = random_channel(cl, 0.0);
+        cl.pss_abs = grid_first + longint'(o) * half_entries + off_entries +
+            ((c == 0) ? 0 : occ_nbr_off[c-1] / cap_rate);
+        occ_cell[o][c] = cl;
+        add_ssb(cl, first, sig_re, sig_im);
+      end
+      if ((pbch_mask >> o) & 1) begin
+        int slot_count = o * 5 + slot_q;
+        job_pbch[slot_count] = 1'b1;
+        job_tag[slot_count] = 16 + o;
+        job_ctx[slot_count] = o % 2;
+      end
+    end
+    // A PBCH job in a slot without an occasion ends without a packet
+    job_pbch[2] = 1'b1;
+    job_tag[2] = 200;
+    job_ctx[2] = 1;
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    // Registers
+    @(negedge clk);
+    ctl_serv_nid = 10'(nid_serv);
+    ctl_serv_index = 3'(serv_index);
+    ctl_serv_hf = 1'b0;
+    ctl_serv_period = 3'd0;
+    ctl_nbr_en = 4'((1 << nnbr) - 1);
+    for (int j = 0; j < 4; j++) begin
+      ctl_nbr_nid[j*10+:10] = 10'(nids[j+1]);
+      ctl_nbr_offset[j*16+:16] = 16'(occ_nbr_off[j]);
+    end
+    ctl_ssb_share = 4'(share);
+    ctl_serv_en = 1'b1;
+    grid_on = 1'b1;
+    // The run has a fixed length; missing results show up in the checks.
+    // The control stream is held low from the slot before a held occasion's
+    // PSS until after its SSB.
+    while (cap_count < first + len) begin
+      int o_now;
+      longint rel;
+      @(negedge clk);
+      last_progress = cycle;
+      rel = cap_count - grid_first;
+      o_now = (rel < 0) ? -1 : int'(rel / half_entries);
+      cs_hold_low = (o_now >= 0) && ((hold_mask >> o_now) & 1) &&
+          (rel % half_entries < longint'(off_entries + 1400));
+    end
+    cs_hold_low = 1'b0;
+    repeat (20000) @(negedge clk);
+    grid_on = 1'b0;
+    ctl_serv_en = 1'b0;
+  endtask
+
+  // Checks of a connected run against the truth
+  task automatic connected_check(input int nocc, input int nnbr, input int pbch_mask,
+                                 input bit expect_all, input real snr_db, input int hold_mask,
+                                 input bit strict);
+    real sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
+    int pk = 0;
+    int seen[5];
+    for (int c = 0; c < 5; c++) seen[c] = 0;
+    foreach (meas_log[i]) begin
+      meas_rec_t m = meas_log[i];
+      int o = -1;
+      for (int q = 0; q < nocc; q++) begin
+        if (m.time_v == entry_time(occ_cell[q][m.cidx].pss_abs)) o = q;
+      end
+      if (o < 0) begin
+        if (!m.skip) fail($sformatf("cell %0d result with a PSS time of no occasion", m.cidx));
+        continue;
+      end
+      if (!m.skip) begin
+        real rsrp_true = true_rsrp_reg(occ_cell[o][m.cidx]);
+        real interf = 256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN;
+        real sinr_true;
+        real err = 10.0 * $log10((m.rsrp + 1.0) / rsrp_true);
+        real rsrp_tol = (m.cidx == 0 && strict) ? 1.0 : 3.0;
+        real sinr_tol = (m.cidx == 0 && strict) ? 1.6 : 2.5;
+        // The other cells' SSBs overlap in time and count as interference
+        for (int c = 0; c <= nnbr; c++) if (c != m.cidx) interf += true_rsrp_reg(occ_cell[o][c]);
+        sinr_true = rsrp_true / interf;
+        seen[m.cidx]++;
+        // A cell far below the others is counted, its values are not checked
+        if (sinr_true < 0.25 || skip_values) continue;
+        if (err > rsrp_tol || err < -rsrp_tol)
+          fail($sformatf("occasion %0d cell %0d RSRP %.0f, true %.0f", o, m.cidx, m.rsrp, rsrp_true));
+        if (sinr_true < 300.0 && (m.sinr < sinr_true / sinr_tol || m.sinr > sinr_true * sinr_tol))
+          fail($sformatf("occasion %0d cell %0d SINR %.2f, true %.2f", o, m.cidx, m.sinr, sinr_true));
+        checks++;
+      end
+    end
+    for (int c = 0; c <= nnbr; c++) begin
+      $display("cell %0d: %0d results over %0d occasions", c, seen[c], nocc);
+      if (expect_all && seen[c] != nocc) fail($sformatf("cell %0d measured %0d times", c, seen[c]));
+    end
+
+    // Tracking references: phase over two symbols of the serving CFO, and
+    // the slope of the window advance (4 SSB samples at lag D)
+    foreach (trk_log[i]) begin
+      int o = -1;
+      real dphi;
+      real slope_exp;
+      for (int q = 0; q < nocc; q++) if (trk_log[i].time_v == entry_time(occ_cell[q][0].pss_abs)) o = q;
+      if (o < 0) begin
+        fail("tracking reference with a PSS time of no occasion");
+        continue;
+      end
+      dphi = TWO_PI * occ_cell[o][0].cfo_hz * 548.0 / ssb_rate_hz();
+      // Connected-mode windows start at the useful part
+      slope_exp = 0.0;
+      if (!strict) continue;
+      if ($cos(trk_log[i].phase - dphi) < 0.97)
+        fail($sformatf("occasion %0d tracking phase %.3f, expected %.3f", o, trk_log[i].phase, dphi));
+      if ($cos(trk_log[i].slope - slope_exp) < 0.97)
+        fail($sformatf("occasion %0d tracking slope %.3f, expected %.3f", o, trk_log[i].slope, slope_exp));
+      checks++;
+    end
+    if (expect_all && trk_log.size() != nocc) fail($sformatf("%0d tracking references", trk_log.size()));
+
+    // PBCH packets: three per occasion with a job, checked against the words
+    // the FFT model sent
+    for (int o = 0; o < nocc; o++) begin
+      if (!((pbch_mask >> o) & 1)) continue;
+      for (int sym = 1; sym <= 3; sym++) begin
+        if (pk >= pkt_log.size()) begin
+          if (expect_all) fail($sformatf("occasion %0d: PBCH packet of symbol %0d missing", o, sym));
+          break;
+        end
+        check_pbch_packet(o, sym, pkt_log[pk]);
+        pk++;
+        // A held occasion loses its PBCH from symbol 2 on; symbol 1's packet
+        // ends with one abort beat
+        if ((hold_mask >> o) & 1) begin
+          if (!pkt_log[pk-1].user[8]) fail($sformatf("occasion %0d: PBCH not dropped", o));
+          break;
+        end
+      end
+    end
+    if (pk != pkt_log.size()) fail($sformatf("%0d PBCH packets, %0d expected", pkt_log.size(), pk));
+    foreach (none_log[i]) begin
+      if (none_log[i] != 1) fail("PBCH none for a job with an occasion");
+    end
+    if (none_log.size() != 1) fail($sformatf("%0d PBCH none reports, 1 expected", none_log.size()));
+  endtask
+
+  // One PBCH packet: header, RE set and order, y, h and the noise variance
+  task automatic check_pbch_packet(input int o, input int sym, input pkt_t pkt);
+    cell_t cl = occ_cell[o][0];
+    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN);
+    int v = cl.nid % 4;
+    // An aborted packet carries no exponent in its closing beat; its beats
+    // before it are checked with the exponent the unit used
+    int e_pkt = int'($signed(pkt.first_user[15:11]));
+    real unit = 2.0 ** e_pkt;
+    bit c[];
+    int m0;
+    int beat = 0;
+    real ls_re[2][20][3];
+    real ls_im[2][20][3];
+    real h_re[2][20];
+    real h_im[2][20];
+    real nv_sum = 0.0;
+    int nv_n = 0;
+    real nvar_true;
+    int nrb = 0;
+    if (!sent.exists(a0)) begin
+      fail($sformatf("occasion %0d symbol %0d was not transformed", o, sym));
+      return;
+    end
+    if (pkt.first_user[10:9] != 2'd2 || pkt.first_user[7:0] != 8'(16 + o) || pkt.first_user[8] ||
+        pkt.user[10:9] != 2'd2 || pkt.user[7:0] != 8'(16 + o))
+      fail($sformatf("occasion %0d symbol %0d packet user %h %h", o, sym, pkt.first_user, pkt.user));
+    rfl_gold(rfl_pbch_dmrs_cinit(cl.nid, cl.ibar), 0, 288, c);
+    m0 = (sym == 1) ? 0 : (sym == 2) ? 60 : 84;
+
+    // LS estimates at the DMRS REs, their RB means and the noise variance
+    for (int a = 0; a < 2; a++) begin
+      int m = m0;
+      for (int k = 0; k < NSC; k++) begin
+        if (sym == 2 && k >= 48 && k < 192) continue;
+        if (k % 4 == v) begin
+          real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+          real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+          real rr, ri;
+          rfl_qpsk(c[2*m], c[2*m+1], rr, ri);
+          ls_re[a][k/12][(k%12)/4] = yr * rr + yi * ri;
+          ls_im[a][k/12][(k%12)/4] = yi * rr - yr * ri;
+          m++;
+        end
+      end
+      for (int rb = 0; rb < 20; rb++) begin
+        if (sym == 2 && rb >= 4 && rb < 16) continue;
+        h_re[a][rb] = (ls_re[a][rb][0] + ls_re[a][rb][1] + ls_re[a][rb][2]) / 3.0;
+        h_im[a][rb] = (ls_im[a][rb][0] + ls_im[a][rb][1] + ls_im[a][rb][2]) / 3.0;
+        for (int i = 0; i < 3; i++) begin
+          nv_sum += (ls_re[a][rb][i] - h_re[a][rb]) ** 2 + (ls_im[a][rb][i] - h_im[a][rb]) ** 2;
+          nv_n++;
+        end
+      end
+    end
+    nvar_true = 1.5 * nv_sum / nv_n;
+
+    // An aborted packet: its last beat is the closing abort beat, zero data
+    if (pkt.user[8]) begin
+      if (pkt.data[pkt.data.size()-1] != 64'd0 || pkt.user[15:11] != 5'd0 ||
+          pkt.data.size() % 2 != 1)
+        fail($sformatf("occasion %0d symbol %0d abort beat %h user %h", o, sym,
+                       pkt.data[pkt.data.size()-1], pkt.user));
+      aborted_pkts++;
+    end
+
+    // Beats: two per data RE, subcarriers ascending
+    for (int k = 0; k < NSC; k++) begin
+      logic [63:0] b1, b2;
+      real tol = 1.05 * 2.0 * unit;
+      if (sym == 2 && k >= 48 && k < 192) continue;
+      if (k % 4 == v) continue;
+      if (pkt.user[8] && beat + 1 >= pkt.data.size()) begin
+        checks++;
+        return;
+      end
+      if (beat + 1 >= pkt.data.size()) begin
+        fail($sformatf("occasion %0d symbol %0d packet too short", o, sym));
+        return;
+      end
+      b1 = pkt.data[beat];
+      b2 = pkt.data[beat+1];
+      beat += 2;
+      if (b1[63] || !b2[63] || b1[51:48] != 4'(sym) || b1[62:52] != 11'(k))
+        fail($sformatf("occasion %0d symbol %0d beat of subcarrier %0d: %h %h", o, sym, k, b1, b2));
+      for (int a = 0; a < 2; a++) begin
+        real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+        real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+        real gr = real'($signed(b1[a*24+:12])) * unit;
+        real gi = real'($signed(b1[a*24+12+:12])) * unit;
+        real hr = real'($signed(b2[a*24+:12])) * unit;
+        real hi = real'($signed(b2[a*24+12+:12])) * unit;
+        if (fabs(gr - yr) > tol || fabs(gi - yi) > tol)
+          fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d y (%.0f,%.0f), sent (%.0f,%.0f)",
+                         o, sym, k, a, gr, gi, yr, yi));
+        if (fabs(hr - h_re[a][k/12]) > 2.0 * tol || fabs(hi - h_im[a][k/12]) > 2.0 * tol)
+          fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d h (%.0f,%.0f), expected (%.0f,%.0f)",
+                         o, sym, k, a, hr, hi, h_re[a][k/12], h_im[a][k/12]));
+      end
+      if (k == 0 || k == 1) begin
+        real nv = real'(b2[62:48]) * (2.0 ** (2 * e_pkt)) / 64.0;
+        real nv_max = 32767.0 * (2.0 ** (2 * e_pkt)) / 64.0;
+        // The field saturates for a noise variance above its range
+        if (nvar_true > nv_max) begin
+          if (b2[62:48] != 15'h7FFF)
+            fail($sformatf("occasion %0d symbol %0d noise variance %.1f not saturated", o, sym, nv));
+          nv_saturated++;
+        end else if (fabs(nv - nvar_true) > 0.1 * nvar_true + 16.0 * unit * unit) begin
+          fail($sformatf("occasion %0d symbol %0d noise variance %.1f, expected %.1f", o, sym, nv,
+                         nvar_true));
+        end
+      end
+    end
+    if (beat != pkt.data.size())
+      fail($sformatf("occasion %0d symbol %0d packet of %0d beats, %0d expected", o, sym,
+                     pkt.data.size(), beat));
     checks++;
   endtask
 
@@ -839,6 +1789,9 @@ module tb_ssb_detect;
     if (!$value$plusargs("FFT_MIN=%d", fft_min)) fft_min = 20;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
+    if (!$value$plusargs("MAXDELAY=%f", max_delay_full)) max_delay_full = 8.0;
+    if (!$value$plusargs("SNR=%f", snr_db_arg)) snr_db_arg = -3.0;
+    if (!$value$plusargs("READY=%d", cs_ready_percent)) cs_ready_percent = 70;
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
     debug = $test$plusargs("DEBUG");
     rng = new(seed);
@@ -849,6 +1802,7 @@ module tb_ssb_detect;
     fft_requests = 0;
     fft_skips = 0;
     fft_force_skip = -1;
+    reset_gen = 0;
     amp_scale = SIG_RMS * real'(NFFT) / $sqrt(real'(NSC));
     time_base = rng.next32();
     cap_count = 0;
@@ -891,11 +1845,22 @@ module tb_ssb_detect;
     sym_slot = 5'd0;
     sym_slot_time = 32'd0;
     sym_mu = 1'b0;
-    cs_ssb_ready = 1'b1;
     usr_req_cinit[30:0] = 31'd0;
     usr_req_start[16:0] = 17'd0;
     usr_req_words[6:0] = 7'd1;
     cap_rate = 8;
+    cs_tb_mode = 1'b0;
+    grid_on = 1'b0;
+    cs_hold_low = 1'b0;
+    cs_stop = 1'b0;
+    cs_gen = 0;
+    cs_flush = 1'b0;
+    cs_cur_src = -1;
+    cs_open = 1'b0;
+    src_valid[0] = 1'b0;
+    src_valid[1] = 1'b0;
+    src_item[0] = '0;
+    src_item[1] = '0;
 
     hw_reset();
     cap_run = 1'b1;
@@ -907,17 +1872,145 @@ module tb_ssb_detect;
         setup(rng.range(0, 1), 0, 0);
         if (ctl_ssb_mu) ctl_ssb_case = rng.chance(50) ? 2'd1 : 2'd2;
         ctl_ssb_l8 = rng.chance(50);
+        // A single path, so that the arrival time is exact
         for (int t = 0; t < trials; t++) begin
-          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 3.0, 1'b1);
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
         end
       end
       "sensitivity": begin
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) begin
-          search_trial(t, -3.0, real'(rng.range(-20000, 20000)), 3.0, 1'b0);
+          search_trial(t, snr_db_arg, real'(rng.range(-20000, 20000)), max_delay_full / cap_rate,
+                       1'b0);
         end
         $display("sensitivity: %0d of %0d detected with N_ID, index and timing within 2 samples", det_ok,
                  det_total);
+        // Regression floor of this unit-level run, not the cell-search target
+        if (det_ok * 100 < det_total * 85) fail("detection rate below the 85 % floor of this test");
+      end
+      "replace": begin
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) two_cell_trial(t, (t % 2) == 0);
+      end
+      "skip": begin
+        // Lose each symbol of the SSB in turn: symbols 0 to 2 end the
+        // detection without a result, symbol 3 leaves symbol 1 for the index
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) begin
+          int lost;
+          lost = t % 4;
+          fft_force_skip = fft_requests + 1 + lost;
+          search_trial(t, 10.0, 0.0, 0.0, lost == 3);
+          if (lost != 3 && ssb_res_detected != 4'd0) fail("detected without all of PSS, symbol 1 and SSS");
+          fft_force_skip = -1;
+        end
+        if (fft_skips < trials) fail("skips were not made");
+      end
+      "reset": begin
+        setup(rng.range(0, 1), 0, 0);
+        if (ctl_ssb_mu) ctl_ssb_case = 2'd2;
+        for (int t = 0; t < trials; t++) begin
+          reset_trial(t, (t % 3) == 2);
+          // In the first cycle after the reset a candidate is taken
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
+        end
+      end
+      "connected": begin
+        int nocc;
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        setup(0, 0, 0);
+        connected_run(nocc, 2, 0, (1 << nocc) - 1, 20.0, 1, -12.0, 0);
+        connected_check(nocc, 2, (1 << nocc) - 1, 1'b1, 20.0, 0, 1'b1);
+        $display("connected: %0d noise variances saturated, %0d drops, %0d packets", nv_saturated,
+                 drop_count, pkt_log.size());
+        if (final_ctx_log.size() != nocc) fail($sformatf("%0d final PBCH packets", final_ctx_log.size()));
+      end
+      "pbch_drop": begin
+        int nocc;
+        nocc = 3;
+        setup(0, 0, 0);
+        connected_run(nocc, 0, 0, 7, 20.0, 0, -12.0, 2);
+        connected_check(nocc, 0, 7, 1'b1, 20.0, 2, 1'b1);
+        if (drop_count != 1) fail($sformatf("%0d PBCH drops, 1 expected", drop_count));
+        if (aborted_pkts != 1) fail($sformatf("%0d aborted packets, 1 expected", aborted_pkts));
+        if (final_ctx_log.size() != nocc) fail($sformatf("%0d final PBCH packets", final_ctx_log.size()));
+        $display("pbch_drop: %0d packets, %0d aborted", pkt_log.size(), aborted_pkts);
+      end
+      "neighbours": begin
+        // Four neighbours close to the serving cell's level and a slow FFT,
+        // so that not every cell fits an occasion; the share rule must reach
+        // each neighbour within 4 SHARE occasions
+        int nocc;
+        int share;
+        int last_seen[4];
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        share = 2;
+        setup(0, 0, 0);
+        connected_run(nocc, 4, share, 0, 20.0, 1, -2.0, 0);
+        if ($test$plusargs("NOVALUES")) skip_values = 1'b1;
+        connected_check(nocc, 4, 0, 1'b0, 20.0, 0, 1'b0);
+        skip_values = 1'b0;
+        for (int j = 0; j < 4; j++) last_seen[j] = -1;
+        foreach (meas_log[i]) begin
+          int o = -1;
+          for (int q = 0; q < nocc; q++)
+            if (meas_log[i].time_v == entry_time(occ_cell[q][meas_log[i].cidx].pss_abs)) o = q;
+          if (meas_log[i].cidx > 0 && !meas_log[i].skip && o >= 0) begin
+            if (o - last_seen[meas_log[i].cidx-1] > 4 * share)
+              fail($sformatf("neighbour %0d not measured in occasions %0d to %0d",
+                             meas_log[i].cidx - 1, last_seen[meas_log[i].cidx-1] + 1, o - 1));
+            last_seen[meas_log[i].cidx-1] = o;
+          end
+        end
+        for (int j = 0; j < 4; j++) begin
+          if (nocc - 1 - last_seen[j] >= 4 * share)
+            fail($sformatf("neighbour %0d not measured after occasion %0d", j, last_seen[j]));
+        end
+        checks++;
+      end
+      "cstream": begin
+        cs_tb_mode = 1'b1;
+        fork
+          cs_source(0, trials);
+          cs_source(1, trials);
+        join
+        cs_drain_wait();
+        if (cs_finals_seen != cs_finals_expected)
+          fail($sformatf("%0d final reports, %0d expected", cs_finals_seen, cs_finals_expected));
+        $display("cstream: %0d packets, %0d beats, %0d abort beats, %0d final reports", cs_packets,
+                 cs_beats, cs_aborts, cs_finals_seen);
+        checks += cs_packets;
+      end
+      "cstream_srst": begin
+        cs_tb_mode = 1'b1;
+        for (int r = 0; r < trials; r++) begin
+          int saved;
+          saved = cs_ready_percent;
+          fork
+            cs_source(0, 1000);
+            cs_source(1, 1000);
+            begin
+              repeat (rng.range(20, 400)) @(negedge clk);
+              if (rng.chance(50)) cs_ready_percent = 0;
+              repeat (rng.range(0, 20)) @(negedge clk);
+              fork
+                begin
+                  repeat (rng.range(2, 30)) @(negedge clk);
+                  cs_ready_percent = saved;
+                end
+              join_none
+              cs_soft_reset();
+            end
+          join
+          cs_ready_percent = saved;
+        end
+        fork
+          cs_source(0, 20);
+          cs_source(1, 20);
+        join
+        cs_drain_wait();
+        $display("cstream_srst: %0d packets, %0d abort beats after %0d resets", cs_packets,
+                 cs_aborts, trials);
       end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
