@@ -318,7 +318,8 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
      - Phase slope, ``{Q[15:0], I[15:0]}``
    * - ``che_trk_dphase_valid``
      - 1
-     - ``che_trk_dphase`` holds a phase difference
+     - Pulses with ``che_trk_valid`` when ``che_trk_dphase`` holds a phase
+       difference
    * - ``che_trk_dphase``
      - 32
      - Phase difference, ``{Q[15:0], I[15:0]}``, zero when not valid
