@@ -533,6 +533,11 @@ power-weighted mean delay; with a single path every time was within 1 sample.
 Limitations
 -----------
 
+* A window can start only at a capture entry, 8 samples apart at 15 kHz and
+  4 at 30 kHz; a connected-mode window starts at the entry nearest to the
+  useful part. When the grid does not fall on the capture's entry times, the
+  PBCH values and the slope carry the phase ramp of the remaining fraction,
+  up to 4 (2) samples.
 * The carrier phase of CARRIER_PHASE is not removed from SSB symbols, so
   ``ssb_trk_phase`` includes the carrier phase advance over 548 SSB samples
   when CARRIER_PHASE is not 0.

@@ -274,7 +274,9 @@ module rfl_ssb_seq (
   assign job_pss_time = job_t_win + advance_back;
 
   // Window of the requested symbol in the capture buffer
-  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win;
+  // A window starts at the capture entry nearest to its time; the entries are
+  // 8 samples apart at 15 kHz and 4 at 30 kHz
+  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win + (ctl_ssb_mu ? 32'd2 : 32'd4);
   wire [RFL_TIME_W-1:0] cap_entries = ctl_ssb_mu ? {2'b0, cap_since[RFL_TIME_W-1:2]} :
       {3'b0, cap_since[RFL_TIME_W-1:3]};
   wire cap_behind = cap_since[RFL_TIME_W-1];
