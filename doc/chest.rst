@@ -164,7 +164,7 @@ scaled in two more stages.
        ``hexp = p_max - 2``, ``p_max`` the larger block exponent of the two
        antennas and ``d = p_max - p`` for the antenna
    * - Residual of a pilot
-     - ``round(acc * 2^-12)`` saturated to 12 bits, in pilot LSBs
+     - ``round(acc * 2^-8)`` saturated to 16 bits, in 1/16 pilot LSB
 
 ``acc`` is the sum of the coefficient (shifted to 12 fraction bits) times the
 pilot words, so ``h * 2^hexp`` is the interpolated PDSCH channel within half
@@ -176,8 +176,13 @@ A smoothing request's residuals are fed back into the bank as one covariance
 operation per layer, which takes priority over taps. With ``a + jb`` the
 residual at rx 0 and ``c + jd`` at rx 1, its eight lanes form ``a^2``,
 ``b^2``, ``c^2``, ``d^2``, ``ac``, ``bd``, ``bc`` and ``ad``, and the next
-stage sums them into ``|e0|^2``, ``|e1|^2`` and ``e0 conj(e1)``. The terms are
-aligned to ``p_max`` by shifting right by ``2 d0``, ``2 d1`` and ``d0 + d1``.
+stage sums them into ``|e0|^2``, ``|e1|^2`` and ``e0 conj(e1)``. The four
+residuals are cut to the 12-bit operands with one right shift of 0 to 4,
+chosen from the largest of them, and the sums are shifted back by twice that,
+so a residual keeps 11 significant bits whatever its size. This matters at
+high SNR, where a residual is often below one pilot LSB. The sums keep eight
+fraction bits of a pilot LSB squared and are aligned to ``p_max`` by
+shifting right by ``2 d0``, ``2 d1`` and ``d0 + d1``.
 
 Smoothing and noise covariance
 ------------------------------
@@ -313,7 +318,8 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
      - Phase slope, ``{Q[15:0], I[15:0]}``
    * - ``che_trk_dphase_valid``
      - 1
-     - ``che_trk_dphase`` holds a phase difference
+     - Pulses with ``che_trk_valid`` when ``che_trk_dphase`` holds a phase
+       difference
    * - ``che_trk_dphase``
      - 32
      - Phase difference, ``{Q[15:0], I[15:0]}``, zero when not valid
@@ -351,9 +357,9 @@ Storage
      - 1,162
    * - Pilot window, 8 x 96
      - 768
-   * - Closed-group FIFO 2 x 201, pass-through FIFO 4 x 75, estimate FIFO
+   * - Closed-group FIFO 2 x 233, pass-through FIFO 4 x 75, estimate FIFO
        2 x 128, metadata FIFO 2 x 75
-     - 1,108
+     - 1,172
    * - Tracking chunk sums 8 x 15 and previous pilots 4 x 20
      - 200
 
@@ -407,8 +413,8 @@ specification:
   LSB), exactly for the identity sets, and zero layer 1 values for one layer,
 * every ``R00``, ``R11``, ``Re R01`` and ``Im R01`` against ``n * mean of b e
   e^H`` from the model pilots and from the stored pilots, with bounds for the
-  pilot rounding, the residual rounding and alignment and 1e-3 of the larger
-  diagonal term, ``che_eq_nvar`` against ``(R00 + R11) / 2`` of the same
+  pilot rounding, the residual's rounding to 1/16 LSB and cut to its
+  operand, the alignment and 1e-3 of the larger diagonal term, ``che_eq_nvar`` against ``(R00 + R11) / 2`` of the same
   word, and the saturated word above the range,
 * the DMRS symbol of every RE,
 * the angle of every phase slope and phase difference against the reference
@@ -464,6 +470,9 @@ covariance operations and the coefficient port timing.
    * - ``flush_*``
      - every job on one set, half of them with a DMRS symbol that no data
        symbol uses, which the buffers release without the RE stream
+   * - ``small_residual_*``
+     - small channel and little noise, one-RB segments, so that most
+       residuals are below a few pilot LSBs
    * - ``track_*``
      - jobs with two or three DMRS symbols (in three, the first serves no
        data symbol), both types, one and two layers, PRG sizes
@@ -477,7 +486,11 @@ covariance operations and the coefficient port timing.
 
 The flush tests fail on the unit as it was before the pilot window was
 flushed on a DMRS job's take: the next job on the set reused the stale pilots
-for its smoothing pass and its REs.
+for its smoothing pass and its REs. The ``small_residual`` tests, and the
+covariance checks of most random tests, fail on the unit as it was when a
+residual was rounded to a whole pilot LSB before its products, with terms
+off by 1 to 3 % of their value (``small_residual_s80``: ``R00`` 3.32e8
+against 3.22e8 from the stored pilots, bound 5.2e6).
 
 .. list-table:: Measured (``make test-chest``, ``throughput_s26``)
    :header-rows: 1
@@ -534,11 +547,15 @@ for its smoothing pass and its REs.
      - 21 (4)
      - 0.013 rad, 0.049 rad
 
+Every run also prints the mean ratio of the block's ``R00`` and ``R11`` to
+those from the model pilots before their rounding to 12 bits:
+1.0009 over 6,506 values in ``small_residual_s80`` (``make test-chest``).
+
 The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8
 multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 8
 of 10 by 10 bits for tracking and one of 7 by 11 bits for the group index,
-19,862 bits in memories and tables and 5,547 flip-flops. The plan gave the
+19,926 bits in memories and tables and 5,831 flip-flops. The plan gave the
 unit 6 multipliers. The bank needs 8 to form both layers of a tap in one
 cycle, because 4 would take 16 cycles per RE for type 1 and 6 would take 12
 cycles per RE before any smoothing pass. In the whole-block ``make synth``
