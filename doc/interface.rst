@@ -217,7 +217,8 @@ Jobs
 
 A job describes one slot: its target frame and slot, a tag of eight bits that
 the block returns, the rectangles that rate matching must avoid (SSB, two
-CORESETs) and, optionally, a PDSCH part. You write the descriptor into the job
+CORESETs), which CORESETs send PDCCH output (`PDCCH output`_) and, optionally,
+a PDSCH part. You write the descriptor into the job
 staging registers and write JOB_PUSH, which copies it into a four-deep job
 FIFO. The staging registers keep their values, so consecutive jobs need only
 the fields that change.
@@ -240,7 +241,8 @@ never alter work in flight. If both contexts are busy, the job is dropped with
 status NO_CONTEXT and the NO_CONTEXT event.
 
 The symbols a job needs are its PDSCH and DMRS symbols, or all fourteen while
-its PDSCH is pending. A job without a PDSCH part needs none in this release.
+its PDSCH is pending, and the symbols of each CORESET whose PDCCH flag is set
+until its PDCCH output has finished. An aborted job needs none.
 
 PDSCH attach
 ~~~~~~~~~~~~
@@ -263,13 +265,23 @@ Job end and status
 A job ends when its output on both streams has finished. Its data output has
 finished when the TLAST beat of its packet is taken, or, when its PDSCH has no
 RE, once its symbols have been processed, or, for a job without a PDSCH part,
-at the next slot boundary, before that boundary's FIFO processing. With
-JOB_FLAGS.PBCH set, its control-stream output has finished when its last PBCH
+at the next slot boundary, before that boundary's FIFO processing. Its
+control-stream output has finished when each of its PBCH and PDCCH outputs has.
+With JOB_FLAGS.PBCH set, its PBCH output has finished when its last PBCH
 packet's TLAST beat is taken or its PBCH output has finished without one (see
-`PBCH output`_). It posts status DONE, or ABORTED when it was aborted. Each ending or dropped job posts one entry (tag, status code and beat
-count) into a four-deep status FIFO and sets STATUS_POSTED. An entry that finds
-the FIFO full is lost and sets STATUS_LOST. STATUS reads the oldest entry and
-STATUS_POP removes it.
+`PBCH output`_). With PDCCH0 or PDCCH1 set, its PDCCH output has finished when
+the TLAST beat of its last PDCCH packet is taken. That is the packet of its
+last CORESET symbol or, for an aborted job, the packet that was open at the
+abort, which ends with an abort beat. An aborted job with no PDCCH packet open
+has finished its PDCCH output once the abort has been seen. A job posts status
+DONE, or ABORTED when it was aborted before it ended. Each ending or dropped
+job posts one entry (tag, status code and beat counts) into a four-deep status
+FIFO and sets STATUS_POSTED. An entry that finds the FIFO full is lost and sets
+STATUS_LOST. STATUS reads the oldest entry and STATUS_POP removes it.
+STATUS_BEATS holds the entry's data beats (15:0) and control-stream beats
+(31:16). The control-stream count is the number of beats of the job's PDCCH
+packets, abort beats included. PBCH beats are not counted, and the count is 0
+for a job without a PDCCH flag and for a dropped job.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +301,8 @@ STATUS_POP removes it.
    * - 3
      - ABORTED
      - A symbol found no RE-buffer slot in time. The packet ends with an abort
-       beat, and STATUS_BEATS counts every beat sent including that one.
+       beat, and STATUS_BEATS counts every beat sent including that one. A job
+       whose data output had ended before the abort keeps its data count.
    * - 4
      - ATTACH_MISSED
      - The pending PDSCH was not attached before its deadline.
@@ -299,8 +312,12 @@ Descriptor checks
 
 JOB_PUSH is refused with PSLVERR and the INVALID_DESC event, and nothing is
 queued, when the target slot is not below the slots per frame of the active
-numerology, when PENDING is set without PDSCH, or when PDSCH is set without
-PENDING and the PDSCH part is invalid. ATTACH applies the same PDSCH-part check.
+numerology, when PENDING is set without PDSCH, when PDSCH is set without
+PENDING and the PDSCH part is invalid, or when PDCCH0 or PDCCH1 is set and
+that CORESET's rectangle is invalid. ATTACH applies the same PDSCH-part check.
+A CORESET rectangle with its PDCCH flag set is invalid when its NRB is 0, its
+symbol mask is empty, or ``RB0 + NRB`` is above the active NRB. Without the flag
+the rectangle is not checked.
 A PDSCH part is invalid when
 
 * the allocation is empty or has an RB at or above the active NRB,
@@ -567,6 +584,129 @@ exactly one beat that has TLAST, the abort flag, the packet's kind and tag,
 and zero data. A packet that has not started is not sent. The control stream
 never stalls the FFT or the SSB path: REs that cannot wait are dropped as
 `PBCH output`_ describes.
+
+PDCCH output
+------------
+
+A job with JOB_FLAGS.PDCCH0 or PDCCH1 set sends the resource elements of
+CORESET 0 or 1 on the control stream, each with a channel estimate and a noise
+variance formed from that CORESET's own DMRS in the same symbol. The CORESET is
+the rectangle of JOB_CORESET0 or JOB_CORESET1 (carrier RBs ``RB0`` to
+``RB0 + NRB - 1`` in the symbols of its mask), and JOB_CS0_PDCCH or
+JOB_CS1_PDCCH gives its DMRS identity ``N_ID``, its REG bundle width ``B`` in
+RBs and its precoder granularity. The rectangle still takes part in the rate
+matching of the PDSCH.
+
+Packets
+~~~~~~~
+
+Every symbol ``l`` in the mask of CORESET ``c`` with its flag set gives one
+packet of kind ``c``. The packet holds the subcarriers ``k = 12r + i`` of every
+RB ``r`` of the CORESET with ``i`` other than 1, 5 and 9, which is 9 REs per RB,
+subcarriers ascending. Every such RE is sent, whether or not another rectangle
+or the PDSCH allocation covers it. A job's packets leave in symbol order, CORESET
+0 before CORESET 1 within a symbol, and after the PDCCH packets of every job
+that started before it.
+
+DMRS
+~~~~
+
+The DMRS of CORESET ``c`` in symbol ``l`` occupies subcarriers ``i = 1, 5, 9`` of
+each of its RBs. With ``n_s`` the job's slot number and ``N_ID`` from
+JOB_CSc_PDCCH, its sequence is generated from
+
+``c_init = (2^17 (14 n_s + l + 1)(2 N_ID + 1) + 2 N_ID) mod 2^31``
+
+with ``r(m)`` as for the PDSCH DMRS and counted from common RB 0: subcarrier
+``4k' + 1`` (``k'`` 0, 1 or 2) of carrier RB ``r`` carries ``r(3 (CRB0 + r) + k')``.
+The DMRS REs have the amplitude of the PDCCH REs.
+
+Channel estimate
+~~~~~~~~~~~~~~~~
+
+Number the DMRS REs of the CORESET in the symbol ``n = 0 .. 3 NRB - 1`` from its
+lowest subcarrier, so DMRS RE ``n`` lies at ``k_n = 12 (RB0 + n div 3) + 4 (n mod 3) + 1``
+and carries ``r(m_n)``. For both antennas ``a`` the least-squares estimate is
+
+``L_a(n) = Y_a[k_n] conj(r(m_n))``.
+
+The CORESET's RBs are cut into segments. With GRAN 0 each segment is ``B``
+consecutive RBs counted from ``RB0`` (the last one may be shorter). With GRAN 1
+the whole CORESET is one segment. A DMRS RE belongs to the segment of its RB,
+and no value below uses a DMRS RE of another segment. The estimate of a PDCCH
+RE at subcarrier ``k`` of a segment whose first and last DMRS REs are ``f`` and
+``g`` is
+
+* ``H_a[k] = L_a(f)`` for ``k < k_f``,
+* ``H_a[k] = L_a(g)`` for ``k > k_g``,
+* ``H_a[k] = ((k_(n+1) - k) L_a(n) + (k - k_n) L_a(n+1)) / 4`` otherwise, with
+  ``k_n < k < k_(n+1)``.
+
+Every DMRS RE of a segment except its first and last has the residual
+
+``e_a(n) = L_a(n) - (L_a(n-1) + L_a(n+1)) / 2``,
+
+and the noise variance of the packet is the mean over both antennas and all
+these residuals of the CORESET in the symbol,
+
+``sigma^2 = (2/3) mean of |e_a(n)|^2``.
+
+The factor 2/3 makes ``sigma^2`` unbiased for white noise when the channel is
+linear in frequency over three DMRS REs. Each segment has at least one
+residual. No other symbol, CORESET, slot or channel takes part.
+
+Values and exponent
+~~~~~~~~~~~~~~~~~~~
+
+Let ``e_0`` and ``e_1`` be the block exponents of the symbol's two antennas in
+the RE buffer (a stored word ``w`` of antenna ``a`` stands for ``w 2^(e_a)`` in
+FFT units), and ``E0 = max(e_0, e_1) + 1``. The packet's exponent is
+``E = E0 + s`` with ``s`` the smallest value from 0 up for which
+``floor(64 sigma^2 / 2^(2E))`` is at most 32767, except that ``E`` stops at 15.
+Every RE of the packet then carries
+
+* ``y_a``: the stored word shifted right by ``E - e_a`` with rounding to the
+  nearest, ties upward,
+* ``h_a``: ``H_a[k] / 2^E``, rounded,
+* ``v = min(32767, floor(64 sigma^2 / 2^(2E)))``, the same in every RE of
+  the packet.
+
+The block computes ``L``, ``H`` and ``sigma^2`` from the stored words rounded
+to ``E0``, so no value saturates: every I and Q part of ``y`` lies within
+plus or minus 1024 and of ``h`` within plus or minus 1448. The noise field is at least 8192 whenever ``E`` is
+above ``E0``, and it saturates only at ``E = 15``.
+
+The reference model applies the definitions above in real arithmetic to its
+own demodulated values. With ``q`` the FFT rounding step of the symbol (see
+`Equalization`_), the block is held to these bounds per RE:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound against the reference model
+   * - I and Q of ``y_a 2^E``
+     - ``4 q + 2^(E-1)``
+   * - I and Q of ``h_a 2^E``
+     - ``6 q + 2^(E+1)``
+   * - ``sqrt(v 2^(2E) / 64)`` against ``sqrt(sigma^2)``
+     - ``0.01 sqrt(sigma^2) + 10 q + 2^(E+1)``, unless ``v`` is 32767 at
+       ``E = 15``
+
+Timing, backpressure and aborts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CORESET symbol is read back from the RE buffer, so a PDCCH packet can start
+only after its symbol has been demodulated, and it holds an RE-buffer slot
+until the control stream has taken enough of it. Backpressure on the control
+stream therefore holds CORESET symbols in the RE buffer. If it lasts until a
+later symbol finds no slot, that symbol is dropped and its job aborted, as for
+a stalled data stream. When a job is aborted, its PDCCH output stops: a PDCCH
+packet that has started ends with exactly one beat with TLAST, the abort flag,
+the packet's kind and tag and zero data, and no further PDCCH packet of the job
+is sent. An abort that reaches a job after its data output has ended but while
+its PDCCH output is outstanding does the same, and the job posts ABORTED with
+the data beat count it had.
 
 SSB path
 --------
@@ -950,7 +1090,8 @@ programmed bank.
    * - 0x0CC
      - STATUS_BEATS
      - RO
-     - Beat count (15:0) of the oldest entry
+     - Beat counts of the oldest entry: data stream (15:0), control stream
+       (31:16)
    * - 0x0D0
      - STATUS_POP
      - W
@@ -962,7 +1103,7 @@ programmed bank.
    * - 0x104
      - JOB_FLAGS
      - RW
-     - PDSCH (0), PENDING (1), PBCH (2)
+     - PDSCH (0), PENDING (1), PBCH (2), PDCCH0 (3), PDCCH1 (4)
    * - 0x108
      - JOB_SSB
      - RW
@@ -971,6 +1112,12 @@ programmed bank.
      - JOB_CORESET0, JOB_CORESET1
      - RW
      - Rectangle: RB0 (6:0), NRB (14:8), symbol mask (29:16)
+   * - 0x114, 0x118
+     - JOB_CS0_PDCCH, JOB_CS1_PDCCH
+     - RW
+     - PDCCH of CORESET 0 and 1: N_ID (15:0), BUNDLE (17:16, REG bundle width
+       of 1, 2, 3 or 6 RBs for 0 to 3), GRAN (20, 0 for the REG bundle, 1 for
+       all contiguous RBs)
    * - 0x120 to 0x12C
      - PD_ALLOC0 to PD_ALLOC3
      - RW
@@ -1240,6 +1387,9 @@ Concurrent requests
    * - SOFT_RESET during a stream transfer
      - The presented beat completes. An open packet gets one closing abort
        beat. No beat is cut.
+   * - An RE-buffer drop for a job and the TLAST beat of its last PDCCH
+       packet
+     - Order free: the job posts DONE or ABORTED.
    * - A slip request and a symbol start
      - Order free: the slip is taken at that symbol or the next one.
    * - A SLIP write and a tracking slip

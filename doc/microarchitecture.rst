@@ -55,8 +55,10 @@ when its slot number differs from the slot in the context's descriptor.
 
 ``ctl_slot_job``, ``ctl_slot_ctx`` and ``ctl_slot_need`` describe the job that
 owns the current slot and the symbols it needs: all fourteen while its PDSCH is
-pending, the PDSCH and DMRS symbols once attached, none after an expiry or an
-abort, and none for a job without PDSCH. They are valid from a few cycles after
+pending, the PDSCH and DMRS symbols once attached, none after an expiry and
+none for a job without PDSCH, and in every case the symbols of each CORESET
+with its PDCCH flag until the job's PDCCH output has finished. An aborted job
+needs none. They are valid from a few cycles after
 ``sym_slot_start`` and can change inside the slot.
 
 Ingress to symbol timing
@@ -124,6 +126,37 @@ Estimate set words are addressed ``(rx*2 + port)*318 + pilot``, where
 ``pilot`` counts the despread pilots of the allocation from its lowest
 subcarrier.
 
+PDCCH estimation
+----------------
+
+The buffers hand every CORESET symbol with PDCCH output to ``rfl_chest_pdcch``
+as a PDCCH job (``buf_pdc_valid``/``pdc_buf_ready``): ``buf_pdc_slot``,
+``buf_pdc_ctx``, ``buf_pdc_sym``, ``buf_pdc_cs`` (the CORESET), the slot's
+exponents ``buf_pdc_exp0`` and ``buf_pdc_exp1``, and ``buf_pdc_final`` on the
+job's last PDCCH symbol. Jobs leave in job start order, symbols ascending and
+CORESET 0 first within a symbol. The estimator pulses ``pdc_buf_done`` when it
+has finished reading the slot, also when it abandons an aborted job, and the
+buffers offer the next PDCCH job only after that pulse.
+
+The estimator reads the slot through its own request port: ``pdc_rb_req``
+with ``pdc_rb_slot`` and ``pdc_rb_sc`` is taken in a cycle where
+``buf_pdc_rb_gnt`` is high, and both antennas' words come back two cycles
+later on ``buf_pdc_rb_y0`` and ``buf_pdc_rb_y1`` with ``buf_pdc_rb_rvalid``, in
+order. A slot RAM serves one requester per cycle: an FFT write first, then a
+chest read, then a PDCCH read, then an enumerator read. ``buf_pdc_rb_gnt`` is
+low when the FFT writes either RAM of the slot or the chest reads the same
+slot.
+
+The estimator uses sequence generator user 2 (``pdc_seq_*``) and reads its
+CORESETs from the context descriptors. Its packets go to the control-stream
+stage as ``che_cs_*`` items of kind 0 or 1. It pulses ``pdc_none`` with
+``pdc_none_ctx`` when an aborted job with PDCCH output has no PDCCH packet
+open and has not sent its final packet, which ends that job's PDCCH output
+without a ``cs_final_done``. ``pdc_cs_beats`` holds, per context
+(``[c*16 +: 16]``), the control-stream beats of the job's PDCCH packets
+pushed so far. It is cleared at ``ctl_job_start`` for that context and control
+reads it when the job ends.
+
 RE stream
 ---------
 
@@ -160,7 +193,8 @@ A user asks for ``words`` 24-bit words of the Gold sequence with
 ``c_init`` starting at bit ``start``; bit ``i`` of word ``w`` is
 ``c(start + 24*w + i)``. Requests are served one at a time in round-robin
 order, and the words come back on ``seq_out_*`` with the user's valid bit,
-``seq_out_last`` on the last word.
+``seq_out_last`` on the last word. User 0 is the chest, user 1 SSB detection
+and user 2 the PDCCH estimator.
 
 Two layers
 ----------

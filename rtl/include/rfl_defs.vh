@@ -154,6 +154,16 @@ localparam [3:0] RFL_STAT_NO_CTX = 4'd2;
 localparam [3:0] RFL_STAT_ABORTED = 4'd3;
 localparam [3:0] RFL_STAT_ATTACH_MISSED = 4'd4;
 
+// PDCCH DMRS identity and REG bundle codes (1, 2, 3 and 6 RBs)
+localparam integer RFL_PDC_NID_W = 16;
+localparam integer RFL_PDC_BUNDLE_W = 2;
+localparam [1:0] RFL_PDC_BUNDLE_1RB = 2'd0;
+localparam [1:0] RFL_PDC_BUNDLE_2RB = 2'd1;
+localparam [1:0] RFL_PDC_BUNDLE_3RB = 2'd2;
+localparam [1:0] RFL_PDC_BUNDLE_6RB = 2'd3;
+localparam integer RFL_PDC_GRAN_BUNDLE = 0;
+localparam integer RFL_PDC_GRAN_ALL = 1;
+
 // In-flight job descriptor, packed
 //
 // Job part
@@ -173,8 +183,17 @@ localparam integer RFL_D_CS0_SYM_LSB = RFL_D_CS0_NRB_LSB + RFL_RB_W;
 localparam integer RFL_D_CS1_RB0_LSB = RFL_D_CS0_SYM_LSB + RFL_NSYM;
 localparam integer RFL_D_CS1_NRB_LSB = RFL_D_CS1_RB0_LSB + RFL_RB_W;
 localparam integer RFL_D_CS1_SYM_LSB = RFL_D_CS1_NRB_LSB + RFL_RB_W;
+// PDCCH output of the two CORESETs
+localparam integer RFL_D_PDCCH0_BIT = RFL_D_CS1_SYM_LSB + RFL_NSYM;
+localparam integer RFL_D_PDCCH1_BIT = RFL_D_PDCCH0_BIT + 1;
+localparam integer RFL_D_CS0_NID_LSB = RFL_D_PDCCH1_BIT + 1;
+localparam integer RFL_D_CS0_BUNDLE_LSB = RFL_D_CS0_NID_LSB + RFL_PDC_NID_W;
+localparam integer RFL_D_CS0_GRAN_BIT = RFL_D_CS0_BUNDLE_LSB + RFL_PDC_BUNDLE_W;
+localparam integer RFL_D_CS1_NID_LSB = RFL_D_CS0_GRAN_BIT + 1;
+localparam integer RFL_D_CS1_BUNDLE_LSB = RFL_D_CS1_NID_LSB + RFL_PDC_NID_W;
+localparam integer RFL_D_CS1_GRAN_BIT = RFL_D_CS1_BUNDLE_LSB + RFL_PDC_BUNDLE_W;
 // Carrier copied at job start
-localparam integer RFL_D_MU_BIT = RFL_D_CS1_SYM_LSB + RFL_NSYM;
+localparam integer RFL_D_MU_BIT = RFL_D_CS1_GRAN_BIT + 1;
 localparam integer RFL_D_NRB_LSB = RFL_D_MU_BIT + 1;
 localparam integer RFL_D_CRB0_LSB = RFL_D_NRB_LSB + RFL_RB_W;
 // PDSCH part, also the attach window

@@ -58,6 +58,8 @@ localparam [11:0] RFL_REG_JOB_FLAGS = 12'h104;
 localparam [11:0] RFL_REG_JOB_SSB = 12'h108;
 localparam [11:0] RFL_REG_JOB_CORESET0 = 12'h10C;
 localparam [11:0] RFL_REG_JOB_CORESET1 = 12'h110;
+localparam [11:0] RFL_REG_JOB_CS0_PDCCH = 12'h114;
+localparam [11:0] RFL_REG_JOB_CS1_PDCCH = 12'h118;
 
 // PDSCH part, at the staging base and at the attach base
 localparam [11:0] RFL_REG_PD_BASE = 12'h120;
@@ -183,6 +185,13 @@ localparam integer RFL_JT_FRAME_LSB = 16;
 localparam integer RFL_JF_PDSCH = 0;
 localparam integer RFL_JF_PENDING = 1;
 localparam integer RFL_JF_PBCH = 2;
+localparam integer RFL_JF_PDCCH0 = 3;
+localparam integer RFL_JF_PDCCH1 = 4;
+
+// JOB_CSn_PDCCH fields
+localparam integer RFL_JCP_NID_LSB = 0;
+localparam integer RFL_JCP_BUNDLE_LSB = 16;
+localparam integer RFL_JCP_GRAN = 20;
 
 // Rectangle words (SSB, CORESET, rate-matching pattern)
 localparam integer RFL_RECT_RB0_LSB = 0;
@@ -212,6 +221,10 @@ localparam integer RFL_PDW_RIGHT_LSB = 8;
 localparam integer RFL_STATUS_TAG_LSB = 0;
 localparam integer RFL_STATUS_CODE_LSB = 8;
 localparam integer RFL_STATUS_VALID = 31;
+
+// STATUS_BEATS fields
+localparam integer RFL_SB_DATA_LSB = 0;
+localparam integer RFL_SB_CTRL_LSB = 16;
 
 // SSB_CFG fields
 localparam integer RFL_SSBC_MU = 0;
