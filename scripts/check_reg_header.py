@@ -34,6 +34,8 @@ FIELD_PREFIX = {
     "JOB_FLAGS": "RFL_JF_",
     "JOB_SSB": "RFL_RECT_",
     "JOB_CORESETn": "RFL_RECT_",
+    "JOB_CSn_PDCCH": "RFL_JCP_",
+    "STATUS_BEATS": "RFL_SB_",
     "PD_RMn": "RFL_RECT_",
     "PD_DMRS": "RFL_PDD_",
     "SSB_CFG": "RFL_SSBC_",
@@ -119,6 +121,29 @@ def parse_status_codes():
     if not codes:
         fail(f"no status codes found in {DEFS_VH.name}")
     return codes
+
+
+# Block counts of the register groups, which the header takes from the shared
+# widths include
+COUNTS = ("RFL_NPEAK", "RFL_NNBR", "RFL_NMEAS")
+VH_COUNT = re.compile(r"^localparam\s+integer\s+(\w+)\s*=\s*(\w+)(?:\s*\+\s*(\d+))?\s*;$")
+
+
+def parse_counts():
+    values = {}
+    for line in read_lines(DEFS_VH):
+        match = VH_COUNT.match(line.strip())
+        if not match:
+            continue
+        name, base, add = match.groups()
+        if base.isdigit():
+            values[name] = int(base)
+        elif base in values:
+            values[name] = values[base] + int(add or 0)
+    missing = [name for name in COUNTS if name not in values]
+    if missing:
+        fail(f"{DEFS_VH.name}: no value for {', '.join(missing)}")
+    return {name: values[name] for name in COUNTS}
 
 
 def parse_header():
@@ -375,6 +400,7 @@ def main():
     print(f"check_reg_header: reading {REGS_VH.relative_to(ROOT)} and {DEFS_VH.relative_to(ROOT)}")
     expected = parse_regs_vh()
     expected.update(parse_status_codes())
+    expected.update(parse_counts())
     print(f"check_reg_header: reading {HEADER.relative_to(ROOT)}")
     found = parse_header()
 

@@ -60,6 +60,8 @@
 #define RFL_REG_JOB_SSB              0x108u
 #define RFL_REG_JOB_CORESET0         0x10Cu
 #define RFL_REG_JOB_CORESET1         0x110u
+#define RFL_REG_JOB_CS0_PDCCH        0x114u
+#define RFL_REG_JOB_CS1_PDCCH        0x118u
 
 /* PDSCH part, at the staging base and at the attach base */
 #define RFL_REG_PD_BASE              0x120u
@@ -188,6 +190,13 @@
 #define RFL_JF_PDSCH                 0
 #define RFL_JF_PENDING               1
 #define RFL_JF_PBCH                  2
+#define RFL_JF_PDCCH0                3
+#define RFL_JF_PDCCH1                4
+
+/* JOB_CSn_PDCCH fields */
+#define RFL_JCP_NID_LSB              0
+#define RFL_JCP_BUNDLE_LSB           16
+#define RFL_JCP_GRAN                 20
 
 /* Rectangle words (SSB, CORESET, rate-matching pattern) */
 #define RFL_RECT_RB0_LSB             0
@@ -217,6 +226,10 @@
 #define RFL_STATUS_TAG_LSB           0
 #define RFL_STATUS_CODE_LSB          8
 #define RFL_STATUS_VALID             31
+
+/* STATUS_BEATS fields */
+#define RFL_SB_DATA_LSB              0
+#define RFL_SB_CTRL_LSB              16
 
 /* SSB_CFG fields */
 #define RFL_SSBC_MU                  0
