@@ -38,6 +38,9 @@ module rfl_control_checker (
     input logic [ 1:0] ctx_pbch,
     input logic [ 1:0] data_fin,
     input logic [ 1:0] pbch_fin,
+    input logic [ 1:0] ctx_pdcch,
+    input logic [ 1:0] pdcch_fin,
+    input logic [ 1:0] pdcch_seen,
     input logic [ 1:0] pbch_seen,
     input logic        search_run,
     input logic        ctl_search_start,
@@ -114,15 +117,18 @@ module rfl_control_checker (
   a_srst_idle : assert property (@(posedge clk) disable iff (!rst_n)
       $fell(ctl_srst) |-> $past(eq_out_idle && cs_out_idle));
 
-  // Job end with PBCH output
+  // Job end with PBCH and PDCCH output
   for (genvar c = 0; c < 2; c++) begin : g_pbch
     a_fin_on_valid : assert property (@(posedge clk) disable iff (!rst_n)
-        (data_fin[c] || pbch_fin[c]) |-> ctl_ctx_valid[c]);
-    a_no_wait_without_pbch : assert property (@(posedge clk) disable iff (!rst_n)
-        data_fin[c] |-> ctx_pbch[c] && !pbch_fin[c]);
+        (data_fin[c] || pbch_fin[c] || pdcch_fin[c]) |-> ctl_ctx_valid[c]);
+    a_no_wait_without_output : assert property (@(posedge clk) disable iff (!rst_n)
+        data_fin[c] |-> (ctx_pbch[c] && !pbch_fin[c]) || (ctx_pdcch[c] && !pdcch_fin[c]));
     a_freed_after_pbch : assert property (@(posedge clk) disable iff (!rst_n)
         ($fell(ctl_ctx_valid[c]) && !$past(ctl_srst) && $past(ctx_pbch[c]))
         |-> $past(pbch_fin[c] || pbch_seen[c]));
+    a_freed_after_pdcch : assert property (@(posedge clk) disable iff (!rst_n)
+        ($fell(ctl_ctx_valid[c]) && !$past(ctl_srst) && $past(ctx_pdcch[c]))
+        |-> $past(pdcch_fin[c] || pdcch_seen[c]));
   end
 
   // Search start and running flag

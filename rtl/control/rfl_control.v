@@ -149,7 +149,10 @@ module rfl_control (
     cs_final_done,
     cs_final_ctx,
     cs_final_kind,
-    cs_out_idle
+    cs_out_idle,
+    pdc_none,
+    pdc_none_ctx,
+    pdc_cs_beats
 );
 
   `include "rfl_defs.vh"
@@ -158,7 +161,7 @@ module rfl_control (
   localparam integer JOB_PART_W = RFL_D_MU_BIT;
   localparam integer CARRIER_W = RFL_D_PD_LSB - RFL_D_MU_BIT;
   localparam integer FIFO_W = JOB_PART_W + RFL_D_PD_W;
-  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + RFL_BEAT_CNT_W;
+  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + 2 * RFL_BEAT_CNT_W;
   localparam integer LEVEL_W = 3;
   localparam integer SRST_CNT_W = 3;
   localparam [SRST_CNT_W-1:0] SRST_LAST = 3'd7;
@@ -345,6 +348,9 @@ module rfl_control (
   input wire [RFL_CTX_W-1:0] cs_final_ctx;
   input wire [1:0] cs_final_kind;
   input wire cs_out_idle;
+  input wire pdc_none;
+  input wire [RFL_CTX_W-1:0] pdc_none_ctx;
+  input wire [RFL_NCTX*RFL_BEAT_CNT_W-1:0] pdc_cs_beats;
 
   function [31:0] merge;
     input [31:0] old_value;
@@ -478,6 +484,9 @@ module rfl_control (
   wire [RFL_SLOT_W-1:0] stg_slot;
   wire stg_pdsch;
   wire stg_pending;
+  wire stg_cs_bad;
+  wire [RFL_RB_W:0] stg_cs_top0;
+  wire [RFL_RB_W:0] stg_cs_top1;
   wire stg_pd_static_bad;
   wire stg_pd_empty;
   wire [RFL_RB_W-1:0] stg_pd_top;
@@ -501,6 +510,9 @@ module rfl_control (
       .stg_slot         (stg_slot),
       .stg_pdsch        (stg_pdsch),
       .stg_pending      (stg_pending),
+      .stg_cs_bad       (stg_cs_bad),
+      .stg_cs_top0      (stg_cs_top0),
+      .stg_cs_top1      (stg_cs_top1),
       .stg_pd_static_bad(stg_pd_static_bad),
       .stg_pd_empty     (stg_pd_empty),
       .stg_pd_top       (stg_pd_top),
@@ -519,8 +531,9 @@ module rfl_control (
   };
   wire stg_pd_bad = stg_pd_static_bad || stg_pd_empty || (stg_pd_top >= act_nrb);
   wire att_pd_bad = att_pd_static_bad || att_pd_empty || (att_pd_top >= act_nrb);
+  wire stg_cs_over = (stg_cs_top0 > {1'b0, act_nrb}) || (stg_cs_top1 > {1'b0, act_nrb});
   wire stg_bad = (stg_slot >= act_slots) || (stg_pending && !stg_pdsch)
-      || (stg_pdsch && !stg_pending && stg_pd_bad);
+      || (stg_pdsch && !stg_pending && stg_pd_bad) || stg_cs_bad || stg_cs_over;
 
   // Jobs and status
   wire [LEVEL_W-1:0] job_level;
@@ -576,6 +589,9 @@ module rfl_control (
       .cs_final_kind        (cs_final_kind),
       .ssb_pbch_none        (ssb_pbch_none),
       .ssb_pbch_none_ctx    (ssb_pbch_none_ctx),
+      .pdc_none             (pdc_none),
+      .pdc_none_ctx         (pdc_none_ctx),
+      .pdc_cs_beats         (pdc_cs_beats),
       .st_end_req           (st_end_req),
       .st_end_entry         (st_end_entry),
       .st_bnd_req           (st_bnd_req),
@@ -972,7 +988,7 @@ module rfl_control (
     1'b1, 19'd0, st_head[RFL_TAG_W+:RFL_STAT_W], st_head[0+:RFL_TAG_W]
   } : 32'd0;
   wire [31:0] status_beats_rdata = st_head_valid ? {
-    16'd0, st_head[RFL_TAG_W+RFL_STAT_W+:RFL_BEAT_CNT_W]
+    st_head[RFL_TAG_W+RFL_STAT_W+:2*RFL_BEAT_CNT_W]
   } : 32'd0;
 
   always @(*) begin

@@ -29,6 +29,9 @@ module rfl_control_jobs (
     cs_final_kind,
     ssb_pbch_none,
     ssb_pbch_none_ctx,
+    pdc_none,
+    pdc_none_ctx,
+    pdc_cs_beats,
     st_end_req,
     st_end_entry,
     st_bnd_req,
@@ -59,7 +62,7 @@ module rfl_control_jobs (
   localparam integer FIFO_W = JOB_PART_W + RFL_D_PD_W;
   localparam integer FIFO_AW = 2;
   localparam integer LEVEL_W = 3;
-  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + RFL_BEAT_CNT_W;
+  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + 2 * RFL_BEAT_CNT_W;
   localparam integer DS_W = RFL_SLOT_W + 1;
 
   localparam [RFL_SLOT_W-1:0] SLOTS_15K = 5'd10;
@@ -100,6 +103,9 @@ module rfl_control_jobs (
   input wire [1:0] cs_final_kind;
   input wire ssb_pbch_none;
   input wire [RFL_CTX_W-1:0] ssb_pbch_none_ctx;
+  input wire pdc_none;
+  input wire [RFL_CTX_W-1:0] pdc_none_ctx;
+  input wire [RFL_NCTX*RFL_BEAT_CNT_W-1:0] pdc_cs_beats;
   output wire [RFL_NCTX-1:0] st_end_req;
   output wire [RFL_NCTX*ENTRY_W-1:0] st_end_entry;
   output wire st_bnd_req;
@@ -128,6 +134,7 @@ module rfl_control_jobs (
   reg [RFL_NCTX-1:0] ctx_abort_end;
   reg [RFL_NCTX-1:0] data_fin;
   reg [RFL_NCTX-1:0] pbch_fin;
+  reg [RFL_NCTX-1:0] pdcch_fin;
   reg [RESULT_W-1:0] fin_result[0:RFL_NCTX-1];
 
   genvar gc;
@@ -182,12 +189,17 @@ module rfl_control_jobs (
   reg [RFL_NCTX-1:0] data_end;
   reg [RFL_NCTX-1:0] pbch_seen;
   reg [RFL_NCTX-1:0] pbch_wait;
+  reg [RFL_NCTX-1:0] ctx_pdcch;
+  reg [RFL_NCTX-1:0] pdcch_seen;
+  reg [RFL_NCTX-1:0] pdcch_wait;
+  reg [RFL_NCTX-1:0] abort_now;
   reg [RFL_NCTX-1:0] end_any;
   reg [RFL_NCTX-1:0] drop_now;
   reg [RFL_NCTX-1:0] attach_match;
   reg [RFL_NCTX*ENTRY_W-1:0] end_entry;
   reg [RFL_STAT_W-1:0] end_code;
   reg [RFL_BEAT_CNT_W-1:0] end_beats;
+  reg [RFL_BEAT_CNT_W-1:0] end_cs_beats;
   integer c;
 
   wire attach_deadline = sym_sym_end && (sym_end_sym == ATTACH_LAST_SYM);
@@ -212,9 +224,22 @@ module rfl_control_jobs (
                && (cs_final_kind == RFL_CS_KIND_PBCH))
               || (ssb_pbch_none && (ssb_pbch_none_ctx == c[RFL_CTX_W-1:0])));
       pbch_wait[c] = ctx_desc[c][RFL_D_PBCH_BIT] && !pbch_fin[c] && !pbch_seen[c];
-      end_any[c] = !srst && !pbch_wait[c] && (data_end[c] || (data_fin[c] && pbch_seen[c]));
+
+      // PDCCH output ends with the final packet of kind 0 or 1, or without
+      // one after an abort
+      ctx_pdcch[c] = ctx_desc[c][RFL_D_PDCCH0_BIT] || ctx_desc[c][RFL_D_PDCCH1_BIT];
+      pdcch_seen[c] = ctl_ctx_valid[c]
+          && ((cs_final_done && (cs_final_ctx == c[RFL_CTX_W-1:0])
+               && (cs_final_kind != RFL_CS_KIND_PBCH))
+              || (pdc_none && (pdc_none_ctx == c[RFL_CTX_W-1:0])));
+      pdcch_wait[c] = ctx_pdcch[c] && !pdcch_fin[c] && !pdcch_seen[c];
+      end_any[c] = !srst && !pbch_wait[c] && !pdcch_wait[c]
+          && (data_end[c] || (data_fin[c] && (pbch_seen[c] || pdcch_seen[c])));
+
+      // A drop still aborts a job whose PDCCH output is outstanding
       drop_now[c] = fft_drop && (fft_drop_ctx == c[RFL_CTX_W-1:0]) && ctl_ctx_valid[c]
-          && !data_fin[c];
+          && (!data_fin[c] || pdcch_wait[c]);
+      abort_now[c] = drop_now[c] && (!data_end[c] || pdcch_wait[c]);
       attach_match[c] = ctl_ctx_valid[c] && ctx_pending[c] && !ctl_ctx_abort[c]
           && (ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W] == jb_att_tag)
           && !end_expire[c] && !drop_now[c];
@@ -235,7 +260,11 @@ module rfl_control_jobs (
       end else begin
         {end_beats, end_code} = fin_result[c];
       end
-      end_entry[c*ENTRY_W+:ENTRY_W] = {end_beats, end_code, ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W]};
+      end_cs_beats = ctx_pdcch[c] ? pdc_cs_beats[c*RFL_BEAT_CNT_W+:RFL_BEAT_CNT_W] :
+          {RFL_BEAT_CNT_W{1'b0}};
+      end_entry[c*ENTRY_W+:ENTRY_W] = {
+        end_cs_beats, end_beats, end_code, ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W]
+      };
     end
   end
 
@@ -280,7 +309,7 @@ module rfl_control_jobs (
   assign fifo_pop = act_late || act_start || act_no_ctx;
   assign st_bnd_req = act_late || act_no_ctx;
   assign st_bnd_entry = {
-    {RFL_BEAT_CNT_W{1'b0}}, act_late ? RFL_STAT_LATE : RFL_STAT_NO_CTX, head_tag
+    {(2 * RFL_BEAT_CNT_W) {1'b0}}, act_late ? RFL_STAT_LATE : RFL_STAT_NO_CTX, head_tag
   };
   assign jb_ev_late = act_late;
   assign jb_ev_no_ctx = act_no_ctx;
@@ -334,6 +363,7 @@ module rfl_control_jobs (
       ctx_abort_end <= {RFL_NCTX{1'b0}};
       data_fin      <= {RFL_NCTX{1'b0}};
       pbch_fin      <= {RFL_NCTX{1'b0}};
+      pdcch_fin     <= {RFL_NCTX{1'b0}};
       for (c = 0; c < RFL_NCTX; c = c + 1) begin
         ctx_desc[c]   <= {RFL_D_W{1'b0}};
         fin_result[c] <= {RESULT_W{1'b0}};
@@ -344,6 +374,7 @@ module rfl_control_jobs (
       ctx_abort_end <= {RFL_NCTX{1'b0}};
       data_fin      <= {RFL_NCTX{1'b0}};
       pbch_fin      <= {RFL_NCTX{1'b0}};
+      pdcch_fin     <= {RFL_NCTX{1'b0}};
     end else begin
       for (c = 0; c < RFL_NCTX; c = c + 1) begin
         if (data_end[c] && end_expire[c]) begin
@@ -356,15 +387,17 @@ module rfl_control_jobs (
           ctx_abort_end[c] <= 1'b0;
           data_fin[c]      <= 1'b0;
           pbch_fin[c]      <= 1'b0;
+          pdcch_fin[c]     <= 1'b0;
         end else if (act_start && (ctx_free_pick == c[RFL_CTX_W-1:0])) begin
           ctl_ctx_valid[c] <= 1'b1;
           ctl_ctx_abort[c] <= 1'b0;
           ctx_abort_end[c] <= 1'b0;
           data_fin[c]      <= 1'b0;
           pbch_fin[c]      <= 1'b0;
+          pdcch_fin[c]     <= 1'b0;
           ctx_desc[c]      <= head_desc;
         end else begin
-          // Keep the data result while the PBCH output is outstanding
+          // Keep the data result while the control-stream output is outstanding
           if (data_end[c]) begin
             data_fin[c]      <= 1'b1;
             ctx_abort_end[c] <= 1'b0;
@@ -373,9 +406,15 @@ module rfl_control_jobs (
           if (pbch_seen[c]) begin
             pbch_fin[c] <= 1'b1;
           end
-          if (drop_now[c] && !data_end[c]) begin
+          if (pdcch_seen[c]) begin
+            pdcch_fin[c] <= 1'b1;
+          end
+          if (abort_now[c]) begin
             ctl_ctx_abort[c] <= 1'b1;
-            ctx_abort_end[c] <= ctx_pending[c];
+            ctx_abort_end[c] <= ctx_pending[c] && !data_end[c];
+            if (data_fin[c] || data_end[c]) begin
+              fin_result[c][0+:RFL_STAT_W] <= RFL_STAT_ABORTED;
+            end
           end
           if (attach_now && (attach_ctx == c[RFL_CTX_W-1:0])) begin
             ctx_desc[c][RFL_D_PD_LSB+:RFL_D_PD_W] <= jb_att_pd;
@@ -405,15 +444,27 @@ module rfl_control_jobs (
   // Symbols the slot's job needs
   wire [RFL_D_W-1:0] slot_desc = ctx_desc[ctl_slot_ctx];
 
+  wire [RFL_NSYM-1:0] slot_pdcch_sym =
+      ({RFL_NSYM{slot_desc[RFL_D_PDCCH0_BIT]}} & slot_desc[RFL_D_CS0_SYM_LSB+:RFL_NSYM])
+      | ({RFL_NSYM{slot_desc[RFL_D_PDCCH1_BIT]}} & slot_desc[RFL_D_CS1_SYM_LSB+:RFL_NSYM]);
+  reg [RFL_NSYM-1:0] slot_data_need;
+
   always @(*) begin
-    if (!ctl_slot_job || ctl_ctx_abort[ctl_slot_ctx] || data_fin[ctl_slot_ctx]) begin
-      ctl_slot_need = {RFL_NSYM{1'b0}};
+    if (data_fin[ctl_slot_ctx]) begin
+      slot_data_need = {RFL_NSYM{1'b0}};
     end else if (slot_desc[RFL_D_PENDING_BIT]) begin
-      ctl_slot_need = {RFL_NSYM{1'b1}};
+      slot_data_need = {RFL_NSYM{1'b1}};
     end else if (slot_desc[RFL_D_PDSCH_BIT]) begin
-      ctl_slot_need = slot_desc[RFL_D_PDSYM_LSB+:RFL_NSYM] | slot_desc[RFL_D_DMSYM_LSB+:RFL_NSYM];
+      slot_data_need = slot_desc[RFL_D_PDSYM_LSB+:RFL_NSYM] | slot_desc[RFL_D_DMSYM_LSB+:RFL_NSYM];
     end else begin
+      slot_data_need = {RFL_NSYM{1'b0}};
+    end
+    if (!ctl_slot_job || ctl_ctx_abort[ctl_slot_ctx]) begin
       ctl_slot_need = {RFL_NSYM{1'b0}};
+    end else if (pdcch_fin[ctl_slot_ctx]) begin
+      ctl_slot_need = slot_data_need;
+    end else begin
+      ctl_slot_need = slot_data_need | slot_pdcch_sym;
     end
   end
 

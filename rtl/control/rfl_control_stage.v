@@ -14,6 +14,9 @@ module rfl_control_stage (
     stg_slot,
     stg_pdsch,
     stg_pending,
+    stg_cs_bad,
+    stg_cs_top0,
+    stg_cs_top1,
     stg_pd_static_bad,
     stg_pd_empty,
     stg_pd_top,
@@ -30,9 +33,11 @@ module rfl_control_stage (
   localparam integer JOB_PART_W = RFL_D_MU_BIT;
 
   localparam [31:0] MASK_TARGET = 32'h03FF_1FFF;
-  localparam [31:0] MASK_FLAGS = 32'h0000_0007;
+  localparam [31:0] MASK_FLAGS = 32'h0000_001F;
   localparam [31:0] MASK_SSB = 32'h3FFF_1F7F;
   localparam [31:0] MASK_CORESET = 32'h3FFF_7F7F;
+  localparam [31:0] MASK_PDCCH = 32'h0013_FFFF;
+  localparam integer TOP_W = RFL_RB_W + 1;
   localparam integer SSB_NRB_W = RFL_D_SSB_NRB_W;
 
   input wire clk;
@@ -48,6 +53,9 @@ module rfl_control_stage (
   output wire [RFL_SLOT_W-1:0] stg_slot;
   output wire stg_pdsch;
   output wire stg_pending;
+  output wire stg_cs_bad;
+  output wire [TOP_W-1:0] stg_cs_top0;
+  output wire [TOP_W-1:0] stg_cs_top1;
   output wire stg_pd_static_bad;
   output wire stg_pd_empty;
   output wire [RFL_RB_W-1:0] stg_pd_top;
@@ -61,6 +69,8 @@ module rfl_control_stage (
   reg [31:0] job_ssb;
   reg [31:0] job_coreset0;
   reg [31:0] job_coreset1;
+  reg [31:0] job_cs0_pdcch;
+  reg [31:0] job_cs1_pdcch;
 
   function [31:0] merge;
     input [31:0] old_value;
@@ -79,6 +89,8 @@ module rfl_control_stage (
   wire hit_ssb = aligned && (stg_addr == RFL_REG_JOB_SSB);
   wire hit_cs0 = aligned && (stg_addr == RFL_REG_JOB_CORESET0);
   wire hit_cs1 = aligned && (stg_addr == RFL_REG_JOB_CORESET1);
+  wire hit_pdc0 = aligned && (stg_addr == RFL_REG_JOB_CS0_PDCCH);
+  wire hit_pdc1 = aligned && (stg_addr == RFL_REG_JOB_CS1_PDCCH);
   wire [RFL_APB_AW-3:0] pd_offset = stg_addr[RFL_APB_AW-1:2] - RFL_REG_PD_BASE[RFL_APB_AW-1:2];
   wire [RFL_APB_AW-3:0] att_offset = stg_addr[RFL_APB_AW-1:2] - RFL_REG_ATT_BASE[RFL_APB_AW-1:2];
   wire hit_pd = aligned && (stg_addr >= RFL_REG_PD_BASE)
@@ -86,28 +98,35 @@ module rfl_control_stage (
   wire hit_att = aligned && (stg_addr >= RFL_REG_ATT_BASE)
       && (att_offset < RFL_PD_WORDS[RFL_APB_AW-3:0]);
 
-  assign stg_hit = hit_target || hit_flags || hit_ssb || hit_cs0 || hit_cs1 || hit_pd || hit_att;
+  assign stg_hit = hit_target || hit_flags || hit_ssb || hit_cs0 || hit_cs1 || hit_pdc0 || hit_pdc1
+      || hit_pd || hit_att;
 
   wire [31:0] job_target_new = merge(job_target, stg_wdata, stg_wmask, MASK_TARGET);
   wire [31:0] job_flags_new = merge(job_flags, stg_wdata, stg_wmask, MASK_FLAGS);
   wire [31:0] job_ssb_new = merge(job_ssb, stg_wdata, stg_wmask, MASK_SSB);
   wire [31:0] job_coreset0_new = merge(job_coreset0, stg_wdata, stg_wmask, MASK_CORESET);
   wire [31:0] job_coreset1_new = merge(job_coreset1, stg_wdata, stg_wmask, MASK_CORESET);
+  wire [31:0] job_cs0_pdcch_new = merge(job_cs0_pdcch, stg_wdata, stg_wmask, MASK_PDCCH);
+  wire [31:0] job_cs1_pdcch_new = merge(job_cs1_pdcch, stg_wdata, stg_wmask, MASK_PDCCH);
 
   // Job words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_target   <= 32'd0;
-      job_flags    <= 32'd0;
-      job_ssb      <= 32'd0;
-      job_coreset0 <= 32'd0;
-      job_coreset1 <= 32'd0;
+      job_target    <= 32'd0;
+      job_flags     <= 32'd0;
+      job_ssb       <= 32'd0;
+      job_coreset0  <= 32'd0;
+      job_coreset1  <= 32'd0;
+      job_cs0_pdcch <= 32'd0;
+      job_cs1_pdcch <= 32'd0;
     end else if (stg_we) begin
       if (hit_target) job_target <= job_target_new;
       if (hit_flags) job_flags <= job_flags_new;
       if (hit_ssb) job_ssb <= job_ssb_new;
       if (hit_cs0) job_coreset0 <= job_coreset0_new;
       if (hit_cs1) job_coreset1 <= job_coreset1_new;
+      if (hit_pdc0) job_cs0_pdcch <= job_cs0_pdcch_new;
+      if (hit_pdc1) job_cs1_pdcch <= job_cs1_pdcch_new;
     end
   end
 
@@ -151,12 +170,22 @@ module rfl_control_stage (
     if (hit_ssb) stg_rdata = job_ssb;
     if (hit_cs0) stg_rdata = job_coreset0;
     if (hit_cs1) stg_rdata = job_coreset1;
+    if (hit_pdc0) stg_rdata = job_cs0_pdcch;
+    if (hit_pdc1) stg_rdata = job_cs1_pdcch;
     if (hit_pd) stg_rdata = pd_rdata;
     if (hit_att) stg_rdata = att_rdata;
   end
 
   // Pack the job part in descriptor order
   assign stg_job = {
+    job_cs1_pdcch[RFL_JCP_GRAN],
+    job_cs1_pdcch[RFL_JCP_BUNDLE_LSB+:RFL_PDC_BUNDLE_W],
+    job_cs1_pdcch[RFL_JCP_NID_LSB+:RFL_PDC_NID_W],
+    job_cs0_pdcch[RFL_JCP_GRAN],
+    job_cs0_pdcch[RFL_JCP_BUNDLE_LSB+:RFL_PDC_BUNDLE_W],
+    job_cs0_pdcch[RFL_JCP_NID_LSB+:RFL_PDC_NID_W],
+    job_flags[RFL_JF_PDCCH1],
+    job_flags[RFL_JF_PDCCH0],
     job_coreset1[RFL_RECT_SYM_LSB+:RFL_NSYM],
     job_coreset1[RFL_RECT_NRB_LSB+:RFL_RB_W],
     job_coreset1[RFL_RECT_RB0_LSB+:RFL_RB_W],
@@ -177,5 +206,21 @@ module rfl_control_stage (
   assign stg_slot = job_target[RFL_JT_SLOT_LSB+:RFL_SLOT_W];
   assign stg_pdsch = job_flags[RFL_JF_PDSCH];
   assign stg_pending = job_flags[RFL_JF_PENDING];
+
+  // Check the CORESETs that send PDCCH, apart from the carrier's NRB
+  wire cs0_empty = (job_coreset0[RFL_RECT_NRB_LSB+:RFL_RB_W] == {RFL_RB_W{1'b0}})
+      || (job_coreset0[RFL_RECT_SYM_LSB+:RFL_NSYM] == {RFL_NSYM{1'b0}});
+  wire cs1_empty = (job_coreset1[RFL_RECT_NRB_LSB+:RFL_RB_W] == {RFL_RB_W{1'b0}})
+      || (job_coreset1[RFL_RECT_SYM_LSB+:RFL_NSYM] == {RFL_NSYM{1'b0}});
+  assign stg_cs_bad = (job_flags[RFL_JF_PDCCH0] && cs0_empty)
+      || (job_flags[RFL_JF_PDCCH1] && cs1_empty);
+
+  // End of each CORESET, zero when its flag is clear
+  assign stg_cs_top0 = job_flags[RFL_JF_PDCCH0] ?
+      {1'b0, job_coreset0[RFL_RECT_RB0_LSB+:RFL_RB_W]}
+      + {1'b0, job_coreset0[RFL_RECT_NRB_LSB+:RFL_RB_W]} : {TOP_W{1'b0}};
+  assign stg_cs_top1 = job_flags[RFL_JF_PDCCH1] ?
+      {1'b0, job_coreset1[RFL_RECT_RB0_LSB+:RFL_RB_W]}
+      + {1'b0, job_coreset1[RFL_RECT_NRB_LSB+:RFL_RB_W]} : {TOP_W{1'b0}};
 
 endmodule

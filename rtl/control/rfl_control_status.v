@@ -19,7 +19,7 @@ module rfl_control_status (
 
   `include "rfl_defs.vh"
 
-  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + RFL_BEAT_CNT_W;
+  localparam integer ENTRY_W = RFL_TAG_W + RFL_STAT_W + 2 * RFL_BEAT_CNT_W;
   localparam integer LEVEL_W = 3;
   localparam integer FIFO_AW = 2;
   localparam integer SRC_N = RFL_NCTX + 1;

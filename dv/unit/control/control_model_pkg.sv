@@ -99,6 +99,9 @@ package control_model_pkg;
     bit        cs_final_ctx;
     bit [1:0]  cs_final_kind;
     bit        cs_idle;
+    bit        pdc_none;
+    bit        pdc_none_ctx;
+    bit [31:0] pdc_beats;
   } ctl_in_t;
 
   // Expected outputs of one cycle
@@ -175,6 +178,7 @@ package control_model_pkg;
 
   // Status entry
   typedef struct packed {
+    bit [15:0] cs_beats;
     bit [15:0] beats;
     bit [3:0]  code;
     bit [7:0]  tag;
@@ -227,6 +231,7 @@ package control_model_pkg;
     bit        ctx_abort_end[2];
     bit        data_fin[2];
     bit        pbch_fin[2];
+    bit        pdcch_fin[2];
     entry_t    fin_entry[2];
     desc_t     ctx_desc[2];
     bit        slot_job;
@@ -266,6 +271,8 @@ package control_model_pkg;
     int        n_coef_read;
     int        n_pbch_wait;
     int        n_pbch_first;
+    int        n_pdcch_wait;
+    int        n_pdcch_late_abort;
     int        n_searches;
 
     function new();
@@ -317,10 +324,12 @@ package control_model_pkg;
       add(12'h0CC, ACC_RO, 0, 0);
       add(12'h0D0, ACC_W, 0, 0);
       add(12'h100, ACC_RW, 32'h03FF_1FFF, 0);
-      add(12'h104, ACC_RW, 32'h7, 0);
+      add(12'h104, ACC_RW, 32'h1F, 0);
       add(12'h108, ACC_RW, 32'h3FFF_1F7F, 0);
       add(12'h10C, ACC_RW, 32'h3FFF_7F7F, 0);
       add(12'h110, ACC_RW, 32'h3FFF_7F7F, 0);
+      add(12'h114, ACC_RW, 32'h0013_FFFF, 0);
+      add(12'h118, ACC_RW, 32'h0013_FFFF, 0);
       for (int i = 0; i < 10; i++) begin
         add(12'h120 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
         add(12'h160 + 12'(4 * i), ACC_RW, pd_masks[i], 0);
@@ -380,6 +389,7 @@ package control_model_pkg;
         ctx_abort_end[c] = 0;
         data_fin[c] = 0;
         pbch_fin[c] = 0;
+        pdcch_fin[c] = 0;
         fin_entry[c] = '0;
         ctx_desc[c] = '0;
       end
@@ -446,6 +456,13 @@ package control_model_pkg;
       if (int'(target[12:8]) >= slots_per_frame(act_carrier)) return 1;
       if (flags[1] && !flags[0]) return 1;
       if (flags[0] && !flags[1] && pd_invalid(12'h120, act_carrier[14:8])) return 1;
+      for (int c = 0; c < 2; c++) begin
+        bit [31:0] rect = regs[12'h10C+12'(4*c)];
+        if (flags[3+c]) begin
+          if (rect[14:8] == 0 || rect[29:16] == 0) return 1;
+          if (int'(rect[6:0]) + int'(rect[14:8]) > int'(act_carrier[14:8])) return 1;
+        end
+      end
       return 0;
     endfunction
 
@@ -497,6 +514,14 @@ package control_model_pkg;
       d[RFL_D_CS1_RB0_LSB+:7] = c1[6:0];
       d[RFL_D_CS1_NRB_LSB+:7] = c1[14:8];
       d[RFL_D_CS1_SYM_LSB+:14] = c1[29:16];
+      d[RFL_D_PDCCH0_BIT] = f[3];
+      d[RFL_D_PDCCH1_BIT] = f[4];
+      d[RFL_D_CS0_NID_LSB+:16] = regs[12'h114][15:0];
+      d[RFL_D_CS0_BUNDLE_LSB+:2] = regs[12'h114][17:16];
+      d[RFL_D_CS0_GRAN_BIT] = regs[12'h114][20];
+      d[RFL_D_CS1_NID_LSB+:16] = regs[12'h118][15:0];
+      d[RFL_D_CS1_BUNDLE_LSB+:2] = regs[12'h118][17:16];
+      d[RFL_D_CS1_GRAN_BIT] = regs[12'h118][20];
       put_pd(d, 12'h120);
       return d;
     endfunction
@@ -507,6 +532,15 @@ package control_model_pkg;
 
     function bit d_pending(desc_t d);
       return d[RFL_D_PENDING_BIT];
+    endfunction
+
+    function bit d_pdcch(desc_t d);
+      return d[RFL_D_PDCCH0_BIT] || d[RFL_D_PDCCH1_BIT];
+    endfunction
+
+    function bit [13:0] d_pdcch_sym(desc_t d);
+      return (d[RFL_D_PDCCH0_BIT] ? d[RFL_D_CS0_SYM_LSB+:14] : 14'd0)
+          | (d[RFL_D_PDCCH1_BIT] ? d[RFL_D_CS1_SYM_LSB+:14] : 14'd0);
     endfunction
 
     function bit [7:0] d_tag(desc_t d);
@@ -604,7 +638,7 @@ package control_model_pkg;
         12'h0CC: begin
           if (sfifo.size() == 0) return 0;
           h = sfifo[0];
-          return {16'd0, h.beats};
+          return {h.cs_beats, h.beats};
         end
         default: begin
           if (a >= 12'h240 && a < 12'h2C0) return peak_value(a, in);
@@ -624,7 +658,7 @@ package control_model_pkg;
       bit [31:0] dm, bm;
       access_t t;
       bit e_eq[2], e_ab[2], e_ex[2], e_sl[2], e_any[2], drop[2];
-      bit d_end[2], p_seen[2], p_ok[2];
+      bit d_end[2], p_seen[2], p_ok[2], c_seen[2], c_ok[2], abort_now[2];
       entry_t e_entry[2];
       int att_ctx;
       bit att_accept, push_ok, pop, commit_now, srst_start;
@@ -694,10 +728,15 @@ package control_model_pkg;
       o.slip_late = slip_late;
       o.slot_job = slot_job;
       o.slot_ctx = slot_ctx;
-      if (slot_job && !ctx_abort[slot_ctx] && !data_fin[slot_ctx]) begin
+      // Data symbols until the data output ends, CORESET symbols until the
+      // PDCCH output ends
+      if (slot_job && !ctx_abort[slot_ctx]) begin
         d = ctx_desc[slot_ctx];
-        if (d_pending(d)) o.slot_need = 14'h3FFF;
-        else if (d_pdsch(d)) o.slot_need = d[RFL_D_PDSYM_LSB+:14] | d[RFL_D_DMSYM_LSB+:14];
+        if (!data_fin[slot_ctx]) begin
+          if (d_pending(d)) o.slot_need = 14'h3FFF;
+          else if (d_pdsch(d)) o.slot_need = d[RFL_D_PDSYM_LSB+:14] | d[RFL_D_DMSYM_LSB+:14];
+        end
+        if (!pdcch_fin[slot_ctx]) o.slot_need |= d_pdcch_sym(d);
       end
       for (int c = 0; c < 2; c++) begin
         o.ctx_desc[c] = ctx_desc[c];
@@ -750,8 +789,15 @@ package control_model_pkg;
         p_seen[c] = ctx_valid[c] && ((in.cs_final_done && in.cs_final_ctx == c
             && in.cs_final_kind == 2) || (in.pbch_none && in.pbch_none_ctx == c));
         p_ok[c] = !d[RFL_D_PBCH_BIT] || pbch_fin[c] || p_seen[c];
-        e_any[c] = !srst && p_ok[c] && (d_end[c] || (data_fin[c] && p_seen[c]));
-        drop[c] = in.fft_drop && in.fft_drop_ctx == c && ctx_valid[c] && !data_fin[c];
+        // With a PDCCH flag it also needs a PDCCH final or the abort's end
+        c_seen[c] = ctx_valid[c] && ((in.cs_final_done && in.cs_final_ctx == c
+            && in.cs_final_kind != 2) || (in.pdc_none && in.pdc_none_ctx == c));
+        c_ok[c] = !d_pdcch(d) || pdcch_fin[c] || c_seen[c];
+        e_any[c] = !srst && p_ok[c] && c_ok[c]
+            && (d_end[c] || (data_fin[c] && (p_seen[c] || c_seen[c])));
+        drop[c] = in.fft_drop && in.fft_drop_ctx == c && ctx_valid[c]
+            && (!data_fin[c] || !c_ok[c]);
+        abort_now[c] = drop[c] && (!d_end[c] || !c_ok[c]);
         e_entry[c].tag = d_tag(d);
         e_entry[c].beats = 0;
         if (e_eq[c]) begin
@@ -761,6 +807,7 @@ package control_model_pkg;
         else if (e_ex[c]) e_entry[c].code = 4;
         else e_entry[c].code = ctx_abort[c] ? 3 : 0;
         if (!d_end[c] && data_fin[c]) e_entry[c] = fin_entry[c];
+        e_entry[c].cs_beats = d_pdcch(d) ? in.pdc_beats[16*c+:16] : 16'd0;
       end
       att_ctx = -1;
       for (int c = 1; c >= 0; c--) begin
@@ -862,6 +909,8 @@ package control_model_pkg;
       for (int c = 0; c < 2; c++) begin
         if (d_end[c] && e_ex[c] && !e_eq[c] && !e_ab[c]) n_expire++;
         if (d_end[c] && !e_any[c]) n_pbch_wait++;
+        if (d_end[c] && !c_ok[c]) n_pdcch_wait++;
+        if (abort_now[c] && data_fin[c]) n_pdcch_late_abort++;
         if (p_seen[c] && !data_fin[c] && !d_end[c] && ctx_desc[c][RFL_D_PBCH_BIT]) n_pbch_first++;
         if (e_any[c] && e_entry[c].code == 3) n_abort_post++;
         if (e_any[c] && e_entry[c].code == 0) n_done_post++;
@@ -888,6 +937,7 @@ package control_model_pkg;
           hold_entry[2].tag = d_tag(head);
           hold_entry[2].code = act_late ? 1 : 2;
           hold_entry[2].beats = 0;
+          hold_entry[2].cs_beats = 0;
         end
       end
 
@@ -908,12 +958,14 @@ package control_model_pkg;
           ctx_abort_end[c] = 0;
           data_fin[c] = 0;
           pbch_fin[c] = 0;
+          pdcch_fin[c] = 0;
         end else if (e_any[c]) begin
           ctx_valid[c] = 0;
           ctx_abort[c] = 0;
           ctx_abort_end[c] = 0;
           data_fin[c] = 0;
           pbch_fin[c] = 0;
+          pdcch_fin[c] = 0;
         end else if (act_start && free_pick == c) begin
           d = head;
           d[RFL_D_MU_BIT] = act_carrier[0];
@@ -925,6 +977,7 @@ package control_model_pkg;
           ctx_abort_end[c] = 0;
           data_fin[c] = 0;
           pbch_fin[c] = 0;
+          pdcch_fin[c] = 0;
           job_start_p = 1;
           job_ctx_p = c;
         end else begin
@@ -934,9 +987,11 @@ package control_model_pkg;
             fin_entry[c] = e_entry[c];
           end
           if (p_seen[c]) pbch_fin[c] = 1;
-          if (drop[c] && !d_end[c]) begin
+          if (c_seen[c]) pdcch_fin[c] = 1;
+          if (abort_now[c]) begin
             ctx_abort[c] = 1;
-            ctx_abort_end[c] = d_pending(ctx_desc[c]);
+            ctx_abort_end[c] = d_pending(ctx_desc[c]) && !d_end[c];
+            if (data_fin[c] || d_end[c]) fin_entry[c].code = 3;
           end
           if (wr && a == 12'h0C4 && att_accept && att_ctx == c) begin
             put_pd(ctx_desc[c], 12'h160);

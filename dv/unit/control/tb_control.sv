@@ -97,6 +97,9 @@ module tb_control;
   logic cs_final_ctx = 0;
   logic [1:0] cs_final_kind = 0;
   logic cs_out_idle = 1;
+  logic pdc_none = 0;
+  logic pdc_none_ctx = 0;
+  logic [31:0] pdc_cs_beats = 0;
 
   // DUT outputs
   wire [31:0] apb_prdata;
@@ -316,7 +319,10 @@ module tb_control;
       .cs_final_done        (cs_final_done),
       .cs_final_ctx         (cs_final_ctx),
       .cs_final_kind        (cs_final_kind),
-      .cs_out_idle          (cs_out_idle)
+      .cs_out_idle          (cs_out_idle),
+      .pdc_none             (pdc_none),
+      .pdc_none_ctx         (pdc_none_ctx),
+      .pdc_cs_beats         (pdc_cs_beats)
   );
 
   control_model model;
@@ -493,6 +499,12 @@ module tb_control;
   longint pbch_sched_cycle[$];
   bit pbch_sched_ctx[$];
   int pbch_sched_kind[$];
+  bit pdcch_auto = 1;
+  bit pdc_beats_auto = 1;
+  int pdcch_min = 20;
+  int pdcch_max = 1200;
+  longint pdcch_due[2] = '{-1, -1};
+  bit pdcch_sent[2];
   int cs_idle_low = 0;
   bit search_busy = 0;
   longint search_due = -1;
@@ -506,6 +518,7 @@ module tb_control;
   localparam int PBCH_NONE = 1;
   localparam int PDCCH0_FINAL = 2;
   localparam int PDCCH1_FINAL = 3;
+  localparam int PDCCH_NONE = 4;
 
   function automatic bit [RFL_D_W-1:0] dut_desc(int c);
     return ctl_ctx_desc[c*RFL_D_W+:RFL_D_W];
@@ -524,6 +537,8 @@ module tb_control;
     cs_final_kind = 0;
     ssb_pbch_none = 0;
     ssb_pbch_none_ctx = 0;
+    pdc_none = 0;
+    pdc_none_ctx = 0;
     ssb_search_done = 0;
     ssb_meas_post = 0;
     ssb_skipped = 0;
@@ -573,7 +588,8 @@ module tb_control;
     end
     if (!fft_drop && drop_rate > 0 && $urandom_range(drop_rate - 1, 0) == 0) begin
       k = $urandom_range(1, 0);
-      if (ctl_ctx_valid[k] && dut_desc(k)[RFL_D_PDSCH_BIT] && !ctl_ctx_abort[k]) begin
+      if (ctl_ctx_valid[k] && !ctl_ctx_abort[k] && (dut_desc(k)[RFL_D_PDSCH_BIT]
+          || dut_desc(k)[RFL_D_PDCCH0_BIT] || dut_desc(k)[RFL_D_PDCCH1_BIT])) begin
         fft_drop = 1;
         fft_drop_ctx = k[0];
       end
@@ -615,9 +631,30 @@ module tb_control;
       end
     end
 
-    // PDCCH finals and PBCH ends for free contexts, which control ignores
+    // PDCCH output of jobs with a PDCCH flag: a final packet of either kind,
+    // or the end without one that follows an abort
+    if (pdcch_auto) begin
+      for (int c = 0; c < 2; c++) begin
+        if (pdcch_due[c] >= 0 && pdcch_due[c] <= cyc && !cs_final_done && !pdc_none) begin
+          if (ctl_ctx_abort[c] && $urandom_range(1, 0)) begin
+            pbch_drive(c[0], PDCCH_NONE);
+          end else begin
+            pbch_drive(c[0], $urandom_range(1, 0) ? PDCCH0_FINAL : PDCCH1_FINAL);
+          end
+          pdcch_due[c] = -1;
+          pdcch_sent[c] = 1;
+        end
+      end
+    end
+    if (pdc_beats_auto && $urandom_range(15, 0) == 0) pdc_cs_beats = $urandom;
+
+    // PDCCH finals and ends at random, which control ignores unless the
+    // context waits for one
     if (pulse_rate > 0 && !cs_final_done && $urandom_range(pulse_rate - 1, 0) == 0) begin
       pbch_drive(1'($urandom), $urandom_range(1, 0) ? PDCCH0_FINAL : PDCCH1_FINAL);
+    end
+    if (pulse_rate > 0 && !pdc_none && $urandom_range(pulse_rate - 1, 0) == 0) begin
+      pbch_drive(1'($urandom), PDCCH_NONE);
     end
     if (pulse_rate > 0 && !ssb_pbch_none && $urandom_range(pulse_rate - 1, 0) == 0) begin
       k = $urandom_range(1, 0);
@@ -717,6 +754,9 @@ module tb_control;
     if (kind == PBCH_NONE) begin
       ssb_pbch_none = 1;
       ssb_pbch_none_ctx = ctx;
+    end else if (kind == PDCCH_NONE) begin
+      pdc_none = 1;
+      pdc_none_ctx = ctx;
     end else begin
       cs_final_done = 1;
       cs_final_ctx = ctx;
@@ -757,6 +797,18 @@ module tb_control;
         pbch_sent[c] = 0;
       end else if (d[RFL_D_PBCH_BIT] && !pbch_sent[c] && pbch_due[c] < 0) begin
         pbch_due[c] = cyc + $urandom_range(pbch_max, pbch_min);
+      end
+    end
+
+    // PDCCH output of jobs with a flag, once per job
+    for (int c = 0; c < 2; c++) begin
+      d = dut_desc(c);
+      if (!ctl_ctx_valid[c] || ctl_srst) begin
+        pdcch_due[c] = -1;
+        pdcch_sent[c] = 0;
+      end else if ((d[RFL_D_PDCCH0_BIT] || d[RFL_D_PDCCH1_BIT]) && !pdcch_sent[c]
+                   && pdcch_due[c] < 0) begin
+        pdcch_due[c] = cyc + $urandom_range(pdcch_max, pdcch_min);
       end
     end
 
@@ -973,6 +1025,9 @@ module tb_control;
     in.pbch_none_ctx = ssb_pbch_none_ctx;
     in.cs_final_done = cs_final_done;
     in.cs_final_ctx = cs_final_ctx;
+    in.pdc_none = pdc_none;
+    in.pdc_none_ctx = pdc_none_ctx;
+    in.pdc_beats = pdc_cs_beats;
     in.cs_final_kind = cs_final_kind;
     in.cs_idle = cs_out_idle;
     return in;
@@ -1219,18 +1274,39 @@ module tb_control;
 
   // Stage a job. kind 0: no PDSCH, 1: pending, 2: PDSCH given at push
   // PBCH is also set on a share of jobs given by job_pbch_pct
+  // PDCCH0 and PDCCH1 are each set on a share given by job_pdcch_pct, with a
+  // CORESET inside the active carrier
   int job_pbch_pct = 0;
+  int job_pdcch_pct = 0;
+
+  function automatic bit [31:0] valid_coreset();
+    int nrb = int'(model.act_carrier[14:8]);
+    int rb0 = $urandom_range(nrb - 1, 0);
+    int len = $urandom_range(nrb - rb0, 1);
+    bit [13:0] mask = 14'($urandom);
+    if (mask == 0) mask = 14'h1;
+    return {2'd0, mask, 1'b0, 7'(len), 1'b0, 7'(rb0)};
+  endfunction
 
   task automatic stage_job(bit [7:0] tag, bit [9:0] frame, bit [4:0] slot, int kind,
-                           bit pbch = 0);
+                           bit pbch = 0, bit [1:0] pdcch = 2'b00);
     bit [31:0] flags = kind == 0 ? 32'h0 : (kind == 1 ? 32'h3 : 32'h1);
     if (pbch || $urandom_range(99, 0) < job_pbch_pct) flags[RFL_JF_PBCH] = 1;
+    for (int c = 0; c < 2; c++) begin
+      if (pdcch[c] || $urandom_range(99, 0) < job_pdcch_pct) flags[RFL_JF_PDCCH0+c] = 1;
+    end
     apb_queue::push(1, RFL_REG_JOB_TARGET, {6'd0, frame, 3'd0, slot, tag}, 4'hF);
     apb_queue::push(1, RFL_REG_JOB_FLAGS, flags, 4'hF);
     if ($urandom_range(3, 0) == 0) begin
       apb_queue::push(1, RFL_REG_JOB_SSB, $urandom, 4'hF);
-      apb_queue::push(1, RFL_REG_JOB_CORESET0, $urandom, 4'hF);
-      apb_queue::push(1, RFL_REG_JOB_CORESET1, $urandom, 4'hF);
+      if (!flags[RFL_JF_PDCCH0]) apb_queue::push(1, RFL_REG_JOB_CORESET0, $urandom, 4'hF);
+      if (!flags[RFL_JF_PDCCH1]) apb_queue::push(1, RFL_REG_JOB_CORESET1, $urandom, 4'hF);
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (flags[RFL_JF_PDCCH0+c]) begin
+        apb_queue::push(1, RFL_REG_JOB_CORESET0 + 12'(4 * c), valid_coreset(), 4'hF);
+        apb_queue::push(1, RFL_REG_JOB_CS0_PDCCH + 12'(4 * c), $urandom, 4'hF);
+      end
     end
     apb_flush();
   endtask
@@ -1318,6 +1394,7 @@ module tb_control;
       "ssb_regs": test_ssb_regs();
       "events": test_events();
       "pbch": test_pbch();
+      "pdcch": test_pdcch();
       "two_layers": test_two_layers();
       default: begin
         tb_check::fail({"unknown test ", test_name});
@@ -1333,6 +1410,8 @@ module tb_control;
              model.n_push_err, model.n_srst, model.n_commit_take, model.n_carrier_take);
     $display("statistics: coefficient reads %0d PBCH waits %0d PBCH first %0d searches %0d",
              model.n_coef_read, model.n_pbch_wait, model.n_pbch_first, model.n_searches);
+    $display("statistics: PDCCH waits %0d aborts after the data end %0d",
+             model.n_pdcch_wait, model.n_pdcch_late_abort);
     if (tb_check::errors > 0) begin
       $display("%0d errors in %0d checks over %0d cycles", tb_check::errors, tb_check::checks, cyc);
       $fatal(1, "TEST FAILED %s", test_name);

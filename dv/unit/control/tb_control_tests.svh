@@ -1075,6 +1075,7 @@
     drop_rate = 1500;
     pulse_rate = 500;
     job_pbch_pct = 30;
+    job_pdcch_pct = 20;
     search_max = 3000;
     eq_min = 20;
     eq_max = $urandom_range(3000, 300);
@@ -1149,11 +1150,13 @@
     drop_rate = 0;
     pulse_rate = 0;
     job_pbch_pct = 0;
+    job_pdcch_pct = 0;
     steps(3000);
     if (model.n_start == 0 || model.n_attach == 0 || model.n_late == 0 || model.n_posted == 0
-        || model.n_expire == 0 || model.n_pbch_wait == 0 || model.n_searches == 0) begin
+        || model.n_expire == 0 || model.n_pbch_wait == 0 || model.n_searches == 0
+        || model.n_pdcch_wait == 0) begin
       tb_check::fail({"random run did not reach starts, attaches, expiries, late jobs, posts,",
-                      " PBCH waits and searches"});
+                      " PBCH waits, searches and PDCCH waits"});
     end
   endtask
 
@@ -1831,4 +1834,269 @@
     end
     pd_layers = -1;
     sym_len = 20;
+  endtask
+
+  // Job with PDCCH output, staged with valid CORESETs
+  task automatic pdcch_job(bit [7:0] tag, int kind, bit [1:0] pdcch, bit pbch,
+                           output bit ctx);
+    bit [9:0] f;
+    bit [4:0] s;
+    next_slot_pos(2, f, s);
+    stage_job(tag, f, s, kind, pbch, pdcch);
+    push_expect(0, "PDCCH job");
+    while (!(ctl_slot_job && dut_desc(ctl_slot_ctx)[RFL_D_TAG_LSB+:8] == tag)) step();
+    ctx = ctl_slot_ctx;
+  endtask
+
+  task automatic status_expect_keep(bit [7:0] tag, int code, string what);
+    bit [31:0] r;
+    rd(RFL_REG_STATUS, r);
+    chk({"directed status valid ", what}, r[31], 1'b1);
+    chk({"directed status tag ", what}, r[7:0], tag);
+    chk({"directed status code ", what}, r[11:8], 4'(code));
+  endtask
+
+  task automatic beats_expect(bit [31:0] exp, string what);
+    rd_expect(RFL_REG_STATUS_BEATS, exp, what);
+  endtask
+
+  task automatic test_pdcch();
+    bit c;
+    bit [31:0] r;
+    bit [13:0] syms;
+    bit [9:0] f;
+    bit [4:0] s;
+    start_clean(0, 52);
+    grid_go(10'd7, 5'd1);
+    pbch_auto = 0;
+    pdcch_auto = 0;
+    pdc_beats_auto = 0;
+    eq_auto = 0;
+    pd_layers = 0;
+    stage_pd(RFL_REG_PD_BASE, 52, 1);
+    stage_pd(RFL_REG_ATT_BASE, 52, 1);
+
+    $display("pdcch: descriptor checks");
+    next_slot_pos(3, f, s);
+    stage_job(8'h40, f, s, 2);
+    wr(RFL_REG_JOB_FLAGS, 32'h9);
+    wr(RFL_REG_JOB_CORESET0, {2'd0, 14'h0003, 1'b0, 7'd0, 1'b0, 7'd4});
+    push_expect(1, "CORESET 0 with NRB 0");
+    wr(RFL_REG_JOB_CORESET0, {2'd0, 14'h0000, 1'b0, 7'd6, 1'b0, 7'd4});
+    push_expect(1, "CORESET 0 without symbols");
+    wr(RFL_REG_JOB_CORESET0, {2'd0, 14'h0001, 1'b0, 7'd49, 1'b0, 7'd4});
+    push_expect(1, "CORESET 0 one RB past the carrier");
+    wr(RFL_REG_JOB_CORESET0, {2'd0, 14'h0001, 1'b0, 7'd48, 1'b0, 7'd4});
+    push_expect(0, "CORESET 0 up to the carrier edge");
+    wr(RFL_REG_JOB_FLAGS, 32'h11);
+    wr(RFL_REG_JOB_CORESET1, {2'd0, 14'h0006, 1'b0, 7'd127, 1'b0, 7'd127});
+    push_expect(1, "CORESET 1 far past the carrier");
+    wr(RFL_REG_JOB_FLAGS, 32'h1);
+    push_expect(0, "bad CORESET 1 without its flag");
+    wr(RFL_REG_JOB_FLAGS, 32'h10);
+    wr(RFL_REG_JOB_CORESET1, {2'd0, 14'h2000, 1'b0, 7'd1, 1'b0, 7'd51});
+    push_expect(0, "PDCCH-only job, last RB");
+    wr(RFL_REG_JOB_CS1_PDCCH, 32'hFFFF_FFFF);
+    rd_expect(RFL_REG_JOB_CS1_PDCCH, 32'h0013_FFFF, "JOB_CS1_PDCCH fields");
+    rd_expect(RFL_REG_JOB_FLAGS, 32'h10, "JOB_FLAGS with PDCCH1");
+    eq_auto = 1;
+    pdcch_auto = 1;
+    while (ctl_ctx_valid != 0 || model.fifo.size() != 0) begin
+      steps(50);
+      status_drain();
+    end
+    eq_auto = 0;
+    pdcch_auto = 0;
+    steps(20);
+    status_drain();
+
+    $display("pdcch: data output first, then the final PDCCH packet");
+    pdc_cs_beats = {16'd900, 16'd1234};
+    pdcch_job(8'h41, 2, 2'b01, 0, c);
+    syms = dut_desc(c)[RFL_D_CS0_SYM_LSB+:14];
+    chk("directed need has CORESET 0", ctl_slot_need & syms, syms);
+    eq_at(cyc + 5, c, 0);
+    steps(20);
+    rd_expect(RFL_REG_STATUS, 0, "no status while the PDCCH is out");
+    chk("directed context held", ctl_ctx_valid[c], 1'b1);
+    chk("directed CORESET symbols still needed", ctl_slot_need, syms);
+    pdc_cs_beats[16*c+:16] = 16'd4321;
+    pbch_at(cyc + 3, c, PDCCH0_FINAL);
+    steps(8);
+    chk("directed context freed", ctl_ctx_valid[c], 1'b0);
+    status_expect_keep(8'h41, 0, "done after the PDCCH");
+    rd(RFL_REG_STATUS_BEATS, r);
+    chk("directed control-stream beats", r[31:16], 16'd4321);
+    wr(RFL_REG_STATUS_POP, 0);
+
+    $display("pdcch: final packet of kind 1 first, then the data output");
+    pdcch_job(8'h42, 2, 2'b11, 0, c);
+    syms = dut_desc(c)[RFL_D_CS0_SYM_LSB+:14] | dut_desc(c)[RFL_D_CS1_SYM_LSB+:14];
+    chk("directed need has both CORESETs", ctl_slot_need & syms, syms);
+    pbch_at(cyc + 5, c, PDCCH1_FINAL);
+    steps(20);
+    chk("directed PDCCH symbols released", ctl_slot_need,
+        dut_desc(c)[RFL_D_PDSYM_LSB+:14] | dut_desc(c)[RFL_D_DMSYM_LSB+:14]);
+    rd_expect(RFL_REG_STATUS, 0, "no status while the data is out");
+    eq_at(cyc + 3, c, 0);
+    steps(8);
+    status_expect(8'h42, 0, "done after the data");
+
+    $display("pdcch: PBCH finals, other contexts and PDCCH none without abort");
+    pdcch_job(8'h43, 2, 2'b10, 0, c);
+    eq_at(cyc + 4, c, 0);
+    pbch_at(cyc + 10, c, PBCH_FINAL);
+    pbch_at(cyc + 12, !c, PDCCH0_FINAL);
+    pbch_at(cyc + 14, !c, PDCCH_NONE);
+    pbch_at(cyc + 16, c, PBCH_NONE);
+    steps(30);
+    rd_expect(RFL_REG_STATUS, 0, "still waiting for its PDCCH");
+    pbch_at(cyc + 2, c, PDCCH_NONE);
+    steps(8);
+    status_expect(8'h43, 0, "done after its PDCCH end");
+
+    $display("pdcch: PDCCH and PBCH both, three ends");
+    pdcch_job(8'h44, 2, 2'b01, 1, c);
+    eq_at(cyc + 4, c, 0);
+    pbch_at(cyc + 9, c, PDCCH0_FINAL);
+    steps(20);
+    rd_expect(RFL_REG_STATUS, 0, "waits for the PBCH");
+    pbch_at(cyc + 2, c, PBCH_FINAL);
+    steps(8);
+    status_expect(8'h44, 0, "done after data, PDCCH and PBCH");
+    pdcch_job(8'h45, 2, 2'b01, 1, c);
+    pbch_at(cyc + 4, c, PBCH_NONE);
+    eq_at(cyc + 9, c, 0);
+    steps(20);
+    rd_expect(RFL_REG_STATUS, 0, "waits for the PDCCH");
+    pbch_at(cyc + 2, c, PDCCH0_FINAL);
+    pbch_at(cyc + 2, !c, PBCH_FINAL);
+    steps(8);
+    status_expect(8'h45, 0, "done after the PDCCH, PBCH first");
+    pdcch_job(8'h46, 2, 2'b10, 1, c);
+    pbch_at(cyc + 6, c, PBCH_FINAL);
+    pbch_at(cyc + 6, c, PDCCH_NONE);
+    eq_at(cyc + 6, c, 0);
+    steps(12);
+    status_expect(8'h46, 0, "three ends in one cycle");
+
+    $display("pdcch: job without PDSCH");
+    pdcch_job(8'h47, 0, 2'b01, 0, c);
+    syms = dut_desc(c)[RFL_D_CS0_SYM_LSB+:14];
+    chk("directed PDCCH-only need", ctl_slot_need, syms);
+    align_slot_start(2);
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "boundary passed, PDCCH out");
+    chk("directed PDCCH-only context held", ctl_ctx_valid[c], 1'b1);
+    pdc_cs_beats[16*c+:16] = 16'd77;
+    pbch_at(cyc + 2, c, PDCCH0_FINAL);
+    steps(8);
+    status_expect_keep(8'h47, 0, "PDCCH-only job done");
+    beats_expect({16'd77, 16'd0}, "PDCCH-only beats");
+    wr(RFL_REG_STATUS_POP, 0);
+    pdcch_job(8'h48, 0, 2'b10, 0, c);
+    pbch_at(cyc + 3, c, PDCCH1_FINAL);
+    steps(10);
+    chk("directed need empty after the PDCCH", ctl_slot_need, 14'd0);
+    rd_expect(RFL_REG_STATUS, 0, "PDCCH done, waits for the boundary");
+    align_slot_start(1);
+    steps(8);
+    status_expect(8'h48, 0, "PDCCH-only job done at the boundary");
+
+    $display("pdcch: attach missed while the PDCCH is out");
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    pdcch_job(8'h49, 1, 2'b01, 0, c);
+    syms = dut_desc(c)[RFL_D_CS0_SYM_LSB+:14];
+    align_sym_end(4, 1);
+    steps(4);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed attach missed event", r[RFL_EV_ATTACH_MISSED], 1'b1);
+    chk("directed expired context held", ctl_ctx_valid[c], 1'b1);
+    chk("directed expired need keeps the CORESET", ctl_slot_need, syms);
+    pbch_at(cyc + 2, c, PDCCH0_FINAL);
+    steps(8);
+    status_expect(8'h49, 4, "attach missed after the PDCCH");
+
+    $display("pdcch: drop after the data output ended");
+    pdc_cs_beats[16*c+:16] = 16'd9;
+    pdcch_job(8'h4A, 2, 2'b01, 0, c);
+    eq_at(cyc + 3, c, 0);
+    steps(10);
+    wr(RFL_REG_EVENTS, 32'h3_FFFF);
+    drop_sched_cycle.push_back(cyc + 2);
+    drop_sched_ctx.push_back(c);
+    steps(8);
+    chk("directed late abort", ctl_ctx_abort[c], 1'b1);
+    chk("directed nothing needed after the abort", ctl_slot_need, 14'd0);
+    rd(RFL_REG_EVENTS, r);
+    chk("directed overrun on the late drop", r[RFL_EV_REBUF_OVERRUN], 1'b1);
+    rd_expect(RFL_REG_STATUS, 0, "aborted, PDCCH closing");
+    pbch_at(cyc + 2, c, PDCCH_NONE);
+    steps(8);
+    status_expect(8'h4A, 3, "aborted after the data end");
+
+    $display("pdcch: drop in the cycle of the data end");
+    pdcch_job(8'h4B, 2, 2'b10, 0, c);
+    eq_at(cyc + 4, c, 0);
+    drop_sched_cycle.push_back(cyc + 4);
+    drop_sched_ctx.push_back(c);
+    steps(10);
+    chk("directed abort with the data end", ctl_ctx_abort[c], 1'b1);
+    pbch_at(cyc + 2, c, PDCCH1_FINAL);
+    steps(8);
+    status_expect(8'h4B, 3, "aborted in the data end cycle");
+
+    $display("pdcch: aborted pending job");
+    pdcch_job(8'h4C, 1, 2'b01, 0, c);
+    drop_sched_cycle.push_back(cyc + 2);
+    drop_sched_ctx.push_back(c);
+    steps(10);
+    chk("directed abort flag held", ctl_ctx_abort[c], 1'b1);
+    rd_expect(RFL_REG_STATUS, 0, "aborted, PDCCH out");
+    pbch_at(cyc + 2, c, PDCCH0_FINAL);
+    steps(8);
+    status_expect(8'h4C, 3, "aborted pending after the PDCCH");
+
+    $display("pdcch: soft reset while the PDCCH is out");
+    pdcch_job(8'h4D, 2, 2'b11, 0, c);
+    eq_at(cyc + 3, c, 0);
+    steps(10);
+    wr(RFL_REG_CTRL, 32'h1);
+    while (ctl_srst) step();
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "no status after the soft reset");
+    chk("directed contexts free", ctl_ctx_valid, 2'b00);
+
+    $display("pdcch: random orders");
+    grid_go(10'd60, 5'd0);
+    pbch_auto = 1;
+    pdcch_auto = 1;
+    pdc_beats_auto = 1;
+    eq_auto = 1;
+    pd_layers = -1;
+    job_pbch_pct = 30;
+    job_pdcch_pct = 50;
+    pulse_rate = 300;
+    drop_rate = 3000;
+    repeat (60) begin
+      next_slot_pos($urandom_range(3, 1), f, s);
+      stage_job(8'($urandom), f, s, $urandom_range(2, 0));
+      wr(RFL_REG_JOB_PUSH, 0);
+      if ($urandom_range(3, 0) == 0) begin
+        steps($urandom_range(6 * sym_len, 1));
+        if (ctl_slot_job && ctl_slot_need == 14'h3FFF) begin
+          wr(RFL_REG_ATTACH, {24'd0, dut_desc(ctl_slot_ctx)[7:0]});
+        end
+      end
+      steps($urandom_range(14 * sym_len, 10));
+      status_drain();
+    end
+    pulse_rate = 0;
+    drop_rate = 0;
+    job_pbch_pct = 0;
+    job_pdcch_pct = 0;
+    steps(3000);
+    if (model.n_pdcch_wait == 0 || model.n_pdcch_late_abort == 0) begin
+      tb_check::fail("PDCCH run did not reach a PDCCH wait and a late abort");
+    end
   endtask
