@@ -49,5 +49,18 @@ bind rfl_buffers rfl_buffers_checker u_checker (
     .set_sym1       (u_jobs.set_sym[1]),
     .pend_cnt       (u_jobs.pend_cnt),
     .rd_en          (buf_rd_en),
-    .rd_slot        (buf_rd_slot)
+    .rd_slot        (buf_rd_slot),
+    .buf_pdc_valid  (buf_pdc_valid),
+    .pdc_buf_ready  (pdc_buf_ready),
+    .buf_pdc_item   ({buf_pdc_slot, buf_pdc_ctx, buf_pdc_sym, buf_pdc_cs, buf_pdc_exp0, buf_pdc_exp1,
+                      buf_pdc_final}),
+    .buf_pdc_slot   (buf_pdc_slot),
+    .pdc_buf_done   (pdc_buf_done),
+    .pdc_rb_req     (pdc_rb_req),
+    .pdc_rb_slot    (pdc_rb_slot),
+    .buf_pdc_rb_gnt (buf_pdc_rb_gnt),
+    .slot_pdc_busy  (u_slots.slot_pdc_busy),
+    .pdc_busy       (u_pdc.busy),
+    .pdc_live       (buf_pdc_live),
+    .pdc_need       (buf_pdc_need)
 );

@@ -48,7 +48,19 @@ module rfl_buffers_checker (
     input wire [3:0] set_sym1,
     input wire [1:0] pend_cnt,
     input wire rd_en,
-    input wire [1:0] rd_slot
+    input wire [1:0] rd_slot,
+    input wire buf_pdc_valid,
+    input wire pdc_buf_ready,
+    input wire [14:0] buf_pdc_item,
+    input wire [1:0] buf_pdc_slot,
+    input wire pdc_buf_done,
+    input wire pdc_rb_req,
+    input wire [1:0] pdc_rb_slot,
+    input wire buf_pdc_rb_gnt,
+    input wire [3:0] slot_pdc_busy,
+    input wire pdc_busy,
+    input wire [1:0] pdc_live,
+    input wire [27:0] pdc_need
 );
 
   localparam [1:0] SLOT_FREE = 2'd0;
@@ -103,6 +115,43 @@ module rfl_buffers_checker (
   assert property (@(posedge clk) disable iff (in_reset)
       rd_en |-> state_of(slot_state, rd_slot) == SLOT_STORED)
   else $error("enumerator read of slot %0d that is not stored", rd_slot);
+
+  // PDCCH jobs and reads
+  a_pdc_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_pdc_valid && !pdc_buf_ready |=> buf_pdc_valid && $stable(buf_pdc_item))
+  else $error("PDCCH job changed before it was taken");
+
+  a_pdc_slot_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_pdc_valid |-> state_of(slot_state, buf_pdc_slot) == SLOT_STORED && slot_pdc_busy[buf_pdc_slot])
+  else $error("PDCCH job names slot %0d that is not held for it", buf_pdc_slot);
+
+  a_pdc_one_slot :
+  assert property (@(posedge clk) disable iff (in_reset)
+      $onehot0(slot_pdc_busy) && (pdc_busy == (slot_pdc_busy != 4'd0)))
+  else $error("more than one slot held for the PDCCH estimator");
+
+  a_pdc_read_stored :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pdc_rb_req && buf_pdc_rb_gnt |-> state_of(slot_state, pdc_rb_slot) == SLOT_STORED)
+  else $error("PDCCH read of slot %0d that is not stored", pdc_rb_slot);
+
+  a_pdc_grant :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_pdc_rb_gnt == !((fft_wr_valid && fft_wr_slot == pdc_rb_slot)
+                          || (che_rb_req && che_rb_slot == pdc_rb_slot)))
+  else $error("PDCCH read grant does not follow the priority of the FFT and the chest");
+
+  a_pdc_priority :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rd_en && pdc_rb_req |-> rd_slot != pdc_rb_slot)
+  else $error("enumerator read clashed with a PDCCH read");
+
+  a_pdc_done_busy :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pdc_buf_done |-> pdc_busy)
+  else $error("PDCCH done without a PDCCH job");
 
   a_chest_priority :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -184,8 +233,12 @@ module rfl_buffers_checker (
   generate
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_slot
       reg [3:0] orphan_age;
-      wire orphan = slot_state[slot*2+:2] == SLOT_STORED && !slot_che_busy[slot] &&
-          (!job_act[slot_ctx[slot]] || ctl_ctx_abort[slot_ctx[slot]] || !ctl_ctx_valid[slot_ctx[slot]]);
+      wire pdsch_gone = !job_act[slot_ctx[slot]] || ctl_ctx_abort[slot_ctx[slot]]
+          || !ctl_ctx_valid[slot_ctx[slot]];
+      wire pdcch_gone = !pdc_live[slot_ctx[slot]]
+          || !pdc_need[slot_ctx[slot]*14+slot_sym[slot*4+:4]];
+      wire orphan = slot_state[slot*2+:2] == SLOT_STORED && !slot_che_busy[slot]
+          && !slot_pdc_busy[slot] && pdsch_gone && pdcch_gone;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           orphan_age <= 4'd0;

@@ -5,5 +5,6 @@ rtl/buffers/rfl_buffers_rb.v
 rtl/buffers/rfl_buffers_slots.v
 rtl/buffers/rfl_buffers_analyzer.v
 rtl/buffers/rfl_buffers_jobs.v
+rtl/buffers/rfl_buffers_pdc.v
 rtl/buffers/rfl_buffers_enum.v
 rtl/buffers/rfl_buffers.v

@@ -63,7 +63,24 @@ module rfl_buffers (
     buf_re_exp0,
     buf_re_exp1,
     che_set_free,
-    che_set_free_id
+    che_set_free_id,
+    buf_pdc_valid,
+    pdc_buf_ready,
+    buf_pdc_slot,
+    buf_pdc_ctx,
+    buf_pdc_sym,
+    buf_pdc_cs,
+    buf_pdc_exp0,
+    buf_pdc_exp1,
+    buf_pdc_final,
+    pdc_buf_done,
+    pdc_rb_req,
+    pdc_rb_slot,
+    pdc_rb_sc,
+    buf_pdc_rb_gnt,
+    buf_pdc_rb_rvalid,
+    buf_pdc_rb_y0,
+    buf_pdc_rb_y1
 );
 
   `include "rfl_defs.vh"
@@ -136,6 +153,23 @@ module rfl_buffers (
   output wire [RFL_EXP_W-1:0] buf_re_exp1;
   input wire che_set_free;
   input wire [RFL_ESET_W-1:0] che_set_free_id;
+  output wire buf_pdc_valid;
+  input wire pdc_buf_ready;
+  output wire [RFL_BSLOT_W-1:0] buf_pdc_slot;
+  output wire [RFL_CTX_W-1:0] buf_pdc_ctx;
+  output wire [RFL_SYM_W-1:0] buf_pdc_sym;
+  output wire buf_pdc_cs;
+  output wire [RFL_EXP_W-1:0] buf_pdc_exp0;
+  output wire [RFL_EXP_W-1:0] buf_pdc_exp1;
+  output wire buf_pdc_final;
+  input wire pdc_buf_done;
+  input wire pdc_rb_req;
+  input wire [RFL_BSLOT_W-1:0] pdc_rb_slot;
+  input wire [RFL_SC_W-1:0] pdc_rb_sc;
+  output wire buf_pdc_rb_gnt;
+  output reg buf_pdc_rb_rvalid;
+  output reg [RFL_CPLX_W-1:0] buf_pdc_rb_y0;
+  output reg [RFL_CPLX_W-1:0] buf_pdc_rb_y1;
 
   // Slot table
   wire [RFL_NBSLOT*SLOT_STATE_W-1:0] buf_slot_state;
@@ -152,6 +186,14 @@ module rfl_buffers (
   wire [RFL_BSLOT_W-1:0] buf_che_take_slot;
   wire buf_che_fin;
   wire [RFL_BSLOT_W-1:0] buf_che_fin_slot;
+
+  // PDCCH state
+  wire [RFL_NCTX-1:0] buf_pdc_live;
+  wire [RFL_NCTX*RFL_NSYM-1:0] buf_pdc_need;
+  wire buf_pdc_take;
+  wire [RFL_BSLOT_W-1:0] buf_pdc_take_slot;
+  wire buf_pdc_fin;
+  wire [RFL_BSLOT_W-1:0] buf_pdc_fin_slot;
 
   // Analysis results
   wire [RFL_NCTX-1:0] buf_ana_need;
@@ -215,6 +257,12 @@ module rfl_buffers (
       .buf_che_fin_slot (buf_che_fin_slot),
       .buf_enum_fin     (buf_enum_fin),
       .buf_enum_fin_slot(buf_enum_fin_slot),
+      .buf_pdc_live     (buf_pdc_live),
+      .buf_pdc_need     (buf_pdc_need),
+      .buf_pdc_take     (buf_pdc_take),
+      .buf_pdc_take_slot(buf_pdc_take_slot),
+      .buf_pdc_fin      (buf_pdc_fin),
+      .buf_pdc_fin_slot (buf_pdc_fin_slot),
       .buf_slot_state   (buf_slot_state),
       .buf_slot_ctx     (buf_slot_ctx),
       .buf_slot_sym     (buf_slot_sym),
@@ -302,6 +350,39 @@ module rfl_buffers (
       .buf_enum_fin_joblast (buf_enum_fin_joblast)
   );
 
+  // Hand CORESET symbols to the PDCCH estimator
+  rfl_buffers_pdc u_pdc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .ctl_ctx_valid    (ctl_ctx_valid),
+      .ctl_ctx_abort    (ctl_ctx_abort),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_ctx      (ctl_job_ctx),
+      .buf_slot_state   (buf_slot_state),
+      .buf_slot_ctx     (buf_slot_ctx),
+      .buf_slot_sym     (buf_slot_sym),
+      .buf_slot_exp0    (buf_slot_exp0),
+      .buf_slot_exp1    (buf_slot_exp1),
+      .buf_pdc_live     (buf_pdc_live),
+      .buf_pdc_need     (buf_pdc_need),
+      .buf_pdc_take     (buf_pdc_take),
+      .buf_pdc_take_slot(buf_pdc_take_slot),
+      .buf_pdc_fin      (buf_pdc_fin),
+      .buf_pdc_fin_slot (buf_pdc_fin_slot),
+      .buf_pdc_valid    (buf_pdc_valid),
+      .pdc_buf_ready    (pdc_buf_ready),
+      .buf_pdc_slot     (buf_pdc_slot),
+      .buf_pdc_ctx      (buf_pdc_ctx),
+      .buf_pdc_sym      (buf_pdc_sym),
+      .buf_pdc_cs       (buf_pdc_cs),
+      .buf_pdc_exp0     (buf_pdc_exp0),
+      .buf_pdc_exp1     (buf_pdc_exp1),
+      .buf_pdc_final    (buf_pdc_final),
+      .pdc_buf_done     (pdc_buf_done)
+  );
+
   // Enumerate the REs
   rfl_buffers_enum u_enum (
       .clk                 (clk),
@@ -329,6 +410,8 @@ module rfl_buffers (
       .buf_enum_fin_joblast(buf_enum_fin_joblast),
       .che_rb_req          (che_rb_req),
       .che_rb_slot         (che_rb_slot),
+      .pdc_rb_req          (pdc_rb_req),
+      .pdc_rb_slot         (pdc_rb_slot),
       .buf_rd_en           (buf_rd_en),
       .buf_rd_slot         (buf_rd_slot),
       .buf_rd_sc           (buf_rd_sc),
@@ -351,9 +434,14 @@ module rfl_buffers (
       .buf_re_exp1         (buf_re_exp1)
   );
 
-  // A write from the FFT cannot wait, so it takes the RAM from a chest read
+  // A write from the FFT cannot wait, so it takes the RAM from a chest read.
+  // The PDCCH estimator reads both RAMs of its slot and yields to the FFT and
+  // the chest.
   assign buf_rb_gnt = !(fft_wr_valid && fft_wr_slot == che_rb_slot && fft_wr_ant == che_rb_ant);
   wire rb_take = che_rb_req && buf_rb_gnt;
+  assign buf_pdc_rb_gnt = !(fft_wr_valid && fft_wr_slot == pdc_rb_slot)
+      && !(che_rb_req && che_rb_slot == pdc_rb_slot);
+  wire pdc_take = pdc_rb_req && buf_pdc_rb_gnt;
 
   // Share each slot RAM between FFT, chest and enumerator
   wire [RFL_CPLX_W-1:0] slot_rdata[0:RFL_NBSLOT*NANT-1];
@@ -365,8 +453,10 @@ module rfl_buffers (
       for (ant = 0; ant < NANT; ant = ant + 1) begin : g_ant
         wire wr_hit = fft_wr_valid && fft_wr_slot == slot && fft_wr_ant == ant;
         wire rb_hit = rb_take && che_rb_slot == slot && che_rb_ant == ant;
+        wire pdc_hit = pdc_take && pdc_rb_slot == slot;
         wire rd_hit = buf_rd_en && buf_rd_slot == slot;
-        wire [RFL_SC_W-1:0] addr = wr_hit ? fft_wr_sc : rb_hit ? che_rb_sc : buf_rd_sc;
+        wire [RFL_SC_W-1:0] addr = wr_hit ? fft_wr_sc : rb_hit ? che_rb_sc :
+            pdc_hit ? pdc_rb_sc : buf_rd_sc;
 
         rfl_ram_sp #(
             .DEPTH(RFL_SC_MAX),
@@ -374,7 +464,7 @@ module rfl_buffers (
             .AW   (RFL_SC_W)
         ) u_ram (
             .clk      (clk),
-            .ram_en   (wr_hit || rb_hit || rd_hit),
+            .ram_en   (wr_hit || rb_hit || pdc_hit || rd_hit),
             .ram_we   (wr_hit),
             .ram_addr (addr),
             .ram_wdata(fft_wr_data),
@@ -409,6 +499,33 @@ module rfl_buffers (
     end
     if (rb_valid_s1) begin
       buf_rb_rdata <= slot_rdata[{rb_slot_s1, rb_ant_s1}];
+    end
+  end
+
+  // Return PDCCH reads two cycles after the grant, both antennas
+  reg pdc_valid_s1;
+  reg [RFL_BSLOT_W-1:0] pdc_slot_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pdc_valid_s1      <= 1'b0;
+      buf_pdc_rb_rvalid <= 1'b0;
+    end else if (srst) begin
+      pdc_valid_s1      <= 1'b0;
+      buf_pdc_rb_rvalid <= 1'b0;
+    end else begin
+      pdc_valid_s1      <= pdc_take;
+      buf_pdc_rb_rvalid <= pdc_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pdc_take) begin
+      pdc_slot_s1 <= pdc_rb_slot;
+    end
+    if (pdc_valid_s1) begin
+      buf_pdc_rb_y0 <= slot_rdata[{pdc_slot_s1, 1'b0}];
+      buf_pdc_rb_y1 <= slot_rdata[{pdc_slot_s1, 1'b1}];
     end
   end
 

@@ -26,6 +26,8 @@ module rfl_buffers_enum (
     buf_enum_fin_joblast,
     che_rb_req,
     che_rb_slot,
+    pdc_rb_req,
+    pdc_rb_slot,
     buf_rd_en,
     buf_rd_slot,
     buf_rd_sc,
@@ -88,6 +90,8 @@ module rfl_buffers_enum (
   output wire buf_enum_fin_joblast;
   input wire che_rb_req;
   input wire [RFL_BSLOT_W-1:0] che_rb_slot;
+  input wire pdc_rb_req;
+  input wire [RFL_BSLOT_W-1:0] pdc_rb_slot;
   output wire buf_rd_en;
   output wire [RFL_BSLOT_W-1:0] buf_rd_slot;
   output wire [RFL_SC_W-1:0] buf_rd_sc;
@@ -220,10 +224,12 @@ module rfl_buffers_enum (
   wire [SC_PER_RB-1:0] cur_rest = cur_mask & ~pick_bit;
   wire rb_done = (cur_rest == {SC_PER_RB{1'b0}});
 
-  // Issue the candidate unless the chest reads its slot or the queue is full
+  // Issue the candidate unless the chest or the PDCCH estimator reads its slot
+  // or the queue is full
   wire act_live = buf_job_live[act_ctx];
   wire cand_kill = cand_valid && (cand_kind == KIND_RE) && !buf_job_live[cand_ctx];
-  wire cand_clash = (cand_kind == KIND_RE) && che_rb_req && (che_rb_slot == cand_slot);
+  wire cand_clash = (cand_kind == KIND_RE) && ((che_rb_req && (che_rb_slot == cand_slot))
+      || (pdc_rb_req && (pdc_rb_slot == cand_slot)));
   wire [OUT_AW:0] out_claim = out_level + {{OUT_AW{1'b0}}, read_valid_s1};
   wire credit = push_ready && (out_claim < OUT_FULL);
   wire cand_issue = cand_valid && !cand_kill && !cand_clash && credit;

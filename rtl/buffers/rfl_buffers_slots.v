@@ -25,6 +25,12 @@ module rfl_buffers_slots (
     buf_che_fin_slot,
     buf_enum_fin,
     buf_enum_fin_slot,
+    buf_pdc_live,
+    buf_pdc_need,
+    buf_pdc_take,
+    buf_pdc_take_slot,
+    buf_pdc_fin,
+    buf_pdc_fin_slot,
     buf_slot_state,
     buf_slot_ctx,
     buf_slot_sym,
@@ -64,6 +70,12 @@ module rfl_buffers_slots (
   input wire [RFL_BSLOT_W-1:0] buf_che_fin_slot;
   input wire buf_enum_fin;
   input wire [RFL_BSLOT_W-1:0] buf_enum_fin_slot;
+  input wire [RFL_NCTX-1:0] buf_pdc_live;
+  input wire [RFL_NCTX*RFL_NSYM-1:0] buf_pdc_need;
+  input wire buf_pdc_take;
+  input wire [RFL_BSLOT_W-1:0] buf_pdc_take_slot;
+  input wire buf_pdc_fin;
+  input wire [RFL_BSLOT_W-1:0] buf_pdc_fin_slot;
   output wire [RFL_NBSLOT*STATE_W-1:0] buf_slot_state;
   output wire [RFL_NBSLOT*RFL_CTX_W-1:0] buf_slot_ctx;
   output wire [RFL_NBSLOT*RFL_SYM_W-1:0] buf_slot_sym;
@@ -78,6 +90,7 @@ module rfl_buffers_slots (
   reg [RFL_NBSLOT-1:0] slot_che_busy;
   reg [RFL_NBSLOT-1:0] slot_che_done;
   reg [RFL_NBSLOT-1:0] slot_enum_done;
+  reg [RFL_NBSLOT-1:0] slot_pdc_busy;
   reg slot_ready;
 
   // A soft reset frees every slot, so the request is taken in the first cycle after it
@@ -91,9 +104,12 @@ module rfl_buffers_slots (
   reg [RFL_CTX_W-1:0] owner;
   reg [SYM_SPAN-1:0] owner_dm;
   reg [SYM_SPAN-1:0] owner_use;
+  reg [SYM_SPAN-1:0] owner_pdc;
   reg owner_gone;
   reg che_clear;
   reg enum_clear;
+  reg pdsch_clear;
+  reg pdcch_clear;
 
   always @(*) begin : decide_release
     integer slot;
@@ -101,11 +117,14 @@ module rfl_buffers_slots (
       owner = slot_ctx[slot];
       owner_dm = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_job_dm[owner*RFL_NSYM+:RFL_NSYM]};
       owner_use = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_job_use[owner*RFL_NSYM+:RFL_NSYM]};
+      owner_pdc = {{(SYM_SPAN - RFL_NSYM) {1'b0}}, buf_pdc_need[owner*RFL_NSYM+:RFL_NSYM]};
       owner_gone = !ctl_ctx_valid[owner] || !buf_job_act[owner] || ctl_ctx_abort[owner];
       che_clear = !owner_dm[slot_sym[slot]] || slot_che_done[slot];
       enum_clear = !owner_use[slot_sym[slot]] || slot_enum_done[slot];
+      pdsch_clear = owner_gone || (!buf_job_hold[owner] && che_clear && enum_clear);
+      pdcch_clear = !buf_pdc_live[owner] || !owner_pdc[slot_sym[slot]];
       slot_release[slot] = (slot_state[slot] == SLOT_STORED) && !slot_che_busy[slot] &&
-          (owner_gone || (!buf_job_hold[owner] && che_clear && enum_clear));
+          !slot_pdc_busy[slot] && pdsch_clear && pdcch_clear;
       free_next[slot] = (slot_state[slot] == SLOT_FREE || slot_release[slot]) &&
           !(slot_take && buf_slot_id == slot[RFL_BSLOT_W-1:0]);
     end
@@ -135,6 +154,7 @@ module rfl_buffers_slots (
       slot_che_busy  <= {RFL_NBSLOT{1'b0}};
       slot_che_done  <= {RFL_NBSLOT{1'b0}};
       slot_enum_done <= {RFL_NBSLOT{1'b0}};
+      slot_pdc_busy  <= {RFL_NBSLOT{1'b0}};
       slot_ready     <= 1'b0;
       buf_slot_id    <= {RFL_BSLOT_W{1'b0}};
     end else if (srst) begin
@@ -146,6 +166,7 @@ module rfl_buffers_slots (
       slot_che_busy  <= {RFL_NBSLOT{1'b0}};
       slot_che_done  <= {RFL_NBSLOT{1'b0}};
       slot_enum_done <= {RFL_NBSLOT{1'b0}};
+      slot_pdc_busy  <= {RFL_NBSLOT{1'b0}};
       slot_ready     <= 1'b1;
       buf_slot_id    <= {RFL_BSLOT_W{1'b0}};
     end else begin
@@ -172,6 +193,12 @@ module rfl_buffers_slots (
         end
         if (buf_enum_fin && buf_enum_fin_slot == slot[RFL_BSLOT_W-1:0]) begin
           slot_enum_done[slot] <= 1'b1;
+        end
+        if (buf_pdc_take && buf_pdc_take_slot == slot[RFL_BSLOT_W-1:0]) begin
+          slot_pdc_busy[slot] <= 1'b1;
+        end
+        if (buf_pdc_fin && buf_pdc_fin_slot == slot[RFL_BSLOT_W-1:0]) begin
+          slot_pdc_busy[slot] <= 1'b0;
         end
       end
       slot_ready  <= |free_next;

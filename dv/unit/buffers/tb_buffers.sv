@@ -82,6 +82,25 @@ module tb_buffers;
   reg che_set_free = 1'b0;
   reg che_set_free_id = 1'b0;
 
+  // PDCCH estimator side
+  wire buf_pdc_valid;
+  reg pdc_buf_ready = 1'b0;
+  wire [RFL_BSLOT_W-1:0] buf_pdc_slot;
+  wire buf_pdc_ctx;
+  wire [RFL_SYM_W-1:0] buf_pdc_sym;
+  wire buf_pdc_cs;
+  wire [RFL_EXP_W-1:0] buf_pdc_exp0;
+  wire [RFL_EXP_W-1:0] buf_pdc_exp1;
+  wire buf_pdc_final;
+  reg pdc_buf_done = 1'b0;
+  reg pdc_rb_req = 1'b0;
+  reg [RFL_BSLOT_W-1:0] pdc_rb_slot = '0;
+  reg [RFL_SC_W-1:0] pdc_rb_sc = '0;
+  wire buf_pdc_rb_gnt;
+  wire buf_pdc_rb_rvalid;
+  wire [RFL_CPLX_W-1:0] buf_pdc_rb_y0;
+  wire [RFL_CPLX_W-1:0] buf_pdc_rb_y1;
+
   rfl_buffers dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -145,7 +164,24 @@ module tb_buffers;
       .buf_re_exp0          (buf_re_exp0),
       .buf_re_exp1          (buf_re_exp1),
       .che_set_free         (che_set_free),
-      .che_set_free_id      (che_set_free_id)
+      .che_set_free_id      (che_set_free_id),
+      .buf_pdc_valid        (buf_pdc_valid),
+      .pdc_buf_ready        (pdc_buf_ready),
+      .buf_pdc_slot         (buf_pdc_slot),
+      .buf_pdc_ctx          (buf_pdc_ctx),
+      .buf_pdc_sym          (buf_pdc_sym),
+      .buf_pdc_cs           (buf_pdc_cs),
+      .buf_pdc_exp0         (buf_pdc_exp0),
+      .buf_pdc_exp1         (buf_pdc_exp1),
+      .buf_pdc_final        (buf_pdc_final),
+      .pdc_buf_done         (pdc_buf_done),
+      .pdc_rb_req           (pdc_rb_req),
+      .pdc_rb_slot          (pdc_rb_slot),
+      .pdc_rb_sc            (pdc_rb_sc),
+      .buf_pdc_rb_gnt       (buf_pdc_rb_gnt),
+      .buf_pdc_rb_rvalid    (buf_pdc_rb_rvalid),
+      .buf_pdc_rb_y0        (buf_pdc_rb_y0),
+      .buf_pdc_rb_y1        (buf_pdc_rb_y1)
   );
 
   // ---------------------------------------------------------------------------
@@ -186,7 +222,14 @@ module tb_buffers;
     longint plan_attach = -1;
     longint plan_abort = -1;
     bit abort_on_dmrs;
+    bit abort_on_pdcch;
     bit lookahead;
+    bit data_over;
+    // PDCCH items, CORESET c of symbol l at c*RFL_NSYM + l
+    bit has_pdcch;
+    bit pdc_item[2*RFL_NSYM];
+    bit pdc_taken[2*RFL_NSYM];
+    longint pdc_done[2*RFL_NSYM];
     // expected stream
     int re_sym[$];
     int re_sc[$];
@@ -210,6 +253,8 @@ module tb_buffers;
       for (int l = 0; l < RFL_NSYM; l++) begin /*verilator unroll_disable*/
         dm_set[l] = -1;
         dm_done[l] = -1;
+        pdc_done[l] = -1;
+        pdc_done[RFL_NSYM+l] = -1;
         t_sym_last[l] = -1;
         syms[l] = null;
       end
@@ -237,6 +282,23 @@ module tb_buffers;
   class read_item;
     sym_rec rec;
     int ant;
+    int sc;
+  endclass
+
+  class pdc_item_t;
+    job_rec job;
+    int l;
+    int cs;
+    int slot;
+    sym_rec rec;
+    int phase;
+    longint t_wait;
+    int sc;
+    int sc_end;
+  endclass
+
+  class pdc_read;
+    sym_rec rec;
     int sc;
   endclass
 
@@ -273,6 +335,8 @@ module tb_buffers;
   int ready_pct = 60;
   int stall_pct = 0;
   int chest_pct = 40;
+  int p_pdcch = 0;
+  int pdc_pct = 50;
   int srst_slot = -1;
   int rstn_slot = -1;
   bit rate_test = 0;
@@ -312,6 +376,12 @@ module tb_buffers;
   int n_abort_wait = 0;
   int n_lookahead = 0;
   int n_lookahead_want = 0;
+  int n_pdc_jobs = 0;
+  int n_pdc_reads = 0;
+  int n_pdc_final = 0;
+  int n_pdc_abort = 0;
+  int n_pdc_share = 0;
+  int n_pdc_wait = 0;
 
   // FFT
   fft_item fft_q[$];
@@ -334,6 +404,14 @@ module tb_buffers;
   bit set_freed[RFL_NESET];
   bit set_read[RFL_NESET];
   longint stall_until = 0;
+
+  // PDCCH consumer
+  pdc_item_t pdc_cur = null;
+  pdc_read pdc_q[$];
+  pdc_read pdc_pipe[$];
+  longint pdc_offer_since = -1;
+  longint pdc_stall_until = 0;
+  int pdc_starve = 0;
 
   // Rate measurement
   longint rate_first[RFL_NSYM];
@@ -539,6 +617,34 @@ module tb_buffers;
       end
     endtask
 
+    // PDCCH output of either CORESET, with a rectangle inside the carrier. A
+    // share of CORESETs sits in the PDSCH's DMRS symbols, so that the chest
+    // and the PDCCH estimator read the same slot.
+    static task gen_pdcch(ref logic [RFL_D_W-1:0] d, input int nrb, input int pct);
+      int rb0;
+      int len;
+      int mask;
+      int dm;
+      for (int c = 0; c < 2; c++) begin
+        d[RFL_D_PDCCH0_BIT+c] = 1'b0;
+        if (!chance(pct)) continue;
+        rb0 = chance(20) ? 0 : urand(0, nrb - 1);
+        len = chance(20) ? nrb - rb0 : urand(1, nrb - rb0);
+        if (chance(10)) rb0 = nrb - len;
+        dm = fld(d, RFL_D_DMSYM_LSB, RFL_NSYM);
+        if (d[RFL_D_PDSCH_BIT] && dm != 0 && chance(30)) mask = dm;
+        else if (chance(70)) mask = ((1 << urand(1, 3)) - 1) << urand(0, 2);
+        else mask = urand(1, 16383);
+        d[RFL_D_PDCCH0_BIT+c] = 1'b1;
+        put(d, c ? RFL_D_CS1_RB0_LSB : RFL_D_CS0_RB0_LSB, RFL_RB_W, rb0);
+        put(d, c ? RFL_D_CS1_NRB_LSB : RFL_D_CS0_NRB_LSB, RFL_RB_W, len);
+        put(d, c ? RFL_D_CS1_SYM_LSB : RFL_D_CS0_SYM_LSB, RFL_NSYM, mask);
+        put(d, c ? RFL_D_CS1_NID_LSB : RFL_D_CS0_NID_LSB, RFL_PDC_NID_W, urand(0, 65535));
+        put(d, c ? RFL_D_CS1_BUNDLE_LSB : RFL_D_CS0_BUNDLE_LSB, RFL_PDC_BUNDLE_W, urand(0, 3));
+        d[c ? RFL_D_CS1_GRAN_BIT : RFL_D_CS0_GRAN_BIT] = chance(50);
+      end
+    endtask
+
     static task gen_pd(ref logic [RFL_D_W-1:0] d, input int nrb);
       int mode;
       int a;
@@ -693,6 +799,7 @@ module tb_buffers;
       model::gen_rects(d, nrb);
       d[RFL_D_PDSCH_BIT]   = 1'b0;
       d[RFL_D_PENDING_BIT] = 1'b0;
+      model::gen_pdcch(d, nrb, p_pdcch);
     end else begin
       model::gen_rects(d, nrb);
       j.pd_desc = d;
@@ -703,6 +810,7 @@ module tb_buffers;
       end
       j.pd_desc[RFL_D_PDSCH_BIT] = 1'b1;
       j.pd_desc[RFL_D_PENDING_BIT] = 1'b0;
+      model::gen_pdcch(j.pd_desc, nrb, p_pdcch);
       if (model::chance(p_pend)) begin
         // The PDSCH part of a pending job holds junk that must be ignored
         d = j.pd_desc;
@@ -718,6 +826,15 @@ module tb_buffers;
     if (!rate_test) gen_pd_check(d);
     j.desc = d;
     j.has_pd = d[RFL_D_PDSCH_BIT] || d[RFL_D_PENDING_BIT];
+    for (int c = 0; c < 2; c++) begin /*verilator unroll_disable*/
+      if (!d[RFL_D_PDCCH0_BIT+c]) continue;
+      for (int l = 0; l < RFL_NSYM; l++) begin /*verilator unroll_disable*/
+        if (d[(c ? RFL_D_CS1_SYM_LSB : RFL_D_CS0_SYM_LSB)+l]) begin
+          j.pdc_item[c*RFL_NSYM+l] = 1'b1;
+          j.has_pdcch = 1'b1;
+        end
+      end
+    end
     if (j.has_pd && !j.pending) begin
       j.attached = 1'b1;
       j.t_attach = cycle;
@@ -726,6 +843,9 @@ module tb_buffers;
     if (j.has_pd && model::chance(p_abort)) begin
       if (!j.pending && model::chance(40)) j.abort_on_dmrs = 1'b1;
       else j.plan_abort = slot_t0 + model::urand(0, (j.pending ? 6 : 16) * sym_period);
+    end else if (j.has_pdcch && model::chance(p_abort)) begin
+      if (model::chance(60)) j.abort_on_pdcch = 1'b1;
+      else j.plan_abort = slot_t0 + model::urand(0, 8 * sym_period);
     end
     desc_ctx[ctx] <= d;
     ctl_ctx_valid[ctx] <= 1'b1;
@@ -824,8 +944,47 @@ module tb_buffers;
     if (d[RFL_D_PENDING_BIT] && !d[RFL_D_PDSCH_BIT]) fail("generator made PENDING without PDSCH");
   endtask
 
+  // CORESET symbols with PDCCH output until they have been read
+  function automatic bit pdc_left(job_rec j, int l);
+    for (int c = 0; c < 2; c++) begin
+      if (j.pdc_item[c*RFL_NSYM+l] && j.pdc_done[c*RFL_NSYM+l] < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A CORESET symbol that the PDCCH consumer has taken and not yet finished
+  function automatic bit pdc_busy(job_rec j, int l);
+    for (int c = 0; c < 2; c++) begin
+      if (j.pdc_taken[c*RFL_NSYM+l] && j.pdc_done[c*RFL_NSYM+l] < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint pdc_last_done(job_rec j, int l);
+    longint t = -1;
+    for (int c = 0; c < 2; c++) begin
+      if (j.pdc_done[c*RFL_NSYM+l] > t) t = j.pdc_done[c*RFL_NSYM+l];
+    end
+    return t;
+  endfunction
+
+  // The PDCCH side of a job is over once every item is read or, after an
+  // abort, once the consumer holds none of them
+  function automatic bit pdc_over(job_rec j);
+    if (!j.has_pdcch) return 1'b1;
+    if (j.aborted) begin
+      if (pdc_cur != null && pdc_cur.job == j) return 1'b0;
+      if (buf_pdc_valid && buf_pdc_ctx == j.ctx[0]) return 1'b0;
+      return 1'b1;
+    end
+    for (int l = 0; l < RFL_NSYM; l++) if (pdc_left(j, l)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic bit sym_needed(job_rec j, int l);
-    if (j == null || j.aborted || j.expired || j.freed) return 1'b0;
+    if (j == null || j.aborted || j.freed) return 1'b0;
+    if (pdc_left(j, l)) return 1'b1;
+    if (j.expired) return 1'b0;
     if (!j.has_pd) return 1'b0;
     if (!j.attached) return 1'b1;
     return j.desc[RFL_D_PDSYM_LSB+l] || j.desc[RFL_D_DMSYM_LSB+l];
@@ -841,7 +1000,7 @@ module tb_buffers;
       if (air_slot >= 0) slot_t0 = slot_t0 + 14 * sym_period;
       else slot_t0 = cycle;
       air_slot++;
-      if (slot_job != null && !slot_job.has_pd && !slot_job.freed) job_free(slot_job);
+      if (slot_job != null && !slot_job.has_pd && !slot_job.freed) slot_job.data_over = 1'b1;
       slot_job = null;
       if (air_slot >= n_slots) traffic_on = 1'b0;
       if (traffic_on && (rate_test ? (air_slot % 2 == 0) : model::chance(p_job))) start_job();
@@ -904,8 +1063,9 @@ module tb_buffers;
         n_abort_expire++;
       end
       if (j.plan_abort >= 0 && cycle == j.plan_abort) job_abort(j, "control");
-      if (j.expired && cycle == j.t_expire + 2) job_free(j);
-      if (j.complete && !j.freed && cycle >= j.t_final + 6) job_free(j);
+      if (j.expired && cycle >= j.t_expire + 2 && pdc_over(j)) j.data_over = 1'b1;
+      if (j.complete && cycle >= j.t_final + 6) j.data_over = 1'b1;
+      if (j.data_over && !j.freed && pdc_over(j)) job_free(j);
     end
   endtask
 
@@ -921,9 +1081,13 @@ module tb_buffers;
     t = s.t_written;
     if (j.dm_taken[s.l] && j.dm_done[s.l] < 0) return -1;
     if (j.dm_taken[s.l] && j.dm_done[s.l] > t) t = j.dm_done[s.l];
+    if (pdc_busy(j, s.l)) return -1;
+    if (!j.aborted && !j.freed && pdc_left(j, s.l)) return -1;
+    if (pdc_last_done(j, s.l) > t) t = pdc_last_done(j, s.l);
     if (j.aborted) return (j.t_abort > t) ? j.t_abort : t;
     if (j.expired) return (j.t_expire > t) ? j.t_expire : t;
     if (j.complete) return (j.t_final > t) ? j.t_final : t;
+    if (!j.has_pd) return t;
     if (!j.attached) return -1;
     if (j.t_attach > t) t = j.t_attach;
     if (j.dm_sym[s.l] && !j.dm_taken[s.l]) return -1;
@@ -941,6 +1105,11 @@ module tb_buffers;
     j = s.job;
     n_regrant++;
     `CHECK(s.t_written >= 0, $sformatf("slot %0d given again while the FFT still writes it", slot));
+    `CHECK(!pdc_busy(j, s.l),
+          $sformatf("slot %0d released while the PDCCH consumer reads it (job %0d sym %0d)", slot, j.uid, s.l));
+    `CHECK(j.aborted || j.freed || !pdc_left(j, s.l),
+          $sformatf("slot %0d released before its PDCCH was read (job %0d sym %0d)", slot, j.uid, s.l));
+    if (!j.has_pd) return;
     if (j.aborted || j.expired || j.complete) begin
       `CHECK(!(j.dm_taken[s.l] && j.dm_done[s.l] < 0),
             $sformatf("slot %0d released while the chest reads it (job %0d sym %0d)", slot, j.uid, s.l));
@@ -983,7 +1152,8 @@ module tb_buffers;
       0: begin
         if (fft_q.size() > 0 && fft_q[0].t_ready <= cycle) begin
           fft_cur = fft_q.pop_front();
-          if (fft_cur.job.aborted || fft_cur.job.freed || fft_cur.job.expired) begin
+          if (fft_cur.job.aborted || fft_cur.job.freed
+              || (fft_cur.job.expired && !pdc_left(fft_cur.job, fft_cur.l))) begin
             fft_cur = null;
           end else begin
             fft_slot_req <= 1'b1;
@@ -1244,6 +1414,160 @@ module tb_buffers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PDCCH consumer
+
+  // The oldest live job with PDCCH items not yet taken, and its next item
+  function automatic job_rec pdc_head(output int l_next, output int cs_next);
+    l_next = -1;
+    cs_next = -1;
+    foreach (all_jobs[k]) begin
+      job_rec j = all_jobs[k];
+      if (!j.has_pdcch || j.aborted || j.freed) continue;
+      for (int l = 0; l < RFL_NSYM; l++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (j.pdc_item[c*RFL_NSYM+l] && !j.pdc_taken[c*RFL_NSYM+l]) begin
+            l_next = l;
+            cs_next = c;
+            return j;
+          end
+        end
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic bit pdc_due();
+    int l;
+    int c;
+    job_rec j = pdc_head(l, c);
+    if (j == null || pdc_cur != null) return 1'b0;
+    return j.syms[l] != null && j.syms[l].t_written >= 0 && slot_occ[j.syms[l].slot] == j.syms[l];
+  endfunction
+
+  task automatic pdc_step();
+    pdc_buf_done <= 1'b0;
+    pdc_rb_req <= 1'b0;
+
+    // A job must be offered once its symbol is stored and the consumer is idle
+    if (!buf_pdc_valid && pdc_due()) pdc_starve++;
+    else pdc_starve = 0;
+    if (pdc_starve == HOLD_SLACK) fail("PDCCH job not offered although its symbol is stored");
+    if (buf_pdc_valid && pdc_offer_since < 0) pdc_offer_since = cycle;
+
+    // Accept a job and check it against the expected order
+    if (buf_pdc_valid && pdc_buf_ready) begin
+      job_rec j = ctx_job[buf_pdc_ctx];
+      int l_next;
+      int cs_next;
+      job_rec h = pdc_head(l_next, cs_next);
+      if (j == null) begin
+        fail($sformatf("PDCCH job for free context %0d", buf_pdc_ctx));
+      end else begin
+        pdc_item_t it = new();
+        int idx = buf_pdc_cs * RFL_NSYM + buf_pdc_sym;
+        bit more = 1'b0;
+        n_pdc_jobs++;
+        if (j.aborted) begin
+          `CHECK(pdc_offer_since <= j.t_abort + 2,
+                $sformatf("PDCCH job of job %0d offered %0d cycles after its abort", j.uid, pdc_offer_since - j.t_abort));
+        end else begin
+          `CHECK(h == j, $sformatf("PDCCH job of job %0d ahead of job %0d", j.uid, (h == null) ? -1 : h.uid));
+          `CHECK(buf_pdc_sym == l_next && buf_pdc_cs == cs_next,
+                $sformatf("PDCCH job %0d: symbol %0d CORESET %0d, expected symbol %0d CORESET %0d", j.uid,
+                          buf_pdc_sym, buf_pdc_cs, l_next, cs_next));
+        end
+        `CHECK(j.pdc_item[idx] && !j.pdc_taken[idx],
+              $sformatf("PDCCH job %0d symbol %0d CORESET %0d not due", j.uid, buf_pdc_sym, buf_pdc_cs));
+        j.pdc_taken[idx] = 1'b1;
+        for (int k = 0; k < 2 * RFL_NSYM; k++) if (j.pdc_item[k] && !j.pdc_taken[k]) more = 1'b1;
+        `CHECK(buf_pdc_final == !more, $sformatf("PDCCH job %0d symbol %0d: final flag %0d", j.uid, buf_pdc_sym,
+                                                 buf_pdc_final));
+        if (buf_pdc_final) n_pdc_final++;
+        it.job = j;
+        it.l = buf_pdc_sym;
+        it.cs = buf_pdc_cs;
+        it.slot = buf_pdc_slot;
+        it.rec = j.syms[buf_pdc_sym];
+        if (it.rec == null) begin
+          fail($sformatf("PDCCH job %0d symbol %0d was never stored", j.uid, buf_pdc_sym));
+          it.rec = new();
+          it.rec.nsc = 0;
+        end else begin
+          `CHECK(it.rec.slot == buf_pdc_slot && slot_occ[buf_pdc_slot] == it.rec,
+                $sformatf("PDCCH job %0d symbol %0d in slot %0d, stored in slot %0d", j.uid, buf_pdc_sym,
+                          buf_pdc_slot, it.rec.slot));
+          `CHECK(buf_pdc_exp0 == it.rec.e0 && buf_pdc_exp1 == it.rec.e1,
+                $sformatf("PDCCH job %0d symbol %0d exponents %0d %0d", j.uid, buf_pdc_sym, buf_pdc_exp0,
+                          buf_pdc_exp1));
+          if (j.dm_sym[buf_pdc_sym]) n_pdc_share++;
+        end
+        it.sc = 12 * model::fld(j.desc, buf_pdc_cs ? RFL_D_CS1_RB0_LSB : RFL_D_CS0_RB0_LSB, RFL_RB_W);
+        it.sc_end = it.sc + 12 * model::fld(j.desc, buf_pdc_cs ? RFL_D_CS1_NRB_LSB : RFL_D_CS0_NRB_LSB, RFL_RB_W);
+        if (it.sc_end > it.rec.nsc) it.sc_end = it.rec.nsc;
+        it.phase = 0;
+        it.t_wait = cycle + model::urand(0, sym_period / 16);
+        if (j.abort_on_pdcch && j.plan_abort < 0) j.plan_abort = cycle + model::urand(1, 200);
+        pdc_cur = it;
+      end
+      pdc_offer_since = -1;
+    end
+
+    // Returned words, two cycles after the grant, both antennas
+    if (buf_pdc_rb_rvalid) begin
+      if (pdc_pipe.size() == 0) begin
+        fail("PDCCH read data without a request");
+      end else begin
+        pdc_read r = pdc_pipe.pop_front();
+        n_pdc_reads++;
+        `CHECK(buf_pdc_rb_y0 == r.rec.w0[r.sc] && buf_pdc_rb_y1 == r.rec.w1[r.sc],
+              $sformatf("PDCCH read slot %0d sc %0d: %06h %06h, expected %06h %06h", r.rec.slot, r.sc,
+                        buf_pdc_rb_y0, buf_pdc_rb_y1, r.rec.w0[r.sc], r.rec.w1[r.sc]));
+      end
+    end
+    if (pdc_q.size() > 0 && pdc_rb_req && buf_pdc_rb_gnt) pdc_pipe.push_back(pdc_q.pop_front());
+
+    // Stall now and then while holding a slot
+    if (stall_pct > 0 && cycle >= pdc_stall_until && model::chance(1) && $urandom % 1000 < stall_pct / 2) begin
+      pdc_stall_until = cycle + model::urand(2, 5) * sym_period;
+    end
+    pdc_buf_ready <= (pdc_cur == null) && !(buf_pdc_valid && pdc_buf_ready) && model::chance(pdc_pct);
+
+    if (pdc_cur == null) return;
+    case (pdc_cur.phase)
+      0: if (cycle >= pdc_cur.t_wait && cycle >= pdc_stall_until) pdc_cur.phase = 1;
+      1: begin
+        // Read the CORESET's subcarriers, honouring the grant
+        if (pdc_q.size() > 0) begin
+          pdc_rb_req <= 1'b1;
+        end else if (pdc_cur.job.aborted && model::chance(3)) begin
+          pdc_cur.sc = pdc_cur.sc_end;
+          n_pdc_abort++;
+        end else if (pdc_cur.sc < pdc_cur.sc_end && cycle >= pdc_stall_until && model::chance(70)) begin
+          pdc_read r = new();
+          r.rec = pdc_cur.rec;
+          r.sc = pdc_cur.sc;
+          pdc_q.push_back(r);
+          pdc_rb_req <= 1'b1;
+          pdc_rb_slot <= pdc_cur.slot[RFL_BSLOT_W-1:0];
+          pdc_rb_sc <= pdc_cur.sc[RFL_SC_W-1:0];
+          pdc_cur.sc += (pdc_cur.sc_end - pdc_cur.sc > 96) ? model::urand(1, 3) : 1;
+        end
+        if (pdc_cur.sc >= pdc_cur.sc_end && pdc_q.size() == 0 && pdc_pipe.size() == 0) begin
+          pdc_cur.t_wait = cycle + model::urand(0, 20);
+          pdc_cur.phase = 2;
+        end
+      end
+      default: begin
+        if (cycle >= pdc_cur.t_wait) begin
+          pdc_buf_done <= 1'b1;
+          pdc_cur.job.pdc_done[pdc_cur.cs*RFL_NSYM+pdc_cur.l] = cycle + 1;
+          pdc_cur = null;
+        end
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Chest model: RE stream
 
   task automatic finish_job(job_rec j);
@@ -1494,6 +1818,14 @@ module tb_buffers;
     che_es_we <= '0;
     che_re_ready <= 1'b0;
     che_set_free <= 1'b0;
+    pdc_cur = null;
+    pdc_q.delete();
+    pdc_pipe.delete();
+    pdc_offer_since = -1;
+    pdc_stall_until = 0;
+    pdc_buf_ready <= 1'b0;
+    pdc_buf_done <= 1'b0;
+    pdc_rb_req <= 1'b0;
   endtask
 
   bit models_on = 1'b0;
@@ -1511,6 +1843,7 @@ module tb_buffers;
       fft_step();
       check_held();
       chest_step(wr_set, wr_addr, wr_data);
+      pdc_step();
       consumer_step(rd_set, rd_addr);
       drive_es(wr_set, wr_addr, wr_data, rd_set, rd_addr);
     end
@@ -1535,7 +1868,8 @@ module tb_buffers;
     srst = 1'b1;
     reset_models();
     repeat (3) @(negedge clk);
-    `CHECK(!buf_re_valid && !buf_che_valid && !buf_rb_rvalid, "outputs active during the soft reset");
+    `CHECK(!buf_re_valid && !buf_che_valid && !buf_rb_rvalid && !buf_pdc_valid && !buf_pdc_rb_rvalid,
+           "outputs active during the soft reset");
     `CHECK(!buf_slot_ready, "slot request accepted during the soft reset");
     srst = 1'b0;
     fft_slot_req = 1'b1;
@@ -1559,7 +1893,8 @@ module tb_buffers;
     #0.5 rst_n = 1'b0;
     reset_models();
     repeat (3) @(negedge clk);
-    `CHECK(!buf_re_valid && !buf_che_valid && !buf_rb_rvalid && !buf_slot_ready, "outputs active in reset");
+    `CHECK(!buf_re_valid && !buf_che_valid && !buf_rb_rvalid && !buf_slot_ready && !buf_pdc_valid
+           && !buf_pdc_rb_rvalid, "outputs active in reset");
     rst_n = 1'b1;
     fft_slot_req = 1'b1;
     fft_slot_ctx = 1'b0;
@@ -1619,6 +1954,7 @@ module tb_buffers;
   function automatic bit all_quiet();
     if (expect_q.size() != 0 || fft_q.size() != 0 || fft_state != 0 || che_q.size() != 0) return 1'b0;
     if (free_q.size() != 0 || buf_re_valid || buf_che_valid) return 1'b0;
+    if (pdc_cur != null || buf_pdc_valid) return 1'b0;
     for (int c = 0; c < RFL_NCTX; c++) if (ctx_job[c] != null) return 1'b0;
     return 1'b1;
   endfunction
@@ -1636,6 +1972,8 @@ module tb_buffers;
     void'($value$plusargs("RECT=%d", p_rect));
     void'($value$plusargs("STALL=%d", stall_pct));
     void'($value$plusargs("CHEST=%d", chest_pct));
+    void'($value$plusargs("PDC=%d", p_pdcch));
+    void'($value$plusargs("PDCREADY=%d", pdc_pct));
     void'($value$plusargs("SRST_SLOT=%d", srst_slot));
     void'($value$plusargs("RSTN_SLOT=%d", rstn_slot));
     void'($urandom(seed));
@@ -1694,7 +2032,20 @@ module tb_buffers;
     // Drain
     $display("[%0d] traffic stopped, draining", cycle);
     draining = 1'b1;
-    while (!all_quiet()) @(negedge clk);
+    while (!all_quiet()) begin
+      @(negedge clk);
+      if (cycle % 200000 == 0) begin
+        $display("[%0d] draining: %0d jobs expected, FFT %0d queued state %0d, chest %0d, PDCCH %0d offer %0d",
+                 cycle, expect_q.size(), fft_q.size(), fft_state, che_q.size(), pdc_cur != null, buf_pdc_valid);
+        for (int c = 0; c < RFL_NCTX; c++) begin
+          if (ctx_job[c] != null) begin
+            $display("  context %0d: job %0d aborted %0d complete %0d data over %0d PDCCH over %0d", c,
+                     ctx_job[c].uid, ctx_job[c].aborted, ctx_job[c].complete, ctx_job[c].data_over,
+                     pdc_over(ctx_job[c]));
+          end
+        end
+      end
+    end
     repeat (50) @(negedge clk);
     leak_probe();
 
@@ -1711,6 +2062,13 @@ module tb_buffers;
     foreach (all_jobs[k]) begin
       `CHECK(!all_jobs[k].has_pd || all_jobs[k].complete || all_jobs[k].expired,
              $sformatf("job %0d never finished", all_jobs[k].uid));
+      if (all_jobs[k].has_pdcch && !all_jobs[k].aborted) begin
+        for (int i = 0; i < 2 * RFL_NSYM; i++) begin
+          `CHECK(!all_jobs[k].pdc_item[i] || all_jobs[k].pdc_done[i] >= 0,
+                 $sformatf("job %0d symbol %0d CORESET %0d never read for PDCCH", all_jobs[k].uid,
+                           i % RFL_NSYM, i / RFL_NSYM));
+        end
+      end
     end
     $display("summary: %0d jobs, %0d done, %0d aborted, %0d expired, %0d drops, %0d REs, %0d markers, %0d DMRS jobs",
              n_started, n_complete, n_aborted, n_expired, n_drops, n_res, n_markers, n_dmrs);
@@ -1719,6 +2077,8 @@ module tb_buffers;
     $display("summary: %0d aborts with stored symbols, %0d aborts while the chest works on the job",
              n_abort_wait, n_abort_chest);
     $display("summary: %0d DMRS jobs sent ahead of an earlier job's REs", n_lookahead);
+    $display("summary: %0d PDCCH jobs (%0d final, %0d in DMRS symbols), %0d PDCCH reads, %0d PDCCH jobs cut by an abort",
+             n_pdc_jobs, n_pdc_final, n_pdc_share, n_pdc_reads, n_pdc_abort);
     $display("summary: %0d checks, %0d errors", checks, errors);
     if (test_name == "abort") begin
       `CHECK(n_abort_wait > 0 && n_abort_chest > 0, "the abort test missed an abort case");
@@ -1729,6 +2089,10 @@ module tb_buffers;
     end
     if (test_name == "stall") begin
       `CHECK(n_drops > 0, "the stall test never filled the RE buffer");
+    end
+    if (p_pdcch > 0) begin
+      `CHECK(n_pdc_jobs > 0 && n_pdc_final > 0 && n_pdc_share > 0, "no PDCCH job, final job or shared DMRS symbol");
+      if (test_name == "abort") `CHECK(n_pdc_abort > 0, "no abort reached a PDCCH job in progress");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (n_res == 0 && !rate_test) $fatal(1, "TEST FAILED: no RE was checked");
