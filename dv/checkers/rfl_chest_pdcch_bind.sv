@@ -1,0 +1,32 @@
+// PDCCH estimator checker binding
+
+bind rfl_chest_pdcch rfl_chest_pdcch_checker u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .srst             (srst),
+    .buf_pdc_valid    (buf_pdc_valid),
+    .pdc_buf_ready    (pdc_buf_ready),
+    .buf_pdc_exp0     (buf_pdc_exp0),
+    .buf_pdc_exp1     (buf_pdc_exp1),
+    .pdc_buf_done     (pdc_buf_done),
+    .pdc_seq_req_valid(pdc_seq_req_valid),
+    .seq_req_ready    (seq_req_ready),
+    .pdc_seq_req      ({pdc_seq_req_cinit, pdc_seq_req_start, pdc_seq_req_words}),
+    .che_cs_valid     (che_cs_valid),
+    .cs_che_ready     (cs_che_ready),
+    .che_cs_item      ({che_cs_kind, che_cs_tag, che_cs_ctx, che_cs_exp, che_cs_sym, che_cs_sc, che_cs_y0,
+                        che_cs_y1, che_cs_h0, che_cs_h1, che_cs_nvar, che_cs_last, che_cs_abort,
+                        che_cs_final}),
+    .che_cs_abort     (che_cs_abort),
+    .pdc_none         (pdc_none),
+    .pdc_none_ctx     (pdc_none_ctx),
+    .ctl_ctx_abort    (ctl_ctx_abort),
+    .fin_pend         (fin_pend),
+    .busy             (busy),
+    .pkt_open         (pkt_open),
+    .fifo_push        (item_valid && !dp_flush),
+    .fifo_ready       (out_in_ready),
+    .ls_valid         (ls_valid),
+    .rd_out           (rd_out),
+    .pdc_rb_req       (pdc_rb_req)
+);

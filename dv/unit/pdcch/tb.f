@@ -1,0 +1,3 @@
+dv/checkers/rfl_chest_pdcch_checker.sv
+dv/checkers/rfl_chest_pdcch_bind.sv
+dv/unit/pdcch/tb_pdcch.sv
