@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 VL_BUILD_JOBS ?= 4
 
-UNITS := control ingress symbol_timing fft buffers seqgen chest equalizer pss_search ssb_detect
+UNITS := control ingress symbol_timing fft buffers seqgen chest pdcch equalizer pss_search ssb_detect
 RTL_INC := -Irtl/include
 TOP_F := rtl/rfl_top.f
 
@@ -20,6 +20,12 @@ check: lint elab test mutants
 .PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 
 all: check
+
+# The PDCCH estimator lives in the chest's folder
+$(BUILD)/unit_pdcch/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_pdcch -f rtl/chest/rfl_chest_pdcch.f -f dv/unit/pdcch/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 # Unit testbench build, one binary per unit
 $(BUILD)/unit_%/Vtb: FORCE

@@ -31,6 +31,7 @@ rtl/buffers/rfl_buffers_rb.v
 rtl/buffers/rfl_buffers_slots.v
 rtl/buffers/rfl_buffers_analyzer.v
 rtl/buffers/rfl_buffers_jobs.v
+rtl/buffers/rfl_buffers_pdc.v
 rtl/buffers/rfl_buffers_enum.v
 rtl/buffers/rfl_buffers.v
 rtl/seqgen/rfl_seqgen_jump_table.v
@@ -42,6 +43,10 @@ rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
 rtl/chest/rfl_chest.v
+rtl/chest/rfl_chest_pdcch_walk.v
+rtl/chest/rfl_chest_pdcch_dp.v
+rtl/chest/rfl_chest_pdcch_noise.v
+rtl/chest/rfl_chest_pdcch.v
 rtl/equalizer/rfl_eq_recip_table.v
 rtl/equalizer/rfl_eq_recip.v
 rtl/equalizer/rfl_eq_lane.v

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
-units="control ingress symbol_timing fft buffers seqgen chest equalizer pss_search ssb_detect"
+units="control ingress symbol_timing fft buffers seqgen chest pdcch equalizer pss_search ssb_detect"
 pass=0
 fail=0
 

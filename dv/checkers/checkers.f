@@ -12,5 +12,7 @@ dv/checkers/rfl_seqgen_checker.sv
 dv/checkers/rfl_seqgen_bind.sv
 dv/checkers/rfl_chest_checker.sv
 dv/checkers/rfl_chest_bind.sv
+dv/checkers/rfl_chest_pdcch_checker.sv
+dv/checkers/rfl_chest_pdcch_bind.sv
 dv/checkers/rfl_equalizer_checker.sv
 dv/checkers/rfl_equalizer_bind.sv

@@ -39,7 +39,7 @@ module rfl_top (
   `include "rfl_defs.vh"
   `include "rfl_regs.vh"
 
-  localparam integer SEQ_USERS = 2;
+  localparam integer SEQ_USERS = 3;
 
   // Reset release
   wire rst_n_sync;
@@ -209,11 +209,51 @@ module rfl_top (
   wire                                ssb_cs_abort;
   wire                                ssb_cs_final;
 
+  // PDCCH estimation
+  wire                                buf_pdc_valid;
+  wire                                pdc_buf_ready;
+  wire [             RFL_BSLOT_W-1:0] buf_pdc_slot;
+  wire [               RFL_CTX_W-1:0] buf_pdc_ctx;
+  wire [               RFL_SYM_W-1:0] buf_pdc_sym;
+  wire                                buf_pdc_cs;
+  wire [               RFL_EXP_W-1:0] buf_pdc_exp0;
+  wire [               RFL_EXP_W-1:0] buf_pdc_exp1;
+  wire                                buf_pdc_final;
+  wire                                pdc_buf_done;
+  wire                                pdc_rb_req;
+  wire [             RFL_BSLOT_W-1:0] pdc_rb_slot;
+  wire [                RFL_SC_W-1:0] pdc_rb_sc;
+  wire                                buf_pdc_rb_gnt;
+  wire                                buf_pdc_rb_rvalid;
+  wire [              RFL_CPLX_W-1:0] buf_pdc_rb_y0;
+  wire [              RFL_CPLX_W-1:0] buf_pdc_rb_y1;
+  wire                                pdc_seq_req_valid;
+  wire [         RFL_SEQ_CINIT_W-1:0] pdc_seq_req_cinit;
+  wire [         RFL_SEQ_START_W-1:0] pdc_seq_req_start;
+  wire [         RFL_SEQ_WORDS_W-1:0] pdc_seq_req_words;
+  wire                                pdc_seq_out_ready;
+  wire                                che_cs_valid;
+  wire [        RFL_TUSER_KIND_W-1:0] che_cs_kind;
+  wire [               RFL_TAG_W-1:0] che_cs_tag;
+  wire [               RFL_CTX_W-1:0] che_cs_ctx;
+  wire [         RFL_TUSER_EXP_W-1:0] che_cs_exp;
+  wire [               RFL_SYM_W-1:0] che_cs_sym;
+  wire [                RFL_SC_W-1:0] che_cs_sc;
+  wire [              RFL_CPLX_W-1:0] che_cs_y0;
+  wire [              RFL_CPLX_W-1:0] che_cs_y1;
+  wire [              RFL_CPLX_W-1:0] che_cs_h0;
+  wire [              RFL_CPLX_W-1:0] che_cs_h1;
+  wire [           RFL_CS_NVAR_W-1:0] che_cs_nvar;
+  wire                                che_cs_last;
+  wire                                che_cs_abort;
+  wire                                che_cs_final;
+  wire                                pdc_none;
+  wire [               RFL_CTX_W-1:0] pdc_none_ctx;
+  wire [ RFL_NCTX*RFL_BEAT_CNT_W-1:0] pdc_cs_beats;
+
   // Control-stream output stage
   wire                                cs_ssb_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                cs_che_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                cs_final_done;
   wire [               RFL_CTX_W-1:0] cs_final_ctx;
   wire [        RFL_TUSER_KIND_W-1:0] cs_final_kind;
@@ -477,6 +517,9 @@ module rfl_top (
       .cs_final_ctx         (cs_final_ctx),
       .cs_final_kind        (cs_final_kind),
       .cs_out_idle          (cs_out_idle),
+      .pdc_none             (pdc_none),
+      .pdc_none_ctx         (pdc_none_ctx),
+      .pdc_cs_beats         (pdc_cs_beats),
       .ctl_commit_req       (ctl_commit_req),
       .ctl_prog_win         (ctl_prog_win),
       .ctl_carrier_req      (ctl_carrier_req),
@@ -731,7 +774,81 @@ module rfl_top (
       .buf_re_exp0          (buf_re_exp0),
       .buf_re_exp1          (buf_re_exp1),
       .che_set_free         (che_set_free),
-      .che_set_free_id      (che_set_free_id)
+      .che_set_free_id      (che_set_free_id),
+      .buf_pdc_valid        (buf_pdc_valid),
+      .pdc_buf_ready        (pdc_buf_ready),
+      .buf_pdc_slot         (buf_pdc_slot),
+      .buf_pdc_ctx          (buf_pdc_ctx),
+      .buf_pdc_sym          (buf_pdc_sym),
+      .buf_pdc_cs           (buf_pdc_cs),
+      .buf_pdc_exp0         (buf_pdc_exp0),
+      .buf_pdc_exp1         (buf_pdc_exp1),
+      .buf_pdc_final        (buf_pdc_final),
+      .pdc_buf_done         (pdc_buf_done),
+      .pdc_rb_req           (pdc_rb_req),
+      .pdc_rb_slot          (pdc_rb_slot),
+      .pdc_rb_sc            (pdc_rb_sc),
+      .buf_pdc_rb_gnt       (buf_pdc_rb_gnt),
+      .buf_pdc_rb_rvalid    (buf_pdc_rb_rvalid),
+      .buf_pdc_rb_y0        (buf_pdc_rb_y0),
+      .buf_pdc_rb_y1        (buf_pdc_rb_y1)
+  );
+
+  // PDCCH estimation from the CORESET symbols
+  rfl_chest_pdcch u_chest_pdcch (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .srst             (ctl_srst),
+      .ctl_ctx_desc     (ctl_ctx_desc),
+      .ctl_ctx_valid    (ctl_ctx_valid),
+      .ctl_ctx_abort    (ctl_ctx_abort),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_ctx      (ctl_job_ctx),
+      .buf_pdc_valid    (buf_pdc_valid),
+      .pdc_buf_ready    (pdc_buf_ready),
+      .buf_pdc_slot     (buf_pdc_slot),
+      .buf_pdc_ctx      (buf_pdc_ctx),
+      .buf_pdc_sym      (buf_pdc_sym),
+      .buf_pdc_cs       (buf_pdc_cs),
+      .buf_pdc_exp0     (buf_pdc_exp0),
+      .buf_pdc_exp1     (buf_pdc_exp1),
+      .buf_pdc_final    (buf_pdc_final),
+      .pdc_buf_done     (pdc_buf_done),
+      .pdc_rb_req       (pdc_rb_req),
+      .pdc_rb_slot      (pdc_rb_slot),
+      .pdc_rb_sc        (pdc_rb_sc),
+      .buf_pdc_rb_gnt   (buf_pdc_rb_gnt),
+      .buf_pdc_rb_rvalid(buf_pdc_rb_rvalid),
+      .buf_pdc_rb_y0    (buf_pdc_rb_y0),
+      .buf_pdc_rb_y1    (buf_pdc_rb_y1),
+      .pdc_seq_req_valid(pdc_seq_req_valid),
+      .seq_req_ready    (seq_req_ready[2]),
+      .pdc_seq_req_cinit(pdc_seq_req_cinit),
+      .pdc_seq_req_start(pdc_seq_req_start),
+      .pdc_seq_req_words(pdc_seq_req_words),
+      .seq_out_valid    (seq_out_valid[2]),
+      .pdc_seq_out_ready(pdc_seq_out_ready),
+      .seq_out_data     (seq_out_data),
+      .seq_out_last     (seq_out_last),
+      .che_cs_valid     (che_cs_valid),
+      .cs_che_ready     (cs_che_ready),
+      .che_cs_kind      (che_cs_kind),
+      .che_cs_tag       (che_cs_tag),
+      .che_cs_ctx       (che_cs_ctx),
+      .che_cs_exp       (che_cs_exp),
+      .che_cs_sym       (che_cs_sym),
+      .che_cs_sc        (che_cs_sc),
+      .che_cs_y0        (che_cs_y0),
+      .che_cs_y1        (che_cs_y1),
+      .che_cs_h0        (che_cs_h0),
+      .che_cs_h1        (che_cs_h1),
+      .che_cs_nvar      (che_cs_nvar),
+      .che_cs_last      (che_cs_last),
+      .che_cs_abort     (che_cs_abort),
+      .che_cs_final     (che_cs_final),
+      .pdc_none         (pdc_none),
+      .pdc_none_ctx     (pdc_none_ctx),
+      .pdc_cs_beats     (pdc_cs_beats)
   );
 
   // Channel estimation and interpolation
@@ -826,13 +943,13 @@ module rfl_top (
       .clk          (clk),
       .rst_n        (rst_n_sync),
       .srst         (ctl_srst),
-      .usr_req_valid({ssb_seq_req_valid, che_seq_req_valid}),
+      .usr_req_valid({pdc_seq_req_valid, ssb_seq_req_valid, che_seq_req_valid}),
       .seq_req_ready(seq_req_ready),
-      .usr_req_cinit({ssb_seq_req_cinit, che_seq_req_cinit}),
-      .usr_req_start({ssb_seq_req_start, che_seq_req_start}),
-      .usr_req_words({ssb_seq_req_words, che_seq_req_words}),
+      .usr_req_cinit({pdc_seq_req_cinit, ssb_seq_req_cinit, che_seq_req_cinit}),
+      .usr_req_start({pdc_seq_req_start, ssb_seq_req_start, che_seq_req_start}),
+      .usr_req_words({pdc_seq_req_words, ssb_seq_req_words, che_seq_req_words}),
       .seq_out_valid(seq_out_valid),
-      .usr_out_ready({ssb_seq_out_ready, che_seq_out_ready}),
+      .usr_out_ready({pdc_seq_out_ready, ssb_seq_out_ready, che_seq_out_ready}),
       .seq_out_data (seq_out_data),
       .seq_out_last (seq_out_last)
   );
@@ -1023,7 +1140,7 @@ module rfl_top (
       .ssb_cs_final     (ssb_cs_final)
   );
 
-  // Control stream; the PDCCH source is idle until the chest sends PDCCH
+  // Control stream
   rfl_buffers_cstream u_cstream (
       .clk          (clk),
       .rst_n        (rst_n_sync),
@@ -1044,22 +1161,22 @@ module rfl_top (
       .ssb_cs_last  (ssb_cs_last),
       .ssb_cs_abort (ssb_cs_abort),
       .ssb_cs_final (ssb_cs_final),
-      .che_cs_valid (1'b0),
+      .che_cs_valid (che_cs_valid),
       .cs_che_ready (cs_che_ready),
-      .che_cs_kind  ({RFL_TUSER_KIND_W{1'b0}}),
-      .che_cs_tag   ({RFL_TAG_W{1'b0}}),
-      .che_cs_ctx   ({RFL_CTX_W{1'b0}}),
-      .che_cs_exp   ({RFL_TUSER_EXP_W{1'b0}}),
-      .che_cs_sym   ({RFL_SYM_W{1'b0}}),
-      .che_cs_sc    ({RFL_SC_W{1'b0}}),
-      .che_cs_y0    ({RFL_CPLX_W{1'b0}}),
-      .che_cs_y1    ({RFL_CPLX_W{1'b0}}),
-      .che_cs_h0    ({RFL_CPLX_W{1'b0}}),
-      .che_cs_h1    ({RFL_CPLX_W{1'b0}}),
-      .che_cs_nvar  ({RFL_CS_NVAR_W{1'b0}}),
-      .che_cs_last  (1'b0),
-      .che_cs_abort (1'b0),
-      .che_cs_final (1'b0),
+      .che_cs_kind  (che_cs_kind),
+      .che_cs_tag   (che_cs_tag),
+      .che_cs_ctx   (che_cs_ctx),
+      .che_cs_exp   (che_cs_exp),
+      .che_cs_sym   (che_cs_sym),
+      .che_cs_sc    (che_cs_sc),
+      .che_cs_y0    (che_cs_y0),
+      .che_cs_y1    (che_cs_y1),
+      .che_cs_h0    (che_cs_h0),
+      .che_cs_h1    (che_cs_h1),
+      .che_cs_nvar  (che_cs_nvar),
+      .che_cs_last  (che_cs_last),
+      .che_cs_abort (che_cs_abort),
+      .che_cs_final (che_cs_final),
       .m_ctrl_tvalid(m_ctrl_tvalid),
       .m_ctrl_tready(m_ctrl_tready),
       .m_ctrl_tdata (m_ctrl_tdata),
