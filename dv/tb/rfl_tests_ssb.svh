@@ -146,7 +146,10 @@ virtual class rfl_test_ssb extends rfl_test;
     else if (r.best.nid2() != t.cell_id % 3) r.cause = "wrong N_ID2";
     else if (r.best.nid() != t.cell_id) r.cause = "wrong N_ID1";
     else begin
-      r.timing_error = real'(longint'(r.best.hf_time)) - truth_time;
+      // Sample times wrap at 2^32, so a half frame that began before sample
+      // time 0 reads as a large value
+      longint whole = longint'($floor(truth_time));
+      r.timing_error = real'(int'(r.best.hf_time - 32'(whole))) - (truth_time - real'(whole));
       if (rfl_tb_abs(r.timing_error) > 2.0)
         r.cause = $sformatf("timing error %.1f samples", r.timing_error);
       else r.hit = 1;
@@ -266,6 +269,10 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     rfl_log::info($sformatf("cell search captures %0d to %0d at %.0f dB per-antenna SNR", first,
                             first + count - 1, SnrDb));
     env.watchdog.limit = 64'(count) * 64'(Window + Extra + 4000) * 15 + 2_000_000;
+
+    // Run every capture to the end even when the protocol checks fail, so
+    // that the line still reports its part of the figure
+    rfl_log::max_errors = 1000;
     start_bare();
     env.hardware_reset();
     for (int n = first; n < first + count; n++) capture(n);
@@ -319,9 +326,9 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     if (r.hit) hits++;
     else misses++;
 
-    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window",
+    line = $sformatf("CAPTURE %0d %s seed %0d: N_ID %0d, %s, CFO %.0f Hz, HF at %.1f, %0d SSBs in the window, SS-SINR %.1f dB",
                      n, r.hit ? "HIT" : "MISS", seed, cell_id, cfg.sprint(), cfo,
-                     real'(t0) + t.hf_time_exact, in_window);
+                     real'(t0) + t.hf_time_exact, in_window, 10.0 * $log10(t.sinr));
     if (r.best != null)
       line = {line, $sformatf("; best detected %s, HF_TIME error %.1f, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
                               r.best.sprint(), r.timing_error, r.best.ffo_hz() - cfo,
@@ -794,7 +801,7 @@ class rfl_test_connected extends rfl_test_ssb;
                             occasions));
     foreach (nbr[i])
       rfl_log::info($sformatf("neighbour %0d: N_ID %0d, %.0f dB, PSS offset %0d in %s half frames",
-                              i / 2, nbr[i].cell_id, nbr[i].gain_db, nbr[i].hf_first % RFL_HALF_FRAME,
+                              i / 2, nbr[i].cell_id, nbr[i].gain_db, nbr_offset[i % 2][i / 2],
                               (i % 2) ? "odd" : "even"));
     bring_up_connected();
     if (mode == CtrlHold) fork hold_through(1); join_none
@@ -955,8 +962,8 @@ class rfl_test_connected extends rfl_test_ssb;
     end
   endtask
 
-  // Check the testbench's own alignment: the model's PBCH expectation must
-  // equalize to the transmitted QPSK
+  // Check the testbench's own alignment: without neighbours on the same REs
+  // the model's PBCH expectation must equalize to the transmitted QPSK
   function void check_expectation(int o, rfl_pbch_exp e);
     int wrong = 0, total = 0;
     real z_re, z_im, pw;
@@ -968,7 +975,7 @@ class rfl_test_connected extends rfl_test_ssb;
           wrong++;
         total++;
       end
-    if (wrong * 20 > total)
+    if (wrong * 20 > total && nbr_enabled == 0)
       rfl_log::error($sformatf("testbench: occasion %0d model PBCH decides %0d of %0d REs wrongly",
                                o, wrong, total));
     else rfl_log::info($sformatf("occasion %0d: model PBCH decides %0d of %0d REs wrongly", o, wrong,

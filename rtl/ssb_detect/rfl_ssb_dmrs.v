@@ -7,6 +7,7 @@ module rfl_ssb_dmrs (
     dm_load,
     dm_load_cinit,
     dm_loaded,
+    dm_idle,
     dm_search,
     dm_nid,
     dm_v,
@@ -69,6 +70,7 @@ module rfl_ssb_dmrs (
   input wire dm_load;
   input wire [CINIT_W-1:0] dm_load_cinit;
   output reg dm_loaded;
+  output wire dm_idle;
   input wire dm_search;
   input wire [RFL_NID_W-1:0] dm_nid;
   input wire [1:0] dm_v;
@@ -107,15 +109,18 @@ module rfl_ssb_dmrs (
   reg dm_best_valid;
   reg [BITS_N-1:0] dm_bits;
 
+  assign dm_idle = (dm_state == ST_IDLE);
+
   // Sequence requests: one for a load, eight for a search
   assign ssb_seq_req_valid = (dm_state == ST_REQ);
   assign ssb_seq_req_cinit = dm_cinit;
   assign ssb_seq_req_start = {START_W{1'b0}};
   assign ssb_seq_req_words = REQ_WORDS;
-  assign ssb_seq_out_ready = (dm_state == ST_WORDS);
+  assign ssb_seq_out_ready = (dm_state == ST_WORDS) && !srst;
 
   // c_init of hypothesis i is 2^11 (i+1)(N_ID/4+1) + 2^6 (i+1) + N_ID mod 4
-  wire [CINIT_W-1:0] cinit_step = {12'b0, dm_nid[9:2] + 9'd1, 11'b0} + 31'd64;
+  wire [8:0] nid_quarter = {1'b0, dm_nid[9:2]} + 9'd1;
+  wire [CINIT_W-1:0] cinit_step = {11'b0, nid_quarter, 11'b0} + 31'd64;
   wire [CINIT_W-1:0] cinit_first = cinit_step + {29'b0, dm_nid[1:0]};
 
   // Hypothesis run: RE j of the centre band, n = 4 j + v
@@ -245,7 +250,7 @@ module rfl_ssb_dmrs (
       abs_im = im[ACC_W-1] ? -im : im;
       mag_large = (abs_re > abs_im) ? abs_re : abs_im;
       mag_small = (abs_re > abs_im) ? abs_im : abs_re;
-      blend = {1'b0, mag_large} - {4'b0, mag_large[ACC_W-1:3]} + {2'b0, mag_small[ACC_W-1:1]};
+      blend = {1'b0, mag_large} - ({1'b0, mag_large} >> 3) + ({1'b0, mag_small} >> 1);
       mag_approx = (blend > {1'b0, mag_large}) ? blend[ACC_W-1:0] : mag_large;
     end
   endfunction
