@@ -3,8 +3,8 @@ Buffers
 
 The buffers unit (``rfl_buffers``) stores demodulated symbols between the FFT
 and channel estimation, owns the two estimate sets, hands DMRS symbols to
-channel estimation and lists the PDSCH resource elements (REs) of every job on
-the RE stream. It has no arithmetic beyond counters and comparators, so it
+channel estimation and CORESET symbols to the PDCCH estimator, and lists the
+PDSCH resource elements (REs) of every job on the RE stream. It has no arithmetic beyond counters and comparators, so it
 uses no multiplier.
 
 .. list-table::
@@ -20,6 +20,8 @@ uses no multiplier.
      - Per-job analysis of the descriptor: data symbols, DMRS choice, last users
    * - ``rfl_buffers_jobs``
      - Job order, estimate-set ownership, DMRS jobs, enumeration commands
+   * - ``rfl_buffers_pdc``
+     - PDCCH jobs: CORESET symbols per context, their order and release
    * - ``rfl_buffers_enum``
      - RE enumerator, RE buffer reads and the registered RE stream
    * - ``rfl_buffers_rb``
@@ -36,13 +38,27 @@ of RE buffer and 61,056 bits of estimate sets. The registers beyond that are
 the slot and set tables, the per-job analysis (about 240 bits) and the RE
 stream queue (six items of 77 bits).
 
-A RAM of slot ``s`` is used by at most one of three requesters in a cycle, in
+A RAM of slot ``s`` is used by at most one of four requesters in a cycle, in
 this order: an FFT write (``fft_wr_*``, never refused), a chest read
-(``che_rb_*``) and an enumerator read. ``buf_rb_gnt`` is low only when the FFT
-writes the RAM that the chest addresses, which the slot states rule out. The
-chest read data leaves on ``buf_rb_rdata`` with ``buf_rb_rvalid`` two cycles
-after the grant. The enumerator reads both antennas of a slot in one cycle and
-yields for one cycle whenever the chest reads the same slot.
+(``che_rb_*``), a PDCCH read (``pdc_rb_*``) and an enumerator read.
+``buf_rb_gnt`` is low only when the FFT writes the RAM that the chest
+addresses, which the slot states rule out. The chest read data leaves on
+``buf_rb_rdata`` with ``buf_rb_rvalid`` two cycles after the grant. The PDCCH
+estimator and the enumerator read both antennas of a slot in one cycle. A
+PDCCH read is granted (``buf_pdc_rb_gnt``) unless the FFT writes either RAM of
+its slot or the chest asks for the same slot in that cycle, and its words
+leave on ``buf_pdc_rb_y0`` and ``buf_pdc_rb_y1`` with ``buf_pdc_rb_rvalid``
+two cycles after the grant. The enumerator yields for one cycle whenever the
+chest or the PDCCH estimator asks for the same slot.
+
+The chest and the PDCCH estimator meet on one slot only when a symbol is both
+a DMRS symbol and a CORESET symbol of the job. Neither starves the other or
+the latency target. The chest never waits for the PDCCH estimator. The
+estimator waits at most for one DMRS read-back of the chest, a few thousand
+cycles, and the chest's job on that slot must end before its estimate exists
+anyway. A CORESET symbol costs the enumerator at most ``15 NRB`` cycles of
+reads (1,590 at 106 RB, under 5 % of a 15 kHz symbol), and only when the
+symbol also carries PDSCH.
 
 Slot life
 ---------
@@ -54,18 +70,24 @@ A slot is free, written or stored.
    ``fft_slot_req`` records the symbol's context and number and the slot
    becomes written.
 #. ``fft_sym_done`` records the two exponents and the slot becomes stored.
-#. A stored slot is released when its job has no further use for it:
+#. A stored slot is released when neither the PDSCH nor the PDCCH of its job
+   has further use for it. The PDSCH has none:
 
-   * at once when its context is aborted, freed, or holds no job that the
-     buffers track (a job whose PDSCH expired, a job that has sent its last
+   * when its context is aborted, freed, or holds no job that the buffers
+     track for PDSCH (a job whose PDSCH expired, a job that has sent its last
      item, a job without PDSCH),
    * otherwise, once the job's analysis is complete and its PDSCH is no longer
      pending, when channel estimation has finished with it if it is a DMRS
      symbol (``che_buf_done``) and the enumerator has read its last RE if it
      has PDSCH REs.
 
-A slot whose DMRS job is with the chest is held until ``che_buf_done``, also
-when the job is aborted, because the chest may still read it. A written slot
+   The PDCCH has none when the context is aborted or freed, when the symbol
+   is in no CORESET with a PDCCH flag, or once the PDCCH estimator has
+   finished with it (``pdc_buf_done``) for each such CORESET.
+
+A slot whose DMRS job is with the chest is held until ``che_buf_done``, and a
+slot whose PDCCH job is with the estimator until ``pdc_buf_done``, also when
+the job is aborted, because they may still read it. A written slot
 is held until ``fft_sym_done``, so the FFT must finish every slot it takes,
 aborted or not. While a job's PDSCH is pending, all of its stored symbols are
 kept until the attach or the expiry.
@@ -101,6 +123,20 @@ that uses a set with ``buf_re_set_last``. The set drains from the moment that
 RE is read from the RE buffer and becomes free at ``che_set_free``. A ready set
 of an aborted job is freed at once, unless the job's REs had started to read
 it (see Aborts).
+
+PDCCH jobs
+----------
+
+At ``ctl_job_start`` a job with PDCCH0 or PDCCH1 set records, per CORESET, the
+symbols of its mask. Its PDCCH jobs leave on ``buf_pdc_*`` in job start order,
+symbols ascending and CORESET 0 before CORESET 1 in one symbol, one at a time:
+the next one is offered once its symbol is stored and the estimator has
+pulsed ``pdc_buf_done`` for the previous one. ``buf_pdc_final`` marks the
+job's last CORESET symbol. An aborted or freed context sends no further
+PDCCH job. This tracking is separate from the PDSCH job queue, so a job
+without PDSCH, or one whose PDSCH has expired or ended, still gets every
+CORESET symbol. Control keeps such symbols needed (``ctl_slot_need``) until
+the job's PDCCH output has finished.
 
 RE stream
 ---------
@@ -181,9 +217,11 @@ DMRS jobs and the RE stream is drained:
   symbol 4's result needs a slot, so a pending PDSCH never holds more than
   symbols 0 to 3.
 
-The only remaining waits are on the chest and on the consumer. If the consumer
-stops for several symbols, every slot fills, the FFT drops the next symbol, its
-job is aborted and the slots are released. A descriptor whose first DMRS is
+The only remaining waits are on the chest, the PDCCH estimator and the
+consumer. A CORESET symbol is held until the estimator has read it, which
+waits only on the control stream. If the consumer or the control stream stops
+for several symbols, every slot fills, the FFT drops the next symbol, its job
+is aborted and the slots are released. A descriptor whose first DMRS is
 later than symbol 3 with PDSCH from symbol 0 needs more than four slots and
 ends the same way.
 
@@ -196,6 +234,8 @@ Interface assumptions
 * The chest reads only the slot of its current DMRS job, writes only its set,
   and pulses ``che_set_free`` for every item with ``buf_re_set_last`` that it
   has taken, also for an aborted job.
+* The PDCCH estimator reads only the slot of its current PDCCH job and pulses
+  ``pdc_buf_done`` once for every job it takes, also for an aborted one.
 
 Verification
 ------------
@@ -217,6 +257,23 @@ ownership, and the release of slots of ended jobs within three cycles. The
 abort test fails unless some abort hits a job with stored symbols and some
 hits a job whose DMRS job the chest is working on, and the stall test fails
 unless the FFT drops at least one symbol for want of a slot.
+
+With ``+PDC`` the testbench gives each CORESET a PDCCH flag at that rate,
+with a rectangle inside the carrier, and 30 % of them in the PDSCH's DMRS
+symbols so that the chest and the PDCCH estimator read the same slot. A PDCCH
+consumer model takes the PDCCH jobs with random ready, reads every subcarrier
+of the CORESET through the grant and checks both antennas' words, stalls now
+and then while it holds a slot, and on an abort stops reading at a random
+point before ``pdc_buf_done``. The reference checks each PDCCH job against
+the oldest live job with CORESET symbols left (symbol, CORESET, final flag,
+slot and exponents), that a CORESET symbol is stored and kept until it has
+been read, that a job is offered within 400 cycles once its symbol is stored,
+and that every CORESET symbol of a job that was not aborted is read. The
+checker adds the PDCCH handshake, one slot held for the estimator at a time,
+the read grant against the FFT and the chest, and no enumerator read of the
+slot the estimator reads. The PDCCH runs fail unless some PDCCH job, some
+final job and some CORESET in a DMRS symbol occur, and the PDCCH abort run
+unless an abort cuts a PDCCH job in progress.
 
 .. list-table::
    :header-rows: 1
@@ -245,6 +302,16 @@ unless the FFT drops at least one symbol for want of a slot.
      - 106 RB, full allocation, consumer always ready
    * - ``srst_s1``, ``rstn_s1``
      - Soft and hardware reset in mid-traffic, slot request right after
+   * - ``pdcch_s1``, ``pdcch_s2``
+     - Random traffic with PDCCH on 60 and 50 % of the CORESETs, the second
+       with 40 % pending jobs and a slow PDCCH consumer
+   * - ``pdcch_abort_s1``, ``pdcch_stall_s1``
+     - The abort and stall traffic with PDCCH, aborts also while the PDCCH
+       consumer reads, and PDCCH consumer stalls
+   * - ``pdcch_full_s1``
+     - 106 RB at the real symbol length with PDCCH
+   * - ``pdcch_srst_s1``, ``pdcch_rstn_s1``
+     - Soft and hardware reset in mid-traffic with PDCCH
 
 .. list-table::
    :header-rows: 1
@@ -253,69 +320,130 @@ unless the FFT drops at least one symbol for want of a slot.
      - Jobs
      - Aborted
      - PDSCH REs checked
+     - PDCCH jobs checked
      - Result
    * - ``random_s1``
-     - 23
+     - 21
+     - 1
+     - 6,792
      - 0
-     - 9,702
      - pass
    * - ``random_s2``
-     - 12
+     - 10
      - 1
-     - 12,544
+     - 6,992
+     - 0
      - pass
    * - ``random_s3``
-     - 34
+     - 30
      - 1
-     - 10,242
+     - 5,638
+     - 0
      - pass
    * - ``pending_s1``
-     - 26
-     - 6
-     - 5,640
+     - 27
+     - 7
+     - 6,250
+     - 0
      - pass
    * - ``abort_s1``
-     - 26
-     - 8
-     - 4,398
+     - 25
+     - 7
+     - 7,832
+     - 0
      - pass
    * - ``stall_s1``
-     - 29
-     - 12 (11 after FFT drops)
-     - 2,647
+     - 25
+     - 12 (11 FFT drops)
+     - 2,276
+     - 0
      - pass
    * - ``weird_s1``
-     - 25
+     - 26
+     - 2 (1 FFT drops)
+     - 8,246
      - 0
-     - 5,054
      - pass
    * - ``directed_s1``
-     - 12
-     - 1
-     - 20,742
+     - 13
+     - 0
+     - 20,124
+     - 0
      - pass
    * - ``full_s1``
      - 3
      - 0
-     - 15,300
+     - 22,428
+     - 0
      - pass
    * - ``rate``
      - 2
      - 0
      - 34,344
+     - 0
      - pass
    * - ``srst_s1``
      - 11
      - 0
-     - 4,644
+     - 3,256
+     - 0
      - pass
    * - ``rstn_s1``
-     - 10
+     - 8
+     - 1
+     - 1,860
+     - 0
+     - pass
+   * - ``lookahead_s1``
+     - 12
+     - 0
+     - 1,812
+     - 0
+     - pass
+   * - ``pdcch_s1``
+     - 26
+     - 3
+     - 6,750
+     - 76
+     - pass
+   * - ``pdcch_s2``
+     - 18
      - 2
-     - 1,338
+     - 13,632
+     - 43
+     - pass
+   * - ``pdcch_abort_s1``
+     - 27
+     - 11
+     - 5,139
+     - 80
+     - pass
+   * - ``pdcch_stall_s1``
+     - 25
+     - 17 (15 FFT drops)
+     - 1,468
+     - 73
+     - pass
+   * - ``pdcch_full_s1``
+     - 2
+     - 0
+     - 9,808
+     - 20
+     - pass
+   * - ``pdcch_srst_s1``
+     - 11
+     - 1
+     - 6,400
+     - 36
+     - pass
+   * - ``pdcch_rstn_s1``
+     - 10
+     - 3
+     - 1,486
+     - 26
      - pass
 
-The whole list takes about 66 s of processor time.
+The 20 runs took 274 s in all when last run, two at a time on a shared machine.
 
 .. list-table::
    :header-rows: 1

@@ -21,12 +21,13 @@ job and status state.
        banks and commit, noise biases, events and interrupt, soft reset,
        coefficient port
    * - ``rfl_control_stage``
-     - Job staging words and the two PDSCH parts (staging and attach window)
+     - Job staging words, the CORESET checks, and the two PDSCH parts
+       (staging and attach window)
    * - ``rfl_control_pdregs``
      - One PDSCH part of ten words and its registered validity checks
    * - ``rfl_control_jobs``
-     - Job FIFO (``rfl_fifo``, 4 x 341 bits), slot boundary sequence,
-       contexts, attach, expiry, aborts and the PBCH wait
+     - Job FIFO (``rfl_fifo``, 4 x 381 bits), slot boundary sequence,
+       contexts, attach, expiry, aborts and the PBCH and PDCCH waits
    * - ``rfl_control_ssb``
      - SSB path and search settings, search start and running flag, read
        multiplexers of the PEAK and MEAS results
@@ -34,7 +35,7 @@ job and status state.
      - Tracking settings and the read multiplexer of the tracking results
    * - ``rfl_control_status``
      - Status holding registers, post arbitration, status FIFO
-       (``rfl_fifo``, 4 x 28 bits)
+       (``rfl_fifo``, 4 x 44 bits)
 
 The register map, the job rules and the events are those of the interface
 specification. This page gives the cycle behaviour behind them and the rules
@@ -195,8 +196,11 @@ JOB_PUSH checks the staged descriptor against the active CARRIER of its
 completion cycle. With LAYERS set, PORT1 goes through the same port checks as
 PORT0 and must differ from it. The part of the check that depends only on the
 staging registers is registered one cycle after every staging write, which is
-always in time because two APB completions are at least two cycles apart. A queued
-entry holds the descriptor without the carrier fields, 341 bits.
+always in time because two APB completions are at least two cycles apart. The
+CORESET checks of a job with a PDCCH flag (NRB 0, an empty symbol mask, and
+``RB0 + NRB`` against the active NRB) are formed from the staging registers
+in the cycle of the push. A queued entry holds the descriptor without the
+carrier fields, 381 bits.
 
 Slot boundary
 ~~~~~~~~~~~~~
@@ -259,24 +263,33 @@ is ignored.
 ``eq_job_aborted`` or the context's abort flag is set, and the beat count of
 ``eq_job_beats``. It is ignored for a free context.
 
-Job end with PBCH
-~~~~~~~~~~~~~~~~~
+Job end with PBCH and PDCCH
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The events above end a job's data output. A job without JOB_FLAGS.PBCH ends
-in that cycle. A job with the flag also needs the end of its PBCH output,
-which is ``cs_final_done`` with ``cs_final_kind`` 2 and its context, or
-``ssb_pbch_none`` with its context. The second of the two ends the job in its
-cycle, and both in one cycle end it in that cycle. The status is that of the
-data end (DONE, ABORTED or ATTACH_MISSED with its beat count), which the
-context keeps while it waits.
+The events above end a job's data output. A job without JOB_FLAGS.PBCH,
+PDCCH0 and PDCCH1 ends in that cycle. A job with PBCH also needs the end of
+its PBCH output, which is ``cs_final_done`` with ``cs_final_kind`` 2 and its
+context, or ``ssb_pbch_none`` with its context. A job with PDCCH0 or PDCCH1
+also needs the end of its PDCCH output, which is ``cs_final_done`` with
+``cs_final_kind`` 0 or 1 and its context, or ``pdc_none`` with its context.
+The last of the ends it needs ends the job in its cycle, and ends in one
+cycle end it in that cycle. The status is that of the data end (DONE,
+ABORTED or ATTACH_MISSED with its beat count), which the context keeps while
+it waits. The control-stream count of the entry is ``pdc_cs_beats`` of the
+context in the cycle the job ends, or 0 for a job without a PDCCH flag.
 
-While a job waits for its PBCH end, its context stays valid, ``ctl_slot_need``
-is zero and ``ctl_ctx_abort`` keeps its value. ``ctl_slot_job`` falls at the
-next boundary as usual. An expiry still clears PDSCH and PENDING, pulses
-``ctl_attach_expire`` and sets ATTACH_MISSED at the deadline. Further
-``eq_job_done`` and ``fft_drop`` for the context are ignored, and so are
-``cs_final_done`` of kinds 0 and 1 and PBCH ends for a free context or for a
-job without the flag.
+While a job waits for these ends, its context stays valid and
+``ctl_ctx_abort`` keeps its value. ``ctl_slot_need`` holds the symbols of its
+CORESETs with a PDCCH flag until its PDCCH output has ended, and none after
+an abort. ``ctl_slot_job`` falls at the next boundary as usual. An expiry
+still clears PDSCH and PENDING, pulses ``ctl_attach_expire`` and sets
+ATTACH_MISSED at the deadline. Further ``eq_job_done`` for the context is
+ignored. An ``fft_drop`` is ignored while the job waits only for its PBCH,
+but while its PDCCH output is outstanding it aborts the job
+(``ctl_ctx_abort`` rises, REBUF_OVERRUN is set) and the recorded status
+becomes ABORTED with the data beat count kept, also when the drop comes in
+the cycle of the data end. ``cs_final_done`` of a kind and PBCH or PDCCH ends
+that the job does not wait for, or for a free context, are ignored.
 
 Status posting
 ~~~~~~~~~~~~~~
@@ -305,10 +318,10 @@ Storage
 -------
 
 The unit keeps its state in flip-flops. By count of the RTL declarations it
-holds 1,364 bits of job FIFO, 766 of contexts with their PBCH waits, 341 of
-staging registers, 233 of attach window, 196 of status FIFO and holding
-registers, 267 of SSB path and tracking settings, 128 of noise biases and
-about 330 of other registers and control state, about 3,630 bits in all. The
+holds 1,524 bits of job FIFO, 848 of contexts with their PBCH and PDCCH waits,
+379 of staging registers, 233 of attach window, 308 of status FIFO and
+holding registers, 267 of SSB path and tracking settings, 128 of noise biases
+and about 330 of other registers and control state, about 4,020 bits in all. The
 results of the SSB path and tracking take no storage here. No multiplier is
 used. These counts are read from the RTL and were not measured by
 ``make synth``.
@@ -406,17 +419,27 @@ the contexts, the soft reset and the interrupt.
    * - two_layers
      - Valid two-layer parts pushed and attached, and each descriptor fault
        with two layers refused at push and at attach
+   * - pdcch
+     - CORESET checks at push (NRB 0, empty mask, one RB past the carrier,
+       up to the edge, no check without the flag), JOB_CSn_PDCCH fields, job
+       end with the PDCCH final first and last, PBCH finals and other
+       contexts ignored, PDCCH and PBCH both, jobs without PDSCH,
+       ``ctl_slot_need`` with CORESET symbols, attach missed while the PDCCH
+       is out, a drop after the data end and in its cycle, the control-stream
+       beat count in STATUS_BEATS, soft reset, random orders with drops
 
 Results
 ~~~~~~~
 
-``make test-control`` runs the 27 lines of ``dv/unit/control/tests.txt`` in
-about 30 s of simulation, after a build of about 90 s with two build jobs.
+``make test-control`` runs the 29 lines of ``dv/unit/control/tests.txt`` in
+about 30 s of simulation, after a build of about 2 to 4 minutes with two
+build jobs.
 All of them pass. The random runs each cover 250 slots with job starts,
 attaches, expiries, late and NO_CONTEXT drops, aborts, lost status entries,
-PBCH waits, searches, soft resets, commits and coefficient reads, and each
-fails if it reaches no start, attach, expiry, late drop, status post, PBCH
-wait or search.
+PBCH and PDCCH waits, searches, soft resets, commits and coefficient reads,
+and each fails if it reaches no start, attach, expiry, late drop, status
+post, PBCH wait, search or PDCCH wait. The pdcch runs fail unless a job
+waits for its PDCCH end and a drop aborts a job after its data end.
 
 .. list-table::
    :header-rows: 1
@@ -426,74 +449,77 @@ wait or search.
      - Checks
      - Cycles
    * - regs_s1
-     - 341,831
-     - 5,738
+     - 343,725
+     - 5,770
    * - strobes_s1
-     - 206,223
-     - 3,493
+     - 211,110
+     - 3,576
    * - jobs_s1
-     - 369,905
-     - 6,249
+     - 372,502
+     - 6,291
    * - late_s1
-     - 980,908
-     - 16,482
+     - 995,398
+     - 16,712
    * - no_context_s1
-     - 521,601
-     - 8,593
+     - 431,166
+     - 7,110
    * - attach_s1
-     - 2,904,186
-     - 48,965
+     - 2,908,132
+     - 49,042
    * - abort_s1
-     - 518,293
-     - 8,706
+     - 539,545
+     - 9,068
    * - commit_s1
-     - 1,377,377
-     - 23,156
+     - 1,299,499
+     - 21,798
    * - soft_reset_s1
-     - 596,118
-     - 10,031
+     - 725,289
+     - 12,192
    * - hw_reset_s1
-     - 708,520
-     - 11,956
+     - 726,366
+     - 12,258
    * - status_s1
-     - 1,286,779
-     - 21,662
+     - 1,298,129
+     - 21,844
    * - irq_s1
-     - 170,636
-     - 2,892
+     - 149,691
+     - 2,537
    * - wcoef_s1
-     - 73,276
-     - 1,234
+     - 75,099
+     - 1,265
    * - grid_s1
-     - 139,864
-     - 2,370
+     - 134,843
+     - 2,285
    * - concurrent_s1
-     - 353,293
-     - 5,984
+     - 321,728
+     - 5,449
    * - random_s1 to random_s4
-     - about 4,300,000 each
-     - about 72,000 each
+     - about 4,310,000 each
+     - about 72,200 each
    * - nbias_s1
-     - 7,414
-     - 125
+     - 7,886
+     - 133
    * - carrier_phase_s1
-     - 38,601
-     - 654
+     - 38,365
+     - 650
    * - search_s1
-     - 242,616
-     - 4,111
+     - 258,605
+     - 4,382
    * - ssb_regs_s1
-     - 116,734
-     - 1,977
+     - 116,853
+     - 1,979
    * - events_s1
-     - 139,531
-     - 2,364
+     - 129,147
+     - 2,188
    * - pbch_s1, pbch_s2
-     - about 1,230,000 each
-     - about 20,500 each
+     - about 1,160,000 each
+     - about 19,400 each
    * - two_layers_s1
-     - 7,962,458
-     - 134,840
+     - 7,960,306
+     - 134,836
+   * - pdcch_s1, pdcch_s2
+     - about 1,330,000 each
+     - about 22,300 each
 
 The cycle figures given on this page (a coefficient read held for the
 store's latency plus two cycles, the boundary sequence, the post latency, the

@@ -220,6 +220,9 @@ module tb_pdcch;
   int n_lift = 0;
   int n_flat = 0;
   real worst_h = 0.0;
+  longint span_cycles = 0;
+  int span_rbs = 0;
+  real span_worst = 0.0;
   real worst_v = 0.0;
   real noise_ratio_sum = 0.0;
   int noise_ratio_n = 0;
@@ -631,6 +634,7 @@ module tb_pdcch;
     // Offer the next symbol once the last one is done
     if (buf_pdc_valid && pdc_buf_ready) begin
       cur.taken = 1'b1;
+      cur.t_offer = cycle;
       item_q.push_back(cur);
       n_pjobs++;
       buf_pdc_valid <= 1'b0;
@@ -877,6 +881,9 @@ module tb_pdcch;
         ctl_ctx_abort[j.ctx] <= 1'b1;
       end
       if (w.last) begin
+        span_cycles += cycle - p.t_offer;
+        span_rbs += p.nrb;
+        if (real'(cycle - p.t_offer) / real'(p.nrb) > span_worst) span_worst = real'(cycle - p.t_offer) / real'(p.nrb);
         p.got = -1;
         if (p.fin) begin
           `CHECK(!j.final_seen, $sformatf("job %0d has a second final", j.uid));
@@ -1031,6 +1038,10 @@ module tb_pdcch;
              n_abort_items, n_none);
     $display("summary: %0d packets with a raised exponent, %0d saturated", n_lift, n_sat);
     $display("summary: worst h error %.3f LSB, worst noise error %.3f LSB (bound 2 each)", worst_h, worst_v);
+    if (span_rbs > 0) begin
+      $display("summary: %.1f cycles per CORESET RB from job to last RE on average, %.1f at most",
+               real'(span_cycles) / real'(span_rbs), span_worst);
+    end
     if (noise_ratio_n > 0) begin
       $display("summary: noise estimate over true noise, mean %.3f over %0d packets", noise_ratio_sum / noise_ratio_n,
                noise_ratio_n);

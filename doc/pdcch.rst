@@ -1,0 +1,321 @@
+PDCCH estimation
+================
+
+The PDCCH estimator (``rfl_chest_pdcch``) turns every CORESET symbol with PDCCH
+output into one control-stream packet. It reads the symbol back from the RE
+buffer twice. The first pass reads the CORESET's DMRS, forms the noise variance
+from the second differences of the least-squares estimates and picks the
+packet's exponent. The second pass reads every subcarrier of the CORESET in
+ascending order and sends each PDCCH RE with both antennas' values, their
+interpolated channel estimates and the noise variance. The rules that decide
+every value are those of the interface specification (section PDCCH output).
+This page gives the implementation behind them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``rfl_chest_pdcch``
+     - Job sequence, ``c_init`` and the sequence store, slot reads, item
+       queue, aborts, final packets and beat counts
+   * - ``rfl_chest_pdcch_walk``
+     - Read order of one pass, with the segment and pilot position of each
+       read (instantiated twice, for the requests and for the returns)
+   * - ``rfl_chest_pdcch_dp``
+     - Rounding, least squares, pilot registers, interpolation and the
+       multiplication by ``1/sqrt(2)``
+   * - ``rfl_chest_pdcch_noise``
+     - Residuals, squares, accumulation, division and the packet exponent
+
+Interfaces
+----------
+
+The unit connects to the buffers (``buf_pdc_*`` jobs and the ``pdc_rb_*``
+read port), to sequence generator user 2, to the control-stream stage
+(``che_cs_*``) and to control (``pdc_none``, ``pdc_cs_beats``), as the
+microarchitecture document describes. It reads the CORESET fields, the slot
+number, the tag and CRB0 from the context descriptor of the job.
+
+Job sequence
+------------
+
+A job runs through these steps, one job at a time.
+
+#. The job is taken when the unit is idle. The unit latches the descriptor
+   fields and forms ``E0 = max(e0, e1) + 1``.
+#. ``c_init`` needs ``(14 n_s + l + 1)(2 N_ID + 1)`` modulo 2^14 only, because
+   the product is shifted left by 17 in a 31-bit field. The unit forms it by
+   shift and add over the nine bits of the first factor, in at most nine
+   cycles, and then asks the sequence generator for ``ceil(NRB / 4)`` words
+   from bit ``6 (CRB0 + RB0)``. The words go into a store of 27 x 24 bits,
+   and the pilots take two bits each from it in order.
+#. Pass 1 reads the ``3 NRB`` DMRS REs, one every second cycle, so that one
+   pair of squarers serves both antennas.
+#. The noise unit divides and chooses the exponent (about 50 cycles).
+#. Pass 2 reads the CORESET in this order per RB: pilot 1 (first RB only),
+   pilots 5 and 9, pilot 1 of the next RB when there is one, then the nine
+   data REs. Every read of a data RE therefore finds all the pilots that its
+   estimate needs already returned, and no subcarrier is read twice.
+   ``pdc_buf_done`` pulses once the last read has returned.
+#. The job ends when its last item has been taken by the control-stream
+   stage.
+
+Reads are issued at one per cycle in pass 2, as long as the item queue has
+room for every data RE in flight (a credit of eight). At two beats per RE the
+control stream takes one RE every second cycle, so with an open stream a
+106-RB CORESET symbol takes about 18 cycles per RB in pass 2 and about 2,700
+cycles in all (see Results).
+
+Arithmetic
+----------
+
+Every stored word is first rounded to the exponent it is used at, to the
+nearest with ties upward: pilots to ``E0``, data REs to the packet exponent
+``E``. After that shift every part lies within plus or minus 1024.
+
+The least-squares estimate is formed times ``sqrt(2)``, as
+``L' = y (a - jb)`` with ``a, b = 1 - 2c``, which needs adds only. Its parts
+lie within plus or minus 2048.
+
+The residual of pilot ``n`` is ``e'' = 2 L'(n) - L'(n-1) - L'(n+1)``, which is
+``2 sqrt(2)`` times the residual of the specification, so
+
+``64 sigma^2 / 2^(2 E0) = 16 S / (3 C)``,
+
+with ``S`` the sum of ``|e''|^2`` over both antennas and ``C`` the number of
+antenna residuals. Each part of ``e''`` (at most 8192 in magnitude) is cut to
+an 11-bit mantissa and a shift of 0 to 3 before it is squared, so the two
+squarers are 11 x 11 bits and below the multiplier budget's threshold. The
+cut lowers a square by less than 0.2 %. ``16 S`` is divided by ``3 C`` in a
+restoring divider, one quotient bit per cycle, 44 cycles. The exponent is
+raised by ``s`` steps while the quotient needs more than 15 bits after a
+shift by ``2 s``, and stops at 15.
+
+The interpolated estimate in quarters, ``(4 - w) L'_lo + w L'_hi`` with
+``w`` from 0 to 4, is multiplied by ``1/sqrt(2)`` as the sum
+``2^-1 + 2^-3 + 2^-4 + 2^-6 + 2^-8 + 2^-14 + 2^-16`` (within 10^-7 of the
+constant), with the rounding constant of the final shift added in the same
+tree. The three adder levels and the shift each have their own stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Pass 1
+     - Pass 2
+   * - 1
+     - round to ``E0``
+     - round to ``E0`` (pilots) or ``E`` (data)
+   * - 2
+     - ``L'``
+     - ``L'`` into the pilot registers, or pick the two pilots and ``w``
+   * - 3
+     - ``e''``
+     - quarters ``(4 - w) L'_lo + w L'_hi``
+   * - 4 to 6
+     - antenna 0 then 1: mantissa, square, align and add
+     - three adder levels of the constant multiplication
+   * - 7
+     - accumulate
+     - shift to ``E``, item into the queue
+
+Aborts
+------
+
+When the job's context is aborted, the unit stops reading, lets the reads in
+flight return, empties its pipeline and its queue, and keeps an item that the
+control-stream stage has already been offered until it is taken. If a packet
+is open, one abort item with the final flag closes it. Otherwise the packet
+was never started, and since the job's PDCCH output has not finished, the
+unit pulses ``pdc_none`` for the context once it has left the job. A job
+offered for an aborted context is taken and ended at once. ``pdc_none`` also
+covers an abort that arrives while no job of the context is in the unit.
+
+The unit keeps, per context, whether the job still owes its final packet
+(set at ``ctl_job_start`` for a job with a PDCCH flag, cleared when a final
+last item or abort item is taken or ``pdc_none`` is sent) and the count of its
+control-stream beats, two per RE item and one per abort item.
+
+Resets
+------
+
+``rst_n`` and ``srst`` return the unit to idle and clear the queue, the
+pipeline and the per-context state. ``pdc_buf_ready`` is low during a soft
+reset and rises in the first cycle after it, and after the hardware reset it
+rises one cycle after ``rst_n`` is released.
+
+Storage and multipliers
+-----------------------
+
+By count of the RTL declarations the unit's arrays hold 1,512 bits, 648 of
+sequence store (27 x 24) and 864 of item queue (8 x 108), against the 4,096
+bits of the plan's control-channel estimation window. Its pipeline, pilot,
+noise and control registers add about 2,300 flip-flops, most of them in the
+four lanes of the constant multiplication. These counts were not measured by
+``make synth``. The unit has two 11 x 11 multipliers, the squarers, and no
+multiplier of 12 bits or wider.
+
+Verification
+------------
+
+``make test-pdcch`` builds ``tb_pdcch`` with the bound checker
+``rfl_chest_pdcch_checker`` and runs ``dv/unit/pdcch/tests.txt``. The
+testbench plays control (contexts, job starts, aborts at random times and
+after a random number of REs), the buffers (PDCCH jobs in job order with
+random block exponents from 0 to 13, a slot memory with a two-cycle read and
+random grants), the sequence generator (a bit-serial Gold sequence from the
+requested ``c_init``) and the control-stream stage (random ready, long
+stalls). The slot words come from a channel of one to three paths with
+noise at a random SNR. For every packet the testbench checks:
+
+* the sequence request against ``c_init`` of the specification, the start
+  bit and the word count,
+* every item bit for bit against a fixed-point reference written from this
+  page, and the item order, flags, tag, kind, symbol and exponent,
+* ``h`` against the real-valued estimate of the interface specification
+  within ``2^(E+1)`` per part, and the noise against the real-valued
+  ``sigma^2`` within ``0.01 sqrt(sigma^2) + 2^(E+1)``, the specification's
+  bounds with ``q = 0`` because the words are exact,
+* that an aborted packet ends with exactly one abort item only when it had
+  started, that no RE offered after the abort is sent, that ``pdc_none``
+  comes exactly when no final could, and the beat counts,
+* that reads stay inside the CORESET and slot, and that no read is in flight
+  at ``pdc_buf_done``.
+
+The noise tests also compare the real-valued estimate with the noise that
+was added, on a flat channel. The checker asserts the stable handshakes,
+the exponent range, one done per job, at most three reads in flight, that the
+queue never overflows, the pass-1 pilot spacing, abort items only for open
+packets and ``pdc_none`` only for aborted contexts that owe a final packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``random_s1``, ``random_s2``
+     - Random CORESETs and jobs at 24 and 51 RB, grants at 85 and 50 %
+   * - ``edges_s1``, ``edges_s2``
+     - CORESETs of the whole carrier, at both carrier edges and of one RB,
+       at 106 and 24 RB
+   * - ``noise_s1``, ``noise_s2``
+     - Flat channel, SNR 0 to 30 and 25 to 45 dB
+   * - ``abort_s1``, ``abort_s2``
+     - Half of the jobs aborted
+   * - ``backpressure_s1``
+     - Control stream stalled for up to 3,000 cycles
+   * - ``srst_s1``, ``rstn_s1``
+     - Soft and hardware reset in mid-packet
+   * - ``rate_s1``
+     - 106-RB carrier, stream ready half of the time, grants always
+
+Results
+~~~~~~~
+
+``make test-pdcch`` runs the 12 lines of ``dv/unit/pdcch/tests.txt``, about
+25 s of simulation after a build of about 2 minutes with two build jobs. All
+of them pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CORESET symbols
+     - REs checked
+     - Aborts (abort items, ends without a final)
+     - Checks
+   * - ``random_s1``
+     - 144
+     - 6,939
+     - 0
+     - 68,820
+   * - ``random_s2``
+     - 151
+     - 9,396
+     - 0
+     - 103,408
+   * - ``edges_s1``
+     - 168
+     - 37,287
+     - 0
+     - 365,136
+   * - ``edges_s2``
+     - 197
+     - 15,561
+     - 0
+     - 153,362
+   * - ``noise_s1``
+     - 254
+     - 11,799
+     - 0
+     - 117,289
+   * - ``noise_s2``
+     - 166
+     - 11,349
+     - 0
+     - 112,099
+   * - ``abort_s1``
+     - 263
+     - 14,271
+     - 25 (18, 7)
+     - 145,788
+   * - ``abort_s2``
+     - 292
+     - 13,347
+     - 28 (23, 5)
+     - 168,305
+   * - ``backpressure_s1``
+     - 121
+     - 8,280
+     - 0
+     - 541,031
+   * - ``srst_s1``
+     - 91
+     - 3,488
+     - 0
+     - 34,862
+   * - ``rstn_s1``
+     - 94
+     - 4,496
+     - 0
+     - 44,593
+   * - ``rate_s1``
+     - 70
+     - 14,679
+     - 0
+     - 152,127
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-pdcch``)
+     - Measured
+   * - Largest error of ``h`` against the real-valued estimate, all runs
+     - 1.21 LSB of the packet's exponent (bound 2)
+   * - Largest error of ``sqrt(v)`` against the real-valued noise, all runs
+     - 0.65 LSB (bound 2)
+   * - Noise estimate over the noise added, flat channel, mean
+     - 0.992 at 0 to 30 dB (``noise_s1``), 1.062 at 25 to 45 dB (``noise_s2``),
+       where the words' own rounding adds to the noise
+   * - Cycles from the job to its last RE per CORESET RB, stream ready half of
+       the time, 106-RB carrier
+     - 29.5 on average, 126 at most for the smallest CORESETs (``rate_s1``)
+
+Known limitations
+-----------------
+
+* The estimate is the linear interpolation of the raw least-squares
+  estimates, as the specification defines it, with no smoothing across DMRS
+  REs, so its noise is 0.5 to 0.625 times the noise per RE. A smoothing filter
+  would lower it at the cost of a bias on frequency-selective channels.
+* Pass 2 keeps four full lanes for the constant multiplication although the
+  control stream takes only one RE every second cycle. Two lanes used in
+  turn would save about 700 flip-flops and 12 adders.
+* One job is in the unit at a time, so the pass 1 of the next CORESET symbol
+  does not overlap the pass 2 of the previous one.
+* The fixed-point reference of the unit test was written from this page by
+  the author of the RTL. The real-valued bounds come from the interface
+  specification alone.
