@@ -455,6 +455,30 @@ The 20 runs took 274 s in all when last run, two at a time on a shared machine.
      - at least one RE per two cycles
      - 1.000 cycles per RE in every symbol (``rate``)
 
+These are deliberate test bugs. Each one-line fault below was applied to a
+copy of the RTL, never to the product, and the copy was run against the seven
+``pdcch`` lines of the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Fault
+     - Failing runs
+     - First
+   * - A CORESET symbol released without waiting for the PDCCH estimator
+     - 7 of 7
+     - pdcch_s1
+   * - CORESET 1 offered before CORESET 0 in one symbol
+     - 6 of 7
+     - pdcch_s1
+   * - PDCCH read granted while the chest reads the same slot
+     - 7 of 7
+     - pdcch_s1
+   * - The slot's PDCCH hold never cleared by ``pdc_buf_done``
+     - 7 of 7
+     - pdcch_s1
+
 Known limitations
 -----------------
 

@@ -605,6 +605,15 @@ pbch test. The table gives the first failing run in list order.
      - regs_s1
    * - ``ctl_slot_need`` kept while a job waits for its PBCH end
      - random_s2
+   * - A job with PDCCH ends without its PDCCH end
+     - random_s1
+   * - ``fft_drop`` ignored after the data end while the PDCCH is out
+     - random_s4
+   * - CORESET end checked with ``>=`` against NRB, one RB too strict
+     - random_s1
+
+The last three faults were run against the current list of 29 runs, after
+the PDCCH rules were added. They failed 6, 3 and 6 of the runs.
 
 The ``fft_drop`` fault first survived every run, because the random drops
 rarely met a job waiting for its PBCH end. The pbch test gained a directed

@@ -304,6 +304,33 @@ of them pass.
        the time, 106-RB carrier
      - 29.5 on average, 126 at most for the smallest CORESETs (``rate_s1``)
 
+These are deliberate test bugs. Each one-line fault below was applied to a
+copy of the RTL, never to the product, and the copy was run against the 12
+lines of the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Fault
+     - Failing runs
+     - First
+   * - Subcarrier 0 interpolated across a segment edge
+     - 12 of 12
+     - random_s1
+   * - Divisor ``3 C`` formed as ``3 C + 1``
+     - 12 of 12
+     - random_s1
+   * - Abort item sent also for a packet that had not started
+     - 2 of 12
+     - abort_s1
+   * - ``pdc_none`` sent while a job of the context is in the unit
+     - 2 of 12
+     - abort_s1
+   * - Packet exponent not capped at 15
+     - 10 of 12
+     - random_s1
+
 Known limitations
 -----------------
 
