@@ -34,6 +34,8 @@ FIELD_PREFIX = {
     "JOB_FLAGS": "RFL_JF_",
     "JOB_SSB": "RFL_RECT_",
     "JOB_CORESETn": "RFL_RECT_",
+    "JOB_CSn_PDCCH": "RFL_JCP_",
+    "STATUS_BEATS": "RFL_SB_",
     "PD_RMn": "RFL_RECT_",
     "PD_DMRS": "RFL_PDD_",
     "SSB_CFG": "RFL_SSBC_",

@@ -66,7 +66,7 @@ class rfl_test_regs extends rfl_test;
                                12'h24C, 12'h250, 12'h254, 12'h258, 12'h310, 12'h314, 12'h318,
                                12'h31C, 12'h320, 12'h400, 12'h404, 12'h408, 12'h40C, 12'h44C};
     bit [11:0] unmapped[$] = '{12'h024, 12'h03C, 12'h04C, 12'h05C, 12'h06C, 12'h07C, 12'h09C,
-                              12'h0A8, 12'h0BC, 12'h0D4, 12'h0FC, 12'h114, 12'h118, 12'h11C,
+                              12'h0A8, 12'h0BC, 12'h0D4, 12'h0FC, 12'h11C,
                               12'h148, 12'h15C, 12'h188, 12'h1E0, 12'h21C, 12'h25C, 12'h30C,
                               12'h324, 12'h3FC, 12'h450, 12'h800, 12'hFFC};
     env.watchdog.limit = 400_000;
@@ -100,7 +100,9 @@ class rfl_test_regs extends rfl_test;
     check_mask(REG_GRID_POS, 32'h03FF_001F, "GRID_POS");
     check_mask(REG_NCO_FREQ, 32'hFFFF_FFFF, "NCO_FREQ");
     check_mask(REG_JOB_TARGET, 32'h03FF_1FFF, "JOB_TARGET");
-    check_mask(REG_JOB_FLAGS, 32'h0000_0007, "JOB_FLAGS");
+    check_mask(REG_JOB_FLAGS, 32'h0000_001F, "JOB_FLAGS");
+    check_mask(REG_JOB_CS0_PDCCH, 32'h0013_FFFF, "JOB_CS0_PDCCH");
+    check_mask(REG_JOB_CS1_PDCCH, 32'h0013_FFFF, "JOB_CS1_PDCCH");
     check_mask(REG_JOB_SSB, 32'h3FFF_1F7F, "JOB_SSB");
     check_mask(REG_JOB_CORESET0, 32'h3FFF_7F7F, "JOB_CORESET0");
     check_mask(REG_JOB_CORESET1, 32'h3FFF_7F7F, "JOB_CORESET1");
