@@ -5,6 +5,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 VL_BUILD_JOBS ?= 4
+VL_OPT ?= -O2
 
 UNITS := control ingress symbol_timing fft buffers seqgen chest pdcch equalizer pss_search ssb_detect tracking
 RTL_INC := -Irtl/include
@@ -12,10 +13,20 @@ TOP_F := rtl/rfl_top.f
 
 VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
-	--build-jobs $(VL_BUILD_JOBS)
+	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
-# The test command CI runs
-check: lint elab test mutants
+# The test command CI runs. The mutants run beside the tests so that both
+# keep every core busy, at a lower priority so the long top-level runs go
+# first; their log is printed when both have finished.
+check: lint elab
+	@mkdir -p $(BUILD)
+	@echo "check: mutants started in the background, log in $(BUILD)/mutants.log"
+	@nice -n 10 python3 scripts/mutants.py run > $(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
+	BUILD=$(BUILD) scripts/test_all.sh; test_rc=$$?; \
+	wait $$mutants_pid; mutants_rc=$$?; \
+	cat $(BUILD)/mutants.log; \
+	echo "check: tests exit $$test_rc, mutants exit $$mutants_rc"; \
+	[ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
 
 .PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 

@@ -146,7 +146,8 @@ def run_one(row):
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as f:
         f.writelines(lines)
-    env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2")
+    # Mutant builds outnumber their test runs, so they keep the faster-building -Os
+    env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2", VL_OPT="-Os")
     result = subprocess.run(["make", "--no-print-directory", "-C", copy, test],
                             capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr
@@ -178,6 +179,8 @@ def run(only=None):
     if not rows:
         print("mutants: no rows for the enabled units")
         return 1
+    # Start the rows expected to survive first: they run their unit's whole test list
+    rows.sort(key=lambda r: not r[7])
     os.makedirs(WORK, exist_ok=True)
     print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}")
     jobs = max(1, (os.cpu_count() or 2) // 2)
