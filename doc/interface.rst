@@ -461,17 +461,33 @@ two), and ``q`` is the FFT rounding step of the RE's symbol: the larger over
 both antennas of ``P_a / 256``, where ``P_a`` is the largest I or Q part, in
 FFT units, of the exact N-point transform of antenna ``a``'s window. The term
 ``4 q g`` allows for the FFT's own output rounding (FFT, section Accuracy),
-which the equalizer divides by the channel gain.
+which the equalizer divides by the channel gain. ``S`` is the model's SINR of
+the RE and layer, taken as at least 1/16 (one step of the SINR field).
+
+With two layers the unbiasing divides the biased MMSE output, and with it any
+error of the block's estimates, by ``nu_l = S / (1 + S)``, so the constant term
+of the bound on ``x`` grows by the same factor. The SINR bound allows ``nu_l``
+a relative error of ``0.1 / (1 + S)``, which the division passes on to ``x``
+as a relative error. The noise covariance of an RB
+group is formed from the block's own demodulated values, whose FFT rounding
+enters every residual. In a group with few residuals it does not average out
+and moves the noise estimate by up to about ``q`` in amplitude, so the SINR
+bound scales the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(S)``,
+the FFT rounding step relative to the noise amplitude.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Bound against the reference model
-   * - I and Q of ``x``
+   * - I and Q of ``x``, one layer
      - ``0.02 + 0.02 |x| + 4 q g`` per component
+   * - I and Q of ``x``, two layers
+     - ``0.02 (1 + S) / S + (0.02 + 0.1 / (1 + S)) |x| + 4 q g`` per
+       component
    * - SINR
-     - 10 % of the model's value plus 0.25
+     - from ``S / (1 + u)^2`` to ``S / (1 - u)^2`` (no upper limit when
+       ``u >= 1/2``), each end widened by 10 % of ``S`` plus 0.25
 
 Data stream
 -----------

@@ -98,8 +98,7 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
 * an aborted job's packet ends with exactly one beat that has TLAST, the abort
   flag, the tag and zero data;
 * I, Q and SINR of each beat against the model within the specification's
-  bounds (``0.02 + 0.02 |x| + 4 q g`` per component, 10 % plus 0.25 for
-  SINR), once the job's status has been read and its whole slot is in the
+  bounds (Equalization section), once the job's status has been read and its whole slot is in the
   reference receiver;
 * each status entry (tag, code, beat count) against the outcomes that the
   FIFO and context model allows, and STATUS_BEATS against the data beats seen

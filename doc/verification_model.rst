@@ -205,11 +205,10 @@ Where the specification leaves a choice, the model takes the following one.
 Error bounds
 ------------
 
-``rfl_bounds_ok`` applies the bounds of the specification to one beat:
-``0.02 + 0.02|x| + 4 q g`` on each of I and Q, with ``|x|`` the model's
-magnitude, ``q`` the FFT rounding step of the beat's symbol and ``g`` the
-norm of its equalizer row (``1/|h|`` for one layer), and 10 % of the model's
-SINR plus 0.25 on the SINR. Before the comparison the
+``rfl_bounds_ok`` applies the bounds of the specification's Equalization
+section to one beat, with ``|x|`` and ``S`` the model's magnitude and SINR,
+``q`` the FFT rounding step of the beat's symbol and ``g`` the norm of its
+equalizer row (``1/|h|`` for one layer). Before the comparison the
 model's values are saturated to the beat format (I and Q to
 -8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
 in the same way. The testbench checks order, symbol, subcarrier, layer and

@@ -118,6 +118,7 @@ class rfl_re_exp;
   int sym;
   int sc;
   int layer;
+  int layers;
   bit [7:0] tag;
   real x_re;
   real x_im;
@@ -153,7 +154,7 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   real min_x = -32768.0 / 4096.0;
   real max_sinr = 65535.0 / 16.0;
   real m_re = e.x_re, m_im = e.x_im, m_sinr = e.sinr;
-  real mag, tol_x, tol_s;
+  real mag, tol_x, s_floor, u, s_low, s_high;
   if (m_re > max_x) m_re = max_x;
   if (m_re < min_x) m_re = min_x;
   if (m_im > max_x) m_im = max_x;
@@ -161,8 +162,16 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   if (m_sinr > max_sinr) m_sinr = max_sinr;
   if (m_sinr < 0.0) m_sinr = 0.0;
   mag = $sqrt(e.x_re * e.x_re + e.x_im * e.x_im);
-  tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g;
-  tol_s = 0.1 * m_sinr + 0.25;
+  s_floor = (e.sinr > 1.0 / 16.0) ? e.sinr : 1.0 / 16.0;
+  if (e.layers == 2)
+    tol_x = 0.02 * (1.0 + s_floor) / s_floor + (0.02 + 0.1 / (1.0 + s_floor)) * mag
+            + 4.0 * e.q * e.g;
+  else tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g;
+
+  // Noise estimate moved by the FFT rounding of few residuals
+  u = e.q * e.g * $sqrt(s_floor);
+  s_low = m_sinr / ((1.0 + u) * (1.0 + u)) - 0.1 * m_sinr - 0.25;
+  s_high = (u >= 0.5) ? max_sinr + 1.0 : m_sinr / ((1.0 - u) * (1.0 - u)) + 0.1 * m_sinr + 0.25;
   ok = 1;
   why = "";
   if ((dut_re - m_re > tol_x) || (m_re - dut_re > tol_x)) begin
@@ -173,9 +182,10 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
     ok = 0;
     why = {why, $sformatf("Q %.4f vs model %.4f (bound %.4f) ", dut_im, m_im, tol_x)};
   end
-  if ((dut_sinr - m_sinr > tol_s) || (m_sinr - dut_sinr > tol_s)) begin
+  if ((dut_sinr > s_high) || (dut_sinr < s_low)) begin
     ok = 0;
-    why = {why, $sformatf("SINR %.3f vs model %.3f (bound %.3f)", dut_sinr, m_sinr, tol_s)};
+    why = {why, $sformatf("SINR %.3f vs model %.3f (bounds %.3f to %.3f)", dut_sinr, m_sinr,
+                          s_low, s_high)};
   end
 endfunction
 
