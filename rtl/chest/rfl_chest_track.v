@@ -46,9 +46,10 @@ module rfl_chest_track (
   localparam integer SH_W = 6;
   localparam integer SLOPE_W = 36;
   localparam integer DPH_W = 40;
+  localparam integer DP_TERM_W = TERM_W + 7;
   localparam integer OUT_W = 16;
   localparam integer MSB_W = 6;
-  localparam integer DRAIN_N = 6;
+  localparam integer DRAIN_N = 7;
   localparam [MSB_W-1:0] OUT_TOP = 6'd14;
   localparam [MSB_W-1:0] MANT_TOP = 6'd8;
 
@@ -244,28 +245,55 @@ module rfl_chest_track (
     end
   end
 
-  // Stage 4: align to the larger exponent and accumulate. A slope term of
-  // antenna a scales with 2^(2 p_a), a phase term with 2^(p_a + q_a + k),
-  // q_a the previous symbol's exponent and k the chunk's shift.
+  // Stage 4: align to the larger exponent. A slope term of antenna a
+  // scales with 2^(2 p_a), a phase term with 2^(p_a + q_a + k), q_a the
+  // previous symbol's exponent and k the chunk's shift.
   wire [PEXP_W-1:0] d_cur = pexp_max - (rx_s3 ? meas_pexp1 : meas_pexp0);
   wire [PEXP_W-1:0] d_prev = prev_pexp_max - (rx_s3 ? sum_pexp1 : sum_pexp0);
   wire [SH_W-1:0] sl_down = {d_cur, 1'b0};
   wire [SH_W-1:0] dp_down = {1'b0, d_cur} + {1'b0, d_prev};
-  wire signed [DPH_W-1:0] dp_re_wide = {{(DPH_W - TERM_W) {dp_re_s3[TERM_W-1]}}, dp_re_s3};
-  wire signed [DPH_W-1:0] dp_im_wide = {{(DPH_W - TERM_W) {dp_im_s3[TERM_W-1]}}, dp_im_s3};
-  wire signed [DPH_W-1:0] dp_re_term = (dp_re_wide <<< shift_s3) >>> dp_down;
-  wire signed [DPH_W-1:0] dp_im_term = (dp_im_wide <<< shift_s3) >>> dp_down;
-  wire signed [SLOPE_W-1:0] sl_re_term = $signed(
-      {{(SLOPE_W - TERM_W) {sl_re_s3[TERM_W-1]}}, sl_re_s3}
-  ) >>> sl_down;
-  wire signed [SLOPE_W-1:0] sl_im_term = $signed(
-      {{(SLOPE_W - TERM_W) {sl_im_s3[TERM_W-1]}}, sl_im_s3}
-  ) >>> sl_down;
+  wire signed [DP_TERM_W-1:0] dp_re_wide = {{(DP_TERM_W - TERM_W) {dp_re_s3[TERM_W-1]}}, dp_re_s3};
+  wire signed [DP_TERM_W-1:0] dp_im_wide = {{(DP_TERM_W - TERM_W) {dp_im_s3[TERM_W-1]}}, dp_im_s3};
+  wire signed [DP_TERM_W-1:0] dp_re_term = (dp_re_wide <<< shift_s3) >>> dp_down;
+  wire signed [DP_TERM_W-1:0] dp_im_term = (dp_im_wide <<< shift_s3) >>> dp_down;
+  wire signed [TERM_W-1:0] sl_re_term = sl_re_s3 >>> sl_down;
+  wire signed [TERM_W-1:0] sl_im_term = sl_im_s3 >>> sl_down;
 
+  // Aligned terms keep their own width: the phase term moves left by the
+  // chunk's shift at most, the slope term only right
+  reg v_s4;
+  reg pair_s4;
+  reg signed [TERM_W-1:0] sl_re_s4;
+  reg signed [TERM_W-1:0] sl_im_s4;
+  reg signed [DP_TERM_W-1:0] dp_re_s4;
+  reg signed [DP_TERM_W-1:0] dp_im_s4;
+
+  // Drop terms still in flight when a new measurement opens
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s4 <= 1'b0;
+    end else if (srst) begin
+      v_s4 <= 1'b0;
+    end else begin
+      v_s4 <= v_s3 && !che_trk_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (v_s3) begin
+      pair_s4  <= pair_s3;
+      sl_re_s4 <= sl_re_term;
+      sl_im_s4 <= sl_im_term;
+      dp_re_s4 <= dp_re_term;
+      dp_im_s4 <= dp_im_term;
+    end
+  end
+
+  // Stage 5: accumulate
   reg signed [SLOPE_W-1:0] slope_re;
   reg signed [SLOPE_W-1:0] slope_im;
-  reg signed [DPH_W-1:0] dph_re;
-  reg signed [DPH_W-1:0] dph_im;
+  reg signed [  DPH_W-1:0] dph_re;
+  reg signed [  DPH_W-1:0] dph_im;
 
   always @(posedge clk) begin
     if (che_trk_start) begin
@@ -273,13 +301,13 @@ module rfl_chest_track (
       slope_im <= {SLOPE_W{1'b0}};
       dph_re   <= {DPH_W{1'b0}};
       dph_im   <= {DPH_W{1'b0}};
-    end else if (v_s3) begin
-      if (pair_s3) begin
-        slope_re <= slope_re + sl_re_term;
-        slope_im <= slope_im + sl_im_term;
+    end else if (v_s4) begin
+      if (pair_s4) begin
+        slope_re <= slope_re + {{(SLOPE_W - TERM_W) {sl_re_s4[TERM_W-1]}}, sl_re_s4};
+        slope_im <= slope_im + {{(SLOPE_W - TERM_W) {sl_im_s4[TERM_W-1]}}, sl_im_s4};
       end
-      dph_re <= dph_re + dp_re_term;
-      dph_im <= dph_im + dp_im_term;
+      dph_re <= dph_re + {{(DPH_W - DP_TERM_W) {dp_re_s4[DP_TERM_W-1]}}, dp_re_s4};
+      dph_im <= dph_im + {{(DPH_W - DP_TERM_W) {dp_im_s4[DP_TERM_W-1]}}, dp_im_s4};
     end
   end
 
