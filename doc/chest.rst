@@ -102,22 +102,24 @@ When both layers' ports are in one CDM group, one read of the pair gives both
 pilots. When they are in two CDM groups, the pair is read a second time at the
 second port's subcarriers, so a pair takes eight reads. The value ``S = sum of
 w_f conj(r) y * sqrt(2)`` is scaled by ``K/4``, rounded and saturated to 12
-bits, where ``K`` removes the DMRS power offset:
+bits, where ``K`` removes the DMRS power offset. Each of the four values of
+a pair (two layers, I and Q) is multiplied by ``256 K`` in its own narrow
+multiplier (15 by 10 bits), and the rounding half is added in the next stage:
 
 .. list-table::
    :header-rows: 1
 
    * - CDM groups without data ``n``
-     - ``K`` (shift and add)
+     - ``256 K``
      - Block exponent of the pilots
    * - 1
-     - ``2^-1 + 2^-3 + 2^-4 + 2^-6 + 2^-8`` (``1/sqrt(2)``)
+     - 181 (``1/sqrt(2)``)
      - ``exp + 1``
    * - 2
-     - 1
+     - 256
      - ``exp``
    * - 3
-     - ``2^-1 + 2^-2 + 2^-4 + 2^-8`` (``sqrt(2/3)``)
+     - 209 (``sqrt(2/3)``)
      - ``exp``
 
 Here ``exp`` is the RE buffer exponent of the antenna. A stored pilot word
@@ -151,8 +153,9 @@ the RE stream (an aborted DMRS job, a DMRS symbol that no data symbol uses).
 Each cycle one tap is issued to eight multipliers, one per lane (layer, rx,
 I or Q), with the coefficient from the coefficient store as the shared
 operand. These are the unit's only multipliers with both operands 12 bits or
-wider: eight, of 15 by 12 bits. The products are registered, accumulated, and
-scaled in two more stages.
+wider: eight, of 15 by 12 bits. The products are registered and accumulated,
+and the sum starts from the rounding half of the result's shift, so one more
+stage shifts and saturates it.
 
 .. list-table:: Result formats
    :header-rows: 1
@@ -197,8 +200,13 @@ The noise unit collects the covariance terms of one RB, which all share one
 bias ``b`` (NBIAS of the set that smoothed the RB). It multiplies the RB's
 four sums by ``b``, two bits per cycle in eight cycles, and adds them into the
 sums of the RB's group. The smoothing pass keeps at most two RBs between its
-first request and the end of their multiplication, and at most two closed
-groups waiting, so no sum is overwritten. A closed group is scaled in 18
+first request and the end of their multiplication, and it starts a new group
+only once every closed group has been scaled and written. A group closed by
+the walk therefore always finds the scaling step idle and moves into it
+directly, and the last group of a pass waits for it, so no sum is
+overwritten and no queue is needed. The last group may meet one group still
+being scaled, because a pass aborted just after a group boundary leaves that
+group's push behind an incomplete RB that only the final close completes. A closed group is scaled in 18
 cycles:
 
 #. multiply by ``n``, the CDM field, since the pilots are stored as
@@ -245,8 +253,12 @@ An RE item is taken when the pass-through FIFO (four items) has room. Its
 subcarrier goes through a seven-stage lookup: RB and position by a bit-serial
 division of ``k/4`` by three, segment flags from the two neighbours on each
 side and the PRG phase, pilot count below the RB by a population count of the
-allocation, RB group by multiplication with ``ceil(2^11/G)``, and a read of
-the noise store. One filter request then gives all four channel values.
+allocation, and RB group by multiplication with ``ceil(2^11/G)``. The noise
+store is read as the item enters the issue stage, and its read data stays
+there until the item leaves, so the noise word is not carried through the
+lookup. The result shifts and ``hexp`` are formed in the same step from the
+block exponents of the item's set, which do not change while the stream uses
+the set. One filter request then gives all four channel values.
 
 The output register joins the pass-through fields (kind, abort, last, context,
 symbol, subcarrier, ``y0``, ``y1`` and their exponents) with the estimate, the
@@ -309,7 +321,7 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
    * - ``che_trk_valid``
      - 1
      - One pulse per DMRS symbol whose despreading ended without an abort,
-       about 10 cycles after the despreading ends
+       about 11 cycles after the despreading ends
    * - ``che_trk_ctx``, ``che_trk_sym``
      - 1, 4
      - Context and DMRS symbol of the measurement
@@ -357,14 +369,25 @@ Storage
      - 1,162
    * - Pilot window, 8 x 96
      - 768
-   * - Closed-group FIFO 2 x 233, pass-through FIFO 4 x 75, estimate FIFO
-       2 x 128, metadata FIFO 2 x 75
-     - 1,172
+   * - Pass-through FIFO 4 x 75, estimate FIFO 2 x 128, metadata FIFO 2 x 75
+     - 706
    * - Tracking chunk sums 8 x 15 and previous pilots 4 x 20
      - 200
 
 The estimate sets themselves are RAMs of the buffers unit. Together with the
 noise store they take 61,056 + 6,784 = 67,840 bits.
+
+The coarse netlist of the unit alone (the coarse synthesis step of ``make
+synth`` applied to ``rfl_chest``) holds 19,460 bits in arrays and 4,908
+flip-flops, 24,368 bits in all. The unit held 25,776 bits (19,926 and 5,850)
+before four changes that keep its throughput and function. The closed-group
+queue (2 x 233) was removed, since the scaling step now takes a closed group
+directly. The filter bank forms the covariance terms in the stage of their
+sum and starts each sum from the rounding half, which removes two register
+stages. The noise word is read as late as the issue stage instead of being
+carried through four stages, and the despreading scales by ``K`` in a narrow
+multiplier instead of three stages of partial sums. The tracking path gained
+one register stage of 98 bits for timing.
 
 Register port
 -------------
@@ -501,28 +524,28 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
      - Target
    * - Cycles per RE, 106 RBs, two smoothing passes per 7,632 REs, one layer
      - 8.85
-     - 7.70
+     - 7.21
      - 13 or fewer
    * - The same, two layers in one CDM group
      - 9.58
-     - 8.45
+     - 7.96
      - 13 or fewer
    * - The same, two layers in two CDM groups
      - 10.27
-     - 8.32
+     - 7.82
      - 13 or fewer
    * - Cycles from a DMRS job taken to ``che_buf_done``, 106 RBs, beside a
        stream, one layer
-     - 4,314
-     - 3,707
+     - 4,310
+     - 3,702
      - none set (the plan allows 0.15 of a 32,880-cycle symbol)
    * - The same, two layers in one CDM group
-     - 5,162
-     - 5,288
+     - 5,158
+     - 5,283
      - none set
    * - The same, two layers in two CDM groups
-     - 9,085
-     - 5,266
+     - 9,081
+     - 5,263
      - none set
 
 .. list-table:: Measured (``make test-chest``, ``track_*``)
@@ -554,13 +577,12 @@ those from the model pilots before their rounding to 12 bits:
 The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8
 multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 8
-of 10 by 10 bits for tracking and one of 7 by 11 bits for the group index,
-19,926 bits in memories and tables and 5,831 flip-flops. The plan gave the
+of 10 by 10 bits for tracking, 4 of 15 by 10 bits for ``K`` and one of 7 by
+11 bits for the group index, with the storage given under Storage. The plan
+gave the
 unit 6 multipliers. The bank needs 8 to form both layers of a tap in one
 cycle, because 4 would take 16 cycles per RE for type 1 and 6 would take 12
-cycles per RE before any smoothing pass. In the whole-block ``make synth``
-the tracking multipliers do not appear, because no unit reads the tracking
-outputs yet and synthesis removes them.
+cycles per RE before any smoothing pass.
 
 Limitations
 -----------

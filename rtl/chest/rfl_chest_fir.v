@@ -632,9 +632,8 @@ module rfl_chest_fir (
     end
   end
 
-  // Stage 4: accumulate taps or sum the covariance products
+  // Stage 4: accumulate taps, or sum and align the covariance products
   reg done_s4;
-  reg cov_done_s4;
   reg client_s4;
   reg [1:0] mask_s4;
   reg [SHIFT_W-1:0] shift0_s4;
@@ -642,23 +641,15 @@ module rfl_chest_fir (
   reg [GRP_W-1:0] group_s4;
   reg rbend_s4;
   reg [CLASS_W-1:0] class_s4;
-  reg [PAIR_W-2:0] r00_s4;
-  reg [PAIR_W-2:0] r11_s4;
-  reg signed [PAIR_W-1:0] re_s4;
-  reg signed [PAIR_W-1:0] im_s4;
-  reg [NORM_W-1:0] norm_s4;
   wire [LANES*PAIR_W-1:0] lane_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_s4 <= 1'b0;
-      cov_done_s4 <= 1'b0;
     end else if (srst) begin
       done_s4 <= 1'b0;
-      cov_done_s4 <= 1'b0;
     end else begin
       done_s4 <= op_valid_s3 && !op_cov_s3 && op_last_s3;
-      cov_done_s4 <= op_valid_s3 && op_cov_s3;
     end
   end
 
@@ -675,6 +666,22 @@ module rfl_chest_fir (
   wire [PAIR_W-1:0] sum00 = pr0 + pr1;
   wire [PAIR_W-1:0] sum11 = pr2 + pr3;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [PAIR_W-1:0] sum_re = pr4 + pr5;
+  wire signed [PAIR_W-1:0] sum_im = pr6 - pr7;
+
+  // Undo the operand cut and keep eight fraction bits of a pilot LSB
+  // squared, then align to the larger exponent. Covariance terms take the
+  // smoothing job's shifts, because an interpolation request may be in
+  // progress when they issue.
+  wire [DIAG_W-1:0] r00_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, sum00[PAIR_W-2:0]} << {op_norm_s3, 1'b0};
+  wire [DIAG_W-1:0] r11_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, sum11[PAIR_W-2:0]} << {op_norm_s3, 1'b0};
+  wire signed [CROSS_W-1:0] re_up = $signed(
+      {{(CROSS_W - PAIR_W) {sum_re[PAIR_W-1]}}, sum_re}
+  ) <<< {op_norm_s3, 1'b0};
+  wire signed [CROSS_W-1:0] im_up = $signed(
+      {{(CROSS_W - PAIR_W) {sum_im[PAIR_W-1]}}, sum_im}
+  ) <<< {op_norm_s3, 1'b0};
+  wire cov_done_s3 = op_valid_s3 && op_cov_s3;
 
   always @(posedge clk) begin
     if (op_valid_s3) begin
@@ -686,83 +693,23 @@ module rfl_chest_fir (
       shift0_s4 <= op_shift0_s3;
       shift1_s4 <= op_shift1_s3;
     end
-    if (op_valid_s3 && op_cov_s3) begin
-      r00_s4  <= sum00[PAIR_W-2:0];
-      r11_s4  <= sum11[PAIR_W-2:0];
-      norm_s4 <= op_norm_s3;
-      re_s4   <= pr4 + pr5;
-      im_s4   <= pr6 - pr7;
-    end
   end
 
-  // Stage 5: round and align. Covariance terms take the smoothing job's
-  // shifts, because an interpolation request may be in progress when they
-  // issue.
-  reg done_s5;
-  reg cov_done_s5;
-  reg client_s5;
-  reg [1:0] mask_s5;
-  reg [GRP_W-1:0] group_s5;
-  reg rbend_s5;
-  reg [CLASS_W-1:0] class_s5;
-  reg [DIAG_W-1:0] r00_s5;
-  reg [DIAG_W-1:0] r11_s5;
-  reg signed [CROSS_W-1:0] re_s5;
-  reg signed [CROSS_W-1:0] im_s5;
+  // Stage 5: shift, saturate and send
 
-  // Undo the operand cut and keep eight fraction bits of a pilot LSB
-  // squared, then align to the larger exponent
-  wire [DIAG_W-1:0] r00_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, r00_s4} << {norm_s4, 1'b0};
-  wire [DIAG_W-1:0] r11_up = {{(DIAG_W - PAIR_W + 1) {1'b0}}, r11_s4} << {norm_s4, 1'b0};
-  wire signed [CROSS_W-1:0] re_up = $signed(
-      {{(CROSS_W - PAIR_W) {re_s4[PAIR_W-1]}}, re_s4}
-  ) <<< {norm_s4, 1'b0};
-  wire signed [CROSS_W-1:0] im_up = $signed(
-      {{(CROSS_W - PAIR_W) {im_s4[PAIR_W-1]}}, im_s4}
-  ) <<< {norm_s4, 1'b0};
-  reg [GRP_W-1:0] cov_group_s5;
-  reg cov_rbend_s5;
-  reg [CLASS_W-1:0] cov_class_s5;
-
+  // Result shift of each antenna, for the rounding half at the first tap
+  // and for the final shift
+  wire [SH_W-1:0] sh_rx0_s3 = (op_client_s3 == CL_INTERP) ? SH_INTERP + {1'b0, op_shift0_s3} :
+      SH_RESID;
+  wire [SH_W-1:0] sh_rx1_s3 = (op_client_s3 == CL_INTERP) ? SH_INTERP + {1'b0, op_shift1_s3} :
+      SH_RESID;
   wire [SH_W-1:0] sh_rx0 = (client_s4 == CL_INTERP) ? SH_INTERP + {1'b0, shift0_s4} : SH_RESID;
   wire [SH_W-1:0] sh_rx1 = (client_s4 == CL_INTERP) ? SH_INTERP + {1'b0, shift1_s4} : SH_RESID;
   wire [SH_W-1:0] sh_cross = {1'b0, che_sm_shift0} + {1'b0, che_sm_shift1};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_s5 <= 1'b0;
-      cov_done_s5 <= 1'b0;
-    end else if (srst) begin
-      done_s5 <= 1'b0;
-      cov_done_s5 <= 1'b0;
-    end else begin
-      done_s5 <= done_s4;
-      cov_done_s5 <= cov_done_s4;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (done_s4) begin
-      client_s5 <= client_s4;
-      mask_s5   <= mask_s4;
-      group_s5  <= group_s4;
-      rbend_s5  <= rbend_s4;
-      class_s5  <= class_s4;
-    end
-    if (cov_done_s4) begin
-      r00_s5 <= r00_up >> {che_sm_shift0, 1'b0};
-      r11_s5 <= r11_up >> {che_sm_shift1, 1'b0};
-      re_s5 <= re_up >>> sh_cross;
-      im_s5 <= im_up >>> sh_cross;
-      cov_group_s5 <= group_s4;
-      cov_rbend_s5 <= rbend_s4;
-      cov_class_s5 <= class_s4;
-    end
-  end
-
   // Lanes: layer*4 + rx*2 + (0 for I, 1 for Q)
-  wire [LANES*RFL_HVAL_W-1:0] lane_h_s6;
-  wire [LANES*E_W-1:0] lane_e_s6;
+  wire [LANES*RFL_HVAL_W-1:0] lane_h_s4;
+  wire [LANES*E_W-1:0] lane_e_s4;
 
   genvar gl;
   generate
@@ -770,16 +717,16 @@ module rfl_chest_fir (
       reg signed [A_W-1:0] op_a_s2;
       reg signed [B_W-1:0] op_b_s2;
       reg signed [PROD_W-1:0] prod_s3;
-      reg signed [ACC_W-1:0] acc_s4;
-      reg signed [RND_W-1:0] rnd_s5;
-      reg [SH_W-1:0] sh_s5;
+      reg signed [RND_W-1:0] acc_s4;
 
       wire [B_W-1:0] tap_b_s1 = op_b_s1[gl*B_W+:B_W];
       wire [B_W-1:0] cov_a_lane = cov_a_s1[gl*B_W+:B_W];
       wire [B_W-1:0] cov_b_lane = cov_b_s1[gl*B_W+:B_W];
+      wire [SH_W-1:0] sh_first = ((gl / 2) % 2 == 0) ? sh_rx0_s3 : sh_rx1_s3;
       wire [SH_W-1:0] sh_lane = ((gl / 2) % 2 == 0) ? sh_rx0 : sh_rx1;
-      wire [RND_W-1:0] half_lane = {{(RND_W - 1) {1'b0}}, 1'b1} << (sh_lane - 1'b1);
-      wire signed [RND_W-1:0] val_s6 = rnd_s5 >>> sh_s5;
+      wire [RND_W-1:0] half_lane = {{(RND_W - 1) {1'b0}}, 1'b1} << (sh_first - 1'b1);
+      wire signed [RND_W-1:0] prod_wide = {{(RND_W - PROD_W) {prod_s3[PROD_W-1]}}, prod_s3};
+      wire signed [RND_W-1:0] val_s4 = acc_s4 >>> sh_lane;
 
       always @(posedge clk) begin
         if (op_valid_s1) begin
@@ -794,28 +741,25 @@ module rfl_chest_fir (
         if (op_valid_s2) begin
           prod_s3 <= op_a_s2 * op_b_s2;
         end
+        // Start the sum at the rounding half of the result shift
         if (op_valid_s3 && !op_cov_s3) begin
           if (op_first_s3) begin
-            acc_s4 <= {{(ACC_W - PROD_W) {prod_s3[PROD_W-1]}}, prod_s3};
+            acc_s4 <= prod_wide + $signed(half_lane);
           end else begin
-            acc_s4 <= acc_s4 + {{(ACC_W - PROD_W) {prod_s3[PROD_W-1]}}, prod_s3};
+            acc_s4 <= acc_s4 + prod_wide;
           end
-        end
-        if (done_s4) begin
-          rnd_s5 <= {acc_s4[ACC_W-1], acc_s4} + $signed(half_lane);
-          sh_s5  <= sh_lane;
         end
       end
 
       // Pass the product of two residuals, which fits below the lane width
       assign lane_pair_s3[gl*PAIR_W+:PAIR_W] = prod_s3[PAIR_W-1:0];
-      assign lane_h_s6[gl*RFL_HVAL_W+:RFL_HVAL_W] = sat_h(val_s6);
-      assign lane_e_s6[gl*E_W+:E_W] = sat_e(val_s6);
+      assign lane_h_s4[gl*RFL_HVAL_W+:RFL_HVAL_W] = sat_h(val_s4);
+      assign lane_e_s4[gl*E_W+:E_W] = sat_e(val_s4);
     end
   endgenerate
 
-  // Stage 6: send results, feed residuals back
-  wire sm_done_s5 = done_s5 && (client_s5 == CL_SMOOTH);
+  // Send results, feed residuals back
+  wire sm_done_s4 = done_s4 && (client_s4 == CL_SMOOTH);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -827,34 +771,34 @@ module rfl_chest_fir (
       cov_left <= 2'b00;
       che_fir_cov_valid <= 1'b0;
     end else begin
-      che_fir_res_valid <= done_s5 && (client_s5 == CL_INTERP);
-      if (sm_done_s5) begin
-        cov_left <= mask_s5;
+      che_fir_res_valid <= done_s4 && (client_s4 == CL_INTERP);
+      if (sm_done_s4) begin
+        cov_left <= mask_s4;
       end else if (cov_fire) begin
         cov_left <= cov_left[0] ? {cov_left[1], 1'b0} : 2'b00;
       end
-      che_fir_cov_valid <= cov_done_s5;
+      che_fir_cov_valid <= cov_done_s3;
     end
   end
 
   always @(posedge clk) begin
-    if (done_s5) begin
-      che_fir_res_h <= lane_h_s6;
+    if (done_s4) begin
+      che_fir_res_h <= lane_h_s4;
     end
-    if (sm_done_s5) begin
-      cov_err   <= lane_e_s6;
-      cov_group <= group_s5;
-      cov_rbend <= rbend_s5;
-      cov_class <= class_s5;
+    if (sm_done_s4) begin
+      cov_err   <= lane_e_s4;
+      cov_group <= group_s4;
+      cov_rbend <= rbend_s4;
+      cov_class <= class_s4;
     end
-    if (cov_done_s5) begin
-      che_fir_cov_r00 <= r00_s5;
-      che_fir_cov_r11 <= r11_s5;
-      che_fir_cov_re <= re_s5;
-      che_fir_cov_im <= im_s5;
-      che_fir_cov_group <= cov_group_s5;
-      che_fir_cov_rbend <= cov_rbend_s5;
-      che_fir_cov_class <= cov_class_s5;
+    if (cov_done_s3) begin
+      che_fir_cov_r00 <= r00_up >> {che_sm_shift0, 1'b0};
+      che_fir_cov_r11 <= r11_up >> {che_sm_shift1, 1'b0};
+      che_fir_cov_re <= re_up >>> sh_cross;
+      che_fir_cov_im <= im_up >>> sh_cross;
+      che_fir_cov_group <= op_group_s3;
+      che_fir_cov_rbend <= op_rbend_s3 && op_final_s3;
+      che_fir_cov_class <= op_class_s3;
     end
   end
 

@@ -368,9 +368,6 @@ module rfl_chest_interp (
   wire [BACK_W-1:0] seg_back;
   wire [TAPS_W-1:0] seg_taps;
   wire [SEL_W-1:0] seg_sel;
-  wire [PEXP_W-1:0] pexp0_b = che_pexp[set_b*PEXP_SET_W+:PEXP_W];
-  wire [PEXP_W-1:0] pexp1_b = che_pexp[set_b*PEXP_SET_W+PEXP_W+:PEXP_W];
-  wire [PEXP_W-1:0] pexp_max_b = (pexp0_b > pexp1_b) ? pexp0_b : pexp1_b;
 
   rfl_chest_seg u_seg (
       .seg_type    (type_b),
@@ -406,9 +403,6 @@ module rfl_chest_interp (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PROD_W-1:0] group_prod_c;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [SHIFT_W-1:0] shift0_c;
-  reg [SHIFT_W-1:0] shift1_c;
-  reg [RFL_HEXP_W-1:0] hexp_c;
   integer chunk;
 
   always @(posedge clk) begin
@@ -425,13 +419,10 @@ module rfl_chest_interp (
         chunks_c[chunk*4+:4] <= count8(below_b[chunk*8+:8]);
       end
       group_prod_c <= rb_b * recip_b;
-      shift0_c <= pexp_max_b[SHIFT_W-1:0] - pexp0_b[SHIFT_W-1:0];
-      shift1_c <= pexp_max_b[SHIFT_W-1:0] - pexp1_b[SHIFT_W-1:0];
-      hexp_c <= {1'b0, pexp_max_b} - HEXP_BIAS;
     end
   end
 
-  // Stage D: add counts, read noise
+  // Stage D: add counts, address the noise word
   reg kind_d;
   reg set_d;
   reg set_last_d;
@@ -441,9 +432,6 @@ module rfl_chest_interp (
   reg [TAPS_W-1:0] taps_d;
   reg [SEL_W-1:0] sel_d;
   reg [4*PART_W-1:0] parts_d;
-  reg [SHIFT_W-1:0] shift0_d;
-  reg [SHIFT_W-1:0] shift1_d;
-  reg [RFL_HEXP_W-1:0] hexp_d;
   reg [NZ_AW-1:0] nz_addr_d;
   integer part;
 
@@ -462,15 +450,9 @@ module rfl_chest_interp (
             {2'b00, chunks_c[part*16+8+:4]} + {2'b00, chunks_c[part*16+12+:4]};
       end
       parts_d[3*PART_W+:PART_W] <= {2'b00, chunks_c[48+:4]} + {2'b00, chunks_c[52+:4]};
-      shift0_d <= shift0_c;
-      shift1_d <= shift1_c;
-      hexp_d <= hexp_c;
       nz_addr_d <= (set_c ? SET1_BASE : {NZ_AW{1'b0}}) + {1'b0, group_prod_c[PROD_W-2:RECIP_W]};
     end
   end
-
-  assign che_ip_nz_ren  = v_d && rdy_e;
-  assign che_ip_nz_addr = nz_addr_d;
 
   // Stage E: total the RBs below
   reg kind_e;
@@ -482,9 +464,7 @@ module rfl_chest_interp (
   reg [TAPS_W-1:0] taps_e;
   reg [SEL_W-1:0] sel_e;
   reg [CNT_W-1:0] count_e;
-  reg [SHIFT_W-1:0] shift0_e;
-  reg [SHIFT_W-1:0] shift1_e;
-  reg [RFL_HEXP_W-1:0] hexp_e;
+  reg [NZ_AW-1:0] nz_addr_e;
 
   always @(posedge clk) begin
     if (rdy_e) begin
@@ -498,9 +478,7 @@ module rfl_chest_interp (
       sel_e <= sel_d;
       count_e <= {1'b0, parts_d[0+:PART_W]} + {1'b0, parts_d[PART_W+:PART_W]} +
           {1'b0, parts_d[2*PART_W+:PART_W]} + {1'b0, parts_d[3*PART_W+:PART_W]};
-      shift0_e <= shift0_d;
-      shift1_e <= shift1_d;
-      hexp_e <= hexp_d;
+      nz_addr_e <= nz_addr_d;
     end
   end
 
@@ -520,10 +498,7 @@ module rfl_chest_interp (
   reg [TAPS_W-1:0] taps_f;
   reg [RFL_WSET_W-1:0] wset_f;
   reg [PIL_W-1:0] base_f;
-  reg [SHIFT_W-1:0] shift0_f;
-  reg [SHIFT_W-1:0] shift1_f;
-  reg [RFL_HEXP_W-1:0] hexp_f;
-  reg [NZ_W-1:0] noise_f;
+  reg [NZ_AW-1:0] nz_addr_f;
 
   always @(posedge clk) begin
     if (rdy_f) begin
@@ -539,11 +514,8 @@ module rfl_chest_interp (
         SEL_RIGHT: wset_f <= wright_e;
         default:   wset_f <= wint_e;
       endcase
-      base_f   <= type_e ? {1'b0, count_e, 1'b0} : ({1'b0, count_e, 1'b0} + {2'b00, count_e});
-      shift0_f <= shift0_e;
-      shift1_f <= shift1_e;
-      hexp_f   <= hexp_e;
-      noise_f  <= che_nz_rdata;
+      base_f <= type_e ? {1'b0, count_e, 1'b0} : ({1'b0, count_e, 1'b0} + {2'b00, count_e});
+      nz_addr_f <= nz_addr_e;
     end
   end
 
@@ -555,10 +527,7 @@ module rfl_chest_interp (
   reg [PIL_W-1:0] start_g;
   reg [TAPS_W-1:0] taps_g;
   reg [RFL_WCOEF_AW-1:0] coef_g;
-  reg [SHIFT_W-1:0] shift0_g;
-  reg [SHIFT_W-1:0] shift1_g;
-  reg [RFL_HEXP_W-1:0] hexp_g;
-  reg [NZ_W-1:0] noise_g;
+  reg [NZ_AW-1:0] nz_addr_g;
 
   always @(posedge clk) begin
     if (rdy_g) begin
@@ -569,12 +538,20 @@ module rfl_chest_interp (
       start_g <= base_f - {{(PIL_W - BACK_W) {1'b0}}, back_f};
       taps_g <= taps_f;
       coef_g <= {wset_f, 6'b000000} + {1'b0, wset_f, 5'b00000} + {3'b000, pos_f, 3'b000};
-      shift0_g <= shift0_f;
-      shift1_g <= shift1_f;
-      hexp_g <= hexp_f;
-      noise_g <= noise_f;
+      nz_addr_g <= nz_addr_f;
     end
   end
+
+  // Read the noise word as the item enters the issue stage. The store's
+  // read data holds while the item waits there.
+  assign che_ip_nz_ren  = v_g && rdy_i;
+  assign che_ip_nz_addr = nz_addr_g;
+
+  // Take the result shifts from the set's block exponents, which stay
+  // fixed while the stream uses the set
+  wire [PEXP_W-1:0] pexp0_g = che_pexp[set_g*PEXP_SET_W+:PEXP_W];
+  wire [PEXP_W-1:0] pexp1_g = che_pexp[set_g*PEXP_SET_W+PEXP_W+:PEXP_W];
+  wire [PEXP_W-1:0] pexp_max_g = (pexp0_g > pexp1_g) ? pexp0_g : pexp1_g;
 
   // Issue one filter request per RE
   reg kind_i;
@@ -587,7 +564,6 @@ module rfl_chest_interp (
   reg [SHIFT_W-1:0] shift0_i;
   reg [SHIFT_W-1:0] shift1_i;
   reg [RFL_HEXP_W-1:0] hexp_i;
-  reg [NZ_W-1:0] noise_i;
   reg free_pend;
   reg free_pend_set;
 
@@ -600,10 +576,9 @@ module rfl_chest_interp (
       start_i <= start_g;
       taps_i <= taps_g;
       coef_i <= coef_g;
-      shift0_i <= shift0_g;
-      shift1_i <= shift1_g;
-      hexp_i <= hexp_g;
-      noise_i <= noise_g;
+      shift0_i <= pexp_max_g[SHIFT_W-1:0] - pexp0_g[SHIFT_W-1:0];
+      shift1_i <= pexp_max_g[SHIFT_W-1:0] - pexp1_g[SHIFT_W-1:0];
+      hexp_i <= {1'b0, pexp_max_g} - HEXP_BIAS;
     end
   end
 
@@ -641,7 +616,7 @@ module rfl_chest_interp (
       .srst      (srst),
       .in_valid  (iss_leave),
       .in_ready  (meta_ready),
-      .in_data   (is_re ? {dsym_i, layers_i, hexp_i, noise_i} : {META_W{1'b0}}),
+      .in_data   (is_re ? {dsym_i, layers_i, hexp_i, che_nz_rdata} : {META_W{1'b0}}),
       .out_valid (meta_valid),
       .out_ready (meta_pop),
       .out_data  (meta_data),

@@ -641,50 +641,40 @@ module rfl_chest_ls (
   wire [4*S_W-1:0] sc_in = {pick1_im, pick1_re, pick0_im, pick0_re};
   wire [4*RFL_IQ_W-1:0] sc_out;
 
+  // K times 256 as a narrow constant operand
+  reg [8:0] k_scaled;
+
+  always @(*) begin
+    case (che_job_cdm)
+      CDM_ONE: k_scaled = 9'd181;
+      CDM_TWO: k_scaled = 9'd256;
+      default: k_scaled = 9'd209;
+    endcase
+  end
+
   genvar gv;
   generate
     for (gv = 0; gv < 4; gv = gv + 1) begin : g_scale
-      reg signed [K_W-1:0] sc_a_s1;
-      reg signed [K_W-1:0] sc_b_s1;
-      reg signed [K_W-1:0] sc_c_s1;
-      reg signed [K_W-1:0] sc_ab_s2;
-      reg signed [K_W-1:0] sc_c_s2;
+      reg signed [K_W-1:0] sc_p_s1;
+      reg signed [K_W-ROUND_SH-1:0] sc_r_s2;
       reg signed [K_W-ROUND_SH-1:0] sc_s3;
 
       wire signed [S_W-1:0] value = sc_in[gv*S_W+:S_W];
-      wire signed [K_W-1:0] wide = {{(K_W - S_W) {value[S_W-1]}}, value};
       wire signed [K_W-1:0] half_lsb = 24'sd512;
       // Bits below the pilot LSB are dropped once the rounding half is added
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [K_W-1:0] sc_sum = sc_ab_s2 + sc_c_s2;
+      wire signed [K_W-1:0] sc_sum = sc_p_s1 + half_lsb;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (desp_v_s2) begin
-          case (che_job_cdm)
-            CDM_ONE: begin
-              sc_a_s1 <= (wide <<< 7) + (wide <<< 5);
-              sc_b_s1 <= (wide <<< 4) + (wide <<< 2);
-              sc_c_s1 <= wide + half_lsb;
-            end
-            CDM_TWO: begin
-              sc_a_s1 <= wide <<< 8;
-              sc_b_s1 <= {K_W{1'b0}};
-              sc_c_s1 <= half_lsb;
-            end
-            default: begin
-              sc_a_s1 <= (wide <<< 7) + (wide <<< 6);
-              sc_b_s1 <= wide <<< 4;
-              sc_c_s1 <= wide + half_lsb;
-            end
-          endcase
+          sc_p_s1 <= value * $signed({1'b0, k_scaled});
         end
         if (sc_v_s1) begin
-          sc_ab_s2 <= sc_a_s1 + sc_b_s1;
-          sc_c_s2  <= sc_c_s1;
+          sc_r_s2 <= sc_sum[K_W-1:ROUND_SH];
         end
         if (sc_v_s2) begin
-          sc_s3 <= sc_sum[K_W-1:ROUND_SH];
+          sc_s3 <= sc_r_s2;
         end
       end
 

@@ -56,7 +56,6 @@ module rfl_chest_noise (
   localparam integer NZ_W = 64;
   localparam integer NZ_AW = 7;
   localparam integer NZ_DEPTH = 106;
-  localparam integer FIFO_W = GRP_W + NRB_W + 2 * ACC_DW + 2 * ACC_XW;
   localparam [STEP_W-1:0] SER_LAST = 3'd7;
   localparam [3:0] MUL_LAST = 4'd11;
   localparam [MSB_W-1:0] MANT_TOP = 6'd15;
@@ -158,6 +157,7 @@ module rfl_chest_noise (
   reg [BIAS_W-1:0] ser_bias;
 
   // Sum the group
+  reg [STATE_W-1:0] fin_state;
   reg grp_open;
   reg [GRP_W-1:0] grp_group;
   reg [NRB_W-1:0] grp_nrb;
@@ -169,7 +169,7 @@ module rfl_chest_noise (
   wire ser_start = col_full && !ser_busy;
   wire ser_end = ser_busy && (ser_step == SER_LAST);
   wire grp_new = !grp_open || (col_group != grp_group);
-  wire close_push = close_pend && !col_valid && !ser_busy && grp_open;
+  wire close_push = close_pend && !col_valid && !ser_busy && grp_open && (fin_state == ST_IDLE);
   wire push = (ser_start && grp_open && grp_new) || close_push;
 
   reg [BIAS_W-1:0] col_bias;
@@ -286,37 +286,8 @@ module rfl_chest_noise (
     end
   end
 
-  // Queue closed groups for the finisher
-  wire fifo_valid;
-  wire fifo_pop;
-  wire [FIFO_W-1:0] fifo_data;
-  // Ready and level are read only by the bound checker, because the
-  // smoothing pass holds back a group until there is room for it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire fifo_ready;
-  wire [1:0] fifo_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rfl_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(2),
-      .AW   (1)
-  ) u_group_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .srst      (srst),
-      .in_valid  (push),
-      .in_ready  (fifo_ready),
-      .in_data   ({grp_group, grp_nrb, grp_r00, grp_r11, grp_re, grp_im}),
-      .out_valid (fifo_valid),
-      .out_ready (fifo_pop),
-      .out_data  (fifo_data),
-      .fifo_level(fifo_level)
-  );
-
   // Scale one group: restore the power offset, normalize on the larger
   // diagonal term, divide by the pilot count and normalize again
-  reg [STATE_W-1:0] fin_state;
   reg [3:0] fin_step;
   reg [VAL_DW-1:0] fin_v00;
   reg [VAL_DW-1:0] fin_v11;
@@ -338,27 +309,20 @@ module rfl_chest_noise (
   reg signed [XP_W-1:0] fin_exp;
   reg fin_zero;
 
-  assign fifo_pop = (fin_state == ST_IDLE) && fifo_valid;
-
-  wire [GRP_W-1:0] pop_group = fifo_data[FIFO_W-1-:GRP_W];
-  // A group of 16 RBs reaches the table through the low four bits of its
-  // count
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NRB_W-1:0] pop_nrb = fifo_data[FIFO_W-GRP_W-1-:NRB_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ACC_DW-1:0] pop_r00 = fifo_data[2*ACC_XW+ACC_DW+:ACC_DW];
-  wire [ACC_DW-1:0] pop_r11 = fifo_data[2*ACC_XW+:ACC_DW];
-  wire signed [ACC_XW-1:0] pop_re = fifo_data[ACC_XW+:ACC_XW];
-  wire signed [ACC_XW-1:0] pop_im = fifo_data[0+:ACC_XW];
-  wire [VAL_DW-1:0] ext_r00 = {2'b00, pop_r00};
-  wire [VAL_DW-1:0] ext_r11 = {2'b00, pop_r11};
-  wire signed [VAL_XW-1:0] ext_re = {{2{pop_re[ACC_XW-1]}}, pop_re};
-  wire signed [VAL_XW-1:0] ext_im = {{2{pop_im[ACC_XW-1]}}, pop_im};
+  // A group closed by the walk finds the finisher idle and loads it
+  // directly, because the walk starts a new group only once every closed
+  // group is written. The final close waits for the finisher instead.
+  wire [VAL_DW-1:0] ext_r00 = {2'b00, grp_r00};
+  wire [VAL_DW-1:0] ext_r11 = {2'b00, grp_r11};
+  wire signed [VAL_XW-1:0] ext_re = {{2{grp_re[ACC_XW-1]}}, grp_re};
+  wire signed [VAL_XW-1:0] ext_im = {{2{grp_im[ACC_XW-1]}}, grp_im};
 
   // Reciprocal of the pilots per antenna and layer in a group, P*n for n
   // RBs, as a mantissa R in [2048, 4095] and a shift:
   // 1/(P*n) = R * 2^-(11+shift)
-  wire [4:0] recip_index = {che_job_type, pop_nrb[3:0] - 4'd1};
+  // A group of 16 RBs reaches the table through the low four bits of its
+  // count
+  wire [4:0] recip_index = {che_job_type, grp_nrb[3:0] - 4'd1};
   reg [RSH_W+RECIP_W-1:0] recip_sel;
 
   always @(*) begin
@@ -466,7 +430,7 @@ module rfl_chest_noise (
       che_nz_done <= 1'b0;
       case (fin_state)
         ST_IDLE: begin
-          if (fifo_valid) begin
+          if (push) begin
             fin_state <= ST_NORM_POS;
           end
         end
@@ -494,7 +458,7 @@ module rfl_chest_noise (
   always @(posedge clk) begin
     case (fin_state)
       ST_IDLE: begin
-        if (fifo_valid) begin
+        if (push) begin
           case (che_job_cdm)
             CDM_TWO: begin
               fin_v00 <= ext_r00 << 1;
@@ -517,7 +481,7 @@ module rfl_chest_noise (
           endcase
           fin_rsh   <= recip_sel[RSH_W+RECIP_W-1:RECIP_W];
           fin_recip <= recip_sel[RECIP_W-1:0];
-          fin_group <= pop_group;
+          fin_group <= grp_group;
         end
       end
       ST_NORM_POS: begin

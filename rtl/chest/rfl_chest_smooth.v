@@ -51,7 +51,9 @@ module rfl_chest_smooth (
 
   localparam [SEL_W-1:0] SEL_LEFT = 2'd1;
   localparam [SEL_W-1:0] SEL_RIGHT = 2'd2;
-  localparam [CREDIT_W-1:0] CREDITS = 2'd2;
+  localparam [CREDIT_W-1:0] RB_CREDITS = 2'd2;
+  localparam [CREDIT_W-1:0] GROUP_CREDITS = 2'd1;
+  localparam [CREDIT_W-1:0] CLOSE_CREDITS = 2'd2;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -142,13 +144,18 @@ module rfl_chest_smooth (
   wire req_last = !two_pass || sm_sub;
   wire rb_start = (sm_pair == 2'd0) && !sm_sub;
   wire new_group = sm_has_group && (sm_group != sm_last_group) && rb_start;
-  wire credit_ok = (sm_credits != CREDITS);
-  wire rb_credit_ok = (sm_rb_credits != CREDITS);
+  // A new group waits until every closed group is written, so the noise
+  // unit's scaling step is idle when the group closes. The final close may
+  // meet one closed group still waiting, because an aborted pass can leave
+  // that group's push behind an RB that only the close completes.
+  wire credit_ok = (sm_credits != GROUP_CREDITS);
+  wire close_credit_ok = (sm_credits != CLOSE_CREDITS);
+  wire rb_credit_ok = (sm_rb_credits != RB_CREDITS);
   wire issue_ok = (sm_state == ST_ISSUE) && !che_job_abort && (credit_ok || !new_group) &&
       (rb_credit_ok || !rb_start);
   wire issue_take = issue_ok && che_fir_sm_ready;
   wire close_now = (sm_state == ST_FINISH) && (sm_outstanding == {OUT_W{1'b0}}) && sm_has_group &&
-      credit_ok;
+      close_credit_ok;
 
   // Place the pilot: type 1 at 4n'+lambda, type 2 at 6n'+2*lambda
   wire [1:0] lambda = sm_sub ? che_job_lambda1 : che_job_lambda0;
@@ -261,7 +268,7 @@ module rfl_chest_smooth (
           end
         end
         ST_FINISH: begin
-          if (sm_outstanding == {OUT_W{1'b0}} && (!sm_has_group || credit_ok)) begin
+          if (sm_outstanding == {OUT_W{1'b0}} && (!sm_has_group || close_credit_ok)) begin
             sm_state <= ST_WAIT;
           end
         end
