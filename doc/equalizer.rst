@@ -191,9 +191,12 @@ Item period and schedule
 ------------------------
 
 A slot counter runs from 0 to 12, and ``eq_che_ready`` can only be high in
-slot 12. The counter rests at slot 12 during a reset, so an item presented in
-the first cycle after a reset is taken at once, and the reset itself holds the
-ready low. Below, cycle ``c`` counts from the cycle after the item was taken,
+slot 12. The counter rests at slot 12 during a reset. A flag that the
+hardware reset clears and the first clock after it sets holds the ready low,
+and the counter at slot 12, through the hardware reset and its first cycle,
+so an item presented then is taken one cycle later. The soft reset is a registered output of the control
+unit and gates the ready directly, so an item presented in the first cycle
+after a soft reset is taken at once. Below, cycle ``c`` counts from the cycle after the item was taken,
 so step ``c`` happens in slot ``c mod 13``. The item's registers move on at
 every period end, and each step reads the copy of its age, so no stage needs a
 valid of its own. The steps of one layer are those of the two-layer schedule
@@ -333,12 +336,15 @@ saturates a nonzero result.
 Output stage and job reports
 ----------------------------
 
-``rfl_eq_out`` holds a twelve-entry output queue and the beat register that
+``rfl_eq_out`` holds a ten-entry output queue and the beat register that
 drives the data stream. An item is accepted only when the queue has room for
 two beats of it and of every item still in the pipeline (four at most), so the
-pipeline never stalls and the queue never overflows. With TREADY high the
-queue is empty when the next item comes. TVALID stays high and the beat stays
-unchanged until it is taken.
+pipeline never stalls and the queue never overflows. Ten entries are exactly
+that reservation. With TREADY high the queue is empty when the next item
+comes, because the beats of an item enter it in cycles 53 and 54 and leave
+one per cycle, so the item period stays at 13 cycles. Under backpressure the
+queue holds no beat beyond the reservation. TVALID stays high and the beat
+stays unchanged until it is taken.
 
 Every RE becomes one beat per layer, with TLAST on the job's last beat. An end
 marker with the abort flag becomes one beat with TLAST, the abort flag, the
@@ -492,8 +498,9 @@ the layer count, numerology and ``NRB`` are drawn per job.
      - 60 soft resets at random points, often with TREADY low, some a single
        cycle long
    * - ``hwreset_s10``
-     - 30 hardware resets in mid-traffic, each followed by an item taken in the
-       first cycle after the reset
+     - 30 hardware resets in mid-traffic, each followed by an item presented
+       in the first cycle after the reset, which must be taken exactly one
+       cycle later
    * - ``stalls_s11``
      - TREADY low for up to 200 cycles at a time, so the queue fills and the
        admission rule is exercised
@@ -557,3 +564,8 @@ and the reciprocal's two products are 16 x 10 and 10 x 18 bits. ``make synth``
 lists each of them with its operand widths after width reduction, so a lane
 whose operands the top ties to constants drops out of its list. The rotator,
 the normalizer and the align-add use adders and shifters only.
+
+The coarse netlist of the unit alone (the coarse synthesis step of ``make
+synth`` applied to ``rfl_equalizer``) holds 5,004 flip-flops and 3,380 bits
+in arrays, among them the output queue (10 x 76) and the reciprocal table
+(128 x 9), 8,384 bits in all. With a twelve-entry queue it held 8,535.

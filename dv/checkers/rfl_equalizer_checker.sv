@@ -64,6 +64,10 @@ module rfl_equalizer_checker (
   a_ready_at_period_end :
   assert property (@(posedge clk) disable iff (!rst_n) eq_che_ready |-> eq_slot == SLOT_LAST && !srst);
 
+  // Input: not ready in reset, nor in the first cycle after it
+  a_ready_after_reset :
+  assert property (@(posedge clk) !rst_n || $past(!rst_n) |-> !eq_che_ready);
+
   // The admission rule keeps the output queue from overflowing
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) eq_push |-> eq_fifo_ready);

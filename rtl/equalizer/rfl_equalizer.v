@@ -64,7 +64,7 @@ module rfl_equalizer (
 
   // Output queue: an item is admitted only with room for two beats of
   // every item in flight and of itself
-  localparam integer OUT_DEPTH = 12;
+  localparam integer OUT_DEPTH = 10;
   localparam integer OUT_AW = 4;
   localparam integer FLIGHT_W = OUT_AW + 2;
   localparam integer AGES = 4;
@@ -139,10 +139,22 @@ module rfl_equalizer (
   wire eq_accept = che_eq_valid && eq_che_ready;
   wire eq_accept_re = eq_accept && (che_eq_kind == RFL_RE_KIND_RE[0]);
 
-  // The slot counter rests at the last slot in reset, so an item presented
-  // in the first cycle after a reset is taken at once. The reset itself
-  // gates the ready, which would otherwise be high while it is asserted.
-  assign eq_che_ready = rst_n && !srst && eq_period_end && eq_room;
+  // Hold the ready low through the hardware reset and its first cycle with
+  // a flag, so that the asynchronous reset never reaches the port as data.
+  // The soft reset is a register of the control unit and gates the ready
+  // directly, because the slot counter still shows the last slot in its
+  // first cycle.
+  reg eq_live;
+
+  assign eq_che_ready = eq_live && !srst && eq_period_end && eq_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_live <= 1'b0;
+    end else begin
+      eq_live <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,7 +172,14 @@ module rfl_equalizer (
       eq_valid_p4 <= 1'b0;
       eq_valid_p5 <= 1'b0;
     end else begin
-      eq_slot <= eq_period_end ? {SLOT_W{1'b0}} : eq_slot + 1'b1;
+      // Wait at the last slot until the ready may rise
+      if (!eq_live) begin
+        eq_slot <= SLOT_LAST;
+      end else if (eq_period_end) begin
+        eq_slot <= {SLOT_W{1'b0}};
+      end else begin
+        eq_slot <= eq_slot + 1'b1;
+      end
       if (eq_period_end) begin
         eq_valid_p1 <= eq_accept;
         eq_valid_p2 <= eq_valid_p1;

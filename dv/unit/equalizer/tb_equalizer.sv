@@ -1591,11 +1591,18 @@ module tb_equalizer;
       fork
         run_job($urandom_range(1, 20), -1, 1'b0, 0, 2);
       join_none
+      // The ready comes from registers only, so it rises one cycle after the
+      // hardware reset ends
+      @(posedge clk);
+      #1;
+      checks++;
+      if (items_sent != accepted_before)
+        fail("item taken in the first cycle after the hardware reset");
       @(posedge clk);
       #1;
       checks++;
       if (items_sent != accepted_before + 1)
-        fail("item in the first cycle after the hardware reset not taken");
+        fail("item presented in the first cycle after the hardware reset not taken a cycle later");
       gap_percent = saved_gap;
       wait fork;
       wait_drained();
