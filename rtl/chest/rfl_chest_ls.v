@@ -641,7 +641,7 @@ module rfl_chest_ls (
   wire [4*S_W-1:0] sc_in = {pick1_im, pick1_re, pick0_im, pick0_re};
   wire [4*RFL_IQ_W-1:0] sc_out;
 
-  // K times 256 as a narrow constant operand
+  // Select 256 K as a narrow operand
   reg [8:0] k_scaled;
 
   always @(*) begin

@@ -259,8 +259,8 @@ module rfl_chest_track (
   wire signed [TERM_W-1:0] sl_re_term = sl_re_s3 >>> sl_down;
   wire signed [TERM_W-1:0] sl_im_term = sl_im_s3 >>> sl_down;
 
-  // Aligned terms keep their own width: the phase term moves left by the
-  // chunk's shift at most, the slope term only right
+  // Keep the aligned terms at their own width. A phase term moves left by
+  // at most the chunk's shift, and a slope term only right.
   reg v_s4;
   reg pair_s4;
   reg signed [TERM_W-1:0] sl_re_s4;
