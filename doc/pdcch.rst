@@ -19,13 +19,13 @@ This page gives the implementation behind them.
      - Function
    * - ``rfl_chest_pdcch``
      - Job sequence, ``c_init`` and the sequence store, slot reads, item
-       queue, aborts, final packets and beat counts
+       queues and the subcarrier count, aborts, final packets and beat counts
    * - ``rfl_chest_pdcch_walk``
      - Read order of one pass, with the segment and pilot position of each
        read (instantiated twice, for the requests and for the returns)
    * - ``rfl_chest_pdcch_dp``
      - Rounding, least squares, pilot registers, interpolation and the
-       multiplication by ``1/sqrt(2)``
+       multiplication by ``1/sqrt(2)`` in two lanes, one antenna per cycle
    * - ``rfl_chest_pdcch_noise``
      - Residuals, squares, accumulation, division and the packet exponent
 
@@ -54,19 +54,22 @@ A job runs through these steps, one job at a time.
 #. Pass 1 reads the ``3 NRB`` DMRS REs, one every second cycle, so that one
    pair of squarers serves both antennas.
 #. The noise unit divides and chooses the exponent (about 50 cycles).
-#. Pass 2 reads the CORESET in this order per RB: pilot 1 (first RB only),
-   pilots 5 and 9, pilot 1 of the next RB when there is one, then the nine
-   data REs. Every read of a data RE therefore finds all the pilots that its
-   estimate needs already returned, and no subcarrier is read twice.
-   ``pdc_buf_done`` pulses once the last read has returned.
+#. Pass 2 reads pilot 1 of the first RB and then, per RB, data RE 0,
+   pilot 5, data REs 2 to 4, pilot 9, data REs 6 to 8, pilot 1 of the next
+   RB (when there is one) and data REs 10 and 11. Each pilot is read just
+   ahead of the first data RE that needs it and after the last one that
+   needs the pilot it replaces, so three pilot registers serve every RE and
+   no subcarrier is read twice. ``pdc_buf_done`` pulses once the last read
+   has returned.
 #. The job ends when its last item has been taken by the control-stream
    stage.
 
-Reads are issued at one per cycle in pass 2, as long as the item queue has
-room for every data RE in flight (a credit of eight). At two beats per RE the
-control stream takes one RE every second cycle, so with an open stream a
-106-RB CORESET symbol takes about 18 cycles per RB in pass 2 and about 2,700
-cycles in all (see Results).
+In pass 2 a data RE is read only when both item queues have room for every
+data RE in flight (a credit of eight) and never in the cycle after another
+data RE, because the interpolation takes each data RE in two halves. The
+pilots fill the cycles between data reads, so an RB takes 18 cycles, which
+is the control stream's own rate of two beats per RE. With an open stream a
+106-RB CORESET symbol takes about 2,700 cycles in all (see Results).
 
 Arithmetic
 ----------
@@ -107,25 +110,36 @@ tree. The three adder levels and the shift each have their own stage.
      - Pass 2
    * - 1
      - round to ``E0``
-     - round to ``E0`` (pilots) or ``E`` (data)
+     - round to ``E0`` (pilots) or ``E`` (data), data REs' ``y`` into the
+       first queue
    * - 2
      - ``L'``
      - ``L'`` into the pilot registers, or pick the two pilots and ``w``
    * - 3
      - ``e''``
-     - quarters ``(4 - w) L'_lo + w L'_hi``
+     - quarters ``(4 - w) L'_lo + w L'_hi``, antenna 0 then antenna 1
    * - 4 to 6
      - antenna 0 then 1: mantissa, square, align and add
-     - three adder levels of the constant multiplication
+     - three adder levels of the constant multiplication, one antenna per
+       cycle in two lanes
    * - 7
      - accumulate
-     - shift to ``E``, item into the queue
+     - shift to ``E``, antenna 0 then 1, and the estimate into the second
+       queue
+
+The rounded values of a data RE enter the first queue as soon as stage 1
+has them, and its estimate enters the second queue seven cycles later. Both
+queues have eight entries and leave together. The subcarrier of the head
+item is counted at the queue's output, because items leave in subcarrier
+order and skip the DMRS at ``i = 1, 5, 9``. After an abort the first queue
+may hold values whose estimates were flushed, so it is cleared once the
+abort has gone quiet.
 
 Aborts
 ------
 
 When the job's context is aborted, the unit stops reading, lets the reads in
-flight return, empties its pipeline and its queue, and keeps an item that the
+flight return, empties its pipeline and its queues, and keeps an item that the
 control-stream stage has already been offered until it is taken. If a packet
 is open, one abort item with the final flag closes it. Otherwise the packet
 was never started, and since the job's PDCCH output has not finished, the
@@ -141,7 +155,7 @@ control-stream beats, two per RE item and one per abort item.
 Resets
 ------
 
-``rst_n`` and ``srst`` return the unit to idle and clear the queue, the
+``rst_n`` and ``srst`` return the unit to idle and clear the queues, the
 pipeline and the per-context state. ``pdc_buf_ready`` is low during a soft
 reset and rises in the first cycle after it, and after the hardware reset it
 rises one cycle after ``rst_n`` is released.
@@ -149,13 +163,15 @@ rises one cycle after ``rst_n`` is released.
 Storage and multipliers
 -----------------------
 
-By count of the RTL declarations the unit's arrays hold 1,512 bits, 648 of
-sequence store (27 x 24) and 864 of item queue (8 x 108), against the 4,096
-bits of the plan's control-channel estimation window. Its pipeline, pilot,
-noise and control registers add about 2,300 flip-flops, most of them in the
-four lanes of the constant multiplication. These counts were not measured by
-``make synth``. The unit has two 11 x 11 multipliers, the squarers, and no
-multiplier of 12 bits or wider.
+The coarse synthesis of ``make synth`` counts 3,096 bits of storage in the
+unit: 648 in the sequence store (27 x 24), 776 in the two item queues
+(8 x 49 and 8 x 48), 128 in two small constant tables of the read order and
+1,544 flip-flops, of which 807 are in the least-squares and interpolation
+datapath and 459 in the noise unit. This was counted on the unit alone with
+the coarse synthesis script, not by a full ``make synth`` run. The arrays
+are within the 4,096 bits of the plan's control-channel estimation window.
+The unit has two 11 x 11 multipliers, the squarers, and no multiplier of 12
+bits or wider.
 
 Verification
 ------------
@@ -186,9 +202,11 @@ noise at a random SNR. For every packet the testbench checks:
 
 The noise tests also compare the real-valued estimate with the noise that
 was added, on a flat channel. The checker asserts the stable handshakes,
-the exponent range, one done per job, at most three reads in flight, that the
-queue never overflows, the pass-1 pilot spacing, abort items only for open
-packets and ``pdc_none`` only for aborted contexts that owe a final packet.
+the exponent range, one done per job, at most three reads in flight, that
+neither queue overflows and the estimate queue never runs ahead of the values
+queue, the pass-1 pilot spacing, the pass-2 data spacing, abort items only
+for open packets and ``pdc_none`` only for aborted contexts that owe a final
+packet.
 
 .. list-table::
    :header-rows: 1
@@ -211,13 +229,16 @@ packets and ``pdc_none`` only for aborted contexts that owe a final packet.
      - Soft and hardware reset in mid-packet
    * - ``rate_s1``
      - 106-RB carrier, stream ready half of the time, grants always
+   * - ``rate_s2``
+     - 106-RB carrier, stream ready every second cycle (``+PACE=2``, the rate
+       of the control stream), grants always
 
 Results
 ~~~~~~~
 
-``make test-pdcch`` runs the 12 lines of ``dv/unit/pdcch/tests.txt``, about
-25 s of simulation after a build of about 2 minutes with two build jobs. All
-of them pass.
+``make test-pdcch`` runs the 13 lines of ``dv/unit/pdcch/tests.txt``, about
+60 s of simulation after a build of several minutes with two build jobs on a
+loaded machine. All of them pass.
 
 .. list-table::
    :header-rows: 1
@@ -228,65 +249,70 @@ of them pass.
      - Aborts (abort items, ends without a final)
      - Checks
    * - ``random_s1``
-     - 144
-     - 6,939
+     - 130
+     - 4,536
      - 0
-     - 68,820
+     - 45,283
    * - ``random_s2``
-     - 151
-     - 9,396
+     - 145
+     - 12,816
      - 0
-     - 103,408
+     - 140,144
    * - ``edges_s1``
-     - 168
-     - 37,287
+     - 153
+     - 38,565
      - 0
-     - 365,136
+     - 377,421
    * - ``edges_s2``
-     - 197
-     - 15,561
+     - 224
+     - 18,315
      - 0
-     - 153,362
+     - 180,602
    * - ``noise_s1``
-     - 254
-     - 11,799
+     - 265
+     - 11,286
      - 0
-     - 117,289
+     - 112,403
    * - ``noise_s2``
-     - 166
-     - 11,349
+     - 169
+     - 16,200
      - 0
-     - 112,099
+     - 159,527
    * - ``abort_s1``
-     - 263
-     - 14,271
-     - 25 (18, 7)
-     - 145,788
+     - 304
+     - 14,133
+     - 24 (19, 5)
+     - 144,550
    * - ``abort_s2``
-     - 292
-     - 13,347
-     - 28 (23, 5)
-     - 168,305
+     - 308
+     - 12,104
+     - 30 (21, 9)
+     - 153,178
    * - ``backpressure_s1``
-     - 121
-     - 8,280
+     - 102
+     - 6,327
      - 0
-     - 541,031
+     - 408,833
    * - ``srst_s1``
-     - 91
-     - 3,488
+     - 77
+     - 3,694
      - 0
-     - 34,862
+     - 36,710
    * - ``rstn_s1``
-     - 94
-     - 4,496
+     - 93
+     - 2,650
      - 0
-     - 44,593
+     - 26,640
    * - ``rate_s1``
-     - 70
-     - 14,679
+     - 139
+     - 37,647
      - 0
-     - 152,127
+     - 389,848
+   * - ``rate_s2``
+     - 139
+     - 37,647
+     - 0
+     - 372,414
 
 .. list-table::
    :header-rows: 1
@@ -296,17 +322,20 @@ of them pass.
    * - Largest error of ``h`` against the real-valued estimate, all runs
      - 1.21 LSB of the packet's exponent (bound 2)
    * - Largest error of ``sqrt(v)`` against the real-valued noise, all runs
-     - 0.65 LSB (bound 2)
+     - 0.71 LSB (bound 2)
    * - Noise estimate over the noise added, flat channel, mean
-     - 0.992 at 0 to 30 dB (``noise_s1``), 1.062 at 25 to 45 dB (``noise_s2``),
+     - 1.012 at 0 to 30 dB (``noise_s1``), 0.983 at 25 to 45 dB (``noise_s2``),
        where the words' own rounding adds to the noise
    * - Cycles from the job to its last RE per CORESET RB, stream ready half of
        the time, 106-RB carrier
-     - 29.5 on average, 126 at most for the smallest CORESETs (``rate_s1``)
+     - 29.5 on average, 138 at most for the smallest CORESETs (``rate_s1``)
+   * - The same with the stream taking one RE every second cycle
+     - 27.4 on average, 127 at most (``rate_s2``)
 
 These are deliberate test bugs. Each one-line fault below was applied to a
 copy of the RTL, never to the product, and the copy was run against the 12
-lines of the test list.
+lines the test list had then. They were run on the RTL before pass 2 took
+its two-lane datapath and were not run again since.
 
 .. list-table::
    :header-rows: 1
@@ -338,9 +367,9 @@ Known limitations
   estimates, as the specification defines it, with no smoothing across DMRS
   REs, so its noise is 0.5 to 0.625 times the noise per RE. A smoothing filter
   would lower it at the cost of a bias on frequency-selective channels.
-* Pass 2 keeps four full lanes for the constant multiplication although the
-  control stream takes only one RE every second cycle. Two lanes used in
-  turn would save about 700 flip-flops and 12 adders.
+* Pass 2 never reads two data REs in consecutive cycles. That matches the
+  control stream, but a read port that refuses grants now costs more time:
+  at 40 % grants (``edges_s2``) a CORESET RB takes 57 cycles on average.
 * One job is in the unit at a time, so the pass 1 of the next CORESET symbol
   does not overlap the pass 2 of the previous one.
 * The fixed-point reference of the unit test was written from this page by

@@ -24,9 +24,11 @@ bind rfl_chest_pdcch rfl_chest_pdcch_checker u_checker (
     .fin_pend         (fin_pend),
     .busy             (busy),
     .pkt_open         (pkt_open),
-    .fifo_push        (item_valid && !dp_flush),
-    .fifo_ready       (out_in_ready),
+    .fifo_push        ({y_valid && !dp_flush, item_valid && !dp_flush}),
+    .fifo_ready       ({out_y_in_ready, out_h_in_ready}),
+    .queue_valid      ({out_y_valid, out_valid}),
     .ls_valid         (ls_valid),
+    .dp_data          (buf_pdc_rb_rvalid && ret_valid && walk_full && !ret_pilot),
     .rd_out           (rd_out),
     .pdc_rb_req       (pdc_rb_req)
 );

@@ -22,9 +22,11 @@ module rfl_chest_pdcch_checker (
     input wire [ 1:0] fin_pend,
     input wire        busy,
     input wire        pkt_open,
-    input wire        fifo_push,
-    input wire        fifo_ready,
+    input wire [ 1:0] fifo_push,
+    input wire [ 1:0] fifo_ready,
+    input wire [ 1:0] queue_valid,
     input wire        ls_valid,
+    input wire        dp_data,
     input wire [ 2:0] rd_out,
     input wire        pdc_rb_req
 );
@@ -73,12 +75,20 @@ module rfl_chest_pdcch_checker (
 
   // The item queue never overflows, and the squarers see a pilot every second cycle at most
   a_queue_room :
-  assert property (@(posedge clk) disable iff (in_reset) fifo_push |-> fifo_ready)
+  assert property (@(posedge clk) disable iff (in_reset) (fifo_push & ~fifo_ready) == 2'b00)
   else $error("PDCCH item pushed into a full queue");
+
+  a_queues_paired :
+  assert property (@(posedge clk) disable iff (in_reset) queue_valid[0] |-> queue_valid[1])
+  else $error("PDCCH estimate queued without its values");
 
   a_pilot_spacing :
   assert property (@(posedge clk) disable iff (in_reset) ls_valid |=> !ls_valid)
   else $error("pass-1 pilots closer than two cycles");
+
+  a_data_spacing :
+  assert property (@(posedge clk) disable iff (in_reset) dp_data |=> !dp_data)
+  else $error("pass-2 data REs closer than two cycles");
 
   // Packet ends
   a_abort_open :

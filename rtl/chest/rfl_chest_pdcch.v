@@ -67,7 +67,8 @@ module rfl_chest_pdcch (
   localparam integer PROD_LOW_W = 14;
   localparam integer OUT_DEPTH = 8;
   localparam integer OUT_AW = 3;
-  localparam integer ITEM_W = RFL_SC_W + 4 * RFL_CPLX_W + 1;
+  localparam integer Y_ITEM_W = 2 * RFL_CPLX_W + 1;
+  localparam integer H_ITEM_W = 2 * RFL_CPLX_W;
   localparam integer RD_CNT_W = 3;
   localparam integer ST_W = 4;
 
@@ -219,9 +220,7 @@ module rfl_chest_pdcch (
   wire [RFL_SC_W-1:0] iss_sc;
   wire iss_pilot;
   wire ret_valid;
-  wire [RFL_SC_W-1:0] ret_sc;
   wire ret_pilot;
-  wire ret_ahead;
   wire [J_W-1:0] ret_j;
   wire [1:0] ret_kp;
   wire ret_rb_first;
@@ -246,7 +245,6 @@ module rfl_chest_pdcch (
       .pdc_walk_valid   (iss_valid),
       .pdc_walk_sc      (iss_sc),
       .pdc_walk_pilot   (iss_pilot),
-      .pdc_walk_ahead   (),
       .pdc_walk_j       (),
       .pdc_walk_kp      (),
       .pdc_walk_rb_first(),
@@ -258,6 +256,7 @@ module rfl_chest_pdcch (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   rfl_chest_pdcch_walk u_return (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -270,9 +269,8 @@ module rfl_chest_pdcch (
       .pdc_walk_gran    (job_gran),
       .pdc_walk_step    (buf_pdc_rb_rvalid),
       .pdc_walk_valid   (ret_valid),
-      .pdc_walk_sc      (ret_sc),
+      .pdc_walk_sc      (),
       .pdc_walk_pilot   (ret_pilot),
-      .pdc_walk_ahead   (ret_ahead),
       .pdc_walk_j       (ret_j),
       .pdc_walk_kp      (ret_kp),
       .pdc_walk_rb_first(ret_rb_first),
@@ -282,9 +280,12 @@ module rfl_chest_pdcch (
       .pdc_walk_word    (ret_word),
       .pdc_walk_pos     (ret_pos)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Reads of the slot. Pass 1 reads one pilot every second cycle for the
-  // squarers, and pass 2 reads a data RE only with room for its item.
+  // squarers. Pass 2 reads a data RE only with room for its item and never
+  // in the cycle after another, because the interpolation takes each data
+  // RE in two halves.
   wire reading = (state == ST_PASS1) || (state == ST_PASS2);
   reg rd_gap;
   reg [RD_CNT_W-1:0] rd_out;
@@ -294,7 +295,7 @@ module rfl_chest_pdcch (
   wire credit = (item_room < OUT_DEPTH[OUT_AW+1:0]);
 
   assign pdc_rb_req = reading && iss_valid && !job_abort
-      && (walk_full ? (iss_pilot || credit) : !rd_gap);
+      && (walk_full ? (iss_pilot || (credit && !rd_gap)) : !rd_gap);
   assign pdc_rb_slot = job_slot;
   assign pdc_rb_sc = iss_sc;
   assign iss_step = pdc_rb_req && buf_pdc_rb_gnt;
@@ -332,13 +333,13 @@ module rfl_chest_pdcch (
 
   // Least squares and interpolation
   wire dp_flush = (state == ST_ABORT);
+  wire y_valid;
+  wire [RFL_CPLX_W-1:0] y_y0;
+  wire [RFL_CPLX_W-1:0] y_y1;
+  wire y_last;
   wire item_valid;
-  wire [RFL_SC_W-1:0] item_sc;
-  wire [RFL_CPLX_W-1:0] item_y0;
-  wire [RFL_CPLX_W-1:0] item_y1;
   wire [RFL_CPLX_W-1:0] item_h0;
   wire [RFL_CPLX_W-1:0] item_h1;
-  wire item_last;
   wire dp_busy;
 
   rfl_chest_pdcch_dp u_dp (
@@ -356,58 +357,112 @@ module rfl_chest_pdcch (
       .pdc_dp_in_y0      (buf_pdc_rb_y0),
       .pdc_dp_in_y1      (buf_pdc_rb_y1),
       .pdc_dp_in_pilot   (ret_pilot),
-      .pdc_dp_in_ahead   (ret_ahead),
       .pdc_dp_in_j       (ret_j),
       .pdc_dp_in_kp      (ret_kp),
       .pdc_dp_in_rb_first(ret_rb_first),
       .pdc_dp_in_prev_ok (ret_prev_ok),
       .pdc_dp_in_next_ok (ret_next_ok),
       .pdc_dp_in_last    (ret_last),
-      .pdc_dp_in_sc      (ret_sc),
       .pdc_dp_in_seq     (ret_seq),
       .pdc_ls_valid      (ls_valid),
       .pdc_ls_res_ok     (ls_res_ok),
       .pdc_ls_l0         (ls_l0),
       .pdc_ls_l1         (ls_l1),
+      .pdc_y_valid       (y_valid),
+      .pdc_y_y0          (y_y0),
+      .pdc_y_y1          (y_y1),
+      .pdc_y_last        (y_last),
       .pdc_item_valid    (item_valid),
-      .pdc_item_sc       (item_sc),
-      .pdc_item_y0       (item_y0),
-      .pdc_item_y1       (item_y1),
       .pdc_item_h0       (item_h0),
       .pdc_item_h1       (item_h1),
-      .pdc_item_last     (item_last),
       .pdc_dp_busy       (dp_busy)
   );
 
-  // Items wait here for the control-stream stage
-  // The credit of the reads keeps the queue from filling, which the bound
-  // checker asserts
+  // Items wait here for the control-stream stage, the rounded values of
+  // each data RE in one queue from the moment they are read and its
+  // estimate in another once it is formed. The credit of the reads keeps
+  // both from filling, which the bound checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire out_in_ready;
+  wire out_y_in_ready;
+  wire out_h_in_ready;
+  wire out_y_valid;
+  wire [OUT_AW:0] out_y_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire out_valid;
-  wire [ITEM_W-1:0] out_item;
+  wire [Y_ITEM_W-1:0] out_y;
+  wire [H_ITEM_W-1:0] out_h;
   reg cs_pending;
   wire closing = (state == ST_CLOSE);
   wire dropping = (state == ST_ABORT) && !cs_pending;
   wire out_pop = out_valid && (dropping || (che_cs_valid && cs_che_ready && !closing));
 
+  // An abort leaves values in the first queue whose estimates were never
+  // formed, so that queue is cleared once the abort has gone quiet
+  wire out_y_clear;
+
   rfl_fifo #(
-      .WIDTH(ITEM_W),
+      .WIDTH(Y_ITEM_W),
       .DEPTH(OUT_DEPTH),
       .AW   (OUT_AW)
-  ) u_out (
+  ) u_out_y (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .srst      (srst || out_y_clear),
+      .in_valid  (y_valid && !dp_flush),
+      .in_ready  (out_y_in_ready),
+      .in_data   ({y_last, y_y1, y_y0}),
+      .out_valid (out_y_valid),
+      .out_ready (out_pop),
+      .out_data  (out_y),
+      .fifo_level(out_y_level)
+  );
+
+  rfl_fifo #(
+      .WIDTH(H_ITEM_W),
+      .DEPTH(OUT_DEPTH),
+      .AW   (OUT_AW)
+  ) u_out_h (
       .clk       (clk),
       .rst_n     (rst_n),
       .srst      (srst),
       .in_valid  (item_valid && !dp_flush),
-      .in_ready  (out_in_ready),
-      .in_data   ({item_last, item_h1, item_h0, item_y1, item_y0, item_sc}),
+      .in_ready  (out_h_in_ready),
+      .in_data   ({item_h1, item_h0}),
       .out_valid (out_valid),
       .out_ready (out_pop),
-      .out_data  (out_item),
+      .out_data  (out_h),
       .fifo_level(out_level)
   );
+
+  // Subcarrier of the item at the head of the queue. Items leave in
+  // subcarrier order, so the subcarrier is counted here rather than queued.
+  reg [RFL_SC_W-1:0] out_sc;
+  reg [J_W-1:0] out_j;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_sc <= {RFL_SC_W{1'b0}};
+      out_j  <= {J_W{1'b0}};
+    end else if (srst) begin
+      out_sc <= {RFL_SC_W{1'b0}};
+      out_j  <= {J_W{1'b0}};
+    end else if (job_take) begin
+      out_sc <= {take_rb0, 3'b000} + {1'b0, take_rb0, 2'b00};
+      out_j  <= {J_W{1'b0}};
+    end else if (out_pop) begin
+      // Step over the DMRS at 1, 5 and 9 of every RB
+      if (out_j == 4'd11) begin
+        out_sc <= out_sc + 1'b1;
+        out_j  <= {J_W{1'b0}};
+      end else if (out_j[1:0] == 2'b00) begin
+        out_sc <= out_sc + 11'd2;
+        out_j  <= out_j + 4'd2;
+      end else begin
+        out_sc <= out_sc + 1'b1;
+        out_j  <= out_j + 1'b1;
+      end
+    end
+  end
 
   // Control-stream item
   reg [RFL_NCTX-1:0] fin_pend;
@@ -417,13 +472,13 @@ module rfl_chest_pdcch (
   assign che_cs_ctx = job_ctx;
   assign che_cs_exp = closing ? {RFL_TUSER_EXP_W{1'b0}} : nz_exp;
   assign che_cs_sym = job_sym;
-  assign che_cs_sc = closing ? {RFL_SC_W{1'b0}} : out_item[0+:RFL_SC_W];
-  assign che_cs_y0 = closing ? {RFL_CPLX_W{1'b0}} : out_item[RFL_SC_W+:RFL_CPLX_W];
-  assign che_cs_y1 = closing ? {RFL_CPLX_W{1'b0}} : out_item[RFL_SC_W+RFL_CPLX_W+:RFL_CPLX_W];
-  assign che_cs_h0 = closing ? {RFL_CPLX_W{1'b0}} : out_item[RFL_SC_W+2*RFL_CPLX_W+:RFL_CPLX_W];
-  assign che_cs_h1 = closing ? {RFL_CPLX_W{1'b0}} : out_item[RFL_SC_W+3*RFL_CPLX_W+:RFL_CPLX_W];
+  assign che_cs_sc = closing ? {RFL_SC_W{1'b0}} : out_sc;
+  assign che_cs_y0 = closing ? {RFL_CPLX_W{1'b0}} : out_y[0+:RFL_CPLX_W];
+  assign che_cs_y1 = closing ? {RFL_CPLX_W{1'b0}} : out_y[RFL_CPLX_W+:RFL_CPLX_W];
+  assign che_cs_h0 = closing ? {RFL_CPLX_W{1'b0}} : out_h[0+:RFL_CPLX_W];
+  assign che_cs_h1 = closing ? {RFL_CPLX_W{1'b0}} : out_h[RFL_CPLX_W+:RFL_CPLX_W];
   assign che_cs_nvar = closing ? {RFL_CS_NVAR_W{1'b0}} : nz_var;
-  assign che_cs_last = !closing && out_item[ITEM_W-1];
+  assign che_cs_last = !closing && out_y[Y_ITEM_W-1];
   assign che_cs_abort = closing;
   assign che_cs_final = closing ? fin_pend[job_ctx] : job_final;
 
@@ -437,6 +492,7 @@ module rfl_chest_pdcch (
   wire seq_done = seq_take && seq_out_last;
   wire reads_done = !iss_valid && (rd_out == {RD_CNT_W{1'b0}});
   wire abort_idle = (rd_out == {RD_CNT_W{1'b0}}) && !out_valid && !cs_pending;
+  assign out_y_clear = (state == ST_ABORT) && abort_idle;
   assign walk_load = ((state == ST_SEQ_RX) && seq_done && !job_abort)
       || ((state == ST_NOISE) && nz_done && !job_abort);
 
@@ -594,7 +650,7 @@ module rfl_chest_pdcch (
       item_pend <= {(OUT_AW + 1) {1'b0}};
       cs_pending <= 1'b0;
     end else begin
-      rd_gap <= iss_step;
+      rd_gap <= iss_step && !(walk_full && iss_pilot);
       rd_out <= rd_out + {{(RD_CNT_W - 1) {1'b0}}, iss_step}
           - {{(RD_CNT_W - 1) {1'b0}}, buf_pdc_rb_rvalid};
       if (state == ST_ABORT) begin

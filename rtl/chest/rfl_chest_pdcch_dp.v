@@ -15,26 +15,24 @@ module rfl_chest_pdcch_dp (
     pdc_dp_in_y0,
     pdc_dp_in_y1,
     pdc_dp_in_pilot,
-    pdc_dp_in_ahead,
     pdc_dp_in_j,
     pdc_dp_in_kp,
     pdc_dp_in_rb_first,
     pdc_dp_in_prev_ok,
     pdc_dp_in_next_ok,
     pdc_dp_in_last,
-    pdc_dp_in_sc,
     pdc_dp_in_seq,
     pdc_ls_valid,
     pdc_ls_res_ok,
     pdc_ls_l0,
     pdc_ls_l1,
+    pdc_y_valid,
+    pdc_y_y0,
+    pdc_y_y1,
+    pdc_y_last,
     pdc_item_valid,
-    pdc_item_sc,
-    pdc_item_y0,
-    pdc_item_y1,
     pdc_item_h0,
     pdc_item_h1,
-    pdc_item_last,
     pdc_dp_busy
 );
 
@@ -46,7 +44,8 @@ module rfl_chest_pdcch_dp (
   localparam integer PROD_W = 26;
   localparam integer SH_W = 5;
   localparam integer J_W = 4;
-  localparam integer NLANE = 4;
+  localparam integer NLANE = 2;
+  localparam integer HALF_W = NLANE * LS_W;
   localparam integer HSTAGE = 4;
 
   input wire clk;
@@ -63,26 +62,24 @@ module rfl_chest_pdcch_dp (
   input wire [RFL_CPLX_W-1:0] pdc_dp_in_y0;
   input wire [RFL_CPLX_W-1:0] pdc_dp_in_y1;
   input wire pdc_dp_in_pilot;
-  input wire pdc_dp_in_ahead;
   input wire [J_W-1:0] pdc_dp_in_j;
   input wire [1:0] pdc_dp_in_kp;
   input wire pdc_dp_in_rb_first;
   input wire pdc_dp_in_prev_ok;
   input wire pdc_dp_in_next_ok;
   input wire pdc_dp_in_last;
-  input wire [RFL_SC_W-1:0] pdc_dp_in_sc;
   input wire [1:0] pdc_dp_in_seq;
   output reg pdc_ls_valid;
   output reg pdc_ls_res_ok;
   output reg [LS_CPLX_W-1:0] pdc_ls_l0;
   output reg [LS_CPLX_W-1:0] pdc_ls_l1;
+  output wire pdc_y_valid;
+  output wire [RFL_CPLX_W-1:0] pdc_y_y0;
+  output wire [RFL_CPLX_W-1:0] pdc_y_y1;
+  output wire pdc_y_last;
   output wire pdc_item_valid;
-  output wire [RFL_SC_W-1:0] pdc_item_sc;
-  output wire [RFL_CPLX_W-1:0] pdc_item_y0;
-  output wire [RFL_CPLX_W-1:0] pdc_item_y1;
   output wire [RFL_CPLX_W-1:0] pdc_item_h0;
   output wire [RFL_CPLX_W-1:0] pdc_item_h1;
-  output wire pdc_item_last;
   output wire pdc_dp_busy;
 
   // Round a stored part to the exponent asked for, ties upward
@@ -160,14 +157,12 @@ module rfl_chest_pdcch_dp (
 
   reg s1_valid;
   reg s1_pilot;
-  reg s1_ahead;
   reg [J_W-1:0] s1_j;
   reg [1:0] s1_kp;
   reg s1_rb_first;
   reg s1_prev_ok;
   reg s1_next_ok;
   reg s1_last;
-  reg [RFL_SC_W-1:0] s1_sc;
   reg [1:0] s1_seq;
   reg [RFL_CPLX_W-1:0] s1_y0;
   reg [RFL_CPLX_W-1:0] s1_y1;
@@ -185,14 +180,12 @@ module rfl_chest_pdcch_dp (
   always @(posedge clk) begin
     if (pdc_dp_in_valid) begin
       s1_pilot <= pdc_dp_in_pilot;
-      s1_ahead <= pdc_dp_in_ahead;
       s1_j <= pdc_dp_in_j;
       s1_kp <= pdc_dp_in_kp;
       s1_rb_first <= pdc_dp_in_rb_first;
       s1_prev_ok <= pdc_dp_in_prev_ok;
       s1_next_ok <= pdc_dp_in_next_ok;
       s1_last <= pdc_dp_in_last;
-      s1_sc <= pdc_dp_in_sc;
       s1_seq <= pdc_dp_in_seq;
       s1_y0 <= {
         round_part(pdc_dp_in_y0[RFL_CPLX_W-1:RFL_IQ_W], sh0),
@@ -205,33 +198,23 @@ module rfl_chest_pdcch_dp (
     end
   end
 
-  // Stage 2: pilot estimates, kept per RB for the data that follows
-  wire [LS_CPLX_W-1:0] s1_l0 = ls_times_root2(s1_y0, s1_seq);
-  wire [LS_CPLX_W-1:0] s1_l1 = ls_times_root2(s1_y1, s1_seq);
+  // Stage 2: pilot estimates. Pass 2 reads every pilot just ahead of the
+  // first data RE that needs it and after the last one that needs the value
+  // it replaces, so one register per pilot position is enough.
+  wire [  LS_CPLX_W-1:0] s1_l0 = ls_times_root2(s1_y0, s1_seq);
+  wire [  LS_CPLX_W-1:0] s1_l1 = ls_times_root2(s1_y1, s1_seq);
 
-  reg [2*LS_CPLX_W-1:0] pil_p9_prev;
-  reg [2*LS_CPLX_W-1:0] pil_p1;
-  reg [2*LS_CPLX_W-1:0] pil_p5;
-  reg [2*LS_CPLX_W-1:0] pil_p9;
-  reg [2*LS_CPLX_W-1:0] pil_p1_next;
-  reg pil_p1_fresh;
-
-  wire pil_write = s1_valid && s1_pilot && pdc_dp_full && !s1_ahead;
+  reg  [2*LS_CPLX_W-1:0] pil_p1;
+  reg  [2*LS_CPLX_W-1:0] pil_p5;
+  reg  [2*LS_CPLX_W-1:0] pil_p9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pdc_ls_valid <= 1'b0;
-      pil_p1_fresh <= 1'b0;
     end else if (srst || pdc_dp_flush) begin
       pdc_ls_valid <= 1'b0;
-      pil_p1_fresh <= 1'b0;
     end else begin
       pdc_ls_valid <= s1_valid && s1_pilot && !pdc_dp_full;
-      if (pil_write && s1_j == 4'd1) begin
-        pil_p1_fresh <= 1'b1;
-      end else if (pil_write && s1_j == 4'd5) begin
-        pil_p1_fresh <= 1'b0;
-      end
     end
   end
 
@@ -242,24 +225,17 @@ module rfl_chest_pdcch_dp (
       pdc_ls_l1 <= s1_l1;
     end
     if (s1_valid && s1_pilot && pdc_dp_full) begin
-      if (s1_ahead) begin
-        pil_p1_next <= {s1_l1, s1_l0};
-      end else if (s1_j == 4'd1) begin
-        pil_p1 <= {s1_l1, s1_l0};
-      end else if (s1_j == 4'd5) begin
-        // Every RB after the first takes its pilot 1 from the read ahead
-        pil_p5 <= {s1_l1, s1_l0};
-        if (!pil_p1_fresh) begin
-          pil_p9_prev <= pil_p9;
-          pil_p1 <= pil_p1_next;
-        end
-      end else begin
-        pil_p9 <= {s1_l1, s1_l0};
-      end
+      case (s1_j)
+        4'd1: pil_p1 <= {s1_l1, s1_l0};
+        4'd5: pil_p5 <= {s1_l1, s1_l0};
+        default: pil_p9 <= {s1_l1, s1_l0};
+      endcase
     end
   end
 
-  // Choose the two pilots and the weight of the upper one in quarters
+  // Choose the two pilots and the weight of the upper one in quarters.
+  // Subcarriers 0, 10 and 11 lie between pilot 9 of one RB and pilot 1 of
+  // the next.
   reg [2*LS_CPLX_W-1:0] pick_lo;
   reg [2*LS_CPLX_W-1:0] pick_hi;
   reg [2:0] pick_w;
@@ -269,7 +245,7 @@ module rfl_chest_pdcch_dp (
     pick_w  = 3'd0;
     case (s1_j)
       4'd0: begin
-        pick_lo = pil_p9_prev;
+        pick_lo = pil_p9;
         pick_hi = pil_p1;
         pick_w  = s1_prev_ok ? 3'd3 : 3'd4;
       end
@@ -285,30 +261,31 @@ module rfl_chest_pdcch_dp (
       end
       default: begin
         pick_lo = pil_p9;
-        pick_hi = pil_p1_next;
+        pick_hi = pil_p1;
         pick_w  = s1_next_ok ? {1'b0, s1_j[1:0]} - 3'd1 : 3'd0;
       end
     endcase
   end
 
-  // The stage-2 pilot write and a following data RE never meet in one cycle
-  // on the same register, because two reads separate them in every RB.
+  // Data REs arrive at least two cycles apart, so each one holds stage 2
+  // for two cycles: antenna 0 goes through the two lanes in the first and
+  // antenna 1 in the second.
   reg s2_valid;
+  reg s2_second;
   reg [2*LS_CPLX_W-1:0] s2_lo;
   reg [2*LS_CPLX_W-1:0] s2_hi;
   reg [2:0] s2_w;
-  reg [RFL_SC_W-1:0] s2_sc;
-  reg [RFL_CPLX_W-1:0] s2_y0;
-  reg [RFL_CPLX_W-1:0] s2_y1;
-  reg s2_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      s2_valid  <= 1'b0;
+      s2_second <= 1'b0;
     end else if (srst || pdc_dp_flush) begin
-      s2_valid <= 1'b0;
+      s2_valid  <= 1'b0;
+      s2_second <= 1'b0;
     end else begin
-      s2_valid <= s1_valid && !s1_pilot && pdc_dp_full;
+      s2_valid  <= s1_valid && !s1_pilot && pdc_dp_full;
+      s2_second <= s2_valid;
     end
   end
 
@@ -316,44 +293,38 @@ module rfl_chest_pdcch_dp (
     if (s1_valid && !s1_pilot) begin
       s2_lo <= pick_lo;
       s2_hi <= pick_hi;
-      s2_w <= pick_w;
-      s2_sc <= s1_sc;
-      s2_y0 <= s1_y0;
-      s2_y1 <= s1_y1;
-      s2_last <= s1_last;
+      s2_w  <= pick_w;
     end
   end
 
-  // Stage 3: four quarters of the interpolated estimate, per lane
+  // Stage 3: quarters of the interpolated estimate, one antenna per cycle
   wire [2:0] s2_w_lo = 3'd4 - s2_w;
+  wire [HALF_W-1:0] s2_lo_half = s2_second ? s2_lo[HALF_W+:HALF_W] : s2_lo[0+:HALF_W];
+  wire [HALF_W-1:0] s2_hi_half = s2_second ? s2_hi[HALF_W+:HALF_W] : s2_hi[0+:HALF_W];
   reg s3_valid;
+  reg s3_second;
   reg [NLANE*NUM_W-1:0] s3_num;
-  reg [RFL_SC_W-1:0] s3_sc;
-  reg [RFL_CPLX_W-1:0] s3_y0;
-  reg [RFL_CPLX_W-1:0] s3_y1;
-  reg s3_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s3_valid  <= 1'b0;
+      s3_second <= 1'b0;
     end else if (srst || pdc_dp_flush) begin
-      s3_valid <= 1'b0;
+      s3_valid  <= 1'b0;
+      s3_second <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_valid  <= s2_valid || s2_second;
+      s3_second <= s2_second;
     end
   end
 
   always @(posedge clk) begin : quarters
     integer lane;
-    if (s2_valid) begin
+    if (s2_valid || s2_second) begin
       for (lane = 0; lane < NLANE; lane = lane + 1) begin
-        s3_num[lane*NUM_W+:NUM_W] <= times_w(s2_lo[lane*LS_W+:LS_W], s2_w_lo) +
-            times_w(s2_hi[lane*LS_W+:LS_W], s2_w);
+        s3_num[lane*NUM_W+:NUM_W] <= times_w(s2_lo_half[lane*LS_W+:LS_W], s2_w_lo) +
+            times_w(s2_hi_half[lane*LS_W+:LS_W], s2_w);
       end
-      s3_sc   <= s2_sc;
-      s3_y0   <= s2_y0;
-      s3_y1   <= s2_y1;
-      s3_last <= s2_last;
     end
   end
 
@@ -364,6 +335,7 @@ module rfl_chest_pdcch_dp (
   wire [PROD_W-1:0] round_half = {{(PROD_W - 1) {1'b0}}, 1'b1} << half_at;
 
   reg [HSTAGE-2:0] h_valid;
+  reg [HSTAGE-2:0] h_second;
   reg [NLANE*PROD_W-1:0] h4_a;
   reg [NLANE*PROD_W-1:0] h4_b;
   reg [NLANE*PROD_W-1:0] h4_c;
@@ -371,24 +343,22 @@ module rfl_chest_pdcch_dp (
   reg [NLANE*PROD_W-1:0] h5_ab;
   reg [NLANE*PROD_W-1:0] h5_cd;
   reg [NLANE*PROD_W-1:0] h6_prod;
-  reg [RFL_SC_W-1:0] h_sc[0:HSTAGE-2];
-  reg [RFL_CPLX_W-1:0] h_y0[0:HSTAGE-2];
-  reg [RFL_CPLX_W-1:0] h_y1[0:HSTAGE-2];
-  reg [HSTAGE-2:0] h_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h_valid <= {(HSTAGE - 1) {1'b0}};
+      h_valid  <= {(HSTAGE - 1) {1'b0}};
+      h_second <= {(HSTAGE - 1) {1'b0}};
     end else if (srst || pdc_dp_flush) begin
-      h_valid <= {(HSTAGE - 1) {1'b0}};
+      h_valid  <= {(HSTAGE - 1) {1'b0}};
+      h_second <= {(HSTAGE - 1) {1'b0}};
     end else begin
-      h_valid <= {h_valid[HSTAGE-3:0], s3_valid};
+      h_valid  <= {h_valid[HSTAGE-3:0], s3_valid};
+      h_second <= {h_second[HSTAGE-3:0], s3_second};
     end
   end
 
   always @(posedge clk) begin : root_half
     integer lane;
-    integer stage;
     reg signed [PROD_W-1:0] num;
     for (lane = 0; lane < NLANE; lane = lane + 1) begin
       num = {{(PROD_W - NUM_W) {s3_num[lane*NUM_W+NUM_W-1]}}, s3_num[lane*NUM_W+:NUM_W]};
@@ -400,25 +370,15 @@ module rfl_chest_pdcch_dp (
       h5_cd[lane*PROD_W+:PROD_W] <= h4_c[lane*PROD_W+:PROD_W] + h4_d[lane*PROD_W+:PROD_W];
       h6_prod[lane*PROD_W+:PROD_W] <= h5_ab[lane*PROD_W+:PROD_W] + h5_cd[lane*PROD_W+:PROD_W];
     end
-    h_sc[0]   <= s3_sc;
-    h_y0[0]   <= s3_y0;
-    h_y1[0]   <= s3_y1;
-    h_last[0] <= s3_last;
-    for (stage = 1; stage < HSTAGE - 1; stage = stage + 1) begin
-      h_sc[stage]   <= h_sc[stage-1];
-      h_y0[stage]   <= h_y0[stage-1];
-      h_y1[stage]   <= h_y1[stage-1];
-      h_last[stage] <= h_last[stage-1];
-    end
   end
 
-  // Stage 7: shift to the packet exponent
+  // Stage 7: shift to the packet exponent, antenna 0 first. The estimate
+  // is complete when antenna 1 has been written.
   reg s7_valid;
-  reg [RFL_SC_W-1:0] s7_sc;
-  reg [RFL_CPLX_W-1:0] s7_y0;
-  reg [RFL_CPLX_W-1:0] s7_y1;
-  reg [NLANE*RFL_IQ_W-1:0] s7_h;
-  reg s7_last;
+  reg [2*NLANE*RFL_IQ_W-1:0] s7_h;
+
+  wire h6_valid = h_valid[HSTAGE-2];
+  wire h6_second = h_second[HSTAGE-2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,7 +386,7 @@ module rfl_chest_pdcch_dp (
     end else if (srst || pdc_dp_flush) begin
       s7_valid <= 1'b0;
     end else begin
-      s7_valid <= h_valid[HSTAGE-2];
+      s7_valid <= h6_valid && h6_second;
     end
   end
 
@@ -435,27 +395,29 @@ module rfl_chest_pdcch_dp (
   always @(posedge clk) begin : to_exponent
     integer lane;
     reg signed [PROD_W-1:0] prod;
-    if (h_valid[HSTAGE-2]) begin
+    if (h6_valid) begin
       for (lane = 0; lane < NLANE; lane = lane + 1) begin
         prod = $signed(h6_prod[lane*PROD_W+:PROD_W]) >>> h_shift;
-        s7_h[lane*RFL_IQ_W+:RFL_IQ_W] <= prod[RFL_IQ_W-1:0];
+        if (h6_second) begin
+          s7_h[(NLANE+lane)*RFL_IQ_W+:RFL_IQ_W] <= prod[RFL_IQ_W-1:0];
+        end else begin
+          s7_h[lane*RFL_IQ_W+:RFL_IQ_W] <= prod[RFL_IQ_W-1:0];
+        end
       end
-      s7_sc   <= h_sc[HSTAGE-2];
-      s7_y0   <= h_y0[HSTAGE-2];
-      s7_y1   <= h_y1[HSTAGE-2];
-      s7_last <= h_last[HSTAGE-2];
     end
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The rounded values of a data RE leave at once, ahead of its estimate
+  assign pdc_y_valid = s1_valid && !s1_pilot && pdc_dp_full;
+  assign pdc_y_y0 = s1_y0;
+  assign pdc_y_y1 = s1_y1;
+  assign pdc_y_last = s1_last;
   assign pdc_item_valid = s7_valid;
-  assign pdc_item_sc = s7_sc;
-  assign pdc_item_y0 = s7_y0;
-  assign pdc_item_y1 = s7_y1;
   assign pdc_item_h0 = s7_h[0+:RFL_CPLX_W];
   assign pdc_item_h1 = s7_h[RFL_CPLX_W+:RFL_CPLX_W];
-  assign pdc_item_last = s7_last;
-  assign pdc_dp_busy = s1_valid || pdc_ls_valid || s2_valid || s3_valid || (|h_valid) || s7_valid;
+  assign pdc_dp_busy = s1_valid || pdc_ls_valid || s2_valid || s2_second || s3_valid
+      || (|h_valid) || s7_valid;
 
 endmodule

@@ -14,7 +14,6 @@ module rfl_chest_pdcch_walk (
     pdc_walk_valid,
     pdc_walk_sc,
     pdc_walk_pilot,
-    pdc_walk_ahead,
     pdc_walk_j,
     pdc_walk_kp,
     pdc_walk_rb_first,
@@ -32,11 +31,14 @@ module rfl_chest_pdcch_walk (
   localparam integer WORD_W = 5;
   localparam integer POS_W = 4;
   localparam [STEP_W-1:0] STEP_P1 = 4'd0;
-  localparam [STEP_W-1:0] STEP_P5 = 4'd1;
-  localparam [STEP_W-1:0] STEP_P9 = 4'd2;
-  localparam [STEP_W-1:0] STEP_AHEAD = 4'd3;
-  localparam [STEP_W-1:0] STEP_DATA0 = 4'd4;
-  localparam [STEP_W-1:0] STEP_DATA_LAST = 4'd12;
+  localparam [STEP_W-1:0] STEP_P5 = 4'd2;
+  localparam [STEP_W-1:0] STEP_P9 = 4'd6;
+  localparam [STEP_W-1:0] STEP_D8 = 4'd9;
+  localparam [STEP_W-1:0] STEP_AHEAD = 4'd10;
+  localparam [STEP_W-1:0] STEP_D10 = 4'd11;
+  localparam [STEP_W-1:0] STEP_D11 = 4'd12;
+  localparam [STEP_W-1:0] STEP_RB = 4'd1;
+  localparam [STEP_W-1:0] STEP_P9_PASS1 = 4'd2;
   localparam [POS_W-1:0] POS_LAST = 4'd11;
 
   input wire clk;
@@ -52,7 +54,6 @@ module rfl_chest_pdcch_walk (
   output reg pdc_walk_valid;
   output wire [RFL_SC_W-1:0] pdc_walk_sc;
   output wire pdc_walk_pilot;
-  output wire pdc_walk_ahead;
   output reg [J_W-1:0] pdc_walk_j;
   output reg [1:0] pdc_walk_kp;
   output wire pdc_walk_rb_first;
@@ -87,7 +88,10 @@ module rfl_chest_pdcch_walk (
   wire seg_first = gran ? (rb == {RFL_RB_W{1'b0}}) : (rb_in_seg == {RFL_RB_W{1'b0}});
   wire seg_last = rb_last || (!gran && (rb_in_seg == width - 1'b1));
 
-  // Subcarrier within the RB of each step, and the pilot's k'
+  // Subcarrier within the RB of each step, and the pilot's k'. Pass 2
+  // reads pilot 1 of the first RB, then per RB the data REs with pilot 5,
+  // pilot 9 and pilot 1 of the next RB each read just ahead of the first
+  // data RE that needs it, in the gaps between data reads.
   always @(*) begin
     pdc_walk_kp = 2'd0;
     if (!full) begin
@@ -96,17 +100,17 @@ module rfl_chest_pdcch_walk (
     end else begin
       case (step)
         STEP_P1: pdc_walk_j = 4'd1;
+        4'd1: pdc_walk_j = 4'd0;
         STEP_P5: pdc_walk_j = 4'd5;
+        4'd3: pdc_walk_j = 4'd2;
+        4'd4: pdc_walk_j = 4'd3;
+        4'd5: pdc_walk_j = 4'd4;
         STEP_P9: pdc_walk_j = 4'd9;
+        4'd7: pdc_walk_j = 4'd6;
+        4'd8: pdc_walk_j = 4'd7;
+        STEP_D8: pdc_walk_j = 4'd8;
         STEP_AHEAD: pdc_walk_j = 4'd1;
-        4'd4: pdc_walk_j = 4'd0;
-        4'd5: pdc_walk_j = 4'd2;
-        4'd6: pdc_walk_j = 4'd3;
-        4'd7: pdc_walk_j = 4'd4;
-        4'd8: pdc_walk_j = 4'd6;
-        4'd9: pdc_walk_j = 4'd7;
-        4'd10: pdc_walk_j = 4'd8;
-        4'd11: pdc_walk_j = 4'd10;
+        STEP_D10: pdc_walk_j = 4'd10;
         default: pdc_walk_j = 4'd11;
       endcase
       case (step)
@@ -117,29 +121,29 @@ module rfl_chest_pdcch_walk (
     end
   end
 
-  assign pdc_walk_pilot = !full || (step < STEP_DATA0);
-  assign pdc_walk_ahead = full && (step == STEP_AHEAD);
-  assign pdc_walk_sc = base + {{(RFL_SC_W - J_W) {1'b0}}, pdc_walk_j}
-      + (pdc_walk_ahead ? 11'd12 : 11'd0);
+  assign pdc_walk_pilot = !full || (step == STEP_P1) || (step == STEP_P5) || (step == STEP_P9)
+      || (step == STEP_AHEAD);
+  wire ahead = full && (step == STEP_AHEAD);
+  assign pdc_walk_sc = base + {{(RFL_SC_W - J_W) {1'b0}}, pdc_walk_j} + (ahead ? 11'd12 : 11'd0);
   assign pdc_walk_rb_first = seg_first;
   assign pdc_walk_prev_ok = !seg_first;
   assign pdc_walk_next_ok = !seg_last;
-  assign pdc_walk_last = rb_last && (full ? (step == STEP_DATA_LAST) : (step == STEP_P9));
+  assign pdc_walk_last = rb_last && (full ? (step == STEP_D11) : (step == STEP_P9_PASS1));
 
   // Step to the next read
   reg [STEP_W-1:0] step_next;
   always @(*) begin
     if (!full) begin
-      step_next = (step == STEP_P9) ? STEP_P1 : step + 1'b1;
-    end else if (step == STEP_P9) begin
-      step_next = rb_last ? STEP_DATA0 : STEP_AHEAD;
-    end else if (step == STEP_DATA_LAST) begin
-      step_next = STEP_P5;
+      step_next = (step == STEP_P9_PASS1) ? STEP_P1 : step + 1'b1;
+    end else if (step == STEP_D8) begin
+      step_next = rb_last ? STEP_D10 : STEP_AHEAD;
+    end else if (step == STEP_D11) begin
+      step_next = STEP_RB;
     end else begin
       step_next = step + 1'b1;
     end
   end
-  wire rb_wrap = full ? (step == STEP_DATA_LAST) : (step == STEP_P9);
+  wire rb_wrap = full ? (step == STEP_D11) : (step == STEP_P9_PASS1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

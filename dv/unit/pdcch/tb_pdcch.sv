@@ -189,6 +189,7 @@ module tb_pdcch;
   int n_jobs = 20;
   int ready_pct = 70;
   int gnt_pct = 85;
+  int pace = 1;
   int abort_pct = 0;
   int carrier_nrb = 24;
   int snr_lo = 5;
@@ -915,7 +916,9 @@ module tb_pdcch;
       end
     end
     if (test_name == "backpressure" && cycle >= stall_until && chance(1)) stall_until = cycle + urand(50, 3000);
-    cs_che_ready <= (cycle >= stall_until) && chance(ready_pct);
+    // PACE=2 takes at most one item every second cycle, the rate of the
+    // control stream at two beats per RE
+    cs_che_ready <= (cycle >= stall_until) && (cycle % pace == 0) && chance(ready_pct);
   endtask
 
   function automatic bit che_cs_item_same();
@@ -997,6 +1000,7 @@ module tb_pdcch;
     void'($value$plusargs("JOBS=%d", n_jobs));
     void'($value$plusargs("READY=%d", ready_pct));
     void'($value$plusargs("GNT=%d", gnt_pct));
+    void'($value$plusargs("PACE=%d", pace));
     void'($value$plusargs("ABORT=%d", abort_pct));
     void'($value$plusargs("NRB=%d", carrier_nrb));
     void'($value$plusargs("SNRLO=%d", snr_lo));
