@@ -48,8 +48,10 @@ The address, write data, strobes and direction of a transfer are registered in
 its setup phase, so no path runs from an APB input to ``apb_prdata`` or
 ``apb_pslverr`` in one cycle. If the setup phase fell into the hardware reset,
 they are registered in the first access cycle instead, and that cycle has
-``apb_pready`` low. ``apb_pready`` is the synchronized reset itself while no
-wait is needed, so it is low during reset and high in the first cycle after.
+``apb_pready`` low. ``apb_pready`` is a register that holds whether the next
+cycle must wait. The reset clears it, so it is low during reset and in the
+first cycle after it, and high from then on while no wait is needed. No reset
+net reaches it as data.
 
 Every access completes in its first access cycle, except a read of
 WCOEF_DATA. A read returns the register values of its completion cycle, and a

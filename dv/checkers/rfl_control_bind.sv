@@ -11,6 +11,7 @@ bind rfl_control rfl_control_checker u_checker (
     .apb_pstrb        (apb_pstrb),
     .apb_pready       (apb_pready),
     .apb_pslverr      (apb_pslverr),
+    .apb_done         (apb_done),
     .irq              (irq),
     .events           (events),
     .irq_mask         (irq_mask[17:0]),

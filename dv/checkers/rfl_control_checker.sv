@@ -11,6 +11,7 @@ module rfl_control_checker (
     input logic [ 3:0] apb_pstrb,
     input logic        apb_pready,
     input logic        apb_pslverr,
+    input logic        apb_done,
     input logic        irq,
     input logic [17:0] events,
     input logic [17:0] irq_mask,
@@ -83,6 +84,8 @@ module rfl_control_checker (
   a_zero_wait : assert property (@(posedge clk) disable iff (!rst_n)
       ($past(apb_psel && !apb_penable) && apb_psel && apb_penable
        && !(!apb_pwrite && apb_paddr == WCOEF_DATA)) |-> apb_pready);
+  a_ready_completes : assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_psel && apb_penable) |-> (apb_pready == apb_done));
   a_slverr_on_completion : assert property (@(posedge clk) disable iff (!rst_n)
       apb_pslverr |-> (apb_psel && apb_penable && apb_pready));
 

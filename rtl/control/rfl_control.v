@@ -379,12 +379,10 @@ module rfl_control (
   wire reg_wr = apb_done && apb_write_q;
   wire reg_rd = apb_done && !apb_write_q;
 
-  // PREADY is gated by the reset itself so that it is low during reset
-  // and high in the first cycle after the synchronized release.
-  assign apb_pready = rst_n && !(apb_access && (!apb_addr_ok || coef_stall));
-
   // Capture the transfer in its setup phase, or in its first access cycle
   // when the setup phase fell into reset.
+  wire apb_capture = apb_setup || (apb_access && !apb_addr_ok);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_addr_q  <= {RFL_APB_AW{1'b0}};
@@ -392,7 +390,7 @@ module rfl_control (
       apb_strb_q  <= 4'd0;
       apb_write_q <= 1'b0;
       apb_addr_ok <= 1'b0;
-    end else if (apb_setup || (apb_access && !apb_addr_ok)) begin
+    end else if (apb_capture) begin
       apb_addr_q  <= apb_paddr;
       apb_wdata_q <= apb_pwdata;
       apb_strb_q  <= apb_pstrb;
@@ -402,6 +400,23 @@ module rfl_control (
       apb_addr_ok <= 1'b0;
     end
   end
+
+  // Register PREADY from the next cycle's wait. The reset clears it, so the
+  // access that follows a setup phase in reset waits one cycle, and no reset
+  // net reaches the ready as data.
+  wire coef_capture = apb_capture && !apb_pwrite && (apb_paddr == RFL_REG_WCOEF_DATA);
+  wire coef_waiting = coef_stall && !((coef_state == COEF_WAIT) && che_wcoef_rvalid);
+  reg  apb_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= !(coef_capture || coef_waiting);
+    end
+  end
+
+  assign apb_pready = apb_ready_q;
 
   wire [31:0] wmask = {
     {8{apb_strb_q[3]}}, {8{apb_strb_q[2]}}, {8{apb_strb_q[1]}}, {8{apb_strb_q[0]}}

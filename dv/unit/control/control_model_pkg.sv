@@ -223,6 +223,8 @@ package control_model_pkg;
     int        coef_state;
     bit [31:0] coef_expect;
     bit        apb_captured;
+    bit        captured_coef_read;
+    bit        pready_q;
 
     // Jobs
     desc_t     fifo[$];
@@ -381,6 +383,8 @@ package control_model_pkg;
       coef_state = COEF_IDLE;
       coef_expect = 0;
       apb_captured = 0;
+      captured_coef_read = 0;
+      pready_q = 0;
       foreach (coef_mem[i]) coef_mem[i] = 0;
       fifo.delete();
       for (int c = 0; c < 2; c++) begin
@@ -767,7 +771,7 @@ package control_model_pkg;
       a = in.paddr;
       coef_rd = access && apb_captured && !in.pwrite && a == 12'h0A4;
       stall = access && (!apb_captured || (coef_rd && coef_state != COEF_DONE));
-      o.pready = !stall;
+      o.pready = pready_q;
       done = access && !stall;
       o.done = done;
       wr = done && in.pwrite;
@@ -1139,8 +1143,16 @@ package control_model_pkg;
       endcase
 
       // Next state: APB capture
-      if ((in.psel && !in.penable) || (access && !apb_captured)) apb_captured = 1;
-      else if (done) apb_captured = 0;
+      if ((in.psel && !in.penable) || (access && !apb_captured)) begin
+        apb_captured = 1;
+        captured_coef_read = !in.pwrite && in.paddr == 12'h0A4;
+      end else if (done) begin
+        apb_captured = 0;
+      end
+
+      // Next state: PREADY is a register, low while the captured transfer
+      // is a coefficient read still waiting for its data
+      pready_q = !(apb_captured && captured_coef_read && coef_state != COEF_DONE);
     endfunction
 
   endclass
