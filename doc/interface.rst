@@ -72,8 +72,8 @@ Ports
    * - ``apb_pready``
      - out
      - 1
-     - Low while the block is in reset and during a coefficient read. High
-       otherwise.
+     - Low while the block is in reset, in the first cycle after it and
+       during a coefficient read. High otherwise.
    * - ``apb_pslverr``
      - out
      - 1
@@ -1179,7 +1179,7 @@ programmed bank.
    * - 0x10C, 0x110
      - JOB_CORESET0, JOB_CORESET1
      - RW
-     - Rectangle: RB0 (6:0), NRB (14:8), symbol mask (29:16)
+     - Rectangle: RB0 (6:0), NRB (12:8), symbol mask (29:16)
    * - 0x114, 0x118
      - JOB_CS0_PDCCH, JOB_CS1_PDCCH
      - RW
@@ -1404,8 +1404,10 @@ The hardware reset ``rst_n`` is asserted asynchronously and released through a
 two-stage synchronizer. It clears all state, including every register and the
 sample-time counter. While it is asserted and until the second rising edge of
 ``clk`` after its release, the block accepts no input pair, ``apb_pready`` is
-low, both TVALIDs are low and ``irq`` is low. An input pair or an APB access
-presented in the cycle after that second edge is taken.
+low, both TVALIDs are low and ``irq`` is low. ``apb_pready`` stays low for one
+more cycle, because it is a register. An input pair or the setup phase of an
+APB transfer presented in the cycle after that second edge is taken, and the
+transfer completes without a wait state.
 
 Setting CTRL.SOFT_RESET starts a soft reset. It clears the datapath, the job
 FIFO, both contexts, the status FIFO, the NCO phase, the DC estimates, the power
