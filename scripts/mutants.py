@@ -50,13 +50,17 @@ OPERATORS = [
 HEADER = "id\tunit\tfile\tline\told\tnew\ttest\tnote"
 
 
+# Units whose files live in another unit's folder: file list and file prefix
+FILE_LISTS = {"pdcch": ("rtl/chest/rfl_chest_pdcch.f", "rtl/chest/rfl_chest_pdcch")}
+
+
 def unit_files(unit):
-    flist = os.path.join(ROOT, "rtl", unit, f"rfl_{unit}.f")
+    flist, prefix = FILE_LISTS.get(unit, (f"rtl/{unit}/rfl_{unit}.f", f"rtl/{unit}/"))
     files = []
-    with open(flist) as f:
+    with open(os.path.join(ROOT, flist)) as f:
         for entry in f:
             entry = entry.strip()
-            if entry.startswith(f"rtl/{unit}/") and entry.endswith(".v"):
+            if entry.startswith(prefix) and entry.endswith(".v"):
                 files.append(entry)
     return files
 
