@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent to the original design.
 
-  mutant_equiv.py ID [--table PATH]
+  mutant_equiv.py ID [--table PATH] [--quiet-after-srst INPUT,...] [--undef-zero]
 
 The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
 builds a miter of the unit's top module from the original and the mutated
 copy, and SymbiYosys proves with PDR that the outputs of the two never differ
 once a reset has been applied in the first cycle. Both copies start from the
-same arbitrary power-up state. The soft reset and every other input stay free.
+same arbitrary power-up state. The soft reset and every other input stay free,
+except that the inputs named by --quiet-after-srst are assumed to be zero in
+every cycle that follows a cycle with the soft reset, as the unit's
+neighbours guarantee. With --undef-zero an undefined constant of the netlist,
+such as a read beyond the end of an array, is zero in both copies.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
 timed-out proof (300 s), a missing tool or an unhandled storage cell is FAIL.
@@ -25,6 +29,9 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
 WORK = os.path.join(ROOT, "build", "mutant_equiv")
 TIMEOUT = 300
+
+# Units whose files live in another unit's folder: file list and top module
+UNITS = {"pdcch": ("rtl/chest/rfl_chest_pdcch.f", "rfl_chest_pdcch")}
 
 
 def say(text):
@@ -70,8 +77,8 @@ def run(command, cwd, log):
             raise
 
 
-def build_side(tree, unit, top, name, output):
-    script = (f"read_slang -Irtl/include -f rtl/{unit}/rfl_{unit}.f --top {top}; "
+def build_side(tree, flist, top, name, output):
+    script = (f"read_slang -Irtl/include -f {flist} --top {top}; "
               f"proc; flatten; memory -nomap; memory_map; opt_clean; "
               f"rename {top} {name}; write_rtlil {output}")
     return run(["yosys", "-q", "-m", "slang", "-p", script], tree,
@@ -119,7 +126,35 @@ def held_reset(text):
     return re.sub(r"\\in_rst_n(?=\s|$|\s*\[)", r"\\equiv_rst_n", text)
 
 
-def constrain_miter(source, target):
+def quiet_after_srst(names, lines):
+    """Cells that assume each named input zero in the cycle after a soft reset."""
+    widths = {}
+    for text in lines:
+        match = re.match(r"  wire width (\d+) input \d+ \\in_(\S+)$", text)
+        if match:
+            widths[match.group(2)] = int(match.group(1))
+        match = re.match(r"  wire input \d+ \\in_(\S+)$", text)
+        if match:
+            widths[match.group(1)] = 1
+    for name in names + ["clk", "srst"]:
+        if name not in widths:
+            raise RuntimeError(f"no input {name} in the miter")
+    wires = ["  attribute \\init 1'0", "  wire \\equiv_srst_q"]
+    body = cell_text("$dff", "\\equiv_srst_reg", {"\\CLK_POLARITY": "1'1", "\\WIDTH": "1"},
+                     {"\\CLK": "\\in_clk", "\\D": "\\in_srst", "\\Q": "\\equiv_srst_q"})
+    for name in names:
+        any_set, quiet = f"\\equiv_{name}_set", f"\\equiv_{name}_quiet"
+        wires += [f"  wire {any_set}", f"  wire {quiet}"]
+        body += cell_text("$reduce_or", any_set + "_or", {"\\A_SIGNED": "0", "\\A_WIDTH": str(widths[name]),
+                                                          "\\Y_WIDTH": "1"},
+                          {"\\A": f"\\in_{name}", "\\Y": any_set})
+        body += cell_text("$logic_not", quiet + "_not", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\Y_WIDTH": "1"},
+                          {"\\A": any_set, "\\Y": quiet})
+        body += cell_text("$assume", quiet + "_after_srst", {}, {"\\A": quiet, "\\EN": "\\equiv_srst_q"})
+    return wires, body
+
+
+def constrain_miter(source, target, quiet=()):
     """Rewrite the miter so that both sides share their power-up state and see a reset first.
 
     Every flip-flop keeps a zero-initialized raw register. The value seen in the
@@ -219,15 +254,25 @@ def constrain_miter(source, target):
     body += cell_text("$assert", "\\equiv_outputs_match", {},
                       {"\\A": "\\equiv_match", "\\EN": "\\equiv_later"})
 
+    if quiet:
+        quiet_wires, quiet_body = quiet_after_srst(list(quiet), lines[start + 1:end])
+        wires += quiet_wires
+        body += quiet_body
+
     lines[start + 1:end] = wires + body
     with open(target, "w") as f:
         f.write("\n".join(lines) + "\n")
     return pairs, unmatched, loads // 2
 
 
-def prove(workdir):
+def prove(workdir, undef_zero=False):
     """Run the proof; return its status word."""
-    shutil.copy(os.path.join(PROOFS, "equiv.sby"), os.path.join(workdir, "equiv.sby"))
+    with open(os.path.join(PROOFS, "equiv.sby")) as f:
+        text = f.read()
+    if undef_zero:
+        text = text.replace("hierarchy -top miter\n", "hierarchy -top miter\ntechmap\nsetundef -zero\n")
+    with open(os.path.join(workdir, "equiv.sby"), "w") as f:
+        f.write(text)
     try:
         run(["sby", "-f", "equiv.sby"], workdir, os.path.join(workdir, "sby.log"))
     except subprocess.TimeoutExpired:
@@ -243,6 +288,14 @@ def prove(workdir):
 def main():
     args = sys.argv[1:]
     table = TABLE
+    quiet = []
+    undef_zero = "--undef-zero" in args
+    if undef_zero:
+        args.remove("--undef-zero")
+    if "--quiet-after-srst" in args:
+        position = args.index("--quiet-after-srst")
+        quiet = args[position + 1].split(",")
+        del args[position:position + 2]
     if "--table" in args:
         position = args.index("--table")
         table = os.path.abspath(args[position + 1])
@@ -257,7 +310,7 @@ def main():
         say(f"{ident} FAIL (no such row)")
         return 1
     _, unit, path, number, old, new = row[:6]
-    top = f"rfl_{unit}"
+    flist, top = UNITS.get(unit, (f"rtl/{unit}/rfl_{unit}.f", f"rfl_{unit}"))
     for tool in ("yosys", "sby", "yosys-abc"):
         if shutil.which(tool) is None:
             say(f"{ident} FAIL ({tool} not found)")
@@ -278,7 +331,7 @@ def main():
 
     # Build both sides and the miter
     for side in ("gold", "gate"):
-        if not build_side(os.path.join(workdir, side), unit, top, side,
+        if not build_side(os.path.join(workdir, side), flist, top, side,
                           os.path.join(workdir, f"{side}.il")):
             say(f"{ident} FAIL (Yosys could not build the {side} side, see {side}.log)")
             return 1
@@ -290,15 +343,17 @@ def main():
         return 1
     try:
         pairs, unmatched, resets = constrain_miter(os.path.join(workdir, "miter_raw.il"),
-                                                   os.path.join(workdir, "miter.il"))
+                                                   os.path.join(workdir, "miter.il"), quiet)
     except (RuntimeError, ValueError, KeyError) as error:
         say(f"{ident} FAIL ({error})")
         return 1
     say(f"{ident}: {resets} registers reset in the first cycle, {pairs} without reset "
         f"start equal, {unmatched} start independently")
+    if quiet:
+        say(f"{ident}: assumed zero after a soft reset: {', '.join(quiet)}")
 
     # Prove
-    result = prove(workdir)
+    result = prove(workdir, undef_zero)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
     if result == "PASS":
         say(f"{ident} PASS")
