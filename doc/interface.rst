@@ -1175,11 +1175,11 @@ programmed bank.
    * - 0x108
      - JOB_SSB
      - RW
-     - Rectangle: RB0 (6:0), NRB (12:8), symbol mask (29:16)
+     - Rectangle: RB0 (6:0), NRB (14:8), symbol mask (29:16)
    * - 0x10C, 0x110
      - JOB_CORESET0, JOB_CORESET1
      - RW
-     - Rectangle: RB0 (6:0), NRB (12:8), symbol mask (29:16)
+     - Rectangle: RB0 (6:0), NRB (14:8), symbol mask (29:16)
    * - 0x114, 0x118
      - JOB_CS0_PDCCH, JOB_CS1_PDCCH
      - RW
