@@ -36,7 +36,11 @@ The two estimate sets are ``rfl_ram_sp`` instances of the same shape, driven
 only by channel estimation through ``che_es_*``. The unit holds 244,224 bits
 of RE buffer and 61,056 bits of estimate sets. The registers beyond that are
 the slot and set tables, the per-job analysis (about 240 bits) and the RE
-stream queue (six items of 77 bits).
+stream queue. The coarse synthesis step of ``make synth``, run by hand
+without the flow, counts 1,121 bits outside the RAMs: 308 in the RE stream
+FIFO (4 x 77), 128 in the analyzer's result map, 32 in the slot exponents
+and 653 other flip-flops. The control-stream stage (``rfl_buffers_cstream``)
+adds a 290-bit queue and 100 flip-flops.
 
 A RAM of slot ``s`` is used by at most one of four requesters in a cycle, in
 this order: an FFT write (``fft_wr_*``, never refused), a chest read

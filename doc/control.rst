@@ -26,7 +26,7 @@ job and status state.
    * - ``rfl_control_pdregs``
      - One PDSCH part of ten words and its registered validity checks
    * - ``rfl_control_jobs``
-     - Job FIFO (``rfl_fifo``, 4 x 381 bits), slot boundary sequence,
+     - Job FIFO (``rfl_fifo``, 4 x 383 bits), slot boundary sequence,
        contexts, attach, expiry, aborts and the PBCH and PDCCH waits
    * - ``rfl_control_ssb``
      - SSB path and search settings, search start and running flag, read
@@ -202,7 +202,7 @@ always in time because two APB completions are at least two cycles apart. The
 CORESET checks of a job with a PDCCH flag (NRB 0, an empty symbol mask, and
 ``RB0 + NRB`` against the active NRB) are formed from the staging registers
 in the cycle of the push. A queued entry holds the descriptor without the
-carrier fields, 381 bits.
+carrier fields, 383 bits.
 
 Slot boundary
 ~~~~~~~~~~~~~
@@ -319,14 +319,13 @@ WCOEF_ADDR are kept.
 Storage
 -------
 
-The unit keeps its state in flip-flops. By count of the RTL declarations it
-holds 1,524 bits of job FIFO, 848 of contexts with their PBCH and PDCCH waits,
-379 of staging registers, 233 of attach window, 308 of status FIFO and
-holding registers, 267 of SSB path and tracking settings, 128 of noise biases
-and about 330 of other registers and control state, about 4,020 bits in all. The
-results of the SSB path and tracking take no storage here. No multiplier is
-used. These counts are read from the RTL and were not measured by
-``make synth``.
+The unit keeps its state in flip-flops. The coarse synthesis step of
+``make synth`` (``syn/synth.ys`` and ``scripts/synth_report.py``, run without
+the flow) counts 4,210 bits: 1,532 of job FIFO (4 x 383), 176 of status FIFO,
+176 of status holding registers and 2,326 other flip-flops, among them the
+two contexts, the staging registers, the attach window, the SSB path and
+tracking settings and the noise biases. The results of the SSB path and
+tracking take no storage here. No multiplier is used.
 
 Verification
 ------------

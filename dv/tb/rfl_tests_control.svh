@@ -103,7 +103,7 @@ class rfl_test_regs extends rfl_test;
     check_mask(REG_JOB_FLAGS, 32'h0000_001F, "JOB_FLAGS");
     check_mask(REG_JOB_CS0_PDCCH, 32'h0013_FFFF, "JOB_CS0_PDCCH");
     check_mask(REG_JOB_CS1_PDCCH, 32'h0013_FFFF, "JOB_CS1_PDCCH");
-    check_mask(REG_JOB_SSB, 32'h3FFF_1F7F, "JOB_SSB");
+    check_mask(REG_JOB_SSB, 32'h3FFF_7F7F, "JOB_SSB");
     check_mask(REG_JOB_CORESET0, 32'h3FFF_7F7F, "JOB_CORESET0");
     check_mask(REG_JOB_CORESET1, 32'h3FFF_7F7F, "JOB_CORESET1");
     for (int i = 0; i < 3; i++) check_mask(REG_PD_ALLOC0 + 4 * i, 32'hFFFF_FFFF, "PD_ALLOC");

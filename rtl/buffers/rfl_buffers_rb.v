@@ -32,9 +32,7 @@ module rfl_buffers_rb (
   assign rect_rb0[3] = rb_desc[RFL_D_RM0_RB0_LSB+:RFL_RB_W];
   assign rect_rb0[4] = rb_desc[RFL_D_RM1_RB0_LSB+:RFL_RB_W];
 
-  assign rect_nrb[0] = {
-    {(RFL_RB_W - RFL_D_SSB_NRB_W) {1'b0}}, rb_desc[RFL_D_SSB_NRB_LSB+:RFL_D_SSB_NRB_W]
-  };
+  assign rect_nrb[0] = rb_desc[RFL_D_SSB_NRB_LSB+:RFL_RB_W];
   assign rect_nrb[1] = rb_desc[RFL_D_CS0_NRB_LSB+:RFL_RB_W];
   assign rect_nrb[2] = rb_desc[RFL_D_CS1_NRB_LSB+:RFL_RB_W];
   assign rect_nrb[3] = rb_desc[RFL_D_RM0_NRB_LSB+:RFL_RB_W];

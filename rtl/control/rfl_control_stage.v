@@ -34,11 +34,9 @@ module rfl_control_stage (
 
   localparam [31:0] MASK_TARGET = 32'h03FF_1FFF;
   localparam [31:0] MASK_FLAGS = 32'h0000_001F;
-  localparam [31:0] MASK_SSB = 32'h3FFF_1F7F;
-  localparam [31:0] MASK_CORESET = 32'h3FFF_7F7F;
+  localparam [31:0] MASK_RECT = 32'h3FFF_7F7F;
   localparam [31:0] MASK_PDCCH = 32'h0013_FFFF;
   localparam integer TOP_W = RFL_RB_W + 1;
-  localparam integer SSB_NRB_W = RFL_D_SSB_NRB_W;
 
   input wire clk;
   input wire rst_n;
@@ -103,9 +101,9 @@ module rfl_control_stage (
 
   wire [31:0] job_target_new = merge(job_target, stg_wdata, stg_wmask, MASK_TARGET);
   wire [31:0] job_flags_new = merge(job_flags, stg_wdata, stg_wmask, MASK_FLAGS);
-  wire [31:0] job_ssb_new = merge(job_ssb, stg_wdata, stg_wmask, MASK_SSB);
-  wire [31:0] job_coreset0_new = merge(job_coreset0, stg_wdata, stg_wmask, MASK_CORESET);
-  wire [31:0] job_coreset1_new = merge(job_coreset1, stg_wdata, stg_wmask, MASK_CORESET);
+  wire [31:0] job_ssb_new = merge(job_ssb, stg_wdata, stg_wmask, MASK_RECT);
+  wire [31:0] job_coreset0_new = merge(job_coreset0, stg_wdata, stg_wmask, MASK_RECT);
+  wire [31:0] job_coreset1_new = merge(job_coreset1, stg_wdata, stg_wmask, MASK_RECT);
   wire [31:0] job_cs0_pdcch_new = merge(job_cs0_pdcch, stg_wdata, stg_wmask, MASK_PDCCH);
   wire [31:0] job_cs1_pdcch_new = merge(job_cs1_pdcch, stg_wdata, stg_wmask, MASK_PDCCH);
 
@@ -193,7 +191,7 @@ module rfl_control_stage (
     job_coreset0[RFL_RECT_NRB_LSB+:RFL_RB_W],
     job_coreset0[RFL_RECT_RB0_LSB+:RFL_RB_W],
     job_ssb[RFL_RECT_SYM_LSB+:RFL_NSYM],
-    job_ssb[RFL_RECT_NRB_LSB+:SSB_NRB_W],
+    job_ssb[RFL_RECT_NRB_LSB+:RFL_RB_W],
     job_ssb[RFL_RECT_RB0_LSB+:RFL_RB_W],
     job_flags[RFL_JF_PBCH],
     job_flags[RFL_JF_PENDING],

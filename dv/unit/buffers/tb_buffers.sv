@@ -478,7 +478,7 @@ module tb_buffers;
     static function rects_t get_rects(logic [RFL_D_W-1:0] d);
       rects_t t;
       t.rb0[0] = fld(d, RFL_D_SSB_RB0_LSB, RFL_RB_W);
-      t.nrb[0] = fld(d, RFL_D_SSB_NRB_LSB, RFL_D_SSB_NRB_W);
+      t.nrb[0] = fld(d, RFL_D_SSB_NRB_LSB, RFL_RB_W);
       t.sym[0] = fld(d, RFL_D_SSB_SYM_LSB, RFL_NSYM);
       t.rb0[1] = fld(d, RFL_D_CS0_RB0_LSB, RFL_RB_W);
       t.nrb[1] = fld(d, RFL_D_CS0_NRB_LSB, RFL_RB_W);
@@ -586,7 +586,7 @@ module tb_buffers;
       int start;
       if (chance(p_rect)) begin
         put(d, RFL_D_SSB_RB0_LSB, RFL_RB_W, urand(0, nrb - 1));
-        put(d, RFL_D_SSB_NRB_LSB, RFL_D_SSB_NRB_W, urand(1, 20));
+        put(d, RFL_D_SSB_NRB_LSB, RFL_RB_W, urand(1, 40));
         start = urand(0, 10);
         put(d, RFL_D_SSB_SYM_LSB, RFL_NSYM, 4'hf << start);
       end
@@ -891,7 +891,7 @@ module tb_buffers;
         d[RFL_D_DMTYPE_BIT] = 1'b1;
         model::put(d, RFL_D_CDM_LSB, 2, 3);
         model::put(d, RFL_D_SSB_RB0_LSB, RFL_RB_W, 1);
-        model::put(d, RFL_D_SSB_NRB_LSB, RFL_D_SSB_NRB_W, 4);
+        model::put(d, RFL_D_SSB_NRB_LSB, RFL_RB_W, 4);
         model::put(d, RFL_D_SSB_SYM_LSB, RFL_NSYM, 14'h00f0);
         model::put(d, RFL_D_CS0_NRB_LSB, RFL_RB_W, 2);
         model::put(d, RFL_D_CS0_SYM_LSB, RFL_NSYM, 14'h0003);
