@@ -733,7 +733,9 @@ module tb_buffers;
   // Control model
 
   task automatic job_abort(job_rec j, string why);
-    if (j.aborted || j.complete || j.expired || j.freed) return;
+    // A job whose data output has ended is still aborted while its PDCCH
+    // output is outstanding
+    if (j.aborted || j.freed || ((j.complete || j.expired) && pdc_over(j))) return;
     j.aborted = 1'b1;
     j.t_abort = cycle;
     n_aborted++;
