@@ -69,7 +69,7 @@ data RE in flight (a credit of eight) and never in the cycle after another
 data RE, because the interpolation takes each data RE in two halves. The
 pilots fill the cycles between data reads, so an RB takes 18 cycles, which
 is the control stream's own rate of two beats per RE. With an open stream a
-106-RB CORESET symbol takes about 2,700 cycles in all (see Results).
+106-RB CORESET symbol takes about 2,900 cycles in all (see Results).
 
 Arithmetic
 ----------
@@ -165,14 +165,13 @@ Storage and multipliers
 
 The coarse synthesis step of ``make synth`` (``syn/synth.ys`` and
 ``scripts/synth_report.py``, run by hand without the flow) counts 3,096 bits
-of storage in the unit: 648 in the sequence store (27 x 24), 776 in the two item queues
-(8 x 49 and 8 x 48), 128 in two small constant tables of the read order and
-1,544 flip-flops, of which 807 are in the least-squares and interpolation
-datapath and 459 in the noise unit. This was counted on the unit alone, and
-a full ``make synth`` run was not made. The arrays
-are within the 4,096 bits of the plan's control-channel estimation window.
-The unit has two 11 x 11 multipliers, the squarers, and no multiplier of 12
-bits or wider.
+of storage in the unit: 648 in the sequence store (27 x 24), 776 in the two
+item queues (8 x 49 and 8 x 48), 128 in two small constant tables of the
+read order and 1,544 flip-flops, of which 807 are in the least-squares and
+interpolation datapath and 459 in the noise unit. This was counted on the
+unit alone, and a full ``make synth`` run was not made. The arrays are within
+the 4,096 bits of the plan's control-channel estimation window. The unit has
+two 11 x 11 multipliers, the squarers, and no multiplier of 12 bits or wider.
 
 Verification
 ------------
