@@ -607,6 +607,18 @@ value that is overwritten before it is read. None has a passing proof or a new
 test yet, so PSS search and tracking are left out of ``dv/mutants/units.txt``
 and ``make mutants`` runs the other 27 rows. This is a listed known issue.
 
+When the PDCCH datapath was halved and the SSB rectangle of JOB_SSB widened,
+the line of m02 (control) went away, so m02 left the table and m43 was drawn
+in its place. m10 follows its line, which moved. The PDCCH estimator joined
+with two rows, m44 and m45, and ``pdcch`` was added to
+``dv/mutants/units.txt``. m45 sets the estimator's per-context flags in a soft
+reset instead of clearing them. Control clears both contexts in the soft reset,
+so the flags are cleared again in the first cycle after it and nothing differs
+at the ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid
+and abort inputs held low after a soft reset and undefined constants (a read
+beyond the end of the sequence store) tied to zero in both copies. Without the
+assumption the proof fails, as it must. ``make mutants`` now runs 29 rows.
+
 Planned tests for units not yet built
 -------------------------------------
 
