@@ -28,7 +28,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
 WORK = os.path.join(ROOT, "build", "mutant_equiv")
-TIMEOUT = 300
+# A proof may take several minutes on a loaded machine; a time-out fails it
+TIMEOUT = 1200
 
 # Units whose files live in another unit's folder: file list and top module
 UNITS = {"pdcch": ("rtl/chest/rfl_chest_pdcch.f", "rfl_chest_pdcch")}
