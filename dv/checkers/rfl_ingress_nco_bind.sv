@@ -9,5 +9,7 @@ bind rfl_ingress_nco rfl_ingress_nco_checker u_nco_checker (
     .nco_trk_freq(nco_trk_freq),
     .nco_trk_load(nco_trk_load),
     .nco_trk     (nco_trk),
+    .nco_inc     (nco_inc),
+    .nco_add     (nco_add),
     .nco_phase   (nco_phase)
 );

@@ -28,6 +28,8 @@ module rfl_ingress_nco (
 
   reg  [NCO_PHASE_W-1:0] nco_phase;
   reg  [NCO_PHASE_W-1:0] nco_trk;
+  reg  [NCO_PHASE_W-1:0] nco_inc;
+  reg                    nco_add;
   reg  [ NCO_USED_W-1:0] nco_phase_s1;
   reg                    nco_fold_sin;
   reg                    nco_fold_cos;
@@ -69,16 +71,28 @@ module rfl_ingress_nco (
     end
   end
 
-  // Advance the phase once per pair; configuration never reloads it
-  wire [NCO_PHASE_W-1:0] nco_inc = nco_freq + nco_trk;
+  // Register the increment of each pair and add it in the next cycle, so the
+  // accumulator adds a registered word. Pairs are at least two cycles apart,
+  // so the phase read at a pair already holds every earlier increment.
+  always @(posedge clk) begin
+    if (nco_step) begin
+      nco_inc <= nco_freq + nco_trk;
+    end
+  end
 
+  // Advance the phase once per pair; configuration never reloads it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nco_add   <= 1'b0;
       nco_phase <= {NCO_PHASE_W{1'b0}};
     end else if (srst) begin
+      nco_add   <= 1'b0;
       nco_phase <= {NCO_PHASE_W{1'b0}};
-    end else if (nco_step) begin
-      nco_phase <= nco_phase + nco_inc;
+    end else begin
+      nco_add <= nco_step;
+      if (nco_add) begin
+        nco_phase <= nco_phase + nco_inc;
+      end
     end
   end
 
