@@ -311,9 +311,12 @@ remaining timing below 0.2 sample pairs.
        rise, and tracking must lock again
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
-       first cycle after it a record read must return zero, every result
-       must be clear, and an SSB reference presented in that cycle must be
-       taken. The grid is started again and the loops must lock again
+       first cycle after it a record read must return zero and every result
+       must be clear. An SSB reference presented in that cycle must give
+       exactly one timing and one frequency measurement, and its phase must
+       reach TRK_DRIFT. Its slope sum lies on the positive real axis, so the
+       timing error is zero and TRK_TIME and TRK_TDRIFT must stay exactly
+       zero. The grid is started again and the loops must lock again
 
 .. list-table::
    :header-rows: 1

@@ -1035,6 +1035,8 @@ module tb_tracking;
   // One reset of the three units, then a grid start at the next slot
   longint after_reset_cycle;
   bit     after_reset_checks;
+  int     after_reset_time_meas;
+  int     after_reset_freq_meas;
 
   task automatic do_reset();
     int length;
@@ -1061,16 +1063,20 @@ module tb_tracking;
     srst = 1'b0;
     if (reset_hard) rx_time = 0;
 
-    // First cycle after the reset: a record read and an SSB reference
+    // First cycle after the reset: a record read and an SSB reference. The
+    // slope sum lies on the positive real axis, so its angle is exactly zero
+    // and the measured timing equals its reference, the cleared timing.
     eq_trk_rd_en = 1'b1;
     eq_trk_rd_ctx = 1'b0;
     eq_trk_rd_sym = 4'd3;
     ssb_trk_valid = 1'b1;
     ssb_trk_phase = 32'h0000_4000;
-    ssb_trk_slope = 32'h0040_3000;
+    ssb_trk_slope = 32'h0000_4000;
     ssb_trk_time = 32'(rx_time);
     after_reset_cycle = cycle + 1;
     after_reset_checks = 1'b1;
+    after_reset_time_meas = 0;
+    after_reset_freq_meas = 0;
   endtask
 
   initial begin
@@ -1211,8 +1217,19 @@ module tb_tracking;
       check(trk_freq == '0 && trk_drift == '0 && trk_tdrift == '0 && trk_slips == '0 && !trk_lost
             && !trk_hold && !trk_unlock, "tracking state not cleared by the reset");
     end
+    if (after_reset_checks && cycle >= after_reset_cycle && cycle < after_reset_cycle + 60) begin
+      if (dut.meas_time_valid) after_reset_time_meas++;
+      if (dut.meas_freq_valid) after_reset_freq_meas++;
+    end
     if (after_reset_checks && cycle == after_reset_cycle + 60) begin
-      check(trk_time != '0, "SSB reference in the first cycle after the reset was not taken");
+      check(after_reset_time_meas == 1 && after_reset_freq_meas == 1, $sformatf(
+            "SSB reference in the first cycle after the reset: %0d timing and %0d frequency measurements, expected 1 each",
+            after_reset_time_meas, after_reset_freq_meas));
+      check(trk_drift != '0, "SSB phase in the first cycle after the reset did not reach TRK_DRIFT");
+      // A zero timing error leaves the timing and its drift exactly at zero
+      check(trk_time == '0 && trk_tdrift == '0, $sformatf(
+            "SSB slope of angle zero after the reset moved TRK_TIME to %0d and TRK_TDRIFT to %0d",
+            s32(trk_time), s32(trk_tdrift)));
       after_reset_checks = 1'b0;
     end
   endtask
