@@ -102,10 +102,10 @@ checker asserts that this never happens. When the engine is idle it takes the
 waiting reference of highest priority in that order. ``rfl_trk_cordic`` folds
 the sum into the right half plane and runs sixteen vectoring iterations, one
 per cycle, with a 20-bit angle rounded to 2^-16 turns. A zero sum is dropped.
-While the angle forms, the engine reads the unit's own copy of the phase and
-timing records of the DMRS symbols involved. Then, in three more cycles, it
-corrects the angle, multiplies it by a scale factor (the product alone in its
-stage) and adds an offset. An item takes about 22 cycles.
+While the angle forms, the engine reads the phase and timing records of the
+DMRS symbols involved. Then, in three more cycles, it corrects the angle,
+multiplies it by a scale factor (the product alone in its stage) and adds an
+offset. An item takes about 22 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -198,15 +198,24 @@ Records
 -------
 
 At the CP end of every symbol of a slot with a job the unit writes the
-record of that context and symbol into two copies of 28 words (context times
-14 plus symbol): one read by the equalizer, one by the engine. The phase
-record is the upper 16 bits of ``Phi`` (zero with PHASE_EN clear) less the
-carrier phase of ``sym_cp_end_carrier`` corrected for slips, and the timing
-record is ``tau / 256`` saturated to 16 bits. The slip correction is a 32-bit
-sum that adds CARRIER_PHASE for every late slip and subtracts it for every
-early one. The engine's copy also keeps whether PHASE_EN was set. A valid bit
-per record, cleared by the soft reset, makes an unwritten record read zero.
-The equalizer's read returns in the next cycle and holds until the next read.
+record of that context and symbol into one array of 28 words (context times
+14 plus symbol). The phase record is the upper 16 bits of ``Phi`` (zero with
+PHASE_EN clear) less the carrier phase of ``sym_cp_end_carrier`` corrected
+for slips, and the timing record is ``tau / 256`` saturated to 16 bits. The
+slip correction is a 32-bit sum that adds CARRIER_PHASE for every late slip
+and subtracts it for every early one. Each word also keeps whether PHASE_EN was set. A valid bit per
+record, cleared by both resets, makes an unwritten record read zero.
+
+The array has one read port, shared by the equalizer and the engine. The
+equalizer's read always has the port and returns in the next cycle, and a
+32-bit register holds it from then until the equalizer reads again, because
+a later engine read changes the array's output. The engine's read waits in
+any cycle in which the equalizer reads. The equalizer reads at most two
+cycles in a row, once per element period, so an engine read waits at most
+two cycles, and its two reads still finish long before the 16 angle steps.
+The engine leaves the angle step only when both the angle and the two record
+words are in, so a longer wait would only delay the item. The bound checker
+asserts the two-cycle limit.
 
 Hold-over and status
 --------------------
@@ -222,33 +231,59 @@ The SSB timing reference is compared with the timing at the start of its
 slot, which leaves out the sample-clock drift over the SSB's distance from
 the slot start. At 10 ppm and 30 kHz that is under 0.01 sample pairs per
 symbol of distance, but at the exaggerated drift of the ``ssb`` test it shows
-as a record timing error of up to 0.18 sample pairs.
+as a record timing error of up to 0.17 sample pairs.
 
 Resets
 ------
 
 Both resets clear the loops, their results, the slip correction, the record
-valid bits, the captured references and the engine. The first cycle after a
+valid bits, the equalizer's held record, the captured references and the
+engine. The first cycle after a
 reset takes a reference and a record read like any other.
 
 Area
 ----
 
+The plan gives the CP buffer and the tracking records 6,144 bits together.
+The table counts every bit that tracking and symbol timing hold, arrays and
+flip-flops, as the coarse synthesis of ``make synth`` (``syn/synth.ys``)
+counts them. The records are kept once, and the engine shares their read
+port with the equalizer, because a second copy would hold nothing new. A
+measured item keeps only whether its sum was zero, not the sum itself.
+
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 64 36
 
    * - Item
-     - Size
-   * - Records, 28 x 32 bits for the equalizer and 28 x 33 for the engine
-     - 1,820 bits
-   * - CP buffer in symbol timing, 96 x 32 bits
-     - 3,072 bits
-   * - Together, against the 6,144 bits of the plan
-     - 4,892 bits
-   * - Multipliers of 12 bits or wider (17 by 18)
+     - Bits
+   * - Records, 28 x 33
+     - 924
+   * - CP buffer in symbol timing, 96 x 32
+     - 3,072
+   * - Records and CP buffer, against the 6,144 bits of the plan
+     - 3,996
+   * - Flip-flops of tracking
+     - 1,266
+   * - Flip-flops of symbol timing
+     - 695
+   * - Everything the two units hold
+     - 5,957
+
+The CP buffer is as large as the CP correlation needs, 96 pairs of 8-bit
+I/Q at 15 kHz. Ingress, with its own budget of 5,120 bits for the FIFO and
+the NCO table, holds the FIFO of 16 x 112 bits (1,792) and 1,698 flip-flop
+bits, of which 33 register the NCO increment for timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Multipliers
+     - Count
+   * - Tracking, 12 bits or wider (17 by 18)
      - 1
-   * - CP correlator multipliers in symbol timing (8 by 8)
+   * - CP correlator in symbol timing (8 by 8)
      - 4
 
 Verification
@@ -277,7 +312,10 @@ the 300 ppm drift) and every window must lie inside the CP. For every symbol
 it reads the symbol's and DMRS symbol 2's records through the equalizer's
 port, rotates the symbol's estimate as the equalizer would, and requires the
 remaining common phase against the DMRS estimate below 0.07 rad and the
-remaining timing below 0.2 sample pairs.
+remaining timing below 0.2 sample pairs. Between its own reads the testbench
+reads random records through the same port, two cycles in a row and at least
+eleven cycles apart as the equalizer does, so that the engine's record reads
+have to wait. Every test must see at least 10 engine reads that wait.
 
 .. list-table::
    :header-rows: 1
@@ -326,18 +364,18 @@ remaining timing below 0.2 sample pairs.
      - Value
    * - Largest frequency error once settled, over ``pull_in``, ``pull_in_mu0``,
        ``drift``, ``ssb``, ``unlock``, ``srst`` and ``hwreset``
-     - 26.7 Hz
+     - 27.6 Hz (``pull_in``)
    * - Largest common phase left after the record correction, all tests
-     - 0.062 rad (``ssb``), 0.050 rad elsewhere
+     - 0.059 rad (``drift``), 0.057 rad elsewhere
    * - Largest timing left after the record correction
-     - 0.183 sample pairs (``ssb``), 0.140 (``unlock``), 0.069 (``drift``)
+     - 0.167 sample pairs (``ssb``), 0.126 (``unlock``), 0.063 (``drift``)
    * - Slips in ``drift``, with the window inside the CP throughout
      - 164
    * - Measurement errors with the loops open (``open``): DMRS phase, SSB
        phase, CP correlation, DMRS slope, SSB slope
-     - 4.3 Hz, 28.2 Hz, 67.1 Hz, 0.047 and 0.016 sample pairs
+     - 6.6 Hz, 35.8 Hz, 85.4 Hz, 0.027 and 0.016 sample pairs
    * - Checker failures (NCO continuity, one slip per symbol, window inside
-       the ISI-free part, no lost reference)
+       the ISI-free part, no lost reference, engine read waits)
      - 0
 
 The chest and SSB detection do not yet produce their references, so the

@@ -19,6 +19,8 @@ bind rfl_tracking rfl_tracking_checker u_checker (
     .ssb_slope_pend      (u_meas.ssb_slope_pend),
     .eq_trk_rd_en        (eq_trk_rd_en),
     .eq_trk_rd_sym       (eq_trk_rd_sym),
+    .rec_rd_en           (u_meas.rec_rd_en),
+    .rec_rd_wait         (rec_rd_wait),
     .trk_freq            (trk_freq),
     .trk_freq_update     (trk_freq_update),
     .trk_slip_req        (trk_slip_req),

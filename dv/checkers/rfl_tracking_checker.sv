@@ -19,6 +19,8 @@ module rfl_tracking_checker (
     input logic        ssb_slope_pend,
     input logic        eq_trk_rd_en,
     input logic [ 3:0] eq_trk_rd_sym,
+    input logic        rec_rd_en,
+    input logic        rec_rd_wait,
     input logic [31:0] trk_freq,
     input logic        trk_freq_update,
     input logic        trk_slip_req,
@@ -84,6 +86,22 @@ module rfl_tracking_checker (
   // held between reads
   a_read_symbol : assert property (@(posedge clk) disable iff (!rst_n)
       eq_trk_rd_en |-> eq_trk_rd_sym < 4'd14);
+  // The engine's record read waits only for the equalizer, whose reads come
+  // at most two cycles in a row, so an item is never held up for long
+  int chk_read_waits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_read_waits <= 0;
+    end else if (srst || !(rec_rd_en && rec_rd_wait)) begin
+      chk_read_waits <= 0;
+    end else begin
+      chk_read_waits <= chk_read_waits + 1;
+    end
+  end
+
+  a_engine_read_wait : assert property (@(posedge clk) disable iff (!rst_n)
+      chk_read_waits <= 2);
   a_read_held : assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && !$past(srst) && !$past(eq_trk_rd_en) |->
       (trk_rec_phase == $past(trk_rec_phase)) && (trk_rec_time == $past(trk_rec_time)));

@@ -81,6 +81,7 @@ module rfl_tracking (
   wire [         15:0] loop_phase16;
   wire [         15:0] loop_time16;
   wire                 rec_rd_en;
+  wire                 rec_rd_wait;
   wire [          4:0] rec_rd_addr;
   wire [TRK_OWN_W-1:0] rec_rd_data;
   reg                  rec_rd_valid;
@@ -116,6 +117,7 @@ module rfl_tracking (
       .loop_time            (trk_time),
       .rec_rd_en            (rec_rd_en),
       .rec_rd_addr          (rec_rd_addr),
+      .rec_rd_wait          (rec_rd_wait),
       .rec_rd_data          (rec_rd_data),
       .rec_rd_valid         (rec_rd_valid),
       .rec_mu               (rec_mu),
@@ -192,8 +194,6 @@ module rfl_tracking (
   wire [RFL_TRK_PHASE_W-1:0] rec_phase = rec_residual - sym_cp_end_carrier + rec_slip_carrier[31:16];
   wire [TRK_REC_AW-1:0] eq_rd_addr = {1'b0, eq_trk_rd_sym} + (eq_trk_rd_ctx[0] ? TRK_CTX_STEP : {TRK_REC_AW{1'b0}});
   reg [TRK_REC_DEPTH-1:0] rec_valid;
-  reg eq_rd_valid;
-  wire [TRK_REC_W-1:0] eq_rd_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,54 +208,70 @@ module rfl_tracking (
     end
   end
 
-  // The equalizer's copy and the unit's own copy, one read port each
-  rfl_ram_1r1w #(
-      .DEPTH(TRK_REC_DEPTH),
-      .WIDTH(TRK_REC_W),
-      .AW   (TRK_REC_AW)
-  ) u_rec_eq (
-      .clk      (clk),
-      .ram_wen  (rec_wr),
-      .ram_waddr(rec_wr_addr),
-      .ram_wdata({rec_phase, loop_time16}),
-      .ram_ren  (eq_trk_rd_en),
-      .ram_raddr(eq_rd_addr),
-      .ram_rdata(eq_rd_data)
-  );
+  // One copy of the records serves both readers. The equalizer has the port
+  // whenever it reads, and the engine's read waits for a free cycle.
+  wire rec_ram_ren = eq_trk_rd_en || rec_rd_en;
+  wire [TRK_REC_AW-1:0] rec_ram_raddr = eq_trk_rd_en ? eq_rd_addr : rec_rd_addr;
+  wire [TRK_OWN_W-1:0] rec_ram_rdata;
+
+  assign rec_rd_wait = eq_trk_rd_en;
+  assign rec_rd_data = rec_ram_rdata;
 
   rfl_ram_1r1w #(
       .DEPTH(TRK_REC_DEPTH),
       .WIDTH(TRK_OWN_W),
       .AW   (TRK_REC_AW)
-  ) u_rec_own (
+  ) u_rec (
       .clk      (clk),
       .ram_wen  (rec_wr),
       .ram_waddr(rec_wr_addr),
       .ram_wdata({ctl_trk_phase_en, rec_phase, loop_time16}),
-      .ram_ren  (rec_rd_en),
-      .ram_raddr(rec_rd_addr),
-      .ram_rdata(rec_rd_data)
+      .ram_ren  (rec_ram_ren),
+      .ram_raddr(rec_ram_raddr),
+      .ram_rdata(rec_ram_rdata)
   );
 
   // A record not written since the last reset reads as zero
+  reg eq_rd_last;
+  reg eq_rd_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eq_rd_last   <= 1'b0;
       eq_rd_valid  <= 1'b0;
       rec_rd_valid <= 1'b0;
     end else if (srst) begin
+      eq_rd_last   <= 1'b0;
       eq_rd_valid  <= 1'b0;
       rec_rd_valid <= 1'b0;
     end else begin
+      eq_rd_last <= eq_trk_rd_en;
       if (eq_trk_rd_en) begin
         eq_rd_valid <= rec_valid[eq_rd_addr];
-      end
-      if (rec_rd_en) begin
+      end else if (rec_rd_en) begin
         rec_rd_valid <= rec_valid[rec_rd_addr];
       end
     end
   end
 
-  assign trk_rec_phase = eq_rd_valid ? eq_rd_data[TRK_REC_W-1:RFL_TRK_TIME_W] : {RFL_TRK_PHASE_W{1'b0}};
-  assign trk_rec_time = eq_rd_valid ? eq_rd_data[RFL_TRK_TIME_W-1:0] : {RFL_TRK_TIME_W{1'b0}};
+  // Hold the equalizer's record after its read cycle, because an engine read
+  // may change the RAM output before the equalizer reads again
+  wire [TRK_REC_W-1:0] eq_rd_word = eq_rd_valid ? rec_ram_rdata[TRK_REC_W-1:0] : {TRK_REC_W{1'b0}};
+  reg  [TRK_REC_W-1:0] eq_rd_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_rd_hold <= {TRK_REC_W{1'b0}};
+    end else if (srst) begin
+      eq_rd_hold <= {TRK_REC_W{1'b0}};
+    end else if (eq_rd_last) begin
+      eq_rd_hold <= eq_rd_word;
+    end
+  end
+
+  wire [TRK_REC_W-1:0] eq_rec = eq_rd_last ? eq_rd_word : eq_rd_hold;
+
+  assign trk_rec_phase = eq_rec[TRK_REC_W-1:RFL_TRK_TIME_W];
+  assign trk_rec_time  = eq_rec[RFL_TRK_TIME_W-1:0];
 
 endmodule

@@ -26,6 +26,7 @@ module rfl_trk_meas (
     input  wire [31:0] loop_time,
     output reg         rec_rd_en,
     output reg  [ 4:0] rec_rd_addr,
+    input  wire        rec_rd_wait,
     input  wire [32:0] rec_rd_data,
     input  wire        rec_rd_valid,
     input  wire [ 1:0] rec_mu,
@@ -98,13 +99,12 @@ module rfl_trk_meas (
 
   // Item in work
   reg [ST_W-1:0] ms_state;
-  reg [3:0] ms_rd_seq;
   reg [MS_KIND_W-1:0] ms_kind;
   reg ms_mu;
   reg [RFL_CTX_W-1:0] ms_ctx;
   reg [RFL_SYM_W-1:0] ms_sym;
   reg [RFL_SYM_W-1:0] ms_prev;
-  reg [MS_VALUE_W-1:0] ms_value;
+  reg ms_zero;
   reg [RFL_TIME_W-1:0] ms_time;
   reg [32:0] ms_rec_a;
   reg [MS_PART_W:0] ms_rec_b;
@@ -235,9 +235,18 @@ module rfl_trk_meas (
       .cordic_angle(cordic_angle)
   );
 
-  // Record reads while the angle forms: the DMRS symbol, then the earlier one
-  wire [RFL_SYM_W-1:0] rd_sym = ms_rd_seq[0] ? ms_sym : ms_prev;
+  // Record reads while the angle forms: the DMRS symbol, then the earlier
+  // one, each waiting while the equalizer has the port
+  reg ms_rd_go;
+  reg ms_rd_second;
+  reg ms_cap_first;
+  reg ms_cap_second;
+  reg ms_recs_in;
+  reg ms_angle_done;
+  wire rd_served = rec_rd_en && !rec_rd_wait;
+  wire [RFL_SYM_W-1:0] rd_sym = ms_rd_go ? ms_sym : ms_prev;
   wire [MS_REC_ADDR_W-1:0] rd_addr = {1'b0, rd_sym} + (ms_ctx[0] ? REC_CTX_STEP : {MS_REC_ADDR_W{1'b0}});
+  wire angle_ready = (ms_state == ST_ANGLE) && (cordic_done || ms_angle_done) && ms_recs_in;
 
   // Reciprocal of the symbol distance, for phases compared across symbols
   wire [RFL_SYM_W-1:0] ms_dist = (ms_kind == KIND_SSB_PHASE) ? SSB_DIST : ms_sym - ms_prev;
@@ -281,21 +290,55 @@ module rfl_trk_meas (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_state        <= ST_IDLE;
-      ms_rd_seq       <= 4'd0;
+      ms_rd_go        <= 1'b0;
+      ms_rd_second    <= 1'b0;
+      ms_cap_first    <= 1'b0;
+      ms_cap_second   <= 1'b0;
+      ms_recs_in      <= 1'b0;
+      ms_angle_done   <= 1'b0;
       rec_rd_en       <= 1'b0;
       meas_freq_valid <= 1'b0;
       meas_time_valid <= 1'b0;
     end else if (srst) begin
       ms_state        <= ST_IDLE;
-      ms_rd_seq       <= 4'd0;
+      ms_rd_go        <= 1'b0;
+      ms_rd_second    <= 1'b0;
+      ms_cap_first    <= 1'b0;
+      ms_cap_second   <= 1'b0;
+      ms_recs_in      <= 1'b0;
+      ms_angle_done   <= 1'b0;
       rec_rd_en       <= 1'b0;
       meas_freq_valid <= 1'b0;
       meas_time_valid <= 1'b0;
     end else begin
       meas_freq_valid <= 1'b0;
       meas_time_valid <= 1'b0;
-      rec_rd_en       <= ms_rd_seq[0] || ms_rd_seq[1];
-      ms_rd_seq       <= {ms_rd_seq[2:0], ms_start};
+
+      // Two record reads per item, the second after the first is served
+      ms_rd_go        <= ms_start;
+      ms_cap_first    <= rd_served && !ms_rd_second;
+      ms_cap_second   <= rd_served && ms_rd_second;
+      if (ms_rd_go) begin
+        rec_rd_en    <= 1'b1;
+        ms_rd_second <= 1'b0;
+      end else if (rd_served) begin
+        rec_rd_en    <= !ms_rd_second;
+        ms_rd_second <= 1'b1;
+      end
+
+      // The angle and the records may be complete in either order
+      if (ms_start) begin
+        ms_recs_in    <= 1'b0;
+        ms_angle_done <= 1'b0;
+      end else begin
+        if (ms_cap_second) begin
+          ms_recs_in <= 1'b1;
+        end
+        if (cordic_done) begin
+          ms_angle_done <= 1'b1;
+        end
+      end
+
       case (ms_state)
         ST_IDLE: begin
           if (ms_start) begin
@@ -303,7 +346,7 @@ module rfl_trk_meas (
           end
         end
         ST_ANGLE: begin
-          if (cordic_done) begin
+          if (angle_ready) begin
             ms_state <= ST_CORRECT;
           end
         end
@@ -324,8 +367,8 @@ module rfl_trk_meas (
 
   always @(posedge clk) begin
     if (ms_start) begin
-      ms_kind  <= pick_kind;
-      ms_value <= pick_value;
+      ms_kind <= pick_kind;
+      ms_zero <= (pick_value == {MS_VALUE_W{1'b0}});
       case (pick_kind)
         KIND_DSLOPE: begin
           ms_ctx  <= dslope_ctx;
@@ -360,20 +403,22 @@ module rfl_trk_meas (
       ssb_now <= !ssb_age[RFL_TIME_W-1];
     end
 
-    // Record words arrive one cycle after each read
-    rec_rd_addr <= rd_addr;
-    if (ms_rd_seq[2]) begin
+    // Record words arrive one cycle after each served read
+    if (ms_rd_go || (rd_served && !ms_rd_second)) begin
+      rec_rd_addr <= rd_addr;
+    end
+    if (ms_cap_first) begin
       ms_rec_a    <= rec_rd_data;
       ms_rec_a_ok <= rec_rd_valid;
     end
-    if (ms_rd_seq[3]) begin
+    if (ms_cap_second) begin
       ms_rec_b    <= rec_rd_data[32:16];
       ms_rec_b_ok <= rec_rd_valid;
     end
 
     // Corrected angle, scale factor, offset and whether the item counts
-    if ((ms_state == ST_ANGLE) && cordic_done) begin
-      ms_keep <= (ms_value != {MS_VALUE_W{1'b0}});
+    if (angle_ready) begin
+      ms_keep <= !ms_zero;
       case (ms_kind)
         KIND_DSLOPE: begin
           ms_angle  <= negated;

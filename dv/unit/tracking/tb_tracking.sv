@@ -646,6 +646,9 @@ module tb_tracking;
   logic [31:0] ssb_slope_value;
   logic [31:0] ssb_time_value;
   longint      read_cycle;
+  longint      last_read_cycle;
+  longint      other_read_cycle;
+  longint      read_collisions;
   int          read_sym;
   int          read_dmrs;
   logic [ 0:0] read_ctx;
@@ -1105,6 +1108,10 @@ module tb_tracking;
     che_cycle = -1;
     ssb_cycle = -1;
     read_cycle = -1;
+    last_read_cycle = -100;
+    other_read_cycle = -100;
+    read_collisions = 0;
+    after_reset_cycle = -100;
     slots_seen = 0;
     worst_grid = 0;
     worst_freq_hz = 0.0;
@@ -1269,6 +1276,21 @@ module tb_tracking;
       check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_time, trk_rec_phase, trk_rec_time);
     end
 
+    // Other equalizer reads of random records, two cycles in a row and at
+    // least eleven cycles apart like the equalizer's own, so that the
+    // engine's record reads have to wait for the port
+    if (other_read_cycle + 1 == cycle) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_sym = 4'(rnd_range(0, NSYM - 1));
+    end else if (!eq_trk_rd_en && cycle > last_read_cycle + 11 && cycle > after_reset_cycle + 4
+                 && (read_cycle < cycle - 13 || read_cycle > cycle + 13) && rnd_range(0, 15) == 0) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_ctx = 1'(rnd_range(0, 1));
+      eq_trk_rd_sym = 4'(rnd_range(0, NSYM - 1));
+      other_read_cycle = cycle;
+    end
+    if (eq_trk_rd_en) last_read_cycle = cycle;
+
     // References
     if (che_cycle == cycle) begin
       che_trk_valid = 1'b1;
@@ -1354,6 +1376,8 @@ module tb_tracking;
 
     // Outcomes by test
     if (rec_checked < 20 && test_name != "open") fail($sformatf("only %0d record checks", rec_checked));
+    check(read_collisions >= 10, $sformatf("only %0d engine record reads met an equalizer read",
+                                           read_collisions));
     if (test_name == "open") begin
       check(meas_count[1] >= 5 && meas_count[3] >= 5 && meas_count[4] >= 50, "too few frequency measurements");
       check(meas_time_count[0] >= 5 && meas_time_count[2] >= 5, "too few timing measurements");
@@ -1403,6 +1427,7 @@ module tb_tracking;
     $display("tb_tracking: worst record phase error %0.4f rad (symbol %0d), timing %0.3f samples (symbol %0d)",
              worst_rec_phase, rec_phase_sym, worst_rec_time, rec_time_sym);
     if (rec_exact > 0) $display("tb_tracking: %0d record pairs read back against the carrier phase", rec_exact);
+    $display("tb_tracking: %0d engine record reads waited for an equalizer read", read_collisions);
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
     for (int k = 0; k < 5; k++) begin
@@ -1419,6 +1444,11 @@ module tb_tracking;
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
     $finish;
   endtask
+
+  // Engine reads that meet an equalizer read
+  always @(posedge clk) begin
+    if (rst_n && !srst && eq_trk_rd_en && dut.u_meas.rec_rd_en) read_collisions++;
+  end
 
   // Cycle watchdog
   longint watchdog_cycles = 0;
