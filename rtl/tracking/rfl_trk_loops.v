@@ -220,17 +220,20 @@ module rfl_trk_loops (
   assign loop_time16 = time16_fits ? trk_time[LP_OUT16_W-1:0] :
       trk_time[LP_W-1] ? {1'b1, {(LP_OUT16_W - 1) {1'b0}}} : {1'b0, {(LP_OUT16_W - 1) {1'b1}}};
 
-  // Unlock beyond the timing limit, the magnitude registered first
-  reg [LP_W-1:0] time_abs;
-  wire unlock_now = time_abs > {{(LP_W - LP_OUT16_W) {1'b0}}, ctl_trk_tlimit};
+  // Unlock beyond the timing limit, the magnitude registered first. Any
+  // magnitude of 2^16 or more exceeds every limit, so it is kept as 2^16.
+  wire [LP_W-1:0] time_mag = trk_time[LP_W-1] ? -trk_time : trk_time;
+  reg [LP_OUT16_W:0] time_abs;
+  wire unlock_now = time_abs > {1'b0, ctl_trk_tlimit};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_abs <= {LP_W{1'b0}};
+      time_abs <= {(LP_OUT16_W + 1) {1'b0}};
     end else if (srst) begin
-      time_abs <= {LP_W{1'b0}};
+      time_abs <= {(LP_OUT16_W + 1) {1'b0}};
     end else begin
-      time_abs <= trk_time[LP_W-1] ? -trk_time : trk_time;
+      time_abs <= (time_mag[LP_W-1:LP_OUT16_W] != {(LP_W - LP_OUT16_W) {1'b0}}) ?
+          {1'b1, {LP_OUT16_W{1'b0}}} : {1'b0, time_mag[LP_OUT16_W-1:0]};
     end
   end
 
