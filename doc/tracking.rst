@@ -249,7 +249,8 @@ The table counts every bit that tracking and symbol timing hold, arrays and
 flip-flops, as the coarse synthesis of ``make synth`` (``syn/synth.ys``)
 counts them. The records are kept once, and the engine shares their read
 port with the equalizer, because a second copy would hold nothing new. A
-measured item keeps only whether its sum was zero, not the sum itself.
+measured item keeps only whether its sum was zero, not the sum itself, and
+the unlock compare keeps the timing magnitude in 17 bits.
 
 .. list-table::
    :header-rows: 1
@@ -264,11 +265,11 @@ measured item keeps only whether its sum was zero, not the sum itself.
    * - Records and CP buffer, against the 6,144 bits of the plan
      - 3,996
    * - Flip-flops of tracking
-     - 1,266
+     - 1,251
    * - Flip-flops of symbol timing
      - 695
    * - Everything the two units hold
-     - 5,957
+     - 5,942
 
 The CP buffer is as large as the CP correlation needs, 96 pairs of 8-bit
 I/Q at 15 kHz. Ingress, with its own budget of 5,120 bits for the FIFO and
