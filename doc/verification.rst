@@ -602,10 +602,14 @@ control 2, and the new units' first share, PSS search 2, tracking 1 and SSB
 detection 1. The first run of the new rows left m39 and m40 (PSS search) and
 m41 (tracking) surviving their unit tests. m39 widens a sign extension that
 the assignment truncates again, and m40 moves a saturation bound onto the value
-it saturates to, so both are equivalent by reasoning, and m41 changes a reset
-value that is overwritten before it is read. None has a passing proof or a new
-test yet, so PSS search and tracking are left out of ``dv/mutants/units.txt``
-and ``make mutants`` runs the other 27 rows. This is a listed known issue.
+it saturates to, so both are equivalent by reasoning. Neither has a passing
+proof or a new test yet, so PSS search is left out of ``dv/mutants/units.txt``
+and ``make mutants`` runs the other 28 rows. This is a listed known issue.
+m41 changes the soft-reset value of the timing that tracking keeps from the
+last slot start, which an SSB slope taken before the next slot start reads.
+The tracking tests ``srst_s1`` and ``srst_s2`` now present an SSB slope of
+angle zero in the first cycle after the reset and require TRK_TIME and
+TRK_TDRIFT to stay exactly zero. That kills m41, so tracking is in the list.
 
 Planned tests for units not yet built
 -------------------------------------

@@ -144,7 +144,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | PSS search band edges | SSB subcarriers 8 to 231 within 0.5 dB, PSS within 1 dB but for its four outer subcarriers each side (up to 6.1 dB), from the Interface specification, section SSB transform | 0.17 dB, 0.76 dB, outer 6.03 dB at 15 kHz (0.11, 0.73, 6.01 at 30 kHz) | `make test-pss_search` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
 
-`make mutants` runs 27 of the 30 rows of `dv/mutants/mutants.tsv`: 23 are
+`make mutants` runs 28 of the 30 rows of `dv/mutants/mutants.tsv`: 24 are
 killed, 3 proved equivalent and 1 waived with its reason. Nine rows whose
 lines changed in this release were dropped and nine new rows were drawn across
 the changed and new units (see the mutants section of `doc/verification.rst`).
@@ -193,9 +193,8 @@ target, or a weakness found by a test or by reasoning.
   of another cell's overlapping SSB.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
-- Mutant rows m39 and m40 (PSS search) and m41 (tracking) survive their unit
-  tests without a proof or a new test, so those two units are not yet in
-  `make mutants`.
+- Mutant rows m39 and m40 (PSS search) survive their unit tests without a
+  proof or a new test, so PSS search is not yet in `make mutants`.
 - Setup timing before placement fails at 460.8 MHz by up to 144 ps on 58
   endpoints: the magnitude step of SSB detection's PBCH-DMRS search and the
   DMRS phase accumulation of the chest's tracking measurement each need one
