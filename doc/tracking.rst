@@ -379,6 +379,6 @@ have to wait. Every test must see at least 10 engine reads that wait.
        the ISI-free part, no lost reference, engine read waits)
      - 0
 
-The chest and SSB detection do not yet produce their references, so the
-DMRS and SSB sums in these tests come from the testbench's own estimates.
+The unit testbench holds no chest and no SSB detection, so the DMRS and SSB
+sums in these tests come from the testbench's own estimates.
 The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.
