@@ -103,8 +103,8 @@ applies from the next pair that leaves the FIFO.
    * - 0
      - Pair and settings captured, NCO phase captured, increment registered
    * - 1
-     - ``x - dc`` formed and saturated, DC error formed, sine folded and read
-       from the table, NCO phase advanced
+     - Both ``x - dc`` differences formed and saturated, DC error formed, sine
+       folded and read from the table, NCO phase advanced
    * - 2 to 5
      - DC update, sine and cosine interpolation, both power squares through
        the complex multiplier
@@ -131,13 +131,22 @@ DC removal
 ----------
 
 Each of the four components has its own estimator with 16 fractional bits.
-For a pair with value ``x`` the unit subtracts the integer part (floor) of the
-current estimate, saturates the result to 16 bits and then updates the
-estimate by ``(x * 2^16 - dc) / 2^s``, rounded away from zero. Rounding away
-from zero makes every nonzero error move the estimate by at least one
-fractional step, so on a constant input the estimate settles exactly on that
-value. ``ctl_ing_dc_freeze`` holds the estimate, and ``ing_dc_est0`` and
-``ing_dc_est1`` read its integer part.
+For a pair with value ``x`` the unit forms two differences from the current
+estimate and then updates the estimate by ``(x * 2^16 - dc) / 2^s``, rounded
+away from zero. Rounding away from zero makes every nonzero error move the
+estimate by at least one fractional step, so on a constant input the
+estimate settles exactly on that value. ``ctl_ing_dc_freeze`` holds the
+estimate, and ``ing_dc_est0`` and ``ing_dc_est1`` read its integer part.
+
+The derotation takes ``x - dc`` with the estimate rounded to the nearest
+multiple of ``2^-4`` (halves up), saturated to the 16-bit range and kept with
+its four fraction bits, so the complex multiplier's first operand is 20 bits
+wide. A difference with the integer part alone would leave a mean offset of
+up to one input LSB on the DC subcarrier, because the fraction of a settled
+estimate is the same in every pair. The rounding leaves at most ``2^-5``
+input LSB. Its half is folded into the carry of the subtraction, so the
+difference still takes one adder. The power statistics take the integer
+difference ``x - floor(dc)``, saturated to 16 bits.
 
 Power statistics
 ----------------
@@ -205,10 +214,10 @@ sine and then for the cosine.
        the pair after DC removal
    * - Largest error beyond rounding, relative to ``(|I| + |Q|) 2^g / 16``,
        over every test of ``make test-ingress``
-     - ``7.2e-5``
+     - ``7.0e-5``
    * - Largest output phase error against the ideal phase at an output radius
        of 1875 LSB (``phase_s1`` of ``make test-ingress``)
-     - ``3.9e-4`` rad
+     - ``3.8e-4`` rad
 
 Because ``|I| + |Q|`` is at most ``sqrt(2)`` times the magnitude, the bound
 stays below 0.83 LSB for any output whose I and Q are both inside the 12-bit
@@ -258,7 +267,7 @@ Area
      - Count
      - Budget
    * - Real multipliers, both operands 12 bits or wider (complex multiplier,
-       16 by 16)
+       20 by 16)
      - 4
      - 5
    * - Interpolation multiplier (9 by 12)
@@ -277,10 +286,13 @@ model of the unit: a cycle model of the FIFO and its drain rule, the DC
 estimator and power statistics in exact integer arithmetic, the phase as the
 integral of the increments (NCO_FREQ plus the tracking word taken at its
 strobe), the carrier phase as the sum of the words over the sample times, and
-the derotation and gain in real arithmetic. It compares every output in every cycle. The sample counters, the
-FIFO order and timing, the DC estimates and the power and clip figures must
-match exactly, and the output pairs must stay within the derotation error
-bound above. Output phases are also compared with the ideal phase wherever the
+the derotation of ``x - dc``, with the estimate rounded to ``2^-4``, and the
+gain in real arithmetic. It compares every output in every cycle. The sample
+counters, the FIFO order and timing, the DC estimates and the power and clip
+figures must match exactly, and the output pairs must stay within the
+derotation error bound above. With the integer difference in the derotation
+instead, ``datapath_s1`` fails at its first pairs with errors of up to one
+output LSB at gain 4. Output phases are also compared with the ideal phase wherever the
 output is large and not saturated.
 
 .. list-table::

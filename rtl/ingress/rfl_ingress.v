@@ -48,7 +48,8 @@ module rfl_ingress (
   localparam integer ING_LOG2_W = 5;
   localparam integer ING_GAIN_W = 3;
   localparam integer ING_DROPS_W = 32;
-  localparam integer ING_SUM_W = 2 * RFL_IN_W + 1;
+  localparam integer ING_FINE_W = RFL_IN_W + 4;
+  localparam integer ING_SUM_W = RFL_IN_W + ING_FINE_W + 1;
   localparam [RFL_IN_W-1:0] ING_CLIP_HIGH = 16'h7FFF;
   localparam [RFL_IN_W-1:0] ING_CLIP_LOW = 16'h8000;
 
@@ -96,11 +97,15 @@ module rfl_ingress (
   wire [RFL_IN_W-1:0] ing_dcx_a0_q;
   wire [RFL_IN_W-1:0] ing_dcx_a1_i;
   wire [RFL_IN_W-1:0] ing_dcx_a1_q;
+  wire [ING_FINE_W-1:0] ing_dcf_a0_i;
+  wire [ING_FINE_W-1:0] ing_dcf_a0_q;
+  wire [ING_FINE_W-1:0] ing_dcf_a1_i;
+  wire [ING_FINE_W-1:0] ing_dcf_a1_q;
   wire [RFL_IN_W-1:0] ing_nco_sin;
   wire [RFL_IN_W-1:0] ing_nco_cos;
   reg ing_cm_load;
-  reg [RFL_IN_W-1:0] ing_cm_a_re;
-  reg [RFL_IN_W-1:0] ing_cm_a_im;
+  reg [ING_FINE_W-1:0] ing_cm_a_re;
+  reg [ING_FINE_W-1:0] ing_cm_a_im;
   reg [RFL_IN_W-1:0] ing_cm_b_re;
   reg [RFL_IN_W-1:0] ing_cm_b_im;
   wire [ING_SUM_W-1:0] ing_cm_re;
@@ -224,6 +229,7 @@ module rfl_ingress (
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
       .dc_out   (ing_dcx_a0_i),
+      .dc_fine  (ing_dcf_a0_i),
       .dc_int   (ing_dc_est0[RFL_IN_W-1:0])
   );
 
@@ -236,6 +242,7 @@ module rfl_ingress (
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
       .dc_out   (ing_dcx_a0_q),
+      .dc_fine  (ing_dcf_a0_q),
       .dc_int   (ing_dc_est0[2*RFL_IN_W-1:RFL_IN_W])
   );
 
@@ -248,6 +255,7 @@ module rfl_ingress (
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
       .dc_out   (ing_dcx_a1_i),
+      .dc_fine  (ing_dcf_a1_i),
       .dc_int   (ing_dc_est1[RFL_IN_W-1:0])
   );
 
@@ -260,6 +268,7 @@ module rfl_ingress (
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
       .dc_out   (ing_dcx_a1_q),
+      .dc_fine  (ing_dcf_a1_q),
       .dc_int   (ing_dc_est1[2*RFL_IN_W-1:RFL_IN_W])
   );
 
@@ -276,24 +285,40 @@ module rfl_ingress (
       .nco_cos     (ing_nco_cos)
   );
 
-  // Complex multiplier slots: both power squares, then both derotations
+  // Complex multiplier slots: both power squares of the integer differences,
+  // then both derotations of the differences with their four fraction bits
+  wire [ING_FINE_W-1:0] ing_dcx_a0_i_wide = {
+    {(ING_FINE_W - RFL_IN_W) {ing_dcx_a0_i[RFL_IN_W-1]}}, ing_dcx_a0_i
+  };
+  wire [ING_FINE_W-1:0] ing_dcx_a0_q_wide = {
+    {(ING_FINE_W - RFL_IN_W) {ing_dcx_a0_q[RFL_IN_W-1]}}, ing_dcx_a0_q
+  };
+  wire [ING_FINE_W-1:0] ing_dcx_a1_i_wide = {
+    {(ING_FINE_W - RFL_IN_W) {ing_dcx_a1_i[RFL_IN_W-1]}}, ing_dcx_a1_i
+  };
+  wire [ING_FINE_W-1:0] ing_dcx_a1_q_wide = {
+    {(ING_FINE_W - RFL_IN_W) {ing_dcx_a1_q[RFL_IN_W-1]}}, ing_dcx_a1_q
+  };
+
   always @(*) begin
     ing_cm_load = 1'b1;
-    ing_cm_a_re = ing_dcx_a0_i;
-    ing_cm_a_im = ing_dcx_a0_q;
+    ing_cm_a_re = ing_dcx_a0_i_wide;
+    ing_cm_a_im = ing_dcx_a0_q_wide;
     ing_cm_b_re = ing_dcx_a0_i;
     ing_cm_b_im = ing_dcx_a0_q;
     if (ing_stage[ING_ST_PWR_LOAD1]) begin
-      ing_cm_a_re = ing_dcx_a1_i;
-      ing_cm_a_im = ing_dcx_a1_q;
+      ing_cm_a_re = ing_dcx_a1_i_wide;
+      ing_cm_a_im = ing_dcx_a1_q_wide;
       ing_cm_b_re = ing_dcx_a1_i;
       ing_cm_b_im = ing_dcx_a1_q;
     end else if (ing_stage[ING_ST_ROT_LOAD0]) begin
+      ing_cm_a_re = ing_dcf_a0_i;
+      ing_cm_a_im = ing_dcf_a0_q;
       ing_cm_b_re = ing_nco_cos;
       ing_cm_b_im = ing_nco_sin;
     end else if (ing_stage[ING_ST_ROT_LOAD1]) begin
-      ing_cm_a_re = ing_dcx_a1_i;
-      ing_cm_a_im = ing_dcx_a1_q;
+      ing_cm_a_re = ing_dcf_a1_i;
+      ing_cm_a_im = ing_dcf_a1_q;
       ing_cm_b_re = ing_nco_cos;
       ing_cm_b_im = ing_nco_sin;
     end else if (!ing_stage[ING_ST_PWR_LOAD0]) begin

@@ -3,22 +3,23 @@
 module rfl_ingress_cmul (
     input  wire        clk,
     input  wire        cm_load,
-    input  wire [15:0] cm_a_re,
-    input  wire [15:0] cm_a_im,
+    input  wire [19:0] cm_a_re,
+    input  wire [19:0] cm_a_im,
     input  wire [15:0] cm_b_re,
     input  wire [15:0] cm_b_im,
-    output reg  [32:0] cm_re,
-    output reg  [32:0] cm_im
+    output reg  [36:0] cm_re,
+    output reg  [36:0] cm_im
 );
 
   `include "rfl_defs.vh"
 
+  localparam integer CM_A_W = RFL_IN_W + 4;
   localparam integer CM_IN_W = RFL_IN_W;
-  localparam integer CM_PROD_W = 2 * CM_IN_W;
+  localparam integer CM_PROD_W = CM_A_W + CM_IN_W;
   localparam integer CM_SUM_W = CM_PROD_W + 1;
 
-  reg signed [  CM_IN_W-1:0] cm_a_re_s1;
-  reg signed [  CM_IN_W-1:0] cm_a_im_s1;
+  reg signed [   CM_A_W-1:0] cm_a_re_s1;
+  reg signed [   CM_A_W-1:0] cm_a_im_s1;
   reg signed [  CM_IN_W-1:0] cm_b_re_s1;
   reg signed [  CM_IN_W-1:0] cm_b_im_s1;
   reg signed [CM_PROD_W-1:0] cm_rr_s2;

@@ -9,6 +9,7 @@ module rfl_ingress_dc (
     input  wire [ 3:0] dc_shift,
     input  wire        dc_freeze,
     output reg  [15:0] dc_out,
+    output reg  [19:0] dc_fine,
     output wire [15:0] dc_int
 );
 
@@ -20,6 +21,12 @@ module rfl_ingress_dc (
   localparam integer DC_SUB_W = RFL_IN_W + 1;
   localparam signed [DC_SUB_W-1:0] DC_OUT_MAX = (1 <<< (RFL_IN_W - 1)) - 1;
   localparam signed [DC_SUB_W-1:0] DC_OUT_MIN = -(1 <<< (RFL_IN_W - 1));
+  localparam integer DC_KEEP_W = 4;
+  localparam integer DC_FINE_W = RFL_IN_W + DC_KEEP_W;
+  localparam integer DC_FSUB_W = DC_FINE_W + 2;
+  localparam integer DC_DROP_W = DC_FRAC_W - DC_KEEP_W;
+  localparam signed [DC_FSUB_W-1:0] DC_FINE_MAX = (1 <<< (DC_FINE_W - 1)) - 1;
+  localparam signed [DC_FSUB_W-1:0] DC_FINE_MIN = -(1 <<< (DC_FINE_W - 1));
 
   reg signed [DC_W-1:0] dc_acc;
   reg signed [DC_DIFF_W-1:0] dc_diff_s2;
@@ -39,6 +46,20 @@ module rfl_ingress_dc (
 
   assign dc_int = dc_acc[DC_W-1:DC_FRAC_W];
 
+  // The difference with the estimate rounded to 2^-4, for the derotation.
+  // Subtracting only the integer part would leave a mean offset of up to one
+  // input LSB on the DC subcarrier. The rounding half is folded into the
+  // carry of the subtraction, x - a - b = x + ~a + !b, to keep one adder.
+  wire [DC_FINE_W-1:0] dc_coarse = dc_acc[DC_W-1:DC_DROP_W];
+  wire dc_half = dc_acc[DC_DROP_W-1];
+  wire signed [DC_FSUB_W-1:0] dc_fine_sub = $signed(
+      {{2{dc_x_signed[RFL_IN_W-1]}}, dc_x_signed, {DC_KEEP_W{1'b0}}}
+  ) + $signed(
+      ~{{2{dc_coarse[DC_FINE_W-1]}}, dc_coarse}
+  ) + $signed(
+      {{(DC_FSUB_W - 1) {1'b0}}, !dc_half}
+  );
+
   // Stage valids
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +77,7 @@ module rfl_ingress_dc (
     end
   end
 
-  // Subtract the integer estimate and form the error
+  // Subtract the estimate and form the error
   always @(posedge clk) begin
     if (dc_start) begin
       if (dc_sub > DC_OUT_MAX) begin
@@ -65,6 +86,13 @@ module rfl_ingress_dc (
         dc_out <= DC_OUT_MIN[RFL_IN_W-1:0];
       end else begin
         dc_out <= dc_sub[RFL_IN_W-1:0];
+      end
+      if (dc_fine_sub > DC_FINE_MAX) begin
+        dc_fine <= DC_FINE_MAX[DC_FINE_W-1:0];
+      end else if (dc_fine_sub < DC_FINE_MIN) begin
+        dc_fine <= DC_FINE_MIN[DC_FINE_W-1:0];
+      end else begin
+        dc_fine <= dc_fine_sub[DC_FINE_W-1:0];
       end
       dc_diff_s2 <= dc_x_wide - {dc_acc[DC_W-1], dc_acc};
     end

@@ -3,18 +3,19 @@
 module rfl_ingress_gain (
     input  wire        clk,
     input  wire [ 2:0] gain_shift,
-    input  wire [32:0] gain_re,
-    input  wire [32:0] gain_im,
+    input  wire [36:0] gain_re,
+    input  wire [36:0] gain_im,
     output reg  [11:0] gain_out_re,
     output reg  [11:0] gain_out_im
 );
 
   `include "rfl_defs.vh"
 
-  // The derotated word carries 15 fraction bits from the NCO and the output
-  // drops 4 more, so a gain of 0 shifts right by 19 with rounding
-  localparam integer GAIN_IN_W = 33;
-  localparam integer GAIN_BASE_SHIFT = 18;
+  // The derotated word carries 15 fraction bits from the NCO and 4 from the
+  // DC removal, and the output drops 4 more, so a gain of 0 shifts right by
+  // 23 with rounding
+  localparam integer GAIN_IN_W = 37;
+  localparam integer GAIN_BASE_SHIFT = 22;
   localparam integer GAIN_MAX = 7;
   localparam integer GAIN_AMT_W = 6;
   localparam integer GAIN_MID_W = GAIN_IN_W - (GAIN_BASE_SHIFT - GAIN_MAX);

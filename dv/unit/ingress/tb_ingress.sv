@@ -246,6 +246,7 @@ module tb_ingress;
     int         gain;
     int         x[4];
     int         dcx[4];
+    real        dcf[4];
     dc_update_t update;
     out_t       item;
     real        theta;
@@ -263,6 +264,14 @@ module tb_ingress;
       longint step;
       x[k] = sext16(pair.comp[k]);
       dcx[k] = sat16(x[k] - int'(floor_shift(m_dc[k], DC_FRAC)));
+      // The derotation takes x - dc with the estimate rounded to 2^-4
+      begin
+        longint fine;
+        fine = (longint'(x[k]) <<< 4) - floor_shift(m_dc[k] + (longint'(1) <<< (DC_FRAC - 5)), DC_FRAC - 4);
+        if (fine > 524287) fine = 524287;
+        if (fine < -524288) fine = -524288;
+        dcf[k] = real'(fine) / 16.0;
+      end
       diff = (longint'(x[k]) <<< DC_FRAC) - m_dc[k];
       if (diff > 0) begin
         step = (diff + (longint'(1) <<< shift) - 1) >>> shift;
@@ -317,9 +326,9 @@ module tb_ingress;
       real re;
       real im;
       real err;
-      re = real'(dcx[2*a]) * $cos(theta) + real'(dcx[2*a+1]) * $sin(theta);
-      im = real'(dcx[2*a+1]) * $cos(theta) - real'(dcx[2*a]) * $sin(theta);
-      err = ((fabs(real'(dcx[2*a])) + fabs(real'(dcx[2*a+1]))) * SINE_ERR) * scale;
+      re = dcf[2*a] * $cos(theta) + dcf[2*a+1] * $sin(theta);
+      im = dcf[2*a+1] * $cos(theta) - dcf[2*a] * $sin(theta);
+      err = ((fabs(dcf[2*a]) + fabs(dcf[2*a+1])) * SINE_ERR) * scale;
       item.expect_val[2*a] = clamp_iq(re * scale);
       item.expect_val[2*a+1] = clamp_iq(im * scale);
       item.bound[2*a] = 0.5 + err + 1.0e-9;
