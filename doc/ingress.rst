@@ -103,8 +103,8 @@ applies from the next pair that leaves the FIFO.
    * - 0
      - Pair and settings captured, NCO phase captured, increment registered
    * - 1
-     - Both ``x - dc`` differences formed and saturated, DC error formed, sine
-       folded and read from the table, NCO phase advanced
+     - ``x - dc`` formed and saturated, DC error formed, sine folded and read
+       from the table, NCO phase advanced
    * - 2 to 5
      - DC update, sine and cosine interpolation, both power squares through
        the complex multiplier
@@ -131,27 +131,27 @@ DC removal
 ----------
 
 Each of the four components has its own estimator with 16 fractional bits.
-For a pair with value ``x`` the unit forms two differences from the current
-estimate and then updates the estimate by ``(x * 2^16 - dc) / 2^s``, rounded
-away from zero. Rounding away from zero makes every nonzero error move the
+For a pair with value ``x`` the unit forms the difference ``x - dc`` from the
+current estimate and then updates the estimate by ``(x * 2^16 - dc) / 2^s``,
+rounded away from zero. Rounding away from zero makes every nonzero error move the
 estimate by at least one fractional step, so on a constant input the
 estimate settles exactly on that value. ``ctl_ing_dc_freeze`` holds the
 estimate, and ``ing_dc_est0`` and ``ing_dc_est1`` read its integer part.
 
-The derotation takes ``x - dc`` with the estimate rounded to the nearest
-multiple of ``2^-4`` (halves up), saturated to the 16-bit range and kept with
-its four fraction bits, so the complex multiplier's first operand is 20 bits
-wide. A difference with the integer part alone would leave a mean offset of
+The difference takes the estimate rounded to the nearest multiple of
+``2^-4`` (halves up), is saturated to the 16-bit range and keeps its four
+fraction bits through the derotation, so the complex multiplier's first
+operand is 20 bits wide. A difference with the integer part alone would leave a mean offset of
 up to one input LSB on the DC subcarrier, because the fraction of a settled
 estimate is the same in every pair. The rounding leaves at most ``2^-5``
 input LSB. Its half is folded into the carry of the subtraction, so the
-difference still takes one adder. The power statistics take the integer
-difference ``x - floor(dc)``, saturated to 16 bits.
+difference still takes one adder. The power statistics square the integer
+part (floor) of the difference.
 
 Power statistics
 ----------------
 
-For every pair the unit adds ``|x - dc|^2`` (up to ``2^31``) per antenna into a
+For every pair the unit adds ``|floor(x - dc)|^2`` (up to ``2^31``) per antenna into a
 52-bit sum, split into a 32-bit lower part and a 20-bit upper part that takes
 the carry one cycle later. A pair counts as clipped for an antenna when either
 input component of that antenna is -32768 or +32767, and the clip count

@@ -101,6 +101,12 @@ module rfl_ingress (
   wire [ING_FINE_W-1:0] ing_dcf_a0_q;
   wire [ING_FINE_W-1:0] ing_dcf_a1_i;
   wire [ING_FINE_W-1:0] ing_dcf_a1_q;
+
+  // Integer parts of the differences, for the power squares
+  assign ing_dcx_a0_i = ing_dcf_a0_i[ING_FINE_W-1-:RFL_IN_W];
+  assign ing_dcx_a0_q = ing_dcf_a0_q[ING_FINE_W-1-:RFL_IN_W];
+  assign ing_dcx_a1_i = ing_dcf_a1_i[ING_FINE_W-1-:RFL_IN_W];
+  assign ing_dcx_a1_q = ing_dcf_a1_q[ING_FINE_W-1-:RFL_IN_W];
   wire [RFL_IN_W-1:0] ing_nco_sin;
   wire [RFL_IN_W-1:0] ing_nco_cos;
   reg ing_cm_load;
@@ -228,7 +234,6 @@ module rfl_ingress (
       .dc_x     (ing_a0_i_s1),
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
-      .dc_out   (ing_dcx_a0_i),
       .dc_fine  (ing_dcf_a0_i),
       .dc_int   (ing_dc_est0[RFL_IN_W-1:0])
   );
@@ -241,7 +246,6 @@ module rfl_ingress (
       .dc_x     (ing_a0_q_s1),
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
-      .dc_out   (ing_dcx_a0_q),
       .dc_fine  (ing_dcf_a0_q),
       .dc_int   (ing_dc_est0[2*RFL_IN_W-1:RFL_IN_W])
   );
@@ -254,7 +258,6 @@ module rfl_ingress (
       .dc_x     (ing_a1_i_s1),
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
-      .dc_out   (ing_dcx_a1_i),
       .dc_fine  (ing_dcf_a1_i),
       .dc_int   (ing_dc_est1[RFL_IN_W-1:0])
   );
@@ -267,7 +270,6 @@ module rfl_ingress (
       .dc_x     (ing_a1_q_s1),
       .dc_shift (ing_shift_s1),
       .dc_freeze(ing_freeze_s1),
-      .dc_out   (ing_dcx_a1_q),
       .dc_fine  (ing_dcf_a1_q),
       .dc_int   (ing_dc_est1[2*RFL_IN_W-1:RFL_IN_W])
   );
@@ -285,8 +287,8 @@ module rfl_ingress (
       .nco_cos     (ing_nco_cos)
   );
 
-  // Complex multiplier slots: both power squares of the integer differences,
-  // then both derotations of the differences with their four fraction bits
+  // Complex multiplier slots: both power squares of the integer parts, then
+  // both derotations of the differences with their four fraction bits
   wire [ING_FINE_W-1:0] ing_dcx_a0_i_wide = {
     {(ING_FINE_W - RFL_IN_W) {ing_dcx_a0_i[RFL_IN_W-1]}}, ing_dcx_a0_i
   };

@@ -8,7 +8,6 @@ module rfl_ingress_dc (
     input  wire [15:0] dc_x,
     input  wire [ 3:0] dc_shift,
     input  wire        dc_freeze,
-    output reg  [15:0] dc_out,
     output reg  [19:0] dc_fine,
     output wire [15:0] dc_int
 );
@@ -18,9 +17,6 @@ module rfl_ingress_dc (
   localparam integer DC_FRAC_W = 16;
   localparam integer DC_W = RFL_IN_W + DC_FRAC_W;
   localparam integer DC_DIFF_W = DC_W + 1;
-  localparam integer DC_SUB_W = RFL_IN_W + 1;
-  localparam signed [DC_SUB_W-1:0] DC_OUT_MAX = (1 <<< (RFL_IN_W - 1)) - 1;
-  localparam signed [DC_SUB_W-1:0] DC_OUT_MIN = -(1 <<< (RFL_IN_W - 1));
   localparam integer DC_KEEP_W = 4;
   localparam integer DC_FINE_W = RFL_IN_W + DC_KEEP_W;
   localparam integer DC_FSUB_W = DC_FINE_W + 2;
@@ -40,7 +36,6 @@ module rfl_ingress_dc (
   reg dc_valid_s4;
 
   wire signed [RFL_IN_W-1:0] dc_x_signed = dc_x;
-  wire signed [DC_SUB_W-1:0] dc_sub = dc_x_signed - $signed(dc_int);
   wire signed [DC_DIFF_W-1:0] dc_x_wide = {dc_x_signed[RFL_IN_W-1], dc_x_signed, {DC_FRAC_W{1'b0}}};
   wire signed [DC_DIFF_W-1:0] dc_round_up = ~({DC_DIFF_W{1'b1}} << dc_shift);
 
@@ -80,13 +75,6 @@ module rfl_ingress_dc (
   // Subtract the estimate and form the error
   always @(posedge clk) begin
     if (dc_start) begin
-      if (dc_sub > DC_OUT_MAX) begin
-        dc_out <= DC_OUT_MAX[RFL_IN_W-1:0];
-      end else if (dc_sub < DC_OUT_MIN) begin
-        dc_out <= DC_OUT_MIN[RFL_IN_W-1:0];
-      end else begin
-        dc_out <= dc_sub[RFL_IN_W-1:0];
-      end
       if (dc_fine_sub > DC_FINE_MAX) begin
         dc_fine <= DC_FINE_MAX[DC_FINE_W-1:0];
       end else if (dc_fine_sub < DC_FINE_MIN) begin

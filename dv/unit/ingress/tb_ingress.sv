@@ -263,14 +263,15 @@ module tb_ingress;
       longint diff;
       longint step;
       x[k] = sext16(pair.comp[k]);
-      dcx[k] = sat16(x[k] - int'(floor_shift(m_dc[k], DC_FRAC)));
-      // The derotation takes x - dc with the estimate rounded to 2^-4
+      // x - dc with the estimate rounded to 2^-4, and its integer part for
+      // the power squares
       begin
         longint fine;
         fine = (longint'(x[k]) <<< 4) - floor_shift(m_dc[k] + (longint'(1) <<< (DC_FRAC - 5)), DC_FRAC - 4);
         if (fine > 524287) fine = 524287;
         if (fine < -524288) fine = -524288;
         dcf[k] = real'(fine) / 16.0;
+        dcx[k] = int'(floor_shift(fine, 4));
       end
       diff = (longint'(x[k]) <<< DC_FRAC) - m_dc[k];
       if (diff > 0) begin
