@@ -132,7 +132,7 @@ Each accepted pair goes through these steps, per antenna:
    fraction bits, saturated to the 16-bit range. DC_FREEZE holds the
    estimate. DC_EST0 and DC_EST1 read the estimate's integer part.
 #. Power statistics. Over a window of ``2^L`` pairs (``L`` the PWR_LOG2 field,
-   clamped to 4 to 20) the block forms the mean of ``|x - floor(dc)|^2`` and counts the
+   clamped to 4 to 20) the block forms the mean of ``|floor(x - dc)|^2`` and counts the
    pairs in which either input component of that antenna is -32768 or +32767.
    When a window completes, PWR0, PWR1 and CLIP take the new figures and the
    POWER_READY event is set. A change of PWR_LOG2 starts a new window.
