@@ -273,8 +273,10 @@ the unlock compare keeps the timing magnitude in 17 bits.
 
 The CP buffer is as large as the CP correlation needs, 96 pairs of 8-bit
 I/Q at 15 kHz. Ingress, with its own budget of 5,120 bits for the FIFO and
-the NCO table, holds the FIFO of 16 x 112 bits (1,792) and 1,698 flip-flop
-bits, of which 33 register the NCO increment for timing.
+the NCO table, holds the FIFO of 16 x 112 bits (1,792) and 1,746 flip-flop
+bits. Of these, 33 register the NCO increment for timing, and the four
+fraction bits of ``x - dc`` add 48 in the differences and the complex
+multiplier.
 
 .. list-table::
    :header-rows: 1
