@@ -101,10 +101,10 @@ applies from the next pair that leaves the FIFO.
    * - Cycle after leaving
      - Step
    * - 0
-     - Pair and settings captured, NCO phase captured and advanced
+     - Pair and settings captured, NCO phase captured, increment registered
    * - 1
      - ``x - dc`` formed and saturated, DC error formed, sine folded and read
-       from the table
+       from the table, NCO phase advanced
    * - 2 to 5
      - DC update, sine and cosine interpolation, both power squares through
        the complex multiplier
@@ -131,18 +131,27 @@ DC removal
 ----------
 
 Each of the four components has its own estimator with 16 fractional bits.
-For a pair with value ``x`` the unit subtracts the integer part (floor) of the
-current estimate, saturates the result to 16 bits and then updates the
-estimate by ``(x * 2^16 - dc) / 2^s``, rounded away from zero. Rounding away
-from zero makes every nonzero error move the estimate by at least one
-fractional step, so on a constant input the estimate settles exactly on that
-value. ``ctl_ing_dc_freeze`` holds the estimate, and ``ing_dc_est0`` and
-``ing_dc_est1`` read its integer part.
+For a pair with value ``x`` the unit forms the difference ``x - dc`` from the
+current estimate and then updates the estimate by ``(x * 2^16 - dc) / 2^s``,
+rounded away from zero. Rounding away from zero makes every nonzero error move the
+estimate by at least one fractional step, so on a constant input the
+estimate settles exactly on that value. ``ctl_ing_dc_freeze`` holds the
+estimate, and ``ing_dc_est0`` and ``ing_dc_est1`` read its integer part.
+
+The difference takes the estimate rounded to the nearest multiple of
+``2^-4`` (halves up), is saturated to the 16-bit range and keeps its four
+fraction bits through the derotation, so the complex multiplier's first
+operand is 20 bits wide. A difference with the integer part alone would leave a mean offset of
+up to one input LSB on the DC subcarrier, because the fraction of a settled
+estimate is the same in every pair. The rounding leaves at most ``2^-5``
+input LSB. Its half is folded into the carry of the subtraction, so the
+difference still takes one adder. The power statistics square the integer
+part (floor) of the difference.
 
 Power statistics
 ----------------
 
-For every pair the unit adds ``|x - dc|^2`` (up to ``2^31``) per antenna into a
+For every pair the unit adds ``|floor(x - dc)|^2`` (up to ``2^31``) per antenna into a
 52-bit sum, split into a 32-bit lower part and a 20-bit upper part that takes
 the carry one cycle later. A pair counts as clipped for an antenna when either
 input component of that antenna is -32768 or +32767, and the clip count
@@ -160,19 +169,26 @@ NCO and derotation
 ------------------
 
 The 32-bit phase accumulator starts at zero and advances by
-``ctl_ing_nco_freq`` plus the tracking word whenever a pair leaves the FIFO.
-The pair is derotated by the phase before that step, so pair ``n`` sees the
-sum of the increments of pairs ``0`` to ``n-1``. The tracking word is a
-register loaded from ``trk_freq`` in the cycle after a ``trk_freq_update``
-pulse, which tracking sends at symbol boundaries, and cleared by both resets.
-A pair that leaves the FIFO in the cycle of the pulse still uses the old word.
+``ctl_ing_nco_freq`` plus the tracking word for every pair that leaves the
+FIFO. The pair is derotated by the phase before that step, so pair ``n`` sees
+the sum of the increments of pairs ``0`` to ``n-1``. The increment is formed
+in the cycle the pair leaves the FIFO and registered, and the accumulator
+adds the registered word in the next cycle. This keeps one 32-bit add per
+cycle on the path from the control's NCO_FREQ register to the phase. Because
+pairs leave at most every eight cycles, the add is always done before the
+next pair reads the phase. The tracking word is a register loaded from
+``trk_freq`` in the cycle after a ``trk_freq_update`` pulse, which tracking
+sends at symbol boundaries, and cleared by both resets. A pair that leaves
+the FIFO in the cycle of the pulse still uses the old word.
+
 The accumulator is never loaded by configuration, so the phase is continuous
 across every firmware write, loop update and numerology change, and only the
 hardware reset and the soft reset clear it. The bound checker
-``rfl_ingress_nco_checker`` asserts exactly this in every cycle: the phase
-after a pair equals the phase before plus NCO_FREQ and the tracking word of
-that cycle, it holds between pairs, and the tracking word changes only with
-its strobe.
+``rfl_ingress_nco_checker`` asserts exactly this in every cycle: each pair's
+increment is NCO_FREQ plus the tracking word of the pair's own cycle, the
+phase moves by that increment in the next cycle and holds otherwise, no pair
+leaves the FIFO in the cycle of an add, and the tracking word changes only
+with its strobe.
 
 Sine and cosine come from a quarter-wave table of 128 entries
 (``rfl_ingress_sine_rom``, generated by ``scripts/gen_nco_table.py``). Each
@@ -198,10 +214,10 @@ sine and then for the cosine.
        the pair after DC removal
    * - Largest error beyond rounding, relative to ``(|I| + |Q|) 2^g / 16``,
        over every test of ``make test-ingress``
-     - ``7.2e-5``
+     - ``7.0e-5``
    * - Largest output phase error against the ideal phase at an output radius
        of 1875 LSB (``phase_s1`` of ``make test-ingress``)
-     - ``3.9e-4`` rad
+     - ``3.8e-4`` rad
 
 Because ``|I| + |Q|`` is at most ``sqrt(2)`` times the magnitude, the bound
 stays below 0.83 LSB for any output whose I and Q are both inside the 12-bit
@@ -251,7 +267,7 @@ Area
      - Count
      - Budget
    * - Real multipliers, both operands 12 bits or wider (complex multiplier,
-       16 by 16)
+       20 by 16)
      - 4
      - 5
    * - Interpolation multiplier (9 by 12)
@@ -270,10 +286,13 @@ model of the unit: a cycle model of the FIFO and its drain rule, the DC
 estimator and power statistics in exact integer arithmetic, the phase as the
 integral of the increments (NCO_FREQ plus the tracking word taken at its
 strobe), the carrier phase as the sum of the words over the sample times, and
-the derotation and gain in real arithmetic. It compares every output in every cycle. The sample counters, the
-FIFO order and timing, the DC estimates and the power and clip figures must
-match exactly, and the output pairs must stay within the derotation error
-bound above. Output phases are also compared with the ideal phase wherever the
+the derotation of ``x - dc``, with the estimate rounded to ``2^-4``, and the
+gain in real arithmetic. It compares every output in every cycle. The sample
+counters, the FIFO order and timing, the DC estimates and the power and clip
+figures must match exactly, and the output pairs must stay within the
+derotation error bound above. With the integer difference in the derotation
+instead, ``datapath_s1`` fails at its first pairs with errors of up to one
+output LSB at gain 4. Output phases are also compared with the ideal phase wherever the
 output is large and not saturated.
 
 .. list-table::

@@ -646,6 +646,9 @@ module tb_tracking;
   logic [31:0] ssb_slope_value;
   logic [31:0] ssb_time_value;
   longint      read_cycle;
+  longint      last_read_cycle;
+  longint      other_read_cycle;
+  longint      read_collisions;
   int          read_sym;
   int          read_dmrs;
   logic [ 0:0] read_ctx;
@@ -1035,6 +1038,8 @@ module tb_tracking;
   // One reset of the three units, then a grid start at the next slot
   longint after_reset_cycle;
   bit     after_reset_checks;
+  int     after_reset_time_meas;
+  int     after_reset_freq_meas;
 
   task automatic do_reset();
     int length;
@@ -1061,16 +1066,20 @@ module tb_tracking;
     srst = 1'b0;
     if (reset_hard) rx_time = 0;
 
-    // First cycle after the reset: a record read and an SSB reference
+    // First cycle after the reset: a record read and an SSB reference. The
+    // slope sum lies on the positive real axis, so its angle is exactly zero
+    // and the measured timing equals its reference, the cleared timing.
     eq_trk_rd_en = 1'b1;
     eq_trk_rd_ctx = 1'b0;
     eq_trk_rd_sym = 4'd3;
     ssb_trk_valid = 1'b1;
     ssb_trk_phase = 32'h0000_4000;
-    ssb_trk_slope = 32'h0040_3000;
+    ssb_trk_slope = 32'h0000_4000;
     ssb_trk_time = 32'(rx_time);
     after_reset_cycle = cycle + 1;
     after_reset_checks = 1'b1;
+    after_reset_time_meas = 0;
+    after_reset_freq_meas = 0;
   endtask
 
   initial begin
@@ -1099,6 +1108,10 @@ module tb_tracking;
     che_cycle = -1;
     ssb_cycle = -1;
     read_cycle = -1;
+    last_read_cycle = -100;
+    other_read_cycle = -100;
+    read_collisions = 0;
+    after_reset_cycle = -100;
     slots_seen = 0;
     worst_grid = 0;
     worst_freq_hz = 0.0;
@@ -1211,8 +1224,19 @@ module tb_tracking;
       check(trk_freq == '0 && trk_drift == '0 && trk_tdrift == '0 && trk_slips == '0 && !trk_lost
             && !trk_hold && !trk_unlock, "tracking state not cleared by the reset");
     end
+    if (after_reset_checks && cycle >= after_reset_cycle && cycle < after_reset_cycle + 60) begin
+      if (dut.meas_time_valid) after_reset_time_meas++;
+      if (dut.meas_freq_valid) after_reset_freq_meas++;
+    end
     if (after_reset_checks && cycle == after_reset_cycle + 60) begin
-      check(trk_time != '0, "SSB reference in the first cycle after the reset was not taken");
+      check(after_reset_time_meas == 1 && after_reset_freq_meas == 1, $sformatf(
+            "SSB reference in the first cycle after the reset: %0d timing and %0d frequency measurements, expected 1 each",
+            after_reset_time_meas, after_reset_freq_meas));
+      check(trk_drift != '0, "SSB phase in the first cycle after the reset did not reach TRK_DRIFT");
+      // A zero timing error leaves the timing and its drift exactly at zero
+      check(trk_time == '0 && trk_tdrift == '0, $sformatf(
+            "SSB slope of angle zero after the reset moved TRK_TIME to %0d and TRK_TDRIFT to %0d",
+            s32(trk_time), s32(trk_tdrift)));
       after_reset_checks = 1'b0;
     end
   endtask
@@ -1251,6 +1275,21 @@ module tb_tracking;
     end else if (read_cycle + 2 == cycle) begin
       check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_time, trk_rec_phase, trk_rec_time);
     end
+
+    // Other equalizer reads of random records, two cycles in a row and at
+    // least eleven cycles apart like the equalizer's own, so that the
+    // engine's record reads have to wait for the port
+    if (other_read_cycle + 1 == cycle) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_sym = 4'(rnd_range(0, NSYM - 1));
+    end else if (!eq_trk_rd_en && cycle > last_read_cycle + 11 && cycle > after_reset_cycle + 4
+                 && (read_cycle < cycle - 13 || read_cycle > cycle + 13) && rnd_range(0, 15) == 0) begin
+      eq_trk_rd_en = 1'b1;
+      eq_trk_rd_ctx = 1'(rnd_range(0, 1));
+      eq_trk_rd_sym = 4'(rnd_range(0, NSYM - 1));
+      other_read_cycle = cycle;
+    end
+    if (eq_trk_rd_en) last_read_cycle = cycle;
 
     // References
     if (che_cycle == cycle) begin
@@ -1337,6 +1376,8 @@ module tb_tracking;
 
     // Outcomes by test
     if (rec_checked < 20 && test_name != "open") fail($sformatf("only %0d record checks", rec_checked));
+    check(read_collisions >= 10, $sformatf("only %0d engine record reads met an equalizer read",
+                                           read_collisions));
     if (test_name == "open") begin
       check(meas_count[1] >= 5 && meas_count[3] >= 5 && meas_count[4] >= 50, "too few frequency measurements");
       check(meas_time_count[0] >= 5 && meas_time_count[2] >= 5, "too few timing measurements");
@@ -1386,6 +1427,7 @@ module tb_tracking;
     $display("tb_tracking: worst record phase error %0.4f rad (symbol %0d), timing %0.3f samples (symbol %0d)",
              worst_rec_phase, rec_phase_sym, worst_rec_time, rec_time_sym);
     if (rec_exact > 0) $display("tb_tracking: %0d record pairs read back against the carrier phase", rec_exact);
+    $display("tb_tracking: %0d engine record reads waited for an equalizer read", read_collisions);
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
     for (int k = 0; k < 5; k++) begin
@@ -1402,6 +1444,11 @@ module tb_tracking;
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
     $finish;
   endtask
+
+  // Engine reads that meet an equalizer read
+  always @(posedge clk) begin
+    if (rst_n && !srst && eq_trk_rd_en && dut.u_meas.rec_rd_en) read_collisions++;
+  end
 
   // Cycle watchdog
   longint watchdog_cycles = 0;
