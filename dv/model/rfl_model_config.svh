@@ -6,6 +6,9 @@ class rfl_carrier;
   int crb0 = 0;
   int win = 16;
 
+  // CARRIER_PHASE word, turns per sample pair times 2^32
+  bit [31:0] carrier_phase = 0;
+
   function int fft_size();
     return (mu == 0) ? 2048 : 1024;
   endfunction
@@ -58,6 +61,7 @@ class rfl_carrier;
     other.nrb = nrb;
     other.crb0 = crb0;
     other.win = win;
+    other.carrier_phase = carrier_phase;
     return other;
   endfunction
 endclass
@@ -96,6 +100,13 @@ endclass
 class rfl_chan_cfg;
   real snr_db = 30.0;
   real cfo_hz = 0.0;
+
+  // Frequency step to cfo_step_hz at sample cfo_step_at of the slot (-1 for
+  // none), and sample-clock drift that delays the signal by drift_ppm
+  // millionths of a sample per sample, from symbol start to symbol start
+  int cfo_step_at = -1;
+  real cfo_step_hz = 0.0;
+  real drift_ppm = 0.0;
   int ntaps = 4;
   real max_delay_samples = 8.0;
   bit prg_precoder = 0;

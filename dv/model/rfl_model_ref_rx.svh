@@ -9,6 +9,10 @@ class rfl_ref_rx;
   int gain = 4;
   bit [31:0] nco_freq = 0;
 
+  // Frequency the NCO takes from pair nco_step_at on (-1 for none)
+  longint nco_step_at = -1;
+  bit [31:0] nco_step_freq = 0;
+
   // Ingress state
   bit [31:0] phase = 0;
   real dc_est[2][2];
@@ -31,6 +35,15 @@ class rfl_ref_rx;
   real noise_var[14][];
   int dmrs_used[14];
   real fft_step[14];
+
+  // Phase records in 2^-16 turns and timing records in 1/256 sample pairs of
+  // the last predict, without the loops' own contributions
+  int rec_phase[14];
+  int rec_time[14];
+
+  // Delay of the signal at each symbol of the slot to predict, in samples,
+  // which the ideal timing record holds
+  real rec_delay[14] = '{default: 0.0};
 
   function new();
     for (int a = 0; a < 2; a++) begin
@@ -77,8 +90,9 @@ class rfl_ref_rx;
       buf_re[a][slot] = y[0];
       buf_im[a][slot] = y[1];
     end
-    phase += nco_freq;
     pushed++;
+    if (pushed == nco_step_at) nco_freq = nco_step_freq;
+    phase += nco_freq;
   endfunction
 
   // Y[k] of the N-sample window starting at sample start of t, with the
@@ -135,6 +149,27 @@ class rfl_ref_rx;
       t_im[i] = buf_im[ant][(first + i) % BufSize];
     end
     demod_array(c, t_re, t_im, 0, out_re, out_im, peak);
+  endfunction
+
+  // Records of a slot whose first sample is pair slot_first. The carrier
+  // phase is recorded at each CP end with the slips taken out, which leaves
+  // the nominal time of the symbol's useful part, and every slip moves the
+  // timing by one sample pair.
+  function void make_records(rfl_carrier c, longint slot_first, int shift[14]);
+    bit [31:0] theta;
+    for (int l = 0; l < 14; l++) begin
+      theta = c.carrier_phase * 32'(slot_first + c.sym_start(l) + c.cp_len(l));
+      rec_phase[l] = int'(16'(-theta[31:16]));
+      rec_time[l] = int'($floor(256.0 * (real'(shift[l]) - rec_delay[l]) + 0.5));
+    end
+  endfunction
+
+  // Rotation of the equalizer for symbol l on the estimate of symbol d at
+  // subcarrier k, in turns
+  function real record_turns(rfl_carrier c, int l, int d, int k);
+    int dp = int'($signed(16'(rec_phase[l] - rec_phase[d])));
+    return -(real'(dp) / 65536.0 +
+             real'(rec_time[l] - rec_time[d]) * real'(k - 6 * c.nrb) / (256.0 * c.fft_size()));
   endfunction
 
   // DMRS symbol used by PDSCH symbol l
@@ -277,6 +312,7 @@ class rfl_ref_rx;
 
     res.delete();
     if (job == null || !job.pdsch) return;
+    make_records(c, slot_first_pair, shift);
     p = job.pilots_per_rb();
     taps = job.filter_taps();
     groups = (c.nrb + job.rbg - 1) / job.rbg;
@@ -414,11 +450,19 @@ class rfl_ref_rx;
       for (int k = 0; k < nsc; k++) begin
         int g = (k / 12) / job.rbg;
         real hr[2][2], hi[2][2], yr[2], yi[2];
-        real x_re[2], x_im[2], sinr[2], gain[2];
+        real x_re[2], x_im[2], sinr[2], gain[2], rot_re, rot_im;
         if (!job.is_pdsch_re(c, l, k)) continue;
+        if (l != d) begin
+          real angle = 2.0 * RFL_PI * record_turns(c, l, d, k);
+          rot_re = $cos(angle);
+          rot_im = $sin(angle);
+        end else begin
+          rot_re = 1.0;
+          rot_im = 0.0;
+        end
         for (int a = 0; a < 2; a++) begin
-          yr[a] = y_re[a][l * nsc + k];
-          yi[a] = y_im[a][l * nsc + k];
+          yr[a] = rot_re * y_re[a][l * nsc + k] - rot_im * y_im[a][l * nsc + k];
+          yi[a] = rot_re * y_im[a][l * nsc + k] + rot_im * y_re[a][l * nsc + k];
           for (int layer = 0; layer < 2; layer++) begin
             hr[a][layer] = scale * h_re[layer][a][d * nsc + k];
             hi[a][layer] = scale * h_im[layer][a][d * nsc + k];

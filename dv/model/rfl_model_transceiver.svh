@@ -39,6 +39,12 @@ class rfl_transceiver;
   rfl_rng chan_rng;
   int unsigned slot_count;
   longint sample_count;
+
+  // Sample time of the first generated pair, the carrier offset's phase in
+  // turns and the delay of the sample-clock drift in samples
+  longint time_offset = 0;
+  real cfo_turns = 0.0;
+  real drift_delay = 0.0;
   real hist_re[2][$];
   real hist_im[2][$];
   real pdsch_re[int][];
@@ -46,6 +52,7 @@ class rfl_transceiver;
   bit pdsch_set[int][];
 
   localparam int SincHalf = 8;
+  localparam int HistLen = 256;
 
   function new(int unsigned seed);
     rng = new(seed);
@@ -90,6 +97,27 @@ class rfl_transceiver;
         t_im[pos + cp + i] = scale * b_im[i];
       end
       pos += cp + n;
+    end
+  endfunction
+
+  // Restart the carrier phase at every symbol's useful part. A receiver with
+  // a free-running oscillator sees symbol l turned by -CARRIER_PHASE times
+  // the sample time of its first useful sample.
+  function void apply_carrier_phase(rfl_carrier c, ref real t_re[], ref real t_im[]);
+    bit [31:0] theta;
+    real angle, cs, sn, re, im;
+    if (c.carrier_phase == 0) return;
+    for (int l = 0; l < 14; l++) begin
+      theta = c.carrier_phase * 32'(sample_count + time_offset + c.sym_start(l) + c.cp_len(l));
+      angle = -2.0 * RFL_PI * real'(theta) / 4294967296.0;
+      cs = $cos(angle);
+      sn = $sin(angle);
+      for (int i = c.sym_start(l); i < c.sym_start(l + 1); i++) begin
+        re = t_re[i] * cs - t_im[i] * sn;
+        im = t_re[i] * sn + t_im[i] * cs;
+        t_re[i] = re;
+        t_im[i] = im;
+      end
     end
   endfunction
 
@@ -210,7 +238,8 @@ class rfl_transceiver;
   endfunction
 
   // FIR of one antenna pair, fractional delays by a Hann-windowed sinc
-  function void channel_fir(int a, int t, int length, ref real h_re[], ref real h_im[]);
+  function void channel_fir(int a, int t, int length, ref real h_re[], ref real h_im[],
+                            input real extra_delay = 0.0);
     real x, w, s;
     h_re = new[length];
     h_im = new[length];
@@ -220,7 +249,7 @@ class rfl_transceiver;
     end
     foreach (path_delay[a][t][p]) begin
       for (int n = 0; n < length; n++) begin
-        x = n - path_delay[a][t][p];
+        x = n - path_delay[a][t][p] - extra_delay;
         if (x <= -SincHalf || x >= SincHalf) continue;
         if (x > -1.0e-9 && x < 1.0e-9) s = 1.0;
         else s = $sin(RFL_PI * x) / (RFL_PI * x);
@@ -333,7 +362,12 @@ class rfl_transceiver;
     int len = c.slot_len();
     bit two_tx = ch.prg_precoder || (job != null && job.pdsch && job.layers == 2);
     int ntx = two_tx ? 2 : 1;
-    int fir_len = int'($ceil(ch.max_delay_samples)) + SincHalf + 1;
+    real drift_end = drift_delay + ch.drift_ppm * 1.0e-6 * real'(c.slot_len());
+    int fir_len = int'($ceil(ch.max_delay_samples + ((drift_end > drift_delay) ? drift_end :
+                                                     drift_delay))) + SincHalf + 1;
+    real hs_re[14][2][2][], hs_im[14][2][2][];
+    int sym_of[];
+    real cfo_now;
     real g_re[2][], g_im[2][];
     real w_re[2][2][], w_im[2][2][];
     real h_re[2][2][], h_im[2][2][];
@@ -435,7 +469,10 @@ class rfl_transceiver;
     end
 
     // OFDM modulation per transmit antenna
-    for (int t = 0; t < ntx; t++) ofdm_modulate(c, g_re[t], g_im[t], tx_time_re[t], tx_time_im[t]);
+    for (int t = 0; t < ntx; t++) begin
+      ofdm_modulate(c, g_re[t], g_im[t], tx_time_re[t], tx_time_im[t]);
+      apply_carrier_phase(c, tx_time_re[t], tx_time_im[t]);
+    end
     if (ntx == 1) begin
       tx_time_re[1] = new[len];
       tx_time_im[1] = new[len];
@@ -449,6 +486,19 @@ class rfl_transceiver;
     draw_channel(ch);
     for (int a = 0; a < 2; a++)
       for (int t = 0; t < ntx; t++) channel_fir(a, t, fir_len, h_re[a][t], h_im[a][t]);
+
+    // Channel of every symbol under sample-clock drift, delayed as at its start
+    sym_of = new[len];
+    for (int l = 0; l < 14; l++) begin
+      for (int i = c.sym_start(l); i < c.sym_start(l + 1); i++) sym_of[i] = l;
+      if (ch.drift_ppm != 0.0 || drift_delay != 0.0) begin
+        if (drift_delay < 0.0) $fatal(1, "rfl_transceiver: drift delay %.3f below zero", drift_delay);
+        for (int a = 0; a < 2; a++)
+          for (int t = 0; t < ntx; t++)
+            channel_fir(a, t, fir_len, hs_re[l][a][t], hs_im[l][a][t], drift_delay);
+      end
+      drift_delay += ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
+    end
 
     // Interferer of this slot
     last_scale = scale;
@@ -485,7 +535,7 @@ class rfl_transceiver;
       end
       hist_re[t].delete();
       hist_im[t].delete();
-      for (int i = len - fir_len; i < len; i++) begin
+      for (int i = len - HistLen; i < len; i++) begin
         hist_re[t].push_back(i >= 0 ? tx_time_re[t][i] : 0.0);
         hist_im[t].push_back(i >= 0 ? tx_time_im[t][i] : 0.0);
       end
@@ -495,8 +545,12 @@ class rfl_transceiver;
     if (air != null) air.render(sample_count, len, air_re, air_im);
 
     // Channel, noise, interference, CFO, level, DC and quantization
+    if (fir_len > HistLen) $fatal(1, "rfl_transceiver: channel of %0d taps", fir_len);
     for (int m = 0; m < len; m++) begin
-      phase = 2.0 * RFL_PI * ch.cfo_hz * real'(sample_count + m) / RFL_FS_HZ;
+      cfo_now = (ch.cfo_step_at >= 0 && m >= ch.cfo_step_at) ? ch.cfo_step_hz : ch.cfo_hz;
+      phase = 2.0 * RFL_PI * cfo_turns;
+      cfo_turns += cfo_now / RFL_FS_HZ;
+      cfo_turns -= $floor(cfo_turns);
       i_re = 0.0;
       i_im = 0.0;
       if (ch.interference) begin
@@ -522,12 +576,20 @@ class rfl_transceiver;
           acc_im += intf_coup_re * i_im + intf_coup_im * i_re;
         end
         for (int t = 0; t < ntx; t++)
-          for (int n = 0; n < fir_len; n++) begin
-            re = x_re[t][fir_len + m - n];
-            im = x_im[t][fir_len + m - n];
-            acc_re += h_re[a][t][n] * re - h_im[a][t][n] * im;
-            acc_im += h_re[a][t][n] * im + h_im[a][t][n] * re;
-          end
+          if (hs_re[sym_of[m]][a][t].size() > 0)
+            for (int n = 0; n < fir_len; n++) begin
+              re = x_re[t][fir_len + m - n];
+              im = x_im[t][fir_len + m - n];
+              acc_re += hs_re[sym_of[m]][a][t][n] * re - hs_im[sym_of[m]][a][t][n] * im;
+              acc_im += hs_re[sym_of[m]][a][t][n] * im + hs_im[sym_of[m]][a][t][n] * re;
+            end
+          else
+            for (int n = 0; n < fir_len; n++) begin
+              re = x_re[t][fir_len + m - n];
+              im = x_im[t][fir_len + m - n];
+              acc_re += h_re[a][t][n] * re - h_im[a][t][n] * im;
+              acc_im += h_re[a][t][n] * im + h_im[a][t][n] * re;
+            end
         re = scale * (acc_re * $cos(phase) - acc_im * $sin(phase)) + ch.dc[a][0];
         im = scale * (acc_re * $sin(phase) + acc_im * $cos(phase)) + ch.dc[a][1];
         q[a][0] = quantize(re);

@@ -37,6 +37,10 @@ class rfl_env extends rfl_gain_listener;
   bit [31:0] nco_freq = 0;
   int pending_gain = -1;
 
+  // Offset the ideal receiver removes on top of NCO_FREQ, where tracking
+  // pulls the block onto the stimulus offset
+  bit [31:0] ideal_nco_offset = 0;
+
   // Slot plans and what has been generated of them
   rfl_slot_plan plans[$];
   int gen_seq = 0;
@@ -484,7 +488,8 @@ class rfl_env extends rfl_gain_listener;
     word[10:8] = gain[2:0];
     word[20:16] = pwr_log2[4:0];
     apb.write(REG_ING_CTRL, word);
-    if (drv.ref_rx != null) drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    if (drv.ref_rx != null)
+      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
     fw.agc_gain = gain;
     fw.pwr_log2 = pwr_log2;
   endtask
@@ -492,7 +497,8 @@ class rfl_env extends rfl_gain_listener;
   task write_nco(bit [31:0] freq);
     nco_freq = freq;
     apb.write(REG_NCO_FREQ, freq);
-    if (drv.ref_rx != null) drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    if (drv.ref_rx != null)
+      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
   endtask
 
   // Scoreboard checks as slots complete
@@ -538,9 +544,11 @@ class rfl_env extends rfl_gain_listener;
                             c.crb0, c.win));
     apb.write(REG_CARRIER, c.carrier_word());
     apb.write(REG_WINDOW, c.window_word());
+    apb.write(REG_CARRIER_PHASE, c.carrier_phase);
     commit_now();
     apb.read_check(REG_CARRIER_ACT, c.carrier_word(), '1, "CARRIER_ACT");
     apb.read_check(REG_WINDOW_ACT, c.window_word(), '1, "WINDOW_ACT");
+    apb.read_check(REG_CARRIER_PHASE_ACT, c.carrier_phase, '1, "CARRIER_PHASE_ACT");
     load_biases();
     c_active = c.copy();
     c_programmed = c.copy();
@@ -576,7 +584,7 @@ class rfl_env extends rfl_gain_listener;
   // Start a new reference epoch from the next pair presented
   function void new_epoch();
     rfl_ref_rx r = new();
-    r.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    r.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
     epoch++;
     drv.ref_rx = r;
     drv.ref_count = 0;

@@ -47,6 +47,18 @@ class rfl_scoreboard extends rfl_beat_listener;
   bit reset_cut = 0;
   int shift[14];
 
+  // Where the loops run, the records carry a residual phase and timing that
+  // the model cannot know. Per symbol the common phase and the subcarrier
+  // ramp between the block's values and the model's are then fitted, held to
+  // these limits and removed before the bounds apply.
+  bit fit_records = 0;
+  real fit_phase_rad = 0.0;
+  real fit_phase_per_symbol = 0.0;
+  real fit_time_pairs = 0.0;
+  real fit_phase_seen = 0.0;
+  real fit_time_seen = 0.0;
+  int fit_errors = 0;
+
   // Every compared beat goes to this file with +BEAT_DUMP=<path>, for diagnosis
   int dump_fd = 0;
 
@@ -224,6 +236,7 @@ class rfl_scoreboard extends rfl_beat_listener;
     rfl_re_exp expected[$];
     int data, aborts = 0, errors_here = 0, n;
     real x_re, x_im, sinr, t_re, t_im, model_sinr_value;
+    real rot_re[], rot_im[];
     int sym, sc, layer;
     string why;
     j.checked = 1;
@@ -268,13 +281,28 @@ class rfl_scoreboard extends rfl_beat_listener;
     if (data == 0 || j.rx_job == null || !j.rx_job.pdsch) return;
 
     // Check values against the model's bounds
+    if (j.plan != null) refs[j.epoch].rec_delay = j.plan.air_delay;
     rfl_model_io::predict(refs[j.epoch], j.c, j.rx_job, j.first_ref, shift, wiener, expected);
     if (expected.size() != j.order.size())
       rfl_log::error($sformatf("%s: model predicts %0d beats, enumeration %0d", j.name(),
                                expected.size(), j.order.size()));
     n = (data < expected.size()) ? data : expected.size();
+    if (j.plan != null && j.plan.skip_values) begin
+      rfl_log::info($sformatf("%s: values not compared while the loops pull in", j.name()));
+      return;
+    end
+    rot_re = new[n];
+    rot_im = new[n];
+    foreach (rot_re[i]) begin
+      rot_re[i] = 1.0;
+      rot_im[i] = 0.0;
+    end
+    if (fit_records) fit_symbols(j, expected, n, refs[j.epoch].dmrs_used, rot_re, rot_im);
     for (int i = 0; i < n; i++) begin
       rfl_decode_beat(j.beats[i].tdata, x_re, x_im, sinr, sym, sc, layer);
+      t_re = x_re * rot_re[i] - x_im * rot_im[i];
+      x_im = x_re * rot_im[i] + x_im * rot_re[i];
+      x_re = t_re;
       beats_checked++;
       if (dump_fd != 0)
         $fdisplay(dump_fd, "%0d %0d %0d %0d %.5f %.5f %.5f %.5f %.4f %.4f %.5f %.5e", j.job.tag, sym,
@@ -304,6 +332,76 @@ class rfl_scoreboard extends rfl_beat_listener;
                               j.rx_job.sprint(), j.c.mu, j.c.nrb, j.c.crb0, j.c.win));
     rfl_log::info($sformatf("checked %s: %0d beats, %0d outside the bounds", j.name(), n,
                             errors_here));
+  endfunction
+
+  // Fit the common phase and timing ramp of every symbol, and the rotation
+  // that takes them out of the block's values
+  function void fit_symbols(rfl_tb_job j, rfl_re_exp expected[$], int n, int dmrs_used[14],
+                            ref real rot_re[], ref real rot_im[]);
+    int nfft = j.c.fft_size();
+    real z_re[], z_im[], f[];
+    real x_re, x_im, sinr, angle, phi, tau, limit, best, best_tau, best_re, best_im;
+    real sum_re, sum_im;
+    int sym, sc, layer, d;
+    int idx[$];
+    z_re = new[n];
+    z_im = new[n];
+    f = new[n];
+    for (int i = 0; i < n; i++) begin
+      rfl_decode_beat(j.beats[i].tdata, x_re, x_im, sinr, sym, sc, layer);
+      z_re[i] = x_re * expected[i].x_re + x_im * expected[i].x_im;
+      z_im[i] = x_im * expected[i].x_re - x_re * expected[i].x_im;
+      f[i] = 2.0 * RFL_PI * real'(expected[i].sc - 6 * j.c.nrb) / real'(nfft);
+    end
+    for (int l = 0; l < 14; l++) begin
+      idx.delete();
+      for (int i = 0; i < n; i++) if (expected[i].sym == l) idx.push_back(i);
+      if (idx.size() == 0) continue;
+
+      // Search the ramp, then take the phase at the best one
+      best = -1.0;
+      best_tau = 0.0;
+      best_re = 1.0;
+      best_im = 0.0;
+      for (int step = -40; step <= 40; step++) begin
+        tau = fit_time_pairs * real'(step) / 40.0;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        foreach (idx[m]) begin
+          angle = -f[idx[m]] * tau;
+          sum_re += z_re[idx[m]] * $cos(angle) - z_im[idx[m]] * $sin(angle);
+          sum_im += z_re[idx[m]] * $sin(angle) + z_im[idx[m]] * $cos(angle);
+        end
+        if (sum_re * sum_re + sum_im * sum_im > best) begin
+          best = sum_re * sum_re + sum_im * sum_im;
+          best_tau = tau;
+          best_re = sum_re;
+          best_im = sum_im;
+        end
+      end
+      phi = $atan2(best_im, best_re);
+
+      // Hold the fit to the limits of its distance from the DMRS symbol
+      d = dmrs_used[l];
+      limit = fit_phase_rad + fit_phase_per_symbol * real'((l > d) ? l - d : d - l);
+      if (rfl_tb_abs(phi) > fit_phase_seen) fit_phase_seen = rfl_tb_abs(phi);
+      if (rfl_tb_abs(best_tau) > fit_time_seen) fit_time_seen = rfl_tb_abs(best_tau);
+      if (rfl_tb_abs(phi) > limit) begin
+        fit_errors++;
+        rfl_log::error($sformatf("%s: symbol %0d on DMRS %0d turned %.3f rad against the model, limit %.3f",
+                                 j.name(), l, d, phi, limit));
+      end
+      if (fit_time_pairs > 0.0 && rfl_tb_abs(best_tau) >= fit_time_pairs) begin
+        fit_errors++;
+        rfl_log::error($sformatf("%s: symbol %0d timing ramp at the %.2f sample-pair limit",
+                                 j.name(), l, fit_time_pairs));
+      end
+      foreach (idx[m]) begin
+        angle = -(phi + f[idx[m]] * best_tau);
+        rot_re[idx[m]] = $cos(angle);
+        rot_im[idx[m]] = $sin(angle);
+      end
+    end
   endfunction
 
   // Check every job that is ready

@@ -31,6 +31,13 @@ class rfl_slot_plan;
   int force_code = -1;
   bit allow_abort = 0;
 
+  // Values left uncompared while the tracking loops pull in; order, tags and
+  // status are still checked
+  bit skip_values = 0;
+
+  // Delay of the signal at each symbol under sample-clock drift, in samples
+  real air_delay[14] = '{default: 0.0};
+
   // Filled by the environment
   longint gen_first = -1;
   bit generated = 0;
