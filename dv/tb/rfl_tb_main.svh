@@ -110,6 +110,33 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_connected t = new(env, name, 5);
       test = t;
     end
+
+    // Tracking and the carrier phase
+    "trk_carrier_30k": begin
+      rfl_test_trk_carrier t = new(env, name, 1);
+      test = t;
+    end
+    "trk_carrier_15k": begin
+      rfl_test_trk_carrier t = new(env, name, 0);
+      test = t;
+    end
+    "trk_unlock": test = rfl_test_trk_unlock::new(env, name);
+    "trk_hold": test = rfl_test_trk_hold::new(env, name);
+    "trk_pull_in": begin
+      rfl_test_trk_freq t = new(env, name, 0);
+      test = t;
+    end
+    "trk_step": begin
+      rfl_test_trk_freq t = new(env, name, 1);
+      test = t;
+    end
+    "trk_indep_slots": begin
+      rfl_test_trk_freq t = new(env, name, 2);
+      test = t;
+    end
+    "trk_drift": test = rfl_test_trk_drift::new(env, name);
+    "trk_nco": test = rfl_test_trk_nco::new(env, name);
+    "trk_numerology": test = rfl_test_trk_numerology::new(env, name);
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);

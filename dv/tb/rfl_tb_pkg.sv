@@ -24,5 +24,6 @@ package rfl_tb_pkg;
   `include "rfl_tests_config.svh"
   `include "rfl_tests_layers.svh"
   `include "rfl_tests_ssb.svh"
+  `include "rfl_tests_tracking.svh"
   `include "rfl_tb_main.svh"
 endpackage

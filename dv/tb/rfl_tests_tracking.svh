@@ -1,0 +1,686 @@
+// Tracking tests: loops, records, hold-over, unlock and the carrier phase
+
+virtual class rfl_test_trk extends rfl_test;
+  localparam bit [11:0] RegTrkCtrl = 12'h300;
+  localparam bit [11:0] RegTrkHold = 12'h304;
+  localparam bit [11:0] RegTrkTlimit = 12'h308;
+  localparam bit [11:0] RegTrkFreq = 12'h310;
+  localparam bit [11:0] RegTrkDrift = 12'h314;
+  localparam bit [11:0] RegTrkTime = 12'h318;
+  localparam bit [11:0] RegTrkTdrift = 12'h31C;
+  localparam bit [11:0] RegTrkState = 12'h320;
+
+  // The specification gives no accuracy for the frequency loop. The tests
+  // hold NCO_FREQ plus TRK_FREQ, once settled, to this distance from the
+  // stimulus offset, and allow the residual phase it makes between a symbol
+  // and its DMRS symbol.
+  localparam real FreqBoundHz = 50.0;
+
+  real true_hz = 0.0;
+
+  // Input level and SNR of the job slots, +LEVEL_DBFS and +SNR_DB to change
+  real level_dbfs = -30.0;
+  real snr_db = 25.0;
+  bit [31:0] trk_ctrl_word = 32'h0084_8400;
+  int freq_errors = 0;
+  real worst_freq_hz = 0.0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+    void'($value$plusargs("LEVEL_DBFS=%f", level_dbfs));
+    void'($value$plusargs("SNR_DB=%f", snr_db));
+  endfunction
+
+  static function bit [31:0] nco_word(real hz);
+    return 32'(longint'($floor(hz / 30.72e6 * 4294967296.0 + 0.5)));
+  endfunction
+
+  static function real word_hz(bit [31:0] word);
+    return real'($signed(word)) * 30.72e6 / 4294967296.0;
+  endfunction
+
+  // CARRIER_PHASE of a carrier frequency, turns per sample pair times 2^32
+  static function bit [31:0] carrier_phase_word(real hz);
+    real turns = hz / 30.72e6;
+    turns -= $floor(turns);
+    return 32'(longint'($floor(turns * 4294967296.0 + 0.5)));
+  endfunction
+
+  // A job on every RB and symbol with DMRS type 1 in the given symbols and
+  // nothing else in the slot, so the checks see tracking alone. The level
+  // keeps the ingress output nearly clear of saturation, which would depend
+  // on the NCO phase that the loop sets.
+  function rfl_job plain_job(rfl_slot_plan p, bit [13:0] dmrs, int qm = 4);
+    rfl_job job = env.random_job(p);
+    p.ch.level_dbfs = level_dbfs;
+    p.ch.snr_db = snr_db;
+    job.pending = 0;
+    job.alloc = '0;
+    for (int r = 0; r < p.c.nrb; r++) job.alloc[r] = 1'b1;
+    job.pdsch_sym = 14'h3FFF;
+    job.dmrs_sym = dmrs;
+    job.dmrs_type = 1;
+    job.cdm = 2;
+    job.port0 = 0;
+    job.port1 = 0;
+    job.layers = 1;
+    job.prg = 2;
+    job.rbg = 4;
+    job.qm = qm;
+    job.wset_interior = RFL_WSET_T1_INTERIOR;
+    job.wset_left = RFL_WSET_T1_LEFT;
+    job.wset_right = RFL_WSET_T1_RIGHT;
+    job.ssb.nrb = 0;
+    foreach (job.coreset[i]) job.coreset[i].nrb = 0;
+    foreach (job.rm[i]) job.rm[i].nrb = 0;
+    return job;
+  endfunction
+
+  // Carrier of the tests with a CARRIER_PHASE word
+  function rfl_carrier trk_carrier(int mu, int nrb, real carrier_hz = 0.0);
+    rfl_carrier c = carrier(mu, nrb, 3);
+    c.carrier_phase = (carrier_hz == 0.0) ? 32'h0 : carrier_phase_word(carrier_hz);
+    return c;
+  endfunction
+
+  task set_loops(bit freq_en, bit time_en, bit phase_en, int kf_p = 3, int kf_i = 8, int kt_p = 4,
+                 int kt_i = 8);
+    bit [31:0] word = 0;
+    word[0] = freq_en;
+    word[1] = time_en;
+    word[2] = phase_en;
+    word[11:8] = kf_p[3:0];
+    word[15:12] = kf_i[3:0];
+    word[19:16] = kt_p[3:0];
+    word[23:20] = kt_i[3:0];
+    env.apb.write(RegTrkCtrl, word);
+    trk_ctrl_word = word;
+    env.apb.read_check(RegTrkCtrl, word, '1, "TRK_CTRL");
+    rfl_log::info($sformatf("TRK_CTRL 0x%08h: FREQ_EN %0d TIME_EN %0d PHASE_EN %0d", word,
+                            freq_en, time_en, phase_en));
+  endtask
+
+  // Program the stimulus offset and the NCO word that search left
+  function void set_offset(real stimulus_hz, real nco_hz);
+    true_hz = stimulus_hz;
+    env.nco_freq = nco_word(nco_hz);
+    env.ideal_nco_offset = nco_word(stimulus_hz) - env.nco_freq;
+    rfl_log::info($sformatf("stimulus offset %.1f Hz, NCO_FREQ 0x%08h (%.1f Hz)", stimulus_hz,
+                            env.nco_freq, nco_hz));
+  endfunction
+
+  // NCO_FREQ plus TRK_FREQ against the stimulus offset
+  task check_freq(string when, real bound_hz = FreqBoundHz);
+    bit [31:0] trk, drift;
+    real got, err;
+    env.apb.read(RegTrkFreq, trk);
+    env.apb.read(RegTrkDrift, drift);
+    got = word_hz(env.nco_freq + trk);
+    err = got - true_hz;
+    if (rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
+    if (rfl_tb_abs(err) > bound_hz) begin
+      freq_errors++;
+      rfl_log::error($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, stimulus %.1f Hz, error %.1f Hz above %.1f",
+                               when, got, true_hz, err, bound_hz));
+    end else
+      rfl_log::info($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, error %.1f Hz, TRK_DRIFT %0d",
+                              when, got, err, $signed(drift)));
+  endtask
+
+  // Loose limits on the records' residual where the frequency loop runs: the
+  // phase the frequency bound makes over one symbol, and a quarter of a
+  // sample pair of timing
+  function void fit_for_loops(rfl_carrier c);
+    real symbol_s = real'(c.fft_size() + c.cp_len(1)) / 30.72e6;
+    env.sb.fit_records = 1;
+    env.sb.fit_phase_rad = 0.05;
+    env.sb.fit_phase_per_symbol = 2.0 * RFL_PI * FreqBoundHz * symbol_s;
+    env.sb.fit_time_pairs = 0.25;
+  endfunction
+
+  function void report_fit();
+    if (env.sb.fit_records)
+      rfl_log::info($sformatf("record residual fitted: largest phase %.3f rad, timing %.3f sample pairs",
+                              env.sb.fit_phase_seen, env.sb.fit_time_seen));
+    if (freq_errors == 0 && worst_freq_hz > 0.0)
+      rfl_log::info($sformatf("largest frequency error read back %.1f Hz", worst_freq_hz));
+  endfunction
+
+  // Print the loop's frequency error in the middle of every symbol of a
+  // slot, against the offset in force from step_sym of slot step_seq on
+  int step_seq = -1;
+  int step_sym = 0;
+  real step_to_hz = 0.0;
+
+  task trace_slot(int seq);
+    bit [31:0] trk;
+    string line = "";
+    for (int l = 0; l < 14; l++) begin
+      env.wait_sym(seq, l, 0.5);
+      if (seq == step_seq && l == step_sym) begin
+        true_hz = step_to_hz;
+        rfl_log::info($sformatf("stimulus offset steps to %.1f Hz in symbol %0d of slot %0d",
+                                true_hz, l, seq));
+      end
+      env.apb.read(RegTrkFreq, trk);
+      line = {line, $sformatf(" %.0f", word_hz(env.nco_freq + trk) - true_hz)};
+    end
+    rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz):%s", seq, line));
+  endtask
+
+  task read_state(output bit hold, output bit lost, output bit unlock, output int slips);
+    bit [31:0] value;
+    env.apb.read(RegTrkState, value);
+    if ((value & 32'h0000_FFF1) != 0)
+      rfl_log::error($sformatf("TRK_STATE 0x%08h has unlisted bits set", value));
+    hold = value[1];
+    lost = value[2];
+    unlock = value[3];
+    slips = int'(value[31:16]);
+  endtask
+
+  task read_time(output int time_value);
+    bit [31:0] value;
+    env.apb.read(RegTrkTime, value);
+    time_value = int'($signed(value));
+  endtask
+endclass
+
+// A 3.5 GHz carrier with the loops off: every symbol turns by the carrier
+// phase of its useful part, and firmware slips move the grid in mid-slot
+class rfl_test_trk_carrier extends rfl_test_trk;
+  int mu;
+
+  function new(rfl_env env, string name, int mu);
+    super.new(env, name);
+    this.mu = mu;
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(mu, (mu == 0) ? 52 : 24, 3.5e9);
+    rfl_slot_plan p[$];
+    int t;
+    int last = (mu == 0) ? 2 : 3;
+    env.watchdog.limit = 64'(last + 3) * 64'(c.slot_len()) * 15;
+    rfl_log::info($sformatf("carrier 3.5 GHz, CARRIER_PHASE 0x%08h, %0d kHz", c.carrier_phase,
+                            (mu == 0) ? 15 : 30));
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= last; s++) begin
+      p.push_back(env.add_plan(c));
+      void'(plain_job(p[s], (s < last) ? 14'h0004 : 14'h0804, 6));
+    end
+    env.bring_up(c);
+
+    // LATE in symbol 5 of the slot before the last, so symbols 6 on differ
+    // from their DMRS
+    env.wait_sym(last - 1, 5, 0.5);
+    env.apb.write(REG_SLIP, 32'h1);
+    env.note_slip(last - 1, 6, 1);
+    env.wait_sym(last - 1, 7, 0.5);
+    read_time(t);
+    if (t != 256) rfl_log::error($sformatf("TRK_TIME %0d after a LATE slip, expected 256", t));
+
+    // Two EARLY in symbol 8 of the last slot, taken one per symbol
+    env.wait_sym(last, 8, 0.5);
+    env.apb.write(REG_SLIP, 32'h2);
+    env.apb.write(REG_SLIP, 32'h2);
+    env.note_slip(last, 9, -1);
+    env.note_slip(last, 10, -1);
+    env.wait_sym(last, 11, 0.5);
+    read_time(t);
+    if (t != -256) rfl_log::error($sformatf("TRK_TIME %0d after three slips, expected -256", t));
+    else rfl_log::info("TRK_TIME follows the firmware slips");
+    env.drain();
+    for (int s = 1; s <= last; s++) expect_code(p[s], ST_DONE);
+    env.finish();
+  endtask
+endclass
+
+// TIMING_UNLOCK from firmware slips beyond TRK_TLIMIT, then the timing loop
+// takes the grid back one slip per symbol
+class rfl_test_trk_unlock extends rfl_test_trk;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(1, 24);
+    rfl_slot_plan p[$];
+    bit hold, lost, unlock;
+    int slips, slips0, t;
+    bit [31:0] value;
+    env.watchdog.limit = 64'd7 * 64'(c.slot_len()) * 15;
+    env.allowed_events[EV_TIMING_UNLOCK] = 1;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= 4; s++) begin
+      p.push_back(env.add_plan(c));
+      if (s != 3) void'(plain_job(p[s], 14'h0804));
+    end
+    env.bring_up(c);
+    env.apb.write(RegTrkTlimit, 32'd128);
+    env.apb.read_check(RegTrkTlimit, 32'd128, '1, "TRK_TLIMIT");
+
+    // One LATE slip puts TRK_TIME at one sample pair, beyond half a pair
+    env.wait_sym(1, 4, 0.5);
+    read_state(hold, lost, unlock, slips0);
+    if (unlock) rfl_log::error("TRK_STATE.UNLOCK set before any slip");
+    env.apb.write(REG_SLIP, 32'h1);
+    env.note_slip(1, 5, 1);
+    env.wait_sym(1, 6, 0.5);
+    read_time(t);
+    read_state(hold, lost, unlock, slips);
+    if (t != 256 || !unlock)
+      rfl_log::error($sformatf("after a LATE slip TRK_TIME %0d and UNLOCK %0d, expected 256 and 1", t,
+                               unlock));
+    env.wait_sym(1, 7, 0.5);
+    if (!env.fw.seen_events[EV_TIMING_UNLOCK]) rfl_log::error("TIMING_UNLOCK not raised");
+    else rfl_log::info("TIMING_UNLOCK raised and serviced through irq");
+
+    // An EARLY slip brings it back, and UNLOCK clears
+    env.wait_sym(2, 3, 0.5);
+    env.apb.write(REG_SLIP, 32'h2);
+    env.note_slip(2, 4, -1);
+    env.wait_sym(2, 5, 0.5);
+    read_time(t);
+    read_state(hold, lost, unlock, slips);
+    if (t != 0 || unlock)
+      rfl_log::error($sformatf("after an EARLY slip TRK_TIME %0d and UNLOCK %0d, expected 0 and 0", t,
+                               unlock));
+    if (slips != slips0) rfl_log::error("firmware slips counted as tracking slips in TRK_STATE");
+
+    // In slot 3, without jobs, two LATE slips with TIME_EN: the loop slips
+    // back one per symbol once the pending count is empty
+    env.wait_slot(3, 0.02);
+    env.apb.write(RegTrkTlimit, 32'd1024);
+    set_loops(0, 1, 0);
+    env.wait_sym(3, 2, 0.5);
+    env.apb.write(REG_SLIP, 32'h1);
+    env.apb.write(REG_SLIP, 32'h1);
+    for (int l = 3; l < 14; l++) begin
+      env.wait_sym(3, l, 0.5);
+      read_time(t);
+      env.apb.read(REG_SLIP, value);
+      read_state(hold, lost, unlock, slips);
+      rfl_log::info($sformatf("slot 3 symbol %0d: TRK_TIME %0d, SLIP pending %0d, tracking slips %0d",
+                              l, t, $signed(value[3:0]), slips - slips0));
+      if (t > 512 || t < -256)
+        rfl_log::error($sformatf("TRK_TIME %0d moved more than one sample pair per symbol", t));
+    end
+    read_time(t);
+    if (slips - slips0 != 2 || t != 0)
+      rfl_log::error($sformatf("tracking slips %0d and TRK_TIME %0d at the end of slot 3, expected 2 and 0",
+                               slips - slips0, t));
+    set_loops(0, 0, 0);
+    env.drain();
+    for (int s = 1; s <= 4; s++) if (s != 3) expect_code(p[s], ST_DONE);
+    env.finish();
+  endtask
+endclass
+
+// Slots without references: hold-over, then TRACK_LOST at TRK_HOLD + 1 slot
+// starts, and a reference clears it
+class rfl_test_trk_hold extends rfl_test_trk;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(1, 24);
+    rfl_slot_plan p[$];
+    bit hold, lost, unlock;
+    int slips;
+    bit [31:0] freq_a, freq_b, drift_a, drift_b;
+    longint gen_a, gen_b;
+    real symbols, steps;
+    env.watchdog.limit = 64'd10 * 64'(c.slot_len()) * 15;
+    env.allowed_events[EV_TRACK_LOST] = 1;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= 7; s++) begin
+      p.push_back(env.add_plan(c));
+      if (s <= 2 || s == 6) void'(plain_job(p[s], 14'h0804));
+      if (s == 1) p[s].skip_values = 1;
+    end
+    set_offset(2200.0, 2000.0);
+    foreach (p[s]) p[s].ch.cfo_hz = true_hz;
+    env.bring_up(c);
+    env.apb.write(RegTrkHold, 32'd2);
+    env.apb.read_check(RegTrkHold, 32'd2, '1, "TRK_HOLD");
+    set_loops(1, 0, 1, 2, 6);
+    fit_for_loops(c);
+
+    // The last reference is in slot 2, so slot starts 3 to 5 count 1 to 3
+    env.wait_slot(2, 0.9);
+    check_freq("slot 2");
+    for (int s = 3; s <= 5; s++) begin
+      env.wait_slot(s, 0.5);
+      read_state(hold, lost, unlock, slips);
+      rfl_log::info($sformatf("slot %0d: HOLD %0d LOST %0d, TRACK_LOST seen %0d", s, hold, lost,
+                              env.fw.seen_events[EV_TRACK_LOST]));
+      if (hold != (s >= 4)) rfl_log::error($sformatf("slot %0d: HOLD %0d, expected %0d", s, hold, s >= 4));
+      if (lost != (s >= 5)) rfl_log::error($sformatf("slot %0d: LOST %0d, expected %0d", s, lost, s >= 5));
+      if (env.fw.seen_events[EV_TRACK_LOST] != (s >= 5))
+        rfl_log::error($sformatf("slot %0d: TRACK_LOST event seen %0d, expected %0d", s,
+                                 env.fw.seen_events[EV_TRACK_LOST], s >= 5));
+    end
+
+    // During hold-over the frequency moves by exactly the drift per symbol
+    env.wait_slot(5, 0.55);
+    gen_a = env.drv.gen_next;
+    env.apb.read(RegTrkFreq, freq_a);
+    env.apb.read(RegTrkDrift, drift_a);
+    env.wait_slot(5, 0.95);
+    env.apb.read(RegTrkDrift, drift_b);
+    env.apb.read(RegTrkFreq, freq_b);
+    gen_b = env.drv.gen_next;
+    symbols = real'(gen_b - gen_a) / real'(c.fft_size() + c.cp_len(1));
+    steps = (drift_a == 0) ? 0.0 : real'($signed(freq_b - freq_a)) / real'($signed(drift_a));
+    rfl_log::info($sformatf("hold-over: TRK_DRIFT %0d, TRK_FREQ moved %0d over %.2f symbols",
+                            $signed(drift_a), $signed(freq_b - freq_a), symbols));
+    if (drift_a != drift_b) rfl_log::error("TRK_DRIFT changed during hold-over");
+    if (drift_a == 0 && freq_a != freq_b) rfl_log::error("TRK_FREQ moved with TRK_DRIFT zero");
+    if (drift_a != 0 && (steps < symbols - 1.5 || steps > symbols + 1.5 ||
+                         $signed(freq_b - freq_a) % $signed(drift_a) != 0))
+      rfl_log::error($sformatf("TRK_FREQ moved %.2f drift steps over %.2f symbols", steps, symbols));
+    if (env.fw.event_count[EV_TRACK_LOST] != 1)
+      rfl_log::error($sformatf("TRACK_LOST raised %0d times", env.fw.event_count[EV_TRACK_LOST]));
+
+    // The job of slot 6 brings a reference back
+    env.wait_slot(6, 0.6);
+    read_state(hold, lost, unlock, slips);
+    if (hold || lost) rfl_log::error($sformatf("after a reference HOLD %0d LOST %0d", hold, lost));
+    else rfl_log::info("HOLD and LOST clear after the reference of slot 6");
+    env.drain();
+    for (int s = 1; s <= 2; s++) expect_code(p[s], ST_DONE);
+    expect_code(p[6], ST_DONE);
+    expect_event(EV_TRACK_LOST);
+    report_fit();
+    env.finish();
+  endtask
+endclass
+
+// Frequency loop on a 3.5 GHz carrier: pull-in of an offset that search left,
+// a step in mid-slot, or independent channels in consecutive slots
+class rfl_test_trk_freq extends rfl_test_trk;
+  int mode;
+
+  function new(rfl_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+  endfunction
+
+  virtual task run();
+    rfl_carrier c;
+    rfl_slot_plan p[$];
+    int slots, first_check, step_slot = -1;
+    real step_hz = 0.0;
+    case (mode)
+      0: begin
+        // 2 kHz left by search
+        c = trk_carrier(1, 24, 3.5e9);
+        slots = 5;
+        first_check = 4;
+        set_offset(-5300.0, -3300.0);
+      end
+      1: begin
+        // A 1 kHz step in symbol 6 of slot 2
+        c = trk_carrier(1, 24, 3.5e9);
+        slots = 5;
+        first_check = 1;
+        step_slot = 2;
+        step_hz = 1000.0;
+        set_offset(6100.0, 6100.0);
+      end
+      default: begin
+        // A new channel and job every slot, one or two DMRS symbols
+        c = trk_carrier(1, 24, 3.5e9);
+        slots = 6;
+        first_check = 1;
+        set_offset(-700.0, -700.0);
+      end
+    endcase
+    env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
+    p.push_back(env.add_plan(c));
+    p[0].ch.cfo_hz = true_hz;
+    for (int s = 1; s <= slots; s++) begin
+      bit [13:0] dmrs = (mode == 2 && s % 2 == 1) ? 14'h0004 : 14'h0804;
+      p.push_back(env.add_plan(c));
+      void'(plain_job(p[s], dmrs));
+      p[s].ch.cfo_hz = (step_slot >= 0 && s > step_slot) ? true_hz + step_hz : true_hz;
+      if (s < first_check) p[s].skip_values = 1;
+      if (step_slot >= 0 && s >= step_slot && s <= step_slot + 1) p[s].skip_values = 1;
+    end
+    if (step_slot >= 0) begin
+      p[step_slot].ch.cfo_step_at = c.sym_start(6) + 100;
+      p[step_slot].ch.cfo_step_hz = true_hz + step_hz;
+      step_seq = step_slot;
+      step_sym = 6;
+      step_to_hz = true_hz + step_hz;
+    end
+    env.bring_up(c);
+
+    // Acquisition gains where the loop must pull in, the tracking gains of
+    // the unit's own tests otherwise
+    if (mode == 2) set_loops(1, 0, 1, 3, 8);
+    else set_loops(1, 0, 1, 2, 6);
+    fit_for_loops(c);
+    if (step_slot >= 0) begin
+      while (!p[step_slot].generated) env.wait_cycles(1024);
+      env.drv.ref_rx.nco_step_at = p[step_slot].gen_first + p[step_slot].ch.cfo_step_at -
+          env.epoch_gen0;
+      env.drv.ref_rx.nco_step_freq = nco_word(true_hz + step_hz);
+    end
+
+    for (int s = 1; s <= slots; s++) begin
+      if (mode == 0 && s == first_check) set_loops(1, 0, 1, 3, 8);
+      trace_slot(s);
+      env.wait_slot(s, 0.9);
+      if (s >= first_check && (step_slot < 0 || s < step_slot || s > step_slot + 1))
+        check_freq($sformatf("slot %0d", s));
+      else check_freq($sformatf("slot %0d, settling", s), 1.0e9);
+    end
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+    report_fit();
+    env.finish();
+  endtask
+endclass
+
+// Sample-clock drift exaggerated to a slip every few symbols: the timing
+// loop slips the grid in many slots, the window stays in the ISI-free part
+class rfl_test_trk_drift extends rfl_test_trk;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(1, 24, 3.5e9);
+    rfl_slot_plan p[$];
+    real ppm = 100.0, delay = 0.0, delay_slot[$];
+    int model_slips = 0, slips0, slips, last_slips, t;
+    bit hold, lost, unlock;
+    bit [31:0] slot_time;
+    longint nominal;
+    int slots = 6;
+    env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= slots; s++) begin
+      p.push_back(env.add_plan(c));
+      void'(plain_job(p[s], 14'h0804));
+      if (s <= 3) p[s].skip_values = 1;
+
+      // One path, so the timing the loop follows is the drift's delay alone
+      p[s].ch.ntaps = 1;
+      p[s].ch.max_delay_samples = 0.0;
+    end
+
+    // The ideal receiver follows the drift with its own slips, at the
+    // symbols where the rounded delay steps
+    for (int s = 0; s <= slots; s++) begin
+      p[s].ch.drift_ppm = (s == 0) ? 0.0 : ppm;
+      delay_slot.push_back(delay);
+      for (int l = 0; l < 14; l++) begin
+        int want = int'($floor(delay + 0.5));
+        p[s].air_delay[l] = delay;
+        while (model_slips < want) begin
+          env.note_slip(s, l, 1);
+          model_slips++;
+        end
+        delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
+      end
+    end
+    rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d slips for the model",
+                            ppm, delay, slots, model_slips));
+    env.bring_up(c);
+    set_loops(1, 1, 1, 3, 8, 1, 4);
+    fit_for_loops(c);
+    env.sb.fit_time_pairs = 0.5;
+    read_state(hold, lost, unlock, slips0);
+    last_slips = slips0;
+
+    // Every quarter symbol: at most one tracking slip per symbol
+    for (int s = 1; s <= slots; s++) begin
+      for (int l = 0; l < 14; l++)
+        for (int q = 0; q < 4; q++) begin
+          env.wait_sym(s, l, 0.125 + 0.25 * q);
+          read_state(hold, lost, unlock, slips);
+          if (16'(slips - last_slips) > 1)
+            rfl_log::error($sformatf("slot %0d symbol %0d: %0d tracking slips within a quarter symbol",
+                                     s, l, 16'(slips - last_slips)));
+          last_slips = slips;
+        end
+
+      // The grid against the signal at the slot start: in the ISI-free part
+      // of the CP and within a sample pair of the drift's delay
+      env.apb.read(REG_SLOT_TIME, slot_time);
+      nominal = env.sample_time_of(env.plans[s].gen_first);
+      read_time(t);
+      begin
+        real error = real'(longint'(slot_time) - nominal) - delay_slot[s];
+        rfl_log::info($sformatf("slot %0d: grid %0d samples late, signal %.2f, TRK_TIME %0d, tracking slips %0d",
+                                s, longint'(slot_time) - nominal, delay_slot[s], t,
+                                16'(slips - slips0)));
+        if (error > 1.0 || error < -1.0)
+          rfl_log::error($sformatf("slot %0d: grid %.2f samples from the signal", s, error));
+        if (c.win - error > c.cp_len(1) - 8.0 - 8.0 || c.win - error < 0.0)
+          rfl_log::error($sformatf("slot %0d: window outside the ISI-free part", s));
+      end
+    end
+    if (16'(slips - slips0) < model_slips - 2)
+      rfl_log::error($sformatf("%0d tracking slips for %.2f samples of drift", 16'(slips - slips0), delay));
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+    report_fit();
+    env.finish();
+  endtask
+endclass
+
+// NCO continuity across an NCO_FREQ write in mid-slot, then a soft reset
+// that clears the loops
+class rfl_test_trk_nco extends rfl_test_trk;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(1, 24, 3.5e9);
+    rfl_slot_plan p[$];
+    bit [31:0] value;
+    bit [11:0] results[5] = '{RegTrkFreq, RegTrkDrift, RegTrkTime, RegTrkTdrift, RegTrkState};
+    int polls;
+    real new_hz = 1500.0;
+    env.watchdog.limit = 64'd8 * 64'(c.slot_len()) * 15;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= 3; s++) begin
+      p.push_back(env.add_plan(c));
+      void'(plain_job(p[s], 14'h0004, 6));
+    end
+    set_offset(300.0, 300.0);
+    p[0].ch.cfo_hz = true_hz;
+    p[1].ch.cfo_hz = true_hz;
+    p[2].ch.cfo_hz = true_hz;
+    p[2].ch.cfo_step_at = c.sym_start(5) + 500;
+    p[2].ch.cfo_step_hz = new_hz;
+    p[3].ch.cfo_hz = new_hz;
+    env.bring_up(c);
+
+    // The offset and NCO_FREQ change together in symbol 5 of slot 2, after
+    // the DMRS, so only a continuous NCO phase keeps the later symbols on it
+    while (!p[2].generated) env.wait_cycles(1024);
+    env.drv.ref_rx.nco_step_at = p[2].gen_first + p[2].ch.cfo_step_at - env.epoch_gen0;
+    env.drv.ref_rx.nco_step_freq = nco_word(new_hz);
+    env.wait_gen(p[2].gen_first + p[2].ch.cfo_step_at - 2);
+    env.nco_freq = nco_word(new_hz);
+    env.apb.write(REG_NCO_FREQ, env.nco_freq);
+    true_hz = new_hz;
+    rfl_log::info($sformatf("NCO_FREQ 0x%08h written with the offset step in slot 2", env.nco_freq));
+    env.wait_slot(3, 0.3);
+    env.apb.read_check(REG_NCO_FREQ, nco_word(new_hz), '1, "NCO_FREQ");
+
+    // The loop runs in slot 3 until a soft reset clears it
+    set_loops(1, 0, 1, 2, 6);
+    env.drain();
+    for (int s = 1; s <= 3; s++) expect_code(p[s], ST_DONE);
+    env.apb.read(RegTrkFreq, value);
+    rfl_log::info($sformatf("TRK_FREQ %0d before the soft reset", $signed(value)));
+    env.soft_reset_start();
+    env.soft_reset_wait(polls);
+    foreach (results[i]) begin
+      env.apb.read(results[i], value);
+      if (value != 0)
+        rfl_log::error($sformatf("tracking register 0x%03h reads 0x%08h after the soft reset",
+                                 results[i], value));
+    end
+    env.apb.read_check(RegTrkCtrl, trk_ctrl_word, '1, "TRK_CTRL kept by the soft reset");
+    rfl_log::info("tracking results clear after the soft reset, TRK_CTRL kept");
+    env.finish();
+  endtask
+endclass
+
+// The frequency loop across a numerology change at a subframe boundary under
+// continuous jobs: TRK_FREQ stays on the offset
+class rfl_test_trk_numerology extends rfl_test_trk;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c30 = trk_carrier(1, 24, 3.5e9);
+    rfl_carrier c15 = trk_carrier(0, 24, 3.5e9);
+    rfl_slot_plan p[$];
+    bit [31:0] value;
+    env.watchdog.limit = 64'd5 * 64'(c30.slot_len()) * 15 + 64'd3 * 64'(c15.slot_len()) * 15;
+    p.push_back(env.add_plan(c30));
+    for (int s = 1; s <= 5; s++) begin
+      p.push_back(env.add_plan((s <= 3) ? c30 : c15));
+      if (s == 4) continue;
+      void'(plain_job(p[s], 14'h0804));
+      if (s == 1) p[s].skip_values = 1;
+      if (s == 5) begin
+        p[s].push_seq = 4;
+        p[s].push_frac = 0.3;
+      end
+    end
+    set_offset(-2600.0, -2300.0);
+    foreach (p[s]) p[s].ch.cfo_hz = true_hz;
+    env.bring_up(c30);
+    set_loops(1, 0, 1, 2, 6);
+    fit_for_loops(c30);
+    env.wait_slot(2, 0.0);
+    set_loops(1, 0, 1, 3, 8);
+
+    // MU 0 committed in slot 3, active from slot 4, a subframe boundary
+    env.wait_slot(3, 0.4);
+    check_freq("slot 3 at 30 kHz");
+    env.apb.write(REG_CARRIER, c15.carrier_word());
+    env.apb.write(REG_CTRL, 32'h2);
+    env.wait_slot(4, 0.5);
+    env.apb.read_check(REG_CARRIER_ACT, c15.carrier_word(), '1, "CARRIER_ACT after the change");
+    check_freq("slot 4, first at 15 kHz");
+    env.wait_slot(5, 0.9);
+    check_freq("slot 5 at 15 kHz");
+    env.drain();
+    for (int s = 1; s <= 5; s++) if (s != 4) expect_code(p[s], ST_DONE);
+    report_fit();
+    env.finish();
+  endtask
+endclass
