@@ -49,7 +49,9 @@ class rfl_env extends rfl_gain_listener;
   int next_tag = 1;
   int planned = 0;
 
-  // Grid and epoch of the reference receiver
+  // Grid and epoch of the reference receiver, and the samples by which the
+  // grid starts after the planned slot's first pair
+  int grid_offset = 0;
   int epoch = 0;
   bit grid_on = 0;
   int grid_seq0 = -1;
@@ -600,7 +602,7 @@ class rfl_env extends rfl_gain_listener;
     while (!plans[seq].generated) rfl_clock::cycles(1024);
     t = sample_time_of(plans[seq].gen_first);
     if (drv.gen_next > plans[seq].gen_first) rfl_log::error("testbench: grid start in the past");
-    apb.write(REG_GRID_TIME, 32'(t));
+    apb.write(REG_GRID_TIME, 32'(t + grid_offset));
     apb.write(REG_GRID_POS, {6'h0, 10'(plans[seq].frame), 11'h0, 5'(plans[seq].slot)});
     apb.write(REG_CTRL, 32'h4);
     grid_on = 1;

@@ -18,9 +18,14 @@ virtual class rfl_test_trk extends rfl_test;
 
   real true_hz = 0.0;
 
-  // Input level and SNR of the job slots, +LEVEL_DBFS and +SNR_DB to change
+  // Input level, SNR and paths of the job slots, changed by +LEVEL_DBFS,
+  // +SNR_DB and +PATHS. With GAIN 3 the ingress output of a -30 dBFS input
+  // stays more than 5 sigma clear of saturation per component, because
+  // clipping after the derotation would depend on the NCO phase that the
+  // loop sets.
   real level_dbfs = -30.0;
   real snr_db = 25.0;
+  int paths = 0;
   bit [31:0] trk_ctrl_word = 32'h0084_8400;
   int freq_errors = 0;
   real worst_freq_hz = 0.0;
@@ -29,6 +34,8 @@ virtual class rfl_test_trk extends rfl_test;
     super.new(env, name);
     void'($value$plusargs("LEVEL_DBFS=%f", level_dbfs));
     void'($value$plusargs("SNR_DB=%f", snr_db));
+    void'($value$plusargs("PATHS=%d", paths));
+    env.gain = 3;
   endfunction
 
   static function bit [31:0] nco_word(real hz);
@@ -47,13 +54,12 @@ virtual class rfl_test_trk extends rfl_test;
   endfunction
 
   // A job on every RB and symbol with DMRS type 1 in the given symbols and
-  // nothing else in the slot, so the checks see tracking alone. The level
-  // keeps the ingress output nearly clear of saturation, which would depend
-  // on the NCO phase that the loop sets.
+  // nothing else in the slot, so the checks see tracking alone
   function rfl_job plain_job(rfl_slot_plan p, bit [13:0] dmrs, int qm = 4);
     rfl_job job = env.random_job(p);
     p.ch.level_dbfs = level_dbfs;
     p.ch.snr_db = snr_db;
+    if (paths > 0) p.ch.ntaps = paths;
     job.pending = 0;
     job.alloc = '0;
     for (int r = 0; r < p.c.nrb; r++) job.alloc[r] = 1'b1;
@@ -498,7 +504,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
     real ppm = 100.0, delay = 0.0, delay_slot[$];
     int model_slips = 0, slips0, slips, last_slips, t;
     bit hold, lost, unlock;
-    bit [31:0] slot_time;
+    bit [31:0] slot_time, tdrift;
     longint nominal;
     int slots = 6;
     env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
@@ -512,6 +518,12 @@ class rfl_test_trk_drift extends rfl_test_trk;
       p[s].ch.ntaps = 1;
       p[s].ch.max_delay_samples = 0.0;
     end
+
+    // The signal starts 8 samples late, so the fractional-delay filter of
+    // the transmitter is never cut at its start, and the grid starts there
+    delay = 8.0;
+    env.tx.drift_delay = delay;
+    env.grid_offset = 8;
 
     // The ideal receiver follows the drift with its own slips, at the
     // symbols where the rounded delay steps
@@ -529,7 +541,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
       end
     end
     rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d slips for the model",
-                            ppm, delay, slots, model_slips));
+                            ppm, delay - 8.0, slots, model_slips - 8));
     env.bring_up(c);
     set_loops(1, 1, 1, 3, 8, 1, 4);
     fit_for_loops(c);
@@ -554,19 +566,21 @@ class rfl_test_trk_drift extends rfl_test_trk;
       env.apb.read(REG_SLOT_TIME, slot_time);
       nominal = env.sample_time_of(env.plans[s].gen_first);
       read_time(t);
+      env.apb.read(RegTrkTdrift, tdrift);
       begin
         real error = real'(longint'(slot_time) - nominal) - delay_slot[s];
-        rfl_log::info($sformatf("slot %0d: grid %0d samples late, signal %.2f, TRK_TIME %0d, tracking slips %0d",
+        rfl_log::info($sformatf("slot %0d start: grid %0d samples late, signal %.2f; at its end TRK_TIME %0d, TRK_TDRIFT %0d, tracking slips %0d",
                                 s, longint'(slot_time) - nominal, delay_slot[s], t,
-                                16'(slips - slips0)));
+                                $signed(tdrift), 16'(slips - slips0)));
         if (error > 1.0 || error < -1.0)
           rfl_log::error($sformatf("slot %0d: grid %.2f samples from the signal", s, error));
         if (c.win - error > c.cp_len(1) - 8.0 - 8.0 || c.win - error < 0.0)
           rfl_log::error($sformatf("slot %0d: window outside the ISI-free part", s));
       end
     end
-    if (16'(slips - slips0) < model_slips - 2)
-      rfl_log::error($sformatf("%0d tracking slips for %.2f samples of drift", 16'(slips - slips0), delay));
+    if (16'(slips - slips0) < model_slips - 8 - 2)
+      rfl_log::error($sformatf("%0d tracking slips for %.2f samples of drift", 16'(slips - slips0),
+                               delay - 8.0));
     env.drain();
     for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
     report_fit();
@@ -618,6 +632,7 @@ class rfl_test_trk_nco extends rfl_test_trk;
 
     // The loop runs in slot 3 until a soft reset clears it
     set_loops(1, 0, 1, 2, 6);
+    fit_for_loops(c);
     env.drain();
     for (int s = 1; s <= 3; s++) expect_code(p[s], ST_DONE);
     env.apb.read(RegTrkFreq, value);
