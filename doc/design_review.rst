@@ -49,8 +49,8 @@ specification.
      - A slip moves the whole grid by one sample. The window placement inside
        the CP is fixed.
      - ``test-symbol_timing`` (hundreds of slips both ways), ``test-tracking``
-       (``drift``, 300 ppm each way with the window-room assertion), top test
-       ``slip_window``
+       (``drift``, 300 ppm each way with the window-room assertion), top tests
+       ``slip_window`` and ``trk_drift``
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
        overwritten before the busy FFT can take the SSB symbols.
@@ -83,8 +83,9 @@ specification.
      - Serious
      - Phases are compared only between DMRS symbols of one job or within one
        SSB.
-     - ``test-chest`` (phase only within one job), ``test-tracking``. No
-       top-level tracking test yet
+     - ``test-chest`` (phase only within one job), ``test-tracking``, top
+       test ``trk_indep_slots`` (a new channel every slot, NCO frequency
+       read back every symbol)
    * - R9
      - The noise variance in PDCCH beats comes from an older PDSCH slot, or is
        zero after reset.
@@ -164,8 +165,10 @@ specification.
        rotation before equalization and before any phase comparison, with the
        same phase in the transmitter model.
      - ``test-tracking`` (records with the carrier phase), ``test-equalizer``
-       (rotation by random records). No top-level test at a 3.5 GHz carrier
-       yet
+       (rotation by random records), top tests ``trk_carrier_30k`` and
+       ``trk_carrier_15k`` (loops off, slips inside the slot), and the loop
+       tests ``trk_pull_in``, ``trk_step`` and ``trk_indep_slots`` at
+       3.5 GHz
    * - C2
      - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
        the estimate is the PDSCH channel times the square root of two, the

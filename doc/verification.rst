@@ -112,6 +112,44 @@ TLAST and TUSER stay stable until a beat is taken on both streams, and that
 the outputs are quiet while ``rst_n`` is low. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
 
+Tracking in the model
+~~~~~~~~~~~~~~~~~~~~~
+
+The transmitter model restarts the carrier phase at every symbol: symbol
+``l`` is turned by ``-CARRIER_PHASE`` times the sample time of its first
+useful sample, on the transmitter's own sample count. It can also step its
+frequency offset at a given sample and delay the signal by a sample-clock
+drift, one delay per symbol. The reference receiver derotates with NCO_FREQ
+plus the part of the stimulus offset that a test tells it tracking should
+remove, and forms the records of the specification from its own grid: the
+carrier phase at each CP end with the slips taken out, and one sample pair of
+timing per slip less the signal's delay. It rotates each symbol onto its DMRS
+symbol with these records, as the equalizer does.
+
+With the loops off, the records depend only on the registers and the slips,
+so the model predicts them exactly and every beat is held to the usual
+bounds. With a loop on, the block's records also carry the loop's residual
+phase and timing, which the model cannot know. The specification gives no
+accuracy for the loops, so these tests hold NCO_FREQ plus TRK_FREQ, once
+settled, within 50 Hz of the stimulus offset. For every symbol the scoreboard
+then fits the common phase and the subcarrier ramp between the block's
+values and the model's, fails the job if the phase exceeds 0.05 rad plus the
+phase of 50 Hz over the distance to the DMRS symbol or the ramp reaches a
+quarter of a sample pair (half a pair in ``trk_drift``), and removes both
+before applying the bounds. The test prints the largest fitted phase and
+timing. Beats of the slots in which a loop is still pulling in are checked
+for order, tags and count but not for value, and the test says which.
+
+The tracking tests send their job slots at -30 dBFS and 25 dB SNR with GAIN
+3, which keeps each component of the ingress output more than five standard
+deviations below saturation. Clipping after the derotation depends on the NCO
+phase, which the loop sets and the model does not follow, so a saturating
+level would make the block and the model differ for reasons other than
+tracking. ``+LEVEL_DBFS``, ``+SNR_DB`` and ``+PATHS`` change the level, the
+SNR and the number of channel paths of a tracking test. The frequency tests
+print NCO_FREQ plus TRK_FREQ against the offset in the middle of every
+symbol.
+
 Control stream
 ~~~~~~~~~~~~~~
 
@@ -263,7 +301,8 @@ Tests
      - A LATE slip in symbol 5 and two EARLY slips in symbol 9 of later
        slots, SLIP read back before and after each is taken, then WINDOW 40
        by COMMIT at a slot boundary, all under 60 % random TREADY. The model
-       predicts the slipped windows.
+       predicts the slipped windows and the timing records that take each
+       slip's ramp out of the later symbols.
      - Slip inside a slot, WINDOW change
    * - ``cfo``
      - A 14 kHz carrier offset (near half a subcarrier) corrected by
@@ -380,6 +419,75 @@ Tests
        ready around the data symbols' boundaries. Every data beat and every
        posted SSB result within its bounds.
      - C4
+   * - ``trk_carrier_30k``, ``trk_carrier_15k``
+     - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
+       on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE
+       firmware slip in symbol 5 of one slot and two EARLY slips in symbol 8
+       of the next, so data symbols lie on both sides of a slip from their
+       DMRS. Every beat against the model, which restarts the carrier phase
+       in the transmitter and forms the records of the specification.
+       TRK_TIME reads plus and minus 256 after the slips.
+     - C1, carrier phase with slips, timing records
+   * - ``trk_unlock``
+     - TRK_TLIMIT at half a sample pair. A LATE slip sets TRK_TIME to 256,
+       TRK_STATE.UNLOCK and TIMING_UNLOCK through ``irq``, an EARLY slip
+       clears UNLOCK. Firmware slips do not count in TRK_STATE. Then, with
+       TIME_EN, two LATE slips in a slot without a job: the timing loop
+       slips back once per symbol after the pending count empties and
+       TRK_TIME returns to 0.
+     - Timing unlock, slips at one per symbol
+   * - ``trk_hold``
+     - Frequency loop on, TRK_HOLD 2, jobs in slots 1 and 2, none in 3 to 5,
+       one in 6. HOLD from the second slot start without a reference,
+       LOST and TRACK_LOST through ``irq`` at the third and not before,
+       TRK_DRIFT constant and TRK_FREQ moving by whole drift steps, one per
+       symbol, during hold-over, and HOLD and LOST clear after the
+       reference of slot 6.
+     - Hold-over, tracking lost
+   * - ``trk_pull_in``
+     - 30 kHz, 3.5 GHz carrier, an offset of -5.3 kHz with NCO_FREQ set
+       2 kHz away, as search could leave it. Frequency and phase loops on,
+       with KF_P 2 and KF_I 6 for three slots, then the gains of the unit's
+       own tests (KF_P 3, KF_I 8). NCO_FREQ plus TRK_FREQ within 50 Hz of
+       the offset at the end of slots 4 and 5. Beats of slots 1 to 3 are not
+       compared.
+     - Frequency pull-in
+   * - ``trk_step``
+     - As ``trk_pull_in`` with NCO_FREQ on the offset, KF_P 2 and KF_I 6
+       throughout and a 1 kHz step in symbol 6 of slot 2. Within 50 Hz
+       before the step and from slot 4 on. Beats of slots 2 and 3 are not
+       compared.
+     - Frequency step in mid-slot
+   * - ``trk_indep_slots``
+     - A new channel every slot, jobs alternating one DMRS symbol and two,
+       a 700 Hz offset on NCO_FREQ, KF_P 3 and KF_I 8. Within 50 Hz at the
+       end of every slot.
+     - R8
+   * - ``trk_drift``
+     - Sample clock 100 ppm slow from slot 1, applied by the transmitter as
+       a growing delay of the signal, about 1.6 samples per slot, on one
+       path so the slope measures the drift alone, with all three loops on
+       (KF_P 3, KF_I 8, KT_P 1, KT_I 4). TRK_STATE polled four times a
+       symbol: at most one tracking slip per poll. At every slot start the
+       grid within one sample of the signal and the window inside the
+       ISI-free part of the CP. The model slips its own grid where the
+       rounded delay steps and holds the true delay in its timing records.
+       Beats of slots 1 to 3 are not compared.
+     - R4, slips in many slots and inside slots
+   * - ``trk_nco``
+     - Loops off, NCO_FREQ written in symbol 5 of a slot with its DMRS at
+       symbol 2, together with a step of the offset from 300 Hz to
+       1.5 kHz. The later symbols keep the DMRS symbol's phase only if the
+       NCO phase is continuous. Then the loops run for a slot and a soft
+       reset clears TRK_FREQ, TRK_DRIFT, TRK_TIME, TRK_TDRIFT and
+       TRK_STATE and keeps TRK_CTRL.
+     - NCO continuity across a frequency write, tracking soft reset
+   * - ``trk_numerology``
+     - Frequency loop on, 30 kHz with an offset 300 Hz from NCO_FREQ, KF_P
+       2 and KF_I 6 in slot 1 and KF_P 3 and KF_I 8 from slot 2, CARRIER
+       changed to 15 kHz at a subframe boundary under jobs.
+       NCO_FREQ plus TRK_FREQ within 50 Hz before and after the change.
+     - Loop across a numerology change
 
 Measured figures
 ----------------
@@ -445,7 +553,7 @@ Known issues
 
 The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
 ``dv/tb/known_issues.txt`` with their cases. None of their checks was
-loosened. The failures fall into three groups.
+loosened.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +595,24 @@ loosened. The failures fall into three groups.
      - Serving SS-SINR within 3 dB, every data beat within its bounds.
      - Serving SS-SINR 6 to 9 dB above the model with offset neighbours,
        and 416 data beats about 11 % low in SINR.
+   * - ``trk_pull_in``, ``trk_numerology``
+     - NCO_FREQ plus TRK_FREQ within 50 Hz of the offset once settled, the
+       tests' own bound.
+     - The error wanders to -109 Hz (``trk_pull_in``, slot 5) and -77 Hz
+       (``trk_numerology``), on the side of the offset. With one channel
+       path it stays 40 to 110 Hz off. The first 15 kHz job of
+       ``trk_numerology`` also shows the data-path SINR issue.
+   * - ``trk_drift``
+     - Under 100 ppm of drift the grid within one sample pair of the signal
+       at every slot start.
+     - The grid 1.5 to 2.1 samples earlier than the signal while TRK_TIME
+       reads within 0.9, and the reported SINR about 35 % low, with the
+       data itself as good as the model's.
+   * - ``trk_carrier_low``
+     - ``trk_carrier_15k`` at -40 dBFS and 30 dB SNR, every beat within its
+       bounds.
+     - One RB group's SINR 17 % low, the data-path SINR issue. I and Q are
+       within the bounds, so the carrier phase and the records are right.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -549,6 +675,19 @@ Design review cases
      - ``ssb_weak_early``
      - A weak early peak ahead of the strongest cell. The strongest cell is
        detected and ranked first.
+   * - R8
+     - ``trk_indep_slots``
+     - A new channel in every slot with the frequency and phase loops on,
+       jobs alternating one DMRS symbol and two. NCO_FREQ plus TRK_FREQ is
+       read in every symbol and must stay within 50 Hz of the offset at
+       every slot end, which a phase compared across slots would break.
+   * - C1
+     - ``trk_carrier_30k``, ``trk_carrier_15k``, ``trk_pull_in``,
+       ``trk_step``, ``trk_indep_slots``
+     - A 3.5 GHz carrier whose phase the transmitter restarts at every
+       symbol. With the loops off every beat within the bounds, also across
+       slips. With the loops on, DMRS phase comparisons that include the
+       carrier phase would pull the loop away from the offset.
 
 Mutants
 -------
@@ -607,29 +746,13 @@ value that is overwritten before it is read. None has a passing proof or a new
 test yet, so PSS search and tracking are left out of ``dv/mutants/units.txt``
 and ``make mutants`` runs the other 27 rows. This is a listed known issue.
 
-Planned tests for units not yet built
--------------------------------------
-
-These cases from the design review wait for their units. Each becomes a
-directed top-level test when the unit lands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Case
-     - Test
-   * - C1
-     - A transmitter model that restarts the carrier phase at every symbol for
-       a 3.5 GHz carrier at 30 kHz, with DMRS at 3 and 11. The symbol after
-       each DMRS must equalize within the bounds and the NCO frequency must
-       stay within its error bound.
-
 Not covered here
 ----------------
 
-The top-level tests do not cover tracking, the carrier phase and PDCCH
-output. CARRIER_PHASE stays 0 in every test. The SSB tests are written
+The top-level tests do not cover PDCCH output. CARRIER_PHASE is 0 in every
+test outside the tracking tests, and the SSB path is not run with a carrier
+phase or with the tracking loops on. No test sets PHASE_EN without FREQ_EN,
+and the SSB references of the loops are not exercised at the top level. The SSB tests are written
 against the specification and wait for the SSB path in the top: until it is
 there, each of them fails at its first access to the SSB registers. PDCCH
 packets are checked for format and order only. Coverage of the RTL's lines
