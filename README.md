@@ -165,9 +165,11 @@ target, or a weakness found by a test or by reasoning.
   coefficient set. I and Q fall outside where a layer's model SINR is below
   about 0.4, and on the DC subcarrier. `cfo`, `no_context` and `overrun`
   passed before the noise bias per set.
-- `slip_window` fails since the tracking records reach the equalizer: the
-  block removes a slip's phase ramp as the Tracking section requires and the
-  reference model does not apply the records yet.
+- Tracking at the top level (`trk_pull_in`, `trk_numerology`, `trk_drift`):
+  the frequency loop settles 40 to 110 Hz off the offset where the tests
+  expect 50 Hz (the specification gives no accuracy), and under 100 ppm of
+  sample-clock drift the grid lags the signal by 1.5 to 2.1 samples while
+  TRK_TIME reads under 0.9, which lowers the reported SINR.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
@@ -180,7 +182,7 @@ target, or a weakness found by a test or by reasoning.
   at the packet's exponent) saturates for PBCH below about 30 dB SNR. The
   format needs more range.
 - CARRIER_PHASE is not removed from SSB symbols, so the SSB tracking phase
-  includes it. No top-level test covers tracking or the carrier phase yet.
+  includes it. No top-level test runs the SSB path with a carrier phase.
 - The PDCCH path (CORESET read-back, PDCCH DMRS estimation, PDCCH packets) is
   not in this release, so CORESET rectangles only take part in rate matching.
 - Storage is 644,590 bits by `make synth`, 4,590 over the limit of 640,000; the flip-flops (29,111, every pipeline register included) have grown most with the new units, counting every flip-flop as storage.
