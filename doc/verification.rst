@@ -562,7 +562,7 @@ loosened.
    * - Tests
      - Stimulus and expected outcome
      - Seen
-  * - ``overrun``, ``no_context``, ``cfo`` (one layer), and most failing
+   * - ``overrun``, ``no_context``, ``cfo`` (one layer), and most failing
        beats of ``layers_*``, ``latency2_dmrs3`` and ``sinr_*``
      - SINR within 10 % plus 0.25 of the model.
      - Whole RB groups off by 10 to 36 %, in one-layer jobs only in groups
