@@ -752,7 +752,11 @@ Not covered here
 The top-level tests do not cover PDCCH output. CARRIER_PHASE is 0 in every
 test outside the tracking tests, and the SSB path is not run with a carrier
 phase or with the tracking loops on. No test sets PHASE_EN without FREQ_EN,
-and the SSB references of the loops are not exercised at the top level. The SSB tests are written
+and the SSB references of the loops are not exercised at the top level. The
+NCO phase clear at a soft reset and the NCO phase across a numerology change
+are not observable in the equalized data, because every slot's estimate
+absorbs a constant phase, so no test checks them. ``trk_numerology`` checks
+the loop frequency across the change instead. The SSB tests are written
 against the specification and wait for the SSB path in the top: until it is
 there, each of them fails at its first access to the SSB registers. PDCCH
 packets are checked for format and order only. Coverage of the RTL's lines
