@@ -502,6 +502,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
     real ppm = 100.0, delay = 0.0, delay_slot[$];
+    int grid_error = 0;
     int model_slips = 0, slips0, slips, last_slips, t;
     bit hold, lost, unlock;
     bit [31:0] slot_time, tdrift;
@@ -520,10 +521,13 @@ class rfl_test_trk_drift extends rfl_test_trk;
     end
 
     // The signal starts 8 samples late, so the fractional-delay filter of
-    // the transmitter is never cut at its start, and the grid starts there
+    // the transmitter is never cut at its start, and the grid starts there,
+    // or +GRID_ERROR samples later. +DRIFT_PPM changes the drift.
+    void'($value$plusargs("DRIFT_PPM=%f", ppm));
+    void'($value$plusargs("GRID_ERROR=%d", grid_error));
     delay = 8.0;
     env.tx.drift_delay = delay;
-    env.grid_offset = 8;
+    env.grid_offset = 8 + grid_error;
 
     // The ideal receiver follows the drift with its own slips, at the
     // symbols where the rounded delay steps
