@@ -50,7 +50,7 @@ specification.
        the CP is fixed.
      - ``test-symbol_timing`` (hundreds of slips both ways), ``test-tracking``
        (``drift``, 300 ppm each way with the window-room assertion), top tests
-       ``slip_window`` and ``trk_drift``
+       ``slip_window`` and ``trk_drift`` (a listed known issue)
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
        overwritten before the busy FFT can take the SSB symbols.
@@ -167,8 +167,8 @@ specification.
      - ``test-tracking`` (records with the carrier phase), ``test-equalizer``
        (rotation by random records), top tests ``trk_carrier_30k`` and
        ``trk_carrier_15k`` (loops off, slips inside the slot), and the loop
-       tests ``trk_pull_in``, ``trk_step`` and ``trk_indep_slots`` at
-       3.5 GHz
+       tests ``trk_step``, ``trk_indep_slots`` and ``trk_pull_in`` (a listed
+       known issue) at 3.5 GHz
    * - C2
      - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
        the estimate is the PDSCH channel times the square root of two, the
