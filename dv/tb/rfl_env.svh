@@ -37,6 +37,10 @@ class rfl_env extends rfl_gain_listener;
   bit [31:0] nco_freq = 0;
   int pending_gain = -1;
 
+  // Offset the ideal receiver removes on top of NCO_FREQ, where tracking
+  // pulls the block onto the stimulus offset
+  bit [31:0] ideal_nco_offset = 0;
+
   // Slot plans and what has been generated of them
   rfl_slot_plan plans[$];
   int gen_seq = 0;
@@ -45,7 +49,9 @@ class rfl_env extends rfl_gain_listener;
   int next_tag = 1;
   int planned = 0;
 
-  // Grid and epoch of the reference receiver
+  // Grid and epoch of the reference receiver, and the samples by which the
+  // grid starts after the planned slot's first pair
+  int grid_offset = 0;
   int epoch = 0;
   bit grid_on = 0;
   int grid_seq0 = -1;
@@ -484,7 +490,8 @@ class rfl_env extends rfl_gain_listener;
     word[10:8] = gain[2:0];
     word[20:16] = pwr_log2[4:0];
     apb.write(REG_ING_CTRL, word);
-    if (drv.ref_rx != null) drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    if (drv.ref_rx != null)
+      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
     fw.agc_gain = gain;
     fw.pwr_log2 = pwr_log2;
   endtask
@@ -492,7 +499,8 @@ class rfl_env extends rfl_gain_listener;
   task write_nco(bit [31:0] freq);
     nco_freq = freq;
     apb.write(REG_NCO_FREQ, freq);
-    if (drv.ref_rx != null) drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    if (drv.ref_rx != null)
+      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
   endtask
 
   // Scoreboard checks as slots complete
@@ -538,9 +546,11 @@ class rfl_env extends rfl_gain_listener;
                             c.crb0, c.win));
     apb.write(REG_CARRIER, c.carrier_word());
     apb.write(REG_WINDOW, c.window_word());
+    apb.write(REG_CARRIER_PHASE, c.carrier_phase);
     commit_now();
     apb.read_check(REG_CARRIER_ACT, c.carrier_word(), '1, "CARRIER_ACT");
     apb.read_check(REG_WINDOW_ACT, c.window_word(), '1, "WINDOW_ACT");
+    apb.read_check(REG_CARRIER_PHASE_ACT, c.carrier_phase, '1, "CARRIER_PHASE_ACT");
     load_biases();
     c_active = c.copy();
     c_programmed = c.copy();
@@ -576,7 +586,7 @@ class rfl_env extends rfl_gain_listener;
   // Start a new reference epoch from the next pair presented
   function void new_epoch();
     rfl_ref_rx r = new();
-    r.set_ingress(dc_shift, dc_freeze, gain, nco_freq);
+    r.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
     epoch++;
     drv.ref_rx = r;
     drv.ref_count = 0;
@@ -592,7 +602,7 @@ class rfl_env extends rfl_gain_listener;
     while (!plans[seq].generated) rfl_clock::cycles(1024);
     t = sample_time_of(plans[seq].gen_first);
     if (drv.gen_next > plans[seq].gen_first) rfl_log::error("testbench: grid start in the past");
-    apb.write(REG_GRID_TIME, 32'(t));
+    apb.write(REG_GRID_TIME, 32'(t + grid_offset));
     apb.write(REG_GRID_POS, {6'h0, 10'(plans[seq].frame), 11'h0, 5'(plans[seq].slot)});
     apb.write(REG_CTRL, 32'h4);
     grid_on = 1;
