@@ -25,4 +25,13 @@ rm -rf build/model_ssb/out && mkdir -p build/model_ssb/out
 build/model_ssb/Vssb_export +outdir=build/model_ssb/out
 echo "check_model: comparing the SSB model with py3gpp and NumPy"
 python3 dv/py/check_ssb_py3gpp.py build/model_ssb/out || status=1
+echo "check_model: building the PDCCH DMRS export program"
+mkdir -p build/model_pdcch
+verilator --binary --timing -Wno-lint -Wno-style -Idv/model dv/model/rfl_model_pkg.sv \
+  dv/model/pdcch_export.sv --top-module pdcch_export -Mdir build/model_pdcch > build/model_pdcch/build.log 2>&1 \
+  || { tail -20 build/model_pdcch/build.log; exit 1; }
+rm -rf build/model_pdcch/out && mkdir -p build/model_pdcch/out
+build/model_pdcch/Vpdcch_export +outdir=build/model_pdcch/out
+echo "check_model: comparing the PDCCH DMRS with py3gpp"
+python3 dv/py/check_pdcch_py3gpp.py build/model_pdcch/out || status=1
 exit $status

@@ -20,6 +20,12 @@ class rfl_job;
   rfl_rect ssb;
   rfl_rect coreset[2];
   rfl_rect rm[2];
+
+  // PDCCH output of each CORESET: flag, DMRS identity, bundle and granularity
+  bit pdcch[2];
+  int cs_nid[2];
+  int cs_bundle[2];
+  bit cs_gran[2];
   bit [105:0] alloc;
   bit [13:0] pdsch_sym;
   bit [13:0] dmrs_sym;
@@ -54,10 +60,16 @@ class rfl_job;
         value[12:8] = slot[4:0];
         value[25:16] = frame[9:0];
       end
-      'h104: value[2:0] = {pbch, pending, pdsch};
+      'h104: value[4:0] = {pdcch[1], pdcch[0], pbch, pending, pdsch};
       'h108: value = ssb.word(5);
       'h10C: value = coreset[0].word(7);
       'h110: value = coreset[1].word(7);
+      'h114, 'h118: begin
+        int cs = (addr - 'h114) / 4;
+        value[15:0] = cs_nid[cs][15:0];
+        value[17:16] = cs_bundle[cs][1:0];
+        value[20] = cs_gran[cs];
+      end
       'h120: value = alloc[31:0];
       'h124: value = alloc[63:32];
       'h128: value = alloc[95:64];
@@ -117,6 +129,10 @@ class rfl_job;
     if (slot >= c.slots_per_frame()) return 0;
     if (pending && !pdsch) return 0;
     if (pdsch && !pending && !pdsch_valid(c)) return 0;
+    foreach (coreset[cs])
+      if (pdcch[cs] && (coreset[cs].nrb == 0 || coreset[cs].sym == 0 ||
+                        coreset[cs].rb0 + coreset[cs].nrb > c.nrb))
+        return 0;
     return 1;
   endfunction
 
@@ -131,6 +147,10 @@ class rfl_job;
     other.ssb = ssb.copy();
     foreach (coreset[i]) other.coreset[i] = coreset[i].copy();
     foreach (rm[i]) other.rm[i] = rm[i].copy();
+    other.pdcch = pdcch;
+    other.cs_nid = cs_nid;
+    other.cs_bundle = cs_bundle;
+    other.cs_gran = cs_gran;
     other.alloc = alloc;
     other.pdsch_sym = pdsch_sym;
     other.dmrs_sym = dmrs_sym;

@@ -37,6 +37,7 @@ class rfl_transceiver;
 
   rfl_rng rng;
   rfl_rng chan_rng;
+  rfl_rng pdcch_rng;
   int unsigned slot_count;
   longint sample_count;
   real hist_re[2][$];
@@ -50,6 +51,7 @@ class rfl_transceiver;
   function new(int unsigned seed);
     rng = new(seed);
     chan_rng = new(seed ^ 32'h5A5A1234);
+    pdcch_rng = new(seed ^ 32'h0C0C3E75);
     cell_id = rng.range(0, 1007);
     idle_ssb = new();
     slot_count = 0;
@@ -156,16 +158,33 @@ class rfl_transceiver;
     end
   endfunction
 
-  // PDCCH with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB
-  function void put_coreset(rfl_carrier c, rfl_job job, rfl_rect rect, ref real g_re[],
+  // PDCCH with its DMRS on subcarriers 1, 5 and 9 of every CORESET RB. With
+  // PDCCH output the DMRS takes the CORESET's own identity, and each segment
+  // of its precoder granularity gets its own random phase, so an estimator
+  // that interpolates across a segment edge fails.
+  function void put_coreset(rfl_carrier c, rfl_job job, int cs, ref real g_re[],
                             ref real g_im[]);
+    rfl_rect rect = job.coreset[cs];
     int nsc = 12 * c.nrb;
+    int nid = job.pdcch[cs] ? job.cs_nid[cs] : cell_id;
+    int size = job.cs_gran[cs] ? rect.nrb : rfl_pdcch_model::bundle_rbs(job.cs_bundle[cs]);
+    real seg_re[], seg_im[];
     bit bits[];
     int n, k;
-    real re, im;
+    real re, im, angle;
+    seg_re = new[rect.nrb];
+    seg_im = new[rect.nrb];
+    for (int q = 0; q < rect.nrb; q++) begin
+      seg_re[q] = 1.0;
+      seg_im[q] = 0.0;
+      if (!job.pdcch[cs]) continue;
+      if (q % size == 0) angle = 2.0 * RFL_PI * pdcch_rng.uniform();
+      seg_re[q] = $cos(angle);
+      seg_im[q] = $sin(angle);
+    end
     for (int l = 0; l < 14; l++) begin
       if (!rect.sym[l] || rect.nrb == 0) continue;
-      rfl_gold(rfl_pdcch_dmrs_cinit(job.slot, l, cell_id), 0, 6 * (c.crb0 + c.nrb), bits);
+      rfl_gold(rfl_pdcch_dmrs_cinit(job.slot, l, nid), 0, 6 * (c.crb0 + c.nrb), bits);
       for (int r = rect.rb0; r < rect.rb0 + rect.nrb && r < c.nrb; r++) begin
         for (int i = 0; i < 12; i++) begin
           k = 12 * r + i;
@@ -173,8 +192,8 @@ class rfl_transceiver;
             n = 3 * (c.crb0 + r) + i / 4;
             rfl_qpsk(bits[2 * n], bits[2 * n + 1], re, im);
           end else rfl_qpsk(rng.range(0, 1), rng.range(0, 1), re, im);
-          g_re[l * nsc + k] = re;
-          g_im[l * nsc + k] = im;
+          g_re[l * nsc + k] = re * seg_re[r - rect.rb0] - im * seg_im[r - rect.rb0];
+          g_im[l * nsc + k] = re * seg_im[r - rect.rb0] + im * seg_re[r - rect.rb0];
         end
       end
     end
@@ -363,7 +382,7 @@ class rfl_transceiver;
     // SSB and CORESETs on the first transmit antenna
     if (job != null) begin
       if (job.ssb.nrb > 0 && grid_ssb) put_ssb(c, job.ssb, g_re[0], g_im[0]);
-      foreach (job.coreset[i]) put_coreset(c, job, job.coreset[i], g_re[0], g_im[0]);
+      foreach (job.coreset[i]) put_coreset(c, job, i, g_re[0], g_im[0]);
     end else if (idle_ssb.nrb > 0 && grid_ssb) put_ssb(c, idle_ssb, g_re[0], g_im[0]);
 
     if (job != null && job.pdsch) begin
