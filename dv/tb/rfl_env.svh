@@ -287,7 +287,7 @@ class rfl_env extends rfl_gain_listener;
     foreach (j.allowed[i]) j.allowed[i] = 0;
     // A pending job leaves its PDSCH part out, so stage an empty allocation
     for (int addr = 'h100; addr <= 'h144; addr += 4) begin
-      if (addr >= 'h114 && addr <= 'h11C) continue;
+      if (addr == 'h11C) continue;
       if (p.job.pending && addr >= 'h120 && addr <= 'h12C) apb.write(addr[11:0], 32'h0);
       else apb.write(addr[11:0], p.job.reg_word(addr));
     end
@@ -401,8 +401,11 @@ class rfl_env extends rfl_gain_listener;
   function int context_free(rfl_tb_job j, int seq);
     longint unsigned t = boundary_cycle[seq];
     longint unsigned t_end;
-    if (!j.rx_job.pdsch || !j.job.pdsch) return 1;
-    if (j.packet_closed) t_end = j.end_cycle;
+    if (j.job.pdcch[0] || j.job.pdcch[1]) begin
+      if (!j.status_seen) return 0;
+      t_end = j.status_cycle;
+    end else if (!j.rx_job.pdsch || !j.job.pdsch) return 1;
+    else if (j.packet_closed) t_end = j.end_cycle;
     else if (j.status_seen) t_end = j.status_cycle;
     else return 0;
     if (t_end + ambiguity < t) return 1;

@@ -88,11 +88,10 @@ class rfl_firmware;
       if (status[30:12] != 0)
         rfl_log::error($sformatf("STATUS reads 0x%08h, unlisted bits set", status));
       apb.read(REG_STATUS_BEATS, beats);
-      if (beats[31:16] != 0)
-        rfl_log::error($sformatf("STATUS_BEATS reads 0x%08h, unlisted bits set", beats));
       apb.write(REG_STATUS_POP, 32'h1);
       statuses_read++;
-      sb.on_status(status[7:0], int'(status[11:8]), int'(beats[15:0]), sys.cycle);
+      sb.on_status(status[7:0], int'(status[11:8]), int'(beats[15:0]), sys.cycle,
+                   int'(beats[31:16]));
     end
   endtask
 

@@ -139,7 +139,8 @@ class rfl_scoreboard extends rfl_beat_listener;
   endfunction
 
   // Status entry read by the firmware
-  function void on_status(bit [7:0] tag, int code, int beats, longint unsigned cycle);
+  function void on_status(bit [7:0] tag, int code, int beats, longint unsigned cycle,
+                          int ctrl_beats = 0);
     rfl_tb_job j;
     if (!jobs.exists(int'(tag))) begin
       rfl_log::error($sformatf("status for tag %0d of no pushed job (code %0d)", tag, code));
@@ -158,7 +159,14 @@ class rfl_scoreboard extends rfl_beat_listener;
     j.status_seen = 1;
     j.code = code;
     j.status_beats = beats;
+    j.status_ctrl_beats = ctrl_beats;
     j.status_cycle = cycle;
+
+    // The control-stream count covers PDCCH packets only
+    if (ctrl_beats != 0 && (!(j.job.pdcch[0] || j.job.pdcch[1]) || code == ST_LATE ||
+                            code == ST_NO_CONTEXT))
+      rfl_log::error($sformatf("%s: %s with %0d control-stream beats in STATUS_BEATS, expected 0",
+                               j.name(), rfl_status_name(code), ctrl_beats));
     if (j.state != JOB_FLUSHED) j.state = JOB_FINISHED;
     rfl_log::info($sformatf("status: %s %s, %0d beats", j.name(), rfl_status_name(code), beats));
     if (j.decided) judge_status(j);

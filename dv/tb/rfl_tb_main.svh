@@ -110,6 +110,45 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_connected t = new(env, name, 5);
       test = t;
     end
+
+    // PDCCH path, numerology change under load
+    "pdcch_noise": begin
+      rfl_test_pdcch_noise t = new(env, name, 0);
+      test = t;
+    end
+    "pdcch_dc": begin
+      rfl_test_pdcch_noise t = new(env, name, 1);
+      test = t;
+    end
+    "pdcch_gran": test = rfl_test_pdcch_gran::new(env, name);
+    "pdcch_edges": test = rfl_test_pdcch_edges::new(env, name);
+    "pdcch_pdsch": test = rfl_test_pdcch_pdsch::new(env, name);
+    "pdcch_soft_reset": begin
+      rfl_test_pdcch_reset t = new(env, name, 0);
+      test = t;
+    end
+    "pdcch_hw_reset": begin
+      rfl_test_pdcch_reset t = new(env, name, 1);
+      test = t;
+    end
+    "pdcch_invalid": test = rfl_test_pdcch_invalid::new(env, name);
+    "numerology_15_30": begin
+      rfl_test_pdcch_numerology t = new(env, name, 0, 0);
+      test = t;
+    end
+    "numerology_30_15": begin
+      rfl_test_pdcch_numerology t = new(env, name, 1, 0);
+      test = t;
+    end
+    "numerology_15_30_hold": begin
+      rfl_test_pdcch_numerology t = new(env, name, 0, 1);
+      test = t;
+    end
+    "numerology_30_15_hold": begin
+      rfl_test_pdcch_numerology t = new(env, name, 1, 1);
+      test = t;
+    end
+    "events": test = rfl_test_events::new(env, name);
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);

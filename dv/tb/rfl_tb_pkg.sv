@@ -24,5 +24,7 @@ package rfl_tb_pkg;
   `include "rfl_tests_config.svh"
   `include "rfl_tests_layers.svh"
   `include "rfl_tests_ssb.svh"
+  `include "rfl_tests_pdcch.svh"
+  `include "rfl_tests_events.svh"
   `include "rfl_tb_main.svh"
 endpackage

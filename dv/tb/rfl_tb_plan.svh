@@ -92,6 +92,7 @@ class rfl_tb_job;
   bit status_seen = 0;
   int code = -1;
   int status_beats = -1;
+  int status_ctrl_beats = -1;
   longint unsigned status_cycle = 0;
 
   // Packet as seen on the data stream
