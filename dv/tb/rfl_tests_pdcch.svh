@@ -651,13 +651,15 @@ class rfl_test_pdcch_numerology extends rfl_test_pdcch_base;
     this.hold = hold;
   endfunction
 
-  // A PDSCH on every RB and symbol, DMRS at 2 and optionally 11
+  // A PDSCH on every RB and symbol, DMRS at 2 and optionally 7. A DMRS at 11
+  // would keep symbols 9 to 12 waiting in the RE buffer, and a hold across
+  // the change would then drop symbol 13 even without a change.
   function void full_job(rfl_slot_plan p, bit second_dmrs);
     void'(pdsch_job(p));
     p.job.alloc = '0;
     for (int r = 0; r < p.c.nrb; r++) p.job.alloc[r] = 1;
     p.job.pdsch_sym = 14'h3FFF;
-    p.job.dmrs_sym = second_dmrs ? 14'h0804 : 14'h0004;
+    p.job.dmrs_sym = second_dmrs ? 14'h0084 : 14'h0004;
     p.job.prg = 2;
     p.job.wset_right = (p.job.dmrs_type == 1) ? RFL_WSET_T1_RIGHT : RFL_WSET_T2_RIGHT;
     p.job.rm[0].nrb = 0;
