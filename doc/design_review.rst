@@ -24,7 +24,8 @@ specification.
      - Serious
      - At each slot boundary every late head is dropped before the next head
        is tested.
-     - ``test-control`` (late and on-time mix), top test ``late``
+     - ``test-control`` (late and on-time mix), top tests ``late`` and
+       ``events`` (a late job ahead of an on-time one)
    * - R2
      - Long backpressure aborts a job whose earlier symbols wait for an
        estimate forever, and each later dropped symbol sends another TLAST.
@@ -40,8 +41,9 @@ specification.
        reset, the sample-time counter is kept, the grid must be started again,
        and flushed jobs post no status.
      - ``test-equalizer``, ``test-control``, ``test-ssb_detect``
-       (``cstream_srst_s8``), top tests ``soft_reset`` and
-       ``layers_soft_reset``
+       (``cstream_srst_s8``), top tests ``soft_reset``,
+       ``layers_soft_reset``, and ``pdcch_soft_reset`` and ``pdcch_hw_reset``
+       (reset inside a held PDCCH packet)
    * - R4
      - Slips that only move the window offset run out after 64 samples of
        drift, and slot boundaries drift away from the air interface.
@@ -90,7 +92,9 @@ specification.
        zero after reset.
      - Serious
      - Each CORESET symbol's noise variance comes from its own DMRS residuals.
-     - Not yet covered: the PDCCH path is not built
+     - Top test ``pdcch_noise`` (PDCCH-only slots after a PDSCH
+       slot and across a 12 dB level and gain step, every RE's noise within
+       its bound of the model's)
    * - R10
      - The nearest-DMRS rule with DMRS at 3 and 11 and a 20-cycle equalizer
        misses the latency target.
@@ -130,7 +134,8 @@ specification.
      - Nothing said what happens to a job that finds both contexts busy.
      - Minor
      - The job is dropped with a status.
-     - ``test-control``, top test ``no_context`` (a listed known issue, see the README)
+     - ``test-control``, top tests ``no_context`` (a listed known issue, see
+       the README) and ``events``
    * - R16
      - PBCH output had no buffer, so control-stream backpressure could reach
        the FFT.
@@ -146,8 +151,11 @@ specification.
      - Applied at the next 1 ms boundary, with jobs in flight keeping their
        own copy.
      - ``test-symbol_timing``, ``test-control``, ``test-fft`` (``change_s5``,
-       ``change_back``, ``change_hold``, ``change_back_hold``), top test
-       ``carrier``
+       ``change_back``, ``change_hold``, ``change_back_hold``), top tests
+       ``carrier``, ``numerology_15_30``, ``numerology_30_15``,
+       ``numerology_15_30_hold`` and ``numerology_30_15_hold`` (the last
+       symbol before the change and the first two after it needed, with and
+       without the RE buffer held)
    * - R18
      - With butterflies in natural order no four-bank map is conflict-free.
      - Minor

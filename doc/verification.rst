@@ -135,6 +135,33 @@ The SSB tests compare the PBCH packets with the model RE by RE (see the
 reference model's SSB bounds) and check that each PBCH job posts its status
 only with its PBCH output finished.
 
+The PDCCH tests compare every PDCCH packet of a job with the model once the
+job's status has been read and its CORESET symbols are in the reference
+receiver. The model (``rfl_pdcch_model``) demodulates the CORESET symbol,
+forms the least-squares estimates at subcarriers 1, 5 and 9 of every RB with
+the DMRS of the CORESET's own N_ID, interpolates within each REG bundle or
+over the whole CORESET, and takes the noise variance from the symbol's own
+residuals. The check covers:
+
+* the job's packets in symbol order, CORESET 0 before CORESET 1, and the
+  packets of different jobs in job start order;
+* exactly the 9 REs per RB of the CORESET, subcarriers ascending, one noise
+  value per packet, words of ``y`` within 1024 and of ``h`` within 1448, and
+  the exponent at most 15;
+* per RE the specification's PDCCH bounds, ``4 q + 2^(E-1)`` for ``y``,
+  ``6 q + 2^(E+1)`` for ``h`` and ``0.01 sigma + 10 q + 2^(E+1)`` for the
+  noise deviation;
+* the control-stream count of STATUS_BEATS against the beats of the job's
+  PDCCH packets, 0 for a job without a PDCCH flag or a dropped job, and the
+  status read only after the last beat of the job on both streams;
+* an ABORTED job's packets a prefix of the expected ones, the last closed by
+  its only abort beat, and a flushed job's packets each closed.
+
+The DMRS sequence and mapping are compared with py3gpp's pseudo-random
+sequence and QPSK mapper by ``dv/py/check_pdcch_py3gpp.py`` on 44 CORESET
+symbols exported by ``dv/model/pdcch_export.sv`` (``scripts/check_model.sh``),
+for both the receiver model and the transmitter.
+
 Post-equalization SINR is measured against the sent symbols, for the block
 and for the model, over every compared beat of a test, and printed at its
 end.
@@ -380,6 +407,84 @@ Tests
        ready around the data symbols' boundaries. Every data beat and every
        posted SSB result within its bounds.
      - C4
+   * - ``pdcch_noise``
+     - 30 kHz, 51 RB. A PDSCH job with a CORESET at 32 dB SNR, then
+       PDCCH-only jobs at 12 dB, a 12 dB fall of the input level with the
+       gain raised from 4 to 6 at the same slot boundary, and PDCCH-only
+       jobs at 6 and 20 dB. Every RE's ``y``, ``h`` and noise variance
+       within the PDCCH bounds of the model, which takes the noise from the
+       symbol's own DMRS residuals. The CORESETs stay clear of the DC
+       subcarrier. The mean noise of each slot, block and model, is printed.
+     - R9, REG bundles of 1 to 6 RB and both granularities
+   * - ``pdcch_dc``
+     - ``pdcch_noise`` with the CORESETs over the DC subcarrier.
+     - PDCCH RE on the DC subcarrier after a gain step
+   * - ``pdcch_gran``
+     - Two CORESETs per job in shared symbols, CORESET 0 with REG bundles of
+       1, 2, 3 and 6 RB and CORESET 1 over all contiguous RBs, then the
+       reverse, with PDSCH jobs in every other slot and 80 % random control
+       TREADY. The transmitter gives every segment of the CORESET's
+       granularity its own random phase, so an estimate that uses a DMRS
+       across a segment edge falls outside the bounds.
+     - Both precoder granularities, CORESET 0 before CORESET 1 in a symbol
+   * - ``pdcch_edges``
+     - 51 RB with CRB0 17: CORESETs on RBs 0 to 5 and 44 to 50 beside a
+       whole-carrier PDSCH, a CORESET of all 51 RBs, and a one-RB CORESET on
+       the last RB beside one of all 51 RBs.
+     - Both carrier edges, one-RB segment, largest CORESET
+   * - ``pdcch_pdsch``
+     - Six jobs with a PDSCH and one or two CORESETs, 60 % random data
+       TREADY, 50 % random control TREADY in runs of up to 16 cycles, input
+       jitter.
+     - Backpressure on both streams, job end after both streams
+   * - ``pdcch_soft_reset``
+     - PDCCH-only jobs with 24 RB CORESETs. The control stream is held low
+       inside a PDCCH packet and the soft reset is started: the presented beat
+       stays, and after the release the held beat and exactly one abort beat
+       with the packet's kind and tag follow. CTRL is polled with a pair in
+       every read, the pair of the first read of 0 is taken (DC_EST0), and
+       later PDCCH jobs are received correctly.
+     - Soft reset in a control packet, first cycle after it
+   * - ``pdcch_hw_reset``
+     - As above with ``rst_n``: both TVALIDs and ``apb_pready`` low from the
+       first edge, an APB read of ID in the first cycle after the second
+       edge, then a new setup and correct PDCCH jobs.
+     - Hardware reset in a control packet, first cycle after it
+   * - ``pdcch_invalid``
+     - JOB_PUSH with a flagged CORESET of NRB 0, with an empty symbol mask,
+       one RB beyond a 40 RB carrier, of 41 RB, from the last RB over the
+       edge, and with RB0 and NRB at 127: each refused with PSLVERR and
+       INVALID_DESC and the FIFO level unchanged. A CORESET ending on the
+       last RB is accepted, and so are rectangles that would be invalid with
+       the flag clear.
+     - Every CORESET rule of the descriptor checks
+   * - ``numerology_15_30``, ``numerology_30_15``
+     - COMMIT of the other numerology in slot 3. The job of slot 3 needs
+       every symbol (DMRS at 2 and 7) and a CORESET, the job of the first
+       slot after the change needs every symbol from 0 and two CORESETs in
+       symbols 0 and 1, then a PDCCH-only job and a PDSCH job. CARRIER_ACT
+       and POSITION after the change, every job DONE with every beat within
+       its bounds.
+     - Numerology change under load, both directions (R17)
+   * - ``numerology_15_30_hold``, ``numerology_30_15_hold``
+     - The same with the data TREADY low from symbol 12 of slot 3 to the
+       end of symbol 1 after the change, so the RE buffer holds the last
+       symbols of the old numerology across the change. Nothing may be lost.
+     - Numerology change with the RE buffer held
+   * - ``events``
+     - 30 kHz, 24 RB, firmware idle. Each event of the specification's table
+       is raised by its own cause: 48 pairs in consecutive cycles, a flagged
+       CORESET of NRB 0, an ATTACH of an unknown tag, a fifth JOB_PUSH, the
+       grid start, a power window, a job end, a job pushed in its own slot, a
+       fifth status into a full status FIFO, a pending job never attached,
+       two slot starts without a reference with TRK_HOLD 2, a search of 4096
+       pairs, one late slip against TRK_TLIMIT 100, an SSB occasion with
+       four coincident neighbours and SSB_SHARE 1 that skips the serving cell
+       and its PBCH, and data TREADY low across two slot boundaries. For each,
+       the event is cleared and read as 0 before its cause, then it must be
+       set with ``irq`` low while masked, ``irq`` must rise when only that
+       event is unmasked, and a write of one clears it and ``irq``.
+     - All 18 events
 
 Measured figures
 ----------------
@@ -467,11 +572,14 @@ loosened. The failures fall into three groups.
      - I and Q within ``0.02 + 0.02 |x| + 4 q g``.
      - Outside at layers whose model SINR is below about 0.4, where the
        unbiased equalizer divides by a small ``nu``.
-   * - ``layers_prg``, ``layers_irc``, ``sinr_*``
+   * - ``layers_prg``, ``layers_irc``, ``sinr_*``, ``pdcch_dc``
      - I and Q within the bound on every subcarrier.
      - On the DC subcarrier ``6 NRB`` the median error is half the bound,
        against 0.07 of it elsewhere, and some beats fall outside. The input
-       level is -36 dBFS in these tests.
+       level is -36 dBFS in these tests. In ``pdcch_dc`` the PDCCH ``y`` on
+       the DC subcarrier is about 2,000 off in both I and Q with GAIN 6,
+       about 2 per sample at the ingress output, and within its bound with
+       GAIN 4.
    * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
      - PBCH ``y`` and ``h`` on subcarriers 8 to 231 within the SSB model's
        bounds.
@@ -549,6 +657,29 @@ Design review cases
      - ``ssb_weak_early``
      - A weak early peak ahead of the strongest cell. The strongest cell is
        detected and ranked first.
+   * - R9
+     - ``pdcch_noise``
+     - PDCCH-only slots after a PDSCH slot, at SNRs 80 times apart and across
+       a 12 dB level and gain step. Every PDCCH RE's noise variance within
+       its bound of the model's, which uses only that symbol's own DMRS.
+   * - R3
+     - ``pdcch_soft_reset``, ``pdcch_hw_reset``
+     - A reset with the control stream held inside a PDCCH packet. After the
+       soft reset the held beat and exactly one abort beat, then an access
+       and a pair in the first cycle after either reset, and correct PDCCH
+       jobs after the restart.
+   * - R17
+     - ``numerology_15_30``, ``numerology_30_15`` and their ``_hold``
+       versions
+     - A numerology change at the subframe boundary with jobs that need the
+       last symbol before it and the first two after it, with and without
+       the RE buffer held by backpressure. Every job DONE and every beat
+       within its bounds.
+   * - R1, R15
+     - ``events``
+     - A job pushed in its own slot is dropped LATE at the next boundary
+       while the job behind it starts, and a job dropped NO_CONTEXT under
+       backpressure across two slot boundaries.
 
 Mutants
 -------
