@@ -458,6 +458,19 @@ Tests
        last RB is accepted, and so are rectangles that would be invalid with
        the flag clear.
      - Every CORESET rule of the descriptor checks
+   * - ``pdcch_ctrl_hold``
+     - 24 RB jobs with a PDSCH and a CORESET over the whole carrier in
+       symbols 0 to 2. Control TREADY held low from inside the first PDCCH
+       packet to the middle of the next slot. At least one job ABORTED with
+       REBUF_OVERRUN, every job's PDCCH packets complete or a prefix closed
+       by one abort beat, the control count of STATUS_BEATS, and the later
+       jobs DONE.
+     - Control backpressure reaching the RE buffer
+   * - ``pdcch_overrun``
+     - The same with data TREADY held too, so the held job itself loses a
+       symbol: its open PDCCH packet must end with exactly one abort beat
+       after the release.
+     - Abort of a job inside an open PDCCH packet
    * - ``numerology_15_30``, ``numerology_30_15``
      - COMMIT of the other numerology in slot 3. The job of slot 3 needs
        every symbol (DMRS at 2 and 7) and a CORESET, the job of the first

@@ -132,6 +132,14 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       test = t;
     end
     "pdcch_invalid": test = rfl_test_pdcch_invalid::new(env, name);
+    "pdcch_ctrl_hold": begin
+      rfl_test_pdcch_overrun t = new(env, name, 0);
+      test = t;
+    end
+    "pdcch_overrun": begin
+      rfl_test_pdcch_overrun t = new(env, name, 1);
+      test = t;
+    end
     "numerology_15_30": begin
       rfl_test_pdcch_numerology t = new(env, name, 0, 0);
       test = t;

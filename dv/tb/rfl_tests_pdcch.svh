@@ -717,3 +717,64 @@ class rfl_test_pdcch_numerology extends rfl_test_pdcch_base;
     env.finish();
   endtask
 endclass
+
+// Control TREADY, and with both set also data TREADY, held from inside a
+// PDCCH packet until the RE buffer overruns. With the control stream alone
+// the held job's PDSCH symbols pass through the one slot left, so the next
+// job is the one to lose a symbol.
+class rfl_test_pdcch_overrun extends rfl_test_pdcch_base;
+  bit both;
+
+  function new(rfl_env env, string name, bit both);
+    super.new(env, name);
+    this.both = both;
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = carrier(1, 24, 1);
+    rfl_slot_plan p[$];
+    rfl_cs_packet open;
+    int aborted;
+    env.watchdog.limit = 64'd12 * 64'(c.slot_len()) * 15;
+    env.allowed_events[EV_REBUF_OVERRUN] = 1;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= 6; s++) begin
+      p.push_back(env.add_plan(c));
+      void'(pdsch_job(p[s]));
+      p[s].job.pdsch_sym = 14'h3FFF;
+      p[s].job.dmrs_sym = 14'h0008;
+      set_coreset(p[s].job, 0, 0, 24, 14'h0007, 1, 0);
+      if (s <= 3) p[s].allow_abort = 1;
+    end
+    env.bring_up(c);
+    start_board();
+
+    // Hold inside the first PDCCH packet of slot 1 until the middle of slot 2
+    env.wait_slot(1, 0.0);
+    for (int i = 0; i < 20000; i++) begin
+      if (env.ctrl_sink.open != null && env.ctrl_sink.open.kind < CS_KIND_PBCH &&
+          env.ctrl_sink.open.beats.size() >= 40)
+        break;
+      rfl_clock::cycles(4);
+    end
+    open = env.ctrl_sink.open;
+    env.ctrl_sink.hold_low = 1;
+    env.data_sink.hold_low = both;
+    if (open == null) rfl_log::error("no PDCCH packet open for the hold");
+    else rfl_log::info($sformatf("%s held low in %s", both ? "both TREADYs" : "control TREADY",
+                                 open.name()));
+    env.wait_slot(2, 0.5);
+    env.ctrl_sink.hold_low = 0;
+    env.data_sink.hold_low = 0;
+    rfl_log::info("TREADY released");
+    env.drain();
+    expect_event(EV_REBUF_OVERRUN);
+    aborted = count_code(ST_ABORTED);
+    if (aborted == 0) rfl_log::error("no job ended ABORTED after the control stream held the RE buffer");
+    if (both && open != null && !(open.aborted && open.closed))
+      rfl_log::error($sformatf("%s not closed by an abort beat", open.name()));
+    for (int s = 4; s <= 6; s++) expect_code(p[s], ST_DONE);
+    board.final_check();
+    env.finish();
+  endtask
+endclass
