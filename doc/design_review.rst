@@ -32,7 +32,10 @@ specification.
      - Serious
      - An abort releases all the job's slots, the FFT discards its later
        symbols, and the packet gets exactly one closing abort beat.
-     - ``test-buffers``, ``test-fft``, top test ``overrun`` (a listed known issue, see the README)
+     - ``test-buffers``, ``test-fft``, top tests ``overrun`` (a listed known
+       issue, see the README), ``pdcch_overrun`` (an abort inside an open
+       PDCCH packet) and ``pdcch_ctrl_hold`` (control backpressure into the
+       RE buffer)
    * - R3
      - A soft reset with TREADY low cuts a packet without TLAST, and cleared
        counters lose the committed timing base.
