@@ -472,7 +472,7 @@ Tests
        after the release.
      - Abort of a job inside an open PDCCH packet
    * - ``numerology_15_30``, ``numerology_30_15``
-     - COMMIT of the other numerology in slot 3. The job of slot 3 needs
+     - COMMIT of the other numerology in slot 1. The job of slot 1 needs
        every symbol (DMRS at 2 and 7) and a CORESET, the job of the first
        slot after the change needs every symbol from 0 and two CORESETs in
        symbols 0 and 1, then a PDCCH-only job and a PDSCH job. CARRIER_ACT
@@ -480,7 +480,7 @@ Tests
        its bounds.
      - Numerology change under load, both directions (R17)
    * - ``numerology_15_30_hold``, ``numerology_30_15_hold``
-     - The same with the data TREADY low from symbol 12 of slot 3 to the
+     - The same with the data TREADY low from symbol 12 of slot 1 to the
        end of symbol 1 after the change, so the RE buffer holds the last
        symbols of the old numerology across the change. Nothing may be lost.
      - Numerology change with the RE buffer held

@@ -671,25 +671,23 @@ class rfl_test_pdcch_numerology extends rfl_test_pdcch_base;
     rfl_carrier c_new = carrier(1 - from_mu, 51, 4);
     rfl_slot_plan p[$];
     bit [31:0] value;
-    env.watchdog.limit = 64'd6 * 64'(c_old.slot_len()) * 15 + 64'd6 * 64'(c_new.slot_len()) * 15;
-    for (int s = 0; s <= 7; s++) p.push_back(env.add_plan((s <= 3) ? c_old : c_new));
-    void'(pdsch_job(p[1]));
+    env.watchdog.limit = 64'd3 * 64'(c_old.slot_len()) * 15 + 64'd6 * 64'(c_new.slot_len()) * 15;
+    for (int s = 0; s <= 4; s++) p.push_back(env.add_plan((s <= 1) ? c_old : c_new));
+    full_job(p[1], 1);
+    set_coreset(p[1].job, 0, 10, 20, 14'h0003, 1, 0);
     full_job(p[2], 0);
-    full_job(p[3], 1);
-    set_coreset(p[3].job, 0, 10, 20, 14'h0003, 1, 0);
-    full_job(p[4], 0);
-    set_coreset(p[4].job, 0, 0, 30, 14'h0003, 3, 0);
-    set_coreset(p[4].job, 1, 31, 20, 14'h0001, 0, 1);
-    void'(pdcch_only_job(p[5]));
-    set_coreset(p[5].job, 1, 5, 40, 14'h0006, 2, 0);
-    full_job(p[6], 1);
+    set_coreset(p[2].job, 0, 0, 30, 14'h0003, 3, 0);
+    set_coreset(p[2].job, 1, 31, 20, 14'h0001, 0, 1);
+    void'(pdcch_only_job(p[3]));
+    set_coreset(p[3].job, 1, 5, 40, 14'h0006, 2, 0);
+    full_job(p[4], 1);
     foreach (p[s]) if (p[s].job != null) p[s].job.qm = 4;
     env.bring_up(c_old);
     start_board();
 
-    // Commit in the last slot of the old numerology
-    env.wait_slot(3, 0.2);
-    rfl_log::info($sformatf("COMMIT of %0d kHz at the subframe boundary after slot 3",
+    // Commit in the last slot of the old numerology, an odd slot at 30 kHz
+    env.wait_slot(1, 0.2);
+    rfl_log::info($sformatf("COMMIT of %0d kHz at the subframe boundary after slot 1",
                             c_new.mu ? 30 : 15));
     env.apb.write(REG_CARRIER, c_new.carrier_word());
     env.apb.write(REG_CTRL, 32'h2);
@@ -698,21 +696,21 @@ class rfl_test_pdcch_numerology extends rfl_test_pdcch_base;
 
     // Hold the data stream from symbol 12 before the change to symbol 1 after it
     if (hold) begin
-      env.wait_sym(3, 12);
+      env.wait_sym(1, 12);
       rfl_log::info("data TREADY held low from symbol 12");
       env.data_sink.hold_low = 1;
-      env.wait_sym(4, 1, 0.9);
+      env.wait_sym(2, 1, 0.9);
       env.data_sink.hold_low = 0;
       rfl_log::info("data TREADY released at the end of symbol 1 after the change");
     end
-    env.wait_slot(4, 0.5);
+    env.wait_slot(2, 0.5);
     env.apb.read_check(REG_CARRIER_ACT, c_new.carrier_word(), '1, "CARRIER_ACT after the change");
     env.apb.read(REG_POSITION, value);
-    if (value[4:0] != p[4].slot || value[25:16] != p[4].frame)
-      rfl_log::error($sformatf("POSITION 0x%08h, expected frame %0d slot %0d", value, p[4].frame,
-                               p[4].slot));
+    if (value[4:0] != p[2].slot || value[25:16] != p[2].frame)
+      rfl_log::error($sformatf("POSITION 0x%08h, expected frame %0d slot %0d", value, p[2].frame,
+                               p[2].slot));
     env.drain();
-    for (int s = 1; s <= 6; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= 4; s++) expect_code(p[s], ST_DONE);
     board.final_check();
     env.finish();
   endtask
