@@ -33,6 +33,7 @@ bind rfl_ssb_detect rfl_ssb_detect_checker u_ssb_detect_checker (
     .sss_ren          (sss_ren),
     .pass_active      (pass_active),
     .dm_ren           (dm_ren),
+    .look_front       (look_front),
     .ssb_search_done  (ssb_search_done),
     .ssb_meas_post    (ssb_meas_post),
     .ssb_trk_valid    (ssb_trk_valid)

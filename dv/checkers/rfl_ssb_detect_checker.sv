@@ -33,6 +33,7 @@ module rfl_ssb_detect_checker (
     input logic        sss_ren,
     input logic        pass_active,
     input logic        dm_ren,
+    input logic        look_front,
     input logic        ssb_search_done,
     input logic        ssb_meas_post,
     input logic        ssb_trk_valid
@@ -111,5 +112,10 @@ module rfl_ssb_detect_checker (
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({sm_ren, sss_ren, pass_active, dm_ren}));
+
+  // The shared m-sequence lookup has one user in every cycle
+  a_one_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      $onehot0({look_front, sm_ren, sss_ren, pass_active}));
 
 endmodule

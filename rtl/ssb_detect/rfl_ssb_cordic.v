@@ -71,6 +71,7 @@ module rfl_ssb_cordic #(
   wire signed [WORK_W-1:0] step_x = rot_x >>> rot_i;
   wire signed [WORK_W-1:0] step_y = rot_y >>> rot_i;
   wire rot_up = !rot_y[WORK_W-1];
+  wire [ANG_W-1:0] rot_atan = atan_step(rot_i);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +123,7 @@ module rfl_ssb_cordic #(
     end else if (cordic_state == ST_ROT) begin
       rot_x <= rot_up ? rot_x + step_y : rot_x - step_y;
       rot_y <= rot_up ? rot_y - step_x : rot_y + step_x;
-      rot_z <= rot_up ? rot_z + atan_step(rot_i) : rot_z - atan_step(rot_i);
+      rot_z <= rot_up ? rot_z + rot_atan : rot_z - rot_atan;
     end
   end
 

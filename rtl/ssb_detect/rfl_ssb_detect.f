@@ -1,6 +1,8 @@
 rtl/common/rfl_ram_1r1w.v
 rtl/common/rfl_fifo.v
 rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_ramp_rom.v
+rtl/ssb_detect/rfl_ssb_derot.v
 rtl/ssb_detect/rfl_ssb_front.v
 rtl/ssb_detect/rfl_ssb_stats.v
 rtl/ssb_detect/rfl_ssb_smooth.v

@@ -207,6 +207,7 @@ module rfl_ssb_detect (
   output wire ssb_cs_final;
 
   localparam integer CELL_W = 3;
+  localparam integer STATS_SETS = 2;
   localparam integer ORDER_W = RFL_NCELL * CELL_W;
   localparam integer RAM_DEPTH = 256;
   localparam integer RAM_AW = 8;
@@ -248,6 +249,7 @@ module rfl_ssb_detect (
   wire job_sym3_ok;
   wire [RFL_TIME_W-1:0] job_t_win;
   wire [RFL_SSB_ROT_W-1:0] job_rot;
+  wire [15:0] job_ramp;
   wire [RFL_TIME_W-1:0] job_pss_time;
   wire [1:0] job_v = job_nid[1:0];
   wire [6:0] job_pss_shift = (job_nid2 == 2'd1) ? 7'd43 : (job_nid2 == 2'd2) ? 7'd86 : 7'd0;
@@ -262,6 +264,7 @@ module rfl_ssb_detect (
   wire [7:0] pass_step;
   wire stats_clear;
   wire stats_clear_slope;
+  wire stats_clear_nbr;
   wire dm_search;
   wire dm_load;
   wire [RFL_SEQ_CINIT_W-1:0] dm_load_cinit;
@@ -280,6 +283,14 @@ module rfl_ssb_detect (
   wire occ_end;
   wire occ_share_measured;
   wire occ_lost;
+
+  // Shared m-sequence lookup
+  wire look_front;
+  wire [6:0] look_front_n;
+  wire [6:0] sss_look_n;
+  wire [6:0] sss_look_m0;
+  wire look_x0;
+  wire look_x1;
 
   // Front stage
   wire front_eref_take;
@@ -301,26 +312,60 @@ module rfl_ssb_detect (
   wire [5:0] w_m;
   wire [7:0] w_di;
 
+  // Window ramp removal of connected-mode symbols
+  wire dr_valid;
+  wire dr_ant;
+  wire [RFL_SSB_SC_W-1:0] dr_sc;
+  wire [RFL_CPLX_W-1:0] dr_data;
+  wire [RFL_EXP_W-1:0] dr_exp;
+  wire dr_last;
+  wire dr_busy;
+  wire front_stage_busy;
+
+  rfl_ssb_derot u_derot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .srst     (srst),
+      .dr_ramp  (job_ramp),
+      .in_valid (rx_take),
+      .in_ant   (fft_ssb_ant),
+      .in_sc    (fft_ssb_sc),
+      .in_data  (fft_ssb_data),
+      .in_exp   (fft_ssb_exp),
+      .in_last  (fft_ssb_last),
+      .out_valid(dr_valid),
+      .out_ant  (dr_ant),
+      .out_sc   (dr_sc),
+      .out_data (dr_data),
+      .out_exp  (dr_exp),
+      .out_last (dr_last),
+      .dr_busy  (dr_busy)
+  );
+
+  assign front_busy = dr_busy || front_stage_busy;
+
   rfl_ssb_front u_front (
       .clk            (clk),
       .rst_n          (rst_n),
       .srst           (srst),
-      .fft_ssb_valid  (rx_take),
-      .fft_ssb_ant    (fft_ssb_ant),
-      .fft_ssb_sc     (fft_ssb_sc),
-      .fft_ssb_data   (fft_ssb_data),
-      .fft_ssb_exp    (fft_ssb_exp),
-      .fft_ssb_last   (fft_ssb_last),
+      .fft_ssb_valid  (dr_valid),
+      .fft_ssb_ant    (dr_ant),
+      .fft_ssb_sc     (dr_sc),
+      .fft_ssb_data   (dr_data),
+      .fft_ssb_exp    (dr_exp),
+      .fft_ssb_last   (dr_last),
       .job_sym        (job_sym),
       .job_v          (job_v),
       .job_pss_shift  (job_pss_shift),
-      .job_m0         (job_m0),
-      .job_m1         (job_m1),
+      .look_x0_bit    (look_x0),
+      .look_x1_bit    (look_x1),
+      .look_front     (look_front),
+      .look_front_n   (look_front_n),
       .job_eref_set   (job_eref_set),
       .job_eref       (job_eref),
       .front_eref_take(front_eref_take),
       .front_eref     (front_eref),
-      .front_busy     (front_busy),
+      .front_busy     (front_stage_busy),
       .w_valid        (w_valid),
       .w_ant          (w_ant),
       .w_first        (w_first),
@@ -431,6 +476,9 @@ module rfl_ssb_detect (
       .sss_nid2     (job_nid2),
       .sss_ren      (sss_ren),
       .sss_raddr    (sss_raddr),
+      .sss_look_n   (sss_look_n),
+      .sss_look_m0  (sss_look_m0),
+      .sss_x0_bit   (look_x0),
       .ram_a_rdata  (ram_a_rdata),
       .ram_b_rdata  (ram_b_rdata),
       .sss_done     (sss_done),
@@ -442,25 +490,9 @@ module rfl_ssb_detect (
 
   // Search passes over the stored PSS and SSS channels
   wire [6:0] pass_n = pass_step[6:0];
+  wire pass_x0 = look_x0;
+  wire pass_x1 = look_x1;
   wire pass_ant = pass_step[7];
-  wire pass_x0;
-  wire pass_x1;
-
-  rfl_ssb_mseq #(
-      .KIND(1)
-  ) u_pass_x0 (
-      .mseq_n    (pass_n),
-      .mseq_shift(job_m0),
-      .mseq_bit  (pass_x0)
-  );
-
-  rfl_ssb_mseq #(
-      .KIND(2)
-  ) u_pass_x1 (
-      .mseq_n    (pass_n),
-      .mseq_shift(job_m1),
-      .mseq_bit  (pass_x1)
-  );
 
   reg pass_rd_valid;
   reg pass_rd_first;
@@ -486,8 +518,9 @@ module rfl_ssb_detect (
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_word = pass_rd_ram_b ? ram_b_rdata : ram_a_rdata;
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_h = pass_rd_neg ? neg_iq(pass_rd_word) : pass_rd_word;
 
-  // Connected mode streams the PSS and SSS channels of every cell; the slope
-  // is kept for the serving cell only
+  // Connected mode streams the PSS and SSS channels of every cell. The noise
+  // comes from the SSS alone, because a neighbour with the same N_ID2 adds a
+  // PSS that looks like channel. The slope is kept for the serving cell only.
   wire conn_stat = job_conn && w_valid && w_band && ((w_sym == 2'd0) || (w_sym == 2'd2));
   wire conn_neg = (w_sym == 2'd0) ? w_pss_neg : w_sss_neg;
   wire [5:0] fine_lag = ctl_ssb_mu ? 6'd16 : 6'd32;
@@ -495,34 +528,38 @@ module rfl_ssb_detect (
   wire s_first = job_conn ? (w_n == 7'd0) : pass_rd_first;
   wire [RFL_SSB_CPLX_W-1:0] s_h = job_conn ? (conn_neg ? neg_iq(w_y) : w_y) : pass_rd_h;
   wire s_pow = job_conn ? (w_sym == 2'd2) : (pass_kind == PASS_POWER);
-  wire s_noise = job_conn ? 1'b1 : (pass_kind == PASS_POWER);
+  wire s_noise = job_conn ? (w_sym == 2'd2) : (pass_kind == PASS_POWER);
   wire s_slope = job_conn ? (job_cell == 3'd0) : (pass_kind != PASS_POWER);
   wire [5:0] s_lag = (job_conn || (pass_kind == PASS_FINE)) ? fine_lag : 6'd8;
 
+  // Power and noise come from the SSS alone, and a neighbour's result is
+  // taken right after its SSS, so the serving cell and the current
+  // neighbour need a set each
+  wire stats_set = job_conn && (job_cell != 3'd0);
   wire stats_busy;
-  wire [RFL_NCELL*POW_W-1:0] stats_pow;
-  wire [RFL_NCELL*NOISE_W-1:0] stats_noise;
+  wire [STATS_SETS*POW_W-1:0] stats_pow;
+  wire [STATS_SETS*NOISE_W-1:0] stats_noise;
   wire [SLOPE_W-1:0] stats_slope_re;
   wire [SLOPE_W-1:0] stats_slope_im;
 
   rfl_ssb_stats #(
-      .NCELL (RFL_NCELL),
-      .CELL_W(CELL_W)
+      .NCELL (STATS_SETS),
+      .CELL_W(1)
   ) u_stats (
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
       .s_valid          (s_valid),
-      .s_cell           (job_conn ? job_cell : {CELL_W{1'b0}}),
+      .s_cell           (stats_set),
       .s_first          (s_first),
       .s_h              (s_h),
       .s_pow            (s_pow),
       .s_noise          (s_noise),
       .s_slope          (s_slope),
       .s_lag            (s_lag),
-      .stats_clear      (stats_clear),
-      .stats_clear_all  (job_conn),
-      .stats_clear_cell ({CELL_W{1'b0}}),
+      .stats_clear      (stats_clear || stats_clear_nbr),
+      .stats_clear_all  (job_conn && !stats_clear_nbr),
+      .stats_clear_cell (stats_clear_nbr),
       .stats_clear_slope(stats_clear_slope),
       .stats_busy       (stats_busy),
       .stats_pow        (stats_pow),
@@ -542,20 +579,42 @@ module rfl_ssb_detect (
   wire [RFL_SSB_CPLX_W-1:0] sm_rdata = smooth_b ? ram_b_rdata : ram_a_rdata;
 
   rfl_ssb_smooth u_smooth (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .srst    (srst),
-      .sm_start(sm_start),
-      .sm_sign (smooth_b),
-      .sm_m0   (job_m0),
-      .sm_m1   (job_m1),
-      .sm_busy (sm_busy),
-      .sm_ren  (sm_ren),
-      .sm_raddr(sm_raddr),
-      .sm_rdata(sm_rdata),
-      .sm_wen  (sm_wen),
-      .sm_waddr(sm_waddr),
-      .sm_wdata(sm_wdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .srst     (srst),
+      .sm_start (sm_start),
+      .sm_sign  (smooth_b),
+      .sm_x0_bit(look_x0),
+      .sm_x1_bit(look_x1),
+      .sm_busy  (sm_busy),
+      .sm_ren   (sm_ren),
+      .sm_raddr (sm_raddr),
+      .sm_rdata (sm_rdata),
+      .sm_wen   (sm_wen),
+      .sm_waddr (sm_waddr),
+      .sm_wdata (sm_wdata)
+  );
+
+  // One lookup of x0 and x1 serves the input stage, the smoothing, the
+  // passes and the SSS correlation, which never run at the same time
+  wire [6:0] look_n = look_front ? look_front_n : sm_ren ? sm_raddr[6:0] :
+      pass_active ? pass_n : sss_look_n;
+  wire [6:0] look_m0 = sss_ren ? sss_look_m0 : job_m0;
+
+  rfl_ssb_mseq #(
+      .KIND(1)
+  ) u_look_x0 (
+      .mseq_n    (look_n),
+      .mseq_shift(look_m0),
+      .mseq_bit  (look_x0)
+  );
+
+  rfl_ssb_mseq #(
+      .KIND(2)
+  ) u_look_x1 (
+      .mseq_n    (look_n),
+      .mseq_shift(job_m1),
+      .mseq_bit  (look_x1)
   );
 
   // PBCH DMRS: hypotheses in search, the serving cell's sequence otherwise
@@ -633,8 +692,8 @@ module rfl_ssb_detect (
       .ssb_l8         (ctl_ssb_l8),
       .sss_best_corr  (sss_best_corr),
       .sss_norm       (sss_norm),
-      .stats_pow      (stats_pow[job_cell*POW_W+:POW_W]),
-      .stats_noise    (stats_noise[job_cell*NOISE_W+:NOISE_W]),
+      .stats_pow      (stats_pow[stats_set*POW_W+:POW_W]),
+      .stats_noise    (stats_noise[stats_set*NOISE_W+:NOISE_W]),
       .stats_slope_re (stats_slope_re),
       .stats_slope_im (stats_slope_im),
       .dm_best_i      (dm_best_i),
@@ -809,6 +868,7 @@ module rfl_ssb_detect (
       .job_sym3_ok       (job_sym3_ok),
       .job_t_win         (job_t_win),
       .job_rot           (job_rot),
+      .job_ramp          (job_ramp),
       .job_pss_time      (job_pss_time),
       .sss_start         (sss_start),
       .sss_abort         (sss_abort),
@@ -826,6 +886,7 @@ module rfl_ssb_detect (
       .stats_busy        (stats_busy),
       .stats_clear       (stats_clear),
       .stats_clear_slope (stats_clear_slope),
+      .stats_clear_nbr   (stats_clear_nbr),
       .dm_search         (dm_search),
       .dm_load           (dm_load),
       .dm_load_cinit     (dm_load_cinit),

@@ -43,6 +43,7 @@ module rfl_ssb_dmrs (
   localparam integer TERM_W = PROD_W + 1;
   localparam integer ROT_W = TERM_W + 1;
   localparam integer ACC_W = 29;
+  localparam integer MAG_W = ACC_W - 1;
   localparam integer MET_W = ACC_W + 1;
   localparam integer CINIT_W = 31;
   localparam integer START_W = 17;
@@ -63,6 +64,8 @@ module rfl_ssb_dmrs (
   localparam [STATE_W-1:0] ST_RUN = 3'd3;
   localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
   localparam [STATE_W-1:0] ST_CMP = 3'd5;
+  localparam [STATE_W-1:0] ST_MAG = 3'd6;
+  localparam [STATE_W-1:0] ST_MAG3 = 3'd7;
 
   input wire clk;
   input wire rst_n;
@@ -236,27 +239,39 @@ module rfl_ssb_dmrs (
     u3 <= qpsk_rotate(t3_re, t3_im, r3_d3);
   end
 
-  // Magnitude as in the SSS search, max(L, 7/8 L + S/2)
-  function [ACC_W-1:0] mag_approx;
+  // Magnitude as in the SSS search, max(L, 7/8 L + S/2), over two cycles,
+  // symbol 1's sum and then symbol 3's through one pair of registers. The
+  // absolute values are one's complement, one LSB low for a negative part,
+  // to keep the carry chain out of the first cycle.
+  function [2*MAG_W-1:0] mag_sort;
     input signed [ACC_W-1:0] re;
     input signed [ACC_W-1:0] im;
-    reg [ACC_W-1:0] abs_re;
-    reg [ACC_W-1:0] abs_im;
-    reg [ACC_W-1:0] mag_large;
-    reg [ACC_W-1:0] mag_small;
-    reg [  ACC_W:0] blend;
+    reg [MAG_W-1:0] abs_re;
+    reg [MAG_W-1:0] abs_im;
     begin
-      abs_re = re[ACC_W-1] ? -re : re;
-      abs_im = im[ACC_W-1] ? -im : im;
-      mag_large = (abs_re > abs_im) ? abs_re : abs_im;
-      mag_small = (abs_re > abs_im) ? abs_im : abs_re;
-      blend = {1'b0, mag_large} - ({1'b0, mag_large} >> 3) + ({1'b0, mag_small} >> 1);
-      mag_approx = (blend > {1'b0, mag_large}) ? blend[ACC_W-1:0] : mag_large;
+      abs_re   = re[MAG_W-1:0] ^ {MAG_W{re[ACC_W-1]}};
+      abs_im   = im[MAG_W-1:0] ^ {MAG_W{im[ACC_W-1]}};
+      mag_sort = (abs_re > abs_im) ? {abs_re, abs_im} : {abs_im, abs_re};
     end
   endfunction
 
-  reg  [ACC_W-1:0] mag1;
-  reg  [ACC_W-1:0] mag3;
+  // The blend exceeds L exactly when S exceeds L / 4
+  function [MAG_W:0] mag_blend;
+    input [MAG_W-1:0] larger;
+    input [MAG_W-1:0] smaller;
+    begin
+      if (smaller > (larger >> 2)) begin
+        mag_blend = {1'b0, larger} - {4'b0, larger[MAG_W-1:3]} + {2'b0, smaller[MAG_W-1:1]};
+      end else begin
+        mag_blend = {1'b0, larger};
+      end
+    end
+  endfunction
+
+  reg  [MAG_W-1:0] mag_larger;
+  reg  [MAG_W-1:0] mag_smaller;
+  reg  [  MAG_W:0] mag1;
+  reg  [  MAG_W:0] mag3;
   reg  [MET_W-1:0] best_metric;
   wire [MET_W-1:0] cur_metric = {1'b0, mag1} + {1'b0, mag3};
 
@@ -344,9 +359,11 @@ module rfl_ssb_dmrs (
         end
         ST_DRAIN: begin
           if (pipe_valid == {PIPE{1'b0}}) begin
-            dm_state <= ST_CMP;
+            dm_state <= ST_MAG;
           end
         end
+        ST_MAG:  dm_state <= ST_MAG3;
+        ST_MAG3: dm_state <= ST_CMP;
         ST_CMP: begin
           if (!dm_best_valid || (cur_metric > best_metric)) begin
             dm_best_valid <= 1'b1;
@@ -384,8 +401,14 @@ module rfl_ssb_dmrs (
       a3_im <= a3_im + {{(ACC_W - ROT_W) {u3[2*ROT_W-1]}}, u3[2*ROT_W-1:ROT_W]};
     end
     if (dm_state == ST_DRAIN) begin
-      mag1 <= mag_approx(a1_re, a1_im);
-      mag3 <= mag_approx(a3_re, a3_im);
+      {mag_larger, mag_smaller} <= mag_sort(a1_re, a1_im);
+    end
+    if (dm_state == ST_MAG) begin
+      mag1 <= mag_blend(mag_larger, mag_smaller);
+      {mag_larger, mag_smaller} <= mag_sort(a3_re, a3_im);
+    end
+    if (dm_state == ST_MAG3) begin
+      mag3 <= mag_blend(mag_larger, mag_smaller);
     end
     if ((dm_state == ST_CMP) && (!dm_best_valid || (cur_metric > best_metric))) begin
       dm_best_a1_re <= a1_re;

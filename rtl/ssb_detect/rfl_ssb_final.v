@@ -58,11 +58,9 @@ module rfl_ssb_final (
   localparam signed [ANG_W-1:0] FINE_ADVANCE_30 = 16'sd16384;
   localparam signed [TAU_W-1:0] TAU_ADVANCE = 20'sd8192;
 
-  // 2^24 / 254 SSS REs; 2^24 / (6 * 250) second differences of the SSS,
-  // or 2^24 / (6 * 500) of the PSS and SSS
+  // 2^24 / 254 SSS REs and 2^24 / (6 * 250) second differences of the SSS
   localparam [16:0] POW_SCALE = 17'd66052;
-  localparam [16:0] NOISE_SCALE_SSS = 17'd11185;
-  localparam [16:0] NOISE_SCALE_BOTH = 17'd5592;
+  localparam [16:0] NOISE_SCALE = 17'd11185;
   // 64 * 2^16 / 548, the phase over two SSB symbols to NCO_FREQ units
   localparam [12:0] FFO_SCALE = 13'd7654;
 
@@ -122,7 +120,6 @@ module rfl_ssb_final (
   wire signed [ACC_W-1:0] dm_best_a3_im_s = dm_best_a3_im;
 
   reg [STATE_W-1:0] fin_state;
-  reg fin_full;
   reg [1:0] fin_angle_idx;
   reg fin_angle_busy;
   reg signed [SLOPE_W-1:0] coarse_re;
@@ -269,15 +266,13 @@ module rfl_ssb_final (
       {{3{fin_rot[15]}}, fin_rot, 13'b0};
 
   // Signal and noise per RE with 8 fractional bits, internal units
-  reg [PWR_W-1:0] pow8;
-  reg [PWR_W-1:0] noise8;
+  // The power register is reused for the signal once the noise is known
   reg [PWR_W-1:0] signal8;
+  reg [PWR_W-1:0] noise8;
   // The low 16 bits of both products are the dropped fraction
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PWR_W+16:0] pow_wide = stats_pow * POW_SCALE;
-  wire [PWR_W+16:0] noise_wide_sss = stats_noise * NOISE_SCALE_SSS;
-  wire [PWR_W+16:0] noise_wide_both = stats_noise * NOISE_SCALE_BOTH;
-  wire [PWR_W+16:0] noise_wide = fin_full ? noise_wide_sss : noise_wide_both;
+  wire [PWR_W+16:0] noise_wide = stats_noise * NOISE_SCALE;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RSRP register value S 2^(2 eref + 6) 16 / 2^8, saturated: the capture
@@ -293,7 +288,6 @@ module rfl_ssb_final (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_state <= ST_IDLE;
-      fin_full <= 1'b0;
       fin_angle_idx <= 2'd0;
       fin_angle_busy <= 1'b0;
       fin_done <= 1'b0;
@@ -302,7 +296,6 @@ module rfl_ssb_final (
       fin_detected <= 1'b0;
     end else if (srst) begin
       fin_state <= ST_IDLE;
-      fin_full <= 1'b0;
       fin_angle_idx <= 2'd0;
       fin_angle_busy <= 1'b0;
       fin_done <= 1'b0;
@@ -320,12 +313,10 @@ module rfl_ssb_final (
             div_start <= 1'b1;
           end else if (fin_search) begin
             fin_state <= ST_ANGLE;
-            fin_full <= 1'b1;
             fin_angle_idx <= 2'd0;
             fin_angle_busy <= 1'b0;
           end else if (fin_meas) begin
             fin_state <= ST_POWER;
-            fin_full  <= 1'b0;
           end
         end
         ST_SSS_DIV: begin
@@ -391,11 +382,11 @@ module rfl_ssb_final (
           pss_offset;
     end
     if (fin_state == ST_POWER) begin
-      pow8   <= pow_wide[PWR_W+15:16];
-      noise8 <= noise_wide[PWR_W+15:16];
+      signal8 <= pow_wide[PWR_W+15:16];
+      noise8  <= noise_wide[PWR_W+15:16];
     end
     if (fin_state == ST_POWER2) begin
-      signal8 <= (pow8 > noise8) ? pow8 - noise8 : {PWR_W{1'b0}};
+      signal8 <= (signal8 > noise8) ? signal8 - noise8 : {PWR_W{1'b0}};
     end
     if (fin_state == ST_POWER3) begin
       fin_rsrp <= rsrp_over ? {RFL_RSRP_W{1'b1}} : rsrp_scaled[RFL_RSRP_W-1:0];

@@ -13,8 +13,10 @@ module rfl_ssb_front (
     job_sym,
     job_v,
     job_pss_shift,
-    job_m0,
-    job_m1,
+    look_x0_bit,
+    look_x1_bit,
+    look_front,
+    look_front_n,
     job_eref_set,
     job_eref,
     front_eref_take,
@@ -68,8 +70,10 @@ module rfl_ssb_front (
   input wire [1:0] job_sym;
   input wire [1:0] job_v;
   input wire [6:0] job_pss_shift;
-  input wire [6:0] job_m0;
-  input wire [6:0] job_m1;
+  input wire look_x0_bit;
+  input wire look_x1_bit;
+  output wire look_front;
+  output wire [6:0] look_front_n;
   input wire job_eref_set;
   input wire [RFL_EXP_W-1:0] job_eref;
   output wire front_eref_take;
@@ -252,8 +256,6 @@ module rfl_ssb_front (
   wire b_band = (b_sc >= BAND_LO) && (b_sc <= BAND_HI);
   wire [6:0] b_n_full = b_sc[6:0] - BAND_LO[6:0];
   wire b_pss_bit;
-  wire b_x0_bit;
-  wire b_x1_bit;
 
   rfl_ssb_mseq #(
       .KIND(0)
@@ -263,21 +265,11 @@ module rfl_ssb_front (
       .mseq_bit  (b_pss_bit)
   );
 
-  rfl_ssb_mseq #(
-      .KIND(1)
-  ) u_x0_seq (
-      .mseq_n    (b_n_full),
-      .mseq_shift(job_m0),
-      .mseq_bit  (b_x0_bit)
-  );
-
-  rfl_ssb_mseq #(
-      .KIND(2)
-  ) u_x1_seq (
-      .mseq_n    (b_n_full),
-      .mseq_shift(job_m1),
-      .mseq_bit  (b_x1_bit)
-  );
+  // x0 and x1 of the SSS come from the shared lookup
+  assign look_front   = b_valid;
+  assign look_front_n = b_n_full;
+  wire b_x0_bit = look_x0_bit;
+  wire b_x1_bit = look_x1_bit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

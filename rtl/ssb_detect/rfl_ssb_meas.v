@@ -144,18 +144,16 @@ module rfl_ssb_meas #(
 
   reg trk_stage;
   reg [RFL_TIME_W-1:0] trk_time_d;
-  reg [REF_IN_W-1:0] phase_re_d;
-  reg [REF_IN_W-1:0] phase_im_d;
-  reg [REF_IN_W-1:0] slope_re_d;
-  reg [REF_IN_W-1:0] slope_im_d;
   reg [SHIFT_W-1:0] phase_shift;
   reg [SHIFT_W-1:0] slope_shift;
-  // Only the low 16 bits of each scaled part are sent
+  // The sums hold their values until the next occasion starts, so they are
+  // shifted where they are kept. Only the low 16 bits of each scaled part
+  // are sent.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REF_IN_W-1:0] phase_re_sh = $signed(phase_re_d) >>> phase_shift;
-  wire [REF_IN_W-1:0] phase_im_sh = $signed(phase_im_d) >>> phase_shift;
-  wire [REF_IN_W-1:0] slope_re_sh = $signed(slope_re_d) >>> slope_shift;
-  wire [REF_IN_W-1:0] slope_im_sh = $signed(slope_im_d) >>> slope_shift;
+  wire [REF_IN_W-1:0] phase_re_sh = $signed(trk_phase_re) >>> phase_shift;
+  wire [REF_IN_W-1:0] phase_im_sh = $signed(trk_phase_im) >>> phase_shift;
+  wire [REF_IN_W-1:0] slope_re_sh = $signed(trk_slope_re) >>> slope_shift;
+  wire [REF_IN_W-1:0] slope_im_sh = $signed(trk_slope_im) >>> slope_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -185,10 +183,6 @@ module rfl_ssb_meas #(
   always @(posedge clk) begin
     if (trk_post) begin
       trk_time_d  <= trk_time;
-      phase_re_d  <= trk_phase_re;
-      phase_im_d  <= trk_phase_im;
-      slope_re_d  <= trk_slope_re;
-      slope_im_d  <= trk_slope_im;
       phase_shift <= fit_shift(trk_phase_re, trk_phase_im);
       slope_shift <= fit_shift(trk_slope_re, trk_slope_im);
     end

@@ -83,10 +83,11 @@ module rfl_ssb_pbch (
   localparam signed [D_W-1:0] D_MIN = -15'sd512;
   // 1 / (3 sqrt 2) in 2^-12 units: the RB mean of three LS estimates
   localparam [9:0] H_SCALE = 10'd965;
-  // 1024 / (72 NRB) in 2^-12 units for 20 and 8 RBs: the noise variance of
-  // the packet in units of 2^(2E) / 64
+  // 1 / (72 NRB) in 2^-22 units for 20 and 8 RBs: the noise variance of the
+  // packet in units of the store word squared, 2^(2E + 4)
   localparam [12:0] NV_SCALE_20 = 13'd2913;
   localparam [12:0] NV_SCALE_8 = 13'd7282;
+  localparam integer NV_FRAC = 22;
 
   // Output items: {abort, last, final, nvar, h1, h0, y1, y0, sc, sym, exp,
   // ctx, tag, kind}
@@ -274,14 +275,13 @@ module rfl_ssb_pbch (
   reg [1:0] rbf_step;
   reg rbf_ant;
   reg [4:0] rbf_rb;
-  reg signed [S_W-1:0] rbf_sum_re;
-  reg signed [S_W-1:0] rbf_sum_im;
-  reg signed [U_W-1:0] rbf_u_re[0:2];
-  reg signed [U_W-1:0] rbf_u_im[0:2];
-  wire signed [D_W-1:0] dev_re = 15'sd3 * {{(D_W - U_W) {rbf_u_re[rbf_step][U_W-1]}}, rbf_u_re[rbf_step]} -
-      {{(D_W - S_W) {rbf_sum_re[S_W-1]}}, rbf_sum_re};
-  wire signed [D_W-1:0] dev_im = 15'sd3 * {{(D_W - U_W) {rbf_u_im[rbf_step][U_W-1]}}, rbf_u_im[rbf_step]} -
-      {{(D_W - S_W) {rbf_sum_im[S_W-1]}}, rbf_sum_im};
+  // The finish reads the RB's sums in place: DMRS words are 4 subcarriers
+  // apart, also across the antennas' boundary, so the next RB's first word
+  // comes after the finish's three cycles
+  wire signed [D_W-1:0] dev_re = 15'sd3 * {{(D_W - U_W) {rb_u_re[rbf_step][U_W-1]}}, rb_u_re[rbf_step]} -
+      {{(D_W - S_W) {rb_sum_re[S_W-1]}}, rb_sum_re};
+  wire signed [D_W-1:0] dev_im = 15'sd3 * {{(D_W - U_W) {rb_u_im[rbf_step][U_W-1]}}, rb_u_im[rbf_step]} -
+      {{(D_W - S_W) {rb_sum_im[S_W-1]}}, rb_sum_im};
 
   function signed [IQ_W-1:0] sat_dev;
     input signed [D_W-1:0] value;
@@ -301,8 +301,8 @@ module rfl_ssb_pbch (
   reg [NV_W-1:0] nv_sum;
 
   // h of the RB and its pending write
-  wire signed [S_W+10:0] h_re_wide = rbf_sum_re * $signed({1'b0, H_SCALE});
-  wire signed [S_W+10:0] h_im_wide = rbf_sum_im * $signed({1'b0, H_SCALE});
+  wire signed [S_W+10:0] h_re_wide = rb_sum_re * $signed({1'b0, H_SCALE});
+  wire signed [S_W+10:0] h_im_wide = rb_sum_im * $signed({1'b0, H_SCALE});
   reg h_pend;
   reg h_pend_ant;
   reg [4:0] h_pend_rb;
@@ -327,7 +327,7 @@ module rfl_ssb_pbch (
   reg pkt_ready;
   reg [1:0] pkt_sym;
   reg [RFL_CS_NVAR_W-1:0] pkt_nvar;
-  // The low 12 bits of the product are the dropped fraction
+  // The low NV_FRAC bits of the product are the dropped fraction
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NV_W+12:0] nv_wide_8 = nv_sum * NV_SCALE_8;
   wire [NV_W+12:0] nv_wide_20 = nv_sum * NV_SCALE_20;
@@ -466,15 +466,7 @@ module rfl_ssb_pbch (
     end
     if (rb_done) begin
       rbf_ant <= p1_ant;
-      rbf_rb <= p1_rb;
-      rbf_sum_re <= rb_sum_re + {{(S_W - U_W) {u_re[U_W-1]}}, u_re};
-      rbf_sum_im <= rb_sum_im + {{(S_W - U_W) {u_im[U_W-1]}}, u_im};
-      rbf_u_re[0] <= rb_u_re[0];
-      rbf_u_im[0] <= rb_u_im[0];
-      rbf_u_re[1] <= rb_u_re[1];
-      rbf_u_im[1] <= rb_u_im[1];
-      rbf_u_re[2] <= u_re;
-      rbf_u_im[2] <= u_im;
+      rbf_rb  <= p1_rb;
     end
     sq_re <= sat_dev(dev_re);
     sq_im <= sat_dev(dev_im);
@@ -497,8 +489,8 @@ module rfl_ssb_pbch (
       pkt_sym <= sym_end_sym;
     end
     if (pkt_nvar_load) begin
-      pkt_nvar <= (nv_wide[NV_W+12:12] > {{(NV_W - RFL_CS_NVAR_W + 1) {1'b0}}, {RFL_CS_NVAR_W{1'b1}}}) ?
-          {RFL_CS_NVAR_W{1'b1}} : nv_wide[RFL_CS_NVAR_W+11:12];
+      pkt_nvar <= (nv_wide[NV_W+12:NV_FRAC] > {{(NV_W + 13 - NV_FRAC - RFL_CS_NVAR_W) {1'b0}}, {RFL_CS_NVAR_W{1'b1}}}) ?
+          {RFL_CS_NVAR_W{1'b1}} : nv_wide[RFL_CS_NVAR_W+NV_FRAC-1:NV_FRAC];
     end
   end
 

@@ -49,6 +49,7 @@ module rfl_ssb_seq (
     job_sym3_ok,
     job_t_win,
     job_rot,
+    job_ramp,
     job_pss_time,
     sss_start,
     sss_abort,
@@ -66,6 +67,7 @@ module rfl_ssb_seq (
     stats_busy,
     stats_clear,
     stats_clear_slope,
+    stats_clear_nbr,
     dm_search,
     dm_load,
     dm_load_cinit,
@@ -98,6 +100,8 @@ module rfl_ssb_seq (
   localparam integer ORDER_W = RFL_NCELL * CELL_W;
   localparam integer ADVANCE = 4;
   localparam integer CNT_W = 12;
+  localparam integer RAMP_W = 16;
+  localparam [RAMP_W-1:0] RAMP_BASE = 16'd1024;
   localparam [CNT_W-1:0] SYM_STEP = 12'd274;
   localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
   localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
@@ -175,6 +179,7 @@ module rfl_ssb_seq (
   output reg job_sym3_ok;
   output reg [RFL_TIME_W-1:0] job_t_win;
   output reg [RFL_SSB_ROT_W-1:0] job_rot;
+  output reg [RAMP_W-1:0] job_ramp;
   output wire [RFL_TIME_W-1:0] job_pss_time;
   output reg sss_start;
   output wire sss_abort;
@@ -192,6 +197,7 @@ module rfl_ssb_seq (
   input wire stats_busy;
   output reg stats_clear;
   output reg stats_clear_slope;
+  output reg stats_clear_nbr;
   output reg dm_search;
   output reg dm_load;
   output reg [RFL_SEQ_CINIT_W-1:0] dm_load_cinit;
@@ -273,10 +279,14 @@ module rfl_ssb_seq (
   wire [RFL_TIME_W-1:0] advance_back = job_conn ? 32'd0 : ctl_ssb_mu ? ADVANCE * 4 : ADVANCE * 8;
   assign job_pss_time = job_t_win + advance_back;
 
-  // Window of the requested symbol in the capture buffer
-  // A window starts at the capture entry nearest to its time; the entries are
-  // 8 samples apart at 15 kHz and 4 at 30 kHz
-  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win + (ctl_ssb_mu ? 32'd2 : 32'd4);
+  // Window of the requested symbol in the capture buffer. Capture entries are
+  // 8 samples apart at 15 kHz and 4 at 30 kHz. A search window starts at its
+  // own entry. A connected-mode window starts at the entry at or before
+  // ADVANCE SSB samples ahead of the useful part, clear of the next symbol,
+  // and the front removes the ramp of the distance.
+  wire [RFL_TIME_W-1:0] cap_round = job_conn ?
+      (ctl_ssb_mu ? ADVANCE * 4 + 3 : ADVANCE * 8 + 7) : (ctl_ssb_mu ? 32'd2 : 32'd4);
+  wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win + cap_round;
   wire [RFL_TIME_W-1:0] cap_entries = ctl_ssb_mu ? {2'b0, cap_since[RFL_TIME_W-1:2]} :
       {3'b0, cap_since[RFL_TIME_W-1:3]};
   wire cap_behind = cap_since[RFL_TIME_W-1];
@@ -288,6 +298,12 @@ module rfl_ssb_seq (
   wire [RFL_CAP_AW:0] pos_diff = {1'b0, cap_last_addr} - {1'b0, sym_ahead[RFL_CAP_AW-1:0]};
   wire [RFL_CAP_AW-1:0] sym_pos = pos_diff[RFL_CAP_AW] ?
       pos_diff[RFL_CAP_AW-1:0] + CAP_DEPTH[RFL_CAP_AW-1:0] : pos_diff[RFL_CAP_AW-1:0];
+  // Ramp per subcarrier in 2^-16 turns, 256 (ADVANCE + r / R) for a window
+  // r samples before the advance, with RAMP_BASE 256 ADVANCE
+  wire [2:0] win_rest = ctl_ssb_mu ? {1'b0, ~cap_since[1:0]} : ~cap_since[2:0];
+  wire [RAMP_W-1:0] win_ramp = ctl_ssb_mu ? RAMP_BASE + {7'd0, win_rest, 6'd0} :
+      RAMP_BASE + {8'd0, win_rest, 5'd0};
+
   wire [RFL_SSB_ROT_W-1:0] rot_step = {job_rot[7:0], 8'b0} + {job_rot[11:0], 4'b0} +
       {job_rot[14:0], 1'b0};
 
@@ -326,6 +342,7 @@ module rfl_ssb_seq (
       job_sym3_ok <= 1'b0;
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
+      job_ramp <= {RAMP_W{1'b0}};
       job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
@@ -351,6 +368,7 @@ module rfl_ssb_seq (
       sm_start <= 1'b0;
       stats_clear <= 1'b0;
       stats_clear_slope <= 1'b0;
+      stats_clear_nbr <= 1'b0;
       dm_search <= 1'b0;
       dm_load <= 1'b0;
       dm_load_cinit <= {RFL_SEQ_CINIT_W{1'b0}};
@@ -381,6 +399,7 @@ module rfl_ssb_seq (
       job_sym3_ok <= 1'b0;
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
+      job_ramp <= {RAMP_W{1'b0}};
       job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
@@ -406,6 +425,7 @@ module rfl_ssb_seq (
       sm_start <= 1'b0;
       stats_clear <= 1'b0;
       stats_clear_slope <= 1'b0;
+      stats_clear_nbr <= 1'b0;
       dm_search <= 1'b0;
       dm_load <= 1'b0;
       dm_load_cinit <= {RFL_SEQ_CINIT_W{1'b0}};
@@ -428,6 +448,7 @@ module rfl_ssb_seq (
       sm_start <= 1'b0;
       stats_clear <= 1'b0;
       stats_clear_slope <= 1'b0;
+      stats_clear_nbr <= 1'b0;
       dm_search <= 1'b0;
       dm_load <= 1'b0;
       fin_sss <= 1'b0;
@@ -522,9 +543,10 @@ module rfl_ssb_seq (
           // Connected mode: the next (symbol, cell) in round order
           ST_PICK: begin
             if (pick_valid && pick_needs) begin
-              job_cell  <= pick_cell;
-              job_sym   <= pick_sym;
-              job_nid   <= (pick_cell == 3'd0) ? ctl_serv_nid : nbr_nid;
+              stats_clear_nbr <= (pick_cell != 3'd0) && (pick_sym == 2'd2);
+              job_cell <= pick_cell;
+              job_sym <= pick_sym;
+              job_nid <= (pick_cell == 3'd0) ? ctl_serv_nid : nbr_nid;
               job_t_win <= pick_pss - advance_back;
               seq_state <= ST_WAIT;
             end else begin
@@ -570,6 +592,7 @@ module rfl_ssb_seq (
               ssb_fft_req_pos <= sym_pos;
               ssb_fft_req_rot <= job_rot;
               ssb_fft_req_phase <= job_phase;
+              job_ramp <= job_conn ? win_ramp : {RAMP_W{1'b0}};
             end
           end
           ST_REQ: begin

@@ -6,8 +6,8 @@ module rfl_ssb_smooth (
     srst,
     sm_start,
     sm_sign,
-    sm_m0,
-    sm_m1,
+    sm_x0_bit,
+    sm_x1_bit,
     sm_busy,
     sm_ren,
     sm_raddr,
@@ -34,8 +34,8 @@ module rfl_ssb_smooth (
   input wire srst;
   input wire sm_start;
   input wire sm_sign;
-  input wire [6:0] sm_m0;
-  input wire [6:0] sm_m1;
+  input wire sm_x0_bit;
+  input wire sm_x1_bit;
   output wire sm_busy;
   output wire sm_ren;
   output wire [7:0] sm_raddr;
@@ -53,24 +53,9 @@ module rfl_ssb_smooth (
   assign sm_ren   = sm_read;
   assign sm_raddr = {sm_ant, sm_n};
 
-  wire x0_bit;
-  wire x1_bit;
-
-  rfl_ssb_mseq #(
-      .KIND(1)
-  ) u_x0_seq (
-      .mseq_n    (sm_n),
-      .mseq_shift(sm_m0),
-      .mseq_bit  (x0_bit)
-  );
-
-  rfl_ssb_mseq #(
-      .KIND(2)
-  ) u_x1_seq (
-      .mseq_n    (sm_n),
-      .mseq_shift(sm_m1),
-      .mseq_bit  (x1_bit)
-  );
+  // x0 and x1 at sm_n come from the shared lookup
+  wire x0_bit = sm_x0_bit;
+  wire x1_bit = sm_x1_bit;
 
   // Stage 1: word read, sign of d pending
   reg s1_valid;

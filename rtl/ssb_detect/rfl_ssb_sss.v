@@ -9,6 +9,9 @@ module rfl_ssb_sss (
     sss_nid2,
     sss_ren,
     sss_raddr,
+    sss_look_n,
+    sss_look_m0,
+    sss_x0_bit,
     ram_a_rdata,
     ram_b_rdata,
     sss_done,
@@ -32,6 +35,8 @@ module rfl_ssb_sss (
   localparam [6:0] M1_LAST_BASE = 7'd104;
   localparam [1:0] Q_LAST = 2'd2;
   localparam integer PIPE = 3;
+  // x1(0) to x1(7) of TS 38.211 section 7.4.2.3.1
+  localparam [LANES-1:0] X1_START = 8'b1000_0001;
 
   localparam integer STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
@@ -46,6 +51,9 @@ module rfl_ssb_sss (
   input wire sss_abort;
   input wire [RFL_NID2_W-1:0] sss_nid2;
   output wire sss_ren;
+  output wire [6:0] sss_look_n;
+  output wire [6:0] sss_look_m0;
+  input wire sss_x0_bit;
   output wire [7:0] sss_raddr;
   input wire [RFL_SSB_CPLX_W-1:0] ram_a_rdata;
   input wire [RFL_SSB_CPLX_W-1:0] ram_b_rdata;
@@ -70,30 +78,16 @@ module rfl_ssb_sss (
 
   // m0 = 15 q + 5 N_ID2, m1 = base + lane
   wire [6:0] pass_m0 = {1'b0, sss_q, 4'b0} - {5'b0, sss_q} + {3'b0, sss_nid2, 2'b0} + {5'b0, sss_nid2};
-  wire x0_bit;
-  wire [LANES-1:0] x1_bits;
+  // x0 at step_n comes from the shared lookup
+  assign sss_look_n  = step_n;
+  assign sss_look_m0 = pass_m0;
+  wire x0_bit = sss_x0_bit;
 
-  rfl_ssb_mseq #(
-      .KIND(1)
-  ) u_x0_seq (
-      .mseq_n    (step_n),
-      .mseq_shift(pass_m0),
-      .mseq_bit  (x0_bit)
-  );
-
-  genvar g;
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_x1
-      wire [6:0] lane_m1 = sss_base + g[6:0];
-      rfl_ssb_mseq #(
-          .KIND(2)
-      ) u_x1_seq (
-          .mseq_n    (step_n),
-          .mseq_shift(lane_m1),
-          .mseq_bit  (x1_bits[g])
-      );
-    end
-  endgenerate
+  // The lanes' x1 bits are eight consecutive bits of x1, x1((n + base + g)
+  // mod 127), kept as a window that runs the recurrence of x1: one step per
+  // n, and eight more in the scan of each pass to the next base
+  reg [LANES-1:0] x1_bits;
+  wire [LANES-1:0] x1_next = {x1_bits[2] ^ x1_bits[1], x1_bits[LANES-1:1]};
 
   // Pipeline: read, products, sums, lanes
   reg [PIPE-1:0] pipe_valid;
@@ -198,6 +192,7 @@ module rfl_ssb_sss (
       sss_norm <= {NORM_W{1'b0}};
       sss_done <= 1'b0;
       norm_pass <= 1'b0;
+      x1_bits <= X1_START;
       for (l = 0; l < LANES; l = l + 1) begin
         lane_acc[l] <= {ACC_W{1'b0}};
       end
@@ -214,6 +209,7 @@ module rfl_ssb_sss (
       sss_norm <= {NORM_W{1'b0}};
       sss_done <= 1'b0;
       norm_pass <= 1'b0;
+      x1_bits <= X1_START;
       for (l = 0; l < LANES; l = l + 1) begin
         lane_acc[l] <= {ACC_W{1'b0}};
       end
@@ -235,6 +231,7 @@ module rfl_ssb_sss (
 
       case (sss_state)
         ST_IDLE: begin
+          x1_bits <= X1_START;
           if (sss_start) begin
             sss_state <= ST_PASS;
             sss_step <= {STEP_W{1'b0}};
@@ -251,6 +248,9 @@ module rfl_ssb_sss (
         ST_PASS: begin
           if (sss_step == STEP_LAST) begin
             sss_state <= ST_DRAIN;
+          end
+          if (step_ant) begin
+            x1_bits <= x1_next;
           end
           sss_step <= sss_step + 1'b1;
         end
@@ -269,6 +269,7 @@ module rfl_ssb_sss (
             sss_best_m1 <= sss_base + {4'b0, sss_lane};
           end
           sss_lane <= sss_lane + 1'b1;
+          x1_bits  <= x1_next;
           if (sss_lane == LANES[LANE_W-1:0] - 1'b1) begin
             for (l = 0; l < LANES; l = l + 1) begin
               lane_acc[l] <= {ACC_W{1'b0}};
@@ -276,6 +277,7 @@ module rfl_ssb_sss (
             sss_step <= {STEP_W{1'b0}};
             if (sss_base == M1_LAST_BASE) begin
               sss_base <= 7'd0;
+              x1_bits  <= X1_START;
               if (sss_q == Q_LAST) begin
                 sss_state <= ST_IDLE;
                 sss_done  <= 1'b1;

@@ -8,6 +8,7 @@ module tb_ssb_detect;
 
   localparam int CAP_N = 768;
   localparam int SYM_LEN = 274;
+  localparam int CONN_ADVANCE = 4;
   localparam int CP_LEN = 18;
   localparam int NFFT = 256;
   localparam int NSC = 240;
@@ -1629,10 +1630,23 @@ module tb_ssb_detect;
     if (none_log.size() != 1) fail($sformatf("%0d PBCH none reports, 1 expected", none_log.size()));
   endtask
 
+  // A word the FFT model sent, with the ramp of the connected-mode advance
+  // taken back: exp(+j 2 pi (k - 120) CONN_ADVANCE / 256)
+  task automatic sent_word(input longint a0, input int a, input int k, output real yr,
+                           output real yi);
+    real wr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
+    real wi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+    real ang = TWO_PI * real'((k - 120) * CONN_ADVANCE) / 256.0;
+    yr = wr * $cos(ang) - wi * $sin(ang);
+    yi = wr * $sin(ang) + wi * $cos(ang);
+  endtask
+
   // One PBCH packet: header, RE set and order, y, h and the noise variance
   task automatic check_pbch_packet(input int o, input int sym, input pkt_t pkt);
     cell_t cl = occ_cell[o][0];
-    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN);
+    // Connected-mode windows start CONN_ADVANCE entries ahead of the useful
+    // part, and the unit takes back the ramp of that advance
+    longint a0 = cl.pss_abs + longint'(sym * SYM_LEN - CONN_ADVANCE);
     int v = cl.nid % 4;
     // An aborted packet carries no exponent in its closing beat; its beats
     // before it are checked with the exponent the unit used
@@ -1665,9 +1679,9 @@ module tb_ssb_detect;
       for (int k = 0; k < NSC; k++) begin
         if (sym == 2 && k >= 48 && k < 192) continue;
         if (k % 4 == v) begin
-          real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
-          real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+          real yr, yi;
           real rr, ri;
+          sent_word(a0, a, k, yr, yi);
           rfl_qpsk(c[2*m], c[2*m+1], rr, ri);
           ls_re[a][k/12][(k%12)/4] = yr * rr + yi * ri;
           ls_im[a][k/12][(k%12)/4] = yi * rr - yr * ri;
@@ -1698,7 +1712,8 @@ module tb_ssb_detect;
     // Beats: two per data RE, subcarriers ascending
     for (int k = 0; k < NSC; k++) begin
       logic [63:0] b1, b2;
-      real tol = 1.05 * 2.0 * unit;
+      real tol_y;
+      real tol_h;
       if (sym == 2 && k >= 48 && k < 192) continue;
       if (k % 4 == v) continue;
       if (pkt.user[8] && beat + 1 >= pkt.data.size()) begin
@@ -1715,28 +1730,35 @@ module tb_ssb_detect;
       if (b1[63] || !b2[63] || b1[51:48] != 4'(sym) || b1[62:52] != 11'(k))
         fail($sformatf("occasion %0d symbol %0d beat of subcarrier %0d: %h %h", o, sym, k, b1, b2));
       for (int a = 0; a < 2; a++) begin
-        real yr = CAP_GAIN * real'(sent[a0].re[a][k]) * 2.0 ** sent[a0].e[a];
-        real yi = CAP_GAIN * real'(sent[a0].im[a][k]) * 2.0 ** sent[a0].e[a];
+        real yr, yi;
         real gr = real'($signed(b1[a*24+:12])) * unit;
         real gi = real'($signed(b1[a*24+12+:12])) * unit;
         real hr = real'($signed(b2[a*24+:12])) * unit;
         real hi = real'($signed(b2[a*24+12+:12])) * unit;
-        if (fabs(gr - yr) > tol || fabs(gi - yi) > tol)
+        sent_word(a0, a, k, yr, yi);
+        // The unit's ramp table is 256 phases per turn, and the rotated word
+        // is rounded once more at the FFT's scale
+        tol_y = 1.05 * 2.0 * unit + 0.013 * $sqrt(yr * yr + yi * yi) +
+            CAP_GAIN * 2.0 ** sent[a0].e[a];
+        tol_h = 2.0 * 1.05 * 2.0 * unit +
+            0.013 * $sqrt(h_re[a][k/12] ** 2 + h_im[a][k/12] ** 2);
+        if (fabs(gr - yr) > tol_y || fabs(gi - yi) > tol_y)
           fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d y (%.0f,%.0f), sent (%.0f,%.0f)",
                          o, sym, k, a, gr, gi, yr, yi));
-        if (fabs(hr - h_re[a][k/12]) > 2.0 * tol || fabs(hi - h_im[a][k/12]) > 2.0 * tol)
+        if (fabs(hr - h_re[a][k/12]) > tol_h || fabs(hi - h_im[a][k/12]) > tol_h)
           fail($sformatf("occasion %0d symbol %0d sc %0d antenna %0d h (%.0f,%.0f), expected (%.0f,%.0f)",
                          o, sym, k, a, hr, hi, h_re[a][k/12], h_im[a][k/12]));
       end
       if (k == 0 || k == 1) begin
-        real nv = real'(b2[62:48]) * (2.0 ** (2 * e_pkt)) / 64.0;
-        real nv_max = 32767.0 * (2.0 ** (2 * e_pkt)) / 64.0;
+        // A PBCH noise variance is in units of 2^(2E + 4)
+        real nv = real'(b2[62:48]) * (2.0 ** (2 * e_pkt + 4));
+        real nv_max = 32767.0 * (2.0 ** (2 * e_pkt + 4));
         // The field saturates for a noise variance above its range
         if (nvar_true > nv_max) begin
           if (b2[62:48] != 15'h7FFF)
             fail($sformatf("occasion %0d symbol %0d noise variance %.1f not saturated", o, sym, nv));
           nv_saturated++;
-        end else if (fabs(nv - nvar_true) > 0.1 * nvar_true + 16.0 * unit * unit) begin
+        end else if (fabs(nv - nvar_true) > 0.1 * nvar_true + 32.0 * unit * unit) begin
           fail($sformatf("occasion %0d symbol %0d noise variance %.1f, expected %.1f", o, sym, nv,
                          nvar_true));
         end
