@@ -564,7 +564,9 @@ packets leave in the order of their symbols.
      - 1
 
 A word ``w`` of ``y`` or ``h`` stands for ``w * 2^E``, and the noise variance
-for ``v * 2^(2E) / 64``, where ``E`` is the packet's common exponent in TUSER.
+for ``v * 2^(2E) / 64`` in PDCCH packets and ``v * 2^(2E + 4)`` in PBCH
+packets, where ``E`` is the packet's common exponent in TUSER. The noise
+variance saturates at 32767.
 PBCH values are in the units of the SSB transform (`SSB transform`_), PDCCH
 values in FFT units.
 
@@ -746,10 +748,21 @@ transformed as
 
 where the term ``f t(n)`` removes the candidate's frequency offset ``f``
 continuously from the candidate's PSS on (``t(n)`` the time of the sample).
+Decimated sample ``n`` stands for the sample time at which the capture
+buffer stores it, which the chain's delay is taken from. In a search, ``n0``
+is the capture entry that the block chooses for the candidate, and HF_TIME
+accounts for it. In connected mode the values are those of a window that
+starts exactly at the first sample of the useful part: the block starts the
+window at the capture entry at or before 4 SSB samples ahead of that sample,
+so it never reaches into the next symbol, and multiplies ``Y_a[k]`` by
+``exp(+j 2 pi (k - 120) d / N)``, with ``d`` the distance in sample pairs
+and ``N`` 2048 or 1024. The common phase of each connected-mode symbol is the
+mixer's phase at its window and is not specified.
 The SSB path works on these values, and SS-RSRP is given per RE in
 ``|s|^2`` units: ``RSRP = mean over the SSS REs and both antennas of |H_a[k]|^2 / 256``,
 where ``H_a[k]`` is the channel of SSB RE ``k`` in ``Y`` units. SS-SINR is the
-ratio of RSRP to the noise and interference power per RE in the same units.
+ratio of RSRP to the noise and interference power per RE on the SSS REs, in
+the same units.
 
 Cell search
 ~~~~~~~~~~~

@@ -73,6 +73,8 @@ rtl/pss_search/rfl_pss_atan_rom.v
 rtl/pss_search/rfl_pss_list.v
 rtl/pss_search/rfl_pss_search.v
 rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_ramp_rom.v
+rtl/ssb_detect/rfl_ssb_derot.v
 rtl/ssb_detect/rfl_ssb_front.v
 rtl/ssb_detect/rfl_ssb_stats.v
 rtl/ssb_detect/rfl_ssb_smooth.v
