@@ -47,6 +47,8 @@ The unit is built from these modules:
    * - ``rfl_ssb_final``
      - SSS test, timing, frequency offset, RSRP and SINR (one CORDIC, one
        serial divider)
+   * - ``rfl_ssb_store``
+     - The three RAMs of the working store and the choice of their users
    * - ``rfl_ssb_pbch``
      - Serving-cell PBCH store, RB estimates, noise variance, output items,
        tracking phase
@@ -542,17 +544,24 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 91 of 100
+     - 87 of 100
      - ``make test-ssb_detect``
    * - Working store (three RAMs)
      - 15,360 bits
-     - synthesis of the unit alone with the settings of ``make synth``
-   * - All storage of the unit, flip-flops included
-     - 24,850 bits
+     - coarse synthesis of the unit alone with the script of ``make synth``
+   * - All storage of the unit: RAMs, ROMs, register arrays and 5,513
+       flip-flops
+     - 23,313 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
+
+The storage figure was 24,850 bits before the m-sequence lookups were shared
+and the other cuts of this revision, which also added the derotator. The
+``sensitivity_s4`` figure read 91 in an earlier revision. Runs during this
+revision, whose changes to the search path alter its timing and, by one LSB
+of the DMRS magnitude, its arithmetic, read 88 and then 87.
 
 The misses of ``sensitivity_s4`` are SSS and index errors in deep fades of
 both antennas, and a few timing errors of 3 samples. The cell-search target
@@ -564,6 +573,10 @@ power-weighted mean delay; with a single path every time was within 1 sample.
 Limitations
 -----------
 
+* With SHIFT not 0 the mixer's phase moves by ``SHIFT * 7.5 kHz * dT``
+  between SSB symbols 1 and 3 (``dT`` 4384 or 2192 samples), which is not a
+  whole number of turns in general, and ``ssb_trk_phase`` carries that
+  advance (0.19 turns for SHIFT 600 at 15 kHz). The unit does not know SHIFT.
 * The carrier phase of CARRIER_PHASE is not removed from SSB symbols, so
   ``ssb_trk_phase`` includes the carrier phase advance over 548 SSB samples
   when CARRIER_PHASE is not 0.

@@ -209,7 +209,6 @@ module rfl_ssb_detect (
   localparam integer CELL_W = 3;
   localparam integer STATS_SETS = 2;
   localparam integer ORDER_W = RFL_NCELL * CELL_W;
-  localparam integer RAM_DEPTH = 256;
   localparam integer RAM_AW = 8;
   localparam integer POW_W = 28;
   localparam integer NOISE_W = 29;
@@ -396,67 +395,10 @@ module rfl_ssb_detect (
     end
   endfunction
 
-  // Working store: three 256-word RAMs of 10-bit I/Q
-  reg ram_a_wen;
-  reg [RAM_AW-1:0] ram_a_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_a_wdata;
-  reg ram_a_ren;
-  reg [RAM_AW-1:0] ram_a_raddr;
+  // Working store
   wire [RFL_SSB_CPLX_W-1:0] ram_a_rdata;
-  reg ram_b_wen;
-  reg [RAM_AW-1:0] ram_b_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_b_wdata;
-  reg ram_b_ren;
-  reg [RAM_AW-1:0] ram_b_raddr;
   wire [RFL_SSB_CPLX_W-1:0] ram_b_rdata;
-  reg ram_c_wen;
-  reg [RAM_AW-1:0] ram_c_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_c_wdata;
-  reg ram_c_ren;
-  reg [RAM_AW-1:0] ram_c_raddr;
   wire [RFL_SSB_CPLX_W-1:0] ram_c_rdata;
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_a (
-      .clk      (clk),
-      .ram_wen  (ram_a_wen),
-      .ram_waddr(ram_a_waddr),
-      .ram_wdata(ram_a_wdata),
-      .ram_ren  (ram_a_ren),
-      .ram_raddr(ram_a_raddr),
-      .ram_rdata(ram_a_rdata)
-  );
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_b (
-      .clk      (clk),
-      .ram_wen  (ram_b_wen),
-      .ram_waddr(ram_b_waddr),
-      .ram_wdata(ram_b_wdata),
-      .ram_ren  (ram_b_ren),
-      .ram_raddr(ram_b_raddr),
-      .ram_rdata(ram_b_rdata)
-  );
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_c (
-      .clk      (clk),
-      .ram_wen  (ram_c_wen),
-      .ram_waddr(ram_c_waddr),
-      .ram_wdata(ram_c_wdata),
-      .ram_ren  (ram_c_ren),
-      .ram_raddr(ram_c_raddr),
-      .ram_rdata(ram_c_rdata)
-  );
 
   // SSS correlation
   wire sss_ren;
@@ -1088,90 +1030,50 @@ module rfl_ssb_detect (
       .ssb_trk_time    (ssb_trk_time)
   );
 
-  // RAM ports: the search stores H0, then symbol 3's centre DMRS REs in A,
-  // Y2 in B and Y1 in C; connected mode keeps PBCH y and h of antenna 0 in
-  // A and of antenna 1 in B, and symbol 1's DMRS estimates in C
-  wire stream_a_wen = !job_conn && w_valid && w_band &&
-      ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
-  wire stream_b_wen = !job_conn && w_valid && w_band && (w_sym == 2'd2);
-  wire stream_c_wen = !job_conn && w_valid && w_band && (w_sym == 2'd1);
-
-  always @(*) begin
-    ram_a_wen   = 1'b0;
-    ram_a_waddr = {RAM_AW{1'b0}};
-    ram_a_wdata = w_y;
-    ram_b_wen   = 1'b0;
-    ram_b_waddr = {w_ant, w_n};
-    ram_b_wdata = w_y;
-    ram_c_wen   = 1'b0;
-    ram_c_waddr = {w_ant, w_n};
-    ram_c_wdata = w_y;
-    ram_a_ren   = 1'b0;
-    ram_a_raddr = {RAM_AW{1'b0}};
-    ram_b_ren   = 1'b0;
-    ram_b_raddr = {RAM_AW{1'b0}};
-    ram_c_ren   = 1'b0;
-    ram_c_raddr = {RAM_AW{1'b0}};
-
-    if (job_conn || pb_store_busy) begin
-      ram_a_wen   = pb_a_wen;
-      ram_a_waddr = pb_a_waddr;
-      ram_a_wdata = pb_wdata_a;
-      ram_b_wen   = pb_b_wen;
-      ram_b_waddr = pb_b_waddr;
-      ram_b_wdata = pb_wdata_b;
-      ram_c_wen   = pb_c_wen;
-      ram_c_waddr = pb_c_waddr;
-      ram_c_wdata = pb_c_wdata;
-      ram_a_ren   = pb_ab_ren;
-      ram_a_raddr = pb_ab_raddr;
-      ram_b_ren   = pb_ab_ren;
-      ram_b_raddr = pb_ab_raddr;
-      ram_c_ren   = pb_c_ren;
-      ram_c_raddr = pb_c_raddr;
-    end else begin
-      if (stream_a_wen) begin
-        ram_a_wen   = 1'b1;
-        ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
-        ram_a_wdata = ((w_sym == 2'd0) && w_pss_neg) ? neg_iq(w_y) : w_y;
-      end
-      ram_b_wen = stream_b_wen;
-      ram_c_wen = stream_c_wen;
-      if (sm_wen) begin
-        if (smooth_b) begin
-          ram_b_wen   = 1'b1;
-          ram_b_waddr = sm_waddr;
-          ram_b_wdata = sm_wdata;
-        end else begin
-          ram_a_wen   = 1'b1;
-          ram_a_waddr = sm_waddr;
-          ram_a_wdata = sm_wdata;
-        end
-      end
-      if (sm_ren) begin
-        ram_a_ren   = !smooth_b;
-        ram_a_raddr = sm_raddr;
-        ram_b_ren   = smooth_b;
-        ram_b_raddr = sm_raddr;
-      end else if (sss_ren) begin
-        ram_a_ren   = 1'b1;
-        ram_a_raddr = sss_raddr;
-        ram_b_ren   = 1'b1;
-        ram_b_raddr = sss_raddr;
-      end else if (pass_active) begin
-        ram_a_ren   = !pass_ram_b;
-        ram_a_raddr = {pass_ant, pass_n};
-        ram_b_ren   = pass_ram_b;
-        ram_b_raddr = {pass_ant, pass_n};
-      end else if (dm_ren) begin
-        ram_a_ren   = 1'b1;
-        ram_a_raddr = dm_raddr_a;
-        ram_b_ren   = 1'b1;
-        ram_b_raddr = dm_raddr_bc;
-        ram_c_ren   = 1'b1;
-        ram_c_raddr = dm_raddr_bc;
-      end
-    end
-  end
+  // Working store and the users of its ports
+  rfl_ssb_store u_store (
+      .clk          (clk),
+      .job_conn     (job_conn),
+      .pb_store_busy(pb_store_busy),
+      .pb_a_wen     (pb_a_wen),
+      .pb_a_waddr   (pb_a_waddr),
+      .pb_wdata_a   (pb_wdata_a),
+      .pb_b_wen     (pb_b_wen),
+      .pb_b_waddr   (pb_b_waddr),
+      .pb_wdata_b   (pb_wdata_b),
+      .pb_ab_ren    (pb_ab_ren),
+      .pb_ab_raddr  (pb_ab_raddr),
+      .pb_c_wen     (pb_c_wen),
+      .pb_c_waddr   (pb_c_waddr),
+      .pb_c_wdata   (pb_c_wdata),
+      .pb_c_ren     (pb_c_ren),
+      .pb_c_raddr   (pb_c_raddr),
+      .w_valid      (w_valid),
+      .w_band       (w_band),
+      .w_sym        (w_sym),
+      .w_dm         (w_dm),
+      .w_ant        (w_ant),
+      .w_n          (w_n),
+      .w_y          (w_y),
+      .w_h0         (w_pss_neg ? neg_iq(w_y) : w_y),
+      .smooth_b     (smooth_b),
+      .sm_wen       (sm_wen),
+      .sm_waddr     (sm_waddr),
+      .sm_wdata     (sm_wdata),
+      .sm_ren       (sm_ren),
+      .sm_raddr     (sm_raddr),
+      .sss_ren      (sss_ren),
+      .sss_raddr    (sss_raddr),
+      .pass_active  (pass_active),
+      .pass_ram_b   (pass_ram_b),
+      .pass_ant     (pass_ant),
+      .pass_n       (pass_n),
+      .dm_ren       (dm_ren),
+      .dm_raddr_a   (dm_raddr_a),
+      .dm_raddr_bc  (dm_raddr_bc),
+      .ram_a_rdata  (ram_a_rdata),
+      .ram_b_rdata  (ram_b_rdata),
+      .ram_c_rdata  (ram_c_rdata)
+  );
 
 endmodule
