@@ -87,6 +87,7 @@ rtl/ssb_detect/rfl_ssb_cand.v
 rtl/ssb_detect/rfl_ssb_sched.v
 rtl/ssb_detect/rfl_ssb_seq.v
 rtl/ssb_detect/rfl_ssb_pbch.v
+rtl/ssb_detect/rfl_ssb_store.v
 rtl/ssb_detect/rfl_ssb_meas.v
 rtl/ssb_detect/rfl_ssb_detect.v
 rtl/buffers/rfl_buffers_cstream.v
