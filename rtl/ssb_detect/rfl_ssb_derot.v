@@ -5,6 +5,7 @@ module rfl_ssb_derot (
     rst_n,
     srst,
     dr_ramp,
+    dr_common,
     in_valid,
     in_ant,
     in_sc,
@@ -42,6 +43,7 @@ module rfl_ssb_derot (
   input wire rst_n;
   input wire srst;
   input wire [PHASE_W-1:0] dr_ramp;
+  input wire [PHASE_W-1:0] dr_common;
   input wire in_valid;
   input wire in_ant;
   input wire [RFL_SSB_SC_W-1:0] in_sc;
@@ -56,11 +58,12 @@ module rfl_ssb_derot (
   output reg out_last;
   output wire dr_busy;
 
-  // Phase of subcarrier 0, -120 ramp, with the half step of the table index
+  // Phase of subcarrier 0, -120 ramp plus the symbol's common phase, with
+  // the half step of the table index
   reg [PHASE_W-1:0] ramp_init;
 
   always @(posedge clk) begin
-    ramp_init <= {dr_ramp[PHASE_W-4:0], 3'b0} - {dr_ramp[PHASE_W-8:0], 7'b0} + 16'd128;
+    ramp_init <= {dr_ramp[PHASE_W-4:0], 3'b0} - {dr_ramp[PHASE_W-8:0], 7'b0} + dr_common + 16'd128;
   end
 
   // Phase of the word, (k - 120) ramp, in 2^-16 turns

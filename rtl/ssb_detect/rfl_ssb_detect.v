@@ -19,6 +19,7 @@ module rfl_ssb_detect (
     pss_search_end,
     ctl_search_det,
     ctl_ssb_mu,
+    ctl_ssb_shift,
     ctl_ssb_case,
     ctl_ssb_l8,
     ctl_serv_en,
@@ -125,6 +126,10 @@ module rfl_ssb_detect (
   input wire pss_search_end;
   input wire [RFL_SSB_THRESH_W-1:0] ctl_search_det;
   input wire ctl_ssb_mu;
+  // Only the shift modulo 512 matters here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [15:0] ctl_ssb_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] ctl_ssb_case;
   input wire ctl_ssb_l8;
   input wire ctl_serv_en;
@@ -311,6 +316,15 @@ module rfl_ssb_detect (
   wire [5:0] w_m;
   wire [7:0] w_di;
 
+  // The mixer's phase moves by SHIFT 274 R / 4096 turns from one SSB symbol
+  // to the next, 137 SHIFT / 256 (15 kHz) or / 512 (30 kHz), which is taken
+  // back per symbol so that SSB symbols compare as if the mixer restarted at
+  // each one. In 2^-16 turns.
+  wire [8:0] shift_137 = {ctl_ssb_shift[1:0], 7'd0} + {ctl_ssb_shift[5:0], 3'd0} + ctl_ssb_shift[8:0];
+  wire [15:0] sym_step = ctl_ssb_mu ? {shift_137, 7'd0} : {shift_137[7:0], 8'd0};
+  wire [15:0] sym_common = (job_sym[1] ? {sym_step[14:0], 1'b0} : 16'd0) +
+      (job_sym[0] ? sym_step : 16'd0);
+
   // Window ramp removal of connected-mode symbols
   wire dr_valid;
   wire dr_ant;
@@ -326,6 +340,7 @@ module rfl_ssb_detect (
       .rst_n    (rst_n),
       .srst     (srst),
       .dr_ramp  (job_ramp),
+      .dr_common(sym_common),
       .in_valid (rx_take),
       .in_ant   (fft_ssb_ant),
       .in_sc    (fft_ssb_sc),

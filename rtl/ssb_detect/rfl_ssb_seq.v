@@ -101,7 +101,6 @@ module rfl_ssb_seq (
   localparam integer ADVANCE = 4;
   localparam integer CNT_W = 12;
   localparam integer RAMP_W = 16;
-  localparam [RAMP_W-1:0] RAMP_BASE = 16'd1024;
   localparam [CNT_W-1:0] SYM_STEP = 12'd274;
   localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
   localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
@@ -281,11 +280,13 @@ module rfl_ssb_seq (
 
   // Window of the requested symbol in the capture buffer. Capture entries are
   // 8 samples apart at 15 kHz and 4 at 30 kHz. A search window starts at its
-  // own entry. A connected-mode window starts at the entry at or before
-  // ADVANCE SSB samples ahead of the useful part, clear of the next symbol,
-  // and the front removes the ramp of the distance.
+  // own entry. A connected-mode window starts at the entry at or before the
+  // useful part, so it never takes samples of the next symbol, and the
+  // derotator removes the ramp of the distance. A larger advance would keep
+  // more of a neighbour's symbol edge in the window than the transform at
+  // the useful part sees.
   wire [RFL_TIME_W-1:0] cap_round = job_conn ?
-      (ctl_ssb_mu ? ADVANCE * 4 + 3 : ADVANCE * 8 + 7) : (ctl_ssb_mu ? 32'd2 : 32'd4);
+      (ctl_ssb_mu ? 32'd3 : 32'd7) : (ctl_ssb_mu ? 32'd2 : 32'd4);
   wire [RFL_TIME_W-1:0] cap_since = cap_last_time - job_t_win + cap_round;
   wire [RFL_TIME_W-1:0] cap_entries = ctl_ssb_mu ? {2'b0, cap_since[RFL_TIME_W-1:2]} :
       {3'b0, cap_since[RFL_TIME_W-1:3]};
@@ -298,11 +299,10 @@ module rfl_ssb_seq (
   wire [RFL_CAP_AW:0] pos_diff = {1'b0, cap_last_addr} - {1'b0, sym_ahead[RFL_CAP_AW-1:0]};
   wire [RFL_CAP_AW-1:0] sym_pos = pos_diff[RFL_CAP_AW] ?
       pos_diff[RFL_CAP_AW-1:0] + CAP_DEPTH[RFL_CAP_AW-1:0] : pos_diff[RFL_CAP_AW-1:0];
-  // Ramp per subcarrier in 2^-16 turns, 256 (ADVANCE + r / R) for a window
-  // r samples before the advance, with RAMP_BASE 256 ADVANCE
+  // Ramp per subcarrier in 2^-16 turns, 256 r / R for a window r samples
+  // ahead of the useful part
   wire [2:0] win_rest = ctl_ssb_mu ? {1'b0, ~cap_since[1:0]} : ~cap_since[2:0];
-  wire [RAMP_W-1:0] win_ramp = ctl_ssb_mu ? RAMP_BASE + {7'd0, win_rest, 6'd0} :
-      RAMP_BASE + {8'd0, win_rest, 5'd0};
+  wire [RAMP_W-1:0] win_ramp = ctl_ssb_mu ? {7'd0, win_rest, 6'd0} : {8'd0, win_rest, 5'd0};
 
   wire [RFL_SSB_ROT_W-1:0] rot_step = {job_rot[7:0], 8'b0} + {job_rot[11:0], 4'b0} +
       {job_rot[14:0], 1'b0};

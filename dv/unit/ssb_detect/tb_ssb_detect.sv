@@ -8,7 +8,7 @@ module tb_ssb_detect;
 
   localparam int CAP_N = 768;
   localparam int SYM_LEN = 274;
-  localparam int CONN_ADVANCE = 4;
+  localparam int CONN_ADVANCE = 0;
   localparam int CP_LEN = 18;
   localparam int NFFT = 256;
   localparam int NSC = 240;
@@ -147,6 +147,7 @@ module tb_ssb_detect;
       .pss_search_end   (pss_search_end),
       .ctl_search_det   (ctl_search_det),
       .ctl_ssb_mu       (ctl_ssb_mu),
+      .ctl_ssb_shift    (16'd0),
       .ctl_ssb_case     (ctl_ssb_case),
       .ctl_ssb_l8       (ctl_ssb_l8),
       .ctl_serv_en      (ctl_serv_en),
@@ -1645,7 +1646,7 @@ module tb_ssb_detect;
   task automatic check_pbch_packet(input int o, input int sym, input pkt_t pkt);
     cell_t cl = occ_cell[o][0];
     // Connected-mode windows start CONN_ADVANCE entries ahead of the useful
-    // part, and the unit takes back the ramp of that advance
+    // part, here at its entry, and the unit takes back the ramp of any advance
     longint a0 = cl.pss_abs + longint'(sym * SYM_LEN - CONN_ADVANCE);
     int v = cl.nid % 4;
     // An aborted packet carries no exponent in its closing beat; its beats
