@@ -753,11 +753,14 @@ buffer stores it, which the chain's delay is taken from. In a search, ``n0``
 is the capture entry that the block chooses for the candidate, and HF_TIME
 accounts for it. In connected mode the values are those of a window that
 starts exactly at the first sample of the useful part: the block starts the
-window at the capture entry at or before 4 SSB samples ahead of that sample,
-so it never reaches into the next symbol, and multiplies ``Y_a[k]`` by
+window at the capture entry at or before that sample, so it never takes
+samples of the next symbol, and multiplies ``Y_a[k]`` by
 ``exp(+j 2 pi (k - 120) d / N)``, with ``d`` the distance in sample pairs
-and ``N`` 2048 or 1024. The common phase of each connected-mode symbol is the
-mixer's phase at its window and is not specified.
+and ``N`` 2048 or 1024. The mixer runs on, so from one SSB symbol to the
+next its phase moves by ``SHIFT * 274 D / 4096`` turns (``D`` 8 or 4); the
+block takes that back, in a search and in connected mode, so that SSB
+symbols compare as if the mixer restarted at each useful part. The common
+phase of symbol 0 is not specified.
 The SSB path works on these values, and SS-RSRP is given per RE in
 ``|s|^2`` units: ``RSRP = mean over the SSS REs and both antennas of |H_a[k]|^2 / 256``,
 where ``H_a[k]`` is the channel of SSB RE ``k`` in ``Y`` units. SS-SINR is the

@@ -1103,6 +1103,7 @@ module rfl_top (
       .pss_search_end   (pss_search_end),
       .ctl_search_det   (ctl_search_det),
       .ctl_ssb_mu       (ctl_ssb_mu),
+      .ctl_ssb_shift    (ctl_ssb_shift),
       .ctl_ssb_case     (ctl_ssb_case),
       .ctl_ssb_l8       (ctl_ssb_l8),
       .ctl_serv_en      (ctl_serv_en),
