@@ -69,6 +69,7 @@ module rfl_ssb_derot (
   // Phase of the word, (k - 120) ramp, in 2^-16 turns
   reg [PHASE_W-1:0] phase_prev;
   wire in_first = (in_sc == {RFL_SSB_SC_W{1'b0}});
+  wire in_turn = (dr_ramp != {PHASE_W{1'b0}}) || (dr_common != {PHASE_W{1'b0}});
   wire [PHASE_W-1:0] phase_cur = in_first ? ramp_init : phase_prev + dr_ramp;
   // Octant of the phase, 256 steps per turn, and the step within it, mirrored
   // in the odd octants
@@ -102,6 +103,7 @@ module rfl_ssb_derot (
   reg [RFL_SSB_SC_W-1:0] s1_sc;
   reg [RFL_CPLX_W-1:0] s1_data;
   reg [RFL_EXP_W-1:0] s1_exp;
+  reg s1_half;
   reg s1_last;
   reg [2:0] s1_oct;
   reg s1_mid;
@@ -112,6 +114,7 @@ module rfl_ssb_derot (
   reg [RFL_SSB_SC_W-1:0] s2_sc;
   reg [RFL_CPLX_W-1:0] s2_data;
   reg [RFL_EXP_W-1:0] s2_exp;
+  reg s2_half;
   reg s2_last;
   reg signed [TRIG_W-1:0] s2_cos;
   reg signed [TRIG_W-1:0] s2_sin;
@@ -121,6 +124,7 @@ module rfl_ssb_derot (
   reg s3_ant;
   reg [RFL_SSB_SC_W-1:0] s3_sc;
   reg [RFL_EXP_W-1:0] s3_exp;
+  reg s3_half;
   reg s3_last;
   reg signed [PROD_W-1:0] s3_rc;
   reg signed [PROD_W-1:0] s3_is;
@@ -159,6 +163,7 @@ module rfl_ssb_derot (
       s1_sc   <= in_sc;
       s1_data <= in_data;
       s1_exp  <= in_exp;
+      s1_half <= in_turn && (in_exp != {RFL_EXP_W{1'b1}});
       s1_last <= in_last;
       s1_oct  <= phase_oct;
       s1_mid  <= phase_mid;
@@ -168,6 +173,7 @@ module rfl_ssb_derot (
       s2_sc   <= s1_sc;
       s2_data <= s1_data;
       s2_exp  <= s1_exp;
+      s2_half <= s1_half;
       s2_last <= s1_last;
       case (s1_oct)
         3'd0: begin
@@ -208,6 +214,7 @@ module rfl_ssb_derot (
       s3_ant  <= s2_ant;
       s3_sc   <= s2_sc;
       s3_exp  <= s2_exp;
+      s3_half <= s2_half;
       s3_last <= s2_last;
       s3_rc   <= s2_re * s2_cos;
       s3_is   <= s2_im * s2_sin;
@@ -216,16 +223,19 @@ module rfl_ssb_derot (
     end
   end
 
-  // Stage 4: sums, rounded and saturated to the input width
+  // Stage 4: sums, rounded and saturated to the input width. A rotated word
+  // is halved and its exponent raised by one, because a rotation can lift a
+  // part by up to sqrt 2 and saturation would distort the largest words.
   // The low bits of the biased sum are the dropped fraction
   /* verilator lint_off UNUSEDSIGNAL */
   function [RFL_IQ_W-1:0] round_sat;
     input signed [SUM_W-1:0] value;
+    input half;
     reg signed [SUM_W-1:0] biased;
     reg signed [SUM_W-FRAC-1:0] shifted;
     begin
-      biased  = value + (1 <<< (FRAC - 1));
-      shifted = biased[SUM_W-1:FRAC];
+      biased  = value + (half ? (1 <<< FRAC) : (1 <<< (FRAC - 1)));
+      shifted = half ? {biased[SUM_W-1], biased[SUM_W-1:FRAC+1]} : biased[SUM_W-1:FRAC];
       if (shifted > IQ_MAX) begin
         round_sat = IQ_MAX[RFL_IQ_W-1:0];
       end else if (shifted < IQ_MIN) begin
@@ -244,9 +254,9 @@ module rfl_ssb_derot (
     if (s3_valid) begin
       out_ant  <= s3_ant;
       out_sc   <= s3_sc;
-      out_exp  <= s3_exp;
+      out_exp  <= s3_exp + {{(RFL_EXP_W - 1) {1'b0}}, s3_half};
       out_last <= s3_last;
-      out_data <= {round_sat(s3_sum_im), round_sat(s3_sum_re)};
+      out_data <= {round_sat(s3_sum_im, s3_half), round_sat(s3_sum_re, s3_half)};
     end
   end
 
