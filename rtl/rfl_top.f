@@ -73,6 +73,8 @@ rtl/pss_search/rfl_pss_atan_rom.v
 rtl/pss_search/rfl_pss_list.v
 rtl/pss_search/rfl_pss_search.v
 rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_ramp_rom.v
+rtl/ssb_detect/rfl_ssb_derot.v
 rtl/ssb_detect/rfl_ssb_front.v
 rtl/ssb_detect/rfl_ssb_stats.v
 rtl/ssb_detect/rfl_ssb_smooth.v
@@ -85,6 +87,7 @@ rtl/ssb_detect/rfl_ssb_cand.v
 rtl/ssb_detect/rfl_ssb_sched.v
 rtl/ssb_detect/rfl_ssb_seq.v
 rtl/ssb_detect/rfl_ssb_pbch.v
+rtl/ssb_detect/rfl_ssb_store.v
 rtl/ssb_detect/rfl_ssb_meas.v
 rtl/ssb_detect/rfl_ssb_detect.v
 rtl/buffers/rfl_buffers_cstream.v

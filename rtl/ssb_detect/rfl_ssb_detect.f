@@ -1,6 +1,8 @@
 rtl/common/rfl_ram_1r1w.v
 rtl/common/rfl_fifo.v
 rtl/ssb_detect/rfl_ssb_mseq.v
+rtl/ssb_detect/rfl_ssb_ramp_rom.v
+rtl/ssb_detect/rfl_ssb_derot.v
 rtl/ssb_detect/rfl_ssb_front.v
 rtl/ssb_detect/rfl_ssb_stats.v
 rtl/ssb_detect/rfl_ssb_smooth.v
@@ -13,5 +15,6 @@ rtl/ssb_detect/rfl_ssb_cand.v
 rtl/ssb_detect/rfl_ssb_sched.v
 rtl/ssb_detect/rfl_ssb_seq.v
 rtl/ssb_detect/rfl_ssb_pbch.v
+rtl/ssb_detect/rfl_ssb_store.v
 rtl/ssb_detect/rfl_ssb_meas.v
 rtl/ssb_detect/rfl_ssb_detect.v

@@ -19,6 +19,7 @@ module rfl_ssb_detect (
     pss_search_end,
     ctl_search_det,
     ctl_ssb_mu,
+    ctl_ssb_shift,
     ctl_ssb_case,
     ctl_ssb_l8,
     ctl_serv_en,
@@ -125,6 +126,10 @@ module rfl_ssb_detect (
   input wire pss_search_end;
   input wire [RFL_SSB_THRESH_W-1:0] ctl_search_det;
   input wire ctl_ssb_mu;
+  // Only the shift modulo 512 matters here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [15:0] ctl_ssb_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] ctl_ssb_case;
   input wire ctl_ssb_l8;
   input wire ctl_serv_en;
@@ -207,8 +212,8 @@ module rfl_ssb_detect (
   output wire ssb_cs_final;
 
   localparam integer CELL_W = 3;
+  localparam integer STATS_SETS = 2;
   localparam integer ORDER_W = RFL_NCELL * CELL_W;
-  localparam integer RAM_DEPTH = 256;
   localparam integer RAM_AW = 8;
   localparam integer POW_W = 28;
   localparam integer NOISE_W = 29;
@@ -248,6 +253,7 @@ module rfl_ssb_detect (
   wire job_sym3_ok;
   wire [RFL_TIME_W-1:0] job_t_win;
   wire [RFL_SSB_ROT_W-1:0] job_rot;
+  wire [15:0] job_ramp;
   wire [RFL_TIME_W-1:0] job_pss_time;
   wire [1:0] job_v = job_nid[1:0];
   wire [6:0] job_pss_shift = (job_nid2 == 2'd1) ? 7'd43 : (job_nid2 == 2'd2) ? 7'd86 : 7'd0;
@@ -262,6 +268,7 @@ module rfl_ssb_detect (
   wire [7:0] pass_step;
   wire stats_clear;
   wire stats_clear_slope;
+  wire stats_clear_nbr;
   wire dm_search;
   wire dm_load;
   wire [RFL_SEQ_CINIT_W-1:0] dm_load_cinit;
@@ -280,6 +287,14 @@ module rfl_ssb_detect (
   wire occ_end;
   wire occ_share_measured;
   wire occ_lost;
+
+  // Shared m-sequence lookup
+  wire look_front;
+  wire [6:0] look_front_n;
+  wire [6:0] sss_look_n;
+  wire [6:0] sss_look_m0;
+  wire look_x0;
+  wire look_x1;
 
   // Front stage
   wire front_eref_take;
@@ -301,26 +316,70 @@ module rfl_ssb_detect (
   wire [5:0] w_m;
   wire [7:0] w_di;
 
+  // The mixer's phase moves by SHIFT 274 R / 4096 turns from one SSB symbol
+  // to the next, 137 SHIFT / 256 (15 kHz) or / 512 (30 kHz), which is taken
+  // back per symbol so that SSB symbols compare as if the mixer restarted at
+  // each one. In 2^-16 turns.
+  wire [8:0] shift_137 = {ctl_ssb_shift[1:0], 7'd0} + {ctl_ssb_shift[5:0], 3'd0} + ctl_ssb_shift[8:0];
+  wire [15:0] sym_step = ctl_ssb_mu ? {shift_137, 7'd0} : {shift_137[7:0], 8'd0};
+  wire [15:0] sym_common = (job_sym[1] ? {sym_step[14:0], 1'b0} : 16'd0) +
+      (job_sym[0] ? sym_step : 16'd0);
+
+  // Window ramp removal of connected-mode symbols
+  wire dr_valid;
+  wire dr_ant;
+  wire [RFL_SSB_SC_W-1:0] dr_sc;
+  wire [RFL_CPLX_W-1:0] dr_data;
+  wire [RFL_EXP_W-1:0] dr_exp;
+  wire dr_last;
+  wire dr_busy;
+  wire front_stage_busy;
+
+  rfl_ssb_derot u_derot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .srst     (srst),
+      .dr_ramp  (job_ramp),
+      .dr_common(sym_common),
+      .in_valid (rx_take),
+      .in_ant   (fft_ssb_ant),
+      .in_sc    (fft_ssb_sc),
+      .in_data  (fft_ssb_data),
+      .in_exp   (fft_ssb_exp),
+      .in_last  (fft_ssb_last),
+      .out_valid(dr_valid),
+      .out_ant  (dr_ant),
+      .out_sc   (dr_sc),
+      .out_data (dr_data),
+      .out_exp  (dr_exp),
+      .out_last (dr_last),
+      .dr_busy  (dr_busy)
+  );
+
+  assign front_busy = dr_busy || front_stage_busy;
+
   rfl_ssb_front u_front (
       .clk            (clk),
       .rst_n          (rst_n),
       .srst           (srst),
-      .fft_ssb_valid  (rx_take),
-      .fft_ssb_ant    (fft_ssb_ant),
-      .fft_ssb_sc     (fft_ssb_sc),
-      .fft_ssb_data   (fft_ssb_data),
-      .fft_ssb_exp    (fft_ssb_exp),
-      .fft_ssb_last   (fft_ssb_last),
+      .fft_ssb_valid  (dr_valid),
+      .fft_ssb_ant    (dr_ant),
+      .fft_ssb_sc     (dr_sc),
+      .fft_ssb_data   (dr_data),
+      .fft_ssb_exp    (dr_exp),
+      .fft_ssb_last   (dr_last),
       .job_sym        (job_sym),
       .job_v          (job_v),
       .job_pss_shift  (job_pss_shift),
-      .job_m0         (job_m0),
-      .job_m1         (job_m1),
+      .look_x0_bit    (look_x0),
+      .look_x1_bit    (look_x1),
+      .look_front     (look_front),
+      .look_front_n   (look_front_n),
       .job_eref_set   (job_eref_set),
       .job_eref       (job_eref),
       .front_eref_take(front_eref_take),
       .front_eref     (front_eref),
-      .front_busy     (front_busy),
+      .front_busy     (front_stage_busy),
       .w_valid        (w_valid),
       .w_ant          (w_ant),
       .w_first        (w_first),
@@ -351,67 +410,10 @@ module rfl_ssb_detect (
     end
   endfunction
 
-  // Working store: three 256-word RAMs of 10-bit I/Q
-  reg ram_a_wen;
-  reg [RAM_AW-1:0] ram_a_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_a_wdata;
-  reg ram_a_ren;
-  reg [RAM_AW-1:0] ram_a_raddr;
+  // Working store
   wire [RFL_SSB_CPLX_W-1:0] ram_a_rdata;
-  reg ram_b_wen;
-  reg [RAM_AW-1:0] ram_b_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_b_wdata;
-  reg ram_b_ren;
-  reg [RAM_AW-1:0] ram_b_raddr;
   wire [RFL_SSB_CPLX_W-1:0] ram_b_rdata;
-  reg ram_c_wen;
-  reg [RAM_AW-1:0] ram_c_waddr;
-  reg [RFL_SSB_CPLX_W-1:0] ram_c_wdata;
-  reg ram_c_ren;
-  reg [RAM_AW-1:0] ram_c_raddr;
   wire [RFL_SSB_CPLX_W-1:0] ram_c_rdata;
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_a (
-      .clk      (clk),
-      .ram_wen  (ram_a_wen),
-      .ram_waddr(ram_a_waddr),
-      .ram_wdata(ram_a_wdata),
-      .ram_ren  (ram_a_ren),
-      .ram_raddr(ram_a_raddr),
-      .ram_rdata(ram_a_rdata)
-  );
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_b (
-      .clk      (clk),
-      .ram_wen  (ram_b_wen),
-      .ram_waddr(ram_b_waddr),
-      .ram_wdata(ram_b_wdata),
-      .ram_ren  (ram_b_ren),
-      .ram_raddr(ram_b_raddr),
-      .ram_rdata(ram_b_rdata)
-  );
-
-  rfl_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RFL_SSB_CPLX_W),
-      .AW   (RAM_AW)
-  ) u_ram_c (
-      .clk      (clk),
-      .ram_wen  (ram_c_wen),
-      .ram_waddr(ram_c_waddr),
-      .ram_wdata(ram_c_wdata),
-      .ram_ren  (ram_c_ren),
-      .ram_raddr(ram_c_raddr),
-      .ram_rdata(ram_c_rdata)
-  );
 
   // SSS correlation
   wire sss_ren;
@@ -431,6 +433,9 @@ module rfl_ssb_detect (
       .sss_nid2     (job_nid2),
       .sss_ren      (sss_ren),
       .sss_raddr    (sss_raddr),
+      .sss_look_n   (sss_look_n),
+      .sss_look_m0  (sss_look_m0),
+      .sss_x0_bit   (look_x0),
       .ram_a_rdata  (ram_a_rdata),
       .ram_b_rdata  (ram_b_rdata),
       .sss_done     (sss_done),
@@ -442,25 +447,9 @@ module rfl_ssb_detect (
 
   // Search passes over the stored PSS and SSS channels
   wire [6:0] pass_n = pass_step[6:0];
+  wire pass_x0 = look_x0;
+  wire pass_x1 = look_x1;
   wire pass_ant = pass_step[7];
-  wire pass_x0;
-  wire pass_x1;
-
-  rfl_ssb_mseq #(
-      .KIND(1)
-  ) u_pass_x0 (
-      .mseq_n    (pass_n),
-      .mseq_shift(job_m0),
-      .mseq_bit  (pass_x0)
-  );
-
-  rfl_ssb_mseq #(
-      .KIND(2)
-  ) u_pass_x1 (
-      .mseq_n    (pass_n),
-      .mseq_shift(job_m1),
-      .mseq_bit  (pass_x1)
-  );
 
   reg pass_rd_valid;
   reg pass_rd_first;
@@ -486,8 +475,9 @@ module rfl_ssb_detect (
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_word = pass_rd_ram_b ? ram_b_rdata : ram_a_rdata;
   wire [RFL_SSB_CPLX_W-1:0] pass_rd_h = pass_rd_neg ? neg_iq(pass_rd_word) : pass_rd_word;
 
-  // Connected mode streams the PSS and SSS channels of every cell; the slope
-  // is kept for the serving cell only
+  // Connected mode streams the PSS and SSS channels of every cell. The noise
+  // comes from the SSS alone, because a neighbour with the same N_ID2 adds a
+  // PSS that looks like channel. The slope is kept for the serving cell only.
   wire conn_stat = job_conn && w_valid && w_band && ((w_sym == 2'd0) || (w_sym == 2'd2));
   wire conn_neg = (w_sym == 2'd0) ? w_pss_neg : w_sss_neg;
   wire [5:0] fine_lag = ctl_ssb_mu ? 6'd16 : 6'd32;
@@ -495,34 +485,38 @@ module rfl_ssb_detect (
   wire s_first = job_conn ? (w_n == 7'd0) : pass_rd_first;
   wire [RFL_SSB_CPLX_W-1:0] s_h = job_conn ? (conn_neg ? neg_iq(w_y) : w_y) : pass_rd_h;
   wire s_pow = job_conn ? (w_sym == 2'd2) : (pass_kind == PASS_POWER);
-  wire s_noise = job_conn ? 1'b1 : (pass_kind == PASS_POWER);
+  wire s_noise = job_conn ? (w_sym == 2'd2) : (pass_kind == PASS_POWER);
   wire s_slope = job_conn ? (job_cell == 3'd0) : (pass_kind != PASS_POWER);
   wire [5:0] s_lag = (job_conn || (pass_kind == PASS_FINE)) ? fine_lag : 6'd8;
 
+  // Power and noise come from the SSS alone, and a neighbour's result is
+  // taken right after its SSS, so the serving cell and the current
+  // neighbour need a set each
+  wire stats_set = job_conn && (job_cell != 3'd0);
   wire stats_busy;
-  wire [RFL_NCELL*POW_W-1:0] stats_pow;
-  wire [RFL_NCELL*NOISE_W-1:0] stats_noise;
+  wire [STATS_SETS*POW_W-1:0] stats_pow;
+  wire [STATS_SETS*NOISE_W-1:0] stats_noise;
   wire [SLOPE_W-1:0] stats_slope_re;
   wire [SLOPE_W-1:0] stats_slope_im;
 
   rfl_ssb_stats #(
-      .NCELL (RFL_NCELL),
-      .CELL_W(CELL_W)
+      .NCELL (STATS_SETS),
+      .CELL_W(1)
   ) u_stats (
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
       .s_valid          (s_valid),
-      .s_cell           (job_conn ? job_cell : {CELL_W{1'b0}}),
+      .s_cell           (stats_set),
       .s_first          (s_first),
       .s_h              (s_h),
       .s_pow            (s_pow),
       .s_noise          (s_noise),
       .s_slope          (s_slope),
       .s_lag            (s_lag),
-      .stats_clear      (stats_clear),
-      .stats_clear_all  (job_conn),
-      .stats_clear_cell ({CELL_W{1'b0}}),
+      .stats_clear      (stats_clear || stats_clear_nbr),
+      .stats_clear_all  (job_conn && !stats_clear_nbr),
+      .stats_clear_cell (stats_clear_nbr),
       .stats_clear_slope(stats_clear_slope),
       .stats_busy       (stats_busy),
       .stats_pow        (stats_pow),
@@ -542,20 +536,42 @@ module rfl_ssb_detect (
   wire [RFL_SSB_CPLX_W-1:0] sm_rdata = smooth_b ? ram_b_rdata : ram_a_rdata;
 
   rfl_ssb_smooth u_smooth (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .srst    (srst),
-      .sm_start(sm_start),
-      .sm_sign (smooth_b),
-      .sm_m0   (job_m0),
-      .sm_m1   (job_m1),
-      .sm_busy (sm_busy),
-      .sm_ren  (sm_ren),
-      .sm_raddr(sm_raddr),
-      .sm_rdata(sm_rdata),
-      .sm_wen  (sm_wen),
-      .sm_waddr(sm_waddr),
-      .sm_wdata(sm_wdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .srst     (srst),
+      .sm_start (sm_start),
+      .sm_sign  (smooth_b),
+      .sm_x0_bit(look_x0),
+      .sm_x1_bit(look_x1),
+      .sm_busy  (sm_busy),
+      .sm_ren   (sm_ren),
+      .sm_raddr (sm_raddr),
+      .sm_rdata (sm_rdata),
+      .sm_wen   (sm_wen),
+      .sm_waddr (sm_waddr),
+      .sm_wdata (sm_wdata)
+  );
+
+  // One lookup of x0 and x1 serves the input stage, the smoothing, the
+  // passes and the SSS correlation, which never run at the same time
+  wire [6:0] look_n = look_front ? look_front_n : sm_ren ? sm_raddr[6:0] :
+      pass_active ? pass_n : sss_look_n;
+  wire [6:0] look_m0 = sss_ren ? sss_look_m0 : job_m0;
+
+  rfl_ssb_mseq #(
+      .KIND(1)
+  ) u_look_x0 (
+      .mseq_n    (look_n),
+      .mseq_shift(look_m0),
+      .mseq_bit  (look_x0)
+  );
+
+  rfl_ssb_mseq #(
+      .KIND(2)
+  ) u_look_x1 (
+      .mseq_n    (look_n),
+      .mseq_shift(job_m1),
+      .mseq_bit  (look_x1)
   );
 
   // PBCH DMRS: hypotheses in search, the serving cell's sequence otherwise
@@ -633,8 +649,8 @@ module rfl_ssb_detect (
       .ssb_l8         (ctl_ssb_l8),
       .sss_best_corr  (sss_best_corr),
       .sss_norm       (sss_norm),
-      .stats_pow      (stats_pow[job_cell*POW_W+:POW_W]),
-      .stats_noise    (stats_noise[job_cell*NOISE_W+:NOISE_W]),
+      .stats_pow      (stats_pow[stats_set*POW_W+:POW_W]),
+      .stats_noise    (stats_noise[stats_set*NOISE_W+:NOISE_W]),
       .stats_slope_re (stats_slope_re),
       .stats_slope_im (stats_slope_im),
       .dm_best_i      (dm_best_i),
@@ -809,6 +825,7 @@ module rfl_ssb_detect (
       .job_sym3_ok       (job_sym3_ok),
       .job_t_win         (job_t_win),
       .job_rot           (job_rot),
+      .job_ramp          (job_ramp),
       .job_pss_time      (job_pss_time),
       .sss_start         (sss_start),
       .sss_abort         (sss_abort),
@@ -826,6 +843,7 @@ module rfl_ssb_detect (
       .stats_busy        (stats_busy),
       .stats_clear       (stats_clear),
       .stats_clear_slope (stats_clear_slope),
+      .stats_clear_nbr   (stats_clear_nbr),
       .dm_search         (dm_search),
       .dm_load           (dm_load),
       .dm_load_cinit     (dm_load_cinit),
@@ -1027,90 +1045,50 @@ module rfl_ssb_detect (
       .ssb_trk_time    (ssb_trk_time)
   );
 
-  // RAM ports: the search stores H0, then symbol 3's centre DMRS REs in A,
-  // Y2 in B and Y1 in C; connected mode keeps PBCH y and h of antenna 0 in
-  // A and of antenna 1 in B, and symbol 1's DMRS estimates in C
-  wire stream_a_wen = !job_conn && w_valid && w_band &&
-      ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
-  wire stream_b_wen = !job_conn && w_valid && w_band && (w_sym == 2'd2);
-  wire stream_c_wen = !job_conn && w_valid && w_band && (w_sym == 2'd1);
-
-  always @(*) begin
-    ram_a_wen   = 1'b0;
-    ram_a_waddr = {RAM_AW{1'b0}};
-    ram_a_wdata = w_y;
-    ram_b_wen   = 1'b0;
-    ram_b_waddr = {w_ant, w_n};
-    ram_b_wdata = w_y;
-    ram_c_wen   = 1'b0;
-    ram_c_waddr = {w_ant, w_n};
-    ram_c_wdata = w_y;
-    ram_a_ren   = 1'b0;
-    ram_a_raddr = {RAM_AW{1'b0}};
-    ram_b_ren   = 1'b0;
-    ram_b_raddr = {RAM_AW{1'b0}};
-    ram_c_ren   = 1'b0;
-    ram_c_raddr = {RAM_AW{1'b0}};
-
-    if (job_conn || pb_store_busy) begin
-      ram_a_wen   = pb_a_wen;
-      ram_a_waddr = pb_a_waddr;
-      ram_a_wdata = pb_wdata_a;
-      ram_b_wen   = pb_b_wen;
-      ram_b_waddr = pb_b_waddr;
-      ram_b_wdata = pb_wdata_b;
-      ram_c_wen   = pb_c_wen;
-      ram_c_waddr = pb_c_waddr;
-      ram_c_wdata = pb_c_wdata;
-      ram_a_ren   = pb_ab_ren;
-      ram_a_raddr = pb_ab_raddr;
-      ram_b_ren   = pb_ab_ren;
-      ram_b_raddr = pb_ab_raddr;
-      ram_c_ren   = pb_c_ren;
-      ram_c_raddr = pb_c_raddr;
-    end else begin
-      if (stream_a_wen) begin
-        ram_a_wen   = 1'b1;
-        ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
-        ram_a_wdata = ((w_sym == 2'd0) && w_pss_neg) ? neg_iq(w_y) : w_y;
-      end
-      ram_b_wen = stream_b_wen;
-      ram_c_wen = stream_c_wen;
-      if (sm_wen) begin
-        if (smooth_b) begin
-          ram_b_wen   = 1'b1;
-          ram_b_waddr = sm_waddr;
-          ram_b_wdata = sm_wdata;
-        end else begin
-          ram_a_wen   = 1'b1;
-          ram_a_waddr = sm_waddr;
-          ram_a_wdata = sm_wdata;
-        end
-      end
-      if (sm_ren) begin
-        ram_a_ren   = !smooth_b;
-        ram_a_raddr = sm_raddr;
-        ram_b_ren   = smooth_b;
-        ram_b_raddr = sm_raddr;
-      end else if (sss_ren) begin
-        ram_a_ren   = 1'b1;
-        ram_a_raddr = sss_raddr;
-        ram_b_ren   = 1'b1;
-        ram_b_raddr = sss_raddr;
-      end else if (pass_active) begin
-        ram_a_ren   = !pass_ram_b;
-        ram_a_raddr = {pass_ant, pass_n};
-        ram_b_ren   = pass_ram_b;
-        ram_b_raddr = {pass_ant, pass_n};
-      end else if (dm_ren) begin
-        ram_a_ren   = 1'b1;
-        ram_a_raddr = dm_raddr_a;
-        ram_b_ren   = 1'b1;
-        ram_b_raddr = dm_raddr_bc;
-        ram_c_ren   = 1'b1;
-        ram_c_raddr = dm_raddr_bc;
-      end
-    end
-  end
+  // Working store and the users of its ports
+  rfl_ssb_store u_store (
+      .clk          (clk),
+      .job_conn     (job_conn),
+      .pb_store_busy(pb_store_busy),
+      .pb_a_wen     (pb_a_wen),
+      .pb_a_waddr   (pb_a_waddr),
+      .pb_wdata_a   (pb_wdata_a),
+      .pb_b_wen     (pb_b_wen),
+      .pb_b_waddr   (pb_b_waddr),
+      .pb_wdata_b   (pb_wdata_b),
+      .pb_ab_ren    (pb_ab_ren),
+      .pb_ab_raddr  (pb_ab_raddr),
+      .pb_c_wen     (pb_c_wen),
+      .pb_c_waddr   (pb_c_waddr),
+      .pb_c_wdata   (pb_c_wdata),
+      .pb_c_ren     (pb_c_ren),
+      .pb_c_raddr   (pb_c_raddr),
+      .w_valid      (w_valid),
+      .w_band       (w_band),
+      .w_sym        (w_sym),
+      .w_dm         (w_dm),
+      .w_ant        (w_ant),
+      .w_n          (w_n),
+      .w_y          (w_y),
+      .w_h0         (w_pss_neg ? neg_iq(w_y) : w_y),
+      .smooth_b     (smooth_b),
+      .sm_wen       (sm_wen),
+      .sm_waddr     (sm_waddr),
+      .sm_wdata     (sm_wdata),
+      .sm_ren       (sm_ren),
+      .sm_raddr     (sm_raddr),
+      .sss_ren      (sss_ren),
+      .sss_raddr    (sss_raddr),
+      .pass_active  (pass_active),
+      .pass_ram_b   (pass_ram_b),
+      .pass_ant     (pass_ant),
+      .pass_n       (pass_n),
+      .dm_ren       (dm_ren),
+      .dm_raddr_a   (dm_raddr_a),
+      .dm_raddr_bc  (dm_raddr_bc),
+      .ram_a_rdata  (ram_a_rdata),
+      .ram_b_rdata  (ram_b_rdata),
+      .ram_c_rdata  (ram_c_rdata)
+  );
 
 endmodule
