@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 """Prove a mutant in one module combinationally equivalent.
 
-  mutant_equiv_comb.py ID MODULE
+  mutant_equiv_comb.py ID MODULE [FILE ...]
 
 The row ID is applied to a copy of the RTL. Yosys matches every signal of
 MODULE in the original and the mutated copy (equiv_make) and proves each pair
 equal with the registers as cut points (equiv_simple), which holds for every
 state. PASS only when every $equiv cell is proven.
+
+MODULE is read from the mutated file alone, or together with the files of
+its submodules (paths under rtl/) when they are given. The hierarchy is then
+flattened and memories become registers, so they are cut points as well.
 """
 import os
 import shutil
@@ -20,10 +24,10 @@ WORK = os.path.join(ROOT, "build", "mutant_equiv_comb")
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) < 3:
         print(__doc__)
         return 2
-    ident, module = sys.argv[1], sys.argv[2]
+    ident, module, extra = sys.argv[1], sys.argv[2], sys.argv[3:]
     row = find_row(ident, TABLE)
     if row is None:
         print(f"mutant_equiv_comb: {ident}: no such row, FAIL")
@@ -41,8 +45,11 @@ def main():
     # Match and prove every signal of the two copies
     script = []
     for side in ("gold", "gate"):
-        script += [f"read_slang -I{side}/rtl/include {side}/{path} --top {module}",
-                   "proc", "opt_clean", f"rename {module} {side}", f"design -stash {side}"]
+        files = " ".join(f"{side}/{name}" for name in [path] + extra)
+        script += [f"read_slang -I{side}/rtl/include {files} --top {module}", "proc"]
+        if extra:
+            script += ["flatten", "memory", "opt_clean"]
+        script += ["opt_clean", f"rename {module} {side}", f"design -stash {side}"]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "async2sync", "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple",
                "equiv_status -assert"]
