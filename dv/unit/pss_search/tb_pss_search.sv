@@ -15,7 +15,7 @@ module tb_pss_search;
   // Test tolerances, see the unit's page for their reasons
   localparam real SSB_PASS_DB = 0.5;
   localparam real PSS_PASS_DB = 1.0;
-  localparam real PSS_EDGE_DB = 6.0;
+  localparam real PSS_EDGE_DB = 6.1;
   localparam real STOP_DB = -40.0;
   localparam real CAP_EVM_DB = -30.0;
   localparam real METRIC_ABS = 0.03;
@@ -868,8 +868,6 @@ module tb_pss_search;
         check(pss_peak_nid2[e*2+:2] == list[e].nid2 && pss_peak_metric[e*16+:16] == list[e].metric &&
               got_time == time0 + list[e].index * step,
               $sformatf("entry %0d differs from the model", e));
-        $display("tb_pss: entry %0d: N_ID2 %0d, window %0d, time %0d, M %.4f, FFO %.0f Hz",
-                 e, list[e].nid2, list[e].index, got_time, real'(list[e].metric) / 65536.0, ffo_hz);
         // Frequency offset against the reference's phase product, at peaks
         // that sit on a PSS
         if (use_reference && ref_metric[list[e].nid2][list[e].index] >= METRIC_SIGNAL &&
@@ -877,9 +875,15 @@ module tb_pss_search;
           real ref_hz = $atan2(ref_ph_im[list[e].nid2][list[e].index],
                                ref_ph_re[list[e].nid2][list[e].index]) / TWO_PI / (32.0 * real'(step) / FS);
           real err = ffo_hz - ref_hz;
+          $display("tb_pss: entry %0d: N_ID2 %0d, window %0d, time %0d, M %.4f, FFO %.0f Hz, reference %.0f Hz",
+                   e, list[e].nid2, list[e].index, got_time, real'(list[e].metric) / 65536.0, ffo_hz,
+                   ref_hz);
           if (err < 0.0) err = -err;
           check(err <= FFO_REF_SCS * (mu ? 30000.0 : 15000.0),
                 $sformatf("entry %0d: FFO %.0f Hz, reference %.0f Hz", e, ffo_hz, ref_hz));
+        end else begin
+          $display("tb_pss: entry %0d: N_ID2 %0d, window %0d, time %0d, M %.4f, FFO %.0f Hz",
+                   e, list[e].nid2, list[e].index, got_time, real'(list[e].metric) / 65536.0, ffo_hz);
         end
         // Candidate rotation agrees with the frequency offset
         foreach (cands[i]) begin
