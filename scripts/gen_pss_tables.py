@@ -4,7 +4,7 @@
 Writes four tables into rtl/pss_search/:
   rfl_pss_sine_rom.v     quarter-wave sine of the SSB mixer
   rfl_pss_hb_coef.v      CSD digits of the shared 47-tap half-band
-  rfl_pss_replica_rom.v  4-bit time-domain replicas of the three PSS
+  rfl_pss_replica_rom.v  4-bit time-domain replicas of the three PSS, first half
   rfl_pss_atan_rom.v     CORDIC arctangents for the frequency offset
 
 The half-band coefficients are designed here (least-squares with Lawson
@@ -49,7 +49,10 @@ PSS_LEN = 127
 PSS_N = 128
 REPLICA_ENERGY_LOG2 = 11
 REPLICA_MAX = 7
-REPLICA_MIN = -8
+REPLICA_TAUS = 5           # timing fractions from -1/2 to 1/2 PSS-rate sample
+REPLICA_OFFSETS = 29       # offsets from -1.4 to 1.4 subcarriers
+REPLICA_OFFSET_MAX = 1.4
+REPLICA_MATCH_LOSS = 0.002  # largest loss of the match to the exact PSS the refinement may add
 
 # CORDIC
 ATAN_STEPS = 16
@@ -182,38 +185,123 @@ def pss_time(nid2):
     return out
 
 
+def replica_unfold(values):
+    half = PSS_N // 2
+    real = [values[i] if i <= half else values[PSS_N - i] for i in range(PSS_N)]
+    imag = [0] + list(values[half + 1:]) + [0]
+    imag = [imag[i] if i <= half else -imag[PSS_N - i] for i in range(PSS_N)]
+    return np.array(real) + 1j * np.array(imag)
+
+
+def offset_grid(nid2):
+    """Exact PSS over the timing fractions and offsets of the replica refinement."""
+    seq = np.array(pss_sequence(nid2))
+    k = np.arange(PSS_LEN) - 64
+    rows, truth = [], []
+    for tau in np.linspace(-0.5, 0.5, REPLICA_TAUS):
+        n = np.arange(PSS_N) + tau
+        x = (seq[None, :] * np.exp(2j * np.pi * np.outer(n, k) / PSS_N)).sum(1)
+        for offset in np.linspace(-REPLICA_OFFSET_MAX, REPLICA_OFFSET_MAX, REPLICA_OFFSETS):
+            rows.append(x * np.exp(2j * np.pi * offset * n / PSS_N))
+            truth.append(offset)
+    return np.array(rows), np.array(truth)
+
+
+def offset_bias(grid, p):
+    """Rms error in subcarriers of the specified offset estimate (phase of
+    sum S_(s+1) conj(S_s) over four segments) with replica p."""
+    rows, truth = grid
+    seg = PSS_N // 4
+    sums = np.stack([(rows[:, seg * i:seg * (i + 1)] * np.conj(p[seg * i:seg * (i + 1)])).sum(1)
+                     for i in range(4)], 1)
+    phase = (sums[:, 1:] * np.conj(sums[:, :-1])).sum(1)
+    return math.sqrt(np.mean((np.angle(phase) / (2 * math.pi) * PSS_N / seg - truth) ** 2))
+
+
+def replica_refine(nid2, values, weights):
+    """Trade steps between components of equal energy weight, which keeps the
+    energy, while that lowers the offset bias on the exact PSS, at the cost of
+    at most REPLICA_MATCH_LOSS of the match to the exact PSS."""
+    grid = offset_grid(nid2)
+    exact = np.array(pss_time(nid2))
+
+    def bias(p):
+        return offset_bias(grid, p)
+
+    def match(p):
+        return abs(np.vdot(p, exact)) ** 2 / (np.vdot(p, p).real * np.vdot(exact, exact).real)
+
+    values = list(values)
+    floor = match(replica_unfold(values)) - REPLICA_MATCH_LOSS
+    current = bias(replica_unfold(values))
+    while True:
+        best = None
+        for a, va in enumerate(values):
+            if abs(va) + 1 > REPLICA_MAX:
+                continue
+            for b, vb in enumerate(values):
+                if a == b or weights[a] != weights[b] or abs(vb) != abs(va) + 1:
+                    continue
+                for sign in ((1, -1) if va == 0 else ((1 if va > 0 else -1),)):
+                    trial = list(values)
+                    trial[a] = va + sign
+                    trial[b] = vb - (1 if vb > 0 else -1)
+                    p = replica_unfold(trial)
+                    value = bias(p)
+                    if value < current - 1e-9 and (best is None or value < best[0]) and match(p) >= floor:
+                        best = (value, trial)
+        if best is None:
+            return values
+        current, values = best
+
+
 def replica(nid2):
-    """4-bit replica whose energy is exactly 2^REPLICA_ENERGY_LOG2."""
+    """4-bit replica whose energy is exactly 2^REPLICA_ENERGY_LOG2.
+
+    The PSS is real in frequency, so its time signal is conjugate-symmetric,
+    p[N - i] = conj(p[i]). The replica keeps that symmetry exactly, and the
+    ROM holds only entries 0 to N/2, the two real ones in one word.
+    """
     ideal = pss_time(nid2)
+    half = PSS_N // 2
     target = 1 << REPLICA_ENERGY_LOG2
-    comps = [c.real for c in ideal] + [c.imag for c in ideal]
-    rms = math.sqrt(sum(v * v for v in comps) / len(comps))
+
+    # Free components: I of entries 0 to N/2, Q of entries 1 to N/2 - 1; a
+    # component of a mirrored entry counts twice in the energy
+    comps = [ideal[i].real for i in range(half + 1)] + [ideal[i].imag for i in range(1, half)]
+    weights = [1 if i in (0, half) else 2 for i in range(half + 1)] + [2] * (half - 1)
+    full = [c.real for c in ideal] + [c.imag for c in ideal]
+    rms = math.sqrt(sum(v * v for v in full) / len(full))
 
     def quant(scale):
-        return [min(REPLICA_MAX, max(REPLICA_MIN, int(round(v * scale)))) for v in comps]
+        return [min(REPLICA_MAX, max(-REPLICA_MAX, int(round(v * scale)))) for v in comps]
+
+    def energy_of(values):
+        return sum(w * q * q for w, q in zip(weights, values))
 
     # Scale so that the rounded energy sits at the target
     low, high = 0.1 / rms, 20.0 / rms
     for _ in range(60):
         mid = 0.5 * (low + high)
-        if sum(q * q for q in quant(mid)) < target:
+        if energy_of(quant(mid)) < target:
             low = mid
         else:
             high = mid
     scale = 0.5 * (low + high)
     values = quant(scale)
 
-    # Move single components by one step, cheapest first, until exact
-    energy = sum(q * q for q in values)
+    # Move single components (mirrored pairs together) by one step, cheapest
+    # first, until exact. Q stays within +-7 so that its mirror fits 4 bits.
+    energy = energy_of(values)
     while energy != target:
         need = target - energy
         best = None
         for index, value in enumerate(values):
             for step in (1, -1):
                 new = value + step
-                if new < REPLICA_MIN or new > REPLICA_MAX:
+                if abs(new) > REPLICA_MAX:
                     continue
-                change = new * new - value * value
+                change = weights[index] * (new * new - value * value)
                 if change == 0 or (change > 0) != (need > 0) or abs(change) > abs(need):
                     continue
                 cost = abs(new - comps[index] * scale) - abs(value - comps[index] * scale)
@@ -223,9 +311,15 @@ def replica(nid2):
         if best is None:
             sys.exit(f"replica {nid2}: cannot reach energy {target}")
         values[best[1]] = best[2]
-        energy = sum(q * q for q in values)
-    real = values[:PSS_N]
-    imag = values[PSS_N:]
+        energy = energy_of(values)
+
+    values = replica_refine(nid2, values, weights)
+
+    # Unfold to all N entries
+    real_half = values[:half + 1]
+    imag_half = [0] + values[half + 1:] + [0]
+    real = [real_half[i] if i <= half else real_half[PSS_N - i] for i in range(PSS_N)]
+    imag = [imag_half[i] if i <= half else -imag_half[PSS_N - i] for i in range(PSS_N)]
     return real, imag, scale
 
 
@@ -302,11 +396,13 @@ def emit_replica(path, reps):
         "module rfl_pss_replica_rom (",
         "    input  wire       clk,",
         "    input  wire [1:0] rom_nid2,",
-        "    input  wire [6:0] rom_index,",
+        "    input  wire [5:0] rom_index,",
         "    output wire [7:0] rom_data",
         ");",
         "",
-        f"  // Words are {{Q[3:0], I[3:0]}} of p_m[i]; every replica has energy 2^{REPLICA_ENERGY_LOG2}",
+        f"  // Words are {{Q[3:0], I[3:0]}} of p_m[i] for i from 1 to {PSS_N // 2 - 1}. Every replica has",
+        f"  // energy 2^{REPLICA_ENERGY_LOG2} and p_m[{PSS_N} - i] = conj(p_m[i]), so p_m[0] and p_m[{PSS_N // 2}] are",
+        f"  // real. Word 0 holds them as {{I of p_m[{PSS_N // 2}], I of p_m[0]}}.",
         "  reg [7:0] rom_data0;",
         "  reg [7:0] rom_data1;",
         "  reg [7:0] rom_data2;",
@@ -319,11 +415,15 @@ def emit_replica(path, reps):
             "  always @(posedge clk) begin",
             "    case (rom_index)",
         ]
-        for i in range(PSS_N):
-            word = ((imag[i] & 0xF) << 4) | (real[i] & 0xF)
-            lines.append(f"      7'd{i}: rom_data{nid2} <= 8'h{word:02x};")
+        half = PSS_N // 2
+        if imag[0] != 0 or imag[half] != 0:
+            sys.exit(f"replica {nid2}: entries 0 and {half} are not real")
+        for i in range(half):
+            high = real[half] if i == 0 else imag[i]
+            word = ((high & 0xF) << 4) | (real[i] & 0xF)
+            label = f"6'd{i}:"
+            lines.append(f"      {label:<6} rom_data{nid2} <= 8'h{word:02x};")
         lines += [
-            f"      default: rom_data{nid2} <= 8'h00;",
             "    endcase",
             "  end",
             "",
@@ -397,8 +497,13 @@ def report(ints, hb1_ints, reps, offset):
         num = abs(sum(q * ideal[k].conjugate() for k, q in enumerate(quantized))) ** 2
         den = sum(abs(q) ** 2 for q in quantized) * sum(abs(v) ** 2 for v in ideal)
         peak = max(max(abs(v) for v in real), max(abs(v) for v in imag))
+        grid = offset_grid(nid2)
+        bias = offset_bias(grid, np.array(quantized))
+        bias_exact = offset_bias(grid, np.array(ideal))
         print(f"replica {nid2}: energy {sum(abs(q) ** 2 for q in quantized):.0f}, "
-              f"largest component {peak}, match to the exact PSS {10 * math.log10(num / den):.3f} dB")
+              f"largest component {peak}, match to the exact PSS {10 * math.log10(num / den):.3f} dB, "
+              f"offset bias {100 * bias:.2f} % of the spacing rms ({100 * bias_exact:.2f} % "
+              f"with the exact PSS)")
 
 
 def main():

@@ -31,6 +31,7 @@ bind rfl_pss_search rfl_pss_search_checker u_checker (
     .corr_dump_valid (corr_dump_valid),
     .met_run         (u_metric.met_run),
     .met_done        (u_metric.met_done),
+    .met_pipe        (u_metric.met_valid_o || u_metric.met_valid_p || u_metric.met_valid_s),
     .met_res_pending (u_metric.met_res_pending),
     .pk_confirm      (u_peak.pk_confirm),
     .pk_g            (u_peak.pk_g),

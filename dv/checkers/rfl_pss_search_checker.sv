@@ -31,6 +31,7 @@ module rfl_pss_search_checker (
     input logic        corr_dump_valid,
     input logic        met_run,
     input logic        met_done,
+    input logic        met_pipe,
     input logic [ 3:0] met_res_pending,
     input logic        pk_confirm,
     input logic [ 1:0] pk_g,
@@ -60,9 +61,10 @@ module rfl_pss_search_checker (
   a_line_kept : assert property (@(posedge clk) disable iff (!rst_n || srst)
       corr_busy |-> (corr_count - corr_batch) <= LINE_DEPTH);
 
-  // Segment powers: each dump finished before the next, results taken in time
+  // Segment powers: each dump finished before the next, which the metric
+  // relies on because it reads the dump in place, results taken in time
   a_dump_done : assert property (@(posedge clk) disable iff (!rst_n || srst)
-      corr_dump_valid |-> !met_run);
+      corr_dump_valid |-> !met_run && !met_pipe && !met_done);
   a_result_free : assert property (@(posedge clk) disable iff (!rst_n || srst)
       met_done |-> met_res_pending == 4'd0);
 

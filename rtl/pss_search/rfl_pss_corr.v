@@ -69,6 +69,7 @@ module rfl_pss_corr (
   localparam [CORR_IDX_W-1:0] CORR_SPAN_IDX = 22'd131;
   localparam [4:0] CORR_SEG_LAST = 5'd31;
   localparam [6:0] CORR_J_LAST = 7'd127;
+  localparam [6:0] CORR_J_MIRROR = 7'd64;
 
   // Scale one component to 8 bits: an eighth of the ingress value, rounded
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,6 +261,33 @@ module rfl_pss_corr (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] corr_j_r = corr_j_full_r[6:0];
 
+  // Replica word of the next cycle's pair. The ROM holds p[1] to p[63] and
+  // the real p[0] and p[64] packed in word 0, and p[128 - j] = conj(p[j])
+  // gives the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CORR_CYC_W-1:0] corr_j_full = corr_cycle - CORR_PRIME_CYC;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] corr_j_next = corr_j_full[6:0];
+  wire corr_j_mirror = (corr_j_next > CORR_J_MIRROR);
+  wire [6:0] corr_j_fold = corr_j_mirror ? 7'd0 - corr_j_next : corr_j_next;
+  reg [5:0] corr_rom_index_r;
+  reg corr_rom_conj_r;
+  reg corr_rom_real_r;
+  reg corr_rom_high_r;
+  reg corr_rom_conj_x;
+  reg corr_rom_real_x;
+  reg corr_rom_high_x;
+
+  always @(posedge clk) begin
+    corr_rom_index_r <= corr_j_fold[5:0];
+    corr_rom_conj_r  <= corr_j_mirror;
+    corr_rom_real_r  <= (corr_j_fold[5:0] == 6'd0);
+    corr_rom_high_r  <= corr_j_fold[6];
+    corr_rom_conj_x  <= corr_rom_conj_r;
+    corr_rom_real_x  <= corr_rom_real_r;
+    corr_rom_high_x  <= corr_rom_high_r;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_valid_r <= 1'b0;
@@ -323,14 +351,22 @@ module rfl_pss_corr (
   end
 
   // Replica of the pass, read one cycle after the sample
-  wire [2*CORR_P_W-1:0] corr_replica_x;
+  wire [2*CORR_P_W-1:0] corr_rom_x;
 
   rfl_pss_replica_rom u_replica (
       .clk      (clk),
       .rom_nid2 (corr_nid2_r),
-      .rom_index(corr_j_r),
-      .rom_data (corr_replica_x)
+      .rom_index(corr_rom_index_r),
+      .rom_data (corr_rom_x)
   );
+
+  // Unpack the real entries, conjugate the mirrored half (its Q is never -8)
+  wire [CORR_P_W-1:0] corr_rom_low = corr_rom_x[0+:CORR_P_W];
+  wire [CORR_P_W-1:0] corr_rom_high = corr_rom_x[CORR_P_W+:CORR_P_W];
+  wire [CORR_P_W-1:0] corr_rep_i = corr_rom_high_x ? corr_rom_high : corr_rom_low;
+  wire [CORR_P_W-1:0] corr_rep_q = corr_rom_real_x ? {CORR_P_W{1'b0}} :
+      corr_rom_conj_x ? {CORR_P_W{1'b0}} - corr_rom_high : corr_rom_high;
+  wire [2*CORR_P_W-1:0] corr_replica_x = {corr_rep_q, corr_rep_i};
 
   // Sliding window of four samples, window w takes slot w
   reg [CORR_SMP_W-1:0] corr_slot[0:CORR_WINDOWS-1];

@@ -43,28 +43,12 @@ module rfl_pss_metric (
   localparam [MET_OP_W-1:0] MET_OP_LAST = 4'd15;
   localparam [RFL_CAP_AW:0] MET_CAP_DEPTH = 11'd768;
 
-  // Segment sums of the current and the previous segment
-  reg [MET_CPLX_W-1:0] met_cur[0:MET_LANES-1];
+  // Segment sums of the current and the previous segment. The correlator
+  // holds its dump for at least 32 cycles, longer than the 20 cycles that
+  // the dump is read here, so it is used in place.
   reg [MET_CPLX_W-1:0] met_prev[0:MET_LANES-1];
-  reg [1:0] met_seg;
-  reg [1:0] met_nid2_cur;
-  reg [MET_IDX_W-1:0] met_batch_cur;
-  reg [RFL_CAP_AW-1:0] met_pos_cur;
-  reg [MET_WINDOWS-1:0] met_wmask_cur;
+  wire [1:0] met_seg = corr_dump_seg;
   integer k;
-
-  always @(posedge clk) begin
-    if (corr_dump_valid) begin
-      for (k = 0; k < MET_LANES; k = k + 1) begin
-        met_cur[k] <= corr_dump_data[k*MET_CPLX_W+:MET_CPLX_W];
-      end
-      met_seg <= corr_dump_seg;
-      met_nid2_cur <= corr_dump_nid2;
-      met_batch_cur <= corr_dump_batch;
-      met_pos_cur <= corr_dump_pos;
-      met_wmask_cur <= corr_dump_wmask;
-    end
-  end
 
   // Sixteen operations per dump: |S|^2 and S conj(S_prev) for every lane
   reg met_run;
@@ -72,6 +56,7 @@ module rfl_pss_metric (
   wire [2:0] met_op_lane = met_op[MET_OP_W-1:1];
   wire met_op_cross = met_op[0];
   wire met_op_last = (met_op == MET_OP_LAST);
+  wire [MET_CPLX_W-1:0] met_sel_cur = corr_dump_data[met_op_lane*MET_CPLX_W+:MET_CPLX_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +78,7 @@ module rfl_pss_metric (
 
   always @(posedge clk) begin
     if (met_run && met_op_cross) begin
-      met_prev[met_op_lane] <= met_cur[met_op_lane];
+      met_prev[met_op_lane] <= met_sel_cur;
     end
   end
 
@@ -107,7 +92,6 @@ module rfl_pss_metric (
   reg signed [MET_SEG_W-1:0] met_a_im;
   reg signed [MET_SEG_W-1:0] met_b_re;
   reg signed [MET_SEG_W-1:0] met_b_im;
-  wire [MET_CPLX_W-1:0] met_sel_cur = met_cur[met_op_lane];
   wire [MET_CPLX_W-1:0] met_sel_b = met_op_cross ? met_prev[met_op_lane] : met_sel_cur;
 
   // Products
@@ -238,7 +222,7 @@ module rfl_pss_metric (
       met_valid <= 1'b0;
     end else begin
       if (met_done) begin
-        met_res_pending <= met_wmask_cur;
+        met_res_pending <= corr_dump_wmask;
       end else if (met_load && met_res_any) begin
         met_res_pending[met_res_next] <= 1'b0;
       end
@@ -256,9 +240,9 @@ module rfl_pss_metric (
         met_res_im[k]  <= met_acc_im[k];
         met_res_e[k]   <= corr_energy[k*MET_E_W+:MET_E_W];
       end
-      met_res_nid2  <= met_nid2_cur;
-      met_res_batch <= met_batch_cur;
-      met_res_pos   <= met_pos_cur;
+      met_res_nid2  <= corr_dump_nid2;
+      met_res_batch <= corr_dump_batch;
+      met_res_pos   <= corr_dump_pos;
     end
     if (met_load && met_res_any && !met_done) begin
       met_num <= met_res_num[met_res_next];
