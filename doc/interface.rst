@@ -870,6 +870,61 @@ packet ends with one abort beat, the remaining packets are not sent, and
 PBCH_DROP is set. A job whose slot holds no occasion, or whose PBCH was
 dropped, has finished its PBCH output.
 
+Result bounds
+~~~~~~~~~~~~~
+
+The SSB path's measurements are estimates from one occasion, so they are
+held to bounds rather than to exact values. The bounds below follow from the
+definitions of this section and the passband of `SSB transform`_. In them,
+``S`` is the SS-RSRP and ``N`` the noise and interference power per RE of the
+definition, ``rho = S / N`` the SS-SINR, ``f`` the true frequency offset, and
+``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A power estimate from the 254
+SSS REs of both antennas, with a noise estimate of relative deviation 0.09,
+deviates from ``S`` by
+
+``sigma_S = S sqrt((2 / rho + 1 / rho^2) / 254 + (0.09 / rho)^2)``.
+
+Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bound
+   * - RSRP (PEAKn, MEASc)
+     - ``0.89 S - 4 sigma_S <= RSRP <= S + 4 sigma_S``, plus one LSB
+   * - SINR (PEAKn, MEASc)
+     - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= (S + 4 sigma_S) / (0.64 N)``,
+       plus one LSB, and within the register's range
+   * - MEASc_TIME
+     - The sample time of the cell's PSS as the grid places it (the serving
+       cell's nominal PSS, plus NBRj_OFFSET for neighbour ``j``), exactly
+   * - FFO of a detected peak
+     - ``|FFO - f| <= 4 sigma_f``, plus one NCO_FREQ LSB, with
+       ``sigma_f = 1 / (2 pi T sqrt(64 rho))`` and ``T = 548 D / 30.72 MHz``,
+       the time from SSB symbol 1 to symbol 3
+   * - HF_TIME of a detected peak
+     - Plus or minus 2 samples of the arrival (`Cell search`_)
+   * - PBCH ``y``
+     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1)`` on subcarriers 8 to 231,
+       with ``Y`` of the definition and ``Y_rms`` its RMS over the packet,
+       after a common phase and the linear phase of a window advance of 0
+       to ``D + 1`` samples are removed
+   * - PBCH ``h``
+     - The same bound against the definition's mean of three LS estimates,
+       on RBs 1 to 18 of the SSB
+   * - PBCH noise variance
+     - At least 0.7 times the definition's value over RBs 1 to 18, times
+       their share of the symbol's DMRS REs, less one LSB. No upper bound is
+       given, because the response at subcarriers 0 to 7 and 232 to 239 is
+       not specified
+
+The relative term of ``y`` covers the passband loss and the 10-bit capture,
+and the RMS term the stopband and the FFT's rounding. A window that starts
+after the useful part takes samples of the next symbol, so the advance is
+never negative. The edge RBs' estimates use subcarriers outside the passband
+and are not bounded.
+
 Carrier phase
 -------------
 
