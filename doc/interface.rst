@@ -792,8 +792,9 @@ correlation ``Re(sum z_k d(k)) / sum |z_k|``, with
 DET_THRESH / 2^16. It then tests the 8 PBCH-DMRS hypotheses ``i`` (the
 ``i_SSB`` bits of TS 38.211 section 7.4.1.4.1) coherently against the SSS
 channel and takes the best. With L8 clear, the SSB index is ``i mod 4`` and the
-half-frame bit is ``i / 4``. With L8 set, the index is ``i`` and the half frame
-is not known. The frequency offset is then refined from the PBCH-DMRS phase
+half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame
+bit reads 0 because it is not known, and HF_TIME is the start of the half
+frame that holds the SSB. The frequency offset is then refined from the PBCH-DMRS phase
 between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
 and SSS channel across subcarriers.
 
@@ -846,7 +847,8 @@ were overwritten in the capture buffer before they were taken is reported
 skipped for that occasion. Each result goes to the MEAS registers of its cell
 with the sample time of its PSS, and sets SSB_MEAS, or SSB_SKIPPED when
 skipped. With SHARE not 0, every enabled neighbour is measured at least once
-in any ``4 SHARE`` consecutive occasions that the serving cell does not skip.
+in any ``4 SHARE`` consecutive occasions, and the serving cell is skipped only
+on an occasion that gives a neighbour priority.
 
 The FFT takes SSB symbols between its main symbols: up to two per data symbol
 at 15 kHz, one at 30 kHz, and as many as needed in a slot without a job.
