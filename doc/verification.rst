@@ -131,9 +131,10 @@ specification to every beat as it arrives:
 * PBCH packets of one tag leave in symbol order and PDCCH packets of one
   tag in non-decreasing symbol order.
 
-The SSB tests compare the PBCH packets with the model RE by RE (see the
-reference model's SSB bounds) and check that each PBCH job posts its status
-only with its PBCH output finished.
+The SSB tests compare the PBCH packets with the model RE by RE and the
+SS-RSRP, SS-SINR, FFO and MEAS times with the specification's result bounds
+(see the reference model's SSB bounds), and check that each PBCH job posts
+its status only with its PBCH output finished.
 
 Post-equalization SINR is measured against the sent symbols, for the block
 and for the model, over every compared beat of a test, and printed at its
@@ -325,12 +326,16 @@ Tests
        the protocol (SEARCH reads 1 until the end, no end before the window,
        SEARCH_DONE, PEAK field rules and ranking, registers cleared by each
        reset) and prints one line per capture, hit or miss with its cause.
+       A miss also lists every valid peak with its TIME error against the
+       nearest SSB's first useful PSS sample through the mean delay, its FFO
+       error against the stimulus, its metric, and the model's SS-SINR.
        ``dv/py/cellsearch_figure.py`` sums the lines' captures and fails
        below 95 correct, so the figure decides the target.
      - Both SSB spacings, cases A, B, C, L 4 and 8, both resets
    * - ``ssb_half_sc``
      - Searches at +7.4 and -7.6 kHz CFO with a 15 kHz SSB at 6 dB. N_ID and
-       HF_TIME correct and PEAK FFO within 1 kHz.
+       HF_TIME correct and PEAK FFO within the specification's bound at the
+       model's SS-SINR (about 330 Hz here).
      - Offset near half a subcarrier
    * - ``ssb_weak_early``
      - A cell 8 dB weaker whose PSS ends 40 microseconds before the strongest
@@ -372,7 +377,8 @@ Tests
      - Control TREADY held low inside the first PBCH packet of an occasion
        until past its last SSB symbol. Exactly one abort beat closes the
        packet, no later packet of the occasion, PBCH_DROP, the job ends
-       DONE, and the next occasion's PBCH is complete and correct.
+       DONE, and the next occasion's PBCH is complete and correct. A soft
+       reset at the end must leave every MEAS word at 0.
      - R16, C3
    * - ``ssb_cp_gap``
      - Four neighbours on a 30 kHz carrier with PSS offsets of -300 to +160

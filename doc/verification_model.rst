@@ -393,47 +393,50 @@ capture the level sets the RMS of a cell's SSB symbols plus noise.
 Bounds
 ~~~~~~
 
-The specification bounds HF_TIME and leaves the other SSB results without a
-bound. The testbench holds them to the following, which were chosen here and
-await the specification's own.
+The testbench holds the SSB results to the specification's result bounds
+(SSB path, Result bounds), with ``S`` and ``rho`` taken from the model's
+SS-RSRP and SS-SINR above. The model's side of each check is as follows.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Result
-     - Bound
+     - Check
    * - HF_TIME
-     - Within 2 samples of the model's, from the specification.
+     - Within 2 samples of the model's.
    * - PEAKn_FFO
-     - Within 1 kHz of the true offset at 6 dB SNR.
-   * - SS-RSRP
-     - Within 1.5 dB of the model for an SS-SINR of 0 dB or more, 3 dB
-       from -10 to 0 dB, not checked below.
-   * - SS-SINR
-     - Within 3 dB of the model below 20 dB, at least 17 dB above.
+     - Within four deviations of the true offset at the model's SS-SINR
+       (``ssb_half_sc``). In the cell-search captures it is printed, not
+       checked.
+   * - SS-RSRP, SS-SINR
+     - Within the specification's four-deviation bounds around the model's
+       values, at every SS-SINR.
    * - MEASc_TIME
-     - Within two PSS-rate samples plus the mean delay and 2 samples of the
-       nominal PSS time.
-   * - PBCH ``y`` and ``h``
-     - On SSB subcarriers 8 to 231, the passband of the half-band chain,
-       after removing one phase and one phase slope per packet: within
-       ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the model per antenna, with
-       ``rms`` over the packet. The slope is the window offset, from -16 to
-       +16 samples in steps of 0.05, with the largest coherent sum of
-       ``y y_model*`` over the packet, and must lie within half a decimated
-       sample plus one sample of the useful part's start.
+     - Equal to the nominal PSS time of the grid, plus the neighbour's
+       programmed offset.
+   * - PBCH ``y``
+     - On SSB subcarriers 8 to 231, after removing one phase and one phase
+       slope per packet, within ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the
+       model per antenna, with ``rms`` over the packet. The slope is the
+       window advance, searched from -16 to +16 samples in steps of 0.05 by
+       the largest coherent sum of ``y y_model*``, and must lie from 0 to
+       ``D + 1`` samples, with a quarter sample for the search's step.
+   * - PBCH ``h``
+     - The same bound on RBs 1 to 18. RB 0 and RB 19 average DMRS outside the
+       chain's passband.
    * - PBCH noise variance
-     - Within 3 dB of the model, unless both are below 8 LSBs of the field.
-       The model's value is first saturated to the 15-bit field.
+     - At least 0.7 times the model's value over RBs 1 to 18 times their
+       share of the symbol's DMRS REs, less one LSB. The model's value is
+       not saturated to the 15-bit field, so a field that cannot hold the
+       noise fails.
    * - PBCH decisions
-     - The MRC of the block's ``y`` and ``h`` falls in the model's QPSK
-       quadrant wherever the model's is 0.25 or more from an axis.
+     - On RBs 1 to 18, the MRC of the block's ``y`` and ``h`` falls in the
+       model's QPSK quadrant wherever the model's is 0.25 or more from an
+       axis.
 
-The phase and slope are removed because the specification defines the SSB
-transform from the start of the useful part in decimated samples, which
-leaves the window's position within a decimated sample and the mixer's phase
-open.
+The phase is removed because the mixer's phase at the window is left open
+by the specification.
 
 Cross-check against py3gpp
 --------------------------

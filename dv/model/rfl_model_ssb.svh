@@ -457,6 +457,8 @@ endclass
 class rfl_pbch_exp;
   rfl_pbch_re res[3][$];
   real noise[3];
+  real noise_inner[3];
+  real inner_share[3];
 endclass
 
 // Ideal SSB transform of the specification on the ingress output kept by a
@@ -497,8 +499,8 @@ function automatic void rfl_pbch_expect(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint 
                                         rfl_ssb_occasion tx, output rfl_pbch_exp e);
   real y_re[2][4][], y_im[2][4][];
   real ls_re[2][], ls_im[2][], m_re[2][20], m_im[2][20];
-  real d_re, d_im, sum_sq;
-  int count, v = cell_id % 4;
+  real d_re, d_im, sum_sq, sum_inner;
+  int count, count_inner, v = cell_id % 4;
   rfl_pbch_re re;
   e = new();
   for (int a = 0; a < 2; a++)
@@ -523,16 +525,27 @@ function automatic void rfl_pbch_expect(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint 
       end
     end
 
-    // Noise from the spread of the LS estimates about their RB mean
+    // Noise from the spread of the LS estimates about their RB mean, also
+    // over RBs 1 to 18 alone, whose DMRS lie in the chain's passband
     sum_sq = 0.0;
     count = 0;
+    sum_inner = 0.0;
+    count_inner = 0;
     for (int a = 0; a < 2; a++)
       for (int k = 0; k < 240; k++) begin
+        real term;
         if (!rfl_ssb_is_dmrs(s, k, cell_id)) continue;
-        sum_sq += (ls_re[a][k] - m_re[a][k/12]) ** 2 + (ls_im[a][k] - m_im[a][k/12]) ** 2;
+        term = (ls_re[a][k] - m_re[a][k/12]) ** 2 + (ls_im[a][k] - m_im[a][k/12]) ** 2;
+        sum_sq += term;
         count++;
+        if (k / 12 >= 1 && k / 12 <= 18) begin
+          sum_inner += term;
+          count_inner++;
+        end
       end
     e.noise[s-1] = 1.5 * sum_sq / real'(count);
+    e.noise_inner[s-1] = 1.5 * sum_inner / real'(count_inner);
+    e.inner_share[s-1] = real'(count_inner) / real'(count);
 
     for (int k = 0; k < 240; k++) begin
       if (!rfl_ssb_is_pbch(s, k, cell_id)) continue;

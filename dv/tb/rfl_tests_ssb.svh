@@ -157,6 +157,24 @@ virtual class rfl_test_ssb extends rfl_test;
     return r;
   endfunction
 
+  // RSRP and SINR against the specification's four-deviation bounds
+  function void check_rsrp_sinr(string what, rfl_ssb_truth t, real rsrp, real sinr);
+    real s = t.rsrp, rho = t.sinr, n = t.rsrp / t.sinr, sigma, lo, hi;
+    sigma = s * $sqrt((2.0 / rho + 1.0 / (rho * rho)) / 254.0 + (0.09 / rho) ** 2);
+    lo = 0.89 * s - 4.0 * sigma - 1.0 / 256.0;
+    hi = s + 4.0 * sigma + 1.0 / 256.0;
+    if (rsrp < lo || rsrp > hi)
+      rfl_log::error($sformatf("%s RSRP %.1f outside %.1f to %.1f (model %.1f)", what, rsrp, lo,
+                               hi, s));
+    lo = (0.89 * s - 4.0 * sigma) / (1.36 * n) - 1.0 / 64.0;
+    hi = (s + 4.0 * sigma) / (0.64 * n) + 1.0 / 64.0;
+    if (hi > 65535.0 / 64.0) hi = 65535.0 / 64.0;
+    if (lo > 65535.0 / 64.0) lo = 65535.0 / 64.0;
+    if (sinr < lo || sinr > hi)
+      rfl_log::error($sformatf("%s SINR %.2f outside %.2f to %.2f (model %.2f)", what, sinr, lo,
+                               hi, rho));
+  endfunction
+
   task program_search(rfl_ssb_cfg cfg, int len = 61440, bit [31:0] thresh = 32'h0010_1800,
                       bit [31:0] det = 32'h0000_4000);
     env.apb.write(REG_SSB_CFG, cfg.word());
@@ -283,6 +301,31 @@ class rfl_test_cellsearch extends rfl_test_ssb;
     env.finish();
   endtask
 
+  // Every valid peak against the stimulus: TIME against the nearest SSB's
+  // first useful PSS sample through the mean delay, FFO against the offset
+  function string peak_detail(rfl_ssb_cfg cfg, longint hf_time, rfl_ssb_truth t, real cfo);
+    string text = "";
+    foreach (peaks[n]) begin
+      real best = 1.0e9, error;
+      int nearest = 0;
+      if (!peaks[n].valid()) continue;
+      for (int i = 0; i < cfg.max_ssb(); i++) begin
+        real pss = real'(hf_time + cfg.useful_start(i, 0)) + t.mean_delay;
+        longint whole = longint'($floor(pss));
+        error = real'(int'(peaks[n].time_word - 32'(whole))) - (pss - real'(whole));
+        if (rfl_tb_abs(error) < rfl_tb_abs(best)) begin
+          best = error;
+          nearest = i;
+        end
+      end
+      text = {text, $sformatf(" peak %0d N_ID2 %0d (truth %0d)%s, TIME error %.1f to SSB %0d, FFO error %.0f Hz, M %.3f;",
+                              n, peaks[n].nid2(), t.cell_id % 3,
+                              peaks[n].detected() ? $sformatf(" N_ID %0d", peaks[n].nid()) : " not detected",
+                              best, nearest, peaks[n].ffo_hz() - cfo, peaks[n].metric_value())};
+    end
+    return (text == "") ? " no valid peak" : text;
+  endfunction
+
   task capture(int n);
     int unsigned seed = 32'd7000 + 32'(n);
     rfl_rng rng = new(seed);
@@ -336,7 +379,8 @@ class rfl_test_cellsearch extends rfl_test_ssb;
                               10.0 * $log10(real'(r.best.sinr[15:0]) / 64.0 + 1.0e-9),
                               10.0 * $log10(t.sinr))};
     else line = {line, $sformatf("; %s", peaks[0].sprint())};
-    if (!r.hit) line = {line, $sformatf("; cause: %s", r.cause)};
+    if (!r.hit) line = {line, $sformatf("; cause: %s, model SS-SINR %.1f dB;%s", r.cause,
+                                        10.0 * $log10(t.sinr), peak_detail(cfg, t0 + hf, t, cfo))};
     if (protocol_errors != errors_before) line = {line, "; protocol error"};
     rfl_log::info(line);
     if (!ended) rfl_log::info("the search did not end, so its capture counts as a miss");
@@ -406,7 +450,7 @@ class rfl_test_search_directed extends rfl_test_ssb;
     rfl_ssb_truth t;
     rfl_search_result r;
     longint t0;
-    real scale, noise_var, ffo_error;
+    real scale, noise_var, ffo_error, bound;
     bit ended;
     reset_block(seed % 2 == 0);
     air.cells.push_back(c);
@@ -426,9 +470,11 @@ class rfl_test_search_directed extends rfl_test_ssb;
     ffo_error = r.best.ffo_hz() - cfo;
     rfl_log::info($sformatf("offset %.0f Hz: FFO %.0f Hz, error %.0f Hz, HF_TIME error %.1f",
                             cfo, r.best.ffo_hz(), ffo_error, r.timing_error));
-    if (rfl_tb_abs(ffo_error) > 1000.0)
-      rfl_log::error($sformatf("offset %.0f Hz: FFO error %.0f Hz beyond 1 kHz", cfo,
-                               ffo_error));
+    bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
+                   $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+    if (rfl_tb_abs(ffo_error) > bound)
+      rfl_log::error($sformatf("offset %.0f Hz: FFO error %.0f Hz beyond %.0f Hz", cfo, ffo_error,
+                               bound));
   endtask
 endclass
 
@@ -818,7 +864,20 @@ class rfl_test_connected extends rfl_test_ssb;
       if (pbch_dropped_at == 0) rfl_log::error("the hold did not cut a PBCH packet");
     end
     if (mode == Neighbours) check_share_bound();
+    if (mode == CtrlHold) meas_after_soft_reset();
     env.finish();
+  endtask
+
+  // Every MEAS word reads 0 after a soft reset
+  task meas_after_soft_reset();
+    int polls;
+    env.soft_reset_start();
+    env.soft_reset_wait(polls);
+    for (int m = 0; m < 5; m++)
+      for (int r = 0; r < 4; r++)
+        env.apb.read_check(REG_MEAS0 + 12'(MEAS_STRIDE * m + 4 * r), 32'h0, '1,
+                           $sformatf("MEAS%0d word %0d after a soft reset", m, r));
+    rfl_log::info("MEAS registers read 0 after the soft reset");
   endtask
 
   // Wait for an occasion's results and check them
@@ -851,7 +910,7 @@ class rfl_test_connected extends rfl_test_ssb;
     for (int m = 0; m < 5; m++) begin
       bit [11:0] base = REG_MEAS0 + 12'(MEAS_STRIDE * m);
       rfl_ssb_truth t;
-      real noise_var, rsrp_db, sinr_db, truth_time, step;
+      real noise_var, rsrp_db, sinr_db, truth_time;
       if (cell_of[m] == null) continue;
       env.apb.read(base + 12'h0, t_word);
       env.apb.read(base + 12'h4, rsrp);
@@ -886,19 +945,11 @@ class rfl_test_connected extends rfl_test_ssb;
       sinr_db = 10.0 * $log10(real'(sinr[15:0]) / 64.0 + 1.0e-9);
       truth_time = real'(time_offset) + real'(o) * RFL_HALF_FRAME + cfg.useful_start(index, 0) +
           ((m == 0) ? 0.0 : real'(nbr_offset[o % 2][m-1]));
-      step = 256.0 / real'(cfg.decim()) / 2.0;
       rfl_log::info($sformatf("occasion %0d: cell %0d (N_ID %0d) TIME %0d (nominal %.0f), RSRP %.2f dB and SINR %.1f dB against truth %s",
                               o, m, t.cell_id, t_word, truth_time, rsrp_db, sinr_db, t.sprint()));
-      if (rfl_tb_abs(rsrp_db) > ((t.sinr >= 1.0) ? 1.5 : 3.0) && t.sinr >= 0.1)
-        rfl_log::error($sformatf("occasion %0d: cell %0d RSRP %.2f dB from the model, bound %.1f dB",
-                                 o, m, rsrp_db, (t.sinr >= 1.0) ? 1.5 : 3.0));
-      if (10.0 * $log10(t.sinr) < 20.0 && rfl_tb_abs(sinr_db - 10.0 * $log10(t.sinr)) > 3.0)
-        rfl_log::error($sformatf("occasion %0d: cell %0d SINR %.1f dB, model %.1f dB, bound 3 dB",
-                                 o, m, sinr_db, 10.0 * $log10(t.sinr)));
-      if (10.0 * $log10(t.sinr) >= 20.0 && sinr_db < 17.0)
-        rfl_log::error($sformatf("occasion %0d: cell %0d SINR %.1f dB, model %.1f dB, at least 17 dB expected",
-                                 o, m, sinr_db, 10.0 * $log10(t.sinr)));
-      if (rfl_tb_abs(real'(longint'(t_word)) - truth_time) > 2.0 * step + t.mean_delay + 2.0)
+      check_rsrp_sinr($sformatf("occasion %0d: cell %0d", o, m), t, real'(rsrp) / 256.0,
+                      real'(sinr[15:0]) / 64.0);
+      if (real'(longint'(t_word)) != truth_time)
         rfl_log::error($sformatf("occasion %0d: cell %0d TIME %0d, nominal PSS at %.0f", o, m,
                                  t_word, truth_time));
     end
@@ -976,7 +1027,7 @@ class rfl_test_connected extends rfl_test_ssb;
       else if (list[i].aborted != last_cut)
         rfl_log::error($sformatf("occasion %0d: %s abort %0d, expected %0d", o, list[i].name(),
                                  list[i].aborted, last_cut));
-      else compare_pbch(o, list[i], e.res[i], e.noise[i], last_cut);
+      else compare_pbch(o, list[i], e.res[i], e.noise[i], e.noise_inner[i] * e.inner_share[i], last_cut);
     end
   endtask
 
@@ -1002,7 +1053,8 @@ class rfl_test_connected extends rfl_test_ssb;
 
   // Values within the bounds after removing the common phase and the phase
   // ramp of the window position, which the specification leaves open
-  function void compare_pbch(int o, rfl_cs_packet p, rfl_pbch_re exp[$], real v_model, bit cut);
+  function void compare_pbch(int o, rfl_cs_packet p, rfl_pbch_re exp[$], real v_model,
+                             real v_floor, bit cut);
     int n = p.res(), errors_here = 0, v = serving.cell_id % 4;
     real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
@@ -1058,9 +1110,12 @@ class rfl_test_connected extends rfl_test_ssb;
     end
     phi0 = $atan2(acc_im, acc_re);
     delta = -phi1 * real'(cfg.fft_size()) / (2.0 * RFL_PI);
-    if (rfl_tb_abs(delta) > real'(cfg.decim()) / 2.0 + 1.0)
-      rfl_log::error($sformatf("occasion %0d: %s window %.2f samples from the useful part's start",
-                               o, p.name(), delta));
+
+    // The window may start up to D + 1 samples ahead of the useful part,
+    // never after it. A quarter sample is left for the fit's resolution.
+    if (delta < -0.25 || delta > real'(cfg.decim()) + 1.25)
+      rfl_log::error($sformatf("occasion %0d: %s window advance %.2f samples, bound 0 to %0d",
+                               o, p.name(), delta, cfg.decim() + 1));
 
     // Each RE's y and h, and the hard decisions of their MRC, in the
     // passband of the half-band chain (SSB subcarriers 8 to 231) only
@@ -1068,6 +1123,7 @@ class rfl_test_connected extends rfl_test_ssb;
       real ay = phi0 + phi1 * p.sc[i];
       real ah = phi0 + phi1 * (12 * (p.sc[i] / 12) + v + 4);
       real yb_re[2], yb_im[2], hb_re[2], hb_im[2], ey, eh, z_re, z_im, zm_re, zm_im, pw;
+      bit inner = p.sc[i] / 12 >= 1 && p.sc[i] / 12 <= 18;
       if (p.sc[i] < 8 || p.sc[i] > 231) continue;
       for (int a = 0; a < 2; a++) begin
         yb_re[a] = p.y_re[a][i] * $cos(ay) + p.y_im[a][i] * $sin(ay);
@@ -1076,6 +1132,7 @@ class rfl_test_connected extends rfl_test_ssb;
         hb_im[a] = p.h_im[a][i] * $cos(ah) - p.h_re[a][i] * $sin(ah);
         ey = $sqrt((yb_re[a] - exp[i].y_re[a]) ** 2 + (yb_im[a] - exp[i].y_im[a]) ** 2);
         eh = $sqrt((hb_re[a] - exp[i].h_re[a]) ** 2 + (hb_im[a] - exp[i].h_im[a]) ** 2);
+        if (!inner) eh = 0.0;
         if (ey / (rms_y + 1.0e-12) > worst_y) worst_y = ey / (rms_y + 1.0e-12);
         if (eh / (rms_h + 1.0e-12) > worst_h) worst_h = eh / (rms_h + 1.0e-12);
         if (ey > 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y + 2.0 * unit ||
@@ -1090,8 +1147,8 @@ class rfl_test_connected extends rfl_test_ssb;
       end
       rfl_pbch_mrc(yb_re, yb_im, hb_re, hb_im, z_re, z_im, pw);
       rfl_pbch_mrc(exp[i].y_re, exp[i].y_im, exp[i].h_re, exp[i].h_im, zm_re, zm_im, pw);
-      if ((rfl_tb_abs(zm_re) > 0.25 && (z_re > 0.0) != (zm_re > 0.0)) ||
-          (rfl_tb_abs(zm_im) > 0.25 && (z_im > 0.0) != (zm_im > 0.0)))
+      if (inner && ((rfl_tb_abs(zm_re) > 0.25 && (z_re > 0.0) != (zm_re > 0.0)) ||
+                    (rfl_tb_abs(zm_im) > 0.25 && (z_im > 0.0) != (zm_im > 0.0))))
         flips++;
       if (p.noise[i] != p.noise[0])
         rfl_log::error($sformatf("occasion %0d: %s noise variance changes inside the packet", o,
@@ -1101,17 +1158,14 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::error($sformatf("occasion %0d: %s: %0d REs equalize to another QPSK point than the model's",
                                o, p.name(), flips));
 
-    // Noise variance within 3 dB, or both near the field's resolution. The
-    // model's value is saturated to the 15-bit field first, as the beat's is.
-    if (v_model > 32767.0 * unit * unit / 64.0) begin
-      rfl_log::info($sformatf("occasion %0d: %s: model noise variance %.1f saturates the field at %.1f",
-                              o, p.name(), v_model, 32767.0 * unit * unit / 64.0));
-      v_model = 32767.0 * unit * unit / 64.0;
-    end
-    v_db = 10.0 * $log10((p.noise[0] + 1.0e-12) / v_model);
-    if (rfl_tb_abs(v_db) > 3.0 && (v_model > 8.0 * unit * unit / 64.0 || p.noise[0] > 8.0 * unit * unit / 64.0))
-      rfl_log::error($sformatf("occasion %0d: %s noise variance %.2f, model %.2f", o, p.name(),
-                               p.noise[0], v_model));
+    // Noise variance at least 0.7 of the model's over RBs 1 to 18, scaled
+    // by their share of the DMRS REs. The edge RBs' response is not
+    // specified, so there is no upper bound.
+    v_db = 10.0 * $log10((p.noise[0] + 1.0e-12) / (v_model + 1.0e-12));
+    if (p.noise[0] < 0.7 * v_floor - unit * unit / 64.0)
+      rfl_log::error($sformatf("occasion %0d: %s noise variance %.2f (word %0d), below 0.7 of the model's %.2f over RBs 1 to 18",
+                               o, p.name(), p.noise[0], int'(p.noise[0] * 64.0 / (unit * unit)),
+                               v_floor));
     // Show the residual phase across the packet when REs fail
     if (errors_here > 0) begin
       string trace = "";
@@ -1124,7 +1178,7 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
                               p.name(), trace));
     end
-    rfl_log::info($sformatf("occasion %0d: %s, %0d REs, window %.2f samples off, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
+    rfl_log::info($sformatf("occasion %0d: %s, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
                             o, p.name(), n, delta, worst_y, worst_h, v_db, errors_here));
   endfunction
 endclass
