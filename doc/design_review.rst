@@ -117,8 +117,9 @@ specification.
        order skips the same cells every occasion.
      - Minor
      - Serving cell first, neighbours in rotation, results time-stamped.
-     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
-       listed known issue)
+     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours``,
+       whose rotation meets the four-occasion bound and whose MEAS results
+       meet the result bounds (a listed known issue for its PBCH packets)
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.
@@ -209,5 +210,9 @@ specification.
      - Serious
      - On a programmed share of occasions one neighbour's PSS and SSS jobs
        take priority over the serving cell, rotating through the neighbours.
+       The specification bounds the rotation to ``4 SHARE`` occasions and
+       lets the serving cell be skipped only on an occasion with a
+       neighbour's priority.
      - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
-       listed known issue)
+       listed known issue for its PBCH packets, the rotation meets its
+       bound)

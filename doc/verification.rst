@@ -478,21 +478,24 @@ loosened. The failures fall into three groups.
      - On the DC subcarrier ``6 NRB`` the median error is half the bound,
        against 0.07 of it elsewhere, and some beats fall outside. The input
        level is -36 dBFS in these tests.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
-     - PBCH ``y`` and ``h`` on subcarriers 8 to 231 within the SSB model's
-       bounds.
-     - A few REs per packet off by 7 to 16 % of the packet's RMS. With a
-       15 kHz SSB the window starts 5 samples after the useful part's start.
-       ``ssb_15k_on_30k`` also shows the data-path SINR issue of a one-RB
-       segment.
-   * - ``ssb_neighbours``
-     - Neighbour SS-SINR within 3 dB and SS-RSRP within its bound.
-     - The four-occasion bound holds, but weak coincident neighbours read
-       4.5 to 5.6 dB above the model's SS-SINR.
-   * - ``ssb_cp_gap``
-     - Serving SS-SINR within 3 dB, every data beat within its bounds.
-     - Serving SS-SINR 6 to 9 dB above the model with offset neighbours,
-       and 416 data beats about 11 % low in SINR.
+   * - ``ssb_30k_on_15k``, ``ssb_neighbours``, ``ssb_ctrl_hold``,
+       ``ssb_cp_gap`` (30 kHz SSB)
+     - PBCH window advance of 0 to ``D + 1`` samples, ``y`` and ``h`` within
+       the result bounds, noise variance at least its lower bound.
+     - Every window starts 1 sample after the useful part, and the noise
+       variance reads the field's largest word while the model's value is 2
+       to 100 times the field's range. A few REs on one antenna off by up to
+       7 % of the packet's RMS.
+   * - ``ssb_15k_on_30k``, ``ssb_pdsch_overlap`` (15 kHz SSB)
+     - As above.
+     - Windows 3 samples ahead, within the bound, yet single REs off by up
+       to 12.5 % of RMS across the band. ``ssb_15k_on_30k`` also saturates
+       the noise variance.
+   * - ``ssb_neighbours``, ``ssb_cp_gap``
+     - SS-RSRP and SS-SINR within the result bounds.
+     - Within the bounds, but cells below about -7 dB SS-SINR read 4.5 to
+       8.6 dB above the model's SS-SINR, a weakness of the noise estimate
+       with other cells' SSBs on the same REs.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
