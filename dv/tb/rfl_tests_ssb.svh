@@ -373,8 +373,10 @@ class rfl_test_cellsearch extends rfl_test_ssb;
                      n, r.hit ? "HIT" : "MISS", seed, cell_id, cfg.sprint(), cfo,
                      real'(t0) + t.hf_time_exact, in_window, 10.0 * $log10(t.sinr));
     if (r.best != null)
-      line = {line, $sformatf("; best detected %s, HF_TIME error %.1f, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
-                              r.best.sprint(), r.timing_error, r.best.ffo_hz() - cfo,
+      line = {line, $sformatf("; best detected %s, HF_TIME error %s, FFO error %.0f Hz, RSRP %.1f dB, SINR %.1f dB (truth %.1f dB)",
+                              r.best.sprint(), (r.best.nid() == cell_id) ?
+                              $sformatf("%.1f", r.timing_error) : "not judged",
+                              r.best.ffo_hz() - cfo,
                               10.0 * $log10((real'(r.best.rsrp) / 256.0 + 1.0e-9) / t.rsrp),
                               10.0 * $log10(real'(r.best.sinr[15:0]) / 64.0 + 1.0e-9),
                               10.0 * $log10(t.sinr))};
