@@ -923,22 +923,20 @@ Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
    * - PBCH ``y``
      - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1)`` on subcarriers 8 to 231,
        with ``Y`` of the definition and ``Y_rms`` its RMS over the packet,
-       after a common phase and the linear phase of a window advance of 0
-       to ``D + 1`` samples are removed
+       after a common phase and the linear phase of a window offset of at
+       most 1 sample, for the chain's alignment, are removed
    * - PBCH ``h``
      - The same bound against the definition's mean of three LS estimates,
        on RBs 1 to 18 of the SSB
    * - PBCH noise variance
      - At least 0.7 times the definition's value over RBs 1 to 18, times
-       their share of the symbol's DMRS REs, less one LSB. No upper bound is
-       given, because the response at subcarriers 0 to 7 and 232 to 239 is
-       not specified
+       their share of the symbol's DMRS REs, less one LSB, or 32767 when
+       that is smaller. No upper bound is given, because the response at
+       subcarriers 0 to 7 and 232 to 239 is not specified
 
 The relative term of ``y`` covers the passband loss and the 10-bit capture,
-and the RMS term the stopband and the FFT's rounding. A window that starts
-after the useful part takes samples of the next symbol, so the advance is
-never negative. The edge RBs' estimates use subcarriers outside the passband
-and are not bounded.
+and the RMS term the stopband and the FFT's rounding. The edge RBs' estimates
+use subcarriers outside the passband and are not bounded.
 
 Carrier phase
 -------------
