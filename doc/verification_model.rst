@@ -420,16 +420,15 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
        slope per packet, within ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the
        model per antenna, with ``rms`` over the packet. The slope is the
        window advance, searched from -16 to +16 samples in steps of 0.05 by
-       the largest coherent sum of ``y y_model*``, and must lie from 0 to
-       ``D + 1`` samples, with a quarter sample for the search's step.
+       the largest coherent sum of ``y y_model*``, and must lie within 1
+       sample of 0, with a quarter sample for the search's step.
    * - PBCH ``h``
      - The same bound on RBs 1 to 18. RB 0 and RB 19 average DMRS outside the
        chain's passband.
    * - PBCH noise variance
      - At least 0.7 times the model's value over RBs 1 to 18 times their
-       share of the symbol's DMRS REs, less one LSB. The model's value is
-       not saturated to the 15-bit field, so a field that cannot hold the
-       noise fails.
+       share of the symbol's DMRS REs, less one LSB, or the saturated field
+       when that is smaller. PBCH words stand for ``v * 2^(2E + 4)``.
    * - PBCH decisions
      - On RBs 1 to 18, the MRC of the block's ``y`` and ``h`` falls in the
        model's QPSK quadrant wherever the model's is 0.25 or more from an

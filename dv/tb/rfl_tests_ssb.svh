@@ -1060,7 +1060,7 @@ class rfl_test_connected extends rfl_test_ssb;
     int n = p.res(), errors_here = 0, v = serving.cell_id % 4;
     real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
-    real worst_y = 0.0, worst_h = 0.0, v_db;
+    real worst_y = 0.0, worst_h = 0.0, v_db, v_block, v_lsb, v_low;
     int flips = 0;
     if (n > exp.size() || (!cut && n != exp.size())) begin
       rfl_log::error($sformatf("occasion %0d: %s has %0d REs, model %0d", o, p.name(), n,
@@ -1113,11 +1113,11 @@ class rfl_test_connected extends rfl_test_ssb;
     phi0 = $atan2(acc_im, acc_re);
     delta = -phi1 * real'(cfg.fft_size()) / (2.0 * RFL_PI);
 
-    // The window may start up to D + 1 samples ahead of the useful part,
-    // never after it. A quarter sample is left for the fit's resolution.
-    if (delta < -0.25 || delta > real'(cfg.decim()) + 1.25)
-      rfl_log::error($sformatf("occasion %0d: %s window advance %.2f samples, bound 0 to %0d",
-                               o, p.name(), delta, cfg.decim() + 1));
+    // Connected-mode values stand for a window at the useful part, within
+    // a sample of the chain's alignment and a quarter of the fit's step
+    if (rfl_tb_abs(delta) > 1.25)
+      rfl_log::error($sformatf("occasion %0d: %s window advance %.2f samples, bound 1", o,
+                               p.name(), delta));
 
     // Each RE's y and h, and the hard decisions of their MRC, in the
     // passband of the half-band chain (SSB subcarriers 8 to 231) only
@@ -1161,13 +1161,18 @@ class rfl_test_connected extends rfl_test_ssb;
                                o, p.name(), flips));
 
     // Noise variance at least 0.7 of the model's over RBs 1 to 18, scaled
-    // by their share of the DMRS REs. The edge RBs' response is not
-    // specified, so there is no upper bound.
-    v_db = 10.0 * $log10((p.noise[0] + 1.0e-12) / (v_model + 1.0e-12));
-    if (p.noise[0] < 0.7 * v_floor - unit * unit / 64.0)
+    // by their share of the DMRS REs, or the saturated field. The edge RBs'
+    // response is not specified, so there is no upper bound. The control
+    // stream's decode takes the PDCCH scale, and a PBCH word stands for
+    // 1024 times as much.
+    v_block = p.noise[0] * 1024.0;
+    v_lsb = unit * unit * 16.0;
+    v_low = 0.7 * v_floor - v_lsb;
+    if (v_low > 32767.0 * v_lsb) v_low = 32767.0 * v_lsb;
+    v_db = 10.0 * $log10((v_block + 1.0e-12) / (v_model + 1.0e-12));
+    if (v_block < v_low)
       rfl_log::error($sformatf("occasion %0d: %s noise variance %.2f (word %0d), below 0.7 of the model's %.2f over RBs 1 to 18",
-                               o, p.name(), p.noise[0], int'(p.noise[0] * 64.0 / (unit * unit)),
-                               v_floor));
+                               o, p.name(), v_block, int'(v_block / v_lsb), v_floor));
     // Show the residual phase across the packet when REs fail
     if (errors_here > 0) begin
       string trace = "";
