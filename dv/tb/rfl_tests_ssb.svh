@@ -674,6 +674,7 @@ class rfl_test_connected extends rfl_test_ssb;
       Mixed30On15: begin
         c = carrier(0, 106, 4);
         cfg = new(1, RFL_SSB_CASE_C, 0, -600);
+        ssb_rectangle();
       end
       Mixed15On30: begin
         c = carrier(1, 51, 4);
@@ -719,13 +720,24 @@ class rfl_test_connected extends rfl_test_ssb;
     for (int r = 0; r < c.nrb; r++) begin
       real lo_hz = real'(12 * r - 6 * c.nrb) * c.scs_hz() - 2.0e6;
       real hi_hz = real'(12 * r + 12 - 6 * c.nrb) * c.scs_hz() + 2.0e6;
-      if (mode == Overlap || hi_hz < cfg.sc_hz(0) - cfg.scs_hz() || lo_hz > cfg.sc_hz(239) + cfg.scs_hz())
+      if (job_ssb.nrb > 0 || hi_hz < cfg.sc_hz(0) - cfg.scs_hz() || lo_hz > cfg.sc_hz(239) + cfg.scs_hz())
         alloc[r] = 1;
     end
 
     // Keep the PDSCH off the carrier's centre RBs, whose symbol 0 after a
     // slot without a job fails the data bounds for a reason outside the SSB path
     for (int r = c.nrb / 2 - 1; r <= c.nrb / 2 + 1; r++) alloc[r] = 0;
+  endfunction
+
+  // SSB rectangle in the carrier's RBs and symbols, from the RB of SSB
+  // subcarrier 0 over the SSB's width and the symbols its four span
+  function void ssb_rectangle();
+    int first = cfg.ssb_start(index), last = first + cfg.ssb_span(index);
+    job_ssb.rb0 = (int'(cfg.sc_hz(0) / c.scs_hz()) + 6 * c.nrb) / 12;
+    job_ssb.nrb = 240 * int'(cfg.scs_hz() / c.scs_hz()) / 12;
+    job_ssb.sym = 0;
+    for (int l = 0; l < 14; l++)
+      if (c.sym_start(l) < last && c.sym_start(l + 1) > first) job_ssb.sym[l] = 1'b1;
   endfunction
 
   function int slot_of(longint gen);
