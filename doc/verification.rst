@@ -351,14 +351,16 @@ Tests
    * - ``ssb_30k_on_15k``
      - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
        centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
-       PBCH on every occasion, PDSCH on every RB at least 2 MHz clear of
-       the SSB and off the carrier's centre RBs. PBCH
+       PBCH on every occasion, PDSCH on every RB but the carrier's centre
+       RBs, with the SSB's 40 RB rectangle (RBs 8 to 47, symbols 4 and 5)
+       rate-matched out. PBCH
        leaves on every occasion and matches the model RE by RE, MEAS0
        within its bounds, every PDSCH beat within its bounds.
      - R5
    * - ``ssb_15k_on_30k``
-     - The same with a 15 kHz SSB (case A, index 1) 4.5 MHz above the centre
-       of a 30 kHz 51 RB carrier.
+     - A 15 kHz SSB (case A, index 1) 4.5 MHz above the centre of a 30 kHz
+       51 RB carrier, PDSCH on every RB at least 2 MHz clear of the SSB and
+       off the carrier's centre RBs, otherwise as above.
      - R5
    * - ``ssb_pdsch_overlap``
      - A 15 kHz SSB on RBs 10 to 29 of a 15 kHz 52 RB carrier, a PDSCH on
@@ -435,7 +437,9 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
        HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
        peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
-       SS-SINR below -5 dB. Each line took 94 to 272 s on a shared machine
+       SS-SINR below -5 dB. In every undetected capture the first peak's
+       FFO is 1.1 to 3.8 kHz off. Each line took 250 to 694 s on a shared
+       machine, which is close to the 900 s limit of ``run_tests.sh``
    * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
      - 15 pass, 10 fail as listed known issues
