@@ -55,7 +55,7 @@ class rfl_job;
         value[25:16] = frame[9:0];
       end
       'h104: value[2:0] = {pbch, pending, pdsch};
-      'h108: value = ssb.word(5);
+      'h108: value = ssb.word();
       'h10C: value = coreset[0].word(7);
       'h110: value = coreset[1].word(7);
       'h120: value = alloc[31:0];
