@@ -826,8 +826,9 @@ correlation ``Re(sum z_k d(k)) / sum |z_k|``, with
 DET_THRESH / 2^16. It then tests the 8 PBCH-DMRS hypotheses ``i`` (the
 ``i_SSB`` bits of TS 38.211 section 7.4.1.4.1) coherently against the SSS
 channel and takes the best. With L8 clear, the SSB index is ``i mod 4`` and the
-half-frame bit is ``i / 4``. With L8 set, the index is ``i`` and the half frame
-is not known. The frequency offset is then refined from the PBCH-DMRS phase
+half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame
+bit reads 0 because it is not known, and HF_TIME is the start of the half
+frame that holds the SSB. The frequency offset is then refined from the PBCH-DMRS phase
 between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
 and SSS channel across subcarriers.
 
@@ -880,7 +881,8 @@ were overwritten in the capture buffer before they were taken is reported
 skipped for that occasion. Each result goes to the MEAS registers of its cell
 with the sample time of its PSS, and sets SSB_MEAS, or SSB_SKIPPED when
 skipped. With SHARE not 0, every enabled neighbour is measured at least once
-in any ``4 SHARE`` consecutive occasions that the serving cell does not skip.
+in any ``4 SHARE`` consecutive occasions, and the serving cell is skipped only
+on an occasion that gives a neighbour priority.
 
 The FFT takes SSB symbols between its main symbols: up to two per data symbol
 at 15 kHz, one at 30 kHz, and as many as needed in a slot without a job.
@@ -903,6 +905,59 @@ serving cell is skipped, the rest of the occasion's PBCH is dropped: an open
 packet ends with one abort beat, the remaining packets are not sent, and
 PBCH_DROP is set. A job whose slot holds no occasion, or whose PBCH was
 dropped, has finished its PBCH output.
+
+Result bounds
+~~~~~~~~~~~~~
+
+The SSB path's measurements are estimates from one occasion, so they are
+held to bounds rather than to exact values. The bounds below follow from the
+definitions of this section and the passband of `SSB transform`_. In them,
+``S`` is the SS-RSRP and ``N`` the noise and interference power per RE of the
+definition, ``rho = S / N`` the SS-SINR, ``f`` the true frequency offset, and
+``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A power estimate from the 254
+SSS REs of both antennas, with a noise estimate of relative deviation 0.09,
+deviates from ``S`` by
+
+``sigma_S = S sqrt((2 / rho + 1 / rho^2) / 254 + (0.09 / rho)^2)``.
+
+Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bound
+   * - RSRP (PEAKn, MEASc)
+     - ``0.89 S - 4 sigma_S <= RSRP <= S + 4 sigma_S``, plus one LSB
+   * - SINR (PEAKn, MEASc)
+     - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= (S + 4 sigma_S) / (0.64 N)``,
+       plus one LSB, and within the register's range
+   * - MEASc_TIME
+     - The sample time of the cell's PSS as the grid places it (the serving
+       cell's nominal PSS, plus NBRj_OFFSET for neighbour ``j``), exactly
+   * - FFO of a detected peak
+     - ``|FFO - f| <= 4 sigma_f``, plus one NCO_FREQ LSB, with
+       ``sigma_f = 1 / (2 pi T sqrt(64 rho))`` and ``T = 548 D / 30.72 MHz``,
+       the time from SSB symbol 1 to symbol 3
+   * - HF_TIME of a detected peak
+     - Plus or minus 2 samples of the arrival (`Cell search`_)
+   * - PBCH ``y``
+     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1)`` on subcarriers 8 to 231,
+       with ``Y`` of the definition and ``Y_rms`` its RMS over the packet,
+       after a common phase and the linear phase of a window offset of at
+       most 1 sample, for the chain's alignment, are removed
+   * - PBCH ``h``
+     - The same bound against the definition's mean of three LS estimates,
+       on RBs 1 to 18 of the SSB
+   * - PBCH noise variance
+     - At least 0.7 times the definition's value over RBs 1 to 18, times
+       their share of the symbol's DMRS REs, less one LSB, or 32767 when
+       that is smaller. No upper bound is given, because the response at
+       subcarriers 0 to 7 and 232 to 239 is not specified
+
+The relative term of ``y`` covers the passband loss and the 10-bit capture,
+and the RMS term the stopband and the FFT's rounding. The edge RBs' estimates
+use subcarriers outside the passband and are not bounded.
 
 Carrier phase
 -------------

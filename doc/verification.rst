@@ -168,9 +168,10 @@ specification to every beat as it arrives:
 * PBCH packets of one tag leave in symbol order and PDCCH packets of one
   tag in non-decreasing symbol order.
 
-The SSB tests compare the PBCH packets with the model RE by RE (see the
-reference model's SSB bounds) and check that each PBCH job posts its status
-only with its PBCH output finished.
+The SSB tests compare the PBCH packets with the model RE by RE and the
+SS-RSRP, SS-SINR, FFO and MEAS times with the specification's result bounds
+(see the reference model's SSB bounds), and check that each PBCH job posts
+its status only with its PBCH output finished.
 
 The PDCCH tests compare every PDCCH packet of a job with the model once the
 job's status has been read and its CORESET symbols are in the reference
@@ -390,12 +391,16 @@ Tests
        the protocol (SEARCH reads 1 until the end, no end before the window,
        SEARCH_DONE, PEAK field rules and ranking, registers cleared by each
        reset) and prints one line per capture, hit or miss with its cause.
+       A miss also lists every valid peak with its TIME error against the
+       nearest SSB's first useful PSS sample through the mean delay, its FFO
+       error against the stimulus, its metric, and the model's SS-SINR.
        ``dv/py/cellsearch_figure.py`` sums the lines' captures and fails
        below 95 correct, so the figure decides the target.
      - Both SSB spacings, cases A, B, C, L 4 and 8, both resets
    * - ``ssb_half_sc``
      - Searches at +7.4 and -7.6 kHz CFO with a 15 kHz SSB at 6 dB. N_ID and
-       HF_TIME correct and PEAK FFO within 1 kHz.
+       HF_TIME correct and PEAK FFO within the specification's bound at the
+       model's SS-SINR (about 330 Hz here).
      - Offset near half a subcarrier
    * - ``ssb_weak_early``
      - A cell 8 dB weaker whose PSS ends 40 microseconds before the strongest
@@ -411,14 +416,16 @@ Tests
    * - ``ssb_30k_on_15k``
      - Connected mode, a 30 kHz SSB (case C, index 1) 4.5 MHz below the
        centre of a 15 kHz 106 RB carrier, SSB every 5 ms, a PDSCH job with
-       PBCH on every occasion, PDSCH on every RB at least 2 MHz clear of
-       the SSB and off the carrier's centre RBs. PBCH
+       PBCH on every occasion, PDSCH on every RB but the carrier's centre
+       RBs, with the SSB's 40 RB rectangle (RBs 8 to 47, symbols 4 and 5)
+       rate-matched out. PBCH
        leaves on every occasion and matches the model RE by RE, MEAS0
        within its bounds, every PDSCH beat within its bounds.
      - R5
    * - ``ssb_15k_on_30k``
-     - The same with a 15 kHz SSB (case A, index 1) 4.5 MHz above the centre
-       of a 30 kHz 51 RB carrier.
+     - A 15 kHz SSB (case A, index 1) 4.5 MHz above the centre of a 30 kHz
+       51 RB carrier, PDSCH on every RB at least 2 MHz clear of the SSB and
+       off the carrier's centre RBs, otherwise as above.
      - R5
    * - ``ssb_pdsch_overlap``
      - A 15 kHz SSB on RBs 10 to 29 of a 15 kHz 52 RB carrier, a PDSCH on
@@ -437,7 +444,8 @@ Tests
      - Control TREADY held low inside the first PBCH packet of an occasion
        until past its last SSB symbol. Exactly one abort beat closes the
        packet, no later packet of the occasion, PBCH_DROP, the job ends
-       DONE, and the next occasion's PBCH is complete and correct.
+       DONE, and the next occasion's PBCH is complete and correct. A soft
+       reset at the end must leave every MEAS word at 0.
      - R16, C3
    * - ``ssb_cp_gap``
      - Four neighbours on a 30 kHz carrier with PSS offsets of -300 to +160
@@ -654,7 +662,9 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
        HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
        peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
-       SS-SINR below -5 dB. Each line took 94 to 272 s on a shared machine
+       SS-SINR below -5 dB. In every undetected capture the first peak's
+       FFO is 1.1 to 3.8 kHz off. Each line took 250 to 694 s on a shared
+       machine, which is close to the 900 s limit of ``run_tests.sh``
    * - Result of the first 25 lines of the test list (the PDSCH tests)
      - every test passes
      - 15 pass, 10 fail as listed known issues
@@ -700,21 +710,24 @@ loosened.
        the DC subcarrier is about 2,000 off in both I and Q with GAIN 6,
        about 2 per sample at the ingress output, and within its bound with
        GAIN 4.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
-     - PBCH ``y`` and ``h`` on subcarriers 8 to 231 within the SSB model's
-       bounds.
-     - A few REs per packet off by 7 to 16 % of the packet's RMS. With a
-       15 kHz SSB the window starts 5 samples after the useful part's start.
-       ``ssb_15k_on_30k`` also shows the data-path SINR issue of a one-RB
-       segment.
-   * - ``ssb_neighbours``
-     - Neighbour SS-SINR within 3 dB and SS-RSRP within its bound.
-     - The four-occasion bound holds, but weak coincident neighbours read
-       4.5 to 5.6 dB above the model's SS-SINR.
-   * - ``ssb_cp_gap``
-     - Serving SS-SINR within 3 dB, every data beat within its bounds.
-     - Serving SS-SINR 6 to 9 dB above the model with offset neighbours,
-       and 416 data beats about 11 % low in SINR.
+   * - ``ssb_30k_on_15k``, ``ssb_neighbours``, ``ssb_ctrl_hold``,
+       ``ssb_cp_gap`` (30 kHz SSB)
+     - PBCH window advance of 0 to ``D + 1`` samples, ``y`` and ``h`` within
+       the result bounds, noise variance at least its lower bound.
+     - Every window starts 1 sample after the useful part, and the noise
+       variance reads the field's largest word while the model's value is 2
+       to 100 times the field's range. A few REs on one antenna off by up to
+       7 % of the packet's RMS.
+   * - ``ssb_15k_on_30k``, ``ssb_pdsch_overlap`` (15 kHz SSB)
+     - As above.
+     - Windows 3 samples ahead, within the bound, yet single REs off by up
+       to 12.5 % of RMS across the band. ``ssb_15k_on_30k`` also saturates
+       the noise variance.
+   * - ``ssb_neighbours``, ``ssb_cp_gap``
+     - SS-RSRP and SS-SINR within the result bounds.
+     - Within the bounds, but cells below about -7 dB SS-SINR read 4.5 to
+       8.6 dB above the model's SS-SINR, a weakness of the noise estimate
+       with other cells' SSBs on the same REs.
    * - ``trk_pull_in``, ``trk_numerology``
      - NCO_FREQ plus TRK_FREQ within 50 Hz of the offset once settled, the
        tests' own bound.

@@ -81,12 +81,11 @@ class rfl_rect;
     return nrb > 0 && sym[l] && rb >= rb0 && rb < rb0 + nrb;
   endfunction
 
-  // Register image, nrb_bits is 5 for JOB_SSB and 7 otherwise
-  function bit [31:0] word(int nrb_bits = 7);
+  // Register image of a rectangle: RB0, NRB and the symbol mask
+  function bit [31:0] word();
     bit [31:0] value = 0;
     value[6:0] = rb0[6:0];
-    if (nrb_bits == 5) value[12:8] = nrb[4:0];
-    else value[14:8] = nrb[6:0];
+    value[14:8] = nrb[6:0];
     value[29:16] = sym;
     return value;
   endfunction

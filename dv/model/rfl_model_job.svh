@@ -61,9 +61,9 @@ class rfl_job;
         value[25:16] = frame[9:0];
       end
       'h104: value[4:0] = {pdcch[1], pdcch[0], pbch, pending, pdsch};
-      'h108: value = ssb.word(5);
-      'h10C: value = coreset[0].word(7);
-      'h110: value = coreset[1].word(7);
+      'h108: value = ssb.word();
+      'h10C: value = coreset[0].word();
+      'h110: value = coreset[1].word();
       'h114, 'h118: begin
         int cs = (addr - 'h114) / 4;
         value[15:0] = cs_nid[cs][15:0];
@@ -94,8 +94,8 @@ class rfl_job;
         value[6:4] = wset_left[2:0];
         value[10:8] = wset_right[2:0];
       end
-      'h140: value = rm[0].word(7);
-      'h144: value = rm[1].word(7);
+      'h140: value = rm[0].word();
+      'h144: value = rm[1].word();
       default: value = 0;
     endcase
     return value;
