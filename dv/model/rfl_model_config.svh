@@ -156,19 +156,20 @@ function automatic void rfl_decode_beat(input bit [63:0] tdata, output real x_re
   layer = int'(tdata[63]);
 endfunction
 
+// I or Q of x saturated to the beat format
+function automatic real rfl_beat_x(real x);
+  if (x > 32767.0 / 4096.0) return 32767.0 / 4096.0;
+  if (x < -32768.0 / 4096.0) return -32768.0 / 4096.0;
+  return x;
+endfunction
+
 // Bounds of the specification, applied after the model's values are
 // saturated to the beat format as the block's output would be.
 function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_im, real dut_sinr,
                                            output bit ok, output string why);
-  real max_x = 32767.0 / 4096.0;
-  real min_x = -32768.0 / 4096.0;
   real max_sinr = 65535.0 / 16.0;
-  real m_re = e.x_re, m_im = e.x_im, m_sinr = e.sinr;
+  real m_re = rfl_beat_x(e.x_re), m_im = rfl_beat_x(e.x_im), m_sinr = e.sinr;
   real mag, tol_x, s_floor, u, s_low, s_high;
-  if (m_re > max_x) m_re = max_x;
-  if (m_re < min_x) m_re = min_x;
-  if (m_im > max_x) m_im = max_x;
-  if (m_im < min_x) m_im = min_x;
   if (m_sinr > max_sinr) m_sinr = max_sinr;
   if (m_sinr < 0.0) m_sinr = 0.0;
   mag = $sqrt(e.x_re * e.x_re + e.x_im * e.x_im);
@@ -194,9 +195,12 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   end
   if ((dut_sinr > s_high) || (dut_sinr < s_low)) begin
     ok = 0;
-    why = {why, $sformatf("SINR %.3f vs model %.3f (bounds %.3f to %.3f)", dut_sinr, m_sinr,
+    why = {why, $sformatf("SINR %.3f vs model %.3f (bounds %.3f to %.3f) ", dut_sinr, m_sinr,
                           s_low, s_high)};
   end
+
+  // Name the terms of the bound for diagnosis
+  if (!ok) why = {why, $sformatf("[S %.3f, |x| %.3f, q %.3f, g %.3e]", e.sinr, mag, e.q, e.g)};
 endfunction
 
 // Leaves why empty when every field is within its bound

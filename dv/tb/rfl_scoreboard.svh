@@ -322,15 +322,18 @@ class rfl_scoreboard extends rfl_beat_listener;
         if (errors_here <= 5 && !quiet_values)
           rfl_log::error($sformatf("%s: beat %0d sym %0d sc %0d: %s", j.name(), i, sym, sc, why));
       end
+      // Measure the model through the beat format too. An unsaturated model
+      // x near a singular channel would count errors the block cannot make.
       if (tx != null && rfl_model_io::tx_value(tx, j.job.tag, sym, sc, layer, t_re, t_im)) begin
+        real m_re = rfl_beat_x(expected[i].x_re);
+        real m_im = rfl_beat_x(expected[i].x_im);
         dut_sinr.add(t_re, t_im, x_re, x_im);
-        model_sinr.add(t_re, t_im, expected[i].x_re, expected[i].x_im);
+        model_sinr.add(t_re, t_im, m_re, m_im);
         dut_demap.add(j.rx_job.qm, t_re, t_im, x_re, x_im);
-        model_demap.add(j.rx_job.qm, t_re, t_im, expected[i].x_re, expected[i].x_im);
+        model_demap.add(j.rx_job.qm, t_re, t_im, m_re, m_im);
         model_sinr_value = expected[i].sinr;
         if (model_sinr_value > 65535.0 / 16.0) model_sinr_value = 65535.0 / 16.0;
-        j.sinr.add(sinr, model_sinr_value, t_re, t_im, x_re, x_im, expected[i].x_re,
-                   expected[i].x_im);
+        j.sinr.add(sinr, model_sinr_value, t_re, t_im, x_re, x_im, m_re, m_im);
       end
     end
     if (errors_here > 5)
