@@ -211,7 +211,9 @@ section to one beat, with ``|x|`` and ``S`` the model's magnitude and SINR,
 equalizer row (``1/|h|`` for one layer). Before the comparison the
 model's values are saturated to the beat format (I and Q to
 -8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
-in the same way. The testbench checks order, symbol, subcarrier, layer and
+in the same way. The SINR figures measured against the sent
+symbols use the saturated ``x`` of the model as well, because an unsaturated
+value near a singular channel would count an error that no beat can carry. The testbench checks order, symbol, subcarrier, layer and
 tag exactly.
 
 Wiener sets
@@ -565,3 +567,8 @@ check of the whole chain. Its predicted error power (the mean of
 effects described above, so the tolerance is loose. With two layers the
 error power is set by the few REs whose 2 x 2 channel is nearly singular,
 hence the looser EVM limit.
+
+The two-layer checks were also run on a copy of the model with the sign of
+the imaginary part of ``A01`` flipped in ``irc``. The MMSE-IRC check, the four
+two-layer receiver cases and the loopback then fail, with relative errors of
+``x`` up to 8, so a fault of the model's equalizer does not pass unseen.
