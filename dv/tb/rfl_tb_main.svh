@@ -183,6 +183,7 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       test = t;
     end
     "events": test = rfl_test_events::new(env, name);
+    "search_results": test = rfl_test_search_results::new(env, name);
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test %s", name);

@@ -264,3 +264,70 @@ class rfl_test_events extends rfl_test;
     env.finish();
   endtask
 endclass
+
+// Search results in the PEAK registers against the cell's truth and the
+// specification's result bounds, for both SSB spacings
+class rfl_test_search_results extends rfl_test_ssb;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    env.watchdog.limit = 64'd6_000_000;
+    start_bare();
+    env.hardware_reset();
+    capture(0, 3.2e3, 9.0, 1);
+    capture(1, -11.5e3, 6.0, 2);
+    env.finish();
+  endtask
+
+  // One cell, one capture, every PEAK0 result checked
+  task capture(int mu, real cfo, real snr_db, int seed);
+    rfl_ssb_cfg cfg = new(mu, mu ? RFL_SSB_CASE_C : RFL_SSB_CASE_A, 0, 0);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell c = burst_cell(cfg, 211 + 97 * seed, 700 + seed, 21000, 0, 8'h0F);
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    longint t0;
+    real scale, noise_var, ffo_error, bound;
+    bit ended;
+    reset_block(seed % 2 == 0);
+    air.cells.push_back(c);
+    rfl_ssb_capture::make(air, snr_db, cfo, -40.0, 61440 + 30720, 710 + seed, env.tx.samples,
+                          scale, noise_var);
+    t = c.truth(cfg, 0, 0, scale, 1.0, noise_var);
+    rfl_log::info($sformatf("%0d kHz SSB, offset %.0f Hz, %.0f dB: %s", mu ? 30 : 15, cfo, snr_db,
+                            t.sprint()));
+    program_search(cfg);
+    search(61440, t0, ended);
+    read_peaks();
+    foreach (peaks[n]) rfl_log::info(peaks[n].sprint());
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+
+    // Identity and half-frame time
+    r = judge(t, t0);
+    if (!r.hit) begin
+      rfl_log::error($sformatf("offset %.0f Hz: cell not found: %s", cfo, r.cause));
+      return;
+    end
+    rfl_log::info($sformatf("N_ID %0d and HF_TIME within %.1f samples", r.best.nid(),
+                            r.timing_error));
+
+    // Frequency offset within four deviations
+    ffo_error = r.best.ffo_hz() - cfo;
+    bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
+                   $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+    rfl_log::info($sformatf("FFO %.0f Hz, error %.0f Hz, bound %.0f Hz", r.best.ffo_hz(),
+                            ffo_error, bound));
+    if (rfl_tb_abs(ffo_error) > bound)
+      rfl_log::error($sformatf("offset %.0f Hz: FFO error %.0f Hz beyond %.0f Hz", cfo, ffo_error,
+                               bound));
+
+    // SS-RSRP and SS-SINR within the result bounds
+    rfl_log::info($sformatf("PEAK%0d RSRP %.2f (model %.2f), SINR %.2f (model %.2f)", r.best.n,
+                            real'(r.best.rsrp) / 256.0, t.rsrp, real'(r.best.sinr[15:0]) / 64.0,
+                            t.sinr));
+    check_rsrp_sinr($sformatf("PEAK%0d", r.best.n), t, real'(r.best.rsrp) / 256.0,
+                    real'(r.best.sinr[15:0]) / 64.0);
+  endtask
+endclass
