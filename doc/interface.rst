@@ -477,16 +477,29 @@ and moves the noise estimate by up to about ``q`` in amplitude, so the SINR
 bound scales the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(S)``,
 the FFT rounding step relative to the noise amplitude.
 
+The estimate carries rounding of its own. Each despread pilot holds the FFT
+rounding of its two DMRS REs, and the block may store it rounded to a step
+no coarser than ``q``, so a pilot is off by up to about ``q`` per part. The
+coefficient row that forms ``H_ap(k)`` passes this on multiplied by up to
+``C``, the sum of the magnitudes of the row's coefficients over the taps
+that the window uses (about 1 for interior rows, up to about 3 where an edge
+set extrapolates). An error ``dH`` of the channel moves the unbiased output
+by ``G dH x``, with ``x`` the vector of the RE's layers, which is large
+where the two layers' columns are nearly parallel. The bound on ``x``
+therefore has the term ``4 q g C ||x||``, with ``C`` of the row used at the
+RE's subcarrier (the same for both antennas and ports) and ``||x||`` the norm
+of the model's ``x`` over the RE's layers.
+
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Bound against the reference model
    * - I and Q of ``x``, one layer
-     - ``0.02 + 0.02 |x| + 4 q g`` per component
+     - ``0.02 + 0.02 |x| + 4 q g (1 + C ||x||)`` per component
    * - I and Q of ``x``, two layers
-     - ``0.02 (1 + S) / S + (0.02 + 0.1 / (1 + S)) |x| + 4 q g`` per
-       component
+     - ``0.02 (1 + S) / S + (0.02 + 0.1 / (1 + S)) |x| + 4 q g (1 + C ||x||)``
+       per component
    * - SINR
      - from ``S / (1 + u)^2`` to ``S / (1 - u)^2`` (no upper limit when
        ``u >= 1/2``), each end widened by 10 % of ``S`` plus 0.25
