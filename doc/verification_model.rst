@@ -207,14 +207,19 @@ Error bounds
 
 ``rfl_bounds_ok`` applies the bounds of the specification's Equalization
 section to one beat, with ``|x|`` and ``S`` the model's magnitude and SINR,
-``q`` the FFT rounding step of the beat's symbol and ``g`` the norm of its
-equalizer row (``1/|h|`` for one layer). Before the comparison the
-model's values are saturated to the beat format (I and Q to
--8 to 32767/4096, SINR to 0 to 65535/16), because the block saturates them
-in the same way. The SINR figures measured against the sent
+``q`` the FFT rounding step of the beat's symbol, ``g`` the norm of its
+equalizer row (``1/|h|`` for one layer), ``C`` the sum of the coefficient
+magnitudes of the row that formed the subcarrier's estimate (``row_sum``,
+taken in ``predict`` from the same set, window and taps as the filter) and
+``||x||`` the norm of the model's ``x`` over the RE's layers (``x_norm``).
+Before the comparison the model's values are saturated to the beat format
+(I and Q to -8 to 32767/4096, SINR to 0 to 65535/16), because the block
+saturates them in the same way. The SINR figures measured against the sent
 symbols use the saturated ``x`` of the model as well, because an unsaturated
-value near a singular channel would count an error that no beat can carry. The testbench checks order, symbol, subcarrier, layer and
-tag exactly.
+value near a singular channel would count an error that no beat can carry.
+A beat outside its bound is reported with ``S``, ``|x|``, ``q``, ``g``,
+``C`` and ``||x||``. The testbench checks order, symbol, subcarrier, layer
+and tag exactly.
 
 Wiener sets
 -----------

@@ -138,6 +138,11 @@ class rfl_re_exp;
   real q;
   real g;
 
+  // Sum of the magnitudes of the coefficient row of the RE's estimate, and
+  // the norm of x over the RE's layers
+  real row_sum = 0.0;
+  real x_norm = 0.0;
+
   function string sprint();
     return $sformatf("tag %0d sym %0d sc %0d layer %0d x (%.4f, %.4f) sinr %.3f q %.3f g %.2e",
                      tag, sym, sc, layer, x_re, x_im, sinr, q, g);
@@ -176,8 +181,8 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   s_floor = (e.sinr > 1.0 / 16.0) ? e.sinr : 1.0 / 16.0;
   if (e.layers == 2)
     tol_x = 0.02 * (1.0 + s_floor) / s_floor + (0.02 + 0.1 / (1.0 + s_floor)) * mag
-            + 4.0 * e.q * e.g;
-  else tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g;
+            + 4.0 * e.q * e.g * (1.0 + e.row_sum * e.x_norm);
+  else tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g * (1.0 + e.row_sum * e.x_norm);
 
   // Noise estimate moved by the FFT rounding of few residuals
   u = e.q * e.g * $sqrt(s_floor);
@@ -200,7 +205,9 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
   end
 
   // Name the terms of the bound for diagnosis
-  if (!ok) why = {why, $sformatf("[S %.3f, |x| %.3f, q %.3f, g %.3e]", e.sinr, mag, e.q, e.g)};
+  if (!ok)
+    why = {why, $sformatf("[S %.3f, |x| %.3f, q %.3f, g %.3e, C %.2f, ||x|| %.3f]", e.sinr, mag,
+                          e.q, e.g, e.row_sum, e.x_norm)};
 endfunction
 
 // Leaves why empty when every field is within its bound

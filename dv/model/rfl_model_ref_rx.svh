@@ -309,6 +309,7 @@ class rfl_ref_rx;
     real out_re[], out_im[], peak;
     real pil_re[2][2][], pil_im[2][2][];
     real sum00[], sum11[], sum01_re[], sum01_im[], n_e[];
+    real row_sum[];
     rfl_re_exp e;
 
     res.delete();
@@ -344,6 +345,26 @@ class rfl_ref_rx;
     end
 
     job.segments(c, first, count);
+
+    // Sum of the coefficient magnitudes of the row behind each subcarrier's estimate
+    row_sum = new[nsc];
+    foreach (row_sum[k]) row_sum[k] = 0.0;
+    foreach (first[i]) begin
+      int m_total = p * count[i];
+      int s_max = (m_total - taps > 0) ? m_total - taps : 0;
+      for (int q = 0; q < count[i]; q++) begin
+        int set = (q == 0) ? job.wset_left : (q == count[i] - 1) ? job.wset_right : job.wset_interior;
+        int s = p * q - 2;
+        if (s > s_max) s = s_max;
+        if (s < 0) s = 0;
+        for (int i12 = 0; i12 < 12; i12++)
+          for (int t = 0; t < taps && s + t < m_total; t++) begin
+            real v = w.value(set, i12, t);
+            row_sum[12 * (first[i] + q) + i12] += (v < 0.0) ? -v : v;
+          end
+      end
+    end
+
     for (int d = 0; d < 14; d++) begin
       bit bits[];
       if (!job.dmrs_sym[d]) continue;
@@ -490,6 +511,9 @@ class rfl_ref_rx;
           e.sinr = sinr[layer];
           e.q = fft_step[l];
           e.g = gain[layer];
+          e.row_sum = row_sum[k];
+          for (int m = 0; m < job.layers; m++) e.x_norm += x_re[m] ** 2 + x_im[m] ** 2;
+          e.x_norm = $sqrt(e.x_norm);
           res.push_back(e);
         end
       end
