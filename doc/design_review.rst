@@ -80,8 +80,10 @@ specification.
      - The PRG size is in the job, and every PRG boundary is an edge for the
        interpolator and the smoothing residuals.
      - ``test-chest`` (channel differing per PRG), top tests ``e2e_15k`` and
-       ``e2e_30k`` with per-PRG precoding, ``layers_prg`` and ``sinr_0`` to
-       ``sinr_7`` with two layers (listed known issues, see the README)
+       ``e2e_30k`` with per-PRG precoding, and with two layers ``layers_prg``
+       (PRG 2 RB, 4 RB and wideband with PRG edges inside the allocation's
+       runs) and ``sinr_0`` to ``sinr_7`` (a random precoder per PRG in
+       every slot, ``sinr_4`` a listed known issue for one beat)
    * - R8
      - A DMRS phase compared across slots injects up to 500 Hz into the
        frequency loop every slot.
@@ -106,9 +108,10 @@ specification.
      - Nearest DMRS with ties to the earlier, waiting runs capped at three
        stored symbols, and an equalizer at 13 cycles per RE or fewer.
      - ``test-buffers`` (assignment), top tests ``latency_dmrs3`` and
-       ``latency_dmrs3_11``, with two layers ``latency2_dmrs3_11``,
-       ``latency2_attach`` and ``latency2_dmrs3`` (latency met, beat bounds a
-       listed known issue)
+       ``latency_dmrs3_11``, and with two layers at 106 RB ``latency2_dmrs3``
+       and ``latency2_dmrs3_11`` (both worst cases of the latency table) and
+       ``latency2_attach`` (PDSCH attached at its deadline), each with every
+       beat against the model
    * - R11
      - The multiplier table counted the ingress complex multiply as fewer
        than four multipliers.

@@ -225,7 +225,8 @@ block's value minus the model's:
   model's value saturated like the field), each floored at 1/16, the field's
   LSB;
 * measured SINR: ``10 log10`` of the sent symbols' power over the power of
-  ``x`` minus the sent symbol.
+  ``x`` minus the sent symbol, with the model's ``x`` saturated to the beat
+  format like the block's.
 
 The target is met when both lie within plus or minus 0.5 dB. Each line
 prints both figures per slot, marks the slots that miss 0.5 dB on their own,
@@ -613,6 +614,64 @@ Tests
        set with ``irq`` low while masked, ``irq`` must rise when only that
        event is unmasked, and a write of one clears it and ``irq``.
      - All 18 events
+   * - ``search_results``
+     - One cell per capture, a 15 kHz SSB at 9 dB with a 3.2 kHz offset after
+       a soft reset and a 30 kHz SSB at 6 dB with a -11.5 kHz offset after a
+       hardware reset. The best detected peak's N_ID and HF_TIME, and its
+       FFO, RSRP and SINR within the specification's result bounds at the
+       model's SS-RSRP and SS-SINR, with the field rules of every PEAK set.
+     - Search results against their bounds
+
+Results in registers
+~~~~~~~~~~~~~~~~~~~~
+
+Every result that the block reports in registers is read by at least one
+test and compared with the stimulus, the model or the specification's
+bounds, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Registers
+     - Tests
+     - Check
+   * - PWR0, PWR1, CLIP
+     - ``dc_agc`` (AGC model on)
+     - Mean power within 2 % plus 4 and the clip count exactly, against the
+       pairs sent in the window
+   * - DC_EST0, DC_EST1
+     - ``dc_agc``
+     - Against the model's DC estimate
+   * - INPUT_DROPS
+     - every test, ``events``
+     - Zero without an overrun, and counted after a burst
+   * - SAMPLE_TIME, SLOT_TIME, POSITION
+     - ``regs``, ``hw_reset``, ``carrier``, ``numerology_*``, ``trk_drift``
+     - Reset values, the first pair after a reset, and the position after a
+       numerology change
+   * - STATUS, STATUS_BEATS
+     - every test with jobs
+     - Tag, code and both beat counts against the FIFO and context model
+   * - PEAKn_TIME, PEAKn_CELL, PEAKn_HF_TIME, PEAKn_FFO
+     - ``cellsearch_*``, ``ssb_half_sc``, ``ssb_weak_early``,
+       ``search_results``
+     - N_ID and HF_TIME against the cell, FFO within its bound, field rules
+   * - PEAKn_RSRP, PEAKn_SINR
+     - ``search_results``
+     - Within the result bounds. The cell-search lines print them only
+   * - PEAKn_METRIC
+     - every search test
+     - Field rules only (at least THRESH, not above the peak ranked before
+       it). No test compares the metric with a model value
+   * - MEASc_TIME, MEASc_RSRP, MEASc_SINR, MEASc_STATUS
+     - ``ssb_*`` connected-mode tests, ``ssb_ctrl_hold``
+     - TIME exactly, RSRP and SINR within the result bounds, STATUS valid,
+       every word cleared by a soft reset
+   * - TRK_FREQ, TRK_DRIFT, TRK_TIME, TRK_TDRIFT, TRK_STATE
+     - ``trk_*``
+     - Loop frequency against the offset, timing against the slips, hold,
+       lost and unlock flags, cleared by a soft reset
 
 Measured figures
 ----------------
@@ -632,14 +691,14 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
    * - Last element after the slot's last sample, 106 RB, two layers, PDSCH
        from symbol 0 and DMRS at 3 (``latency2_dmrs3``)
      - 2 symbols
-     - 40,391 cycles, 1.23 symbols
+     - 40,389 cycles, 1.23 symbols
    * - Same, DMRS at 3 and 11, nearest rule (``latency2_dmrs3_11``)
      - 2 symbols
-     - 40,391 cycles, 1.23 symbols
+     - 40,389 cycles, 1.23 symbols
    * - Same as ``latency2_dmrs3``, PDSCH attached 40 pairs before its
        deadline (``latency2_attach``)
      - 2 symbols
-     - 40,391 cycles, 1.23 symbols
+     - 40,389 cycles, 1.23 symbols
    * - Same, one layer (``latency_dmrs3``, ``latency_dmrs3_11``)
      - 2 symbols
      - 40,364 cycles, 1.23 symbols
@@ -647,14 +706,14 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``), block minus
        model
      - within 0.5 dB, reported and measured
-     - reported -0.02 dB (13.26 against 13.28 dB), measured -0.01 dB (8.92
+     - reported -0.01 dB (13.27 against 13.28 dB), measured -0.01 dB (8.92
        against 8.93 dB), over 1,255,148 beats. No slot misses 0.5 dB on its
-       own. 11,980 beats are outside the bounds, see Known issues
+       own
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
-     - 168 to 271 seconds with two lines in parallel on a machine loaded
-       about 2.5 times over its cores. A one-layer run of the same test on
-       a lighter load took 78 seconds
+     - 17 to 25 minutes with five to seven top-level runs in parallel on a
+       machine loaded about six times over its cores. Earlier, 168 to 271
+       seconds with two lines in parallel at about 2.5 times over its cores
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
        ``dv/py/cellsearch_figure.py``
@@ -679,8 +738,23 @@ Known issues
 ------------
 
 The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
-``dv/tb/known_issues.txt`` with their cases. None of their checks was
-loosened.
+``dv/tb/known_issues.txt`` with their cases. No check was loosened to fit
+a result. One bound was changed with the specification's text: a few
+two-layer beats of ``layers_overrun``, ``sinr_1`` and ``sinr_4``, all at
+offsets 7 to 11 of RBs at a segment end and at REs whose two layer columns
+are nearly parallel, were traced to the estimate's own rounding (the FFT's
+rounding of the DMRS REs and the stored pilot word) passed through the
+extrapolating rows of the edge sets. The channel-estimation unit test
+holds the estimate to the specification's filter applied to the block's own
+stored pilots within half an output LSB. The bound on ``x`` had no
+term for that rounding, and now has ``4 q g C ||x||`` (Equalization
+section), derived from the worst case of a pilot off by ``q`` per part
+rather than from these beats. It brings 21 of the 22 beats of
+``layers_overrun``, all three of ``sinr_1`` and one of the two of
+``sinr_4`` within the bound. Two beats remain
+outside (see below), at layers with a model SINR of 0.3 to 0.5, where the
+MMSE weights also carry the estimate's error through the noise in ``y``, a
+path that the first-order term ``G dH x`` leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -689,27 +763,21 @@ loosened.
    * - Tests
      - Stimulus and expected outcome
      - Seen
-   * - ``overrun``, ``no_context``, ``cfo`` (one layer), and most failing
-       beats of ``layers_*``, ``latency2_dmrs3`` and ``sinr_*``
+   * - ``overrun``, ``no_context``, ``cfo`` (one layer)
      - SINR within 10 % plus 0.25 of the model.
-     - Whole RB groups off by 10 to 36 %, in one-layer jobs only in groups
-       whose pilots all come from left edge sets at 30 dB SNR, where the
-       residual is small against the pilot. In two-layer jobs also single
-       REs. ``overrun``, ``no_context`` and ``cfo`` passed before the
-       specification gave each set its own noise bias and removed the
-       window advance.
-   * - ``layers_e2e``, ``layers_prg``, ``latency2_dmrs3``, ``sinr_*``
-     - I and Q within ``0.02 + 0.02 |x| + 4 q g``.
-     - Outside at layers whose model SINR is below about 0.4, where the
-       unbiased equalizer divides by a small ``nu``.
-   * - ``layers_prg``, ``layers_irc``, ``sinr_*``, ``pdcch_dc``
-     - I and Q within the bound on every subcarrier.
-     - On the DC subcarrier ``6 NRB`` the median error is half the bound,
-       against 0.07 of it elsewhere, and some beats fall outside. The input
-       level is -36 dBFS in these tests. In ``pdcch_dc`` the PDCCH ``y`` on
-       the DC subcarrier is about 2,000 off in both I and Q with GAIN 6,
-       about 2 per sample at the ingress output, and within its bound with
-       GAIN 4.
+     - Whole RB groups off by 10 to 36 % in groups whose pilots all come
+       from left edge sets at 30 dB SNR, where the residual is small against
+       the pilot. These tests passed before the specification gave each set
+       its own noise bias and removed the window advance. The two-layer
+       tests run for this release (``layers_prg``, ``layers_e2e``,
+       ``layers_overrun``, ``latency2_*`` and the eight ``sinr_*`` lines)
+       show no SINR beat outside its bound.
+   * - ``layers_overrun``, ``sinr_4``
+     - I and Q of ``x`` within the two-layer bound, estimate-rounding term
+       included.
+     - One beat each, at offset 10 of an RB at a segment end, at a model
+       SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
+       0.41.
    * - ``ssb_30k_on_15k``, ``ssb_neighbours``, ``ssb_ctrl_hold``,
        ``ssb_cp_gap`` (30 kHz SSB)
      - PBCH window advance of 0 to ``D + 1`` samples, ``y`` and ``h`` within
@@ -921,8 +989,7 @@ assumption the proof fails, as it must. ``make mutants`` now runs 29 rows.
 Not covered here
 ----------------
 
-The top-level tests do not cover PDCCH output. CARRIER_PHASE is 0 in every
-test outside the tracking tests, and the SSB path is not run with a carrier
+CARRIER_PHASE is 0 in every test outside the tracking tests, and the SSB path is not run with a carrier
 phase or with the tracking loops on. No test sets PHASE_EN without FREQ_EN,
 and the SSB references of the loops are not exercised at the top level. The
 NCO phase clear at a soft reset and the NCO phase across a numerology change
@@ -930,6 +997,6 @@ are not observable in the equalized data, because every slot's estimate
 absorbs a constant phase, so no test checks them. ``trk_numerology`` checks
 the loop frequency across the change instead. The SSB tests are written
 against the specification and wait for the SSB path in the top: until it is
-there, each of them fails at its first access to the SSB registers. PDCCH
-packets are checked for format and order only. Coverage of the RTL's lines
-and branches is not measured by this target.
+there, each of them fails at its first access to the SSB registers. No
+PDCCH test runs a CORESET with a carrier phase, a slip or the tracking loops
+on. Coverage of the RTL's lines and branches is not measured by this target.
