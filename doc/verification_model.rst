@@ -512,8 +512,8 @@ cannot be imported, or if any comparison exceeds its tolerance.
        received slots (four of one layer, four of two, two of them with an
        interferer), from ingress with DC, NCO and gain through demodulation,
        despreading per port, filter, covariance, DMRS choice, MRC or
-       MMSE-IRC (``numpy.linalg.inv``) to ``q`` and ``g``, stage by stage
-       and beat by beat
+       MMSE-IRC (``numpy.linalg.inv``) to ``q``, ``g``, ``C`` and
+       ``||x||``, stage by stage and beat by beat
      - order exact, values 1e-6 relative
    * - Noise covariance (``check_mmse_numpy.py``)
      - the true covariance of noise and interferer per RB group, two

@@ -362,9 +362,9 @@ program model_export;
                     sum[3] / n);
         end
       foreach (res[n])
-        $fdisplay(fd, "beat %0d %0d %0d %0d %.12e %.12e %.12e %.12e %.12e", res[n].sym, res[n].sc,
-                  res[n].layer, res[n].tag, res[n].x_re, res[n].x_im, res[n].sinr, res[n].q,
-                  res[n].g);
+        $fdisplay(fd, "beat %0d %0d %0d %0d %.12e %.12e %.12e %.12e %.12e %.12e %.12e", res[n].sym,
+                  res[n].sc, res[n].layer, res[n].tag, res[n].x_re, res[n].x_im, res[n].sinr,
+                  res[n].q, res[n].g, res[n].row_sum, res[n].x_norm);
       $fclose(fd);
       $display("model_export: receiver case %0d (%s) with %0d beats written", i, job.sprint(), res.size());
     end

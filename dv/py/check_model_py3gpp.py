@@ -438,6 +438,7 @@ def receiver(case):
 
     estimate = {}
     covariance = {}
+    row_sum = np.zeros(nsc)
     groups = (nrb + job["rbg"] - 1) // job["rbg"]
     for d in range(14):
         if not job["dmrs_sym"] >> d & 1:
@@ -468,6 +469,7 @@ def receiver(case):
                     window = pilots[start:start + used]
                     for i in range(12):
                         channel[layer, :, 12 * rb + i] = coef[chosen, i, :used] @ window
+                        row_sum[12 * rb + i] = float(np.sum(np.abs(coef[chosen, i, :used])))
                     for j in range(pilots_per_rb):
                         error = pilots[pilots_per_rb * q + j] - channel[layer, :, 12 * rb + offset(j, port)]
                         sums[rb // job["rbg"]] += bias[chosen] * np.outer(error, np.conj(error))
@@ -489,7 +491,7 @@ def receiver(case):
                 x = np.sum(np.conj(h[:, 0]) * y[sym][:, k]) / power
                 sigma2 = float(np.trace(r).real) / 2
                 beats.append((sym, int(k), 0, job["tag"], x, power / sigma2, step[sym],
-                              1 / math.sqrt(power)))
+                              1 / math.sqrt(power), row_sum[k], abs(x)))
                 continue
             inverse = np.linalg.inv(h @ h.conj().T + r)
             nu = np.real(np.diag(h.conj().T @ inverse @ h))
@@ -497,7 +499,8 @@ def receiver(case):
             x = equalizer @ y[sym][:, k]
             for layer in range(2):
                 beats.append((sym, int(k), layer, job["tag"], x[layer], nu[layer] / (1 - nu[layer]),
-                              step[sym], float(np.linalg.norm(equalizer[layer]))))
+                              step[sym], float(np.linalg.norm(equalizer[layer])), row_sum[k],
+                              float(np.linalg.norm(x))))
     stages = {"ydem": y, "est": estimate, "cov": covariance, "step": step, "cdm": job["cdm"]}
     return beats, stages
 
@@ -574,8 +577,8 @@ def read_case(folder, name):
             case["step"][sym] = numbers(fields[2:], float, name, 1)[0]
         elif kind == "beat":
             sym, sc, layer, tag = numbers(fields[1:5], int, name)
-            x_re, x_im, sinr, step, gain = numbers(fields[5:], float, name, 5)
-            case["beats"].append((sym, sc, layer, tag, complex(x_re, x_im), sinr, step, gain))
+            x_re, x_im, sinr, step, gain, row, norm = numbers(fields[5:], float, name, 7)
+            case["beats"].append((sym, sc, layer, tag, complex(x_re, x_im), sinr, step, gain, row, norm))
         else:
             raise ParseError(f"{name}: unknown line {kind}")
     for key in ("carrier", "ingress"):
@@ -604,12 +607,13 @@ def check_receiver(folder, name):
     worst_x = max(abs(m[4] - r[4]) / (1.0 + abs(r[4])) for m, r in zip(model, reference))
     worst_sinr = max(abs(m[5] - r[5]) / (1.0 + r[5]) for m, r in zip(model, reference))
     worst_bound = max(abs(m[6] * m[7] - r[6] * r[7]) / (1e-9 + r[6] * r[7]) for m, r in zip(model, reference))
+    worst_row = max(abs(m[8] * m[9] - r[8] * r[9]) / (1e-9 + r[8] * r[9]) for m, r in zip(model, reference))
     layers = 1 + max(m[2] for m in model)
-    ok = max(worst_x, worst_sinr, worst_bound, *worst.values()) < 1e-6
+    ok = max(worst_x, worst_sinr, worst_bound, worst_row, *worst.values()) < 1e-6
     report(f"Receiver {name}", ok,
            f"{layers} layer(s), {len(model)} beats in the same order, largest error x {worst_x:.2e}, "
-           f"SINR {worst_sinr:.2e}, q g {worst_bound:.2e} (relative), stages {stage_text}, against a "
-           f"NumPy receiver written from the specification")
+           f"SINR {worst_sinr:.2e}, q g {worst_bound:.2e}, C ||x|| {worst_row:.2e} (relative), stages "
+           f"{stage_text}, against a NumPy receiver written from the specification")
 
 
 def check_loopback(folder):
