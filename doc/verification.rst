@@ -711,8 +711,9 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        own
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
-     - 17 to 25 minutes with five to seven top-level runs in parallel on a
-       machine loaded about six times over its cores. Earlier, 168 to 271
+     - 282 to 893 seconds with four to seven top-level runs in parallel on
+       a machine loaded about six times over its cores, which comes close to
+       the 900-second limit of ``scripts/run_tests.sh``. Earlier, 168 to 271
        seconds with two lines in parallel at about 2.5 times over its cores
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
