@@ -482,8 +482,8 @@ rounding of its two DMRS REs, and the block may store it rounded to a step
 no coarser than ``q``, so a pilot is off by up to about ``q`` per part. The
 coefficient row that forms ``H_ap(k)`` passes this on multiplied by up to
 ``C``, the sum of the magnitudes of the row's coefficients over the taps
-that the window uses (about 1 for interior rows, up to about 3 where an edge
-set extrapolates). An error ``dH`` of the channel moves the unbiased output
+that the window uses. C is 1 for a row of positive taps that sum to one,
+and larger for a row that extrapolates beyond its pilots. An error ``dH`` of the channel moves the unbiased output
 by ``G dH x``, with ``x`` the vector of the RE's layers, which is large
 where the two layers' columns are nearly parallel. The bound on ``x``
 therefore has the term ``4 q g C ||x||``, with ``C`` of the row used at the
