@@ -627,7 +627,7 @@ Results in registers
 
 Every result that the block reports in registers is read by at least one
 test and compared with the stimulus, the model or the specification's
-bounds, as listed below.
+bounds, except PEAKn_METRIC, which is held to its field rules only.
 
 .. list-table::
    :header-rows: 1
