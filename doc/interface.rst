@@ -477,9 +477,9 @@ and moves the noise estimate by up to about ``q`` in amplitude, so the SINR
 bound scales the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(S)``,
 the FFT rounding step relative to the noise amplitude.
 
-The estimate carries rounding of its own. Each despread pilot holds the FFT
-rounding of its two DMRS REs, and the block may store it rounded to a step
-no coarser than ``q``, so a pilot is off by up to about ``q`` per part. The
+The estimate carries rounding of its own. Each despread pilot holds the
+FFT's error on its two DMRS REs, and the block may round the stored pilot by
+up to ``q`` per part, so a pilot is off by about ``q`` per part. The
 coefficient row that forms ``H_ap(k)`` passes this on multiplied by up to
 ``C``, the sum of the magnitudes of the row's coefficients over the taps
 that the window uses. C is 1 for a row of positive taps that sum to one,
@@ -488,7 +488,10 @@ by ``G dH x``, with ``x`` the vector of the RE's layers, which is large
 where the two layers' columns are nearly parallel. The bound on ``x``
 therefore has the term ``4 q g C ||x||``, with ``C`` of the row used at the
 RE's subcarrier (the same for both antennas and ports) and ``||x||`` the norm
-of the model's ``x`` over the RE's layers.
+of the model's ``x`` over the RE's layers. The term allows a pilot error of
+about 1.4 ``q`` per part. It leaves out the path by which the MMSE weights
+also pass ``dH`` on through the noise in ``Y``, which matters at layers
+whose ``S`` is below about 1.
 
 .. list-table::
    :header-rows: 1
