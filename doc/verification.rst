@@ -766,10 +766,11 @@ path that the first-order term ``G dH x`` leaves out.
      - Seen
    * - ``overrun``, ``no_context``, ``cfo`` (one layer)
      - SINR within 10 % plus 0.25 of the model.
-     - Whole RB groups off by 10 to 36 % in groups whose pilots all come
-       from left edge sets at 30 dB SNR, where the residual is small against
-       the pilot. These tests passed before the specification gave each set
-       its own noise bias and removed the window advance. The two-layer
+     - In an earlier run, whole RB groups off by 10 to 36 % in groups whose
+       pilots all come from left edge sets at 30 dB SNR, where the residual
+       is small against the pilot. These tests passed before the
+       specification gave each set its own noise bias and removed the window
+       advance, and were not run again for this release. The two-layer
        tests run for this release (``layers_prg``, ``layers_e2e``,
        ``layers_overrun``, ``latency2_*`` and the eight ``sinr_*`` lines)
        show no SINR beat outside its bound.

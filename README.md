@@ -161,11 +161,11 @@ placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
 Each line is a missing feature, a failing test kept in the suite, a missed
 target, or a weakness found by a test or by reasoning.
 
-- One-layer `cfo`, `no_context` and `overrun` are listed with SINR beats
-  of whole RB groups 10 to 36 % off the model's where all the group's pilots
-  are smoothed by a left edge set, since the noise bias became one per
-  coefficient set. They passed before the noise bias per set. The two-layer
-  tests run for this release show no SINR beat outside its bound.
+- In an earlier run the one-layer tests `cfo`, `no_context` and `overrun`
+  showed SINR beats of whole RB groups 10 to 36 % off the model's where all
+  the group's pilots are smoothed by a left edge set, since the noise bias
+  became one per coefficient set. They were not run again for this release.
+  The two-layer tests run for it show no SINR beat outside its bound.
 - Two-layer x on a few REs at the ends of segments, where the two layers'
   columns are nearly parallel, carries the estimate's own rounding through
   the edge sets' extrapolating rows. The specification's bound on x now has
