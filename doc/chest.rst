@@ -596,4 +596,18 @@ Limitations
   bank for its taps.
 * Rewriting a coefficient set while a job uses it changes that job's values.
   The test writes coefficients only between runs.
-* The PDCCH DMRS is not built.
+* A pilot word keeps 12 bits per part with its LSB at the RE buffer
+  exponent (one above it for CDM 1), which a despread sum of two full-scale
+  REs needs. When the FFT leaves a symbol's peak low in its mantissa range,
+  the pilot's rounding is as large as the FFT's own rounding of the two REs.
+* Rows that extrapolate beyond the last pilot of an edge RB pass every pilot
+  error on with a larger gain than interior rows. For the sets that the
+  testbench's firmware writes, the sum of the squared taps of rows 8 to 11
+  of the type 2 short right set is 1.4 to 3.4, against 0.3 for every row of
+  the interior sets. The estimate there stays the filter of the stored
+  pilots, within half an output LSB, but it lies further from the filter of
+  exact pilots. Where the two layers' channels are nearly parallel this moves
+  ``x`` beyond the specification's bound, which covers the FFT's rounding of
+  ``y`` but not of the pilots (``layers_overrun``, see the known issues).
+* The PDCCH DMRS of a CORESET is estimated by ``rfl_chest_pdcch``, described
+  in *PDCCH estimation*.
