@@ -136,7 +136,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
 | Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,391 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
-| Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.02 dB, measured against the sent symbols -0.01 dB; 11,980 of 1,255,148 beats outside the per-beat bounds (known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
+| Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB; 5 of 1,255,148 beats outside the per-beat bounds (known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
 | Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 84 of 100 (missed): 10 peaks not declared detected, 3 half-frame times 2.4 to 3.6 samples off, 1 capture without a peak, 1 wrong N_ID1, 1 wrong N_ID2 | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
 | FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
 | FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
@@ -158,18 +158,22 @@ placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
 Each line is a missing feature, a failing test kept in the suite, a missed
 target, or a weakness found by a test or by reasoning.
 
-- Two-layer beats outside the bounds (`layers_*`, `latency2_dmrs3`,
-  `sinr_*`, and one-layer `cfo`, `no_context`, `overrun`): the SINR of whole
-  RB groups is 10 to 36 % off the model's where all the group's pilots are
-  smoothed by a left edge set, and since the noise bias became one per
-  coefficient set. I and Q fall outside where a layer's model SINR is below
-  about 0.4, and on the DC subcarrier. `cfo`, `no_context` and `overrun`
-  passed before the noise bias per set.
+- Two-layer beats outside the bounds (`layers_overrun`, `sinr_1`, `sinr_4`):
+  I or Q of a layer whose two layer channels are nearly parallel, at a model
+  SINR of 0.007 to 1.2. The estimate carries the FFT's rounding of the pilots
+  and the pilots' own 12-bit rounding, raised where an edge set extrapolates,
+  and the unbiasing divides that error by a small factor. The specification's
+  bound covers only the FFT's rounding of y.
 - Tracking at the top level (`trk_pull_in`, `trk_numerology`, `trk_drift`):
   the frequency loop settles 40 to 110 Hz off the offset where the tests
   expect 50 Hz (the specification gives no accuracy), and under 100 ppm of
   sample-clock drift the grid lags the signal by 1.5 to 2.1 samples while
   TRK_TIME reads under 0.9, which lowers the reported SINR.
+- In `trk_numerology` the demodulated values of antenna 1 in the first 15 kHz
+  job differ from the model's by about three times as much as antenna 0's,
+  white across the band, so the noise estimate of antenna 1 and the SINR of
+  one RB group (34 % low) fall outside. The error arises ahead of the RE
+  buffer.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
