@@ -647,9 +647,9 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        (``sinr_0`` to ``sinr_7``, ``scripts/sinr_target.py``), block minus
        model
      - within 0.5 dB, reported and measured
-     - reported -0.02 dB (13.26 against 13.28 dB), measured -0.01 dB (8.92
+     - reported -0.01 dB (13.27 against 13.28 dB), measured -0.01 dB (8.92
        against 8.93 dB), over 1,255,148 beats. No slot misses 0.5 dB on its
-       own. 11,980 beats are outside the bounds, see Known issues
+       own. 5 beats are outside the bounds, see Known issues
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
      - 168 to 271 seconds with two lines in parallel on a machine loaded
@@ -689,27 +689,19 @@ loosened.
    * - Tests
      - Stimulus and expected outcome
      - Seen
-   * - ``overrun``, ``no_context``, ``cfo`` (one layer), and most failing
-       beats of ``layers_*``, ``latency2_dmrs3`` and ``sinr_*``
-     - SINR within 10 % plus 0.25 of the model.
-     - Whole RB groups off by 10 to 36 %, in one-layer jobs only in groups
-       whose pilots all come from left edge sets at 30 dB SNR, where the
-       residual is small against the pilot. In two-layer jobs also single
-       REs. ``overrun``, ``no_context`` and ``cfo`` passed before the
-       specification gave each set its own noise bias and removed the
-       window advance.
-   * - ``layers_e2e``, ``layers_prg``, ``latency2_dmrs3``, ``sinr_*``
-     - I and Q within ``0.02 + 0.02 |x| + 4 q g``.
-     - Outside at layers whose model SINR is below about 0.4, where the
-       unbiased equalizer divides by a small ``nu``.
-   * - ``layers_prg``, ``layers_irc``, ``sinr_*``, ``pdcch_dc``
-     - I and Q within the bound on every subcarrier.
-     - On the DC subcarrier ``6 NRB`` the median error is half the bound,
-       against 0.07 of it elsewhere, and some beats fall outside. The input
-       level is -36 dBFS in these tests. In ``pdcch_dc`` the PDCCH ``y`` on
-       the DC subcarrier is about 2,000 off in both I and Q with GAIN 6,
-       about 2 per sample at the ingress output, and within its bound with
-       GAIN 4.
+   * - ``layers_overrun``, ``sinr_1``, ``sinr_4``
+     - I and Q within ``0.02 (1 + S) / S + (0.02 + 0.1 / (1 + S)) |x| + 4 q g``.
+     - 27 beats outside, all at REs whose two layer channels are nearly
+       parallel and whose layer has a model SINR of 0.007 to 1.2, most of
+       them on rows where an edge set extrapolates. Recomputed with the
+       block's channel estimate alone, the model's x shows the same error.
+       The estimate carries the FFT's rounding of the pilots and the pilots'
+       own 12-bit rounding, which the bound does not cover.
+   * - ``pdcch_dc``
+     - I and Q of the PDCCH ``y`` within their bound on every subcarrier.
+     - On the DC subcarrier ``6 NRB`` the PDCCH ``y`` is about 2,000 off in
+       both I and Q with GAIN 6, about 2 per sample at the ingress output,
+       and within its bound with GAIN 4.
    * - ``ssb_30k_on_15k``, ``ssb_neighbours``, ``ssb_ctrl_hold``,
        ``ssb_cp_gap`` (30 kHz SSB)
      - PBCH window advance of 0 to ``D + 1`` samples, ``y`` and ``h`` within
@@ -733,19 +725,16 @@ loosened.
        tests' own bound.
      - The error wanders to -109 Hz (``trk_pull_in``, slot 5) and -77 Hz
        (``trk_numerology``), on the side of the offset. With one channel
-       path it stays 40 to 110 Hz off. The first 15 kHz job of
-       ``trk_numerology`` also shows the data-path SINR issue.
+       path it stays 40 to 110 Hz off. In the first 15 kHz job of
+       ``trk_numerology`` the values of antenna 1 differ from the model's by
+       about three times antenna 0's error, so one RB group's SINR reads
+       34 % low.
    * - ``trk_drift``
      - Under 100 ppm of drift the grid within one sample pair of the signal
        at every slot start.
      - The grid 1.5 to 2.1 samples earlier than the signal while TRK_TIME
        reads within 0.9, and the reported SINR about 35 % low, with the
        data itself as good as the model's.
-   * - ``trk_carrier_low``
-     - ``trk_carrier_15k`` at -40 dBFS and 30 dB SNR, every beat within its
-       bounds.
-     - One RB group's SINR 17 % low, the data-path SINR issue. I and Q are
-       within the bounds, so the carrier phase and the records are right.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
