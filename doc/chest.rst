@@ -603,11 +603,12 @@ Limitations
 * Rows that extrapolate beyond the last pilot of an edge RB pass every pilot
   error on with a larger gain than interior rows. For the sets that the
   testbench's firmware writes, the sum of the squared taps of rows 8 to 11
-  of the type 2 short right set is 1.4 to 3.4, against 0.3 for every row of
-  the interior sets. The estimate there stays the filter of the stored
+  of the type 2 short right set is 1.4 to 3.4, against 0.3 (type 1) and 0.4
+  (type 2) for every row of the interior sets. The estimate there stays the filter of the stored
   pilots, within half an output LSB, but it lies further from the filter of
-  exact pilots. Where the two layers' channels are nearly parallel this moves
-  ``x`` beyond the specification's bound, which covers the FFT's rounding of
-  ``y`` but not of the pilots (``layers_overrun``, see the known issues).
+  exact pilots. Where the two layers' channels are nearly parallel, the
+  unbiased ``x`` of the weaker layer moves with this error, in
+  ``layers_overrun`` (``make test-top``) by 0.15 to 0.3 at a model SINR near 1 and by up to 3.9
+  near 0.01.
 * The PDCCH DMRS of a CORESET is estimated by ``rfl_chest_pdcch``, described
   in *PDCCH estimation*.
