@@ -598,8 +598,12 @@ Limitations
   The test writes coefficients only between runs.
 * A pilot word keeps 12 bits per part with its LSB at the RE buffer
   exponent (one above it for CDM 1), which a despread sum of two full-scale
-  REs needs. When the FFT leaves a symbol's peak low in its mantissa range,
-  the pilot's rounding is as large as the FFT's own rounding of the two REs.
+  REs needs. Its rounding error is at most ``2^exp`` for CDM 1 and half of
+  that otherwise. For a symbol whose exponent is above zero this is at most
+  the FFT rounding step ``q`` of the specification, because the FFT then
+  keeps the symbol's peak at 256 LSBs or more.
+  When that peak sits low in its mantissa range, the pilot's rounding is as
+  large as the FFT's own rounding of the two REs.
 * Rows that extrapolate beyond the last pilot of an edge RB pass every pilot
   error on with a larger gain than interior rows. For the sets that the
   testbench's firmware writes, the sum of the squared taps of rows 8 to 11
