@@ -803,19 +803,16 @@ path that the first-order term ``G dH x`` leaves out.
        tests' own bound.
      - The error wanders to -109 Hz (``trk_pull_in``, slot 5) and -77 Hz
        (``trk_numerology``), on the side of the offset. With one channel
-       path it stays 40 to 110 Hz off. The first 15 kHz job of
-       ``trk_numerology`` also shows the data-path SINR issue.
+       path it stays 40 to 110 Hz off. In the first 15 kHz job of
+       ``trk_numerology`` the values of antenna 1 differ from the model's by
+       about three times antenna 0's error, so one RB group's SINR reads
+       34 % low.
    * - ``trk_drift``
      - Under 100 ppm of drift the grid within one sample pair of the signal
        at every slot start.
      - The grid 1.5 to 2.1 samples earlier than the signal while TRK_TIME
        reads within 0.9, and the reported SINR about 35 % low, with the
        data itself as good as the model's.
-   * - ``trk_carrier_low``
-     - ``trk_carrier_15k`` at -40 dBFS and 30 dB SNR, every beat within its
-       bounds.
-     - One RB group's SINR 17 % low, the data-path SINR issue. I and Q are
-       within the bounds, so the carrier phase and the records are right.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,

@@ -177,6 +177,11 @@ target, or a weakness found by a test or by reasoning.
   expect 50 Hz (the specification gives no accuracy), and under 100 ppm of
   sample-clock drift the grid lags the signal by 1.5 to 2.1 samples while
   TRK_TIME reads under 0.9, which lowers the reported SINR.
+- In `trk_numerology` the demodulated values of antenna 1 in the first 15 kHz
+  job differ from the model's by about three times as much as antenna 0's,
+  white across the band, so the noise estimate of antenna 1 and the SINR of
+  one RB group (34 % low) fall outside. The error arises ahead of the RE
+  buffer.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
