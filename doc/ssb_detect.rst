@@ -79,7 +79,8 @@ Ports
        windows are placed from the capture writes
    * - ``pss_peak_new``
      - 4
-     - Entry written with a new peak; its result is cleared
+     - Entries that receive a new peak or move down one place; their results
+       move with them, and the new peak's entry starts without one
    * - ``pss_cap_wr``, ``pss_cap_wr_addr``, ``pss_cap_wr_time``
      - 1, 10, 32
      - Capture writes, the time base of every window
@@ -218,9 +219,14 @@ Candidates
 
 A candidate is taken when detection is idle. While a candidate is under
 detection, a new one replaces it when its metric is larger and its window's
-first entry is still in the capture buffer. A candidate whose entry receives
-another peak (``pss_peak_new``) loses its result and is abandoned. A replaced
-or abandoned job stops at the next safe point: a request the FFT has taken is
+first entry is still in the capture buffer.
+
+A new peak at rank ``r`` moves the entries from ``r`` on down one place, and
+the results move with them, so a cell detected from an earlier SSB of the
+burst keeps its result when a later SSB ranks above it. A candidate under
+detection moves with its peak and posts its result to the peak's new entry.
+Only a peak that falls out of entry 3 loses its result, and if it is under
+detection, the job is abandoned. A replaced or abandoned job stops at the next safe point: a request the FFT has taken is
 drained (its words are ignored), the SSS correlation is stopped, and a running
 DMRS search or result step is finished and discarded.
 
@@ -515,6 +521,13 @@ returns the words with a random block exponent. A candidate is offered within
      - A weak candidate replaced by a stronger one, and a strong one kept
        against a weaker later one. The replaced or refused entry has no
        result; the kept one is checked
+   * - ``move``
+     - Five cells detected one after the other at ranks that move the
+       earlier results down, then a peak whose PSS is overwritten ranked
+       first while the last cell is detected. Every result is checked at its
+       peak's new entry, the cell under detection keeps its detection when it
+       moves from entry 2 to 3 and is abandoned when it falls out of entry 3,
+       and results that fall out are gone
    * - ``skip``
      - Symbol 0, 1, 2 or 3 lost in turn. No result without symbols 0 to 2; a
        full result without symbol 3

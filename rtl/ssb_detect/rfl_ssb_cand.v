@@ -48,6 +48,7 @@ module rfl_ssb_cand (
   localparam integer NPEAK = 4;
   localparam integer ENTRY_W = 2;
   localparam integer ADVANCE = 4;
+  localparam [ENTRY_W-1:0] LAST_ENTRY = 2'd3;
   localparam [RFL_CAP_AW:0] CAP_DEPTH = 11'd768;
 
   input wire clk;
@@ -109,8 +110,12 @@ module rfl_ssb_cand (
   wire [RFL_CAP_AW:0] new_window = new_ahead + ADVANCE[RFL_CAP_AW:0];
   wire new_in_buffer = (new_window < CAP_DEPTH);
 
-  // A result for a replaced entry is dropped, and so is its detection
-  wire cur_orphan = cand_active && pss_peak_new[cur_entry];
+  // A new peak at rank r moves the entries from r on down by one. Results
+  // move with their peaks, and only a peak pushed out of the last entry
+  // loses its result and, when it is under detection, its detection.
+  wire cur_moved = cand_active && pss_peak_new[cur_entry];
+  wire cur_orphan = cur_moved && (cur_entry == LAST_ENTRY);
+  wire [ENTRY_W-1:0] cur_entry_now = cur_moved ? cur_entry + 1'b1 : cur_entry;
   wire cur_busy = cand_active && !cur_orphan;
   wire take = pss_cand_valid && (!cur_busy || ((pss_cand_metric > cur_metric) && new_in_buffer));
   assign cand_start = take;
@@ -175,8 +180,11 @@ module rfl_ssb_cand (
         cand_nid2 <= pss_cand_nid2;
         cand_rot <= pss_cand_rot;
         cand_t_win <= cap_last_time - new_back;
-      end else if (cur_orphan || det_finish) begin
-        cand_active <= 1'b0;
+      end else begin
+        cur_entry <= cur_entry_now;
+        if (cur_orphan || det_finish) begin
+          cand_active <= 1'b0;
+        end
       end
 
       // The window's end waits for the last candidate
@@ -189,12 +197,26 @@ module rfl_ssb_cand (
         ssb_search_done <= 1'b1;
       end
 
-      // Peak results
+      // Move results down with their peaks
+      for (e = 1; e < NPEAK; e = e + 1) begin
+        if (pss_peak_new[e]) begin
+          ssb_res_detected[e] <= ssb_res_detected[e-1];
+          ssb_res_half[e] <= ssb_res_half[e-1];
+          res_nid[e] <= res_nid[e-1];
+          res_index[e] <= res_index[e-1];
+          res_hf_time[e] <= res_hf_time[e-1];
+          res_rsrp[e] <= res_rsrp[e-1];
+          res_sinr[e] <= res_sinr[e-1];
+          res_ffo[e] <= res_ffo[e-1];
+        end
+      end
+
+      // Clear the new peak's entry, post a finished detection
       for (e = 0; e < NPEAK; e = e + 1) begin
-        if (search_rise || pss_peak_new[e]) begin
+        if (search_rise || (pss_peak_new[e] && (pss_cand_entry == e[ENTRY_W-1:0]))) begin
           ssb_res_detected[e] <= 1'b0;
           ssb_res_half[e] <= 1'b0;
-        end else if (det_report && (cur_entry == e[ENTRY_W-1:0])) begin
+        end else if (det_report && (cur_entry_now == e[ENTRY_W-1:0])) begin
           ssb_res_detected[e] <= det_detected;
           ssb_res_half[e] <= det_detected && det_half;
           res_nid[e] <= det_nid;

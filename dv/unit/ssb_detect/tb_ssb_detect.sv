@@ -1024,9 +1024,18 @@ module tb_ssb_detect;
 
   // ---------------------------------------------------------------------
   // Candidate offers and search window
+
+  // Occupied entries of the peak list, cleared with every new search
+  logic [3:0] list_valid;
+  always @(posedge pss_search_busy) list_valid = 4'b0000;
+
+  // Offer a peak at an entry. As in the peak list, the entries from there on
+  // move down one place and the last one falls out.
   task automatic offer(input int entry, input longint pos_abs, input int nid2, input int rot,
                        input int metric);
+    logic [3:0] moved = 4'b0000;
     while (cap_count <= pos_abs + 256 + 24) @(negedge clk);
+    for (int e = entry + 1; e < 4; e++) moved[e] = list_valid[e-1];
     pss_cand_valid = 1'b1;
     pss_cand_entry = entry[1:0];
     pss_cand_pos = 10'(pos_abs % CAP_N);
@@ -1034,10 +1043,23 @@ module tb_ssb_detect;
     pss_cand_nid2 = nid2[1:0];
     pss_cand_rot = rot[15:0];
     pss_cand_metric = metric[15:0];
-    pss_peak_new = 4'b0001 << entry;
+    pss_peak_new = (4'b0001 << entry) | moved;
+    list_valid = list_valid | pss_peak_new;
     @(negedge clk);
     pss_cand_valid = 1'b0;
     pss_peak_new = 4'b0000;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    while (u_dut.u_cand.cand_active) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail("the candidate never finished");
+        return;
+      end
+    end
   endtask
 
   task automatic wait_done(input int limit);
@@ -1169,7 +1191,9 @@ module tb_ssb_detect;
 
   // Two cells: the first candidate is offered, then the second while the
   // first is being detected. With replace set the second has the larger
-  // metric and must replace the first, whose entry then has no result.
+  // metric, goes to entry 0 and must replace the first, which moves to
+  // entry 1 without a result. Otherwise the second goes to entry 1 and is
+  // refused.
   task automatic two_cell_trial(input int trial, input bit replace);
     cell_t cl[2];
     real sig_re[2][];
@@ -1196,8 +1220,8 @@ module tb_ssb_detect;
       cl[c].pss_abs = first + 100 + c * rng.range(150, 400);
     end
     if (cl[1].nid % 3 == cl[0].nid % 3) cl[1].nid = (cl[1].nid + 1) % 1008;
-    entry[0] = 1;
-    entry[1] = 0;
+    entry[0] = replace ? 1 : 0;
+    entry[1] = replace ? 0 : 1;
     metric[0] = replace ? 2000 : 40000;
     metric[1] = replace ? 30000 : 1000;
     for (int a = 0; a < 2; a++) begin
@@ -1215,10 +1239,10 @@ module tb_ssb_detect;
 
     @(negedge clk);
     pss_search_busy = 1'b1;
-    for (int c = 0; c < 2; c++) begin
-      offer(entry[c], cl[c].pss_abs, cl[c].nid % 3,
-            int'($floor(cl[c].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), metric[c]);
-    end
+    offer(0, cl[0].pss_abs, cl[0].nid % 3, int'($floor(cl[0].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)),
+          metric[0]);
+    offer(entry[1], cl[1].pss_abs, cl[1].nid % 3,
+          int'($floor(cl[1].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), metric[1]);
     while (cap_count < first + len) @(negedge clk);
     pss_search_end = 1'b1;
     pss_search_busy = 1'b0;
@@ -1231,6 +1255,79 @@ module tb_ssb_detect;
       fail($sformatf("trial %0d: the %s candidate has a result", trial,
                      replace ? "replaced" : "refused"));
     check_entry(trial, entry[keep], cl[keep], sigma, snr[keep], 1'b1);
+  endtask
+
+  // Results move with their peaks. Five cells are detected one after the
+  // other at ranks that move the earlier results down, then a peak whose
+  // PSS is no longer captured is ranked first. The cell under detection
+  // then moves from entry 2 to 3 and keeps its detection (keep set), or
+  // falls out of entry 3 and is abandoned.
+  task automatic move_trial(input int trial, input bit keep);
+    cell_t cl[5];
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int spacing = 1400;
+    int len;
+    real sigma;
+    int rank[5];
+    int metric[5];
+    int expect_cell[4];
+
+    // Offer order, rank at the offer and the list afterwards
+    metric = '{20000, 30000, 25000, 5000, keep ? 22000 : 4000};
+    rank = '{0, 0, 1, 3, keep ? 2 : 3};
+    expect_cell = keep ? '{-1, 1, 2, 4} : '{-1, 1, 2, 0};
+
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0);
+    first = cap_count + 50;
+    len = 5 * spacing + 1300;
+    for (int c = 0; c < 5; c++) begin
+      cl[c].nid = rng.range(0, 1007);
+      cl[c].ibar = rng.range(0, 7);
+      cl[c].cfo_hz = real'(rng.range(-5000, 5000));
+      cl[c].gain = 1.0;
+      cl[c].frac = 0.0;
+      cl[c] = random_channel(cl[c], 0.0);
+      cl[c].pss_abs = first + 100 + c * spacing;
+    end
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    for (int c = 0; c < 5; c++) add_ssb(cl[c], first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    for (int c = 0; c < 5; c++) begin
+      offer(rank[c], cl[c].pss_abs, cl[c].nid % 3,
+            int'($floor(cl[c].cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), metric[c]);
+      if (c < 4) wait_idle(600000);
+    end
+
+    // Rank an overwritten peak first while the last cell is detected
+    repeat (2000) @(negedge clk);
+    if (!u_dut.u_cand.cand_active) fail($sformatf("trial %0d: the last cell finished too early", trial));
+    offer(0, cap_count - 767, 0, 0, 60000);
+    if (!keep) begin
+      repeat (4) @(negedge clk);
+      if (u_dut.u_cand.cand_active) fail($sformatf("trial %0d: the cell out of the list is still detected", trial));
+    end
+    while (cap_count < first + len) @(negedge clk);
+    pss_search_end = 1'b1;
+    pss_search_busy = 1'b0;
+    @(negedge clk);
+    pss_search_end = 1'b0;
+    wait_done(600000);
+
+    if (ssb_res_detected[0]) fail($sformatf("trial %0d: the overwritten peak has a result", trial));
+    for (int e = 1; e < 4; e++) check_entry(trial, e, cl[expect_cell[e]], sigma, 10.0, 1'b1);
   endtask
 
   // Soft or hardware reset at a random point of a detection; the next
@@ -1914,6 +2011,11 @@ module tb_ssb_detect;
       "replace": begin
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) two_cell_trial(t, (t % 2) == 0);
+      end
+      "move": begin
+        setup(rng.range(0, 1), 0, 0);
+        if (ctl_ssb_mu) ctl_ssb_case = 2'd1;
+        for (int t = 0; t < trials; t++) move_trial(t, (t % 2) == 0);
       end
       "skip": begin
         // Lose each symbol of the SSB in turn: symbols 0 to 2 end the
