@@ -279,18 +279,26 @@ SSS correlation
 ~~~~~~~~~~~~~~~
 
 With ``z_n = sum over a of Y2_a[n] conj(H0_a[n])`` (smoothed ``H0``), the unit
-forms ``C = sum over n of Re(z_n) d(n)`` for every N_ID1. A pass reads all 254
-``(n, a)`` pairs and serves 8 hypotheses of one ``m0`` (``m1`` = base to
-base + 7) with one adder each. Three values of ``m0`` and 14 bases make 42
+forms ``C = sum over n of z_n d(n)`` for every N_ID1 and tests its magnitude.
+The offset that the PSS estimate leaves at low SNR (1 to 5 kHz in the
+cell-search captures) turns the SSS against the PSS by up to half a turn over
+the 548 SSB samples between them, so the real part of ``C`` could lose the
+cell. A pass reads all 254 ``(n, a)`` pairs and serves 8 hypotheses of one
+``m0`` (``m1`` = base to base + 7) with one complex accumulator each. Three values of ``m0`` and 14 bases make 42
 passes of 254 cycles, each followed by a scan of the 8 lanes. The lanes' signs
 come from a window of eight consecutive bits of ``x1`` that runs the
 sequence's recurrence, one step per ``n`` and eight more during the scan, so
 no lane needs a table of its own. The first pass also sums
 ``|z_n|``, with ``|z|`` approximated by ``max(L, 7/8 L + 1/2 S)`` (``L`` and
 ``S`` the larger and smaller part), which lies within -3.0 % and +0.8 % of
-``|z|``. The cell is detected when the best ``C`` is positive and
-``floor(2^16 C / sum |z_n|)``, from the serial divider, is at least
-DET_THRESH.
+``|z|``. The scan after each pass forms ``|C|`` of the eight lanes with the
+same approximation (one's-complement parts) in a four-stage pipeline and keeps
+the largest. The best ``|C|`` is then weighted by 13/16. Over the 336
+hypotheses, the largest magnitude of a noise sum is about 2.41 times its rms
+value, and the largest real part about 1.94 times, so the weight keeps the
+false detection rate at a given DET_THRESH close to that of a test on the real
+part. The cell is detected when ``floor(2^16 * 13/16 |C| / sum |z_n|)``, from
+the serial divider, is at least DET_THRESH.
 
 Timing
 ~~~~~~
@@ -609,6 +617,6 @@ Limitations
   of an overlapping SSB of another cell, so the RSRP of a neighbour measured
   below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``
   before the noise was taken from the SSS alone, not measured since).
-* The SSS test takes the real part of the correlation, as specified, so a
-  frequency offset left after the PSS estimate lowers it by the cosine of the
-  phase over two symbols.
+* The frequency offset is refined only from the PBCH DMRS, whose phase
+  between symbols 1 and 3 is ambiguous beyond plus or minus 3.5 kHz for a
+  15 kHz SSB (7 kHz for 30 kHz). The SSS phase is not used to resolve it.

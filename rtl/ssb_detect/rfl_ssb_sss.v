@@ -38,11 +38,15 @@ module rfl_ssb_sss (
   // x1(0) to x1(7) of TS 38.211 section 7.4.2.3.1
   localparam [LANES-1:0] X1_START = 8'b1000_0001;
 
-  localparam integer STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_PASS = 2'd1;
-  localparam [STATE_W-1:0] ST_DRAIN = 2'd2;
-  localparam [STATE_W-1:0] ST_SCAN = 2'd3;
+  localparam integer SCAN_PIPE = 4;
+  localparam integer MAG_W = ACC_W - 1;
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_PASS = 3'd1;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd2;
+  localparam [STATE_W-1:0] ST_SCAN = 3'd3;
+  localparam [STATE_W-1:0] ST_FINISH = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -60,7 +64,7 @@ module rfl_ssb_sss (
   output reg sss_done;
   output reg [1:0] sss_best_q;
   output reg [6:0] sss_best_m1;
-  output reg signed [ACC_W-1:0] sss_best_corr;
+  output reg [ACC_W-1:0] sss_best_corr;
   output reg [NORM_W-1:0] sss_norm;
 
   reg [STATE_W-1:0] sss_state;
@@ -130,8 +134,12 @@ module rfl_ssb_sss (
   wire [TERM_W+1:0] mag_blend = {1'b0, mag_large} - ({1'b0, mag_large} >> 3) + ({1'b0, mag_small} >> 1);
   wire [TERM_W+1:0] mag_value = (mag_blend > {1'b0, mag_large}) ? mag_blend : {1'b0, mag_large};
 
-  reg signed [ACC_W-1:0] lane_acc[0:LANES-1];
-  wire signed [ACC_W-1:0] term_ext = {{(ACC_W - TERM_W) {term_re[TERM_W-1]}}, term_re};
+  reg [SCAN_PIPE-1:0] scan_valid;
+  wire scan_first = (sss_state == ST_SCAN);
+  reg signed [ACC_W-1:0] lane_re[0:LANES-1];
+  reg signed [ACC_W-1:0] lane_im[0:LANES-1];
+  wire signed [ACC_W-1:0] term_re_ext = {{(ACC_W - TERM_W) {term_re[TERM_W-1]}}, term_re};
+  wire signed [ACC_W-1:0] term_im_ext = {{(ACC_W - TERM_W) {term_im[TERM_W-1]}}, term_im};
   integer l;
 
   always @(posedge clk or negedge rst_n) begin
@@ -139,14 +147,17 @@ module rfl_ssb_sss (
       pipe_valid <= {PIPE{1'b0}};
       mag_valid <= 1'b0;
       mag_reg_valid <= 1'b0;
-    end else if (srst) begin
+      scan_valid <= {SCAN_PIPE{1'b0}};
+    end else if (srst || sss_abort) begin
       pipe_valid <= {PIPE{1'b0}};
       mag_valid <= 1'b0;
       mag_reg_valid <= 1'b0;
+      scan_valid <= {SCAN_PIPE{1'b0}};
     end else begin
       pipe_valid <= {pipe_valid[PIPE-2:0], sss_ren};
       mag_valid <= pipe_valid[2] && ant_d3 && norm_pass;
       mag_reg_valid <= mag_valid;
+      scan_valid <= {scan_valid[SCAN_PIPE-2:0], scan_first};
     end
   end
 
@@ -174,10 +185,45 @@ module rfl_ssb_sss (
     mag_reg <= mag_value;
   end
 
-  // Lanes, the scan of their results and the control of the passes
-  wire signed [ACC_W-1:0] scan_value = lane_acc[sss_lane];
-  wire scan_better = !sss_best_valid || (scan_value > sss_best_corr);
+  // Scan of the lanes' magnitudes: one's-complement parts, larger and
+  // smaller part, the blend of the |z| approximation, its maximum
+  wire signed [ACC_W-1:0] scan_re = lane_re[sss_lane];
+  wire signed [ACC_W-1:0] scan_im = lane_im[sss_lane];
+  reg [MAG_W-1:0] scan_abs_re;
+  reg [MAG_W-1:0] scan_abs_im;
+  reg [MAG_W-1:0] scan_large;
+  reg [MAG_W-1:0] scan_small;
+  reg [MAG_W:0] scan_blend;
+  reg [MAG_W-1:0] scan_large_d;
+  reg [MAG_W:0] scan_mag;
+  reg [1:0] scan_q[0:SCAN_PIPE-1];
+  reg [6:0] scan_m1[0:SCAN_PIPE-1];
+  wire [MAG_W:0] scan_blend_next = {1'b0, scan_large} - ({1'b0, scan_large} >> 3) + ({1'b0, scan_small} >> 1);
+  wire scan_better = !sss_best_valid || (scan_mag > sss_best_corr);
+  integer t;
 
+  always @(posedge clk) begin
+    scan_abs_re <= scan_re[ACC_W-1] ? ~scan_re[MAG_W-1:0] : scan_re[MAG_W-1:0];
+    scan_abs_im <= scan_im[ACC_W-1] ? ~scan_im[MAG_W-1:0] : scan_im[MAG_W-1:0];
+    scan_large <= (scan_abs_re > scan_abs_im) ? scan_abs_re : scan_abs_im;
+    scan_small <= (scan_abs_re > scan_abs_im) ? scan_abs_im : scan_abs_re;
+    scan_blend <= scan_blend_next;
+    scan_large_d <= scan_large;
+    scan_mag <= (scan_blend > {1'b0, scan_large_d}) ? scan_blend : {1'b0, scan_large_d};
+    scan_q[0] <= sss_q;
+    scan_m1[0] <= sss_base + {4'b0, sss_lane};
+    for (t = 1; t < SCAN_PIPE; t = t + 1) begin
+      scan_q[t]  <= scan_q[t-1];
+      scan_m1[t] <= scan_m1[t-1];
+    end
+  end
+
+  // The weight 13/16 brings the noise maximum of the magnitudes over the
+  // 336 hypotheses down to that of their real parts, so DET_THRESH keeps the
+  // false detection rate of a coherent test
+  wire [ACC_W-1:0] best_weighted = sss_best_corr - (sss_best_corr >> 3) - (sss_best_corr >> 4);
+
+  // Lanes and the control of the passes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_state <= ST_IDLE;
@@ -194,7 +240,8 @@ module rfl_ssb_sss (
       norm_pass <= 1'b0;
       x1_bits <= X1_START;
       for (l = 0; l < LANES; l = l + 1) begin
-        lane_acc[l] <= {ACC_W{1'b0}};
+        lane_re[l] <= {ACC_W{1'b0}};
+        lane_im[l] <= {ACC_W{1'b0}};
       end
     end else if (srst) begin
       sss_state <= ST_IDLE;
@@ -211,7 +258,8 @@ module rfl_ssb_sss (
       norm_pass <= 1'b0;
       x1_bits <= X1_START;
       for (l = 0; l < LANES; l = l + 1) begin
-        lane_acc[l] <= {ACC_W{1'b0}};
+        lane_re[l] <= {ACC_W{1'b0}};
+        lane_im[l] <= {ACC_W{1'b0}};
       end
     end else if (sss_abort) begin
       sss_state <= ST_IDLE;
@@ -222,8 +270,15 @@ module rfl_ssb_sss (
 
       if (pipe_valid[2]) begin
         for (l = 0; l < LANES; l = l + 1) begin
-          lane_acc[l] <= neg_d3[l] ? lane_acc[l] - term_ext : lane_acc[l] + term_ext;
+          lane_re[l] <= neg_d3[l] ? lane_re[l] - term_re_ext : lane_re[l] + term_re_ext;
+          lane_im[l] <= neg_d3[l] ? lane_im[l] - term_im_ext : lane_im[l] + term_im_ext;
         end
+      end
+      if (scan_valid[SCAN_PIPE-1] && scan_better) begin
+        sss_best_valid <= 1'b1;
+        sss_best_corr <= scan_mag;
+        sss_best_q <= scan_q[SCAN_PIPE-1];
+        sss_best_m1 <= scan_m1[SCAN_PIPE-1];
       end
       if (mag_reg_valid) begin
         sss_norm <= sss_norm + {{(NORM_W - TERM_W - 2) {1'b0}}, mag_reg};
@@ -241,7 +296,8 @@ module rfl_ssb_sss (
             sss_norm <= {NORM_W{1'b0}};
             norm_pass <= 1'b1;
             for (l = 0; l < LANES; l = l + 1) begin
-              lane_acc[l] <= {ACC_W{1'b0}};
+              lane_re[l] <= {ACC_W{1'b0}};
+              lane_im[l] <= {ACC_W{1'b0}};
             end
           end
         end
@@ -262,25 +318,19 @@ module rfl_ssb_sss (
           end
         end
         ST_SCAN: begin
-          if (scan_better) begin
-            sss_best_valid <= 1'b1;
-            sss_best_corr <= scan_value;
-            sss_best_q <= sss_q;
-            sss_best_m1 <= sss_base + {4'b0, sss_lane};
-          end
           sss_lane <= sss_lane + 1'b1;
           x1_bits  <= x1_next;
           if (sss_lane == LANES[LANE_W-1:0] - 1'b1) begin
             for (l = 0; l < LANES; l = l + 1) begin
-              lane_acc[l] <= {ACC_W{1'b0}};
+              lane_re[l] <= {ACC_W{1'b0}};
+              lane_im[l] <= {ACC_W{1'b0}};
             end
             sss_step <= {STEP_W{1'b0}};
             if (sss_base == M1_LAST_BASE) begin
               sss_base <= 7'd0;
               x1_bits  <= X1_START;
               if (sss_q == Q_LAST) begin
-                sss_state <= ST_IDLE;
-                sss_done  <= 1'b1;
+                sss_state <= ST_FINISH;
               end else begin
                 sss_q <= sss_q + 1'b1;
                 sss_state <= ST_PASS;
@@ -289,6 +339,13 @@ module rfl_ssb_sss (
               sss_base  <= sss_base + 7'd8;
               sss_state <= ST_PASS;
             end
+          end
+        end
+        ST_FINISH: begin
+          if (scan_valid == {SCAN_PIPE{1'b0}}) begin
+            sss_best_corr <= best_weighted;
+            sss_done <= 1'b1;
+            sss_state <= ST_IDLE;
           end
         end
         default: sss_state <= ST_IDLE;
