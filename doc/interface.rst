@@ -807,7 +807,9 @@ the replica's energy. ``M`` is 1 for a clean PSS and about 1/32 for noise. A
 sample is a peak when its metric exceeds THRESH / 2^16 and is the largest of
 its hypothesis within SPACING PSS-rate samples on either side. The block keeps
 the four best peaks of the window, ranked by ``M``. Every sample of the window
-is tested.
+is tested. A peak keeps its detection results when a better peak moves it
+to a lower-ranked PEAK register, and loses them only when it drops out of the
+four.
 
 The frequency offset of a peak comes from the phase of
 ``sum over a, s < 3 of S_a,m,s+1 conj(S_ams)``, which spans 32 PSS-rate
@@ -821,9 +823,12 @@ replaces the candidate and detection restarts from it. Detection demodulates
 the candidate's PSS, SSS and PBCH symbols with its frequency offset removed,
 correlates the SSS coherently with every N_ID1 using the PSS as the channel
 reference, and declares the cell detected when the best normalized SSS
-correlation ``Re(sum z_k d(k)) / sum |z_k|``, with
+correlation ``(13/16) |sum z_k d(k)| / sum |z_k|``, with
 ``z_k = sum over a of Y_a,SSS[k] conj(Y_a,PSS[k] d_PSS(k))``, exceeds
-DET_THRESH / 2^16. It then tests the 8 PBCH-DMRS hypotheses ``i`` (the
+DET_THRESH / 2^16. The magnitude makes the test independent of the phase that
+a residual frequency offset puts between the PSS and the SSS, and the weight
+13/16 keeps the rate of false detections on noise close to that of the real
+part. The magnitudes may be approximated to within 3 %. It then tests the 8 PBCH-DMRS hypotheses ``i`` (the
 ``i_SSB`` bits of TS 38.211 section 7.4.1.4.1) coherently against the SSS
 channel and takes the best. With L8 clear, the SSB index is ``i mod 4`` and the
 half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame

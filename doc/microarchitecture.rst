@@ -238,8 +238,9 @@ address of the PSS's first useful sample), ``pss_cand_nid2``,
 in 2^-16 turns) and ``pss_cand_metric``. The peak list is read by control on
 ``pss_peak_valid``, ``pss_peak_time``, ``pss_peak_nid2``, ``pss_peak_ffo``
 (NCO_FREQ units) and ``pss_peak_metric``, four entries packed entry-major.
-``pss_peak_new[e]`` pulses when entry ``e`` is written with a new peak, and
-detection drops any result it holds for that entry. ``pss_search_busy`` is
+``pss_peak_new[e]`` pulses when entry ``e`` is written with a new peak or
+receives the peak of entry ``e - 1``, and detection moves its results with the
+peaks, so only the new peak's entry starts without one. ``pss_search_busy`` is
 high from the start until the window ends, and ``pss_search_end`` pulses at
 its end.
 
