@@ -529,6 +529,11 @@ returns the words with a random block exponent. A candidate is offered within
      - A weak candidate replaced by a stronger one, and a strong one kept
        against a weaker later one. The replaced or refused entry has no
        result; the kept one is checked
+   * - ``offset``
+     - 12 cells at 10 dB, one path, both spacings, with the candidate's
+       rotation 1 to 4 kHz (15 kHz SSB) or 1 to 5.5 kHz (30 kHz) off the
+       offset, the range that the PSS estimate leaves at -3 dB. Checked as
+       ``search``
    * - ``move``
      - Five cells detected one after the other at ranks that move the
        earlier results down, then a peak whose PSS is overwritten ranked
@@ -579,24 +584,23 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 87 of 100
+     - 91 of 100
      - ``make test-ssb_detect``
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 5,513
+   * - All storage of the unit: RAMs, ROMs, register arrays and 5,955
        flip-flops
-     - 23,313 bits
+     - 23,787 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
 
-The storage figure was 24,850 bits before the m-sequence lookups were shared
-and the other cuts of this revision, which also added the derotator. The
-``sensitivity_s4`` figure read 91 in an earlier revision. Runs during this
-revision, whose changes to the search path alter its timing and, by one LSB
-of the DMRS magnitude, its arithmetic, read 88 and then 87.
+The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
+the real part): the imaginary halves of the eight lane accumulators and the
+scan pipeline. The ``sensitivity_s4`` figure read 87 with the real part and
+91 with the weighted magnitude.
 
 The misses of ``sensitivity_s4`` are SSS and index errors in deep fades of
 both antennas, and a few timing errors of 3 samples. The cell-search target
@@ -617,6 +621,14 @@ Limitations
   of an overlapping SSB of another cell, so the RSRP of a neighbour measured
   below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``
   before the noise was taken from the SSS alone, not measured since).
+* With a 15 kHz SSB the SSS band spans 1.9 MHz, so paths less than about 16
+  samples apart are not resolved. In a floating-point model of the phase
+  slope without noise, over channels like those of the top-level cell-search
+  test (four Rayleigh paths within 8 samples, both antennas), 6.7 % of the
+  half-frame times fall more than 2 samples from the power-weighted mean
+  delay at the fine lag of 32, and no lag from 8 to 48 does better than
+  6 %. Over the 240 subcarriers of the PBCH the same model gives 1.9 %; this
+  revision does not use the PBCH band for timing.
 * The frequency offset is refined only from the PBCH DMRS, whose phase
   between symbols 1 and 3 is ambiguous beyond plus or minus 3.5 kHz for a
   15 kHz SSB (7 kHz for 30 kHz). The SSS phase is not used to resolve it.

@@ -1080,6 +1080,8 @@ module tb_ssb_detect;
   // entry's result against the truth
   int det_ok;
   int det_total;
+  real rot_err_low;
+  real rot_err_high;
   int time_ok;
   real rsrp_err_max;
   real sinr_err_sum;
@@ -1170,9 +1172,14 @@ module tb_ssb_detect;
     idle_sigma = sigma / $sqrt(2.0);
 
     // The correlator's peak is within two SSB samples, its rotation within
-    // its estimation error
+    // its estimation error, or off by a drawn magnitude
     err_pos = rng.range(-2, 2);
-    rot_err = rng.gauss() * 300.0;
+    if (rot_err_high > 0.0) begin
+      rot_err = (rng.chance(50) ? 1.0 : -1.0) * (rot_err_low + rng.uniform() * (rot_err_high - rot_err_low));
+      $display("trial %0d: rotation %.0f Hz off the offset", trial, rot_err);
+    end else begin
+      rot_err = rng.gauss() * 300.0;
+    end
     rot = int'($floor((cfo_hz + rot_err) / ssb_rate_hz() * 65536.0 + 0.5));
 
     @(negedge clk);
@@ -1261,7 +1268,8 @@ module tb_ssb_detect;
   // other at ranks that move the earlier results down, then a peak whose
   // PSS is no longer captured is ranked first. The cell under detection
   // then moves from entry 2 to 3 and keeps its detection (keep set), or
-  // falls out of entry 3 and is abandoned.
+  // falls out of entry 3 and is abandoned, which leaves detection free for
+  // the new peak, whose symbols are lost.
   task automatic move_trial(input int trial, input bit keep);
     cell_t cl[5];
     real sig_re[2][];
@@ -1315,10 +1323,9 @@ module tb_ssb_detect;
     repeat (2000) @(negedge clk);
     if (!u_dut.u_cand.cand_active) fail($sformatf("trial %0d: the last cell finished too early", trial));
     offer(0, cap_count - 767, 0, 0, 60000);
-    if (!keep) begin
-      repeat (4) @(negedge clk);
-      if (u_dut.u_cand.cand_active) fail($sformatf("trial %0d: the cell out of the list is still detected", trial));
-    end
+    repeat (4) @(negedge clk);
+    if (u_dut.u_cand.cur_entry != (keep ? 2'd3 : 2'd0))
+      fail($sformatf("trial %0d: detection works on entry %0d", trial, u_dut.u_cand.cur_entry));
     while (cap_count < first + len) @(negedge clk);
     pss_search_end = 1'b1;
     pss_search_busy = 1'b0;
@@ -2011,6 +2018,16 @@ module tb_ssb_detect;
       "replace": begin
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) two_cell_trial(t, (t % 2) == 0);
+      end
+      "offset": begin
+        // Rotation errors that the PSS estimate leaves at -3 dB, 1 to 4 kHz
+        // for a 15 kHz SSB and 1 to 5.5 kHz for 30 kHz
+        for (int t = 0; t < trials; t++) begin
+          setup(t % 2, (t % 2) ? 1 + (t / 2) % 2 : 0, rng.chance(50));
+          rot_err_low = 1000.0;
+          rot_err_high = (t % 2) ? 5500.0 : 4000.0;
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
+        end
       end
       "move": begin
         setup(rng.range(0, 1), 0, 0);
