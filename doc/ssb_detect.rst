@@ -226,9 +226,10 @@ the results move with them, so a cell detected from an earlier SSB of the
 burst keeps its result when a later SSB ranks above it. A candidate under
 detection moves with its peak and posts its result to the peak's new entry.
 Only a peak that falls out of entry 3 loses its result, and if it is under
-detection, the job is abandoned. A replaced or abandoned job stops at the next safe point: a request the FFT has taken is
-drained (its words are ignored), the SSS correlation is stopped, and a running
-DMRS search or result step is finished and discarded.
+detection, the job is abandoned. A replaced or abandoned job stops at the next
+safe point: a request the FFT has taken is drained (its words are ignored),
+the SSS correlation is stopped, and a running DMRS search or result step is
+finished and discarded.
 
 Steps of one candidate
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -284,8 +285,9 @@ The offset that the PSS estimate leaves at low SNR (1 to 5 kHz in the
 cell-search captures) turns the SSS against the PSS by up to half a turn over
 the 548 SSB samples between them, so the real part of ``C`` could lose the
 cell. A pass reads all 254 ``(n, a)`` pairs and serves 8 hypotheses of one
-``m0`` (``m1`` = base to base + 7) with one complex accumulator each. Three values of ``m0`` and 14 bases make 42
-passes of 254 cycles, each followed by a scan of the 8 lanes. The lanes' signs
+``m0`` (``m1`` = base to base + 7) with one complex accumulator each. Three
+values of ``m0`` and 14 bases make 42 passes of 254 cycles, each followed by a
+scan of the 8 lanes. The lanes' signs
 come from a window of eight consecutive bits of ``x1`` that runs the
 sequence's recurrence, one step per ``n`` and eight more during the scan, so
 no lane needs a table of its own. The first pass also sums
@@ -602,8 +604,9 @@ the real part): the imaginary halves of the eight lane accumulators and the
 scan pipeline. The ``sensitivity_s4`` figure read 87 with the real part and
 91 with the weighted magnitude.
 
-The misses of ``sensitivity_s4`` are SSS and index errors in deep fades of
-both antennas, and a few timing errors of 3 samples. The cell-search target
+The nine misses of ``sensitivity_s4`` are four half-frame times 3 or 4
+samples off, four wrong N_ID1 and one wrong index, all in deep fades of both
+antennas. The cell-search target
 of the requirements is measured at the top level with the PSS search in front
 of this unit and is not claimed here. In 100 cells at 10 dB with paths up to
 8 samples (15 kHz), 4 half-frame times were 3 or 4 samples from the
