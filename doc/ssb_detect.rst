@@ -79,7 +79,8 @@ Ports
        windows are placed from the capture writes
    * - ``pss_peak_new``
      - 4
-     - Entry written with a new peak; its result is cleared
+     - Entries that receive a new peak or move down one place; their results
+       move with them, and the new peak's entry starts without one
    * - ``pss_cap_wr``, ``pss_cap_wr_addr``, ``pss_cap_wr_time``
      - 1, 10, 32
      - Capture writes, the time base of every window
@@ -218,11 +219,17 @@ Candidates
 
 A candidate is taken when detection is idle. While a candidate is under
 detection, a new one replaces it when its metric is larger and its window's
-first entry is still in the capture buffer. A candidate whose entry receives
-another peak (``pss_peak_new``) loses its result and is abandoned. A replaced
-or abandoned job stops at the next safe point: a request the FFT has taken is
-drained (its words are ignored), the SSS correlation is stopped, and a running
-DMRS search or result step is finished and discarded.
+first entry is still in the capture buffer.
+
+A new peak at rank ``r`` moves the entries from ``r`` on down one place, and
+the results move with them, so a cell detected from an earlier SSB of the
+burst keeps its result when a later SSB ranks above it. A candidate under
+detection moves with its peak and posts its result to the peak's new entry.
+Only a peak that falls out of entry 3 loses its result, and if it is under
+detection, the job is abandoned. A replaced or abandoned job stops at the next
+safe point: a request the FFT has taken is drained (its words are ignored),
+the SSS correlation is stopped, and a running DMRS search or result step is
+finished and discarded.
 
 Steps of one candidate
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -273,18 +280,27 @@ SSS correlation
 ~~~~~~~~~~~~~~~
 
 With ``z_n = sum over a of Y2_a[n] conj(H0_a[n])`` (smoothed ``H0``), the unit
-forms ``C = sum over n of Re(z_n) d(n)`` for every N_ID1. A pass reads all 254
-``(n, a)`` pairs and serves 8 hypotheses of one ``m0`` (``m1`` = base to
-base + 7) with one adder each. Three values of ``m0`` and 14 bases make 42
-passes of 254 cycles, each followed by a scan of the 8 lanes. The lanes' signs
+forms ``C = sum over n of z_n d(n)`` for every N_ID1 and tests its magnitude.
+The offset that the PSS estimate leaves at low SNR (1 to 5 kHz in the
+cell-search captures) turns the SSS against the PSS by up to half a turn over
+the 548 SSB samples between them, so the real part of ``C`` could lose the
+cell. A pass reads all 254 ``(n, a)`` pairs and serves 8 hypotheses of one
+``m0`` (``m1`` = base to base + 7) with one complex accumulator each. Three
+values of ``m0`` and 14 bases make 42 passes of 254 cycles, each followed by a
+scan of the 8 lanes. The lanes' signs
 come from a window of eight consecutive bits of ``x1`` that runs the
 sequence's recurrence, one step per ``n`` and eight more during the scan, so
 no lane needs a table of its own. The first pass also sums
 ``|z_n|``, with ``|z|`` approximated by ``max(L, 7/8 L + 1/2 S)`` (``L`` and
 ``S`` the larger and smaller part), which lies within -3.0 % and +0.8 % of
-``|z|``. The cell is detected when the best ``C`` is positive and
-``floor(2^16 C / sum |z_n|)``, from the serial divider, is at least
-DET_THRESH.
+``|z|``. The scan after each pass forms ``|C|`` of the eight lanes with the
+same approximation (one's-complement parts) in a four-stage pipeline and keeps
+the largest. The best ``|C|`` is then weighted by 13/16. Over the 336
+hypotheses, the largest magnitude of a noise sum is about 2.41 times its rms
+value, and the largest real part about 1.94 times, so the weight keeps the
+false detection rate at a given DET_THRESH close to that of a test on the real
+part. The cell is detected when ``floor(2^16 * 13/16 |C| / sum |z_n|)``, from
+the serial divider, is at least DET_THRESH.
 
 Timing
 ~~~~~~
@@ -515,6 +531,18 @@ returns the words with a random block exponent. A candidate is offered within
      - A weak candidate replaced by a stronger one, and a strong one kept
        against a weaker later one. The replaced or refused entry has no
        result; the kept one is checked
+   * - ``offset``
+     - 12 cells at 10 dB, one path, both spacings, with the candidate's
+       rotation 1 to 4 kHz (15 kHz SSB) or 1 to 5.5 kHz (30 kHz) off the
+       offset, the range that the PSS estimate leaves at -3 dB. Checked as
+       ``search``
+   * - ``move``
+     - Five cells detected one after the other at ranks that move the
+       earlier results down, then a peak whose PSS is overwritten ranked
+       first while the last cell is detected. Every result is checked at its
+       peak's new entry, the cell under detection keeps its detection when it
+       moves from entry 2 to 3 and is abandoned when it falls out of entry 3,
+       and results that fall out are gone
    * - ``skip``
      - Symbol 0, 1, 2 or 3 lost in turn. No result without symbols 0 to 2; a
        full result without symbol 3
@@ -558,27 +586,27 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 87 of 100
+     - 91 of 100
      - ``make test-ssb_detect``
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 5,513
+   * - All storage of the unit: RAMs, ROMs, register arrays and 5,955
        flip-flops
-     - 23,313 bits
+     - 23,787 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
 
-The storage figure was 24,850 bits before the m-sequence lookups were shared
-and the other cuts of this revision, which also added the derotator. The
-``sensitivity_s4`` figure read 91 in an earlier revision. Runs during this
-revision, whose changes to the search path alter its timing and, by one LSB
-of the DMRS magnitude, its arithmetic, read 88 and then 87.
+The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
+the real part): the imaginary halves of the eight lane accumulators and the
+scan pipeline. The ``sensitivity_s4`` figure read 87 with the real part and
+91 with the weighted magnitude.
 
-The misses of ``sensitivity_s4`` are SSS and index errors in deep fades of
-both antennas, and a few timing errors of 3 samples. The cell-search target
+The nine misses of ``sensitivity_s4`` are four half-frame times 3 or 4
+samples off, four wrong N_ID1 and one wrong index, all in deep fades of both
+antennas. The cell-search target
 of the requirements is measured at the top level with the PSS search in front
 of this unit and is not claimed here. In 100 cells at 10 dB with paths up to
 8 samples (15 kHz), 4 half-frame times were 3 or 4 samples from the
@@ -596,6 +624,14 @@ Limitations
   of an overlapping SSB of another cell, so the RSRP of a neighbour measured
   below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``
   before the noise was taken from the SSS alone, not measured since).
-* The SSS test takes the real part of the correlation, as specified, so a
-  frequency offset left after the PSS estimate lowers it by the cosine of the
-  phase over two symbols.
+* With a 15 kHz SSB the SSS band spans 1.9 MHz, so paths less than about 16
+  samples apart are not resolved. In a floating-point model of the phase
+  slope without noise, over channels like those of the top-level cell-search
+  test (four Rayleigh paths within 8 samples, both antennas), 6.7 % of the
+  half-frame times fall more than 2 samples from the power-weighted mean
+  delay at the fine lag of 32, and no lag from 8 to 48 does better than
+  6 %. Over the 240 subcarriers of the PBCH the same model gives 1.9 %; this
+  revision does not use the PBCH band for timing.
+* The frequency offset is refined only from the PBCH DMRS, whose phase
+  between symbols 1 and 3 is ambiguous beyond plus or minus 3.5 kHz for a
+  15 kHz SSB (7 kHz for 30 kHz). The SSS phase is not used to resolve it.
