@@ -281,10 +281,11 @@ also cut to 10 bits per part (its two LSBs dropped) and measured. Both results
 are complex sums over the antennas and the layers in use, with each antenna's
 terms aligned to the larger block exponent.
 
-* The phase slope is ``sum of h(n) conj(h(n+1))`` over pairs of neighbouring
-  pilots of one port in one segment, so it never crosses a PRG boundary or an
-  allocation gap. The lag ``D`` is one pilot: 4 subcarriers for type 1, 6 for
-  type 2.
+* The phase slope is ``sum of h(k) conj(h(k+12))`` over pairs of pilots of
+  one port one RB apart in one segment, so it never crosses a PRG boundary or
+  an allocation gap. The earlier pilot of a pair is 3 pilots back for type 1
+  and 2 for type 2, so the unit keeps the last three pilots of each antenna
+  and layer, and a count of the pilots seen since the segment began.
 * The phase difference is ``sum over chunks c of S_d(c) conj(S_p(c))``, where
   ``S(c)`` is the sum of a symbol's pilots in chunk ``c`` (carrier RBs ``8c``
   to ``8c + 7``), ``d`` this DMRS symbol and ``p`` the job's DMRS symbol just
@@ -371,16 +372,18 @@ Storage
      - 768
    * - Pass-through FIFO 4 x 75, estimate FIFO 2 x 128, metadata FIFO 2 x 75
      - 706
-   * - Tracking chunk sums 8 x 15 and previous pilots 4 x 20
-     - 200
+   * - Tracking chunk sums 8 x 15, previous pilots 12 x 20 and pilot counts
+       4 x 2
+     - 368
 
 The estimate sets themselves are RAMs of the buffers unit. Together with the
 noise store they take 61,056 + 6,784 = 67,840 bits.
 
 The coarse netlist of the unit alone (the coarse synthesis step of ``make
-synth`` applied to ``rfl_chest``) holds 19,460 bits in arrays and 4,908
-flip-flops, 24,368 bits in all. The unit held 25,776 bits (19,926 and 5,850)
-before four changes that keep its throughput and function. The closed-group
+synth`` applied to ``rfl_chest``) holds 19,620 bits in arrays and 4,937
+flip-flops, 24,557 bits in all. The slope's lag of one RB accounts for 160
+bits of pilot history in the arrays and 9 of the flip-flops. The unit held
+25,776 bits (19,926 and 5,850) before four changes that keep its throughput and function. The closed-group
 queue (2 x 233) was removed, since the scaling step now takes a closed group
 directly. The filter bank forms the covariance terms in the stage of their
 sum and starts each sum from the rounding half, which removes two register

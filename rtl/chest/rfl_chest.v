@@ -401,6 +401,7 @@ module rfl_chest (
       .che_job_dmrs        (job_dmrs),
       .che_job_sym         (job_sym),
       .che_job_ports       ({job_layers, job_port1, job_port0}),
+      .che_job_type        (job_type),
       .che_job_pexp0       (job_pexp0),
       .che_job_pexp1       (job_pexp1),
       .che_ls_we           (ls_we),

@@ -13,6 +13,7 @@ module rfl_chest_track (
     che_job_dmrs,
     che_job_sym,
     che_job_ports,
+    che_job_type,
     che_job_pexp0,
     che_job_pexp1,
     che_ls_we,
@@ -65,6 +66,7 @@ module rfl_chest_track (
   input wire [RFL_NSYM-1:0] che_job_dmrs;
   input wire [RFL_SYM_W-1:0] che_job_sym;
   input wire [PORTS_W-1:0] che_job_ports;
+  input wire che_job_type;
   input wire [PEXP_W-1:0] che_job_pexp0;
   input wire [PEXP_W-1:0] che_job_pexp1;
   input wire che_ls_we;
@@ -129,10 +131,16 @@ module rfl_chest_track (
   wire [PEXP_W-1:0] pexp_max = (meas_pexp0 > meas_pexp1) ? meas_pexp0 : meas_pexp1;
   wire [PEXP_W-1:0] prev_pexp_max = (sum_pexp0 > sum_pexp1) ? sum_pexp0 : sum_pexp1;
 
-  // Stage 1: take a pilot, cut it to 10 bits and fetch its neighbours
+  // Stage 1: take a pilot, cut it to 10 bits and fetch the pilot one RB
+  // (12 subcarriers) before it, which is 3 pilots back for type 1 and 2 for
+  // type 2
   wire [2*T_W-1:0] in_cut = {che_ls_wdata[RFL_CPLX_W-1-:T_W], che_ls_wdata[RFL_IQ_W-1-:T_W]};
 
-  reg [2*T_W-1:0] prev_pilot[0:3];
+  reg [2*T_W-1:0] back1[0:3];
+  reg [2*T_W-1:0] back2[0:3];
+  reg [2*T_W-1:0] back3[0:3];
+  reg [1:0] seg_count[0:3];
+  reg lag_two;
   reg v_s1;
   reg pair_s1;
   reg [1:0] value_s1;
@@ -140,28 +148,49 @@ module rfl_chest_track (
   reg [2*T_W-1:0] cur_s1;
   reg [2*T_W-1:0] last_s1;
 
+  wire [1:0] seen_before = che_ls_trk_segf ? 2'd0 : seg_count[che_ls_trk_value];
+  wire lag_reached = lag_two ? (seen_before >= 2'd2) : (seen_before == 2'd3);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_s1 <= 1'b0;
+      lag_two <= 1'b0;
+      seg_count[0] <= 2'd0;
+      seg_count[1] <= 2'd0;
+      seg_count[2] <= 2'd0;
+      seg_count[3] <= 2'd0;
     end else if (srst) begin
       v_s1 <= 1'b0;
+      lag_two <= 1'b0;
+      seg_count[0] <= 2'd0;
+      seg_count[1] <= 2'd0;
+      seg_count[2] <= 2'd0;
+      seg_count[3] <= 2'd0;
     end else begin
       v_s1 <= che_ls_we && meas_busy;
+      if (che_trk_start) begin
+        lag_two <= che_job_type;
+      end
+      if (che_ls_we) begin
+        seg_count[che_ls_trk_value] <= (seen_before == 2'd3) ? 2'd3 : seen_before + 2'd1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (che_ls_we) begin
-      pair_s1 <= !che_ls_trk_segf;
+      pair_s1 <= lag_reached;
       value_s1 <= che_ls_trk_value;
       chunk_s1 <= che_ls_trk_chunk;
       cur_s1 <= in_cut;
-      last_s1 <= prev_pilot[che_ls_trk_value];
-      prev_pilot[che_ls_trk_value] <= in_cut;
+      last_s1 <= lag_two ? back2[che_ls_trk_value] : back3[che_ls_trk_value];
+      back1[che_ls_trk_value] <= in_cut;
+      back2[che_ls_trk_value] <= back1[che_ls_trk_value];
+      back3[che_ls_trk_value] <= back2[che_ls_trk_value];
     end
   end
 
-  // Stage 2: multiply. The slope takes h(n) conj(h(n+1)), the phase
+  // Stage 2: multiply. The slope takes h(k) conj(h(k+12)), the phase
   // difference h(n) conj(S) with S the previous symbol's chunk sum.
   wire [ROW_W-1:0] row_s1 = sum_row[chunk_s1];
   wire [2*MANT_W-1:0] sum_pick = row_s1[value_s1*2*MANT_W+:2*MANT_W];

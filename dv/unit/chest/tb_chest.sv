@@ -1596,9 +1596,9 @@ module tb_chest;
   endtask
 
   // Check the measurement of DMRS symbol k of a job. The slope reference
-  // is the sum over values in use and neighbouring pilots of one segment
-  // of h(n) conj(h(n+1)), from the stored pilots; the block cuts each part
-  // to 10 bits, which moves it by up to 3 LSBs.
+  // is the sum over values in use and pilot pairs one RB apart in one
+  // segment of h(k) conj(h(k+12)), from the stored pilots; the block cuts
+  // each part to 10 bits, which moves it by up to 3 LSBs.
   task automatic check_track(job_c j, int k);
     dmrs_c d, dp;
     trk_c t;
@@ -1634,18 +1634,17 @@ module tb_chest;
       for (int r = 0; r < j.nrb; r++) begin
         if (!j.alloc[r]) continue;
         for (int np = 0; np < j.pilots; np++) begin
-          int p, rn;
+          int p, rn, pn;
           real a, b, c, e;
-          p = j.rb_base[r] + np;
-          if (np == j.pilots - 1) begin
-            rn = r + 1;
-            if (rn >= j.nrb) continue;
-            if (!j.alloc[rn] || j.seg_first_rb[rn] != j.seg_first_rb[r]) continue;
-          end
-          a = d.st_re[v*MAXPIL+p];
-          b = d.st_im[v*MAXPIL+p];
-          c = d.st_re[v*MAXPIL+p+1];
-          e = d.st_im[v*MAXPIL+p+1];
+          p  = j.rb_base[r] + np;
+          rn = r + 1;
+          if (rn >= j.nrb) continue;
+          if (!j.alloc[rn] || j.seg_first_rb[rn] != j.seg_first_rb[r]) continue;
+          pn = j.rb_base[rn] + np;
+          a  = d.st_re[v*MAXPIL+p];
+          b  = d.st_im[v*MAXPIL+p];
+          c  = d.st_re[v*MAXPIL+pn];
+          e  = d.st_im[v*MAXPIL+pn];
           sl_re += a * c + b * e;
           sl_im += b * c - a * e;
           sl_err += (6.0 * (abs_r(
