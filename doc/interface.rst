@@ -1018,10 +1018,13 @@ TIMING_UNLOCK, and slips continue at one per symbol.
 * PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
   ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
   ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.
-* Slope of ``sum h(k) conj(h(k+12))`` over subcarriers 12 apart: the timing
-  ``tau_m = -angle * N / 12`` in 2^-16 sample pairs, ``N`` of the estimate's
-  subcarrier spacing. A DMRS slope is compared with the timing record of its
-  symbol, an SSB slope with the timing at the start of its slot.
+* Slope of ``sum h(k) conj(h(k+D))`` over subcarriers ``D`` apart: the
+  timing ``tau_m = -angle * N / D`` in 2^-16 sample pairs, ``N`` of the
+  estimate's subcarrier spacing. ``D`` is 12 for the DMRS. For the SSB it is
+  the lag of the SSB path's fine timing, 32 at 15 kHz and 16 at 30 kHz, so
+  ``N / D`` is 64 at either spacing. A DMRS slope is compared with the timing
+  record of its symbol, an SSB slope with the timing at the start of its
+  slot.
 
 **Loops.** The timing ``tau`` is the position of the grid against the signal,
 positive when the grid is late, and TRK_TIME reads ``tau / 256``.
