@@ -331,8 +331,9 @@ which takes under 30 cycles.
        of the serving cell's SSB symbols 3 and 1, with the SSB path's own
        rotation and mixer phase removed and the carrier phase left in
    * - ``ssb_trk_slope``
-     - Sum of ``h(k) conj(h(k+12))`` over the serving cell's SSS REs, SSB
-       subcarriers 12 apart, both antennas
+     - Sum of ``h(k) conj(h(k+D))`` over the serving cell's PSS and SSS
+       channels, both antennas, at the fine-timing lag ``D`` of 32 SSB
+       subcarriers (15 kHz) or 16 (30 kHz)
    * - ``ssb_trk_time``
      - Sample time of the first useful sample of SSB symbol 1, placed from
        the start of its slot without the grid's later slips

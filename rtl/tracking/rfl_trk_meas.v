@@ -56,12 +56,14 @@ module rfl_trk_meas (
   localparam [MS_KIND_W-1:0] KIND_SSB_PHASE = 3'd3;
   localparam [MS_KIND_W-1:0] KIND_CP = 3'd4;
 
-  // Scale factors with 10 fractional bits: a CP phase over N samples, and a
-  // slope over 12 subcarriers as 1/256 sample pairs, (2/3 or 1/3) 2^10
+  // Scale factors with 10 fractional bits: a CP phase over N samples, a
+  // DMRS slope over 12 subcarriers as 1/256 sample pairs, (2/3 or 1/3) 2^10,
+  // and an SSB slope over N / 64 subcarriers, 2^8 at either spacing
   localparam [MS_K_W-1:0] K_CP15 = 17'd32768;
   localparam [MS_K_W-1:0] K_CP30 = 17'd65536;
   localparam [MS_K_W-1:0] K_SLOPE15 = 17'd683;
   localparam [MS_K_W-1:0] K_SLOPE30 = 17'd341;
+  localparam [MS_K_W-1:0] K_SSB_SLOPE = 17'd256;
   localparam [RFL_SYM_W-1:0] SSB_DIST = 4'd2;
   localparam [MS_REC_ADDR_W-1:0] REC_CTX_STEP = 5'd14;
 
@@ -438,7 +440,7 @@ module rfl_trk_meas (
         end
         KIND_SSB_SLOPE: begin
           ms_angle  <= negated;
-          ms_k      <= ms_mu ? K_SLOPE30 : K_SLOPE15;
+          ms_k      <= K_SSB_SLOPE;
           ms_offset <= -$signed(ssb_tau);
         end
         KIND_SSB_PHASE: begin

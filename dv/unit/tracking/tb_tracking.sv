@@ -12,6 +12,9 @@ module tb_tracking;
   localparam int NSYM = 14;
   localparam int NMAX = 2048;
   localparam int LAG = 12;
+  // SSB detection forms its slope at N / 64 subcarriers (32 at 15 kHz, 16
+  // at 30 kHz)
+  localparam int SSB_LAG_DIV = 64;
   localparam real AMPLITUDE = 300.0;
   localparam int CHEST_DELAY = 300;
   localparam int READ_DELAY = 40;
@@ -797,10 +800,10 @@ module tb_tracking;
       real turn5;
       correlate(5, 3, 0, re, im);
       ssb_phase_value = pack(re, im);
-      correlate(3, 3, LAG, re, im);
-      correlate(5, 5, LAG, re2, im2);
-      turn3 = TWO_PI * LAG * real'(slips_at_sym[3]) / real'(tx_n);
-      turn5 = TWO_PI * LAG * real'(slips_at_sym[5]) / real'(tx_n);
+      correlate(3, 3, tx_n / SSB_LAG_DIV, re, im);
+      correlate(5, 5, tx_n / SSB_LAG_DIV, re2, im2);
+      turn3 = TWO_PI * real'(slips_at_sym[3]) / real'(SSB_LAG_DIV);
+      turn5 = TWO_PI * real'(slips_at_sym[5]) / real'(SSB_LAG_DIV);
       ssb_slope_value = pack(re * $cos(turn3) - im * $sin(turn3) + re2 * $cos(turn5) - im2 * $sin(turn5),
                              re * $sin(turn3) + im * $cos(turn3) + re2 * $sin(turn5) + im2 * $cos(turn5));
       ssb_time_value = 32'(cp_end_rx[3]);
