@@ -51,7 +51,7 @@ module rfl_tracking_checker (
   a_one_slip_per_symbol : assert property (@(posedge clk) disable iff (!rst_n)
       trk_slip_req |-> chk_slips_in_symbol == 0);
   a_slip_after_symbol_end : assert property (@(posedge clk) disable iff (!rst_n)
-      trk_slip_req |-> $past(sym_sym_end) && $past(sym_grid_run) && $past(ctl_trk_time_en)
+      trk_slip_req |-> $past(sym_sym_end, 2) && $past(sym_grid_run, 2) && $past(ctl_trk_time_en, 2)
       && ($past(sym_slip_pending) == 4'd0));
   a_slip_counted : assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && !$past(srst) |-> trk_slips == $past(trk_slips) + 16'(trk_slip_req));

@@ -186,22 +186,27 @@ module rfl_trk_loops (
     end
   end
 
-  // Slips: at a symbol end, one toward zero once the grid is three quarters
-  // of a sample off and no other slip waits
+  // Slips: one toward zero once the grid is three quarters of a sample off
+  // and no other slip waits. Decide in the cycle after the symbol end, so
+  // the timing compared already holds that symbol's drift step.
+  reg time_sym_done;
   wire slip_late = (lp_tau < -$signed(LP_SLIP_AT));
   wire slip_early = (lp_tau > $signed(LP_SLIP_AT));
-  wire slip_issue = time_sym && (sym_slip_pending == 4'd0) && (slip_late || slip_early);
+  wire slip_issue = time_sym_done && (sym_slip_pending == 4'd0) && (slip_late || slip_early);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      time_sym_done <= 1'b0;
       trk_slip_req  <= 1'b0;
       trk_slip_late <= 1'b0;
       trk_slips     <= {LP_OUT16_W{1'b0}};
     end else if (srst) begin
+      time_sym_done <= 1'b0;
       trk_slip_req  <= 1'b0;
       trk_slip_late <= 1'b0;
       trk_slips     <= {LP_OUT16_W{1'b0}};
     end else begin
+      time_sym_done <= time_sym;
       trk_slip_req <= slip_issue;
       if (slip_issue) begin
         trk_slip_late <= slip_late;
