@@ -130,7 +130,8 @@ offset. An item takes about 22 cycles.
      - timing, times ``N / 12``, less the DMRS symbol's timing record
    * - SSB slope
      - negated
-     - timing, times ``N / 12``, less the timing at the start of its slot
+     - timing, times 64 (``N / D`` at the SSB path's lag ``D``), less the
+       timing at the start of its slot
 
 ``T`` is the normal-CP symbol length (2192 or 1096 sample pairs) and ``dT``
 is two SSB symbols (4384 or 2192), formed with three shifted adds. The
@@ -169,8 +170,9 @@ gains in the cycle after it arrives and applied in the next.
    * - Symbol end of a running grid
      - TRK_FREQ takes the loop frequency and ``trk_freq_update`` pulses. With
        FREQ_EN the loop frequency adds TRK_DRIFT. With TIME_EN ``tau`` adds
-       TRK_TDRIFT, and a slip is requested when no slip is pending and
-       ``tau`` is beyond three quarters of a sample pair.
+       TRK_TDRIFT, and in the next cycle a slip is requested when no slip is
+       pending and ``tau``, with that step, is beyond three quarters of a
+       sample pair.
    * - Slip taken by the grid
      - ``tau`` moves one sample pair, later for a late slip. Firmware slips
        count like tracking slips.
@@ -187,10 +189,27 @@ NCO, the reset gains (``KF_P`` 4, ``KF_I`` 8) put its poles at a magnitude of
 ``KF_I`` 8) make it critically damped with a time constant of 16 symbols. The residual ``rho`` is smoothed with the proportional gain so that
 the noise of single CP correlations stays out of the records.
 
+The CP correlation sets the noise of the frequency loop, because it comes
+every symbol and sums only ``S`` products per antenna. Its angle scatters by
+about ``1 / sqrt(2 S rho)`` rad per symbol at a per-sample SNR ``rho``. With
+24 RB at 30 kHz and 25 dB SNR in the band (19.5 dB per sample) that is about
+60 Hz per symbol, and twice that in a slot whose channel fades over much of
+the band. These are calculated figures, and the CP measurements of one run
+of the ``trk_pull_in`` top-level line scattered by 64 to 145 Hz RMS per slot.
+With ``KF_P`` 3 and
+``KF_I`` 8 such noise moves the loop frequency by about 20 Hz RMS, and by 40 Hz
+RMS in the faded slots, so you should take the gains one step lower where the
+SNR is low and the DMRS phase is available. The correlation has no bias of
+its own beyond a few hertz, because its span ends at the window start, ``w``
+samples inside the ISI-free part of the CP, and a constant carrier phase over
+the symbol drops out of ``r[n] conj(r[n+N])``.
+
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
-forth. A slip is requested one cycle after a symbol end and is taken at the
-next symbol start, so at most one is requested per symbol. The symbol timing
+forth. A slip is requested two cycles after a symbol end and is taken at the
+next symbol start, so at most one is requested per symbol. The compare waits
+the extra cycle so that it sees the drift step of that symbol end, because a
+compare before it would leave every slip one symbol late under drift. The symbol timing
 checker asserts that the grid moves at most one sample per symbol and that
 each window stays ``w`` samples before the end of its CP.
 
@@ -304,8 +323,9 @@ frequency offset per received pair, two flat antennas and noise at about
 inserted or dropped between symbols and the fraction is applied to the
 symbol as a cyclic delay. Its chest model transforms every received window,
 forms the LS estimates against the transmitted symbol, and sends the DMRS
-slope of symbols 2 and 11 and their phase product, or SSB products from
-symbols 3 and 5. All references thus come from the samples the units
+slope of symbols 2 and 11 at a lag of 12 subcarriers and their phase
+product, or SSB products from symbols 3 and 5 with the slope at the SSB
+path's lag of ``N / 64`` subcarriers. All references thus come from the samples the units
 delivered.
 
 The testbench checks the loops against the truth it applied. After settling,
@@ -367,16 +387,16 @@ have to wait. Every test must see at least 10 engine reads that wait.
      - Value
    * - Largest frequency error once settled, over ``pull_in``, ``pull_in_mu0``,
        ``drift``, ``ssb``, ``unlock``, ``srst`` and ``hwreset``
-     - 27.6 Hz (``pull_in``)
+     - 27.7 Hz (``srst``, ``hwreset``)
    * - Largest common phase left after the record correction, all tests
-     - 0.059 rad (``drift``), 0.057 rad elsewhere
+     - 0.057 rad (``pull_in``), 0.047 rad (``drift``)
    * - Largest timing left after the record correction
-     - 0.167 sample pairs (``ssb``), 0.126 (``unlock``), 0.063 (``drift``)
+     - 0.176 sample pairs (``ssb``), 0.142 (``unlock``), 0.091 (``drift``)
    * - Slips in ``drift``, with the window inside the CP throughout
-     - 164
+     - 166
    * - Measurement errors with the loops open (``open``): DMRS phase, SSB
        phase, CP correlation, DMRS slope, SSB slope
-     - 6.6 Hz, 35.8 Hz, 85.4 Hz, 0.027 and 0.016 sample pairs
+     - 6.6 Hz, 35.8 Hz, 85.4 Hz, 0.027 and 0.012 sample pairs
    * - Checker failures (NCO continuity, one slip per symbol, window inside
        the ISI-free part, no lost reference, engine read waits)
      - 0
