@@ -1055,6 +1055,17 @@ rotates an RE of symbol ``l`` using DMRS symbol ``d`` by
 with ``P`` and ``R`` the phase and timing records. A record not written since
 the last reset reads as zero.
 
+**Accuracy.** The CP correlation sets the noise of the frequency loop. One
+CP measurement scatters by about ``1 / (2 pi sqrt(2 S rho))`` of a subcarrier
+spacing RMS, with ``rho`` the SNR per sample pair, which is the SNR per
+subcarrier times the fraction of the N subcarriers that the carrier fills.
+With a transformed symbol in every symbol, the loop frequency scatters by
+about 0.31 of that RMS with KF_P 3 and KF_I 8, and by 0.50 with KF_P 2 and
+KF_I 6. At 30 kHz with 24 RB and 25 dB SNR this is about 17 Hz RMS with
+KF_P 3 and KF_I 8. These figures are calculated, as RMS over channels. In a
+slot whose channel fades over much of the carrier the CP measurement and
+the loop scatter two to three times as much.
+
 **Hold-over.** Slot starts are counted from the last DMRS or SSB measurement.
 TRK_STATE.HOLD reads 1 while the count is 2 or more, and LOST is set with
 TRACK_LOST when it reaches TRK_HOLD + 1. A reference clears both. UNLOCK
