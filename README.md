@@ -165,11 +165,18 @@ target, or a weakness found by a test or by reasoning.
   coefficient set. I and Q fall outside where a layer's model SINR is below
   about 0.4, and on the DC subcarrier. `cfo`, `no_context` and `overrun`
   passed before the noise bias per set.
-- Tracking at the top level (`trk_pull_in`, `trk_numerology`, `trk_drift`):
-  the frequency loop settles 40 to 110 Hz off the offset where the tests
-  expect 50 Hz (the specification gives no accuracy), and under 100 ppm of
-  sample-clock drift the grid lags the signal by 1.5 to 2.1 samples while
-  TRK_TIME reads under 0.9, which lowers the reported SINR.
+- Tracking at the top level (`trk_pull_in`, `trk_numerology`): the frequency
+  loop wanders up to 107 Hz from the offset where the tests expect 50 Hz.
+  This is the noise of the CP correlation at the tests' SNR and gains, two to
+  three times the typical figure of the specification's Accuracy paragraph in
+  slots whose channel fades, not a bias of the discriminator.
+- The DMRS phase between two DMRS symbols is formed from chunk sums of 8 RB
+  without removing a timing change between the symbols. Under drift or a
+  slip between them and a channel whose power differs from chunk to chunk,
+  the chunks' phase ramps do not cancel and bias the frequency measurement.
+  By calculation, with 24 RB at 30 kHz, chunk powers of 2, 1 and 0.5 and one
+  sample of timing change over 9 symbols, the error is about 130 Hz. No
+  top-level test combines drift with a frequency-selective channel.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
