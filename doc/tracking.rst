@@ -190,27 +190,23 @@ NCO, the reset gains (``KF_P`` 4, ``KF_I`` 8) put its poles at a magnitude of
 the noise of single CP correlations stays out of the records.
 
 The CP correlation sets the noise of the frequency loop, because it comes
-every symbol and sums only ``S`` products per antenna. Its angle scatters by
-about ``1 / sqrt(2 S rho)`` rad per symbol at a per-sample SNR ``rho``. With
-24 RB at 30 kHz and 25 dB SNR in the band (19.5 dB per sample) that is about
-60 Hz per symbol, and twice that in a slot whose channel fades over much of
-the band. These are calculated figures, and the CP measurements of one run
-of the ``trk_pull_in`` top-level line scattered by 64 to 145 Hz RMS per slot.
-With ``KF_P`` 3 and
-``KF_I`` 8 such noise moves the loop frequency by about 20 Hz RMS, and by 40 Hz
-RMS in the faded slots, so you should take the gains one step lower where the
-SNR is low and the DMRS phase is available. The correlation has no bias of
-its own beyond a few hertz, because its span ends at the window start, ``w``
-samples inside the ISI-free part of the CP, and a constant carrier phase over
-the symbol drops out of ``r[n] conj(r[n+N])``.
+every symbol and sums only ``S`` products per antenna. The specification
+(section Tracking, Accuracy) gives its scatter and the loop's. In one run of
+the ``trk_pull_in`` top-level line the CP measurements scattered by 64 to
+145 Hz RMS per slot, the largest in a slot whose channel fades over much of
+the band. Where the SNR is low and the DMRS phase is available, you should
+take the gains one step lower. The correlation has no bias of its own beyond
+a few hertz, because its span ends at the window start, ``w`` samples inside
+the ISI-free part of the CP, and a carrier phase that is constant over the
+symbol drops out of ``r[n] conj(r[n+N])``.
 
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
 forth. A slip is requested two cycles after a symbol end and is taken at the
 next symbol start, so at most one is requested per symbol. The compare waits
 the extra cycle so that it sees the drift step of that symbol end, because a
-compare before it would leave every slip one symbol late under drift. The symbol timing
-checker asserts that the grid moves at most one sample per symbol and that
+compare before it would leave every slip one symbol late under drift. The
+symbol timing checker asserts that the grid moves at most one sample per symbol and that
 each window stays ``w`` samples before the end of its CP.
 
 Records
@@ -325,8 +321,8 @@ symbol as a cyclic delay. Its chest model transforms every received window,
 forms the LS estimates against the transmitted symbol, and sends the DMRS
 slope of symbols 2 and 11 at a lag of 12 subcarriers and their phase
 product, or SSB products from symbols 3 and 5 with the slope at the SSB
-path's lag of ``N / 64`` subcarriers. All references thus come from the samples the units
-delivered.
+path's lag of ``N / 64`` subcarriers. All references thus come from the
+samples the units delivered.
 
 The testbench checks the loops against the truth it applied. After settling,
 the frequency error at every slot start must stay below 40 Hz (60 Hz in
