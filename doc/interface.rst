@@ -1039,10 +1039,13 @@ TIMING_UNLOCK, and slips continue at one per symbol.
 * PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
   ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
   ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.
-* Slope of ``sum h(k) conj(h(k+12))`` over subcarriers 12 apart: the timing
-  ``tau_m = -angle * N / 12`` in 2^-16 sample pairs, ``N`` of the estimate's
-  subcarrier spacing. A DMRS slope is compared with the timing record of its
-  symbol, an SSB slope with the timing at the start of its slot.
+* Slope of ``sum h(k) conj(h(k+D))`` over subcarriers ``D`` apart: the
+  timing ``tau_m = -angle * N / D`` in 2^-16 sample pairs, ``N`` of the
+  estimate's subcarrier spacing. ``D`` is 12 for the DMRS. For the SSB it is
+  the lag of the SSB path's fine timing, 32 at 15 kHz and 16 at 30 kHz, so
+  ``N / D`` is 64 at either spacing. A DMRS slope is compared with the timing
+  record of its symbol, an SSB slope with the timing at the start of its
+  slot.
 
 **Loops.** The timing ``tau`` is the position of the grid against the signal,
 positive when the grid is late, and TRK_TIME reads ``tau / 256``.
@@ -1051,9 +1054,10 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   ``e * 2^-KF_I`` to TRK_DRIFT when FREQ_EN is set. The residual ``rho``
   moves by ``2^-KF_P`` of the way toward ``e`` less the frequency step just
   taken.
-* At every symbol end of a running grid TRK_DRIFT is added to the loop
-  frequency when FREQ_EN is set, TRK_FREQ takes the loop frequency, and the
-  NCO uses NCO_FREQ plus TRK_FREQ from the next pair on.
+* At every symbol end of a running grid TRK_FREQ takes the loop frequency,
+  TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
+  NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
+  therefore reaches the NCO one symbol after it is added.
 * A timing error ``d`` (the measured timing less its reference) adds
   ``d * 2^-KT_P`` to ``tau``, and ``d`` clipped to plus or minus TRK_TLIMIT
   times ``2^-KT_I`` to TRK_TDRIFT when TIME_EN is set.
@@ -1072,6 +1076,17 @@ rotates an RE of symbol ``l`` using DMRS symbol ``d`` by
 ``exp(-j 2 pi ((P(l) - P(d)) / 2^16 + (R(l) - R(d)) (k - 6 NRB) / (256 N)))``
 with ``P`` and ``R`` the phase and timing records. A record not written since
 the last reset reads as zero.
+
+**Accuracy.** The CP correlation sets the noise of the frequency loop. One
+CP measurement scatters by about ``1 / (2 pi sqrt(2 S rho))`` of a subcarrier
+spacing RMS, with ``rho`` the SNR per sample pair, which is the SNR per
+subcarrier times the fraction of the N subcarriers that the carrier fills.
+With a transformed symbol in every symbol, the loop frequency scatters by
+about 0.31 of that RMS with KF_P 3 and KF_I 8, and by 0.50 with KF_P 2 and
+KF_I 6. At 30 kHz with 24 RB and 25 dB SNR this is about 17 Hz RMS with
+KF_P 3 and KF_I 8. These figures are calculated, as RMS over channels. In a
+slot whose channel fades over much of the carrier the CP measurement and
+the loop scatter two to three times as much.
 
 **Hold-over.** Slot starts are counted from the last DMRS or SSB measurement.
 TRK_STATE.HOLD reads 1 while the count is 2 or more, and LOST is set with
