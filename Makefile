@@ -65,7 +65,7 @@ lint:
 	scripts/lint.sh
 
 elab:
-	scripts/elab.sh
+	BUILD=$(BUILD) scripts/elab.sh
 
 synth:
 	BUILD=$(BUILD) scripts/synth.sh

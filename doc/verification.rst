@@ -994,8 +994,6 @@ and the SSB references of the loops are not exercised at the top level. The
 NCO phase clear at a soft reset and the NCO phase across a numerology change
 are not observable in the equalized data, because every slot's estimate
 absorbs a constant phase, so no test checks them. ``trk_numerology`` checks
-the loop frequency across the change instead. The SSB tests are written
-against the specification and wait for the SSB path in the top: until it is
-there, each of them fails at its first access to the SSB registers. No
+the loop frequency across the change instead. No
 PDCCH test runs a CORESET with a carrier phase, a slip or the tracking loops
 on. Coverage of the RTL's lines and branches is not measured by this target.

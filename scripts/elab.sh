@@ -2,8 +2,9 @@
 # Elaborate the whole design in Yosys and check its netlist
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build/elab
-log=build/elab/elab.log
+build=${BUILD:-build}
+mkdir -p "$build/elab"
+log=$build/elab/elab.log
 
 # Fail on latches, loops, undriven and multiply driven nets
 if ! TMPDIR=/tmp yosys -q -l "$log" -s syn/elab.ys > /dev/null 2>&1; then
