@@ -402,6 +402,9 @@ Tests
        HF_TIME correct and PEAK FFO within the specification's bound at the
        model's SS-SINR (about 330 Hz here).
      - Offset near half a subcarrier
+   * - ``ssb_half_sc30``
+     - The same at +14.8 and -15.2 kHz with a 30 kHz SSB (case C).
+     - Offset near half a subcarrier at 30 kHz
    * - ``ssb_weak_early``
      - A cell 8 dB weaker whose PSS ends 40 microseconds before the strongest
        cell's. The strongest cell is detected with its N_ID and timing and
@@ -453,6 +456,16 @@ Tests
        ready around the data symbols' boundaries. Every data beat and every
        posted SSB result within its bounds.
      - C4
+   * - ``ssb_pbch_reset``
+     - Connected mode as in ``ssb_ctrl_hold``, with control TREADY held
+       inside the first PBCH packet of occasion 1 and a soft reset started
+       while the beat is presented. The beat stays unchanged through the
+       reset, SEARCH.START written during it reads 0 and starts no search,
+       and on release the held beat and exactly one abort beat close the
+       packet. A CTRL read and a pair in the first cycle after the reset, the
+       MEAS words at 0, then the grid started again, and occasion 2 measured
+       with its PBCH complete and within the bounds.
+     - Soft reset in mid-PBCH packet, SEARCH.START during a soft reset
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE

@@ -85,6 +85,10 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_search_directed t = new(env, name, 1);
       test = t;
     end
+    "ssb_half_sc30": begin
+      rfl_test_search_directed t = new(env, name, 2);
+      test = t;
+    end
     "ssb_reset": test = rfl_test_ssb_reset::new(env, name);
     "ssb_30k_on_15k": begin
       rfl_test_connected t = new(env, name, 0);
@@ -108,6 +112,10 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     end
     "ssb_cp_gap": begin
       rfl_test_connected t = new(env, name, 5);
+      test = t;
+    end
+    "ssb_pbch_reset": begin
+      rfl_test_connected t = new(env, name, 6);
       test = t;
     end
 

@@ -403,9 +403,12 @@ class rfl_test_search_directed extends rfl_test_ssb;
     start_bare();
     env.hardware_reset();
     if (which == 0) weak_early();
-    else begin
+    else if (which == 1) begin
       half_subcarrier(7.4e3, 1);
       half_subcarrier(-7.6e3, 2);
+    end else begin
+      half_subcarrier(14.8e3, 3, 1);
+      half_subcarrier(-15.2e3, 4, 1);
     end
     env.finish();
   endtask
@@ -444,11 +447,12 @@ class rfl_test_search_directed extends rfl_test_ssb;
                                peaks[0].sprint()));
   endtask
 
-  // Offsets near half a subcarrier of a 15 kHz SSB, measured and detected
-  task half_subcarrier(real cfo, int seed);
-    rfl_ssb_cfg cfg = new(0, RFL_SSB_CASE_A, 0, 0);
+  // Offsets near half a subcarrier of a 15 kHz (case A) or 30 kHz (case C) SSB,
+  // measured and detected
+  task half_subcarrier(real cfo, int seed, int mu = 0);
+    rfl_ssb_cfg cfg = new(mu, (mu == 0) ? RFL_SSB_CASE_A : RFL_SSB_CASE_C, 0, 0);
     rfl_ssb_air air = new(cfg);
-    rfl_ssb_cell c = burst_cell(cfg, 17 + 300 * seed, 600 + seed, 21000, 1, 8'h0F);
+    rfl_ssb_cell c = burst_cell(cfg, (17 + 300 * seed) % 1008, 600 + seed, 21000, 1, 8'h0F);
     rfl_ssb_truth t;
     rfl_search_result r;
     longint t0;
@@ -634,6 +638,7 @@ class rfl_test_connected extends rfl_test_ssb;
   localparam int Neighbours = 3;
   localparam int CtrlHold = 4;
   localparam int CpGap = 5;
+  localparam int PbchReset = 6;
 
   int mode;
   rfl_carrier c;
@@ -698,9 +703,10 @@ class rfl_test_connected extends rfl_test_ssb;
         nbr_offset[0] = '{0, 2, -3, 5};
         nbr_offset[1] = '{0, 2, -3, 5};
       end
-      CtrlHold: begin
+      CtrlHold, PbchReset: begin
         c = carrier(1, 51, 0);
         cfg = new(1, RFL_SSB_CASE_C, 0, 0);
+        if (mode == PbchReset) occasions = 2;
       end
       default: begin
         c = carrier(1, 51, 0);
@@ -853,7 +859,7 @@ class rfl_test_connected extends rfl_test_ssb;
 
   virtual task run();
     env.allowed_events[EV_SSB_MEAS] = 1;
-    if (mode == CtrlHold) env.allowed_events[EV_PBCH_DROP] = 1;
+    if (mode == CtrlHold || mode == PbchReset) env.allowed_events[EV_PBCH_DROP] = 1;
     if (mode == CpGap || mode == Neighbours) begin
       env.allowed_events[EV_SSB_SKIPPED] = 1;
       env.allowed_events[EV_PBCH_DROP] = (mode == Neighbours);
@@ -871,7 +877,9 @@ class rfl_test_connected extends rfl_test_ssb;
                               (i % 2) ? "odd" : "even"));
     bring_up_connected();
     if (mode == CtrlHold) fork hold_through(1); join_none
-    for (int o = 0; o <= occasions; o++) occasion(o);
+    for (int o = 0; o <= occasions; o++)
+      if (mode == PbchReset && o == 1) reset_in_pbch(o);
+      else occasion(o);
     env.drain();
     if (mode == CtrlHold) begin
       expect_event(EV_PBCH_DROP);
@@ -887,11 +895,91 @@ class rfl_test_connected extends rfl_test_ssb;
     int polls;
     env.soft_reset_start();
     env.soft_reset_wait(polls);
+    expect_meas_cleared();
+  endtask
+
+  task expect_meas_cleared();
     for (int m = 0; m < 5; m++)
       for (int r = 0; r < 4; r++)
         env.apb.read_check(REG_MEAS0 + 12'(MEAS_STRIDE * m + 4 * r), 32'h0, '1,
                            $sformatf("MEAS%0d word %0d after a soft reset", m, r));
     rfl_log::info("MEAS registers read 0 after the soft reset");
+  endtask
+
+  // Soft reset with TREADY held inside a PBCH packet of occasion o, then
+  // SEARCH.START during the reset, a CTRL read and a pair in the first cycle
+  // after it, and the grid started again before the next occasion
+  task reset_in_pbch(int o);
+    rfl_cs_packet open = null;
+    bit [63:0] held;
+    bit [31:0] value;
+    int beats_before = 0, polls;
+
+    // Hold the control stream inside a PBCH packet
+    env.wait_gen(longint'(o) * RFL_HALF_FRAME);
+    for (int i = 0; i < 200000; i++) begin
+      if (env.ctrl_sink.open != null && env.ctrl_sink.open.kind == CS_KIND_PBCH &&
+          env.ctrl_sink.open.beats.size() >= 20)
+        break;
+      rfl_clock::cycles(8);
+    end
+    env.ctrl_sink.hold_low = 1;
+    rfl_clock::cycles(4);
+    rfl_clock::to_sample();
+    for (int i = 0; i < 4096 && env.ctrl_vif.tvalid !== 1'b1; i++) rfl_clock::cycles(1);
+    if (env.ctrl_sink.open == null || env.ctrl_sink.open.kind != CS_KIND_PBCH ||
+        env.ctrl_vif.tvalid !== 1'b1) begin
+      rfl_log::error($sformatf("occasion %0d: no PBCH packet open with a beat presented", o));
+    end else begin
+      open = env.ctrl_sink.open;
+      held = env.ctrl_vif.tdata;
+      beats_before = open.beats.size();
+      rfl_log::info($sformatf("control stream held in %s after %0d beats", open.name(),
+                              beats_before));
+    end
+
+    // Soft reset while the beat is held
+    env.pause_driver();
+    env.soft_reset_start();
+    env.wait_cycles(300);
+    env.apb.read(REG_CTRL, value);
+    if (!value[CTRL_SOFT_RESET]) rfl_log::error("soft reset ended while a PBCH beat was held");
+    if (open != null && (env.ctrl_vif.tvalid !== 1'b1 || env.ctrl_vif.tdata !== held))
+      rfl_log::error("held PBCH beat withdrawn or changed during the soft reset");
+
+    // Start a search during the soft reset, which has no effect
+    env.apb.write(REG_SEARCH, 32'h1);
+    env.apb.read_check(REG_SEARCH, 32'h0, '1, "SEARCH after SEARCH.START during the soft reset");
+
+    // Release: the held beat, one abort beat, then the reset ends
+    env.ctrl_sink.hold_low = 0;
+    env.soft_reset_poll_with_pairs(64'h0, polls);
+    rfl_log::info($sformatf("soft reset ended after %0d polls", polls));
+    if (open != null) begin
+      if (open.beats.size() != beats_before + 2 || !open.closed || !open.aborted)
+        rfl_log::error($sformatf("%s: %0d beats after the release, closed %0d, aborted %0d; expected the held beat and one abort beat",
+                                 open.name(), open.beats.size() - beats_before, open.closed,
+                                 open.aborted));
+      else if (open.beats[beats_before].tdata != held)
+        rfl_log::error("the first beat after the release is not the held one");
+      else if (open.beats[$].tuser[10:9] != open.kind[1:0] || open.beats[$].tag() != open.tag)
+        rfl_log::error("abort beat without the PBCH packet's kind and tag");
+      else rfl_log::info($sformatf("%s closed by the held beat and one abort beat", open.name()));
+    end
+    if (!env.ctrl_sink.idle()) rfl_log::error("control packet open after the soft reset");
+
+    // Results cleared, no search run
+    expect_meas_cleared();
+    foreach (meas_count[m]) meas_count[m] = 0;
+    env.apb.read_check(REG_SEARCH, 32'h0, '1, "SEARCH after the soft reset");
+    env.apb.read(REG_EVENTS, value);
+    if (value[EV_SEARCH_DONE]) rfl_log::error("SEARCH_DONE set after SEARCH.START during the soft reset");
+
+    // Start the grid again two slots before the next occasion
+    env.drv.paused = 0;
+    env.new_epoch();
+    env.start_grid(slot_of(pss_gen(o + 1)) - 2);
+    time_offset = env.sample_time_of(0);
   endtask
 
   // Wait for an occasion's results and check them
