@@ -337,7 +337,7 @@ to the carrier's received signal in connected mode.
        quantization, without a carrier.
    * - ``rfl_ssb_transform``
      - The SSB transform of the specification on the ingress output kept by a
-       reference receiver.
+       reference receiver, after an ideal band limit.
    * - ``rfl_pbch_expect``
      - The PBCH REs of one SSB in stream order with ``y``, the local estimate
        ``h`` and the noise variance of every packet.
@@ -379,7 +379,14 @@ Expected results
      - The SSB transform of the received pairs with the window at the
        useful part's first sample, divided by the decimation (8 or 4), which
        is the decimated stream's 256-point transform for an ideal half-band
-       chain.
+       chain. Before the window the stream is limited to the decimated band:
+       flat to 120.5 SSB subcarriers from the SSB's centre, a raised-cosine
+       edge to 128 subcarriers and nothing beyond, applied by one transform
+       over the window and half a window on each side. Without the band
+       limit, carrier symbols outside the SSB's band leak through the
+       rectangular window into its edge subcarriers wherever they are not
+       orthogonal to it (another spacing, or a symbol boundary inside the
+       window), and the block's chain has removed them before its window.
    * - PBCH ``h``, noise
      - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
        ``3/2`` times the mean squared difference of the LS estimates from
@@ -544,8 +551,9 @@ both after the checks above.
        number of subcarriers
      - 1e-6 of RMS
    * - SSB transform, PBCH REs, estimates and noise
-     - a NumPy DFT of the exported ingress output and the specification's
-       formulas, RE order of ``nrPBCHIndices``, four faded captures
+     - a NumPy DFT of the exported ingress output after the same band limit,
+       and the specification's formulas, RE order of ``nrPBCHIndices``, four
+       faded captures
      - 1e-6
    * - Truth
      - mean delay, RSRP and SINR recomputed from the exported paths and taps,

@@ -464,24 +464,56 @@ endclass
 // Ideal SSB transform of the specification on the ingress output kept by a
 // reference receiver, with the window from useful_first and the mixer's
 // phase restarted there. cfo_hz is removed as well.
+//
+// The specification defines the transform on the decimated stream, so the
+// stream is first limited to the decimated band, as an ideal half-band chain
+// would: flat to 120.5 SSB subcarriers from the centre, a raised-cosine edge
+// to 128 and nothing beyond. Without it the rectangular window lets the
+// carrier's symbols outside the band leak into the SSB's edge subcarriers
+// wherever they are not orthogonal to the window (a different spacing, or a
+// symbol boundary inside it), which the chain removes before the window.
 function automatic void rfl_ssb_transform(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
                                           int ant, real cfo_hz, output real y_re[],
                                           output real y_im[]);
   int n = cfg.fft_size();
-  real b_re[], b_im[], angle, xr, xi;
-  longint slot;
-  if (useful_first < 0 || useful_first + n > rx.pushed || useful_first < rx.pushed - rfl_ref_rx::BufSize)
-    $fatal(1, "rfl_ssb_transform: window at %0d outside the %0d pairs kept", useful_first,
-           rx.pushed);
+  int margin = n / 2;
+  int len = 2 * n;
+  real b_re[], b_im[], s_re[], s_im[], angle, xr, xi, offset, gain;
+  longint first = useful_first - margin, slot;
+  if (first < 0 || first + len > rx.pushed || first < rx.pushed - rfl_ref_rx::BufSize)
+    $fatal(1, "rfl_ssb_transform: window at %0d and its margins outside the %0d pairs kept",
+           useful_first, rx.pushed);
+
+  // Mix the segment down, phase zero at the useful part
+  s_re = new[len];
+  s_im = new[len];
+  for (int m = 0; m < len; m++) begin
+    slot = (first + m) % rfl_ref_rx::BufSize;
+    xr = rx.buf_re[ant][slot];
+    xi = rx.buf_im[ant][slot];
+    angle = -2.0 * RFL_PI * (cfg.shift_hz() + cfo_hz) * real'(m - margin) / RFL_FS_HZ;
+    s_re[m] = xr * $cos(angle) - xi * $sin(angle);
+    s_im[m] = xr * $sin(angle) + xi * $cos(angle);
+  end
+
+  // Limit it to the decimated band; a bin is half an SSB subcarrier
+  rfl_fft::run(s_re, s_im, 0);
+  for (int b = 0; b < len; b++) begin
+    offset = real'((b < len / 2) ? b : len - b) / 2.0;
+    if (offset <= 120.5) gain = 1.0;
+    else if (offset >= 128.0) gain = 0.0;
+    else gain = 0.5 * (1.0 + $cos(RFL_PI * (offset - 120.5) / 7.5));
+    s_re[b] *= gain / real'(len);
+    s_im[b] *= gain / real'(len);
+  end
+  rfl_fft::run(s_re, s_im, 1);
+
+  // Transform the window
   b_re = new[n];
   b_im = new[n];
   for (int m = 0; m < n; m++) begin
-    slot = (useful_first + m) % rfl_ref_rx::BufSize;
-    xr = rx.buf_re[ant][slot];
-    xi = rx.buf_im[ant][slot];
-    angle = -2.0 * RFL_PI * (cfg.shift_hz() + cfo_hz) * real'(m) / RFL_FS_HZ;
-    b_re[m] = xr * $cos(angle) - xi * $sin(angle);
-    b_im[m] = xr * $sin(angle) + xi * $cos(angle);
+    b_re[m] = s_re[margin + m];
+    b_im[m] = s_im[margin + m];
   end
   rfl_fft::run(b_re, b_im, 0);
   y_re = new[240];

@@ -122,7 +122,7 @@ program ssb_export;
       for (int a = 0; a < 2; a++)
         foreach (serving.fir_re[a][n])
           $fdisplay(fd, "fir %0d %.9e %.9e", a, serving.fir_re[a][n], serving.fir_im[a][n]);
-      for (int m = 0; m < cfg.ssb_span(0) + 64; m++) begin
+      for (int m = -cfg.fft_size(); m < cfg.ssb_span(0) + cfg.fft_size(); m++) begin
         longint slot = serving.hf_first + cfg.ssb_start(0) + m;
         $fdisplay(fd, "x %0d %.6f %.6f %.6f %.6f", slot, rx.buf_re[0][slot], rx.buf_im[0][slot],
                   rx.buf_re[1][slot], rx.buf_im[1][slot]);

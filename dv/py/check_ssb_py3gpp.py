@@ -229,14 +229,25 @@ def parse_captures(folder):
     return captures
 
 
+def band_gain(offset):
+    """Ideal half-band chain: flat to 120.5 SSB subcarriers, raised-cosine edge to 128."""
+    offset = np.abs(offset)
+    edge = 0.5 * (1 + np.cos(np.pi * (np.clip(offset, 120.5, 128.0) - 120.5) / 7.5))
+    return np.where(offset <= 120.5, 1.0, np.where(offset >= 128.0, 0.0, edge))
+
+
 def numpy_transform(c, ant, s):
+    """Window at the useful part of the stream limited to the decimated band."""
     mu = c["mu"]
     nfft = 2048 >> mu
     first = c["useful"][s]
-    x = np.array([c["x"][first + m][ant] for m in range(nfft)])
-    freq = 7500 * c["shift"] + (np.arange(240) - 120) * 15000 * 2**mu
-    m = np.arange(nfft)
-    return np.exp(-2j * np.pi * np.outer(freq, m) / FS) @ x / (8 >> mu)
+    m = np.arange(-nfft // 2, nfft + nfft // 2)
+    x = np.array([c["x"][first + i][ant] for i in m])
+    x = x * np.exp(-2j * np.pi * 7500 * c["shift"] * m / FS)
+    offset = np.fft.fftfreq(len(m), d=1.0 / len(m)) / 2
+    x = np.fft.ifft(np.fft.fft(x) * band_gain(offset))[nfft // 2:nfft // 2 + nfft]
+    freq = (np.arange(240) - 120) * 15000 * 2**mu
+    return np.exp(-2j * np.pi * np.outer(freq, np.arange(nfft)) / FS) @ x / (8 >> mu)
 
 
 def check_capture(c, number):
@@ -249,7 +260,7 @@ def check_capture(c, number):
             y[a, s] = numpy_transform(c, a, s)
             model = np.array([c["y"][a, s, k] for k in range(240)])
             worst = max(worst, float(np.max(np.abs(model - y[a, s]) / (np.max(np.abs(y[a, s])) + 1e-30))))
-    report("SSB transform", worst < 1e-6, f"{label}: NumPy DFT, largest error {worst:.1e} of peak")
+    report("SSB transform", worst < 1e-6, f"{label}: NumPy band limit and DFT, largest error {worst:.1e} of peak")
 
     # PBCH REs, estimates and noise from the specification's definitions
     cell_id, issb = c["cell"], c["issb"]
