@@ -45,8 +45,9 @@ specification.
        and flushed jobs post no status.
      - ``test-equalizer``, ``test-control``, ``test-ssb_detect``
        (``cstream_srst_s8``), top tests ``soft_reset``,
-       ``layers_soft_reset``, and ``pdcch_soft_reset`` and ``pdcch_hw_reset``
-       (reset inside a held PDCCH packet)
+       ``layers_soft_reset``, ``pdcch_soft_reset`` and ``pdcch_hw_reset``
+       (reset inside a held PDCCH packet), and ``ssb_pbch_reset`` (soft
+       reset inside a held PBCH packet)
    * - R4
      - Slips that only move the window offset run out after 64 samples of
        drift, and slot boundaries drift away from the air interface.
@@ -209,7 +210,9 @@ specification.
        collection into its memory begins.
      - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
        ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
-       test ``ssb_cp_gap`` (a listed known issue)
+       test ``ssb_cp_gap``, in which SSB_SHARE 1 makes a neighbour's PSS and
+       SSS jobs run on every occasion (a listed known issue for its PBCH
+       packets)
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.

@@ -453,8 +453,11 @@ Tests
    * - ``ssb_cp_gap``
      - Four neighbours on a 30 kHz carrier with PSS offsets of -300 to +160
        samples, changed between occasions, so that their symbols become
-       ready around the data symbols' boundaries. Every data beat and every
-       posted SSB result within its bounds.
+       ready around the data symbols' boundaries. SSB_SHARE 1 and four
+       occasions, because at 30 kHz the serving cell alone would take every
+       SSB job and no neighbour symbol would reach the FFT. Every neighbour
+       measured within the four occasions, every data beat and every posted
+       SSB result within its bounds.
      - C4
    * - ``ssb_pbch_reset``
      - Connected mode as in ``ssb_ctrl_hold``, with control TREADY held
@@ -723,23 +726,31 @@ loosened.
        the DC subcarrier is about 2,000 off in both I and Q with GAIN 6,
        about 2 per sample at the ingress output, and within its bound with
        GAIN 4.
-   * - ``ssb_30k_on_15k``, ``ssb_neighbours``, ``ssb_ctrl_hold``,
-       ``ssb_cp_gap`` (30 kHz SSB)
-     - PBCH window advance of 0 to ``D + 1`` samples, ``y`` and ``h`` within
-       the result bounds, noise variance at least its lower bound.
-     - Every window starts 1 sample after the useful part, and the noise
-       variance reads the field's largest word while the model's value is 2
-       to 100 times the field's range. A few REs on one antenna off by up to
-       7 % of the packet's RMS.
-   * - ``ssb_15k_on_30k``, ``ssb_pdsch_overlap`` (15 kHz SSB)
-     - As above.
-     - Windows 3 samples ahead, within the bound, yet single REs off by up
-       to 12.5 % of RMS across the band. ``ssb_15k_on_30k`` also saturates
-       the noise variance.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
+     - PBCH ``y`` and ``h`` within the result bounds.
+     - Windows at the useful part and noise variances within 1 dB of the
+       model, yet single REs off by up to 18 % of the packet's RMS, nearly
+       all on one antenna: antenna 0 at the SSB edge that faces the PDSCH
+       in the two mixed-spacing tests (12 and 50 REs), antenna 1 across the
+       band in one packet of ``ssb_pdsch_overlap`` (10 REs).
+       ``ssb_15k_on_30k`` also raises SSB_SKIPPED in the half frame after
+       the grid start.
+   * - ``ssb_ctrl_hold``
+     - SS-SINR within the result bounds.
+     - The serving cell's SS-SINR 2.1 dB below the model's at 18.4 dB, just
+       outside the lower bound, with its RSRP within 0.14 dB. Other tests
+       read 0.2 to 1.3 dB low at 17 to 21 dB, inside the bounds.
+   * - ``ssb_neighbours``, ``ssb_cp_gap``
+     - PBCH ``y`` and ``h`` within the result bounds, and the MRC decisions
+       of the model's.
+     - With other cells stronger than the serving cell the PBCH values lie
+       on a grid of 512 or 1,024, a few bits of resolution, and single REs
+       fail or equalize to another QPSK point. The specification gives no
+       rule for the PBCH exponent.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR within the result bounds.
-     - Within the bounds, but cells below about -7 dB SS-SINR read 4.5 to
-       8.6 dB above the model's SS-SINR, a weakness of the noise estimate
+     - Within the bounds, but cells below about -7 dB SS-SINR read up to
+       12.9 dB above the model's SS-SINR, a weakness of the noise estimate
        with other cells' SSBs on the same REs.
    * - ``trk_pull_in``, ``trk_numerology``
      - NCO_FREQ plus TRK_FREQ within 50 Hz of the offset once settled, the
@@ -815,8 +826,9 @@ Design review cases
        PBCH_DROP, no later packet, and the job still ends.
    * - C4
      - ``ssb_cp_gap``
-     - Neighbour symbols ready around a 30 kHz data symbol's boundary. Every
-       data beat and SSB result within its bounds.
+     - Neighbour symbols ready around a 30 kHz data symbol's boundary, taken
+       on every occasion through SSB_SHARE 1. Every data beat and SSB result
+       within its bounds.
    * - C5
      - ``ssb_weak_early``
      - A weak early peak ahead of the strongest cell. The strongest cell is
@@ -941,8 +953,10 @@ and the SSB references of the loops are not exercised at the top level. The
 NCO phase clear at a soft reset and the NCO phase across a numerology change
 are not observable in the equalized data, because every slot's estimate
 absorbs a constant phase, so no test checks them. ``trk_numerology`` checks
-the loop frequency across the change instead. The SSB tests are written
-against the specification and wait for the SSB path in the top: until it is
-there, each of them fails at its first access to the SSB registers. PDCCH
+the loop frequency across the change instead. The half-band chain's
+stopband is not specified, so the connected-mode SSB tests keep the PDSCH
+2 MHz clear of the SSB except where the SSB rectangle is rate-matched out,
+and no test checks the SSB path against a strong signal just outside the
+SSB's band. PDCCH
 packets are checked for format and order only. Coverage of the RTL's lines
 and branches is not measured by this target.

@@ -709,10 +709,13 @@ class rfl_test_connected extends rfl_test_ssb;
         if (mode == PbchReset) occasions = 2;
       end
       default: begin
+        // A neighbour takes priority on every occasion, because the serving
+        // cell alone would take every SSB job at 30 kHz
         c = carrier(1, 51, 0);
         cfg = new(1, RFL_SSB_CASE_C, 0, 0);
         index = 0;
-        occasions = 3;
+        occasions = 4;
+        share = 1;
         nbr_enabled = 4'hF;
         nbr_offset[0] = '{-300, -120, -40, -10};
         nbr_offset[1] = '{0, 15, 50, 160};
@@ -862,7 +865,7 @@ class rfl_test_connected extends rfl_test_ssb;
     if (mode == CtrlHold || mode == PbchReset) env.allowed_events[EV_PBCH_DROP] = 1;
     if (mode == CpGap || mode == Neighbours) begin
       env.allowed_events[EV_SSB_SKIPPED] = 1;
-      env.allowed_events[EV_PBCH_DROP] = (mode == Neighbours);
+      env.allowed_events[EV_PBCH_DROP] = 1;
     end
     scenario();
     build_air(env.seed * 16 + 5);
@@ -885,7 +888,7 @@ class rfl_test_connected extends rfl_test_ssb;
       expect_event(EV_PBCH_DROP);
       if (pbch_dropped_at == 0) rfl_log::error("the hold did not cut a PBCH packet");
     end
-    if (mode == Neighbours) check_share_bound();
+    if (mode == Neighbours || mode == CpGap) check_share_bound();
     if (mode == CtrlHold) meas_after_soft_reset();
     env.finish();
   endtask
@@ -1285,7 +1288,7 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
                               p.name(), trace));
     end
-    rfl_log::info($sformatf("occasion %0d: %s, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
-                            o, p.name(), n, delta, worst_y, worst_h, v_db, errors_here));
+    rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
+                            o, p.name(), p.exponent, n, delta, worst_y, worst_h, v_db, errors_here));
   endfunction
 endclass
