@@ -64,8 +64,9 @@ specification.
      - SSB jobs start at any transform boundary with an idle memory, and the
        capture buffer holds 768 samples of 10-bit I/Q.
      - ``test-fft`` (``ssb_load15``, ``ssb_load30``, longest wait against
-       the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``
-       (listed known issues, see the README)
+       the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``,
+       in which the serving cell is measured and its PBCH leaves on every
+       occasion (listed known issues for single PBCH REs, see the README)
    * - R6
      - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
        the job must be complete at the slot boundary.
@@ -148,8 +149,9 @@ specification.
      - Minor
      - PBCH REs wait in the SSB working store, and an overtaken occasion is
        dropped and reported.
-     - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold`` (a
-       listed known issue)
+     - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold``
+       (drop, abort beat and job end as specified, the test a listed known
+       issue for the serving cell's SS-SINR)
    * - R17
      - A carrier change waited for an idle boundary that never comes with a
        job in every slot.
@@ -199,8 +201,9 @@ specification.
      - An open PBCH packet is closed with one abort beat, and the PBCH output
        counts as finished for the job's end.
      - ``test-ssb_detect`` (``pbch_drop_s13``, ``cstream_srst_s8``),
-       ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (a listed known
-       issue)
+       ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (drop, abort
+       beat and job end as specified, the test a listed known issue for the
+       serving cell's SS-SINR)
    * - C4
      - An SSB job started in the CP gap before a symbol still uses its memory
        when unstallable sample collection begins (1,080 cycles of CP at 30 kHz
