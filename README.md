@@ -175,12 +175,11 @@ target, or a weakness found by a test or by reasoning.
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap`, `ssb_neighbours`, `ssb_ctrl_hold` and `ssb_cp_gap`
-  fail. PBCH y and h differ in phase across subcarriers from the model
-  (connected-mode windows start at a capture entry, 4 or 8 samples apart),
-  and a serving cell skipped in an occasion loses its PBCH packets.
-- The control stream's noise-variance field (15 bits with 6 fractional bits
-  at the packet's exponent) saturates for PBCH below about 30 dB SNR. The
-  format needs more range.
+  fail. Single PBCH REs are off by up to 18 % of the packet's RMS, nearly
+  all on one antenna and mostly at the SSB edge that faces the PDSCH. With
+  other cells stronger than the serving cell the PBCH values keep only a
+  few bits, and the specification gives no rule for the PBCH exponent. The
+  serving cell's SS-SINR reads up to 2.1 dB low at about 18 dB.
 - CARRIER_PHASE is not removed from SSB symbols, so the SSB tracking phase
   includes it. No top-level test runs the SSB path with a carrier phase.
 - The PDCCH path (CORESET read-back, PDCCH DMRS estimation, PDCCH packets) is
