@@ -942,10 +942,13 @@ Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
    * - HF_TIME of a detected peak
      - Plus or minus 2 samples of the arrival (`Cell search`_)
    * - PBCH ``y``
-     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1)`` on subcarriers 8 to 231,
-       with ``Y`` of the definition and ``Y_rms`` its RMS over the packet,
-       after a common phase and the linear phase of a window offset of at
-       most 1 sample, for the chain's alignment, are removed
+     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1) + 4 sqrt(2 D I / N)`` on
+       subcarriers 8 to 231, with ``Y`` of the definition, ``Y_rms`` its RMS
+       over the packet and ``I`` the power per RE, in ``Y`` units, of the
+       other cells whose symbols end inside the window or less than ``D``
+       samples before the useful part, after a common phase and the linear
+       phase of a window offset of at most 1 sample, for the chain's
+       alignment, are removed
    * - PBCH ``h``
      - The same bound against the definition's mean of three LS estimates,
        on RBs 1 to 18 of the SSB
@@ -956,7 +959,12 @@ Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
        subcarriers 0 to 7 and 232 to 239 is not specified
 
 The relative term of ``y`` covers the passband loss and the 10-bit capture,
-and the RMS term the stopband and the FFT's rounding. The edge RBs' estimates
+and the RMS term the stopband and the FFT's rounding. The block's window
+starts up to ``D`` samples before the useful part, and taking back the ramp
+of that advance is exact only for signals that continue over it. Another
+cell's symbol that ends inside the window therefore differs from the
+definition in about ``2 D`` of the ``N`` samples, which the last term of
+``y`` covers. The edge RBs' estimates
 use subcarriers outside the passband and are not bounded.
 
 Carrier phase
