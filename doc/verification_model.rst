@@ -424,7 +424,11 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
    * - PBCH ``y``
      - On SSB subcarriers 8 to 231, after removing one phase and one phase
        slope per packet, within ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the
-       model per antenna, with ``rms`` over the packet. The slope is the
+       model per antenna, with ``rms`` over the packet, plus
+       ``4 rms sqrt(2 D s / N)``, where ``s`` is the share of the model's
+       per-RE power (serving cell, other cells and noise) that comes from
+       cells whose PSS lies before the serving cell's or more than the CP
+       less ``D`` samples after it. The slope is the
        window advance, searched from -16 to +16 samples in steps of 0.05 by
        the largest coherent sum of ``y y_model*``, and must lie within 1
        sample of 0, with a quarter sample for the search's step.

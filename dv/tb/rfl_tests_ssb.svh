@@ -1005,6 +1005,24 @@ class rfl_test_connected extends rfl_test_ssb;
     return sum;
   endfunction
 
+  // Share of the PBCH REs' power that comes from other cells whose symbols
+  // end inside the window or less than D samples before the useful part
+  function real misaligned_share(int o);
+    real own = serving.sss_power(cfg), other = 0.0, misaligned = 0.0;
+    int cp = cfg.cp_len(cfg.first_symbol(index) + 1);
+    foreach (air.cells[i]) begin
+      rfl_ssb_cell other_cell = air.cells[i];
+      longint offset;
+      if (other_cell == serving) continue;
+      if (other_cell.period_hf == 2 && (o % 2) != other_cell.hf_bit) continue;
+      offset = ((other_cell.hf_first % RFL_HALF_FRAME) + RFL_HALF_FRAME) % RFL_HALF_FRAME;
+      if (offset > RFL_HALF_FRAME / 2) offset -= RFL_HALF_FRAME;
+      other += other_cell.sss_power(cfg);
+      if (offset < 0 || offset > cp - cfg.decim()) misaligned += other_cell.sss_power(cfg);
+    end
+    return misaligned / (own + other + $pow(10.0, -snr_db / 10.0));
+  endfunction
+
   // MEAS registers of the serving cell and the neighbours after occasion o
   task check_meas(int o);
     bit [31:0] t_word, rsrp, sinr, status;
@@ -1163,7 +1181,7 @@ class rfl_test_connected extends rfl_test_ssb;
     int n = p.res(), errors_here = 0, v = serving.cell_id % 4;
     real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
-    real worst_y = 0.0, worst_h = 0.0, v_db, v_block, v_lsb, v_low;
+    real worst_y = 0.0, worst_h = 0.0, v_db, v_block, v_lsb, v_low, misaligned_term;
     int flips = 0;
     if (n > exp.size() || (!cut && n != exp.size())) begin
       rfl_log::error($sformatf("occasion %0d: %s has %0d REs, model %0d", o, p.name(), n,
@@ -1195,6 +1213,7 @@ class rfl_test_connected extends rfl_test_ssb;
     end
     rms_y = $sqrt(rms_y / (2.0 * n));
     rms_h = $sqrt(rms_h / (2.0 * n));
+    misaligned_term = 4.0 * rms_y * $sqrt(2.0 * cfg.decim() * misaligned_share(o) / real'(cfg.fft_size()));
     best = -1.0;
     phi1 = 0.0;
     for (int step = -320; step <= 320; step++) begin
@@ -1240,8 +1259,8 @@ class rfl_test_connected extends rfl_test_ssb;
         if (!inner) eh = 0.0;
         if (ey / (rms_y + 1.0e-12) > worst_y) worst_y = ey / (rms_y + 1.0e-12);
         if (eh / (rms_h + 1.0e-12) > worst_h) worst_h = eh / (rms_h + 1.0e-12);
-        if (ey > 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y + 2.0 * unit ||
-            eh > 0.1 * $sqrt(exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2) + 0.03 * rms_h + 2.0 * unit) begin
+        if (ey > 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y + 2.0 * unit + misaligned_term ||
+            eh > 0.1 * $sqrt(exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2) + 0.03 * rms_h + 2.0 * unit + misaligned_term) begin
           errors_here++;
           if (errors_here <= 5)
             rfl_log::error($sformatf("occasion %0d: %s subcarrier %0d antenna %0d: y (%.1f, %.1f) model (%.1f, %.1f), h (%.1f, %.1f) model (%.1f, %.1f)",
@@ -1264,7 +1283,7 @@ class rfl_test_connected extends rfl_test_ssb;
                                o, p.name(), flips));
 
     // Noise variance at least 0.7 of the model's over RBs 1 to 18, scaled
-    // by their share of the DMRS REs, or the saturated field. The edge RBs'
+    // by their share of the DMRS REs, or the saturated field. The misaligned_term RBs'
     // response is not specified, so there is no upper bound. The control
     // stream's decode takes the PDCCH scale, and a PBCH word stands for
     // 1024 times as much.
@@ -1288,7 +1307,7 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
                               p.name(), trace));
     end
-    rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
-                            o, p.name(), p.exponent, n, delta, worst_y, worst_h, v_db, errors_here));
+    rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, misaligned-cell term %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
+                            o, p.name(), p.exponent, n, delta, worst_y, worst_h, misaligned_term / (rms_y + 1.0e-12), v_db, errors_here));
   endfunction
 endclass
