@@ -129,7 +129,7 @@ specification.
      - Serving cell first, neighbours in rotation, results time-stamped.
      - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours``,
        whose rotation meets the four-occasion bound and whose MEAS results
-       meet the result bounds (a listed known issue for its PBCH packets)
+       and PBCH packets meet the result bounds
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.
@@ -233,6 +233,6 @@ specification.
        The specification bounds the rotation to ``4 SHARE`` occasions and
        lets the serving cell be skipped only on an occasion with a
        neighbour's priority.
-     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
-       listed known issue for its PBCH packets, the rotation meets its
-       bound)
+     - ``test-ssb_detect`` (``share_s15``), top tests ``ssb_neighbours``
+       (the rotation meets its bound) and ``ssb_cp_gap`` (a listed known
+       issue: one neighbour is not measured within the bound)

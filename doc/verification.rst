@@ -740,13 +740,15 @@ loosened.
      - The serving cell's SS-SINR 2.1 dB below the model's at 18.4 dB, just
        outside the lower bound, with its RSRP within 0.14 dB. Other tests
        read 0.2 to 1.3 dB low at 17 to 21 dB, inside the bounds.
-   * - ``ssb_neighbours``, ``ssb_cp_gap``
-     - PBCH ``y`` and ``h`` within the result bounds, and the MRC decisions
-       of the model's.
-     - With other cells stronger than the serving cell the PBCH values lie
-       on a grid of 512 or 1,024, a few bits of resolution, and single REs
-       fail or equalize to another QPSK point. The specification gives no
-       rule for the PBCH exponent.
+   * - ``ssb_cp_gap``
+     - Every neighbour measured within ``4 SHARE`` occasions, and the MRC
+       decisions of the model's.
+     - One neighbour, whose PSS lies 300 samples before the serving cell's
+       in its turn, is not measured in four occasions, and the serving cell
+       is measured instead. With other cells stronger than the serving cell
+       the PBCH values lie on a grid of 512 or 1,024, a few bits of
+       resolution, and two REs equalize to another QPSK point. The
+       specification gives no rule for the PBCH exponent.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR within the result bounds.
      - Within the bounds, but cells below about -7 dB SS-SINR read up to
