@@ -174,8 +174,9 @@ target, or a weakness found by a test or by reasoning.
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
-  `ssb_pdsch_overlap`, `ssb_neighbours`, `ssb_ctrl_hold` and `ssb_cp_gap`
-  fail. Single PBCH REs are off by up to 18 % of the packet's RMS, nearly
+  `ssb_pdsch_overlap`, `ssb_ctrl_hold` and `ssb_cp_gap` fail. In
+  `ssb_cp_gap` one neighbour is not measured within the four occasions that
+  the specification allows with SSB_SHARE 1. Single PBCH REs are off by up to 18 % of the packet's RMS, nearly
   all on one antenna and mostly at the SSB edge that faces the PDSCH. With
   other cells stronger than the serving cell the PBCH values keep only a
   few bits, and the specification gives no rule for the PBCH exponent. The
