@@ -45,8 +45,9 @@ specification.
        and flushed jobs post no status.
      - ``test-equalizer``, ``test-control``, ``test-ssb_detect``
        (``cstream_srst_s8``), top tests ``soft_reset``,
-       ``layers_soft_reset``, and ``pdcch_soft_reset`` and ``pdcch_hw_reset``
-       (reset inside a held PDCCH packet)
+       ``layers_soft_reset``, ``pdcch_soft_reset`` and ``pdcch_hw_reset``
+       (reset inside a held PDCCH packet), and ``ssb_pbch_reset`` (soft
+       reset inside a held PBCH packet)
    * - R4
      - Slips that only move the window offset run out after 64 samples of
        drift, and slot boundaries drift away from the air interface.
@@ -63,8 +64,9 @@ specification.
      - SSB jobs start at any transform boundary with an idle memory, and the
        capture buffer holds 768 samples of 10-bit I/Q.
      - ``test-fft`` (``ssb_load15``, ``ssb_load30``, longest wait against
-       the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``
-       (listed known issues, see the README)
+       the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``,
+       in which the serving cell is measured and its PBCH leaves on every
+       occasion (listed known issues for single PBCH REs, see the README)
    * - R6
      - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
        the job must be complete at the slot boundary.
@@ -130,7 +132,7 @@ specification.
      - Serving cell first, neighbours in rotation, results time-stamped.
      - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours``,
        whose rotation meets the four-occasion bound and whose MEAS results
-       meet the result bounds (a listed known issue for its PBCH packets)
+       and PBCH packets meet the result bounds
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.
@@ -150,8 +152,9 @@ specification.
      - Minor
      - PBCH REs wait in the SSB working store, and an overtaken occasion is
        dropped and reported.
-     - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold`` (a
-       listed known issue)
+     - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold``
+       (drop, abort beat and job end as specified, the test a listed known
+       issue for the serving cell's SS-SINR)
    * - R17
      - A carrier change waited for an idle boundary that never comes with a
        job in every slot.
@@ -201,8 +204,9 @@ specification.
      - An open PBCH packet is closed with one abort beat, and the PBCH output
        counts as finished for the job's end.
      - ``test-ssb_detect`` (``pbch_drop_s13``, ``cstream_srst_s8``),
-       ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (a listed known
-       issue)
+       ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (drop, abort
+       beat and job end as specified, the test a listed known issue for the
+       serving cell's SS-SINR)
    * - C4
      - An SSB job started in the CP gap before a symbol still uses its memory
        when unstallable sample collection begins (1,080 cycles of CP at 30 kHz
@@ -212,7 +216,9 @@ specification.
        collection into its memory begins.
      - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
        ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
-       test ``ssb_cp_gap`` (a listed known issue)
+       test ``ssb_cp_gap``, in which SSB_SHARE 1 makes a neighbour's PSS and
+       SSS jobs run on every occasion (a listed known issue for its PBCH
+       packets)
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.
@@ -230,6 +236,6 @@ specification.
        The specification bounds the rotation to ``4 SHARE`` occasions and
        lets the serving cell be skipped only on an occasion with a
        neighbour's priority.
-     - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours`` (a
-       listed known issue for its PBCH packets, the rotation meets its
-       bound)
+     - ``test-ssb_detect`` (``share_s15``), top tests ``ssb_neighbours``
+       (the rotation meets its bound) and ``ssb_cp_gap`` (a listed known
+       issue: one neighbour is not measured within the bound)

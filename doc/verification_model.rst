@@ -344,7 +344,7 @@ to the carrier's received signal in connected mode.
        quantization, without a carrier.
    * - ``rfl_ssb_transform``
      - The SSB transform of the specification on the ingress output kept by a
-       reference receiver.
+       reference receiver, after an ideal band limit.
    * - ``rfl_pbch_expect``
      - The PBCH REs of one SSB in stream order with ``y``, the local estimate
        ``h`` and the noise variance of every packet.
@@ -386,7 +386,14 @@ Expected results
      - The SSB transform of the received pairs with the window at the
        useful part's first sample, divided by the decimation (8 or 4), which
        is the decimated stream's 256-point transform for an ideal half-band
-       chain.
+       chain. Before the window the stream is limited to the decimated band:
+       flat to 120.5 SSB subcarriers from the SSB's centre, a raised-cosine
+       edge to 128 subcarriers and nothing beyond, applied by one transform
+       over the window and half a window on each side. Without the band
+       limit, carrier symbols outside the SSB's band leak through the
+       rectangular window into its edge subcarriers wherever they are not
+       orthogonal to it (another spacing, or a symbol boundary inside the
+       window), and the block's chain has removed them before its window.
    * - PBCH ``h``, noise
      - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
        ``3/2`` times the mean squared difference of the LS estimates from
@@ -424,7 +431,11 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
    * - PBCH ``y``
      - On SSB subcarriers 8 to 231, after removing one phase and one phase
        slope per packet, within ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the
-       model per antenna, with ``rms`` over the packet. The slope is the
+       model per antenna, with ``rms`` over the packet, plus
+       ``4 rms sqrt(2 D s / N)``, where ``s`` is the share of the model's
+       per-RE power (serving cell, other cells and noise) that comes from
+       cells whose PSS lies before the serving cell's or more than the CP
+       less ``D`` samples after it. The slope is the
        window advance, searched from -16 to +16 samples in steps of 0.05 by
        the largest coherent sum of ``y y_model*``, and must lie within 1
        sample of 0, with a quarter sample for the search's step.
@@ -551,8 +562,9 @@ both after the checks above.
        number of subcarriers
      - 1e-6 of RMS
    * - SSB transform, PBCH REs, estimates and noise
-     - a NumPy DFT of the exported ingress output and the specification's
-       formulas, RE order of ``nrPBCHIndices``, four faded captures
+     - a NumPy DFT of the exported ingress output after the same band limit,
+       and the specification's formulas, RE order of ``nrPBCHIndices``, four
+       faded captures
      - 1e-6
    * - Truth
      - mean delay, RSRP and SINR recomputed from the exported paths and taps,
