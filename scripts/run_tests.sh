@@ -60,6 +60,8 @@ for line in "${lines[@]}"; do
   name=${line%% *}
   name=${name%:known}
   if [[ ! -f "$out/$name.result" ]]; then
+    fail=$((fail + 1))
+    echo "FAIL  $name (no result, the run did not finish)"
     continue
   fi
   read -r result known secs < "$out/$name.result"
