@@ -151,6 +151,49 @@ class rfl_ref_rx;
     demod_array(c, t_re, t_im, 0, out_re, out_im, peak);
   endfunction
 
+  // Frequency error in Hz that tracking takes from the CP correlation of
+  // symbol l, whose CP starts at pair first. The block rounds its own
+  // samples, derotated with another NCO phase, so its sum differs from this
+  // one by independent rounding of both factors. sd_hz returns the standard
+  // deviation that this difference gives the error.
+  function real cp_error_hz(rfl_carrier c, longint first, int l, output real sd_hz);
+    int n = c.fft_size();
+    int span = (c.mu == 0) ? 96 : 48;
+    int last = c.cp_len(l) - c.win - 1;
+    int lo = last + 1 - span;
+    real acc_re = 0.0, acc_im = 0.0, power = 0.0;
+    real x_re, x_im, y_re, y_im;
+    sd_hz = 0.0;
+    if (lo < 1) lo = 1;
+    if (first + lo < pushed - BufSize || first + last + n >= pushed)
+      $fatal(1, "rfl_ref_rx: CP of the symbol at pair %0d is outside the %0d pairs pushed", first,
+             pushed);
+    for (int a = 0; a < 2; a++)
+      for (int i = lo; i <= last; i++) begin
+        x_re = cp_part(buf_re[a][(first + i) % BufSize]);
+        x_im = cp_part(buf_im[a][(first + i) % BufSize]);
+        y_re = cp_part(buf_re[a][(first + i + n) % BufSize]);
+        y_im = cp_part(buf_im[a][(first + i + n) % BufSize]);
+        acc_re += x_re * y_re + x_im * y_im;
+        acc_im += x_im * y_re - x_re * y_im;
+        power += x_re * x_re + x_im * x_im + y_re * y_re + y_im * y_im;
+      end
+    if (acc_re == 0.0 && acc_im == 0.0) return 0.0;
+
+    // Two roundings of variance 1/12 per part, half of it across the sum
+    sd_hz = $sqrt(power / 6.0) / $sqrt(acc_re * acc_re + acc_im * acc_im) / (2.0 * RFL_PI) *
+        RFL_FS_HZ / real'(n);
+    return -$atan2(acc_im, acc_re) / (2.0 * RFL_PI) * RFL_FS_HZ / real'(n);
+  endfunction
+
+  // One part of a CP sample at 8 bits, as the correlator takes it
+  static function real cp_part(real x);
+    real r = $floor(x / 16.0 + 0.5);
+    if (r > 127.0) r = 127.0;
+    if (r < -128.0) r = -128.0;
+    return r;
+  endfunction
+
   // Records of a slot whose first sample is pair slot_first. The carrier
   // phase is recorded at each CP end with the slips taken out, which leaves
   // the nominal time of the symbol's useful part, and every slip moves the
