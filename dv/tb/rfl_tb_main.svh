@@ -120,6 +120,14 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_trk_carrier t = new(env, name, 0);
       test = t;
     end
+    "trk_window_30k": begin
+      rfl_test_trk_window t = new(env, name, 1);
+      test = t;
+    end
+    "trk_window_15k": begin
+      rfl_test_trk_window t = new(env, name, 0);
+      test = t;
+    end
     "trk_unlock": test = rfl_test_trk_unlock::new(env, name);
     "trk_hold": test = rfl_test_trk_hold::new(env, name);
     "trk_pull_in": begin

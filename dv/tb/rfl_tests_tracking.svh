@@ -150,16 +150,80 @@ virtual class rfl_test_trk extends rfl_test;
                               env.sb.fit_phase_seen, env.sb.fit_time_seen));
     if (freq_errors == 0 && worst_freq_hz > 0.0)
       rfl_log::info($sformatf("largest frequency error read back %.1f Hz", worst_freq_hz));
+    if (step_checks > 0)
+      rfl_log::info($sformatf("TRK_FREQ steps against the model's CP correlation: %0d checked, largest difference %.2f Hz, at most %.2f of its bound, %0d outside",
+                              step_checks, worst_step_hz, worst_step_ratio, step_errors));
   endfunction
 
   // Print the loop's frequency error in the middle of every symbol of a
-  // slot, against the offset in force from step_sym of slot step_seq on
+  // slot, against the offset in force from step_sym of slot step_seq on.
+  // Each TRK_FREQ read is also held to the loop rule applied to the last
+  // one: the model forms the CP correlation of the symbol between the two
+  // reads from its own samples, where the offset is removed, and adds the
+  // residual that the block's TRK_FREQ left in that symbol. The bound is
+  // five deviations of the rounding difference, plus the drift increment of
+  // that symbol, which the specification does not place before or after
+  // the symbol end's TRK_FREQ update.
   int step_seq = -1;
   int step_sym = 0;
   real step_to_hz = 0.0;
+  int step_checks = 0;
+  int step_errors = 0;
+  real worst_step_hz = 0.0;
+  real worst_step_ratio = 0.0;
+  int last_seq = -1;
+  int last_sym = -1;
+  bit [31:0] last_trk = 0;
+  bit [31:0] last_drift = 0;
+  real last_true_hz = 0.0;
 
-  task trace_slot(int seq);
-    bit [31:0] trk;
+  // Whether the step of TRK_FREQ after symbol l of slot seq can hold a DMRS
+  // phase or an offset step, which the model does not predict
+  function bit step_unpredicted(int seq, int l);
+    rfl_job job = env.plans[seq].job;
+    int dmrs_count = 0;
+    if (job == null || !job.pdsch_sym[l]) return 1;
+    for (int d = 0; d < 14; d++) dmrs_count += job.dmrs_sym[d];
+    if (dmrs_count > 1 && l >= 11) return 1;
+    if (seq == step_seq && l >= step_sym - 1 && l <= step_sym) return 1;
+    return 0;
+  endfunction
+
+  task check_step(int seq, int l, bit [31:0] trk, bit [31:0] drift);
+    int pseq = last_seq, pl = last_sym;
+    int shift[14];
+    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    real noise, noise_sd, residual, e, expected, seen, diff, bound;
+    if (!trk_ctrl_word[0] || pseq < 0) return;
+    if (!((pseq == seq && pl == l - 1) || (pseq == seq - 1 && pl == 13 && l == 0))) return;
+    if (step_unpredicted(pseq, pl)) return;
+    env.slot_shift(pseq, shift);
+    noise = env.drv.ref_rx.cp_error_hz(env.plans[pseq].c, env.slot_ref(pseq) +
+                                       env.plans[pseq].c.sym_start(pl) + shift[pl], pl,
+                                       noise_sd);
+    residual = last_true_hz - word_hz(env.nco_freq + last_trk);
+    e = residual + noise;
+    expected = word_hz(last_trk) + e / real'(1 << kf_p) + word_hz(last_drift) +
+        e / real'(1 << kf_i);
+    seen = word_hz(trk);
+    diff = seen - expected;
+    // Allow one LSB of the 2^-16 turn angle as well
+    bound = (5.0 * noise_sd + RFL_FS_HZ / real'(env.plans[pseq].c.fft_size()) / 65536.0) *
+        (1.0 / real'(1 << kf_p) + 1.0 / real'(1 << kf_i)) + rfl_tb_abs(e) / real'(1 << kf_i);
+    step_checks++;
+    if (rfl_tb_abs(diff) > worst_step_hz) worst_step_hz = rfl_tb_abs(diff);
+    if (rfl_tb_abs(diff) / bound > worst_step_ratio) worst_step_ratio = rfl_tb_abs(diff) / bound;
+    if (rfl_tb_abs(diff) > bound) begin
+      step_errors++;
+      rfl_log::error($sformatf("slot %0d symbol %0d: TRK_FREQ stepped %.1f Hz, the CP correlation of the model (%.1f Hz, %.1f Hz of it residual) gives %.1f, bound %.1f",
+                               pseq, pl, seen - word_hz(last_trk), e, residual,
+                               expected - word_hz(last_trk), bound));
+    end
+  endtask
+
+  task trace_slot(int seq, bit check = 0);
+    bit [31:0] trk, drift;
+    real err;
     string line = "";
     for (int l = 0; l < 14; l++) begin
       env.wait_sym(seq, l, 0.5);
@@ -169,7 +233,21 @@ virtual class rfl_test_trk extends rfl_test;
                                 true_hz, l, seq));
       end
       env.apb.read(RegTrkFreq, trk);
-      line = {line, $sformatf(" %.0f", word_hz(env.nco_freq + trk) - true_hz)};
+      env.apb.read(RegTrkDrift, drift);
+      check_step(seq, l, trk, drift);
+      last_seq = seq;
+      last_sym = l;
+      last_trk = trk;
+      last_drift = drift;
+      last_true_hz = true_hz;
+      err = word_hz(env.nco_freq + trk) - true_hz;
+      line = {line, $sformatf(" %.0f", err)};
+      if (check && rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
+      if (check && rfl_tb_abs(err) > FreqBoundHz) begin
+        freq_errors++;
+        rfl_log::error($sformatf("slot %0d symbol %0d: NCO_FREQ + TRK_FREQ %.1f Hz from the offset, above %.1f",
+                                 seq, l, err, FreqBoundHz));
+      end
     end
     rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz):%s", seq, line));
   endtask
@@ -238,6 +316,61 @@ class rfl_test_trk_carrier extends rfl_test_trk;
     else rfl_log::info("TRK_TIME follows the firmware slips");
     env.drain();
     for (int s = 1; s <= last; s++) expect_code(p[s], ST_DONE);
+    env.finish();
+  endtask
+endclass
+
+// The window at both ends of its range on a 3.5 GHz carrier with the loops
+// off: WINDOW 0 in slots 1 and 2, WINDOW 64 from slot 3, a firmware slip at
+// each, every beat against the same bounds
+class rfl_test_trk_window extends rfl_test_trk;
+  int mu;
+
+  function new(rfl_env env, string name, int mu);
+    super.new(env, name);
+    this.mu = mu;
+  endfunction
+
+  virtual task run();
+    int nrb = (mu == 0) ? 52 : 24;
+    rfl_carrier c0 = carrier(mu, nrb, 3, 0);
+    rfl_carrier c64 = carrier(mu, nrb, 3, 64);
+    rfl_slot_plan p[$];
+    c0.carrier_phase = carrier_phase_word(3.5e9);
+    c64.carrier_phase = c0.carrier_phase;
+    env.watchdog.limit = 64'd8 * 64'(c0.slot_len()) * 15;
+    p.push_back(env.add_plan(c0));
+    for (int s = 1; s <= 4; s++) begin
+      p.push_back(env.add_plan((s <= 2) ? c0 : c64));
+      void'(plain_job(p[s], 14'h0804, 6));
+
+      // Keep the channel inside the 8 samples of CP that WINDOW 64 leaves at
+      // 30 kHz, so the window change alone moves no beat
+      p[s].ch.max_delay_samples = 4.0;
+    end
+    env.bring_up(c0);
+    rfl_log::info($sformatf("WINDOW 0 then 64, %0d kHz, %0d RB, CARRIER_PHASE 0x%08h",
+                            (mu == 0) ? 15 : 30, nrb, c0.carrier_phase));
+
+    // LATE in symbol 6 of slot 1 at WINDOW 0
+    env.wait_sym(1, 6, 0.5);
+    env.apb.write(REG_SLIP, 32'h1);
+    env.note_slip(1, 7, 1);
+
+    // WINDOW 64 committed in slot 2, active from slot 3
+    env.wait_slot(2, 0.5);
+    env.apb.write(REG_WINDOW, c64.window_word());
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.read_check(REG_WINDOW_ACT, c0.window_word(), '1, "WINDOW_ACT before the boundary");
+    env.wait_slot(3, 0.5);
+    env.apb.read_check(REG_WINDOW_ACT, c64.window_word(), '1, "WINDOW_ACT after the boundary");
+
+    // EARLY in symbol 4 of slot 4 at WINDOW 64
+    env.wait_sym(4, 4, 0.5);
+    env.apb.write(REG_SLIP, 32'h2);
+    env.note_slip(4, 5, -1);
+    env.drain();
+    for (int s = 1; s <= 4; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
@@ -419,6 +552,10 @@ class rfl_test_trk_freq extends rfl_test_trk;
     rfl_slot_plan p[$];
     int slots, first_check, step_slot = -1;
     real step_hz = 0.0;
+
+    // +EVERY_SYMBOL holds the frequency to its bound in every symbol of the
+    // checked slots, not only at their ends
+    bit every_symbol = $test$plusargs("EVERY_SYMBOL");
     case (mode)
       0: begin
         // 2 kHz left by search
@@ -478,7 +615,8 @@ class rfl_test_trk_freq extends rfl_test_trk;
 
     for (int s = 1; s <= slots; s++) begin
       if (mode == 0 && s == first_check) set_loops(1, 0, 1, 3, 8);
-      trace_slot(s);
+      trace_slot(s, every_symbol && s >= first_check &&
+                 (step_slot < 0 || s < step_slot || s > step_slot + 1));
       env.wait_slot(s, 0.9);
       if (s >= first_check && (step_slot < 0 || s < step_slot || s > step_slot + 1))
         check_freq($sformatf("slot %0d", s));
@@ -503,7 +641,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
     rfl_slot_plan p[$];
     real ppm = 100.0, delay = 0.0, delay_slot[$];
     int grid_error = 0;
-    int model_slips = 0, slips0, slips, last_slips, t;
+    int model_slips = 0, model_base, slips0, slips, last_slips, t;
     bit hold, lost, unlock;
     bit [31:0] slot_time, tdrift;
     longint nominal;
@@ -522,12 +660,15 @@ class rfl_test_trk_drift extends rfl_test_trk;
 
     // The signal starts 8 samples late, so the fractional-delay filter of
     // the transmitter is never cut at its start, and the grid starts there,
-    // or +GRID_ERROR samples later. +DRIFT_PPM changes the drift.
+    // or +GRID_ERROR samples later. +DRIFT_PPM changes the drift and +DELAY
+    // the starting delay.
+    delay = 8.0;
     void'($value$plusargs("DRIFT_PPM=%f", ppm));
     void'($value$plusargs("GRID_ERROR=%d", grid_error));
-    delay = 8.0;
+    void'($value$plusargs("DELAY=%f", delay));
     env.tx.drift_delay = delay;
     env.grid_offset = 8 + grid_error;
+    model_base = int'($floor(delay + 0.5));
 
     // The ideal receiver follows the drift with its own slips, at the
     // symbols where the rounded delay steps
@@ -541,11 +682,15 @@ class rfl_test_trk_drift extends rfl_test_trk;
           env.note_slip(s, l, 1);
           model_slips++;
         end
+        while (model_slips > want) begin
+          env.note_slip(s, l, -1);
+          model_slips--;
+        end
         delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
       end
     end
     rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d slips for the model",
-                            ppm, delay - 8.0, slots, model_slips - 8));
+                            ppm, delay - delay_slot[0], slots, model_slips - model_base));
     env.bring_up(c);
     set_loops(1, 1, 1, 3, 8, 1, 4);
     fit_for_loops(c);
@@ -553,17 +698,16 @@ class rfl_test_trk_drift extends rfl_test_trk;
     read_state(hold, lost, unlock, slips0);
     last_slips = slips0;
 
-    // Every quarter symbol: at most one tracking slip per symbol
+    // Poll early in every symbol: at most one tracking slip per symbol end
     for (int s = 1; s <= slots; s++) begin
-      for (int l = 0; l < 14; l++)
-        for (int q = 0; q < 4; q++) begin
-          env.wait_sym(s, l, 0.125 + 0.25 * q);
-          read_state(hold, lost, unlock, slips);
-          if (16'(slips - last_slips) > 1)
-            rfl_log::error($sformatf("slot %0d symbol %0d: %0d tracking slips within a quarter symbol",
-                                     s, l, 16'(slips - last_slips)));
-          last_slips = slips;
-        end
+      for (int l = 0; l < 14; l++) begin
+        env.wait_sym(s, l, 0.125);
+        read_state(hold, lost, unlock, slips);
+        if (16'(slips - last_slips) > 1)
+          rfl_log::error($sformatf("slot %0d symbol %0d: %0d tracking slips since the last symbol",
+                                   s, l, 16'(slips - last_slips)));
+        last_slips = slips;
+      end
 
       // The grid against the signal at the slot start: in the ISI-free part
       // of the CP and within a sample pair of the drift's delay
@@ -582,9 +726,10 @@ class rfl_test_trk_drift extends rfl_test_trk;
           rfl_log::error($sformatf("slot %0d: window outside the ISI-free part", s));
       end
     end
-    if (16'(slips - slips0) < model_slips - 8 - 2)
+    model_slips = (model_slips < model_base) ? model_base - model_slips : model_slips - model_base;
+    if (16'(slips - slips0) < model_slips - 2)
       rfl_log::error($sformatf("%0d tracking slips for %.2f samples of drift", 16'(slips - slips0),
-                               delay - 8.0));
+                               delay - delay_slot[0]));
     env.drain();
     for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
     report_fit();
@@ -593,7 +738,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
 endclass
 
 // NCO continuity across an NCO_FREQ write in mid-slot, then a soft reset
-// that clears the loops
+// that clears the loops and takes TRK_FREQ out of the NCO increment
 class rfl_test_trk_nco extends rfl_test_trk;
   function new(rfl_env env, string name);
     super.new(env, name);
@@ -602,15 +747,16 @@ class rfl_test_trk_nco extends rfl_test_trk;
   virtual task run();
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
-    bit [31:0] value;
+    bit [31:0] value, trk_before;
     bit [11:0] results[5] = '{RegTrkFreq, RegTrkDrift, RegTrkTime, RegTrkTdrift, RegTrkState};
     int polls;
-    real new_hz = 1500.0;
-    env.watchdog.limit = 64'd8 * 64'(c.slot_len()) * 15;
+    real new_hz = 1500.0, pull_hz = 2000.0;
+    env.watchdog.limit = 64'd14 * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
-    for (int s = 1; s <= 3; s++) begin
+    for (int s = 1; s <= 10; s++) begin
       p.push_back(env.add_plan(c));
-      void'(plain_job(p[s], 14'h0004, 6));
+      if (s <= 5 || s >= 9) void'(plain_job(p[s], 14'h0004, 6));
+      if (s == 4 || s == 5) p[s].skip_values = 1;
     end
     set_offset(300.0, 300.0);
     p[0].ch.cfo_hz = true_hz;
@@ -619,6 +765,7 @@ class rfl_test_trk_nco extends rfl_test_trk;
     p[2].ch.cfo_step_at = c.sym_start(5) + 500;
     p[2].ch.cfo_step_hz = new_hz;
     p[3].ch.cfo_hz = new_hz;
+    for (int s = 4; s <= 10; s++) p[s].ch.cfo_hz = pull_hz;
     env.bring_up(c);
 
     // The offset and NCO_FREQ change together in symbol 5 of slot 2, after
@@ -634,13 +781,23 @@ class rfl_test_trk_nco extends rfl_test_trk;
     env.wait_slot(3, 0.3);
     env.apb.read_check(REG_NCO_FREQ, nco_word(new_hz), '1, "NCO_FREQ");
 
-    // The loop runs in slot 3 until a soft reset clears it
+    // The offset moves 500 Hz away from NCO_FREQ in slot 4, and the loop
+    // pulls TRK_FREQ over to it in slots 4 and 5
+    env.wait_slot(4, 0.0);
+    true_hz = pull_hz;
     set_loops(1, 0, 1, 2, 6);
     fit_for_loops(c);
-    env.drain();
-    for (int s = 1; s <= 3; s++) expect_code(p[s], ST_DONE);
-    env.apb.read(RegTrkFreq, value);
-    rfl_log::info($sformatf("TRK_FREQ %0d before the soft reset", $signed(value)));
+    env.wait_slot(7, 0.1);
+    env.fw.drain_status();
+    for (int s = 1; s <= 5; s++) expect_code(p[s], ST_DONE);
+    env.apb.read(RegTrkFreq, trk_before);
+    rfl_log::info($sformatf("TRK_FREQ %0d (%.1f Hz) before the soft reset", $signed(trk_before),
+                            word_hz(trk_before)));
+    if (word_hz(trk_before) < 250.0)
+      rfl_log::error($sformatf("TRK_FREQ at %.1f Hz did not pull toward the 500 Hz left by NCO_FREQ",
+                               word_hz(trk_before)));
+
+    // A soft reset clears the results and keeps TRK_CTRL
     env.soft_reset_start();
     env.soft_reset_wait(polls);
     foreach (results[i]) begin
@@ -651,6 +808,18 @@ class rfl_test_trk_nco extends rfl_test_trk;
     end
     env.apb.read_check(RegTrkCtrl, trk_ctrl_word, '1, "TRK_CTRL kept by the soft reset");
     rfl_log::info("tracking results clear after the soft reset, TRK_CTRL kept");
+
+    // With the loops off and NCO_FREQ on the offset, the jobs of slots 9 and
+    // 10 come out right only if the NCO increment lost the old TRK_FREQ
+    set_loops(0, 0, 0);
+    env.sb.fit_records = 0;
+    env.ideal_nco_offset = 0;
+    env.nco_freq = nco_word(pull_hz);
+    env.apb.write(REG_NCO_FREQ, env.nco_freq);
+    env.new_epoch();
+    env.start_grid(8);
+    env.drain();
+    for (int s = 9; s <= 10; s++) expect_code(p[s], ST_DONE);
     env.finish();
   endtask
 endclass
