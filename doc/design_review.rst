@@ -55,7 +55,8 @@ specification.
        the CP is fixed.
      - ``test-symbol_timing`` (hundreds of slips both ways), ``test-tracking``
        (``drift``, 300 ppm each way with the window-room assertion), top tests
-       ``slip_window`` and ``trk_drift`` (a listed known issue)
+       ``slip_window``, ``trk_drift`` and ``trk_drift_fast`` (100 ppm each
+       way, listed known issues)
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
        overwritten before the busy FFT can take the SSB symbols.
@@ -89,8 +90,11 @@ specification.
      - Phases are compared only between DMRS symbols of one job or within one
        SSB.
      - ``test-chest`` (phase only within one job), ``test-tracking``, top
-       test ``trk_indep_slots`` (a new channel every slot, NCO frequency
-       read back every symbol)
+       tests ``trk_indep_slots`` (a new channel every slot, NCO frequency
+       read back every symbol and within its bound at every slot end, every
+       step against the model's CP correlation) and ``trk_indep_symbols``
+       (within the bound in every symbol, a listed known issue because the
+       tests' bound is below the loop's noise)
    * - R9
      - The noise variance in PDCCH beats comes from an older PDSCH slot, or is
        zero after reset.

@@ -139,6 +139,20 @@ before applying the bounds. The test prints the largest fitted phase and
 timing. Beats of the slots in which a loop is still pulling in are checked
 for order, tags and count but not for value, and the test says which.
 
+The frequency tests also hold every step of the loop to the specification.
+In the middle of every symbol they read TRK_FREQ and TRK_DRIFT. The model
+forms the CP correlation of the symbol since the last read from its own
+samples, where the offset is already removed, as the specification defines
+it (the S samples before the window on both antennas, every part rounded to
+8 bits), and adds the residual that the block's TRK_FREQ left in that
+symbol. Applied to the last read, the loop rule gives the expected TRK_FREQ.
+The block must agree within five deviations of the difference that the two
+sides' independent 8-bit rounding makes, which the model computes for each
+symbol, plus the symbol's own drift increment, because the specification
+does not say whether that increment reaches TRK_FREQ at this symbol end or
+at the next. Steps that may hold a DMRS phase (after symbol 11 of a job with
+two DMRS symbols) or the stimulus step are not compared.
+
 The tracking tests send their job slots at -30 dBFS and 25 dB SNR with GAIN
 3, which keeps each component of the ingress output more than five standard
 deviations below saturation. Clipping after the derotation depends on the NCO
@@ -462,6 +476,12 @@ Tests
        in the transmitter and forms the records of the specification.
        TRK_TIME reads plus and minus 256 after the slips.
      - C1, carrier phase with slips, timing records
+   * - ``trk_window_30k``, ``trk_window_15k``
+     - WINDOW 0 in slots 1 and 2 and WINDOW 64 from slot 3 by COMMIT, a
+       3.5 GHz carrier, loops off, 64QAM on every RB with DMRS at 2 and 11,
+       paths within 4 samples, a LATE slip at WINDOW 0 and an EARLY slip at
+       WINDOW 64. Every beat against the model within the usual bounds.
+     - Window advance at both ends of its range
    * - ``trk_unlock``
      - TRK_TLIMIT at half a sample pair. A LATE slip sets TRK_TIME to 256,
        TRK_STATE.UNLOCK and TIMING_UNLOCK through ``irq``, an EARLY slip
@@ -495,26 +515,39 @@ Tests
    * - ``trk_indep_slots``
      - A new channel every slot, jobs alternating one DMRS symbol and two,
        a 700 Hz offset on NCO_FREQ, KF_P 3 and KF_I 8. Within 50 Hz at the
-       end of every slot.
+       end of every slot, and every TRK_FREQ step against the model's CP
+       correlation.
      - R8
+   * - ``trk_indep_symbols``
+     - ``trk_indep_slots`` with ``+EVERY_SYMBOL``: within 50 Hz in the
+       middle of every symbol of every slot.
+     - R8, the NCO frequency within its bound throughout
    * - ``trk_drift``
      - Sample clock 100 ppm slow from slot 1, applied by the transmitter as
        a growing delay of the signal, about 1.6 samples per slot, on one
        path so the slope measures the drift alone, with all three loops on
-       (KF_P 3, KF_I 8, KT_P 1, KT_I 4). TRK_STATE polled four times a
-       symbol: at most one tracking slip per poll. At every slot start the
+       (KF_P 3, KF_I 8, KT_P 1, KT_I 4). TRK_STATE polled early in every
+       symbol: at most one tracking slip per symbol end. At every slot start the
        grid within one sample of the signal and the window inside the
        ISI-free part of the CP. The model slips its own grid where the
        rounded delay steps and holds the true delay in its timing records.
        Beats of slots 1 to 3 are not compared.
      - R4, slips in many slots and inside slots
+   * - ``trk_drift_fast``
+     - ``trk_drift`` with the sample clock 100 ppm fast: the signal starts
+       20 samples late, the grid with it, and the delay shrinks by about 1.5
+       samples a slot, so tracking slips early.
+     - R4, early slips
    * - ``trk_nco``
      - Loops off, NCO_FREQ written in symbol 5 of a slot with its DMRS at
        symbol 2, together with a step of the offset from 300 Hz to
        1.5 kHz. The later symbols keep the DMRS symbol's phase only if the
-       NCO phase is continuous. Then the loops run for a slot and a soft
+       NCO phase is continuous. Then the offset moves 500 Hz from NCO_FREQ
+       and the loop pulls TRK_FREQ over at least 250 Hz in two slots. A soft
        reset clears TRK_FREQ, TRK_DRIFT, TRK_TIME, TRK_TDRIFT and
-       TRK_STATE and keeps TRK_CTRL.
+       TRK_STATE and keeps TRK_CTRL. With the loops off and NCO_FREQ
+       written to the offset, the two jobs after the grid restarts match
+       the model only if the old TRK_FREQ has left the NCO increment.
      - NCO continuity across a frequency write, tracking soft reset
    * - ``trk_numerology``
      - Frequency loop on, 30 kHz with an offset 300 Hz from NCO_FREQ, KF_P
@@ -728,24 +761,24 @@ loosened.
      - Within the bounds, but cells below about -7 dB SS-SINR read 4.5 to
        8.6 dB above the model's SS-SINR, a weakness of the noise estimate
        with other cells' SSBs on the same REs.
-   * - ``trk_pull_in``, ``trk_numerology``
+   * - ``trk_pull_in``, ``trk_numerology``, ``trk_indep_symbols``
      - NCO_FREQ plus TRK_FREQ within 50 Hz of the offset once settled, the
        tests' own bound.
-     - The error wanders to -109 Hz (``trk_pull_in``, slot 5) and -77 Hz
-       (``trk_numerology``), on the side of the offset. With one channel
-       path it stays 40 to 110 Hz off. The first 15 kHz job of
-       ``trk_numerology`` also shows the data-path SINR issue.
-   * - ``trk_drift``
-     - Under 100 ppm of drift the grid within one sample pair of the signal
-       at every slot start.
-     - The grid 1.5 to 2.1 samples earlier than the signal while TRK_TIME
-       reads within 0.9, and the reported SINR about 35 % low, with the
-       data itself as good as the model's.
-   * - ``trk_carrier_low``
-     - ``trk_carrier_15k`` at -40 dBFS and 30 dB SNR, every beat within its
-       bounds.
-     - One RB group's SINR 17 % low, the data-path SINR issue. I and Q are
-       within the bounds, so the carrier phase and the records are right.
+     - The error wanders to -107 Hz (``trk_pull_in``, slot 5), -77 Hz
+       (``trk_numerology``) and -74 Hz (``trk_indep_symbols``), while every
+       TRK_FREQ step follows the model's CP correlation. The loop is as
+       specified, and 50 Hz is about three RMS of its noise at these
+       settings (17 Hz at 30 kHz and 24 RB with KF_P 3 and KF_I 8, from a
+       simulation of the specified CP correlation and loop). The first
+       15 kHz job of ``trk_numerology`` also shows the data-path SINR issue.
+   * - ``trk_drift``, ``trk_drift_fast``
+     - Under 100 ppm of drift either way the grid within one sample pair of
+       the signal at every slot start.
+     - The grid 1.5 to 2.1 samples behind the signal while TRK_TIME reads
+       within 0.9, and the reported SINR about 35 % low, with the data
+       itself as good as the model's. With a constant fractional delay and
+       no slip, TRK_TIME settles at a third of the grid's offset, so the
+       DMRS timing measurement is a third of the specification's.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -809,11 +842,20 @@ Design review cases
      - A weak early peak ahead of the strongest cell. The strongest cell is
        detected and ranked first.
    * - R8
-     - ``trk_indep_slots``
+     - ``trk_indep_slots``, ``trk_indep_symbols``
      - A new channel in every slot with the frequency and phase loops on,
        jobs alternating one DMRS symbol and two. NCO_FREQ plus TRK_FREQ is
        read in every symbol and must stay within 50 Hz of the offset at
-       every slot end, which a phase compared across slots would break.
+       every slot end (in every symbol in ``trk_indep_symbols``), and every
+       step must follow the model's CP correlation, which a phase compared
+       across slots would break.
+   * - R4
+     - ``trk_drift``, ``trk_drift_fast``, ``slip_window``
+     - Sample-clock drift of 100 ppm either way, so tracking slips the grid
+       late or early in most slots and inside slots, and firmware slips
+       inside slots. At most one slip per symbol, the grid within a sample
+       of the signal and its window in the ISI-free part at every slot
+       start, every beat in order and within its bounds once settled.
    * - C1
      - ``trk_carrier_30k``, ``trk_carrier_15k``, ``trk_pull_in``,
        ``trk_step``, ``trk_indep_slots``
