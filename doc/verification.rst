@@ -531,7 +531,9 @@ Tests
        grid within one sample of the signal and the window inside the
        ISI-free part of the CP. The model slips its own grid where the
        rounded delay steps and holds the true delay in its timing records.
-       Beats of slots 1 to 3 are not compared.
+       Beats of slots 1 to 3 are not compared. ``+DRIFT_PPM`` and
+       ``+DELAY`` set the drift and the starting delay, so a constant
+       fractional delay probes the timing measurement without slips.
      - R4, slips in many slots and inside slots
    * - ``trk_drift_fast``
      - ``trk_drift`` with the sample clock 100 ppm fast: the signal starts
