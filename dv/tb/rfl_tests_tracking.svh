@@ -645,12 +645,17 @@ class rfl_test_trk_drift extends rfl_test_trk;
     bit hold, lost, unlock;
     bit [31:0] slot_time, tdrift;
     longint nominal;
-    int slots = 6;
+    int slots = 6, gap = 0;
+
+    // +GAP leaves that many slots from slot 4 on without a job, so the
+    // timing holds its drift and slips on without references
+    void'($value$plusargs("GAP=%d", gap));
+    slots += gap;
     env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
     for (int s = 1; s <= slots; s++) begin
       p.push_back(env.add_plan(c));
-      void'(plain_job(p[s], 14'h0804));
+      if (s < 4 || s >= 4 + gap) void'(plain_job(p[s], 14'h0804));
       if (s <= 3) p[s].skip_values = 1;
 
       // One path, so the timing the loop follows is the drift's delay alone
@@ -731,7 +736,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
       rfl_log::error($sformatf("%0d tracking slips for %.2f samples of drift", 16'(slips - slips0),
                                delay - delay_slot[0]));
     env.drain();
-    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+    for (int s = 1; s <= slots; s++) if (s < 4 || s >= 4 + gap) expect_code(p[s], ST_DONE);
     report_fit();
     env.finish();
   endtask
