@@ -540,6 +540,12 @@ Tests
        20 samples late, the grid with it, and the delay shrinks by about 1.5
        samples a slot, so tracking slips early.
      - R4, early slips
+   * - ``trk_drift_hold``
+     - ``trk_drift`` with ``+GAP=2``: slots 4 and 5 without a job, so the
+       timing runs on hold-over. TRK_TDRIFT held and the slips going on
+       through the gap, the grid within one sample of the signal at every
+       slot start, the jobs after the gap within their bounds.
+     - Timing hold-over under drift
    * - ``trk_nco``
      - Loops off, NCO_FREQ written in symbol 5 of a slot with its DMRS at
        symbol 2, together with a step of the offset from 300 Hz to
@@ -773,7 +779,7 @@ loosened.
        settings (17 Hz at 30 kHz and 24 RB with KF_P 3 and KF_I 8, from a
        simulation of the specified CP correlation and loop). The first
        15 kHz job of ``trk_numerology`` also shows the data-path SINR issue.
-   * - ``trk_drift``, ``trk_drift_fast``
+   * - ``trk_drift``, ``trk_drift_fast``, ``trk_drift_hold``
      - Under 100 ppm of drift either way the grid within one sample pair of
        the signal at every slot start.
      - The grid 1.5 to 2.1 samples behind the signal while TRK_TIME reads
