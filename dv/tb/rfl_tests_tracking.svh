@@ -643,7 +643,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
     int grid_error = 0;
     int model_slips = 0, model_base, slips0, slips, last_slips, t;
     bit hold, lost, unlock;
-    bit [31:0] slot_time, tdrift;
+    bit [31:0] slot_time, tdrift, gap_tdrift = 0;
     longint nominal;
     int slots = 6, gap = 0;
 
@@ -730,6 +730,18 @@ class rfl_test_trk_drift extends rfl_test_trk;
         if (c.win - error > c.cp_len(1) - 8.0 - 8.0 || c.win - error < 0.0)
           rfl_log::error($sformatf("slot %0d: window outside the ISI-free part", s));
       end
+
+      // On hold-over the drift stays, and HOLD is set from the second slot
+      // start without a reference
+      read_state(hold, lost, unlock, slips);
+      if (gap > 0 && s >= 4 && s < 4 + gap) begin
+        if (s > 4 && tdrift != gap_tdrift)
+          rfl_log::error($sformatf("slot %0d: TRK_TDRIFT moved from %0d to %0d without a reference", s,
+                                   $signed(gap_tdrift), $signed(tdrift)));
+        if (hold != (s >= 5))
+          rfl_log::error($sformatf("slot %0d: TRK_STATE.HOLD %0d on hold-over", s, hold));
+      end
+      gap_tdrift = tdrift;
     end
     model_slips = (model_slips < model_base) ? model_base - model_slips : model_slips - model_base;
     if (16'(slips - slips0) < model_slips - 2)
