@@ -1030,9 +1030,10 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   ``e * 2^-KF_I`` to TRK_DRIFT when FREQ_EN is set. The residual ``rho``
   moves by ``2^-KF_P`` of the way toward ``e`` less the frequency step just
   taken.
-* At every symbol end of a running grid TRK_DRIFT is added to the loop
-  frequency when FREQ_EN is set, TRK_FREQ takes the loop frequency, and the
-  NCO uses NCO_FREQ plus TRK_FREQ from the next pair on.
+* At every symbol end of a running grid TRK_FREQ takes the loop frequency,
+  TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
+  NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
+  therefore reaches the NCO one symbol after it is added.
 * A timing error ``d`` (the measured timing less its reference) adds
   ``d * 2^-KT_P`` to ``tau``, and ``d`` clipped to plus or minus TRK_TLIMIT
   times ``2^-KT_I`` to TRK_TDRIFT when TIME_EN is set.
