@@ -145,13 +145,13 @@ forms the CP correlation of the symbol since the last read from its own
 samples, where the offset is already removed, as the specification defines
 it (the S samples before the window on both antennas, every part rounded to
 8 bits), and adds the residual that the block's TRK_FREQ left in that
-symbol. Applied to the last read, the loop rule gives the expected TRK_FREQ.
-The block must agree within five deviations of the difference that the two
-sides' independent 8-bit rounding makes, which the model computes for each
-symbol, plus the symbol's own drift increment, because the specification
-does not say whether that increment reaches TRK_FREQ at this symbol end or
-at the next. Steps that may hold a DMRS phase (after symbol 11 of a job with
-two DMRS symbols) or the stimulus step are not compared.
+symbol. Applied to the last read, the loop rule gives the expected TRK_FREQ:
+the last TRK_FREQ plus the last TRK_DRIFT plus ``e * 2^-KF_P``, since the
+symbol's own drift increment reaches TRK_FREQ one symbol later. The block
+must agree within five deviations of the difference that the two sides'
+independent 8-bit rounding makes, which the model computes for each symbol.
+Steps that may hold a DMRS phase (after symbol 11 of a job with two DMRS
+symbols) or the stimulus step are not compared.
 
 The tracking tests send their job slots at -30 dBFS and 25 dB SNR with GAIN
 3, which keeps each component of the ingress output more than five standard

@@ -160,10 +160,10 @@ virtual class rfl_test_trk extends rfl_test;
   // Each TRK_FREQ read is also held to the loop rule applied to the last
   // one: the model forms the CP correlation of the symbol between the two
   // reads from its own samples, where the offset is removed, and adds the
-  // residual that the block's TRK_FREQ left in that symbol. The bound is
-  // five deviations of the rounding difference, plus the drift increment of
-  // that symbol, which the specification does not place before or after
-  // the symbol end's TRK_FREQ update.
+  // residual that the block's TRK_FREQ left in that symbol. TRK_FREQ takes
+  // the loop frequency before the symbol end's drift step, so the symbol's
+  // own drift increment reaches it one symbol later. The bound is five
+  // deviations of the rounding difference.
   int step_seq = -1;
   int step_sym = 0;
   real step_to_hz = 0.0;
@@ -203,13 +203,12 @@ virtual class rfl_test_trk extends rfl_test;
                                        noise_sd);
     residual = last_true_hz - word_hz(env.nco_freq + last_trk);
     e = residual + noise;
-    expected = word_hz(last_trk) + e / real'(1 << kf_p) + word_hz(last_drift) +
-        e / real'(1 << kf_i);
+    expected = word_hz(last_trk) + e / real'(1 << kf_p) + word_hz(last_drift);
     seen = word_hz(trk);
     diff = seen - expected;
     // Allow one LSB of the 2^-16 turn angle as well
-    bound = (5.0 * noise_sd + RFL_FS_HZ / real'(env.plans[pseq].c.fft_size()) / 65536.0) *
-        (1.0 / real'(1 << kf_p) + 1.0 / real'(1 << kf_i)) + rfl_tb_abs(e) / real'(1 << kf_i);
+    bound = (5.0 * noise_sd + RFL_FS_HZ / real'(env.plans[pseq].c.fft_size()) / 65536.0) /
+        real'(1 << kf_p);
     step_checks++;
     if (rfl_tb_abs(diff) > worst_step_hz) worst_step_hz = rfl_tb_abs(diff);
     if (rfl_tb_abs(diff) / bound > worst_step_ratio) worst_step_ratio = rfl_tb_abs(diff) / bound;

@@ -165,15 +165,15 @@ target, or a weakness found by a test or by reasoning.
   coefficient set. I and Q fall outside where a layer's model SINR is below
   about 0.4, and on the DC subcarrier. `cfo`, `no_context` and `overrun`
   passed before the noise bias per set.
-- Tracking at the top level (`trk_drift`, `trk_drift_fast`, `trk_pull_in`,
-  `trk_numerology`, `trk_indep_symbols`): the DMRS timing measurement reads a
-  third of the grid's offset with DMRS type 1, because the chest's slope
-  takes neighbouring pilots 4 subcarriers apart while tracking scales it for
-  12, so under 100 ppm of drift either way the grid lags the signal by 1.5 to
-  2.1 samples and the reported SINR drops. The frequency loop follows the
-  specification step by step, but its noise (about 17 Hz RMS at 30 kHz and
-  24 RB) passes the tests' own 50 Hz bound now and then, and the
-  specification gives no accuracy.
+- Tracking at the top level (`trk_drift`, `trk_drift_fast`, `trk_drift_hold`,
+  `trk_pull_in`, `trk_numerology`, `trk_indep_symbols`): the DMRS timing
+  measurement reads a third of the grid's offset with DMRS type 1, because
+  the chest's slope takes neighbouring pilots 4 subcarriers apart while
+  tracking scales it for 12, so under 100 ppm of drift either way the grid
+  lags the signal by 1.5 to 2.1 samples and the reported SINR drops. The
+  frequency loop follows the specification step by step, but its noise
+  (about 17 Hz RMS at 30 kHz and 24 RB) passes the tests' own 50 Hz bound
+  now and then, and the specification gives no accuracy.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
