@@ -67,9 +67,9 @@ Input FIFO and sample time
 --------------------------
 
 A pair is written into the FIFO in any cycle in which ``in_valid`` is high and
-the FIFO holds fewer than 16 pairs. The FIFO is ``rfl_fifo`` with 112-bit
-entries: the four components, the pair's sample time and the upper 16 bits of
-its carrier phase. A pair that finds the
+the FIFO holds fewer than 16 pairs. The FIFO is ``rfl_fifo`` with 88-bit
+entries: the four components, the low 8 bits of the pair's sample time and
+the upper 16 bits of its carrier phase. A pair that finds the
 FIFO full is dropped, ``ing_overrun`` pulses in the next cycle and
 ``ing_drops`` counts it. Note that a pair is dropped at a full FIFO even in a
 cycle in which another pair leaves it.
@@ -79,6 +79,11 @@ high, whether the pair is written, dropped or ignored during a soft reset, so
 it follows the air interface. A pair's time stamp is the value of ``ing_time``
 in the cycle it arrives, and the first pair after the hardware reset has time
 0. Only the hardware reset clears the counter.
+
+The upper 24 bits of the time stamp are restored from the counter in cycle 8
+of the pair pipeline. A pair reaches that cycle at most 136 cycles after it
+arrives (16 drain periods of eight cycles and eight more), so the counter has
+moved on by fewer than 256 and the restored time is exact.
 
 The head pair leaves the FIFO in the first cycle in which the FIFO is not
 empty and at least eight cycles have passed since the previous pair left. A
@@ -273,8 +278,8 @@ Area
    * - Interpolation multiplier (9 by 12)
      - 1
      -
-   * - Storage: FIFO 16 x 112 bits and table 128 x 24 bits
-     - 4,864 bits
+   * - Storage: FIFO 16 x 88 bits and table 128 x 24 bits
+     - 4,480 bits
      - 5,120 bits
 
 Verification

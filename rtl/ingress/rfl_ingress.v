@@ -40,7 +40,8 @@ module rfl_ingress (
   localparam integer ING_FIFO_AW = 4;
   localparam integer ING_PAIR_W = 4 * RFL_IN_W;
   localparam integer ING_CARRIER_W = 16;
-  localparam integer ING_FIFO_W = ING_PAIR_W + RFL_TIME_W + ING_CARRIER_W;
+  localparam integer ING_STAMP_W = 8;
+  localparam integer ING_FIFO_W = ING_PAIR_W + ING_STAMP_W + ING_CARRIER_W;
   localparam integer ING_DRAIN_GAP = 8;
   localparam integer ING_GAP_W = 3;
   localparam integer ING_SHIFT_W = 4;
@@ -83,7 +84,7 @@ module rfl_ingress (
   reg [RFL_IN_W-1:0] ing_a0_q_s1;
   reg [RFL_IN_W-1:0] ing_a1_i_s1;
   reg [RFL_IN_W-1:0] ing_a1_q_s1;
-  reg [RFL_TIME_W-1:0] ing_time_s1;
+  reg [ING_STAMP_W-1:0] ing_stamp_s1;
   reg [RFL_TIME_W-1:0] ing_time_s8;
   reg [ING_CARRIER_W-1:0] ing_carrier_s1;
   reg [ING_CARRIER_W-1:0] ing_carrier_s8;
@@ -139,9 +140,21 @@ module rfl_ingress (
 
   // Carrier phase, one step of the active word per sample time like the counter
   reg [RFL_TIME_W-1:0] ing_carrier;
+
+  // A pair keeps only the low byte of its time. It leaves the FIFO and reaches
+  // stage 8 within 16 drain periods plus 8 cycles (136 cycles), so fewer than
+  // 256 pairs can arrive in between and the counter restores the rest.
   wire [ING_FIFO_W-1:0] ing_entry = {
-    ing_carrier[RFL_TIME_W-1-:ING_CARRIER_W], ing_time, in_a1_q, in_a1_i, in_a0_q, in_a0_i
+    ing_carrier[RFL_TIME_W-1-:ING_CARRIER_W],
+    ing_time[ING_STAMP_W-1:0],
+    in_a1_q,
+    in_a1_i,
+    in_a0_q,
+    in_a0_i
   };
+  wire ing_stamp_wrap = ing_stamp_s1 > ing_time[ING_STAMP_W-1:0];
+  wire [RFL_TIME_W-ING_STAMP_W-1:0] ing_time_high =
+      ing_time[RFL_TIME_W-1:ING_STAMP_W] - {{(RFL_TIME_W - ING_STAMP_W - 1) {1'b0}}, ing_stamp_wrap};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,14 +225,14 @@ module rfl_ingress (
   // Capture the pair and its settings
   always @(posedge clk) begin
     if (ing_drain) begin
-      {ing_carrier_s1, ing_time_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
+      {ing_carrier_s1, ing_stamp_s1, ing_a1_q_s1, ing_a1_i_s1, ing_a0_q_s1, ing_a0_i_s1} <= ing_fifo_data;
       ing_shift_s1 <= ing_shift_clamped;
       ing_freeze_s1 <= ctl_ing_dc_freeze;
       ing_log2_s1 <= ctl_ing_pwr_log2;
       ing_gain_s1 <= ctl_ing_gain;
     end
     if (ing_stage[ING_ST_LATE_CFG]) begin
-      ing_time_s8 <= ing_time_s1;
+      ing_time_s8 <= {ing_time_high, ing_stamp_s1};
       ing_carrier_s8 <= ing_carrier_s1;
       ing_gain_s8 <= ing_gain_s1;
     end

@@ -25,19 +25,26 @@ module rfl_ingress_dc (
   localparam signed [DC_FSUB_W-1:0] DC_FINE_MIN = -(1 <<< (DC_FINE_W - 1));
 
   reg signed [DC_W-1:0] dc_acc;
-  reg signed [DC_DIFF_W-1:0] dc_diff_s2;
   // Bit 0 lies below the smallest shift, so it never reaches the step
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [DC_DIFF_W-1:0] dc_biased_s3;
+  reg signed [DC_DIFF_W-1:0] dc_biased_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [DC_W-1:0] dc_step_s4;
+  reg signed [DC_W-1:0] dc_step_s3;
   reg dc_valid_s2;
   reg dc_valid_s3;
   reg dc_valid_s4;
 
   wire signed [RFL_IN_W-1:0] dc_x_signed = dc_x;
   wire signed [DC_DIFF_W-1:0] dc_x_wide = {dc_x_signed[RFL_IN_W-1], dc_x_signed, {DC_FRAC_W{1'b0}}};
-  wire signed [DC_DIFF_W-1:0] dc_round_up = ~({DC_DIFF_W{1'b1}} << dc_shift);
+  wire signed [DC_DIFF_W-1:0] dc_acc_inv = ~{dc_acc[DC_W-1], dc_acc};
+
+  // The step is x - dc, rounded away from zero by adding 2^s - 1 when
+  // positive. Both sums are formed side by side as x + ~dc + 1 and
+  // x + ~dc + 2^s, and the power of two is ORed into the fraction bits of x,
+  // which are zero, so each sum takes one adder.
+  wire signed [DC_DIFF_W-1:0] dc_one_up = {{(DC_DIFF_W - 1) {1'b0}}, 1'b1} << dc_shift;
+  wire signed [DC_DIFF_W-1:0] dc_diff = dc_x_wide + dc_acc_inv + 1'b1;
+  wire signed [DC_DIFF_W-1:0] dc_raised = (dc_x_wide | dc_one_up) + dc_acc_inv;
 
   assign dc_int = dc_acc[DC_W-1:DC_FRAC_W];
 
@@ -72,7 +79,7 @@ module rfl_ingress_dc (
     end
   end
 
-  // Subtract the estimate and form the error
+  // Subtract the estimate and form the rounded error
   always @(posedge clk) begin
     if (dc_start) begin
       if (dc_fine_sub > DC_FINE_MAX) begin
@@ -82,28 +89,26 @@ module rfl_ingress_dc (
       end else begin
         dc_fine <= dc_fine_sub[DC_FINE_W-1:0];
       end
-      dc_diff_s2 <= dc_x_wide - {dc_acc[DC_W-1], dc_acc};
+      dc_biased_s2 <= (dc_diff > 0) ? dc_raised : dc_diff;
     end
   end
 
-  // Round the step away from zero so that a constant input is reached exactly
+  // Scale the step
   always @(posedge clk) begin
     if (dc_valid_s2) begin
-      dc_biased_s3 <= (dc_diff_s2 > 0) ? dc_diff_s2 + dc_round_up : dc_diff_s2;
-    end
-    if (dc_valid_s3) begin
-      dc_step_s4 <= $signed(dc_biased_s3[DC_DIFF_W-1:1]) >>> (dc_shift - 1'b1);
+      dc_step_s3 <= $signed(dc_biased_s2[DC_DIFF_W-1:1]) >>> (dc_shift - 1'b1);
     end
   end
 
-  // Update the estimate
+  // Update the estimate a cycle after the step is scaled, which keeps the
+  // specified cycle of the change. The step holds until the next pair.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_acc <= {DC_W{1'b0}};
     end else if (srst) begin
       dc_acc <= {DC_W{1'b0}};
     end else if (dc_valid_s4 && !dc_freeze) begin
-      dc_acc <= dc_acc + dc_step_s4;
+      dc_acc <= dc_acc + dc_step_s3;
     end
   end
 
