@@ -146,10 +146,10 @@ module rfl_seqgen #(
   reg seq_out_pend;
 
   reg [CINIT_W-1:0] seq_cinit;
-  reg [LFSR_W-1:0] seq_poly_x1;
-  reg [LFSR_W-1:0] seq_poly_x2;
-  reg [LFSR_W-1:0] seq_win_x1;
-  reg [LFSR_W-1:0] seq_win_x2;
+  // Each register holds the jump polynomial until the conversion, and the
+  // generator window from then on
+  reg [LFSR_W-1:0] seq_x1;
+  reg [LFSR_W-1:0] seq_x2;
 
   reg seq_grant_any;
   reg [USER_W-1:0] seq_grant_user;
@@ -272,22 +272,22 @@ module rfl_seqgen #(
   // Jump, window conversion and word output
   always @(posedge clk) begin
     if (seq_accept) begin
-      seq_cinit   <= usr_req_cinit[seq_grant_user*CINIT_W+:CINIT_W];
-      seq_poly_x1 <= POLY_ONE;
-      seq_poly_x2 <= POLY_ONE;
+      seq_cinit <= usr_req_cinit[seq_grant_user*CINIT_W+:CINIT_W];
+      seq_x1 <= POLY_ONE;
+      seq_x2 <= POLY_ONE;
     end
     if (seq_jump_pend) begin
-      seq_poly_x1 <= mulmod(seq_poly_x1, seq_jump_x1, TAPS_X1);
-      seq_poly_x2 <= mulmod(seq_poly_x2, seq_jump_x2, TAPS_X2);
+      seq_x1 <= mulmod(seq_x1, seq_jump_x1, TAPS_X1);
+      seq_x2 <= mulmod(seq_x2, seq_jump_x2, TAPS_X2);
     end
     if (seq_state == ST_CONV) begin
-      seq_win_x1 <= window(seq_poly_x1, extend(X1_INIT, TAPS_X1));
-      seq_win_x2 <= window(seq_poly_x2, extend(seq_cinit, TAPS_X2));
+      seq_x1 <= window(seq_x1, extend(X1_INIT, TAPS_X1));
+      seq_x2 <= window(seq_x2, extend(seq_cinit, TAPS_X2));
     end
     if (seq_out_load) begin
-      seq_out_data <= seq_win_x1[WORD_W-1:0] ^ seq_win_x2[WORD_W-1:0];
-      seq_win_x1   <= advance(seq_win_x1, TAPS_X1);
-      seq_win_x2   <= advance(seq_win_x2, TAPS_X2);
+      seq_out_data <= seq_x1[WORD_W-1:0] ^ seq_x2[WORD_W-1:0];
+      seq_x1       <= advance(seq_x1, TAPS_X1);
+      seq_x2       <= advance(seq_x2, TAPS_X2);
     end
   end
 
