@@ -11,8 +11,16 @@ module rfl_fft_twiddle (
 
   localparam integer TW_IDX_W = 10;
   localparam integer TW_ROM_AW = 8;
+  localparam integer TW_X_W = TW_ROM_AW - 2;
+  localparam integer TW_SLOPE_W = 6;
+  localparam integer TW_PROD_W = TW_X_W + TW_SLOPE_W;
+  localparam integer TW_SLOPE_SHIFT = 3;
   localparam integer TW_VALUE_W = 12;
   localparam integer TW_W = TW_VALUE_W + 1;
+  localparam integer TW_SIN_RES_W = 3;
+  localparam integer TW_COS_RES_W = 4;
+  localparam integer TW_ROM_W = TW_SIN_RES_W + TW_COS_RES_W;
+
   // 2^11 cos(pi/4), the one point that falls outside the table
   localparam [TW_VALUE_W-1:0] TW_DIAGONAL = 12'd1448;
   localparam [1:0] OCT_0 = 2'd0;
@@ -20,15 +28,17 @@ module rfl_fft_twiddle (
   localparam [1:0] OCT_2 = 2'd2;
   localparam [1:0] OCT_3 = 2'd3;
 
-  wire [             1:0] octant = tw_idx[TW_IDX_W-1-:2];
-  wire [   TW_ROM_AW-1:0] offset = tw_idx[TW_ROM_AW-1:0];
+  wire [           1:0] octant = tw_idx[TW_IDX_W-1-:2];
+  wire [ TW_ROM_AW-1:0] offset = tw_idx[TW_ROM_AW-1:0];
 
-  reg  [   TW_ROM_AW-1:0] rom_addr_s1;
-  reg  [             1:0] octant_s1;
-  reg                     diagonal_s1;
-  reg  [             1:0] octant_s2;
-  reg                     diagonal_s2;
-  wire [2*TW_VALUE_W-1:0] rom_data_s2;
+  reg  [ TW_ROM_AW-1:0] rom_addr_s1;
+  reg  [           1:0] octant_s1;
+  reg                   diagonal_s1;
+  reg  [           1:0] octant_s2;
+  reg                   diagonal_s2;
+  reg  [TW_VALUE_W-1:0] sin_line_s2;
+  reg  [TW_VALUE_W-1:0] cos_line_s2;
+  wire [  TW_ROM_W-1:0] rom_data_s2;
 
   // Fold odd octants onto the table
   always @(posedge clk) begin
@@ -39,14 +49,76 @@ module rfl_fft_twiddle (
     diagonal_s2 <= diagonal_s1;
   end
 
+  // Lines through each quarter of the table, in eighths, as in the table generator
+  reg [TW_SLOPE_W-1:0] sin_slope;
+  reg [TW_SLOPE_W-1:0] cos_slope;
+  reg [TW_VALUE_W-1:0] sin_base;
+  reg [TW_VALUE_W-1:0] cos_base;
+
+  always @(*) begin
+    case (rom_addr_s1[TW_ROM_AW-1-:2])
+      2'd0: begin
+        sin_slope = 6'd50;
+        sin_base  = 12'd0;
+        cos_slope = 6'd5;
+        cos_base  = 12'd2058;
+      end
+      2'd1: begin
+        sin_slope = 6'd48;
+        sin_base  = 12'd400;
+        cos_slope = 6'd14;
+        cos_base  = 12'd2016;
+      end
+      2'd2: begin
+        sin_slope = 6'd44;
+        sin_base  = 12'd784;
+        cos_slope = 6'd24;
+        cos_base  = 12'd1902;
+      end
+      default: begin
+        sin_slope = 6'd39;
+        sin_base  = 12'd1137;
+        cos_slope = 6'd32;
+        cos_base  = 12'd1711;
+      end
+    endcase
+  end
+
+  wire [TW_X_W-1:0] x_s1 = rom_addr_s1[TW_X_W-1:0];
+  // The products' three fraction bits are dropped, as in the generator
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TW_PROD_W-1:0] sin_step = x_s1 * sin_slope;
+  wire [TW_PROD_W-1:0] cos_step = x_s1 * cos_slope;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TW_VALUE_W-1:0] sin_rise = {
+    {(TW_VALUE_W - TW_PROD_W + TW_SLOPE_SHIFT) {1'b0}}, sin_step[TW_PROD_W-1:TW_SLOPE_SHIFT]
+  };
+  wire [TW_VALUE_W-1:0] cos_fall = {
+    {(TW_VALUE_W - TW_PROD_W + TW_SLOPE_SHIFT) {1'b0}}, cos_step[TW_PROD_W-1:TW_SLOPE_SHIFT]
+  };
+
+  // Evaluate the line beside the table read
+  always @(posedge clk) begin
+    sin_line_s2 <= sin_base + sin_rise;
+    cos_line_s2 <= cos_base - cos_fall;
+  end
+
   rfl_fft_twiddle_rom u_rom (
       .clk     (clk),
       .rom_addr(rom_addr_s1),
       .rom_data(rom_data_s2)
   );
 
-  wire [TW_VALUE_W-1:0] cos_s2 = diagonal_s2 ? TW_DIAGONAL : rom_data_s2[TW_VALUE_W-1:0];
-  wire [TW_VALUE_W-1:0] sin_s2 = diagonal_s2 ? TW_DIAGONAL : rom_data_s2[2*TW_VALUE_W-1:TW_VALUE_W];
+  // Add the residuals
+  wire [TW_SIN_RES_W-1:0] sin_res_s2 = rom_data_s2[TW_SIN_RES_W-1:0];
+  wire [TW_COS_RES_W-1:0] cos_res_s2 = rom_data_s2[TW_ROM_W-1:TW_SIN_RES_W];
+  wire [TW_VALUE_W-1:0] sin_table_s2 = sin_line_s2 +
+      {{(TW_VALUE_W - TW_SIN_RES_W) {1'b0}}, sin_res_s2};
+  wire [TW_VALUE_W-1:0] cos_table_s2 = cos_line_s2 -
+      {{(TW_VALUE_W - TW_COS_RES_W) {1'b0}}, cos_res_s2};
+
+  wire [TW_VALUE_W-1:0] cos_s2 = diagonal_s2 ? TW_DIAGONAL : cos_table_s2;
+  wire [TW_VALUE_W-1:0] sin_s2 = diagonal_s2 ? TW_DIAGONAL : sin_table_s2;
   wire [TW_W-1:0] cos_ext = {1'b0, cos_s2};
   wire [TW_W-1:0] sin_ext = {1'b0, sin_s2};
 
