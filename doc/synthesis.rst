@@ -66,6 +66,40 @@ real multipliers with both operands 12 bits or wider (the counted ones),
 narrower multipliers (the PSS and SSB arithmetic among them), and
 multipliers by a constant.
 
+Storage savings
+~~~~~~~~~~~~~~~
+
+The changes below brought storage under the target. None of them changes
+what a unit computes or when its outputs change. Each saving is the
+difference in the coarse count of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 14 22
+
+   * - Change
+     - Unit
+     - Bits saved
+   * - The twiddle table holds 7-bit residuals from four straight lines per
+       part instead of the rounded values (23 bits after synthesis)
+     - FFT
+     - 4,096
+   * - The input FIFO keeps the low 8 bits of each pair's sample time, and
+       the pair pipeline restores the upper 24 from the counter
+     - ingress
+     - 384
+   * - The DC estimator forms the rounded error beside the difference, which
+       removes one 33-bit register per component
+     - ingress
+     - 132
+   * - The jump polynomial and the sequence window share one register per
+       LFSR
+     - sequence generator
+     - 62
+   * - Total
+     -
+     - 4,674
+
 RAM macros
 ----------
 
@@ -143,10 +177,11 @@ models in ``syn/macros`` have exactly these properties. They are used in
 simulation only, because the flow takes the macros from their Liberty and LEF
 views.
 
-The FFT twiddle table is a 5,888-bit constant ROM, which synthesis turns into
-logic. ``SYNTH_MEMORY_MAX_BITS`` is raised to 6,144 so the flow accepts it,
-and the report checks on its own that no writable array over 4,096 bits is
-left in the flow's netlist.
+The flow keeps its own limit of 4,096 bits for an array outside the macros
+(``SYNTH_MEMORY_MAX_BITS``), and the report checks on its own that no
+writable array over that size is left in the flow's netlist. The largest
+arrays that stay in logic are the ingress sine table and the CP buffer, 3,072
+bits each.
 
 Wrapper test
 ~~~~~~~~~~~~

@@ -17,11 +17,6 @@ export SDC_FILE             = $(RFL_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# The FFT twiddle table is a 5,888-bit constant ROM that synthesis turns into
-# logic. The limit is raised to let it through, and make synth checks on its
-# own that no writable array over 4,096 bits is left outside the macros.
-export SYNTH_MEMORY_MAX_BITS = 6144
-
 # Every RAM macro of the platform, so that the wrappers may pick any of them
 FAKE_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
               fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 \
