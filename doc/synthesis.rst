@@ -15,7 +15,7 @@ You run it with::
 or ``make BUILD=<folder> synth`` to work in another build folder.
 ``FLOW_HOME`` must point to the ``flow`` folder of the OpenROAD flow scripts,
 and Yosys, OpenSTA (``sta``), Verilator and slang must be on ``PATH``. The
-target is not part of ``make check``. It takes about half an hour, nearly all
+target is not part of ``make check``. It takes half an hour or more, nearly all
 of it in the flow's technology mapping.
 
 Steps
@@ -271,62 +271,127 @@ target would save little.
 Measured results
 ----------------
 
-Measured by ``make synth``.
+The figures below were measured by ``make synth`` on two commits. The full
+run, with flow synthesis and timing, was made on commit c8a4270, which holds
+the pipelining of every unit but not the storage savings above. Commit
+aa23e73 adds the savings, and its storage and multiplier counts come from the
+coarse pass of ``make synth`` on that commit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 32 28
 
    * - Figure
-     - Value
+     - c8a4270
+     - aa23e73
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 644,590 bits, over target, so ``make synth`` fails
+     - 642,992 bits, over target, so ``make synth`` fails
+     - 638,318 bits
+   * - Of which flip-flops
+     - 30,345 bits
+     - 30,151 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
+     - 24
    * - Cells after flow synthesis
-     - 425,274, of which 117 macros and 53,632 flip-flops
+     - 446,006, of which 117 macros and 55,760 flip-flops
+     - not measured
    * - Cell area, macros included
-     - 86,489 um2
+     - 89,173 um2
+     - not measured
    * - Worst setup slack before placement, slow corner, resets excluded
-     - -144.1 ps (``u_ssb_detect``), 58 failing endpoints, total negative
-       slack -6,786 ps
+     - +99.8 ps (``u_ssb_detect``), no failing endpoint of 59,346
+     - not measured
    * - Endpoints reached from the reset synchronizer (left out)
-     - 636, of which 634 fail before placement
+     - 1, not failing
+     - not measured
    * - Wall time of ``make synth``
-     - 28 minutes, of which 26 in the flow's synthesis, on a loaded
-       eight-core machine
+     - 82 minutes, of which 78 in the flow's synthesis, on an eight-core
+       machine loaded about six times over
+     -
 
-.. list-table:: Failing paths before placement
+.. list-table:: Worst setup slack by unit before placement, commit c8a4270
    :header-rows: 1
-   :widths: 16 10 74
+   :widths: 30 25 20 25
 
    * - Unit
+     - Endpoints
+     - Failing
      - Worst ps
-     - Path
    * - ``u_ssb_detect``
-     - -144.1
-     - 55 endpoints. The accumulators ``a1_re``, ``a1_im``, ``a3_re`` and
-       ``a3_im`` of ``rfl_ssb_dmrs`` go through the whole magnitude
-       approximation (absolute values, compare, select, shift and add, final
-       compare) into ``mag1`` and ``mag3`` in one cycle.
+     - 6,829
+     - 0
+     - 99.8
+   * - ``u_pss_search``
+     - 15,016
+     - 0
+     - 131.2
    * - ``u_chest``
-     - -42.6
-     - 3 endpoints. In ``rfl_chest_track`` the exponent compare and
-       differences, the variable shift of ``dp_re_term`` and the accumulation
-       into ``dph_re`` and ``dph_im`` are in one cycle.
+     - 7,884
+     - 0
+     - 160.3
+   * - ``u_equalizer``
+     - 6,597
+     - 0
+     - 161.4
+   * - ``u_tracking``
+     - 2,192
+     - 0
+     - 200.4
+   * - ``u_ingress``
+     - 3,648
+     - 0
+     - 260.2
+   * - ports
+     - 192
+     - 0
+     - 334.9
+   * - ``u_chest_pdcch``
+     - 2,877
+     - 0
+     - 392.8
+   * - ``u_fft``
+     - 2,520
+     - 0
+     - 484.4
+   * - ``u_buffers``
+     - 2,995
+     - 0
+     - 558.6
+   * - ``u_control``
+     - 4,147
+     - 0
+     - 676.0
+   * - ``u_symbol_timing``
+     - 3,798
+     - 0
+     - 772.3
+   * - ``u_cstream``
+     - 394
+     - 0
+     - 1,157.4
+   * - ``u_seqgen``
+     - 238
+     - 0
+     - 1,199.5
+
+The tightest paths are in SSB detection, from the job's cell index to the
+noise scaling ``noise8`` of ``rfl_ssb_final``, and in the PSS correlator's
+sample counters.
+
+The changes of commit aa23e73 add logic to three register-to-register paths:
+the line evaluation and the residual add of the twiddle lookup, the merged
+rounding of the DC estimator, and the restore of the sample time at stage 8 of
+the ingress pipeline. The first two were synthesized on their own in the same
+flow and library, with register-to-register paths of at most 811 ps against
+the 2,170 ps cycle. The time restore (an 8-bit compare and a 24-bit decrement)
+has not been timed.
 
 Known issues
 ~~~~~~~~~~~~
 
-* Storage is over the 640,000-bit target by 4,590 bits.
-* The paths of the table above fail before placement, and ``u_ingress`` has
-  only 31.8 ps from the control's NCO frequency register into the phase
-  accumulator ``nco_phase``.
-* Before placement, 634 data endpoints fail on paths from the reset
-  synchronizer, because its output net drives every asynchronous reset pin
-  without buffers. They are paths that use ``rst_n`` as data (the equalizer's
-  input ready, ``apb_pready`` and the logic behind them), and they are timed
-  only after placement.
+* Commit aa23e73 has not had a full run of ``make synth``, so its cells, area
+  and slack are not measured.
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
