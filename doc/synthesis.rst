@@ -271,46 +271,45 @@ target would save little.
 Measured results
 ----------------
 
-The figures below were measured by ``make synth`` on two commits. The full
-run, with flow synthesis and timing, was made on commit c8a4270, which holds
-the pipelining of every unit but not the storage savings above. Commit
-aa23e73 adds the savings, and its storage and multiplier counts come from the
-coarse pass of ``make synth`` on that commit.
+Two full runs of ``make synth`` are recorded. Commit aa23e73 holds the
+storage savings above, and commit c8a4270 is the same design without them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 32 28
+   :widths: 40 30 30
 
    * - Figure
-     - c8a4270
      - aa23e73
+     - c8a4270
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 642,992 bits, over target, so ``make synth`` fails
      - 638,318 bits
+     - 642,992 bits, over target, so ``make synth`` fails
    * - Of which flip-flops
-     - 30,345 bits
      - 30,151 bits
+     - 30,345 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
    * - Cells after flow synthesis
+     - 443,420, of which 117 macros and 55,164 flip-flops
      - 446,006, of which 117 macros and 55,760 flip-flops
-     - not measured
    * - Cell area, macros included
+     - 88,769 um2
      - 89,173 um2
-     - not measured
    * - Worst setup slack before placement, slow corner, resets excluded
+     - +120.5 ps (``u_chest``), no failing endpoint of 58,749
      - +99.8 ps (``u_ssb_detect``), no failing endpoint of 59,346
-     - not measured
    * - Endpoints reached from the reset synchronizer (left out)
      - 1, not failing
-     - not measured
+     - 1, not failing
    * - Wall time of ``make synth``
-     - 82 minutes, of which 78 in the flow's synthesis, on an eight-core
-       machine loaded about six times over
-     -
+     - 47 minutes, of which 42 in the flow's synthesis
+     - 82 minutes, of which 78 in the flow's synthesis
 
-.. list-table:: Worst setup slack by unit before placement, commit c8a4270
+Both runs shared an eight-core machine with other heavy jobs, so the wall
+times are only a guide.
+
+.. list-table:: Worst setup slack by unit before placement, commit aa23e73
    :header-rows: 1
    :widths: 30 25 20 25
 
@@ -318,81 +317,74 @@ coarse pass of ``make synth`` on that commit.
      - Endpoints
      - Failing
      - Worst ps
-   * - ``u_ssb_detect``
-     - 6,829
-     - 0
-     - 99.8
-   * - ``u_pss_search``
-     - 15,016
-     - 0
-     - 131.2
    * - ``u_chest``
      - 7,884
      - 0
-     - 160.3
+     - 120.5
    * - ``u_equalizer``
      - 6,597
      - 0
-     - 161.4
-   * - ``u_tracking``
-     - 2,192
+     - 148.7
+   * - ``u_ssb_detect``
+     - 6,829
      - 0
-     - 200.4
-   * - ``u_ingress``
-     - 3,648
+     - 149.8
+   * - ``u_pss_search``
+     - 15,016
      - 0
-     - 260.2
+     - 161.0
    * - ports
      - 192
      - 0
-     - 334.9
+     - 225.8
+   * - ``u_tracking``
+     - 2,192
+     - 0
+     - 255.9
+   * - ``u_ingress``
+     - 3,108
+     - 0
+     - 305.2
    * - ``u_chest_pdcch``
-     - 2,877
+     - 2,875
      - 0
-     - 392.8
+     - 538.4
    * - ``u_fft``
-     - 2,520
+     - 2,527
      - 0
-     - 484.4
-   * - ``u_buffers``
-     - 2,995
-     - 0
-     - 558.6
+     - 571.8
    * - ``u_control``
      - 4,147
      - 0
-     - 676.0
+     - 593.0
+   * - ``u_buffers``
+     - 2,995
+     - 0
+     - 656.1
    * - ``u_symbol_timing``
      - 3,798
      - 0
-     - 772.3
+     - 883.5
    * - ``u_cstream``
      - 394
      - 0
-     - 1,157.4
+     - 1,157.5
    * - ``u_seqgen``
-     - 238
+     - 176
      - 0
-     - 1,199.5
+     - 1,219.2
 
-The tightest paths are in SSB detection, from the job's cell index to the
-noise scaling ``noise8`` of ``rfl_ssb_final``, and in the PSS correlator's
-sample counters.
-
-The changes of commit aa23e73 add logic to three register-to-register paths:
-the line evaluation and the residual add of the twiddle lookup, the merged
-rounding of the DC estimator, and the restore of the sample time at stage 8 of
-the ingress pipeline. The first two were synthesized on their own in the same
-flow and library, with register-to-register paths of at most 811 ps against
-the 2,170 ps cycle. The time restore (an 8-bit compare and a 24-bit decrement)
-has not been timed.
+The tightest path runs from the chest's covariance output ``che_fir_cov_im``
+into the noise accumulator ``col_im`` of ``rfl_chest_noise``. The other units
+within 200 ps are the equalizer's lane accumulator, the SSS front end of SSB
+detection and the PSS correlator's sample counter. Note that the slack of an
+unchanged unit moves by tens of picoseconds between the two runs, because
+technology mapping sees the whole netlist.
 
 Known issues
 ~~~~~~~~~~~~
 
-* Commit aa23e73 has not had a full run of ``make synth``, so its cells, area
-  and slack are not measured.
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
-  not yet known.
+  not yet known. Every unit has at least 120 ps of slack before placement.
