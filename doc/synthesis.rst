@@ -15,7 +15,7 @@ You run it with::
 or ``make BUILD=<folder> synth`` to work in another build folder.
 ``FLOW_HOME`` must point to the ``flow`` folder of the OpenROAD flow scripts,
 and Yosys, OpenSTA (``sta``), Verilator and slang must be on ``PATH``. The
-target is not part of ``make check``. It takes about half an hour, nearly all
+target is not part of ``make check``. It takes half an hour or more, nearly all
 of it in the flow's technology mapping.
 
 Steps
@@ -65,6 +65,40 @@ are listed with their operand widths after width reduction, in three groups:
 real multipliers with both operands 12 bits or wider (the counted ones),
 narrower multipliers (the PSS and SSB arithmetic among them), and
 multipliers by a constant.
+
+Storage savings
+~~~~~~~~~~~~~~~
+
+The changes below brought storage under the target. None of them changes
+what a unit computes or when its outputs change. Each saving is the
+difference in the coarse count of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 14 22
+
+   * - Change
+     - Unit
+     - Bits saved
+   * - The twiddle table holds 7-bit residuals from four straight lines per
+       part instead of the rounded values (23 bits after synthesis)
+     - FFT
+     - 4,096
+   * - The input FIFO keeps the low 8 bits of each pair's sample time, and
+       the pair pipeline restores the upper 24 from the counter
+     - ingress
+     - 384
+   * - The DC estimator forms the rounded error beside the difference, which
+       removes one 33-bit register per component
+     - ingress
+     - 132
+   * - The jump polynomial and the sequence window share one register per
+       LFSR
+     - sequence generator
+     - 62
+   * - Total
+     -
+     - 4,674
 
 RAM macros
 ----------
@@ -143,10 +177,11 @@ models in ``syn/macros`` have exactly these properties. They are used in
 simulation only, because the flow takes the macros from their Liberty and LEF
 views.
 
-The FFT twiddle table is a 5,888-bit constant ROM, which synthesis turns into
-logic. ``SYNTH_MEMORY_MAX_BITS`` is raised to 6,144 so the flow accepts it,
-and the report checks on its own that no writable array over 4,096 bits is
-left in the flow's netlist.
+The flow keeps its own limit of 4,096 bits for an array outside the macros
+(``SYNTH_MEMORY_MAX_BITS``), and the report checks on its own that no
+writable array over that size is left in the flow's netlist. The largest
+arrays that stay in logic are the ingress sine table and the CP buffer, 3,072
+bits each.
 
 Wrapper test
 ~~~~~~~~~~~~
@@ -236,63 +271,120 @@ target would save little.
 Measured results
 ----------------
 
-Measured by ``make synth``.
+Two full runs of ``make synth`` are recorded. Commit aa23e73 holds the
+storage savings above, and commit c8a4270 is the same design without them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - aa23e73
+     - c8a4270
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 644,590 bits, over target, so ``make synth`` fails
+     - 638,318 bits
+     - 642,992 bits, over target, so ``make synth`` fails
+   * - Of which flip-flops
+     - 30,151 bits
+     - 30,345 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
+     - 24
    * - Cells after flow synthesis
-     - 425,274, of which 117 macros and 53,632 flip-flops
+     - 443,420, of which 117 macros and 55,164 flip-flops
+     - 446,006, of which 117 macros and 55,760 flip-flops
    * - Cell area, macros included
-     - 86,489 um2
+     - 88,769 um2
+     - 89,173 um2
    * - Worst setup slack before placement, slow corner, resets excluded
-     - -144.1 ps (``u_ssb_detect``), 58 failing endpoints, total negative
-       slack -6,786 ps
+     - +120.5 ps (``u_chest``), no failing endpoint of 58,749
+     - +99.8 ps (``u_ssb_detect``), no failing endpoint of 59,346
    * - Endpoints reached from the reset synchronizer (left out)
-     - 636, of which 634 fail before placement
+     - 1, not failing
+     - 1, not failing
    * - Wall time of ``make synth``
-     - 28 minutes, of which 26 in the flow's synthesis, on a loaded
-       eight-core machine
+     - 47 minutes, of which 42 in the flow's synthesis
+     - 82 minutes, of which 78 in the flow's synthesis
 
-.. list-table:: Failing paths before placement
+Both runs shared an eight-core machine with other heavy jobs, so the wall
+times are only a guide.
+
+.. list-table:: Worst setup slack by unit before placement, commit aa23e73
    :header-rows: 1
-   :widths: 16 10 74
+   :widths: 30 25 20 25
 
    * - Unit
+     - Endpoints
+     - Failing
      - Worst ps
-     - Path
-   * - ``u_ssb_detect``
-     - -144.1
-     - 55 endpoints. The accumulators ``a1_re``, ``a1_im``, ``a3_re`` and
-       ``a3_im`` of ``rfl_ssb_dmrs`` go through the whole magnitude
-       approximation (absolute values, compare, select, shift and add, final
-       compare) into ``mag1`` and ``mag3`` in one cycle.
    * - ``u_chest``
-     - -42.6
-     - 3 endpoints. In ``rfl_chest_track`` the exponent compare and
-       differences, the variable shift of ``dp_re_term`` and the accumulation
-       into ``dph_re`` and ``dph_im`` are in one cycle.
+     - 7,884
+     - 0
+     - 120.5
+   * - ``u_equalizer``
+     - 6,597
+     - 0
+     - 148.7
+   * - ``u_ssb_detect``
+     - 6,829
+     - 0
+     - 149.8
+   * - ``u_pss_search``
+     - 15,016
+     - 0
+     - 161.0
+   * - ports
+     - 192
+     - 0
+     - 225.8
+   * - ``u_tracking``
+     - 2,192
+     - 0
+     - 255.9
+   * - ``u_ingress``
+     - 3,108
+     - 0
+     - 305.2
+   * - ``u_chest_pdcch``
+     - 2,875
+     - 0
+     - 538.4
+   * - ``u_fft``
+     - 2,527
+     - 0
+     - 571.8
+   * - ``u_control``
+     - 4,147
+     - 0
+     - 593.0
+   * - ``u_buffers``
+     - 2,995
+     - 0
+     - 656.1
+   * - ``u_symbol_timing``
+     - 3,798
+     - 0
+     - 883.5
+   * - ``u_cstream``
+     - 394
+     - 0
+     - 1,157.5
+   * - ``u_seqgen``
+     - 176
+     - 0
+     - 1,219.2
+
+The tightest path runs from the chest's covariance output ``che_fir_cov_im``
+into the noise accumulator ``col_im`` of ``rfl_chest_noise``. The other units
+within 200 ps are the equalizer's lane accumulator, the SSS front end of SSB
+detection and the PSS correlator's sample counter. Note that the slack of an
+unchanged unit moves by tens of picoseconds between the two runs, because
+technology mapping sees the whole netlist.
 
 Known issues
 ~~~~~~~~~~~~
 
-* Storage is over the 640,000-bit target by 4,590 bits.
-* The paths of the table above fail before placement, and ``u_ingress`` has
-  only 31.8 ps from the control's NCO frequency register into the phase
-  accumulator ``nco_phase``.
-* Before placement, 634 data endpoints fail on paths from the reset
-  synchronizer, because its output net drives every asynchronous reset pin
-  without buffers. They are paths that use ``rst_n`` as data (the equalizer's
-  input ready, ``apb_pready`` and the logic behind them), and they are timed
-  only after placement.
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
-  not yet known.
+  not yet known. Every unit has at least 120 ps of slack before placement.
