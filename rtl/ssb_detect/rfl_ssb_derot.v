@@ -17,6 +17,7 @@ module rfl_ssb_derot (
     out_sc,
     out_data,
     out_exp,
+    out_half,
     out_last,
     dr_busy
 );
@@ -55,6 +56,7 @@ module rfl_ssb_derot (
   output reg [RFL_SSB_SC_W-1:0] out_sc;
   output reg [RFL_CPLX_W-1:0] out_data;
   output reg [RFL_EXP_W-1:0] out_exp;
+  output reg out_half;
   output reg out_last;
   output wire dr_busy;
 
@@ -255,6 +257,7 @@ module rfl_ssb_derot (
       out_ant  <= s3_ant;
       out_sc   <= s3_sc;
       out_exp  <= s3_exp + {{(RFL_EXP_W - 1) {1'b0}}, s3_half};
+      out_half <= s3_half;
       out_last <= s3_last;
       out_data <= {round_sat(s3_sum_im, s3_half), round_sat(s3_sum_re, s3_half)};
     end

@@ -331,6 +331,7 @@ module rfl_ssb_detect (
   wire [RFL_SSB_SC_W-1:0] dr_sc;
   wire [RFL_CPLX_W-1:0] dr_data;
   wire [RFL_EXP_W-1:0] dr_exp;
+  wire dr_half;
   wire dr_last;
   wire dr_busy;
   wire front_stage_busy;
@@ -352,6 +353,7 @@ module rfl_ssb_detect (
       .out_sc   (dr_sc),
       .out_data (dr_data),
       .out_exp  (dr_exp),
+      .out_half (dr_half),
       .out_last (dr_last),
       .dr_busy  (dr_busy)
   );
@@ -367,6 +369,7 @@ module rfl_ssb_detect (
       .fft_ssb_sc     (dr_sc),
       .fft_ssb_data   (dr_data),
       .fft_ssb_exp    (dr_exp),
+      .fft_ssb_half   (dr_half),
       .fft_ssb_last   (dr_last),
       .job_sym        (job_sym),
       .job_v          (job_v),

@@ -9,6 +9,7 @@ module rfl_ssb_front (
     fft_ssb_sc,
     fft_ssb_data,
     fft_ssb_exp,
+    fft_ssb_half,
     fft_ssb_last,
     job_sym,
     job_v,
@@ -66,6 +67,7 @@ module rfl_ssb_front (
   input wire [RFL_SSB_SC_W-1:0] fft_ssb_sc;
   input wire [RFL_CPLX_W-1:0] fft_ssb_data;
   input wire [RFL_EXP_W-1:0] fft_ssb_exp;
+  input wire fft_ssb_half;
   input wire fft_ssb_last;
   input wire [1:0] job_sym;
   input wire [1:0] job_v;
@@ -95,10 +97,13 @@ module rfl_ssb_front (
   output reg [M_W-1:0] w_m;
   output reg [DI_W-1:0] w_di;
 
-  // The first word of a cell sets its reference exponent
-  wire [RFL_EXP_W-1:0] in_eref = job_eref_set ? job_eref : fft_ssb_exp;
+  // The first word of a cell sets its reference exponent. A word that the
+  // derotator halved sets the exponent it had before, so that the halving
+  // costs no resolution in the 10-bit words.
+  wire [RFL_EXP_W-1:0] in_exp_unhalved = fft_ssb_exp - {{(RFL_EXP_W - 1) {1'b0}}, fft_ssb_half};
+  wire [RFL_EXP_W-1:0] in_eref = job_eref_set ? job_eref : in_exp_unhalved;
   assign front_eref_take = fft_ssb_valid && !job_eref_set;
-  assign front_eref = fft_ssb_exp;
+  assign front_eref = in_exp_unhalved;
 
   // Total right shift of the word scaled by 2^12, 12 + eref + 3 - exp
   wire signed [SHIFT_W+1:0] in_shift = $signed(
