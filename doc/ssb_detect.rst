@@ -334,7 +334,12 @@ RSRP and SINR
 
 The noise per RE is estimated from second differences of the SSS channel
 (before smoothing), ``N = mean |H(n-1) - 2 H(n) + H(n+1)|^2 / 6``, which
-removes a linear phase across subcarriers. The signal is
+removes a linear phase across subcarriers. The differences centred within one
+subcarrier of the sample stream's DC (SSB subcarrier ``120 - SHIFT / 2`` at
+15 kHz, ``120 - SHIFT / 4`` at 30 kHz) are left out, because the ingress
+DC-offset removal notches the RE at DC and, less, its neighbours. The
+mean is still taken over 250 terms, so with the DC inside the SSS, ``N``
+reads up to 2.4 % low. The signal is
 ``S = mean |H2|^2 - N`` over the 254 SSS REs, at least 0. The results are
 
 * RSRP register ``= 16 S`` in SSB transform units (``RSRP = 16 S / 256``, 8

@@ -492,6 +492,15 @@ module rfl_ssb_detect (
   wire s_slope = job_conn ? (job_cell == 3'd0) : (pass_kind != PASS_POWER);
   wire [5:0] s_lag = (job_conn || (pass_kind == PASS_FINE)) ? fine_lag : 6'd8;
 
+  // Band index of the stream's DC in quarter subcarriers, 4 (64 - SHIFT / 2)
+  // for a 15 kHz SSB and 4 (64 - SHIFT / 4) for 30 kHz
+  reg signed [17:0] dc_q;
+
+  always @(posedge clk) begin
+    dc_q <= 18'sd256 - (ctl_ssb_mu ? {{2{ctl_ssb_shift[15]}}, ctl_ssb_shift} :
+        {ctl_ssb_shift[15], ctl_ssb_shift, 1'b0});
+  end
+
   // Power and noise come from the SSS alone, and a neighbour's result is
   // taken right after its SSS, so the serving cell and the current
   // neighbour need a set each
@@ -517,6 +526,7 @@ module rfl_ssb_detect (
       .s_noise          (s_noise),
       .s_slope          (s_slope),
       .s_lag            (s_lag),
+      .s_dc_q           (dc_q),
       .stats_clear      (stats_clear || stats_clear_nbr),
       .stats_clear_all  (job_conn && !stats_clear_nbr),
       .stats_clear_cell (stats_clear_nbr),

@@ -15,6 +15,7 @@ module rfl_ssb_stats #(
     s_noise,
     s_slope,
     s_lag,
+    s_dc_q,
     stats_clear,
     stats_clear_all,
     stats_clear_cell,
@@ -37,6 +38,7 @@ module rfl_ssb_stats #(
   localparam integer LINE_AW = 5;
   localparam integer N_W = 7;
   localparam integer DIFF_W = IQ_W + 2;
+  localparam integer DC_W = 18;
   localparam signed [DIFF_W-1:0] DIFF_MAX = 12'sd511;
   localparam signed [DIFF_W-1:0] DIFF_MIN = -12'sd512;
 
@@ -51,6 +53,7 @@ module rfl_ssb_stats #(
   input wire s_noise;
   input wire s_slope;
   input wire [5:0] s_lag;
+  input wire signed [DC_W-1:0] s_dc_q;
   input wire stats_clear;
   input wire stats_clear_all;
   input wire [CELL_W-1:0] stats_clear_cell;
@@ -86,6 +89,14 @@ module rfl_ssb_stats #(
       end
     end
   endfunction
+
+  // Leave out the second differences centred within one subcarrier of the
+  // stream's DC. The ingress DC-offset removal notches the RE there and,
+  // less, its neighbours, which would read as noise. s_dc_q is the DC's band
+  // index in quarter subcarriers.
+  wire signed [DC_W-1:0] centre_q = $signed({{(DC_W - N_W - 2) {1'b0}}, cur_n, 2'b00}) - 18'sd4;
+  wire signed [DC_W-1:0] dc_dist = centre_q - s_dc_q;
+  wire near_dc = (dc_dist >= -18'sd4) && (dc_dist <= 18'sd4);
 
   reg p1_valid;
   reg [CELL_W-1:0] p1_cell;
@@ -134,7 +145,7 @@ module rfl_ssb_stats #(
       h_prev2 <= h_prev1;
       p1_cell <= s_cell;
       p1_pow <= s_pow;
-      p1_noise <= s_noise && (cur_n >= 7'd2);
+      p1_noise <= s_noise && (cur_n >= 7'd2) && !near_dc;
       p1_slope <= s_slope && (cur_n >= cur_lag);
       p1_h <= s_h;
       p1_diff <= {
