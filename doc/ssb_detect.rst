@@ -594,9 +594,12 @@ power-weighted mean delay; with a single path every time was within 1 sample.
 Limitations
 -----------
 
-* The carrier phase of CARRIER_PHASE is not removed from SSB symbols, so
-  ``ssb_trk_phase`` includes the carrier phase advance over 548 SSB samples
-  when CARRIER_PHASE is not 0.
+* CARRIER_PHASE is not removed from SSB symbols. In connected mode that is
+  intended, because tracking adds the carrier phase's advance over the 548 SSB
+  samples to ``ssb_trk_phase``'s angle. In a search it is not taken out before
+  the frequency refinement between symbols 1 and 3, so with CARRIER_PHASE not
+  0 the refinement takes the carrier phase's advance between the two symbols
+  for a frequency offset.
 * The PBCH noise variance has a resolution of one word squared, so at a
   signal to noise above about 35 dB it reads only a few units.
 * The second-difference noise estimate does not see all of the interference
