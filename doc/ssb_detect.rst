@@ -603,9 +603,11 @@ Limitations
 * The PBCH noise variance has a resolution of one word squared, so at a
   signal to noise above about 35 dB it reads only a few units.
 * The second-difference noise estimate does not see all of the interference
-  of an overlapping SSB of another cell, so the RSRP of a neighbour measured
-  below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``
-  before the noise was taken from the SSS alone, not measured since).
+  of an overlapping SSB of another cell, so the SS-SINR of a neighbour
+  measured below about -7 dB reads high (4.5 to 5.6 dB in the top-level test
+  ``ssb_neighbours``, inside the specification's bounds). ``neighbours_s14``
+  read 3.3 dB high at -6 dB before the noise was taken from the SSS alone,
+  and passes on this revision.
 * The SSS test takes the real part of the correlation, as specified, so a
   frequency offset left after the PSS estimate lowers it by the cosine of the
   phase over two symbols.

@@ -190,9 +190,6 @@ target, or a weakness found by a test or by reasoning.
   that the specification stated before (6.03 dB measured at a quarter of the
   stage rate, where every half-band filter is 6.02 dB down); the
   specification now allows 6.1 dB and the test's bound is still 6 dB.
-- SSB detection unit test `neighbours_s14` fails: a neighbour measured below
-  about 0 dB SINR reads 3.3 dB high, because the noise estimate misses part
-  of another cell's overlapping SSB.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
 - Mutant rows m39 and m40 (PSS search) survive their unit tests without a
