@@ -175,14 +175,16 @@ target, or a weakness found by a test or by reasoning.
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap`, `ssb_neighbours`, `ssb_ctrl_hold` and `ssb_cp_gap`
-  fail. PBCH y and h differ in phase across subcarriers from the model
-  (connected-mode windows start at a capture entry, 4 or 8 samples apart),
-  and a serving cell skipped in an occasion loses its PBCH packets.
-- The control stream's noise-variance field (15 bits with 6 fractional bits
-  at the packet's exponent) saturates for PBCH below about 30 dB SNR. The
-  format needs more range.
-- CARRIER_PHASE is not removed from SSB symbols, so the SSB tracking phase
-  includes it. No top-level test runs the SSB path with a carrier phase.
+  fail on single PBCH REs. The windows and the PBCH noise variance now agree
+  with the model. In failing packets of the first three the printed errors
+  are close to one complex value over the subcarriers of one antenna, which
+  points at one wrong time sample near the window's start. With strong neighbours whose
+  symbols are not aligned with the serving cell's (`ssb_cp_gap`), a window
+  that starts up to 7 samples (15 kHz SSB) or 3 (30 kHz) before the useful
+  part sees other interference than the model's window at the useful part.
+  With SHIFT 0, REs next to the DC subcarrier differ from the model.
+- In a search, CARRIER_PHASE is not removed before the frequency refinement
+  between SSB symbols 1 and 3. No test runs a search with a carrier phase.
 - The PDCCH path (CORESET read-back, PDCCH DMRS estimation, PDCCH packets) is
   not in this release, so CORESET rectangles only take part in rate matching.
 - Storage is 644,590 bits by `make synth`, 4,590 over the limit of 640,000; the flip-flops (29,111, every pipeline register included) have grown most with the new units, counting every flip-flop as storage.
