@@ -117,9 +117,10 @@ module rfl_ssb_sched (
   // Samples from the half-frame start to the PSS's first useful sample, and
   // the slot of the carrier numerology that holds it
   reg [RFL_TIME_W-1:0] pss_offset;
-  reg [RFL_SLOT_W-1:0] pss_slot;
-  reg [RFL_TIME_W-1:0] pss_in_slot;
-  wire [RFL_TIME_W-1:0] slot_len = sym_mu ? SLOT_30 : SLOT_15;
+  reg [RFL_SLOT_W-1:0] pss_slot_15;
+  reg [RFL_TIME_W-1:0] pss_in_slot_15;
+  reg [RFL_SLOT_W-1:0] pss_slot_30;
+  reg [RFL_TIME_W-1:0] pss_in_slot_30;
   integer q;
 
   always @(posedge clk) begin
@@ -128,17 +129,29 @@ module rfl_ssb_sched (
         {26'd0, start_sym} * 32'd2192 + {24'd0, long_cps, 4'd0} + 32'd144;
   end
 
-  // Both are stable settings, so the slot search is registered
+  // Both are stable settings, so the slot search is registered. It is done
+  // for both carrier numerologies and picked by the current one, because
+  // the grid's numerology takes its new value in the cycle of the grid's
+  // first slot start.
   always @(posedge clk) begin
-    pss_slot <= {RFL_SLOT_W{1'b0}};
-    pss_in_slot <= pss_offset;
+    pss_slot_15 <= {RFL_SLOT_W{1'b0}};
+    pss_in_slot_15 <= pss_offset;
+    pss_slot_30 <= {RFL_SLOT_W{1'b0}};
+    pss_in_slot_30 <= pss_offset;
     for (q = 1; q < 8; q = q + 1) begin
-      if (pss_offset >= slot_len * q) begin
-        pss_slot <= q[RFL_SLOT_W-1:0];
-        pss_in_slot <= pss_offset - slot_len * q;
+      if (pss_offset >= SLOT_15 * q) begin
+        pss_slot_15 <= q[RFL_SLOT_W-1:0];
+        pss_in_slot_15 <= pss_offset - SLOT_15 * q;
+      end
+      if (pss_offset >= SLOT_30 * q) begin
+        pss_slot_30 <= q[RFL_SLOT_W-1:0];
+        pss_in_slot_30 <= pss_offset - SLOT_30 * q;
       end
     end
   end
+
+  wire [RFL_SLOT_W-1:0] pss_slot = sym_mu ? pss_slot_30 : pss_slot_15;
+  wire [RFL_TIME_W-1:0] pss_in_slot = sym_mu ? pss_in_slot_30 : pss_in_slot_15;
 
   // Occasion test of a new slot: the frame is a multiple of PERIOD / 10 ms,
   // or every half frame at 5 ms
