@@ -193,23 +193,25 @@ target, or a weakness found by a test or by reasoning.
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
-  `ssb_pdsch_overlap`, `ssb_ctrl_hold` and `ssb_cp_gap` fail. In
-  `ssb_cp_gap` one neighbour is not measured within the four occasions that
-  the specification allows with SSB_SHARE 1. Single PBCH REs are off by up to 18 % of the packet's RMS, nearly
-  all on one antenna and mostly at the SSB edge that faces the PDSCH. With
-  other cells stronger than the serving cell the PBCH values keep only a
-  few bits, and the specification gives no rule for the PBCH exponent. The
-  serving cell's SS-SINR reads up to 2.1 dB low at about 18 dB.
-- CARRIER_PHASE is not removed from SSB symbols, so the SSB tracking phase
-  includes it. No top-level test runs the SSB path with a carrier phase.
+  `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
+  windows and the PBCH noise variance agree with the model. In failing
+  packets the printed errors are close to one complex value over the
+  subcarriers of one antenna, which points at one wrong time sample near the
+  window's start. With strong neighbours whose symbols are not aligned with
+  the serving cell's (`ssb_cp_gap`), a window that starts up to 7 samples
+  (15 kHz SSB) or 3 (30 kHz) before the useful part sees other interference
+  than the model's window at the useful part, and one neighbour is not
+  measured within the four occasions that the specification allows with
+  SSB_SHARE 1. With other cells stronger than the serving cell the PBCH
+  values keep only a few bits, and the specification gives no rule for the
+  PBCH exponent.
+- In a search, CARRIER_PHASE is not removed before the frequency refinement
+  between SSB symbols 1 and 3. No test runs a search with a carrier phase.
 - Storage is 644,590 bits by `make synth`, 4,590 over the limit of 640,000; the flip-flops (29,111, every pipeline register included) have grown most with the new units, counting every flip-flop as storage.
 - PSS search unit test `pss_edge64_s1` fails against the 6 dB band-edge figure
   that the specification stated before (6.03 dB measured at a quarter of the
   stage rate, where every half-band filter is 6.02 dB down); the
   specification now allows 6.1 dB and the test's bound is still 6 dB.
-- SSB detection unit test `neighbours_s14` fails: a neighbour measured below
-  about 0 dB SINR reads 3.3 dB high, because the noise estimate misses part
-  of another cell's overlapping SSB.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
 - Mutant rows m39 and m40 (PSS search) survive their unit tests without a
