@@ -175,8 +175,12 @@ target, or a weakness found by a test or by reasoning.
 - In `trk_numerology` the demodulated values of antenna 1 in the first 15 kHz
   job differ from the model's by about three times as much as antenna 0's,
   white across the band, so the noise estimate of antenna 1 and the SINR of
-  one RB group (34 % low) fall outside. The error arises ahead of the RE
-  buffer.
+  one RB group (34 % low) fall outside. That slot's channel drives antenna 1
+  into the 12-bit saturation of the ingress output at the test's input level,
+  and the model, which derotates at the stimulus offset instead of the
+  tracked frequency, saturates other parts. The FFT and the ingress are
+  within their own accuracy on both antennas, and at an input level 4 dB
+  lower every beat is within its bound.
 - Tracking at the top level (`trk_pull_in`, `trk_numerology`): the frequency
   loop wanders up to 107 Hz from the offset where the tests expect 50 Hz.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
