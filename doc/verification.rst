@@ -1038,9 +1038,9 @@ control 2, and the new units' first share, PSS search 2, tracking 1 and SSB
 detection 1. The first run of the new rows left m39 and m40 (PSS search) and
 m41 (tracking) surviving their unit tests. m39 widens a sign extension that
 the assignment truncates again, and m40 moves a saturation bound onto the value
-it saturates to, so both are equivalent by reasoning. Neither has a passing
-proof or a new test yet, so PSS search is left out of ``dv/mutants/units.txt``
-and ``make mutants`` runs the other 28 rows. This is a listed known issue.
+it saturates to, so both are equivalent. ``scripts/mutant_equiv_comb.py``
+proves both on the correlator with its RAM and replica ROM, so PSS search is
+in ``dv/mutants/units.txt``.
 m41 changes the soft-reset value of the timing that tracking keeps from the
 last slot start, which an SSB slope taken before the next slot start reads.
 The tracking tests ``srst_s1`` and ``srst_s2`` now present an SSB slope of
@@ -1057,7 +1057,11 @@ so the flags are cleared again in the first cycle after it and nothing differs
 at the ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid
 and abort inputs held low after a soft reset and undefined constants (a read
 beyond the end of the sequence store) tied to zero in both copies. Without the
-assumption the proof fails, as it must. ``make mutants`` now runs 29 rows.
+assumption the proof fails, as it must.
+
+``make mutants`` runs all 32 rows of the enabled units. In the run on this
+release 25 are killed, six are proved equivalent (m19, m23, m24, m39, m40,
+m45) and one is waived (m32).
 
 Not covered here
 ----------------

@@ -44,12 +44,17 @@ The test command is
 make check
 ```
 
-which runs `make lint`, `make elab`, `make test` and `make mutants` in turn.
-CI runs it through `.ci/run`, which first installs the Python packages it needs.
-The run time of `make check` on a clean clone was not measured for this
-release. On a machine shared with other builds, `make test` took 55 minutes
-and `make mutants` 23 minutes, so the aim of 10 minutes for lint, test and
-elab is likely missed. Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
+which runs `make lint` and `make elab`, then `make test` with `make mutants`
+beside it at a lower priority, and fails if either fails. CI runs it through
+`.ci/run`, which first installs the Python packages it needs. Test binaries
+are built at `-O2` (`VL_OPT`), mutant copies at `-Os`. On this release
+`make check` used 314 CPU minutes and took 86 minutes of wall time on an
+eight-core machine shared with other simulation and synthesis jobs; the
+previous release took 35 minutes in CI. Both miss the aim of 30 minutes for
+the whole check, and lint, test and elab alone take far longer than 10
+minutes, most of it in the cell-search and SINR lines and in the mutant rows
+that run a unit's whole test list before their equivalence proof.
+Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
 | Target | What it does |
 |---|---|
@@ -135,22 +140,21 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 644,590 bits (615,479 in memories, 29,111 in flip-flops, all counted): over the limit | `make synth` |
+| Storage | at most 640,000 bits | 639,030 bits (608,363 in memories, 30,667 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
+| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +120.5 ps before placement, resets excluded, no failing endpoint of 58,749 (443,420 cells, 117 of them RAM macros), from a full run on a revision before the last SSB detection and tracking changes (see the synthesis document) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
-| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 84 of 100 (missed): 10 peaks not declared detected, 3 half-frame times 2.4 to 3.6 samples off, 1 capture without a peak, 1 wrong N_ID1, 1 wrong N_ID2 | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
+| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 90 of 100 (missed): 7 half-frame times 2.4 to 4.5 samples off, 1 capture without a peak, 1 not detected, 1 wrong SSB index | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
 | FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
 | FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
 | Equalizer cycles per RE | 13 or fewer | 13.00 with one and with two layers | `make test-equalizer` |
 | PSS search band edges | SSB subcarriers 8 to 231 within 0.5 dB, PSS within 1 dB but for its four outer subcarriers each side (up to 6.1 dB), from the Interface specification, section SSB transform | 0.17 dB, 0.76 dB, outer 6.03 dB at 15 kHz (0.11, 0.73, 6.01 at 30 kHz) | `make test-pss_search` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
 
-`make mutants` runs 28 of the 30 rows of `dv/mutants/mutants.tsv`: 24 are
-killed, 3 proved equivalent and 1 waived with its reason. Nine rows whose
-lines changed in this release were dropped and nine new rows were drawn across
-the changed and new units (see the mutants section of `doc/verification.rst`).
+`make mutants` runs all 32 rows of `dv/mutants/mutants.tsv` for the enabled
+units: 25 are killed, 6 proved equivalent and 1 waived with its reason (see
+the mutants section of `doc/verification.rst`).
 
 Timing at 460.8 MHz has been checked only on the synthesized netlist before
 placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
@@ -161,11 +165,6 @@ placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
 Each line is a missing feature, a failing test kept in the suite, a missed
 target, or a weakness found by a test or by reasoning.
 
-- In an earlier run the one-layer tests `cfo`, `no_context` and `overrun`
-  showed SINR beats of whole RB groups 10 to 36 % off the model's where all
-  the group's pilots are smoothed by a left edge set, since the noise bias
-  became one per coefficient set. They were not run again for this release.
-  The two-layer tests run for it show no SINR beat outside its bound.
 - Two-layer x on a few REs at the ends of segments, where the two layers'
   columns are nearly parallel, carries the estimate's own rounding through
   the edge sets' extrapolating rows. The specification's bound on x now has
@@ -181,8 +180,9 @@ target, or a weakness found by a test or by reasoning.
   tracked frequency, saturates other parts. The FFT and the ingress are
   within their own accuracy on both antennas, and at an input level 4 dB
   lower every beat is within its bound.
-- Tracking at the top level (`trk_pull_in`, `trk_numerology`): the frequency
-  loop wanders up to 107 Hz from the offset where the tests expect 50 Hz.
+- Tracking at the top level (`trk_pull_in`, `trk_numerology`,
+  `trk_indep_symbols`): the frequency loop wanders up to 107 Hz from the
+  offset where the tests expect 50 Hz, a bound of the tests' own.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
   three times the typical figure of the specification's Accuracy paragraph in
   slots whose channel fades, not a bias of the discriminator.
@@ -193,9 +193,13 @@ target, or a weakness found by a test or by reasoning.
   By calculation, with 24 RB at 30 kHz, chunk powers of 2, 1 and 0.5 and one
   sample of timing change over 9 symbols, the error is about 130 Hz. No
   top-level test combines drift with a frequency-selective channel.
-- The cell-search target is missed (84 of 100). Most misses are peaks with the
-  right N_ID2 that SSB detection does not declare detected, and a few
-  half-frame times 2.4 to 3.6 samples off with closely spaced paths.
+- The cell-search target is missed: 90 of 100 captures against at least 95.
+  Seven misses are half-frame times 2.4 to 4.5 samples off with the right
+  cell ID, six of them with a 15 kHz SSB, whose 127-subcarrier SSS band
+  does not resolve paths a few samples apart; the fine timing does not yet
+  use the wider PBCH band. The others are a capture without a peak at
+  -11.1 dB SS-SINR, one not detected with a 5.5 kHz offset error left after
+  the PSS at -9.2 dB, and one wrong SSB index at -11.7 dB.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
   windows and the PBCH noise variance agree with the model. In failing
@@ -209,19 +213,15 @@ target, or a weakness found by a test or by reasoning.
   SSB_SHARE 1. With other cells stronger than the serving cell the PBCH
   values keep only a few bits, and the specification gives no rule for the
   PBCH exponent.
+- The SS-SINR of a neighbour well below the serving cell reads high, inside
+  the specification's result bounds but by up to 13.4 dB for a cell at
+  -19 dB in `ssb_neighbours`, because the second-difference noise estimate
+  does not see all of another cell's overlapping SSB.
+- The half-band chain's stopband is not stated in the specification, so no
+  test checks the SSB path against a strong signal just outside the SSB's
+  band.
 - In a search, CARRIER_PHASE is not removed before the frequency refinement
   between SSB symbols 1 and 3. No test runs a search with a carrier phase.
-- Storage is 644,590 bits by `make synth`, 4,590 over the limit of 640,000; the flip-flops (29,111, every pipeline register included) have grown most with the new units, counting every flip-flop as storage.
-- PSS search unit test `pss_edge64_s1` fails against the 6 dB band-edge figure
-  that the specification stated before (6.03 dB measured at a quarter of the
-  stage rate, where every half-band filter is 6.02 dB down); the
-  specification now allows 6.1 dB and the test's bound is still 6 dB.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
-- Mutant rows m39 and m40 (PSS search) survive their unit tests without a
-  proof or a new test, so PSS search is not yet in `make mutants`.
-- Setup timing before placement fails at 460.8 MHz by up to 144 ps on 58
-  endpoints: the magnitude step of SSB detection's PBCH-DMRS search and the
-  DMRS phase accumulation of the chest's tracking measurement each need one
-  more pipeline stage (`make synth`).
 - Coverage, formal proofs and the place-and-route flow are not set up yet.
