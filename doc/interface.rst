@@ -1032,10 +1032,15 @@ TIMING_UNLOCK, and slips continue at one per symbol.
   ``round(x / 16)`` saturated to -128 and 127. The frequency error is
   ``e = -angle * 2^16 / N`` in NCO_FREQ units.
 * DMRS phase between DMRS symbols ``p < d`` of one job: the angle of
-  ``sum h_d conj(h_p)``, less the difference of the two symbols' phase
+  ``sum h'_d conj(h'_p)``, less the difference of the two symbols' phase
   records, wrapped to half a turn, times ``2^16 / ((d - p) T)`` with ``T``
   2192 (15 kHz) or 1096 (30 kHz) sample pairs, plus the residual ``rho`` when
-  both records were written with PHASE_EN set.
+  both records were written with PHASE_EN set. Each estimate is first
+  rotated by its own symbol's timing record ``R(l)``, as
+  ``h'_l(k) = h_l(k) exp(-j 2 pi R(l) (k - 6 NRB) / (256 N))`` with ``k`` the
+  subcarrier at the middle of the pilot's CDM pair, so that a timing change
+  between the two symbols that the records hold (drift or a slip) leaves no
+  phase ramp, whatever the channel's power across the band.
 * PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
   ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
   ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.
