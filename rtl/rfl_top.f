@@ -43,6 +43,7 @@ rtl/chest/rfl_chest_fir.v
 rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
+rtl/chest/rfl_chest_rotate.v
 rtl/chest/rfl_chest_track.v
 rtl/chest/rfl_chest.v
 rtl/chest/rfl_chest_pdcch_walk.v

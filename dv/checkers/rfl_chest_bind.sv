@@ -56,6 +56,8 @@ bind rfl_chest rfl_chest_checker u_chest_checker (
     .che_trk_valid       (che_trk_valid),
     .che_trk_dphase_valid(che_trk_dphase_valid),
     .trk_busy            (u_track.meas_busy),
+    .trk_pilot_in        (u_track.v_s1),
+    .trk_record_wait     (u_track.che_trk_rec_req || u_track.rec_load),
     .ctl_wcoef_we        (ctl_wcoef_we),
     .ctl_wcoef_re        (ctl_wcoef_re),
     .che_wcoef_rvalid    (che_wcoef_rvalid)

@@ -64,6 +64,8 @@ module rfl_chest_checker (
     input logic         che_trk_valid,
     input logic         che_trk_dphase_valid,
     input logic         trk_busy,
+    input logic         trk_pilot_in,
+    input logic         trk_record_wait,
     input logic         ctl_wcoef_we,
     input logic         ctl_wcoef_re,
     input logic         che_wcoef_rvalid
@@ -164,6 +166,10 @@ module rfl_chest_checker (
 
   a_trk_after_busy :
   assert property (@(posedge clk) disable iff (!rst_n || srst) che_trk_valid |-> !trk_busy);
+
+  // The symbol's timing record is in before its first pilot is rotated
+  a_trk_record_first :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) trk_pilot_in |-> !trk_record_wait);
 
   // Internal queues never overflow
   a_group_room :

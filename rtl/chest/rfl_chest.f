@@ -7,5 +7,6 @@ rtl/chest/rfl_chest_fir.v
 rtl/chest/rfl_chest_smooth.v
 rtl/chest/rfl_chest_noise.v
 rtl/chest/rfl_chest_interp.v
+rtl/chest/rfl_chest_rotate.v
 rtl/chest/rfl_chest_track.v
 rtl/chest/rfl_chest.v

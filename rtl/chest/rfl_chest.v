@@ -88,7 +88,12 @@ module rfl_chest (
     che_trk_slope,
     che_trk_dphase_valid,
     che_trk_dphase,
-    che_trk_dsym_prev
+    che_trk_dsym_prev,
+    che_trk_rec_req,
+    che_trk_rec_ctx,
+    che_trk_rec_sym,
+    trk_che_rec_gnt,
+    trk_che_rec_time
 );
 
   `include "rfl_defs.vh"
@@ -201,6 +206,11 @@ module rfl_chest (
   output wire che_trk_dphase_valid;
   output wire [2*RFL_HVAL_W-1:0] che_trk_dphase;
   output wire [RFL_SYM_W-1:0] che_trk_dsym_prev;
+  output wire che_trk_rec_req;
+  output wire [RFL_CTX_W-1:0] che_trk_rec_ctx;
+  output wire [RFL_SYM_W-1:0] che_trk_rec_sym;
+  input wire trk_che_rec_gnt;
+  input wire [RFL_TRK_TIME_W-1:0] trk_che_rec_time;
 
   // Track the DMRS job
   reg [STATE_W-1:0] job_state;
@@ -229,6 +239,7 @@ module rfl_chest (
   wire [RFL_RB_W-1:0] job_nrb = desc[RFL_D_NRB_LSB+:RFL_RB_W];
   wire [RFL_CRB_W-1:0] job_crb0 = desc[RFL_D_CRB0_LSB+:RFL_CRB_W];
   wire job_type = desc[RFL_D_DMTYPE_BIT];
+  wire job_mu = desc[RFL_D_MU_BIT];
   wire [2:0] job_port0 = desc[RFL_D_PORT0_LSB+:3];
   wire [2:0] job_port1 = desc[RFL_D_PORT1_LSB+:3];
   wire job_layers = desc[RFL_D_LAYERS_BIT];
@@ -338,7 +349,7 @@ module rfl_chest (
   wire [RFL_CPLX_W-1:0] ls_wdata;
   wire [1:0] ls_trk_value;
   wire ls_trk_segf;
-  wire [3:0] ls_trk_chunk;
+  wire [RFL_RB_W+1:0] ls_trk_place;
 
   rfl_chest_ls u_ls (
       .clk              (clk),
@@ -384,7 +395,7 @@ module rfl_chest (
       .che_ls_wdata     (ls_wdata),
       .che_ls_trk_value (ls_trk_value),
       .che_ls_trk_segf  (ls_trk_segf),
-      .che_ls_trk_chunk (ls_trk_chunk)
+      .che_ls_trk_place (ls_trk_place)
   );
 
   // Measure the phase slope and the phase against the previous DMRS symbol
@@ -402,20 +413,27 @@ module rfl_chest (
       .che_job_sym         (job_sym),
       .che_job_ports       ({job_layers, job_port1, job_port0}),
       .che_job_type        (job_type),
+      .che_job_nrb         (job_nrb),
+      .che_job_mu          (job_mu),
       .che_job_pexp0       (job_pexp0),
       .che_job_pexp1       (job_pexp1),
       .che_ls_we           (ls_we),
       .che_ls_wdata        (ls_wdata),
       .che_ls_trk_value    (ls_trk_value),
       .che_ls_trk_segf     (ls_trk_segf),
-      .che_ls_trk_chunk    (ls_trk_chunk),
+      .che_ls_trk_place    (ls_trk_place),
       .che_trk_valid       (che_trk_valid),
       .che_trk_ctx         (che_trk_ctx),
       .che_trk_sym         (che_trk_sym),
       .che_trk_slope       (che_trk_slope),
       .che_trk_dphase_valid(che_trk_dphase_valid),
       .che_trk_dphase      (che_trk_dphase),
-      .che_trk_dsym_prev   (che_trk_dsym_prev)
+      .che_trk_dsym_prev   (che_trk_dsym_prev),
+      .che_trk_rec_req     (che_trk_rec_req),
+      .che_trk_rec_ctx     (che_trk_rec_ctx),
+      .che_trk_rec_sym     (che_trk_rec_sym),
+      .trk_che_rec_gnt     (trk_che_rec_gnt),
+      .trk_che_rec_time    (trk_che_rec_time)
   );
 
   // Smooth the pilots

@@ -44,7 +44,7 @@ module rfl_chest_ls (
     che_ls_wdata,
     che_ls_trk_value,
     che_ls_trk_segf,
-    che_ls_trk_chunk
+    che_ls_trk_place
 );
 
   `include "rfl_defs.vh"
@@ -62,7 +62,7 @@ module rfl_chest_ls (
   localparam integer S_W = RFL_IQ_W + 3;
   localparam integer K_W = S_W + 9;
   localparam integer ROUND_SH = 10;
-  localparam integer CHUNK_W = 4;
+  localparam integer PLACE_W = RFL_RB_W + 2;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -129,7 +129,7 @@ module rfl_chest_ls (
   output reg [RFL_CPLX_W-1:0] che_ls_wdata;
   output reg [1:0] che_ls_trk_value;
   output reg che_ls_trk_segf;
-  output reg [CHUNK_W-1:0] che_ls_trk_chunk;
+  output reg [PLACE_W-1:0] che_ls_trk_place;
 
   // Divide by three bit by bit
   function [RFL_RB_W-1:0] div3;
@@ -203,7 +203,7 @@ module rfl_chest_ls (
   reg rq_take1;
   reg rq_diff1;
   reg rq_segf;
-  reg [CHUNK_W-1:0] rq_chunk;
+  reg [PLACE_W-1:0] rq_place;
   reg [PIL_W-1:0] rq_pilot;
 
   wire [1:0] pilots_rb = che_job_type ? 2'd2 : 2'd3;
@@ -467,7 +467,7 @@ module rfl_chest_ls (
       rq_take1 <= che_job_layers && !two_pass;
       rq_diff1 <= che_job_port1[0];
       rq_segf <= seg_first;
-      rq_chunk <= walk_rb[RFL_RB_W-1:RFL_RB_W-CHUNK_W];
+      rq_place <= {walk_rb, walk_pair};
       rq_pilot <= walk_pilot;
     end
   end
@@ -483,7 +483,7 @@ module rfl_chest_ls (
   reg tag_diff1_s1;
   reg [PIL_W-1:0] tag_pilot_s1;
   reg tag_segf_s1;
-  reg [CHUNK_W-1:0] tag_chunk_s1;
+  reg [PLACE_W-1:0] tag_place_s1;
   reg tag_rx_s2;
   reg tag_kp_s2;
   reg tag_ca_s2;
@@ -494,7 +494,7 @@ module rfl_chest_ls (
   reg tag_diff1_s2;
   reg [PIL_W-1:0] tag_pilot_s2;
   reg tag_segf_s2;
-  reg [CHUNK_W-1:0] tag_chunk_s2;
+  reg [PLACE_W-1:0] tag_place_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,7 +520,7 @@ module rfl_chest_ls (
     tag_diff1_s1 <= rq_diff1;
     tag_pilot_s1 <= rq_pilot;
     tag_segf_s1 <= rq_segf;
-    tag_chunk_s1 <= rq_chunk;
+    tag_place_s1 <= rq_place;
     tag_rx_s2 <= tag_rx_s1;
     tag_kp_s2 <= tag_kp_s1;
     tag_ca_s2 <= tag_ca_s1;
@@ -531,7 +531,7 @@ module rfl_chest_ls (
     tag_diff1_s2 <= tag_diff1_s1;
     tag_pilot_s2 <= tag_pilot_s1;
     tag_segf_s2 <= tag_segf_s1;
-    tag_chunk_s2 <= tag_chunk_s1;
+    tag_place_s2 <= tag_place_s1;
   end
 
   // Descramble: conj(r)*y*sqrt(2) = s_a*((yI + ab*yQ) + j(yQ - ab*yI))
@@ -550,7 +550,7 @@ module rfl_chest_ls (
   reg desp_diff1_s1;
   reg [PIL_W-1:0] desp_pilot_s1;
   reg desp_segf_s1;
-  reg [CHUNK_W-1:0] desp_chunk_s1;
+  reg [PLACE_W-1:0] desp_place_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,7 +575,7 @@ module rfl_chest_ls (
       desp_diff1_s1 <= tag_diff1_s2;
       desp_pilot_s1 <= tag_pilot_s2;
       desp_segf_s1 <= tag_segf_s2;
-      desp_chunk_s1 <= tag_chunk_s2;
+      desp_place_s1 <= tag_place_s2;
     end
   end
 
@@ -591,7 +591,7 @@ module rfl_chest_ls (
   reg desp_diff1_s2;
   reg [PIL_W-1:0] desp_pilot_s2;
   reg desp_segf_s2;
-  reg [CHUNK_W-1:0] desp_chunk_s2;
+  reg [PLACE_W-1:0] desp_place_s2;
 
   wire signed [S_W-1:0] term_re = desp_neg_s1 ? -{{2{desp_re_s1[U_W-1]}}, desp_re_s1} :
       {{2{desp_re_s1[U_W-1]}}, desp_re_s1};
@@ -626,7 +626,7 @@ module rfl_chest_ls (
       desp_diff1_s2 <= desp_diff1_s1;
       desp_pilot_s2 <= desp_pilot_s1;
       desp_segf_s2 <= desp_segf_s1;
-      desp_chunk_s2 <= desp_chunk_s1;
+      desp_place_s2 <= desp_place_s1;
     end
   end
 
@@ -693,13 +693,13 @@ module rfl_chest_ls (
   reg sc_take1_s3;
   reg [PIL_W-1:0] sc_pilot_s1;
   reg sc_segf_s1;
-  reg [CHUNK_W-1:0] sc_chunk_s1;
+  reg [PLACE_W-1:0] sc_place_s1;
   reg [PIL_W-1:0] sc_pilot_s2;
   reg sc_segf_s2;
-  reg [CHUNK_W-1:0] sc_chunk_s2;
+  reg [PLACE_W-1:0] sc_place_s2;
   reg [PIL_W-1:0] sc_pilot_s3;
   reg sc_segf_s3;
-  reg [CHUNK_W-1:0] sc_chunk_s3;
+  reg [PLACE_W-1:0] sc_place_s3;
   reg [RFL_EST_AW-1:0] second_addr;
   reg [RFL_CPLX_W-1:0] second_data;
 
@@ -732,7 +732,7 @@ module rfl_chest_ls (
       sc_take1_s1 <= desp_take1_s2;
       sc_pilot_s1 <= desp_pilot_s2;
       sc_segf_s1 <= desp_segf_s2;
-      sc_chunk_s1 <= desp_chunk_s2;
+      sc_place_s1 <= desp_place_s2;
     end
     if (sc_v_s1) begin
       sc_rx_s2 <= sc_rx_s1;
@@ -740,7 +740,7 @@ module rfl_chest_ls (
       sc_take1_s2 <= sc_take1_s1;
       sc_pilot_s2 <= sc_pilot_s1;
       sc_segf_s2 <= sc_segf_s1;
-      sc_chunk_s2 <= sc_chunk_s1;
+      sc_place_s2 <= sc_place_s1;
     end
     if (sc_v_s2) begin
       sc_rx_s3 <= sc_rx_s2;
@@ -748,7 +748,7 @@ module rfl_chest_ls (
       sc_take1_s3 <= sc_take1_s2;
       sc_pilot_s3 <= sc_pilot_s2;
       sc_segf_s3 <= sc_segf_s2;
-      sc_chunk_s3 <= sc_chunk_s2;
+      sc_place_s3 <= sc_place_s2;
     end
   end
 
@@ -778,7 +778,7 @@ module rfl_chest_ls (
       che_ls_wdata <= sc_out[0+:2*RFL_IQ_W];
       che_ls_trk_value <= {sc_rx_s3, sc_layer0_s3};
       che_ls_trk_segf <= sc_segf_s3;
-      che_ls_trk_chunk <= sc_chunk_s3;
+      che_ls_trk_place <= sc_place_s3;
       second_addr <= base_second + pilot_wide;
       second_data <= sc_out[2*RFL_IQ_W+:2*RFL_IQ_W];
     end else if (second_pend) begin

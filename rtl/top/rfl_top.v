@@ -417,6 +417,11 @@ module rfl_top (
   wire                                che_trk_dphase_valid;
   wire [            2*RFL_HVAL_W-1:0] che_trk_dphase;
   wire [               RFL_SYM_W-1:0] che_trk_dsym_prev;
+  wire                                che_trk_rec_req;
+  wire [               RFL_CTX_W-1:0] che_trk_rec_ctx;
+  wire [               RFL_SYM_W-1:0] che_trk_rec_sym;
+  wire                                trk_che_rec_gnt;
+  wire [          RFL_TRK_TIME_W-1:0] trk_che_rec_time;
   wire                                che_seq_req_valid;
   wire [                        30:0] che_seq_req_cinit;
   wire [                        16:0] che_seq_req_start;
@@ -978,7 +983,12 @@ module rfl_top (
       .che_trk_slope       (che_trk_slope),
       .che_trk_dphase_valid(che_trk_dphase_valid),
       .che_trk_dphase      (che_trk_dphase),
-      .che_trk_dsym_prev   (che_trk_dsym_prev)
+      .che_trk_dsym_prev   (che_trk_dsym_prev),
+      .che_trk_rec_req     (che_trk_rec_req),
+      .che_trk_rec_ctx     (che_trk_rec_ctx),
+      .che_trk_rec_sym     (che_trk_rec_sym),
+      .trk_che_rec_gnt     (trk_che_rec_gnt),
+      .trk_che_rec_time    (trk_che_rec_time)
   );
 
   // Gold sequence generator, user 0 the chest and user 1 SSB detection
@@ -1282,6 +1292,11 @@ module rfl_top (
       .eq_trk_rd_en         (eq_trk_rd_en),
       .eq_trk_rd_ctx        (eq_trk_rd_ctx),
       .eq_trk_rd_sym        (eq_trk_rd_sym),
+      .che_trk_rec_req      (che_trk_rec_req),
+      .che_trk_rec_ctx      (che_trk_rec_ctx),
+      .che_trk_rec_sym      (che_trk_rec_sym),
+      .trk_che_rec_gnt      (trk_che_rec_gnt),
+      .trk_che_rec_time     (trk_che_rec_time),
       .trk_rec_phase        (trk_rec_phase),
       .trk_rec_time         (trk_rec_time),
       .trk_freq             (trk_freq),

@@ -47,6 +47,11 @@ module rfl_tracking (
     input  wire        eq_trk_rd_en,
     input  wire [ 0:0] eq_trk_rd_ctx,
     input  wire [ 3:0] eq_trk_rd_sym,
+    input  wire        che_trk_rec_req,
+    input  wire [ 0:0] che_trk_rec_ctx,
+    input  wire [ 3:0] che_trk_rec_sym,
+    output wire        trk_che_rec_gnt,
+    output wire [15:0] trk_che_rec_time,
     output wire [15:0] trk_rec_phase,
     output wire [15:0] trk_rec_time,
     output wire [31:0] trk_freq,
@@ -193,6 +198,7 @@ module rfl_tracking (
   wire [RFL_TRK_PHASE_W-1:0] rec_residual = ctl_trk_phase_en ? loop_phase16 : {RFL_TRK_PHASE_W{1'b0}};
   wire [RFL_TRK_PHASE_W-1:0] rec_phase = rec_residual - sym_cp_end_carrier + rec_slip_carrier[31:16];
   wire [TRK_REC_AW-1:0] eq_rd_addr = {1'b0, eq_trk_rd_sym} + (eq_trk_rd_ctx[0] ? TRK_CTX_STEP : {TRK_REC_AW{1'b0}});
+  wire [TRK_REC_AW-1:0] che_rd_addr = {1'b0, che_trk_rec_sym} + (che_trk_rec_ctx[0] ? TRK_CTX_STEP : {TRK_REC_AW{1'b0}});
   reg [TRK_REC_DEPTH-1:0] rec_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -208,10 +214,12 @@ module rfl_tracking (
     end
   end
 
-  // One copy of the records serves both readers. The equalizer has the port
-  // whenever it reads, and the engine's read waits for a free cycle.
-  wire rec_ram_ren = eq_trk_rd_en || rec_rd_en;
-  wire [TRK_REC_AW-1:0] rec_ram_raddr = eq_trk_rd_en ? eq_rd_addr : rec_rd_addr;
+  // One copy of the records serves three readers. The equalizer has the
+  // port whenever it reads, the engine's read waits for a free cycle, and
+  // the chest's timing read, one per DMRS symbol, takes what both leave.
+  wire che_rd_gnt = che_trk_rec_req && !eq_trk_rd_en && !rec_rd_en;
+  wire rec_ram_ren = eq_trk_rd_en || rec_rd_en || che_rd_gnt;
+  wire [TRK_REC_AW-1:0] rec_ram_raddr = eq_trk_rd_en ? eq_rd_addr : rec_rd_en ? rec_rd_addr : che_rd_addr;
   wire [TRK_OWN_W-1:0] rec_ram_rdata;
 
   assign rec_rd_wait = eq_trk_rd_en;
@@ -234,22 +242,27 @@ module rfl_tracking (
   // A record not written since the last reset reads as zero
   reg eq_rd_last;
   reg eq_rd_valid;
+  reg che_rd_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_rd_last   <= 1'b0;
       eq_rd_valid  <= 1'b0;
       rec_rd_valid <= 1'b0;
+      che_rd_valid <= 1'b0;
     end else if (srst) begin
       eq_rd_last   <= 1'b0;
       eq_rd_valid  <= 1'b0;
       rec_rd_valid <= 1'b0;
+      che_rd_valid <= 1'b0;
     end else begin
       eq_rd_last <= eq_trk_rd_en;
       if (eq_trk_rd_en) begin
         eq_rd_valid <= rec_valid[eq_rd_addr];
       end else if (rec_rd_en) begin
         rec_rd_valid <= rec_valid[rec_rd_addr];
+      end else if (che_rd_gnt) begin
+        che_rd_valid <= rec_valid[che_rd_addr];
       end
     end
   end
@@ -272,6 +285,10 @@ module rfl_tracking (
   wire [TRK_REC_W-1:0] eq_rec = eq_rd_last ? eq_rd_word : eq_rd_hold;
 
   assign trk_rec_phase = eq_rec[TRK_REC_W-1:RFL_TRK_TIME_W];
-  assign trk_rec_time  = eq_rec[RFL_TRK_TIME_W-1:0];
+  assign trk_rec_time = eq_rec[RFL_TRK_TIME_W-1:0];
+
+  // The chest's timing record is valid in the cycle after its grant
+  assign trk_che_rec_gnt = che_rd_gnt;
+  assign trk_che_rec_time = che_rd_valid ? rec_ram_rdata[RFL_TRK_TIME_W-1:0] : {RFL_TRK_TIME_W{1'b0}};
 
 endmodule
