@@ -107,6 +107,11 @@ module tb_chest;
   logic                            che_trk_dphase_valid;
   logic [                    31:0] che_trk_dphase;
   logic [           RFL_SYM_W-1:0] che_trk_dsym_prev;
+  logic                            che_trk_rec_req;
+  logic [           RFL_CTX_W-1:0] che_trk_rec_ctx;
+  logic [           RFL_SYM_W-1:0] che_trk_rec_sym;
+  logic                            trk_che_rec_gnt;
+  logic [      RFL_TRK_TIME_W-1:0] trk_che_rec_time;
 
   rfl_chest u_dut (
       .clk                 (clk),
@@ -196,7 +201,12 @@ module tb_chest;
       .che_trk_slope       (che_trk_slope),
       .che_trk_dphase_valid(che_trk_dphase_valid),
       .che_trk_dphase      (che_trk_dphase),
-      .che_trk_dsym_prev   (che_trk_dsym_prev)
+      .che_trk_dsym_prev   (che_trk_dsym_prev),
+      .che_trk_rec_req     (che_trk_rec_req),
+      .che_trk_rec_ctx     (che_trk_rec_ctx),
+      .che_trk_rec_sym     (che_trk_rec_sym),
+      .trk_che_rec_gnt     (trk_che_rec_gnt),
+      .trk_che_rec_time    (trk_che_rec_time)
   );
 
   // ------------------------------------------------------------------
@@ -219,6 +229,8 @@ module tb_chest;
   int force_dmrs;
   int force_group;
   bit colored;
+  int force_mu;
+  real truth_bound;
   int nbias[8];
   int unused_pct;
   int nrb_max;
@@ -374,6 +386,7 @@ module tb_chest;
     bit unused;
     real phase;
     real tau;
+    int rec;
   endclass
 
   class job_c;
@@ -384,6 +397,7 @@ module tb_chest;
     int nrb;
     int crb0;
     int dtype;
+    int mu;
     int layers;
     int port[2];
     int cdm;
@@ -419,6 +433,19 @@ module tb_chest;
 
     function int lambda(int l);
       return port[l] / 2;
+    endfunction
+
+    function int fft_size();
+      return (mu == 1) ? 1024 : 2048;
+    endfunction
+
+    // Rotation that removes the timing record R of a symbol from pilot np of
+    // RB r of layer l: -2 pi R (k - 6 NRB) / (256 N) at the pair's centre
+    function real record_turn(int rec, int l, int r, int np);
+      real kc;
+      kc = (dtype == 0) ? real'(12 * r + 4 * np + 1 + lambda(l)) :
+          real'(12 * r + 6 * np + 2 * lambda(l)) + 0.5;
+      return -6.283185307179586 * real'(rec) * (kc - real'(6 * nrb)) / (256.0 * real'(fft_size()));
     endfunction
 
     // Subcarrier offset in the RB of layer l's pair n' and k'
@@ -491,6 +518,7 @@ module tb_chest;
       d[RFL_D_CRB0_LSB+:RFL_CRB_W] = crb0[RFL_CRB_W-1:0];
       for (int r = 0; r < RFL_RB_MAX; r++) d[RFL_D_ALLOC_LSB+r] = alloc[r];
       d[RFL_D_DMTYPE_BIT] = dtype[0];
+      d[RFL_D_MU_BIT] = mu[0];
       d[RFL_D_LAYERS_BIT] = (layers == 2);
       d[RFL_D_PORT0_LSB+:3] = port[0][2:0];
       d[RFL_D_PORT1_LSB+:3] = port[1][2:0];
@@ -1081,6 +1109,7 @@ module tb_chest;
     j.slot = id % 20;
     j.frame = id / 20;
     j.dtype = (force_type >= 0) ? force_type : $urandom_range(0, 1);
+    j.mu = force_mu;
     j.cdm = (force_cdm > 0) ? force_cdm : $urandom_range(1, (j.dtype == 0) ? 2 : 3);
     j.layers = (force_layers > 0) ? force_layers : $urandom_range(1, 2);
     g0 = $urandom_range(0, j.cdm - 1);
@@ -1236,7 +1265,7 @@ module tb_chest;
           r_im = (1.0 - 2.0 * real'(c[2*m+1])) / SQRT2;
           clean_use[k] = 1'b1;
           // Common phase and timing offset of this DMRS symbol
-          rot = d.phase + 6.283185307179586 * d.tau * real'(k) / 2048.0;
+          rot = d.phase + 6.283185307179586 * d.tau * real'(k) / real'(j.fft_size());
           for (int rx = 0; rx < 2; rx++) begin
             real c_re, c_im;
             c_re = j.chan_re[rx][l][k] * $cos(rot) - j.chan_im[rx][l][k] * $sin(rot);
@@ -1533,6 +1562,10 @@ module tb_chest;
   real dph_cost_sum;
   real dph_cost_max;
   int dph_cost_n;
+  int truth_n;
+  real truth_max;
+  real truth_ref_max;
+  real truth_allowed_max;
 
   always @(posedge clk) begin
     if (debug_noise && u_dut.u_track.fin_v1)
@@ -1602,7 +1635,7 @@ module tb_chest;
   task automatic check_track(job_c j, int k);
     dmrs_c d, dp;
     trk_c t;
-    real sl_re, sl_im, sl_err, dp_re, dp_im, dp_err, full_re, full_im;
+    real sl_re, sl_im, sl_err, dp_re, dp_im, dp_err, full_re, full_im, round_pow;
     bit skipped;
     int found;
     d = j.dm[k];
@@ -1679,14 +1712,17 @@ module tb_chest;
     dp = j.dm[k-1];
 
     // Reference: sums over chunks of 8 carrier RBs of this symbol's pilots
-    // times the conjugate of the previous symbol's chunk sums
+    // times the conjugate of the previous symbol's chunk sums, each pilot
+    // first rotated by its symbol's timing record
     dp_re = 0.0;
     dp_im = 0.0;
     dp_err = 0.0;
+    round_pow = 0.0;
     full_re = 0.0;
     full_im = 0.0;
     for (int ch = 0; ch < 14; ch++) begin
-      real s1_re[4], s1_im[4], s2_re[4], s2_im[4], n1, big_int, m1, m2, step1;
+      real s1_re[4], s1_im[4], s2_re[4], s2_im[4], e1[4], e2[4], q1[4], q2[4], n1, big_int, step1;
+      real lsb1, lsb2;
       n1 = 0.0;
       big_int = 0.0;
       for (int v = 0; v < 4; v++) begin
@@ -1694,21 +1730,39 @@ module tb_chest;
         s1_im[v] = 0.0;
         s2_re[v] = 0.0;
         s2_im[v] = 0.0;
+        e1[v] = 0.0;
+        e2[v] = 0.0;
+        q1[v] = 0.0;
+        q2[v] = 0.0;
         if (v % 2 >= j.layers) continue;
         for (int r = 8 * ch; r < 8 * ch + 8 && r < j.nrb; r++) begin
           if (!j.alloc[r]) continue;
           for (int np = 0; np < j.pilots; np++) begin
             int p;
-            real a1, b1, a2, b2;
+            real a0, b0, a1, b1, a2, b2, t1, t2;
             p  = j.rb_base[r] + np;
-            a1 = dp.st_re[v*MAXPIL+p];
-            b1 = dp.st_im[v*MAXPIL+p];
-            a2 = d.st_re[v*MAXPIL+p];
-            b2 = d.st_im[v*MAXPIL+p];
+            t1 = j.record_turn(dp.rec, v % 2, r, np);
+            t2 = j.record_turn(d.rec, v % 2, r, np);
+            a0 = dp.st_re[v*MAXPIL+p];
+            b0 = dp.st_im[v*MAXPIL+p];
+            a1 = a0 * $cos(t1) - b0 * $sin(t1);
+            b1 = a0 * $sin(t1) + b0 * $cos(t1);
+            a0 = d.st_re[v*MAXPIL+p];
+            b0 = d.st_im[v*MAXPIL+p];
+            a2 = a0 * $cos(t2) - b0 * $sin(t2);
+            b2 = a0 * $sin(t2) + b0 * $cos(t2);
             s1_re[v] += a1;
             s1_im[v] += b1;
             s2_re[v] += a2;
             s2_im[v] += b2;
+            // Per part: the cut (3 LSBs) and the rotator's roundings (about
+            // 1.2 LSBs of its 11-bit output, 6 LSBs here). Its angle error,
+            // at most 0.012 rad, changes from pilot to pilot with the angle,
+            // so it is summed in power and taken three times.
+            e1[v] += 9.0 * pow2(dp.pexp[v/2]);
+            e2[v] += 9.0 * pow2(d.pexp[v/2]);
+            q1[v] += 1.44e-4 * (a1 * a1 + b1 * b1);
+            q2[v] += 1.44e-4 * (a2 * a2 + b2 * b2);
             full_re += a2 * a1 + b2 * b1;
             full_im += b2 * a1 - a2 * b1;
             if (v == 0) n1 += 1.0;
@@ -1722,14 +1776,20 @@ module tb_chest;
       end
       if (n1 == 0.0) continue;
       for (int v = 0; v < 4; v++) begin
+        real m1, m2;
         if (v % 2 >= j.layers) continue;
         dp_re += s2_re[v] * s1_re[v] + s2_im[v] * s1_im[v];
         dp_im += s2_im[v] * s1_re[v] - s2_re[v] * s1_im[v];
-        // Cut pilots move each part of a sum by 3 LSBs per pilot, and the
-        // previous symbol's sums keep 10 bits of their chunk's largest part
-        step1 = 4.0 * pow2(dp.pexp[v/2]) * ((big_int > 256.0) ? big_int / 256.0 : 1.0);
-        m1 = 3.0 * n1 * pow2(dp.pexp[v/2]) + step1;
-        m2 = 3.0 * n1 * pow2(d.pexp[v/2]);
+        // Rounding of the cut and the rotator, 0.55 cut LSBs RMS per part
+        lsb1 = 2.2 * pow2(dp.pexp[v/2]);
+        lsb2 = 2.2 * pow2(d.pexp[v/2]);
+        round_pow += n1 * (lsb2 * lsb2 * (s1_re[v] * s1_re[v] + s1_im[v] * s1_im[v]) +
+                           lsb1 * lsb1 * (s2_re[v] * s2_re[v] + s2_im[v] * s2_im[v]));
+        // The previous symbol's sums keep 10 bits of their chunk's largest
+        // part, counted in rotated LSBs (4 / 0.823 cut LSBs)
+        step1 = 4.9 * pow2(dp.pexp[v/2]) * ((big_int > 256.0) ? big_int / 256.0 : 1.0);
+        m1 = e1[v] + 3.0 * $sqrt(q1[v]) + step1;
+        m2 = e2[v] + 3.0 * $sqrt(q2[v]);
         dp_err += 2.0 * (m2 * (abs_r(
             s1_re[v]
         ) + abs_r(
@@ -1754,11 +1814,60 @@ module tb_chest;
       dph_cost_n++;
       if (cost > dph_cost_max) dph_cost_max = cost;
     end
+
+    // Against the truth: the common phase change at the carrier centre,
+    // which no channel weighting and no timing change may move. The bound
+    // adds five times the RMS angle of the roundings to the plusarg's.
+    if (truth_bound > 0.0 && !skipped) begin
+      real truth, miss, allowed;
+      allowed = truth_bound + 5.0 * $sqrt(round_pow) / $sqrt(dp_re * dp_re + dp_im * dp_im);
+      truth = d.phase - dp.phase + 6.283185307179586 * (d.tau - dp.tau) * real'(6 * j.nrb) /
+          real'(j.fft_size());
+      miss = abs_r(wrap($atan2(real'(t.dp_im), real'(t.dp_re)) - truth));
+      truth_n++;
+      if (miss > truth_max) truth_max = miss;
+      if (abs_r(wrap($atan2(dp_im, dp_re) - truth)) > truth_ref_max)
+        truth_ref_max = abs_r(wrap($atan2(dp_im, dp_re) - truth));
+      checks++;
+      if (allowed > truth_allowed_max) truth_allowed_max = allowed;
+      if (miss > allowed)
+        fail($sformatf(
+             "job %0d DMRS symbol %0d phase difference %f rad from the true %f, bound %f (timing change %0d/256)",
+             j.id,
+             d.sym,
+             miss,
+             wrap(truth),
+             allowed,
+             d.rec - dp.rec
+             ));
+    end
   endtask
 
   // ------------------------------------------------------------------
   // DMRS jobs
   int ctx_busy[RFL_NCTX];
+
+  // Timing records of the jobs' DMRS symbols, read as tracking would: a
+  // grant in three cycles of four, the word in the cycle after it, and
+  // noise on the bus in every other cycle
+  int rec_table[RFL_NCTX][RFL_NSYM];
+  bit rec_set[RFL_NCTX][RFL_NSYM];
+  logic [15:0] rec_lfsr = 16'hace1;
+  int rec_reads;
+
+  assign trk_che_rec_gnt = che_trk_rec_req && (rec_lfsr[1:0] != 2'b00);
+
+  always @(posedge clk) begin
+    rec_lfsr <= {rec_lfsr[14:0], rec_lfsr[15] ^ rec_lfsr[13] ^ rec_lfsr[12] ^ rec_lfsr[10]};
+    trk_che_rec_time <= rec_lfsr;
+    if (rst_n && !srst && che_trk_rec_req && trk_che_rec_gnt) begin
+      rec_reads++;
+      if (!rec_set[che_trk_rec_ctx][che_trk_rec_sym])
+        fail($sformatf("timing record read of context %0d symbol %0d, not a DMRS symbol",
+                       che_trk_rec_ctx, che_trk_rec_sym));
+      trk_che_rec_time <= 16'(rec_table[che_trk_rec_ctx][che_trk_rec_sym]);
+    end
+  end
   int dmrs_jobs;
   int dmrs_aborted;
   int last_dmrs_cycles;
@@ -1846,6 +1955,11 @@ module tb_chest;
       j = jobs[i];
       while (ctx_busy[j.ctx] != 0) @(posedge clk);
       ctx_busy[j.ctx] = 1;
+      foreach (rec_set[j.ctx][s]) rec_set[j.ctx][s] = 1'b0;
+      foreach (j.dm[k]) begin
+        rec_table[j.ctx][j.dm[k].sym] = j.dm[k].rec;
+        rec_set[j.ctx][j.dm[k].sym] = 1'b1;
+      end
       ctl_ctx_desc[j.ctx*RFL_D_W+:RFL_D_W] <= j.desc();
       ctl_ctx_abort[j.ctx] <= 1'b0;
       make_channel(j);
@@ -2074,7 +2188,9 @@ module tb_chest;
         // its set is free again for the third
         d.unused = (n_dm == 3 && k == 0);
         d.phase = urand(0.0, 6.283185307179586);
-        d.tau = urand(-2.0, 2.0);
+        // The timing record R is the symbol's offset in 1/256 sample pairs
+        d.rec = $urandom_range(0, 1024) - 512;
+        d.tau = real'(d.rec) / 256.0;
         d.set = -1;
         d.expo[0] = $urandom_range(4, 12);
         d.expo[1] = ($urandom_range(0, 2) == 0) ? d.expo[0] + $urandom_range(0, 3) - 1 : d.expo[0];
@@ -2264,6 +2380,8 @@ module tb_chest;
     if (!$value$plusargs("DMRS=%d", force_dmrs)) force_dmrs = 0;
     if (!$value$plusargs("GROUP=%d", force_group)) force_group = 0;
     colored = $test$plusargs("COLOR");
+    if (!$value$plusargs("MU=%d", force_mu)) force_mu = 0;
+    if (!$value$plusargs("TRUTH=%f", truth_bound)) truth_bound = 0.0;
     if (!$value$plusargs("UNUSED=%d", unused_pct)) unused_pct = 0;
     if (!$value$plusargs("COEF=%d", coef_mode)) coef_mode = 0;
     if (!$value$plusargs("SIGMA=%f", noise_sigma)) noise_sigma = 20.0;
@@ -2353,6 +2471,14 @@ module tb_chest;
           dph_cost_max,
           dph_cost_n
       );
+    if (truth_bound > 0.0) begin
+      $display(
+          "TRACKING phase difference against the truth: largest %0.4f rad over %0d (reference sums %0.4f), bounds %0.4f to %0.4f",
+          truth_max, truth_n, truth_ref_max, truth_bound, truth_allowed_max);
+      checks++;
+      if (truth_n == 0) fail("no phase difference checked against the truth");
+    end
+    $display("tb_chest: %0d timing records read", rec_reads);
     if (ratio_n > 0)
       $display(
           "NOISE diagonal terms against those of the unrounded model pilots: mean ratio %0.4f over %0d",
