@@ -287,9 +287,43 @@ terms aligned to the larger block exponent.
   and 2 for type 2, so the unit keeps the last three pilots of each antenna
   and layer, and a count of the pilots seen since the segment began.
 * The phase difference is ``sum over chunks c of S_d(c) conj(S_p(c))``, where
-  ``S(c)`` is the sum of a symbol's pilots in chunk ``c`` (carrier RBs ``8c``
-  to ``8c + 7``), ``d`` this DMRS symbol and ``p`` the job's DMRS symbol just
-  before it.
+  ``S(c)`` is the sum of a symbol's rotated pilots in chunk ``c`` (carrier RBs
+  ``8c`` to ``8c + 7``), ``d`` this DMRS symbol and ``p`` the job's DMRS
+  symbol just before it.
+
+Each pilot of the phase difference is first rotated by
+``-2 pi R (k - 6 NRB) / (256 N)``, where ``R`` is the timing record of its
+symbol and ``k`` the subcarrier at the middle of its CDM pair. A slip or
+drift between the two symbols then leaves no phase ramp in their product, so
+the chunks no longer weight a ramp by their power. At the start of a DMRS job
+the unit asks tracking for ``R`` (``che_trk_rec_req``) and latches it from
+``trk_che_rec_time`` in the cycle after the grant. Despreading carries each
+pilot's RB and pair (``che_ls_trk_place``, 9 bits) in place of the chunk
+number, so the rotator knows ``k`` also across allocation gaps.
+
+The rotator (``rfl_chest_rotate``) takes eight stages after the pilot's
+first register. The first multiplies ``R`` by an index of the pilot's place
+in one 16 by 11 bit multiplier, alone in its stage. The second forms the
+angle in ``2^-14`` turns with one add and takes the nearest quarter turn by
+swaps and ones' complements. Five stages run ten CORDIC iterations, two
+each, and the last rounds each part to 11 bits. The phase difference and the
+chunk sums therefore run 8 cycles behind the slope, and a measurement closes
+15 cycles after the despreading ends instead of 7.
+
+The rotated pilot is 0.823 times the cut pilot (half the CORDIC gain), the
+same for every pilot, so only the products' scale changes. By calculation
+the ten iterations leave at most 0.003 rad of the angle, and the rounding
+to 11 bits adds up to 0.006 rad for a pilot of 100 LSBs. With eight
+iterations the residual at a zero angle is a steady 0.007 rad, which a small
+record would turn into a bias. The slope takes the plain pilots, since a
+rotation would move it by the record.
+
+The rotation costs 470 flip-flops and no multiplier with both operands 12
+bits or wider (coarse step of ``make synth`` on the whole block, 6,445
+flip-flops in the chest's folder before and 6,915 after). Counted from the
+RTL, 375 of these are the rotator's stages, 41 the latched record, grid and
+index, 40 the wider place tags of despreading and 14 the phase path's own
+valid and widened registers, now separate from the slope's.
 
 The previous symbol's chunk sums are kept as a summary of 14 rows of 83 bits
 (one 10-bit mantissa per value and part and a shift per row), 1,162 bits, so
@@ -300,14 +334,14 @@ frame, slot, layers and ports) and to the DMRS symbol just before this one in
 the job's DMRS mask. It is never formed across jobs, and an aborted DMRS job
 leaves no summary.
 
-The chunk summary costs accuracy against the per-pilot sum ``sum of h_d(n)
-conj(h_p(n))``. For a channel that is static apart from a common phase, both
-give that phase exactly. A timing difference between the two symbols puts a
-phase ramp across each chunk, and a channel that changes across a chunk lowers
-its sum, so the chunks are weighted differently from the pilots. The unit test
-reports the angle between the two under its own channel (independent phase
-per PRG and layer, up to two samples of timing offset per DMRS symbol), see
-the measured table.
+The chunk summary costs accuracy against the per-pilot sum ``sum of
+h'_d(n) conj(h'_p(n))``. For a channel that is static apart from a common
+phase, both give that phase exactly, and with the rotation this also holds
+under a timing change that the records hold. A channel that changes across a
+chunk lowers its sum, so the chunks are weighted differently from the pilots.
+The unit test reports the angle between the two under its own channel
+(independent phase per PRG and layer, up to two samples of timing offset per
+DMRS symbol, which its records hold exactly), see the measured table.
 
 The carrier phase of the two symbols is not removed here. Tracking rotates
 ``che_trk_dphase`` by the carrier phase difference of the two symbols.
@@ -322,7 +356,7 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
    * - ``che_trk_valid``
      - 1
      - One pulse per DMRS symbol whose despreading ended without an abort,
-       about 11 cycles after the despreading ends
+       about 19 cycles after the despreading ends
    * - ``che_trk_ctx``, ``che_trk_sym``
      - 1, 4
      - Context and DMRS symbol of the measurement
@@ -339,6 +373,15 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
    * - ``che_trk_dsym_prev``
      - 4
      - The earlier DMRS symbol of the phase difference
+   * - ``che_trk_rec_req``
+     - 1
+     - Asks for the timing record, from the job's start until the grant
+   * - ``che_trk_rec_ctx``, ``che_trk_rec_sym``
+     - 1, 4
+     - Context and symbol of the record
+   * - ``trk_che_rec_gnt``, ``trk_che_rec_time``
+     - 1, 16
+     - Grant, and the record in the cycle after it
 
 Both results are scaled by a power of two chosen for each measurement, the
 same for I and Q, so that the larger of ``|I|`` and ``|Q|`` lies in
@@ -502,6 +545,13 @@ covariance operations and the coefficient port timing.
    * - ``track_*``
      - jobs with two or three DMRS symbols (in three, the first serves no
        data symbol), both types, one and two layers, PRG sizes
+   * - ``track_timing_*``
+     - the same with 2 RB PRGs of independent power and phase, little
+       noise, and 15 and 30 kHz. Every phase difference must lie within 0.01
+       rad plus five times the RMS angle of the pilots' roundings of the true
+       phase change at the carrier centre. With the rotation removed (records
+       read as zero, on a copy of the RTL) both tests fail, by up to 2.79 and
+       1.36 rad
    * - ``srst_*``, ``rst_*``, ``two_srst_*``, ``two_rst_*``
      - soft and hardware reset in the middle of traffic, then new jobs
    * - ``throughput``
@@ -557,21 +607,39 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
    * - Test
      - Phase differences checked (skipped)
      - Chunk sums against the per-pilot sum, mean and largest angle
+     - Largest distance from the true phase change
    * - ``track_two_s66``
-     - 28 (5)
-     - 0.037 rad, 0.198 rad
+     - 11 (9)
+     - 0.0022 rad, 0.0083 rad
+     -
    * - ``track_three_s67``
-     - 29 (3)
-     - 0.121 rad, 0.570 rad
+     - 24 (8)
+     - 0.0025 rad, 0.0059 rad
+     -
    * - ``track_three_groups_s68``
-     - 20 (0)
-     - 0.058 rad, 0.236 rad
+     - 16 (17)
+     - 0.0028 rad, 0.0117 rad
+     -
    * - ``track_wide_s69``
-     - 30 (2)
-     - 0.064 rad, 0.484 rad
+     - 22 (3)
+     - 0.0015 rad, 0.0069 rad
+     -
    * - ``track_type2_s70``
-     - 21 (4)
-     - 0.013 rad, 0.049 rad
+     - 27 (5)
+     - 0.0041 rad, 0.0223 rad
+     -
+   * - ``track_timing_s71``
+     - 13 (7)
+     - 0.0005 rad, 0.0014 rad
+     - 0.0113 rad (bound at least 0.0100)
+   * - ``track_timing_two_mu1_s72``
+     - 15 (16)
+     - 0.0005 rad, 0.0012 rad
+     - 0.0215 rad (bound at least 0.0100)
+
+A phase difference is skipped when the bound on the reference's error, which
+now includes the rotator's roundings and angle error, exceeds half its
+magnitude, mostly in chunks whose channel turns through a large angle.
 
 Every run also prints the mean ratio of the block's ``R00`` and ``R11`` to
 those from the model pilots before their rounding to 12 bits:
@@ -579,8 +647,9 @@ those from the model pilots before their rounding to 12 bits:
 
 The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8
-multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 8
-of 10 by 10 bits for tracking, 4 of 15 by 10 bits for ``K`` and one of 7 by
+multipliers with both operands 12 bits or wider (the bank, 15 by 12 bits), 4
+of 10 by 10 bits and 4 of 11 by 10 bits for tracking, one of 16 by 11 bits for
+the rotator's angle, 4 of 15 by 10 bits for ``K`` and one of 7 by
 11 bits for the group index, with the storage given under Storage. The plan
 gave the
 unit 6 multipliers. The bank needs 8 to form both layers of a tap in one
