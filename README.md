@@ -94,7 +94,8 @@ elab is likely missed. Verilator 5.052, slang, Yosys, Python 3 with NumPy and py
   (rotated copy from the capture buffer, 256-point transforms of both
   antennas, 240 subcarriers out) in the engine's spare time.
 - Tracking: a second-order frequency loop on the CP correlation, the phase
-  between DMRS symbols of one job and the PBCH-DMRS phase of the serving SSB,
+  between DMRS symbols of one job with each pilot rotated by its symbol's
+  timing record, and the PBCH-DMRS phase of the serving SSB,
   a timing loop on the estimates' phase slope with sample-clock drift and
   slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
   timing records that include the carrier phase.
@@ -108,7 +109,8 @@ elab is likely missed. Verilator 5.052, slang, Yosys, Python 3 with NumPy and py
   bias per coefficient set, Wiener interpolation from eight programmable
   coefficient sets with edge sets at allocation and PRG boundaries, removal of
   the DMRS power offset, and the phase slope and DMRS-to-DMRS phase for
-  tracking.
+  tracking, the latter on pilots rotated by a CORDIC by their symbols'
+  timing records.
 - Equalizer: the per-symbol phase and timing correction from the tracking
   records, MRC for one layer and MMSE-IRC for two with a closed-form inverse
   and one shared pipelined reciprocal, unbiased outputs and post-SINR per
@@ -135,7 +137,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 644,590 bits (615,479 in memories, 29,111 in flip-flops, all counted): over the limit | `make synth` |
+| Storage | at most 640,000 bits | 644,124 bits (612,843 in memories, 31,281 in flip-flops, all counted): over the limit. The rotation of the DMRS pilots for the DMRS phase adds 471 of them | `make synth` (its coarse step, run again for that change) |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
 | Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
@@ -182,13 +184,11 @@ target, or a weakness found by a test or by reasoning.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
   three times the typical figure of the specification's Accuracy paragraph in
   slots whose channel fades, not a bias of the discriminator.
-- The DMRS phase between two DMRS symbols is formed from chunk sums of 8 RB
-  without removing a timing change between the symbols. Under drift or a
-  slip between them and a channel whose power differs from chunk to chunk,
-  the chunks' phase ramps do not cancel and bias the frequency measurement.
-  By calculation, with 24 RB at 30 kHz, chunk powers of 2, 1 and 0.5 and one
-  sample of timing change over 9 symbols, the error is about 130 Hz. No
-  top-level test combines drift with a frequency-selective channel.
+- The DMRS phase removes a timing change between its two DMRS symbols only
+  as far as the timing records hold it. The timing loop's own error still
+  enters, weighted by the channel's power across the band. No top-level test
+  combines drift with a frequency-selective channel. The chest's unit tests
+  `track_timing_*` cover the rotation with known records.
 - The cell-search target is missed (84 of 100). Most misses are peaks with the
   right N_ID2 that SSB detection does not declare detected, and a few
   half-frame times 2.4 to 3.6 samples off with closely spaced paths.
