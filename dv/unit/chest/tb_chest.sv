@@ -448,6 +448,12 @@ module tb_chest;
       return -6.283185307179586 * real'(rec) * (kc - real'(6 * nrb)) / (256.0 * real'(fft_size()));
     endfunction
 
+    // Twice the distance of pilot np of RB r of layer l from 6 NRB
+    function int centre_distance2(int l, int r, int np);
+      if (dtype == 0) return 2 * (12 * r + 4 * np + 1 + lambda(l)) - 12 * nrb;
+      return 2 * (12 * r + 6 * np + 2 * lambda(l)) + 1 - 12 * nrb;
+    endfunction
+
     // Subcarrier offset in the RB of layer l's pair n' and k'
     function int pilot_offset(int l, int np, int kp);
       if (dtype == 0) return 4 * np + 2 * kp + lambda(l);
@@ -1628,6 +1634,57 @@ module tb_chest;
            ));
   endtask
 
+  // The rotator as the chest's document gives it: the angle R x2 in 2^-20
+  // turns (2^-19 at 30 kHz) cut to 2^-14 turns, the nearest quarter turn by
+  // swaps and ones' complements of the pilot times 8, ten CORDIC iterations
+  // with atan(2^-i) rounded to 2^-14 turns, and rounding of a sixteenth
+  int atan_table[10] = '{2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5};
+
+  function automatic void rotate_pilot(input int cut_re, input int cut_im, input int rec,
+                                       input int x2, input int mu, output int out_re,
+                                       output int out_im);
+    longint turn;
+    int angle, quarter, z, x, y, x_next;
+    turn = (longint'(rec) * longint'(x2)) & 64'hfffff;
+    if (mu == 1) turn = (turn << 1) & 64'hfffff;
+    angle = int'(turn >> 6);
+    quarter = ((angle >> 12) + ((angle >> 11) & 1)) & 3;
+    z = angle & 12'hfff;
+    if (z >= 2048) z -= 4096;
+    case (quarter)
+      0: begin
+        x = 8 * cut_re;
+        y = 8 * cut_im;
+      end
+      1: begin
+        x = 8 * cut_im;
+        y = -8 * cut_re - 1;
+      end
+      2: begin
+        x = -8 * cut_re - 1;
+        y = -8 * cut_im - 1;
+      end
+      default: begin
+        x = -8 * cut_im - 1;
+        y = 8 * cut_re;
+      end
+    endcase
+    for (int i = 0; i < 10; i++) begin
+      if (z >= 0) begin
+        x_next = x + (y >>> i);
+        y = y - (x >>> i);
+        z -= atan_table[i];
+      end else begin
+        x_next = x - (y >>> i);
+        y = y + (x >>> i);
+        z += atan_table[i];
+      end
+      x = x_next;
+    end
+    out_re = (x + 8) >>> 4;
+    out_im = (y + 8) >>> 4;
+  endfunction
+
   // Check the measurement of DMRS symbol k of a job. The slope reference
   // is the sum over values in use and pilot pairs one RB apart in one
   // segment of h(k) conj(h(k+12)), from the stored pilots; the block cuts
@@ -1713,7 +1770,7 @@ module tb_chest;
 
     // Reference: sums over chunks of 8 carrier RBs of this symbol's pilots
     // times the conjugate of the previous symbol's chunk sums, each pilot
-    // first rotated by its symbol's timing record
+    // first cut and rotated by its symbol's timing record as the block does
     dp_re = 0.0;
     dp_im = 0.0;
     dp_err = 0.0;
@@ -1721,7 +1778,7 @@ module tb_chest;
     full_re = 0.0;
     full_im = 0.0;
     for (int ch = 0; ch < 14; ch++) begin
-      real s1_re[4], s1_im[4], s2_re[4], s2_im[4], e1[4], e2[4], q1[4], q2[4], n1, big_int, step1;
+      real s1_re[4], s1_im[4], s2_re[4], s2_im[4], n1, big_int, step1;
       real lsb1, lsb2;
       n1 = 0.0;
       big_int = 0.0;
@@ -1730,17 +1787,24 @@ module tb_chest;
         s1_im[v] = 0.0;
         s2_re[v] = 0.0;
         s2_im[v] = 0.0;
-        e1[v] = 0.0;
-        e2[v] = 0.0;
-        q1[v] = 0.0;
-        q2[v] = 0.0;
         if (v % 2 >= j.layers) continue;
         for (int r = 8 * ch; r < 8 * ch + 8 && r < j.nrb; r++) begin
           if (!j.alloc[r]) continue;
           for (int np = 0; np < j.pilots; np++) begin
-            int p;
+            int p, x2, r1_re, r1_im, r2_re, r2_im;
             real a0, b0, a1, b1, a2, b2, t1, t2;
             p  = j.rb_base[r] + np;
+            x2 = j.centre_distance2(v % 2, r, np);
+            // The block's rotated pilots, from the pilots cut to 10 bits
+            rotate_pilot(dp.m_re[v*MAXPIL+p] >>> 2, dp.m_im[v*MAXPIL+p] >>> 2, dp.rec, x2, j.mu,
+                         r1_re, r1_im);
+            rotate_pilot(d.m_re[v*MAXPIL+p] >>> 2, d.m_im[v*MAXPIL+p] >>> 2, d.rec, x2, j.mu,
+                         r2_re, r2_im);
+            s1_re[v] += real'(r1_re) * 4.0 * pow2(dp.pexp[v/2]);
+            s1_im[v] += real'(r1_im) * 4.0 * pow2(dp.pexp[v/2]);
+            s2_re[v] += real'(r2_re) * 4.0 * pow2(d.pexp[v/2]);
+            s2_im[v] += real'(r2_im) * 4.0 * pow2(d.pexp[v/2]);
+            // Exact rotation of the stored pilots, for the per-pilot sum
             t1 = j.record_turn(dp.rec, v % 2, r, np);
             t2 = j.record_turn(d.rec, v % 2, r, np);
             a0 = dp.st_re[v*MAXPIL+p];
@@ -1751,18 +1815,6 @@ module tb_chest;
             b0 = d.st_im[v*MAXPIL+p];
             a2 = a0 * $cos(t2) - b0 * $sin(t2);
             b2 = a0 * $sin(t2) + b0 * $cos(t2);
-            s1_re[v] += a1;
-            s1_im[v] += b1;
-            s2_re[v] += a2;
-            s2_im[v] += b2;
-            // Per part: the cut (3 LSBs) and the rotator's roundings (about
-            // 1.2 LSBs of its 11-bit output, 6 LSBs here). Its angle error,
-            // at most 0.012 rad, changes from pilot to pilot with the angle,
-            // so it is summed in power and taken three times.
-            e1[v] += 9.0 * pow2(dp.pexp[v/2]);
-            e2[v] += 9.0 * pow2(d.pexp[v/2]);
-            q1[v] += 1.44e-4 * (a1 * a1 + b1 * b1);
-            q2[v] += 1.44e-4 * (a2 * a2 + b2 * b2);
             full_re += a2 * a1 + b2 * b1;
             full_im += b2 * a1 - a2 * b1;
             if (v == 0) n1 += 1.0;
@@ -1786,10 +1838,10 @@ module tb_chest;
         round_pow += n1 * (lsb2 * lsb2 * (s1_re[v] * s1_re[v] + s1_im[v] * s1_im[v]) +
                            lsb1 * lsb1 * (s2_re[v] * s2_re[v] + s2_im[v] * s2_im[v]));
         // The previous symbol's sums keep 10 bits of their chunk's largest
-        // part, counted in rotated LSBs (4 / 0.823 cut LSBs)
-        step1 = 4.9 * pow2(dp.pexp[v/2]) * ((big_int > 256.0) ? big_int / 256.0 : 1.0);
-        m1 = e1[v] + 3.0 * $sqrt(q1[v]) + step1;
-        m2 = e2[v] + 3.0 * $sqrt(q2[v]);
+        // part
+        step1 = 4.0 * pow2(dp.pexp[v/2]) * ((big_int > 256.0) ? big_int / 256.0 : 1.0);
+        m1 = step1;
+        m2 = 0.0;
         dp_err += 2.0 * (m2 * (abs_r(
             s1_re[v]
         ) + abs_r(
