@@ -420,7 +420,10 @@ have to wait. Every test must see at least 10 engine reads that wait.
      - 0
 
 The unit testbench holds no chest and no SSB detection, so the DMRS and SSB
-sums in these tests come from the testbench's own estimates, and the
-chest's record read is tied off. The chest's unit tests (``track_timing_*``)
-and the top-level tests exercise that read.
+sums in these tests come from the testbench's own estimates. It reads every
+record it checks a second time through the chest's port, 1 to 24 cycles
+later, and requires the word the equalizer's port gave, unless a CP end came
+in between. Every test must compare at least 10 such reads. The list
+compared 121 to 385 per test, of which some waited 11 to 34 cycles in all for
+the equalizer or the engine.
 The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.

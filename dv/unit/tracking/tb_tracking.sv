@@ -62,6 +62,11 @@ module tb_tracking;
   logic [31:0] ssb_trk_slope = '0;
   logic [31:0] ssb_trk_time = '0;
   logic        eq_trk_rd_en = 1'b0;
+  logic        che_rec_req = 1'b0;
+  logic [ 0:0] che_rec_ctx = 1'b0;
+  logic [ 3:0] che_rec_sym = 4'd0;
+  wire         trk_che_rec_gnt;
+  wire  [15:0] trk_che_rec_time;
   logic [ 0:0] eq_trk_rd_ctx = '0;
   logic [ 3:0] eq_trk_rd_sym = '0;
 
@@ -279,11 +284,11 @@ module tb_tracking;
       .eq_trk_rd_en         (eq_trk_rd_en),
       .eq_trk_rd_ctx        (eq_trk_rd_ctx),
       .eq_trk_rd_sym        (eq_trk_rd_sym),
-      .che_trk_rec_req      (1'b0),
-      .che_trk_rec_ctx      (1'b0),
-      .che_trk_rec_sym      (4'd0),
-      .trk_che_rec_gnt      (),
-      .trk_che_rec_time     (),
+      .che_trk_rec_req      (che_rec_req),
+      .che_trk_rec_ctx      (che_rec_ctx),
+      .che_trk_rec_sym      (che_rec_sym),
+      .trk_che_rec_gnt      (trk_che_rec_gnt),
+      .trk_che_rec_time     (trk_che_rec_time),
       .trk_rec_phase        (trk_rec_phase),
       .trk_rec_time         (trk_rec_time),
       .trk_freq             (trk_freq),
@@ -1119,6 +1124,8 @@ module tb_tracking;
     last_read_cycle = -100;
     other_read_cycle = -100;
     read_collisions = 0;
+    chest_reads = 0;
+    chest_wait_cycles = 0;
     after_reset_cycle = -100;
     slots_seen = 0;
     worst_grid = 0;
@@ -1298,6 +1305,7 @@ module tb_tracking;
       other_read_cycle = cycle;
     end
     if (eq_trk_rd_en) last_read_cycle = cycle;
+    drive_chest_read();
 
     // References
     if (che_cycle == cycle) begin
@@ -1386,6 +1394,7 @@ module tb_tracking;
     if (rec_checked < 20 && test_name != "open") fail($sformatf("only %0d record checks", rec_checked));
     check(read_collisions >= 10, $sformatf("only %0d engine record reads met an equalizer read",
                                            read_collisions));
+    check(chest_reads >= 10, $sformatf("only %0d chest record reads compared", chest_reads));
     if (test_name == "open") begin
       check(meas_count[1] >= 5 && meas_count[3] >= 5 && meas_count[4] >= 50, "too few frequency measurements");
       check(meas_time_count[0] >= 5 && meas_time_count[2] >= 5, "too few timing measurements");
@@ -1436,6 +1445,8 @@ module tb_tracking;
              worst_rec_phase, rec_phase_sym, worst_rec_time, rec_time_sym);
     if (rec_exact > 0) $display("tb_tracking: %0d record pairs read back against the carrier phase", rec_exact);
     $display("tb_tracking: %0d engine record reads waited for an equalizer read", read_collisions);
+    $display("tb_tracking: %0d chest record reads compared, %0d cycles waited for the port", chest_reads,
+             chest_wait_cycles);
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
     for (int k = 0; k < 5; k++) begin
@@ -1451,6 +1462,50 @@ module tb_tracking;
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED %s seed %0d: %0d checks", test_name, seed, checks);
     $finish;
+  endtask
+
+  // Chest reads of the timing record: granted in a cycle, the word in the
+  // next one. A read is compared with the equalizer's read of the same
+  // record just before it, unless a CP end may have rewritten it.
+  logic    che_rec_granted = 1'b0;
+  longint  last_cp_end_cycle = -100;
+  logic [15:0] che_rec_expect;
+  longint  che_rec_from;
+  longint  che_rec_at = -1;
+  logic [0:0] che_rec_next_ctx;
+  logic [3:0] che_rec_next_sym;
+  longint  chest_reads;
+  longint  chest_wait_cycles;
+
+  always @(posedge clk) begin
+    che_rec_granted <= rst_n && !srst && che_rec_req && trk_che_rec_gnt;
+    if (rst_n && !srst && che_rec_req && !trk_che_rec_gnt) chest_wait_cycles <= chest_wait_cycles + 1;
+    if (sym_cp_end) last_cp_end_cycle <= cycle;
+  end
+
+  task automatic drive_chest_read();
+    if (!rst_n || srst) begin
+      che_rec_req = 1'b0;
+    end else if (che_rec_granted) begin
+      if (last_cp_end_cycle < che_rec_from - 1) begin
+        chest_reads++;
+        check(trk_che_rec_time == che_rec_expect, $sformatf(
+              "chest read of record %0d/%0d gave %0d, the equalizer's read %0d", che_rec_ctx,
+              che_rec_sym, s16(trk_che_rec_time), s16(che_rec_expect)));
+      end
+      che_rec_req = 1'b0;
+    end else if (!che_rec_req && read_cycle >= 0 && read_cycle + 2 == cycle) begin
+      // Ask a few cycles later, so that some reads meet the others
+      che_rec_at = cycle + rnd_range(1, 24);
+      che_rec_expect = rec_hold_time;
+      che_rec_from = read_cycle;
+      che_rec_next_ctx = read_ctx;
+      che_rec_next_sym = 4'(read_sym);
+    end else if (!che_rec_req && che_rec_at == cycle) begin
+      che_rec_req = 1'b1;
+      che_rec_ctx = che_rec_next_ctx;
+      che_rec_sym = che_rec_next_sym;
+    end
   endtask
 
   // Engine reads that meet an equalizer read
