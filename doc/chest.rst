@@ -551,7 +551,7 @@ covariance operations and the coefficient port timing.
        rad plus five times the RMS angle of the pilots' roundings of the true
        phase change at the carrier centre. With the rotation removed (records
        read as zero, on a copy of the RTL) both tests fail, by up to 2.79 and
-       1.36 rad
+       3.07 rad
    * - ``srst_*``, ``rst_*``, ``two_srst_*``, ``two_rst_*``
      - soft and hardware reset in the middle of traffic, then new jobs
    * - ``throughput``
@@ -606,40 +606,43 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
 
    * - Test
      - Phase differences checked (skipped)
-     - Chunk sums against the per-pilot sum, mean and largest angle
+     - Chunk sums against the exact per-pilot sum, mean and largest angle
      - Largest distance from the true phase change
    * - ``track_two_s66``
-     - 11 (9)
-     - 0.0022 rad, 0.0083 rad
+     - 20 (0)
+     - 0.0059 rad, 0.0262 rad
      -
    * - ``track_three_s67``
-     - 24 (8)
-     - 0.0025 rad, 0.0059 rad
+     - 32 (0)
+     - 0.0030 rad, 0.0119 rad
      -
    * - ``track_three_groups_s68``
-     - 16 (17)
-     - 0.0028 rad, 0.0117 rad
+     - 33 (0)
+     - 0.0050 rad, 0.0223 rad
      -
    * - ``track_wide_s69``
-     - 22 (3)
-     - 0.0015 rad, 0.0069 rad
+     - 25 (0)
+     - 0.0026 rad, 0.0118 rad
      -
    * - ``track_type2_s70``
-     - 27 (5)
-     - 0.0041 rad, 0.0223 rad
+     - 32 (0)
+     - 0.0052 rad, 0.0196 rad
      -
    * - ``track_timing_s71``
-     - 13 (7)
-     - 0.0005 rad, 0.0014 rad
-     - 0.0113 rad (bound at least 0.0100)
+     - 20 (0)
+     - 0.0049 rad, 0.0159 rad
+     - 0.0158 rad (bound at least 0.0100)
    * - ``track_timing_two_mu1_s72``
-     - 15 (16)
-     - 0.0005 rad, 0.0012 rad
+     - 31 (0)
+     - 0.0044 rad, 0.0224 rad
      - 0.0215 rad (bound at least 0.0100)
 
-A phase difference is skipped when the bound on the reference's error, which
-now includes the rotator's roundings and angle error, exceeds half its
-magnitude, mostly in chunks whose channel turns through a large angle.
+The reference of the phase difference cuts and rotates each pilot as the
+rotator does, bit for bit, so its error bound holds only the chunk summary's
+mantissas and the alignment of the terms. The exact per-pilot sum rotates the
+stored pilots in real arithmetic. Before the rotation the same five
+``track_*`` tests gave a mean of 0.013 to 0.121 rad and a largest angle of
+0.049 to 0.570 rad against the unrotated per-pilot sum.
 
 Every run also prints the mean ratio of the block's ``R00`` and ``R11`` to
 those from the model pilots before their rounding to 12 bits:
