@@ -11,15 +11,20 @@ module rfl_ssb_dmrs (
     dm_search,
     dm_nid,
     dm_v,
+    dm_wide,
+    dm_sym3_ok,
     dm_done,
     dm_best_i,
     dm_best_a1_re,
     dm_best_a1_im,
     dm_best_a3_re,
     dm_best_a3_im,
+    dm_slope_re,
+    dm_slope_im,
     dm_ren,
     dm_raddr_a,
-    dm_raddr_bc,
+    dm_raddr_b,
+    dm_raddr_c,
     ram_a_rdata,
     ram_b_rdata,
     ram_c_rdata,
@@ -53,19 +58,26 @@ module rfl_ssb_dmrs (
   localparam integer BITS_N = NWORDS * WORD_W;
   localparam integer Q_W = 8;
   localparam [WORDS_W-1:0] REQ_WORDS = 7'd12;
-  localparam [Q_W-1:0] Q_SYM1_FIRST = 8'd14;
-  localparam [Q_W-1:0] Q_SYM3_FIRST = 8'd98;
   localparam integer PIPE = 4;
+  localparam integer LS_W = IQ_W + 2;
+  localparam integer PAIR_W = IQ_W + 3;
+  localparam [5:0] SLOPE_LAG = 6'd8;
+  localparam [5:0] SLOPE_LAST = 6'd50;
+  localparam [Q_W-1:0] Q_SYM3_M0 = 8'd84;
+  localparam [5:0] CENTRE_M0 = 6'd14;
 
-  localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_REQ = 3'd1;
-  localparam [STATE_W-1:0] ST_WORDS = 3'd2;
-  localparam [STATE_W-1:0] ST_RUN = 3'd3;
-  localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
-  localparam [STATE_W-1:0] ST_CMP = 3'd5;
-  localparam [STATE_W-1:0] ST_MAG = 3'd6;
-  localparam [STATE_W-1:0] ST_MAG3 = 3'd7;
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_REQ = 4'd1;
+  localparam [STATE_W-1:0] ST_WORDS = 4'd2;
+  localparam [STATE_W-1:0] ST_RUN = 4'd3;
+  localparam [STATE_W-1:0] ST_DRAIN = 4'd4;
+  localparam [STATE_W-1:0] ST_CMP = 4'd5;
+  localparam [STATE_W-1:0] ST_MAG = 4'd6;
+  localparam [STATE_W-1:0] ST_MAG3 = 4'd7;
+  localparam [STATE_W-1:0] ST_SLOPE = 4'd8;
+  localparam [STATE_W-1:0] ST_SLOPE_DRAIN = 4'd9;
+  localparam [STATE_W-1:0] ST_SUM = 4'd10;
 
   input wire clk;
   input wire rst_n;
@@ -77,15 +89,20 @@ module rfl_ssb_dmrs (
   input wire dm_search;
   input wire [RFL_NID_W-1:0] dm_nid;
   input wire [1:0] dm_v;
+  input wire dm_wide;
+  input wire dm_sym3_ok;
   output reg dm_done;
   output reg [RFL_SSB_IDX_W-1:0] dm_best_i;
   output reg signed [ACC_W-1:0] dm_best_a1_re;
   output reg signed [ACC_W-1:0] dm_best_a1_im;
   output reg signed [ACC_W-1:0] dm_best_a3_re;
   output reg signed [ACC_W-1:0] dm_best_a3_im;
+  output wire signed [ACC_W-1:0] dm_slope_re;
+  output wire signed [ACC_W-1:0] dm_slope_im;
   output wire dm_ren;
   output wire [7:0] dm_raddr_a;
-  output wire [7:0] dm_raddr_bc;
+  output wire [7:0] dm_raddr_b;
+  output wire [7:0] dm_raddr_c;
   input wire [RFL_SSB_CPLX_W-1:0] ram_a_rdata;
   input wire [RFL_SSB_CPLX_W-1:0] ram_b_rdata;
   input wire [RFL_SSB_CPLX_W-1:0] ram_c_rdata;
@@ -103,7 +120,10 @@ module rfl_ssb_dmrs (
 
   reg [STATE_W-1:0] dm_state;
   reg dm_searching;
+  reg dm_sloping;
   reg [CINIT_W-1:0] dm_cinit;
+  reg [CINIT_W-1:0] dm_best_cinit;
+  reg [1:0] slope_step;
   reg [CINIT_W-1:0] dm_step;
   reg [RFL_SSB_IDX_W-1:0] dm_i;
   reg [3:0] dm_word;
@@ -126,17 +146,22 @@ module rfl_ssb_dmrs (
   wire [CINIT_W-1:0] cinit_step = {11'b0, nid_quarter, 11'b0} + 31'd64;
   wire [CINIT_W-1:0] cinit_first = cinit_step + {29'b0, dm_nid[1:0]};
 
-  // Hypothesis run: RE j of the centre band, n = 4 j + v
+  // Hypothesis run: RE j of the centre band, n = 4 j + v, DMRS RE m = j + 14
+  // of the band. The slope run reads the DMRS REs m, m + 1, m + 8 and m + 9.
   wire [6:0] run_n = {dm_j[4:0], dm_v};
   wire [5:0] run_last = (dm_v == 2'd3) ? 6'd30 : 6'd31;
   wire run_active = (dm_state == ST_RUN);
-  assign dm_ren = run_active;
-  assign dm_raddr_bc = {dm_ant, run_n};
-  assign dm_raddr_a = {dm_ant, 2'b00, dm_j[4:0]};
+  wire slope_active = (dm_state == ST_SLOPE);
+  wire [5:0] slope_m = dm_j + (slope_step[1] ? SLOPE_LAG : 6'd0) + {5'd0, slope_step[0]};
+  wire [5:0] run_m = slope_active ? slope_m : dm_j + CENTRE_M0;
+  assign dm_ren = run_active || slope_active;
+  assign dm_raddr_b = {dm_ant, run_n};
+  assign dm_raddr_a = {dm_ant, 1'b0, run_m};
+  assign dm_raddr_c = dm_wide ? {dm_ant, 1'b0, run_m} : {dm_ant, run_n};
 
   // Sequence bits of the QPSK symbols of symbols 1 and 3
-  wire [Q_W-1:0] q1 = Q_SYM1_FIRST + {2'b0, dm_j};
-  wire [Q_W-1:0] q3 = Q_SYM3_FIRST + {2'b0, dm_j};
+  wire [Q_W-1:0] q1 = {2'b0, run_m};
+  wire [Q_W-1:0] q3 = Q_SYM3_M0 + {2'b0, run_m};
   localparam integer QPSK_N = BITS_N / 2;
 
   function [1:0] qpsk_bits;
@@ -162,6 +187,11 @@ module rfl_ssb_dmrs (
 
   // Pipeline: read, products, sums, QPSK removal, accumulation
   reg [PIPE-1:0] pipe_valid;
+  reg slope_rd;
+  reg [1:0] slope_rd_step;
+  reg slope_rot;
+  reg [1:0] slope_rot_step;
+  reg slope_pair;
   reg [1:0] r1_d1;
   reg [1:0] r3_d1;
   reg [1:0] r1_d2;
@@ -169,12 +199,108 @@ module rfl_ssb_dmrs (
   reg [1:0] r1_d3;
   reg [1:0] r3_d3;
 
-  wire signed [IQ_W-1:0] y1_i = ram_c_rdata[IQ_W-1:0];
-  wire signed [IQ_W-1:0] y1_q = ram_c_rdata[RFL_SSB_CPLX_W-1:IQ_W];
-  wire signed [IQ_W-1:0] y2_i = ram_b_rdata[IQ_W-1:0];
-  wire signed [IQ_W-1:0] y2_q = ram_b_rdata[RFL_SSB_CPLX_W-1:IQ_W];
-  wire signed [IQ_W-1:0] y3_i = ram_a_rdata[IQ_W-1:0];
-  wire signed [IQ_W-1:0] y3_q = ram_a_rdata[RFL_SSB_CPLX_W-1:IQ_W];
+  // LS estimate of a DMRS RE, y conj(r) sqrt(2)
+  function [2*LS_W-1:0] ls_rotate;
+    input [RFL_SSB_CPLX_W-1:0] y;
+    input [1:0] c;
+    reg signed [LS_W-1:0] y_re;
+    reg signed [LS_W-1:0] y_im;
+    reg signed [LS_W-1:0] a_re;
+    reg signed [LS_W-1:0] a_im;
+    begin
+      y_re = {{2{y[IQ_W-1]}}, y[IQ_W-1:0]};
+      y_im = {{2{y[RFL_SSB_CPLX_W-1]}}, y[RFL_SSB_CPLX_W-1:IQ_W]};
+      a_re = c[0] ? -y_re : y_re;
+      a_im = c[0] ? -y_im : y_im;
+      ls_rotate = {c[1] ? a_im + y_re : a_im - y_re, c[1] ? a_re - y_im : a_re + y_im};
+    end
+  endfunction
+
+  // Pair sum over four, saturated to the 10-bit multiplier operand
+  function [IQ_W-1:0] pair_scale;
+    input signed [PAIR_W-3:0] quarter;
+    begin
+      if (quarter > $signed({{(PAIR_W - 2 - IQ_W) {1'b0}}, {1'b0, {(IQ_W - 1) {1'b1}}}})) begin
+        pair_scale = {1'b0, {(IQ_W - 1) {1'b1}}};
+      end else if (quarter < $signed({{(PAIR_W - 2 - IQ_W) {1'b1}}, {1'b1, {(IQ_W - 1) {1'b0}}}})) begin
+        pair_scale = {1'b1, {(IQ_W - 1) {1'b0}}};
+      end else begin
+        pair_scale = quarter[IQ_W-1:0];
+      end
+    end
+  endfunction
+
+  // Slope run: LS of symbols 1 (RAM C) and 3 (RAM A), summed over adjacent
+  // DMRS REs, the lower pair held while the upper one is formed
+  reg signed [LS_W-1:0] ls1_re;
+  reg signed [LS_W-1:0] ls1_im;
+  reg signed [LS_W-1:0] ls3_re;
+  reg signed [LS_W-1:0] ls3_im;
+  reg signed [PAIR_W-1:0] pair1_re;
+  reg signed [PAIR_W-1:0] pair1_im;
+  reg signed [PAIR_W-1:0] pair3_re;
+  reg signed [PAIR_W-1:0] pair3_im;
+  reg [RFL_SSB_CPLX_W-1:0] low1;
+  reg [RFL_SSB_CPLX_W-1:0] low3;
+  wire [RFL_SSB_CPLX_W-1:0] high1 = {pair_scale(pair1_im[PAIR_W-1:2]), pair_scale(pair1_re[PAIR_W-1:2])};
+  wire [RFL_SSB_CPLX_W-1:0] high3 = {pair_scale(pair3_im[PAIR_W-1:2]), pair_scale(pair3_re[PAIR_W-1:2])};
+
+  // Multiplier operands: y conj(o), hypothesis run y = Y1 or Y3 and o = H2,
+  // slope run y = lower pair and o = upper pair
+  wire [RFL_SSB_CPLX_W-1:0] op_y1 = dm_sloping ? low1 : ram_c_rdata;
+  wire [RFL_SSB_CPLX_W-1:0] op_y3 = dm_sloping ? low3 : ram_a_rdata;
+  wire [RFL_SSB_CPLX_W-1:0] op_o1 = dm_sloping ? high1 : ram_b_rdata;
+  wire [RFL_SSB_CPLX_W-1:0] op_o3 = dm_sloping ? high3 : ram_b_rdata;
+  wire signed [IQ_W-1:0] y1_i = op_y1[IQ_W-1:0];
+  wire signed [IQ_W-1:0] y1_q = op_y1[RFL_SSB_CPLX_W-1:IQ_W];
+  wire signed [IQ_W-1:0] o1_i = op_o1[IQ_W-1:0];
+  wire signed [IQ_W-1:0] o1_q = op_o1[RFL_SSB_CPLX_W-1:IQ_W];
+  wire signed [IQ_W-1:0] y3_i = op_y3[IQ_W-1:0];
+  wire signed [IQ_W-1:0] y3_q = op_y3[RFL_SSB_CPLX_W-1:IQ_W];
+  wire signed [IQ_W-1:0] o3_i = op_o3[IQ_W-1:0];
+  wire signed [IQ_W-1:0] o3_q = op_o3[RFL_SSB_CPLX_W-1:IQ_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_rd <= 1'b0;
+      slope_rot <= 1'b0;
+      slope_pair <= 1'b0;
+    end else if (srst) begin
+      slope_rd <= 1'b0;
+      slope_rot <= 1'b0;
+      slope_pair <= 1'b0;
+    end else begin
+      slope_rd <= slope_active;
+      slope_rot <= slope_rd;
+      slope_pair <= slope_rot && (slope_rot_step == 2'd3);
+    end
+  end
+
+  always @(posedge clk) begin
+    slope_rd_step  <= slope_step;
+    slope_rot_step <= slope_rd_step;
+    if (slope_rd) begin
+      {ls1_im, ls1_re} <= ls_rotate(ram_c_rdata, r1_d1);
+      {ls3_im, ls3_re} <= ls_rotate(ram_a_rdata, r3_d1);
+    end
+    if (slope_rot) begin
+      if (slope_rot_step[0]) begin
+        pair1_re <= pair1_re + {ls1_re[LS_W-1], ls1_re};
+        pair1_im <= pair1_im + {ls1_im[LS_W-1], ls1_im};
+        pair3_re <= pair3_re + {ls3_re[LS_W-1], ls3_re};
+        pair3_im <= pair3_im + {ls3_im[LS_W-1], ls3_im};
+      end else begin
+        pair1_re <= {ls1_re[LS_W-1], ls1_re};
+        pair1_im <= {ls1_im[LS_W-1], ls1_im};
+        pair3_re <= {ls3_re[LS_W-1], ls3_re};
+        pair3_im <= {ls3_im[LS_W-1], ls3_im};
+      end
+      if (slope_rot_step == 2'd2) begin
+        low1 <= high1;
+        low3 <= high3;
+      end
+    end
+  end
 
   reg signed [PROD_W-1:0] p1_ii;
   reg signed [PROD_W-1:0] p1_qq;
@@ -223,20 +349,25 @@ module rfl_ssb_dmrs (
     r3_d2 <= r3_d1;
     r1_d3 <= r1_d2;
     r3_d3 <= r3_d2;
-    p1_ii <= y1_i * y2_i;
-    p1_qq <= y1_q * y2_q;
-    p1_qi <= y1_q * y2_i;
-    p1_iq <= y1_i * y2_q;
-    p3_ii <= y3_i * y2_i;
-    p3_qq <= y3_q * y2_q;
-    p3_qi <= y3_q * y2_i;
-    p3_iq <= y3_i * y2_q;
+    p1_ii <= y1_i * o1_i;
+    p1_qq <= y1_q * o1_q;
+    p1_qi <= y1_q * o1_i;
+    p1_iq <= y1_i * o1_q;
+    p3_ii <= y3_i * o3_i;
+    p3_qq <= y3_q * o3_q;
+    p3_qi <= y3_q * o3_i;
+    p3_iq <= y3_i * o3_q;
     t1_re <= p1_ii + p1_qq;
     t1_im <= p1_qi - p1_iq;
     t3_re <= p3_ii + p3_qq;
     t3_im <= p3_qi - p3_iq;
-    u1 <= qpsk_rotate(t1_re, t1_im, r1_d3);
-    u3 <= qpsk_rotate(t3_re, t3_im, r3_d3);
+    if (dm_sloping) begin
+      u1 <= {t1_im[TERM_W-1], t1_im, t1_re[TERM_W-1], t1_re};
+      u3 <= {t3_im[TERM_W-1], t3_im, t3_re[TERM_W-1], t3_re};
+    end else begin
+      u1 <= qpsk_rotate(t1_re, t1_im, r1_d3);
+      u3 <= qpsk_rotate(t3_re, t3_im, r3_d3);
+    end
   end
 
   // Magnitude as in the SSS search, max(L, 7/8 L + S/2), over two cycles,
@@ -279,10 +410,13 @@ module rfl_ssb_dmrs (
     if (!rst_n) begin
       dm_state <= ST_IDLE;
       dm_searching <= 1'b0;
+      dm_sloping <= 1'b0;
       dm_loaded <= 1'b0;
       dm_done <= 1'b0;
       dm_cinit <= {CINIT_W{1'b0}};
+      dm_best_cinit <= {CINIT_W{1'b0}};
       dm_step <= {CINIT_W{1'b0}};
+      slope_step <= 2'd0;
       dm_i <= {RFL_SSB_IDX_W{1'b0}};
       dm_word <= 4'd0;
       dm_j <= 6'd0;
@@ -294,10 +428,13 @@ module rfl_ssb_dmrs (
     end else if (srst) begin
       dm_state <= ST_IDLE;
       dm_searching <= 1'b0;
+      dm_sloping <= 1'b0;
       dm_loaded <= 1'b0;
       dm_done <= 1'b0;
       dm_cinit <= {CINIT_W{1'b0}};
+      dm_best_cinit <= {CINIT_W{1'b0}};
       dm_step <= {CINIT_W{1'b0}};
+      slope_step <= 2'd0;
       dm_i <= {RFL_SSB_IDX_W{1'b0}};
       dm_word <= 4'd0;
       dm_j <= 6'd0;
@@ -308,18 +445,20 @@ module rfl_ssb_dmrs (
       pipe_valid <= {PIPE{1'b0}};
     end else begin
       dm_done <= 1'b0;
-      pipe_valid <= {pipe_valid[PIPE-2:0], run_active};
+      pipe_valid <= {pipe_valid[PIPE-2:1], pipe_valid[0] || slope_pair, run_active};
 
       case (dm_state)
         ST_IDLE: begin
           if (dm_load) begin
             dm_state <= ST_REQ;
             dm_searching <= 1'b0;
+            dm_sloping <= 1'b0;
             dm_loaded <= 1'b0;
             dm_cinit <= dm_load_cinit;
           end else if (dm_search) begin
             dm_state <= ST_REQ;
             dm_searching <= 1'b1;
+            dm_sloping <= 1'b0;
             dm_loaded <= 1'b0;
             dm_cinit <= cinit_first;
             dm_step <= cinit_step;
@@ -337,10 +476,13 @@ module rfl_ssb_dmrs (
           if (seq_out_valid) begin
             dm_word <= dm_word + 1'b1;
             if (seq_out_last) begin
-              if (dm_searching) begin
+              dm_j <= 6'd0;
+              dm_ant <= 1'b0;
+              slope_step <= 2'd0;
+              if (dm_sloping) begin
+                dm_state <= ST_SLOPE;
+              end else if (dm_searching) begin
                 dm_state <= ST_RUN;
-                dm_j <= 6'd0;
-                dm_ant <= 1'b0;
               end else begin
                 dm_state  <= ST_IDLE;
                 dm_loaded <= 1'b1;
@@ -369,8 +511,15 @@ module rfl_ssb_dmrs (
             dm_best_valid <= 1'b1;
             best_metric <= cur_metric;
             dm_best_i <= dm_i;
+            dm_best_cinit <= dm_cinit;
           end
-          if (dm_i == {RFL_SSB_IDX_W{1'b1}}) begin
+          if ((dm_i == {RFL_SSB_IDX_W{1'b1}}) && dm_wide) begin
+            // Fetch the best hypothesis's sequence again for the slope run
+            dm_state <= ST_REQ;
+            dm_searching <= 1'b0;
+            dm_sloping <= 1'b1;
+            dm_cinit <= (!dm_best_valid || (cur_metric > best_metric)) ? dm_cinit : dm_best_cinit;
+          end else if (dm_i == {RFL_SSB_IDX_W{1'b1}}) begin
             dm_state <= ST_IDLE;
             dm_done  <= 1'b1;
           end else begin
@@ -378,6 +527,29 @@ module rfl_ssb_dmrs (
             dm_i <= dm_i + 1'b1;
             dm_cinit <= dm_cinit + dm_step;
           end
+        end
+        ST_SLOPE: begin
+          slope_step <= slope_step + 1'b1;
+          if (slope_step == 2'd3) begin
+            dm_j <= dm_j + 1'b1;
+            if (dm_j == SLOPE_LAST) begin
+              dm_j   <= 6'd0;
+              dm_ant <= !dm_ant;
+              if (dm_ant) begin
+                dm_state <= ST_SLOPE_DRAIN;
+              end
+            end
+          end
+        end
+        ST_SLOPE_DRAIN: begin
+          if (!slope_rd && !slope_rot && !slope_pair && (pipe_valid == {PIPE{1'b0}})) begin
+            dm_state <= ST_SUM;
+          end
+        end
+        ST_SUM: begin
+          dm_state <= ST_IDLE;
+          dm_sloping <= 1'b0;
+          dm_done <= 1'b1;
         end
         default: dm_state <= ST_IDLE;
       endcase
@@ -394,11 +566,17 @@ module rfl_ssb_dmrs (
       a1_im <= {ACC_W{1'b0}};
       a3_re <= {ACC_W{1'b0}};
       a3_im <= {ACC_W{1'b0}};
+    end else if (dm_state == ST_SUM) begin
+      a1_re <= a1_re + a3_re;
+      a1_im <= a1_im + a3_im;
     end else if (pipe_valid[PIPE-1]) begin
       a1_re <= a1_re + {{(ACC_W - ROT_W) {u1[ROT_W-1]}}, u1[ROT_W-1:0]};
       a1_im <= a1_im + {{(ACC_W - ROT_W) {u1[2*ROT_W-1]}}, u1[2*ROT_W-1:ROT_W]};
-      a3_re <= a3_re + {{(ACC_W - ROT_W) {u3[ROT_W-1]}}, u3[ROT_W-1:0]};
-      a3_im <= a3_im + {{(ACC_W - ROT_W) {u3[2*ROT_W-1]}}, u3[2*ROT_W-1:ROT_W]};
+      // A lost symbol 3 leaves stale words in RAM A
+      if (dm_sym3_ok) begin
+        a3_re <= a3_re + {{(ACC_W - ROT_W) {u3[ROT_W-1]}}, u3[ROT_W-1:0]};
+        a3_im <= a3_im + {{(ACC_W - ROT_W) {u3[2*ROT_W-1]}}, u3[2*ROT_W-1:ROT_W]};
+      end
     end
     if (dm_state == ST_DRAIN) begin
       {mag_larger, mag_smaller} <= mag_sort(a1_re, a1_im);
@@ -417,5 +595,9 @@ module rfl_ssb_dmrs (
       dm_best_a3_im <= a3_im;
     end
   end
+
+  // Symbols 1 and 3 summed after the slope run
+  assign dm_slope_re = a1_re;
+  assign dm_slope_im = a1_im;
 
 endmodule

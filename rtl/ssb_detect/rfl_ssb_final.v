@@ -23,6 +23,8 @@ module rfl_ssb_final (
     dm_best_a1_im,
     dm_best_a3_re,
     dm_best_a3_im,
+    dm_slope_re,
+    dm_slope_im,
     fin_sym3_ok,
     fin_eref,
     fin_t_win,
@@ -97,6 +99,8 @@ module rfl_ssb_final (
   input wire [ACC_W-1:0] dm_best_a1_im;
   input wire [ACC_W-1:0] dm_best_a3_re;
   input wire [ACC_W-1:0] dm_best_a3_im;
+  input wire [ACC_W-1:0] dm_slope_re;
+  input wire [ACC_W-1:0] dm_slope_im;
   input wire fin_sym3_ok;
   input wire [RFL_EXP_W-1:0] fin_eref;
   input wire [RFL_TIME_W-1:0] fin_t_win;
@@ -118,9 +122,11 @@ module rfl_ssb_final (
   wire signed [ACC_W-1:0] dm_best_a1_im_s = dm_best_a1_im;
   wire signed [ACC_W-1:0] dm_best_a3_re_s = dm_best_a3_re;
   wire signed [ACC_W-1:0] dm_best_a3_im_s = dm_best_a3_im;
+  wire signed [ACC_W-1:0] dm_slope_re_s = dm_slope_re;
+  wire signed [ACC_W-1:0] dm_slope_im_s = dm_slope_im;
 
   reg [STATE_W-1:0] fin_state;
-  reg [1:0] fin_angle_idx;
+  reg [2:0] fin_angle_idx;
   reg fin_angle_busy;
   reg signed [SLOPE_W-1:0] coarse_re;
   reg signed [SLOPE_W-1:0] coarse_im;
@@ -170,27 +176,35 @@ module rfl_ssb_final (
       .cordic_angle(cordic_angle)
   );
 
-  // Operands of the four angles: coarse slope, fine slope, symbol 1, symbol 3
+  // Operands of the angles: coarse slope, fine slope, symbol 1, symbol 3 and,
+  // with a 15 kHz SSB, the PBCH DMRS slope
   always @(*) begin
     case (fin_angle_idx)
-      2'd0: begin
+      3'd0: begin
         cordic_x = {{(CORDIC_W - SLOPE_W) {coarse_re[SLOPE_W-1]}}, coarse_re};
         cordic_y = {{(CORDIC_W - SLOPE_W) {coarse_im[SLOPE_W-1]}}, coarse_im};
       end
-      2'd1: begin
+      3'd1: begin
         cordic_x = {{(CORDIC_W - SLOPE_W) {stats_slope_re_s[SLOPE_W-1]}}, stats_slope_re_s};
         cordic_y = {{(CORDIC_W - SLOPE_W) {stats_slope_im_s[SLOPE_W-1]}}, stats_slope_im_s};
       end
-      2'd2: begin
+      3'd2: begin
         cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a1_re_s[ACC_W-1]}}, dm_best_a1_re_s};
         cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a1_im_s[ACC_W-1]}}, dm_best_a1_im_s};
       end
-      default: begin
+      3'd3: begin
         cordic_x = {{(CORDIC_W - ACC_W) {dm_best_a3_re_s[ACC_W-1]}}, dm_best_a3_re_s};
         cordic_y = {{(CORDIC_W - ACC_W) {dm_best_a3_im_s[ACC_W-1]}}, dm_best_a3_im_s};
       end
+      default: begin
+        cordic_x = {{(CORDIC_W - ACC_W) {dm_slope_re_s[ACC_W-1]}}, dm_slope_re_s};
+        cordic_y = {{(CORDIC_W - ACC_W) {dm_slope_im_s[ACC_W-1]}}, dm_slope_im_s};
+      end
     endcase
   end
+
+  wire signed [ANG_W-1:0] ang_wide_step = cordic_angle - ang_fine;
+  wire signed [ANG_W-1:0] ang_half_step = ang_wide_step >>> 1;
 
   // Timing in 2^-11 SSB samples, ambiguity of the fine lag resolved by the
   // coarse one
@@ -288,7 +302,7 @@ module rfl_ssb_final (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_state <= ST_IDLE;
-      fin_angle_idx <= 2'd0;
+      fin_angle_idx <= 3'd0;
       fin_angle_busy <= 1'b0;
       fin_done <= 1'b0;
       div_start <= 1'b0;
@@ -296,7 +310,7 @@ module rfl_ssb_final (
       fin_detected <= 1'b0;
     end else if (srst) begin
       fin_state <= ST_IDLE;
-      fin_angle_idx <= 2'd0;
+      fin_angle_idx <= 3'd0;
       fin_angle_busy <= 1'b0;
       fin_done <= 1'b0;
       div_start <= 1'b0;
@@ -313,7 +327,7 @@ module rfl_ssb_final (
             div_start <= 1'b1;
           end else if (fin_search) begin
             fin_state <= ST_ANGLE;
-            fin_angle_idx <= 2'd0;
+            fin_angle_idx <= 3'd0;
             fin_angle_busy <= 1'b0;
           end else if (fin_meas) begin
             fin_state <= ST_POWER;
@@ -333,7 +347,7 @@ module rfl_ssb_final (
           end else if (cordic_done) begin
             fin_angle_busy <= 1'b0;
             fin_angle_idx  <= fin_angle_idx + 1'b1;
-            if (fin_angle_idx == 2'd3) begin
+            if (fin_angle_idx == (ssb_mu ? 3'd3 : 3'd4)) begin
               fin_state <= ST_TIME;
             end
           end
@@ -365,10 +379,13 @@ module rfl_ssb_final (
     end
     if ((fin_state == ST_ANGLE) && cordic_done) begin
       case (fin_angle_idx)
-        2'd0: ang_coarse <= cordic_angle;
-        2'd1: ang_fine <= cordic_angle;
-        2'd2: ang_sym1 <= cordic_angle;
-        default: ang_sym3 <= cordic_angle;
+        3'd0: ang_coarse <= cordic_angle;
+        3'd1: ang_fine <= cordic_angle;
+        3'd2: ang_sym1 <= cordic_angle;
+        3'd3: ang_sym3 <= cordic_angle;
+        // The PBCH DMRS slope has the fine lag, so the two angles are
+        // averaged over the shorter arc
+        default: ang_fine <= ang_fine + ang_half_step;
       endcase
     end
     if (fin_state == ST_TIME) begin

@@ -585,6 +585,7 @@ module rfl_ssb_seq (
                 dm_search <= 1'b1;
               end else begin
                 seq_state <= ST_RESULT;
+                job_detected <= 1'b0;
               end
             end else if (sym_ready && (!job_conn || (job_sym != 2'd1) || dm_loaded)) begin
               seq_state <= ST_REQ;
@@ -626,6 +627,7 @@ module rfl_ssb_seq (
                 end
               end else if (job_lost && (job_sym != 2'd3)) begin
                 seq_state <= ST_RESULT;
+                job_detected <= 1'b0;
               end else if (job_sym == 2'd0) begin
                 seq_state <= ST_SMOOTH;
                 smooth_b  <= 1'b0;
@@ -637,9 +639,16 @@ module rfl_ssb_seq (
                 job_sym3_ok <= !job_lost;
                 seq_state   <= ST_DMRS;
                 dm_search   <= 1'b1;
-              end else begin
-                job_sym   <= job_sym + 1'b1;
+              end else if (ctl_ssb_mu) begin
+                job_sym   <= 2'd2;
                 seq_state <= ST_WAIT;
+              end else begin
+                seq_state <= ST_PASS;
+                pass_kind <= PASS_POWER;
+                pass_ram_b <= 1'b1;
+                pass_step <= 8'd0;
+                stats_clear <= 1'b1;
+                stats_clear_slope <= 1'b1;
               end
             end
           end
@@ -669,7 +678,13 @@ module rfl_ssb_seq (
           ST_SSS_TEST: begin
             if (fin_done) begin
               job_detected <= fin_detected;
-              if (fin_detected) begin
+              // A 15 kHz SSB takes symbol 1 after the SSS, when N_ID mod 4 is
+              // known, so that RAM C holds its DMRS REs over the whole band for
+              // the timing slope. At 30 kHz symbol 1 would be overwritten by then.
+              if (fin_detected && !ctl_ssb_mu) begin
+                job_sym   <= 2'd1;
+                seq_state <= ST_WAIT;
+              end else if (fin_detected) begin
                 seq_state <= ST_PASS;
                 pass_kind <= PASS_POWER;
                 pass_ram_b <= 1'b1;
@@ -722,7 +737,7 @@ module rfl_ssb_seq (
                 pass_step  <= 8'd0;
                 seq_state  <= ST_PASS;
               end else begin
-                job_sym   <= 2'd1;
+                job_sym   <= ctl_ssb_mu ? 2'd1 : 2'd2;
                 seq_state <= ST_WAIT;
               end
             end
