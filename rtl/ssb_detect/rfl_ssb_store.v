@@ -3,6 +3,7 @@
 module rfl_ssb_store (
     clk,
     job_conn,
+    search_wide,
     pb_store_busy,
     pb_a_wen,
     pb_a_waddr,
@@ -23,6 +24,7 @@ module rfl_ssb_store (
     w_dm,
     w_ant,
     w_n,
+    w_m,
     w_y,
     w_h0,
     smooth_b,
@@ -39,7 +41,8 @@ module rfl_ssb_store (
     pass_n,
     dm_ren,
     dm_raddr_a,
-    dm_raddr_bc,
+    dm_raddr_b,
+    dm_raddr_c,
     ram_a_rdata,
     ram_b_rdata,
     ram_c_rdata
@@ -52,6 +55,7 @@ module rfl_ssb_store (
 
   input wire clk;
   input wire job_conn;
+  input wire search_wide;
   input wire pb_store_busy;
   input wire pb_a_wen;
   input wire [RAM_AW-1:0] pb_a_waddr;
@@ -72,6 +76,7 @@ module rfl_ssb_store (
   input wire w_dm;
   input wire w_ant;
   input wire [6:0] w_n;
+  input wire [5:0] w_m;
   input wire [RFL_SSB_CPLX_W-1:0] w_y;
   input wire [RFL_SSB_CPLX_W-1:0] w_h0;
   input wire smooth_b;
@@ -88,7 +93,8 @@ module rfl_ssb_store (
   input wire [6:0] pass_n;
   input wire dm_ren;
   input wire [RAM_AW-1:0] dm_raddr_a;
-  input wire [RAM_AW-1:0] dm_raddr_bc;
+  input wire [RAM_AW-1:0] dm_raddr_b;
+  input wire [RAM_AW-1:0] dm_raddr_c;
   output wire [RFL_SSB_CPLX_W-1:0] ram_a_rdata;
   output wire [RFL_SSB_CPLX_W-1:0] ram_b_rdata;
   output wire [RFL_SSB_CPLX_W-1:0] ram_c_rdata;
@@ -151,13 +157,14 @@ module rfl_ssb_store (
       .ram_rdata(ram_c_rdata)
   );
 
-  // Search writes: H0 and later symbol 3's centre DMRS REs in A, Y2 in B, Y1
-  // in C. Connected mode keeps PBCH y and h of antenna 0 in A and of antenna
-  // 1 in B, and symbol 1's DMRS estimates in C.
-  wire stream_a_wen = !job_conn && w_valid && w_band &&
-      ((w_sym == 2'd0) || ((w_sym == 2'd3) && w_dm));
+  // Search writes: H0 and later symbol 3's DMRS REs in A, Y2 in B, and in C
+  // the centre band of Y1 or, with a 15 kHz SSB, whose symbol 1 comes after
+  // the SSS, its DMRS REs. Connected mode keeps PBCH y and h of antenna 0 in
+  // A and of antenna 1 in B, and symbol 1's DMRS estimates in C.
+  wire stream_a_wen = !job_conn && w_valid &&
+      ((w_band && (w_sym == 2'd0)) || ((w_sym == 2'd3) && w_dm));
   wire stream_b_wen = !job_conn && w_valid && w_band && (w_sym == 2'd2);
-  wire stream_c_wen = !job_conn && w_valid && w_band && (w_sym == 2'd1);
+  wire stream_c_wen = !job_conn && w_valid && (w_sym == 2'd1) && (search_wide ? w_dm : w_band);
 
   always @(*) begin
     ram_a_wen   = 1'b0;
@@ -167,7 +174,7 @@ module rfl_ssb_store (
     ram_b_waddr = {w_ant, w_n};
     ram_b_wdata = w_y;
     ram_c_wen   = 1'b0;
-    ram_c_waddr = {w_ant, w_n};
+    ram_c_waddr = search_wide ? {w_ant, 1'b0, w_m} : {w_ant, w_n};
     ram_c_wdata = w_y;
     ram_a_ren   = 1'b0;
     ram_a_raddr = {RAM_AW{1'b0}};
@@ -195,7 +202,7 @@ module rfl_ssb_store (
     end else begin
       if (stream_a_wen) begin
         ram_a_wen   = 1'b1;
-        ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 2'b00, w_n[6:2]};
+        ram_a_waddr = (w_sym == 2'd0) ? {w_ant, w_n} : {w_ant, 1'b0, w_m};
         ram_a_wdata = (w_sym == 2'd0) ? w_h0 : w_y;
       end
       ram_b_wen = stream_b_wen;
@@ -230,9 +237,9 @@ module rfl_ssb_store (
         ram_a_ren   = 1'b1;
         ram_a_raddr = dm_raddr_a;
         ram_b_ren   = 1'b1;
-        ram_b_raddr = dm_raddr_bc;
+        ram_b_raddr = dm_raddr_b;
         ram_c_ren   = 1'b1;
-        ram_c_raddr = dm_raddr_bc;
+        ram_c_raddr = dm_raddr_c;
       end
     end
   end
