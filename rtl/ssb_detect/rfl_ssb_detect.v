@@ -585,7 +585,10 @@ module rfl_ssb_detect (
   wire [SUM_W-1:0] dm_best_a3_im;
   wire dm_ren;
   wire [RAM_AW-1:0] dm_raddr_a;
-  wire [RAM_AW-1:0] dm_raddr_bc;
+  wire [RAM_AW-1:0] dm_raddr_b;
+  wire [RAM_AW-1:0] dm_raddr_c;
+  wire [SUM_W-1:0] dm_slope_re;
+  wire [SUM_W-1:0] dm_slope_im;
   wire [7:0] dm_look_q;
   wire [1:0] dm_look_bits;
 
@@ -600,15 +603,20 @@ module rfl_ssb_detect (
       .dm_search        (dm_search),
       .dm_nid           (job_nid),
       .dm_v             (job_v),
+      .dm_wide          (!ctl_ssb_mu),
+      .dm_sym3_ok       (job_sym3_ok),
       .dm_done          (dm_done),
       .dm_best_i        (dm_best_i),
       .dm_best_a1_re    (dm_best_a1_re),
       .dm_best_a1_im    (dm_best_a1_im),
       .dm_best_a3_re    (dm_best_a3_re),
       .dm_best_a3_im    (dm_best_a3_im),
+      .dm_slope_re      (dm_slope_re),
+      .dm_slope_im      (dm_slope_im),
       .dm_ren           (dm_ren),
       .dm_raddr_a       (dm_raddr_a),
-      .dm_raddr_bc      (dm_raddr_bc),
+      .dm_raddr_b       (dm_raddr_b),
+      .dm_raddr_c       (dm_raddr_c),
       .ram_a_rdata      (ram_a_rdata),
       .ram_b_rdata      (ram_b_rdata),
       .ram_c_rdata      (ram_c_rdata),
@@ -658,6 +666,8 @@ module rfl_ssb_detect (
       .dm_best_a1_im  (dm_best_a1_im),
       .dm_best_a3_re  (dm_best_a3_re),
       .dm_best_a3_im  (dm_best_a3_im),
+      .dm_slope_re    (dm_slope_re),
+      .dm_slope_im    (dm_slope_im),
       .fin_sym3_ok    (job_sym3_ok),
       .fin_eref       (job_eref),
       .fin_t_win      (job_t_win),
@@ -1049,6 +1059,7 @@ module rfl_ssb_detect (
   rfl_ssb_store u_store (
       .clk          (clk),
       .job_conn     (job_conn),
+      .search_wide  (!ctl_ssb_mu),
       .pb_store_busy(pb_store_busy),
       .pb_a_wen     (pb_a_wen),
       .pb_a_waddr   (pb_a_waddr),
@@ -1069,6 +1080,7 @@ module rfl_ssb_detect (
       .w_dm         (w_dm),
       .w_ant        (w_ant),
       .w_n          (w_n),
+      .w_m          (w_m),
       .w_y          (w_y),
       .w_h0         (w_pss_neg ? neg_iq(w_y) : w_y),
       .smooth_b     (smooth_b),
@@ -1085,7 +1097,8 @@ module rfl_ssb_detect (
       .pass_n       (pass_n),
       .dm_ren       (dm_ren),
       .dm_raddr_a   (dm_raddr_a),
-      .dm_raddr_bc  (dm_raddr_bc),
+      .dm_raddr_b   (dm_raddr_b),
+      .dm_raddr_c   (dm_raddr_c),
       .ram_a_rdata  (ram_a_rdata),
       .ram_b_rdata  (ram_b_rdata),
       .ram_c_rdata  (ram_c_rdata)
