@@ -835,7 +835,10 @@ half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame
 bit reads 0 because it is not known, and HF_TIME is the start of the half
 frame that holds the SSB. The frequency offset is then refined from the PBCH-DMRS phase
 between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
-and SSS channel across subcarriers.
+and SSS channel across subcarriers. With a 15 kHz SSB the timing also takes
+the phase slope of the PBCH-DMRS estimates of symbols 1 and 3 across all 240
+subcarriers, whose wider band follows the power-weighted mean delay of
+closely spaced paths better.
 
 .. list-table::
    :header-rows: 1
