@@ -274,6 +274,10 @@ module tb_ssb_detect;
   int seed;
   int trials;
   int cap_period;
+  bit cap_period_arg;
+  int force_taps;
+  bit decay_profile;
+  int paths_floor;
   int fft_min;
   int fft_max;
   real max_delay_full;
@@ -967,10 +971,15 @@ module tb_ssb_detect;
   function automatic cell_t random_channel(input cell_t cl_in, input real max_delay);
     cell_t cl = cl_in;
     real total = 0.0;
-    cl.ntaps = (max_delay > 0.0) ? rng.range(1, 4) : 1;
+    real profile = 0.0;
+    cl.ntaps = (max_delay <= 0.0) ? 1 : (force_taps > 0) ? force_taps : rng.range(1, 4);
     for (int l = 0; l < cl.ntaps; l++) begin
       real pw = (l == 0) ? 1.0 : $exp(-2.0 * rng.uniform());
       cl.tap_delay[l] = (l == 0) ? 0.0 : max_delay * rng.uniform();
+      // The top-level channel's profile: power falling with delay over
+      // max_delay / 2 + 1 samples
+      if (decay_profile) pw = $exp(-cl.tap_delay[l] * cap_rate / (max_delay * cap_rate / 2.0 + 1.0));
+      profile += pw;
       for (int a = 0; a < 2; a++) begin
         cl.tap_re[a][l] = $sqrt(pw / 2.0) * rng.gauss();
         cl.tap_im[a][l] = $sqrt(pw / 2.0) * rng.gauss();
@@ -978,6 +987,7 @@ module tb_ssb_detect;
     end
     // Unit mean gain per antenna over the profile, faded per realization
     for (int l = 0; l < cl.ntaps; l++) total += (l == 0) ? 1.0 : 0.5;
+    if (decay_profile) total = profile;
     for (int l = 0; l < cl.ntaps; l++) begin
       for (int a = 0; a < 2; a++) begin
         cl.tap_re[a][l] /= $sqrt(total);
@@ -1900,19 +1910,28 @@ module tb_ssb_detect;
     repeat (2) @(negedge clk);
   endtask
 
+  bit search_pacing;
+
   task automatic setup(input bit mu, input int pattern, input bit l8);
     @(negedge clk);
     ctl_ssb_mu = mu;
     ctl_ssb_case = pattern[1:0];
     ctl_ssb_l8 = l8;
     cap_rate = mu ? 4 : 8;
+    // Search tests capture at the real rate, 15 cycles per sample pair,
+    // because a 15 kHz SSB requests symbol 1 only after the SSS
+    if (!cap_period_arg && search_pacing) cap_period = mu ? 60 : 120;
   endtask
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "search";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TRIALS=%d", trials)) trials = 10;
-    if (!$value$plusargs("CAP_PERIOD=%d", cap_period)) cap_period = 24;
+    cap_period_arg = $value$plusargs("CAP_PERIOD=%d", cap_period);
+    if (!cap_period_arg) cap_period = 24;
+    if (!$value$plusargs("TAPS=%d", force_taps)) force_taps = 0;
+    decay_profile = $test$plusargs("DECAY");
+    if (!$value$plusargs("FLOOR=%d", paths_floor)) paths_floor = 92;
     if (!$value$plusargs("FFT_MIN=%d", fft_min)) fft_min = 20;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
@@ -1994,6 +2013,10 @@ module tb_ssb_detect;
     repeat (CAP_N * cap_period + 100) @(posedge clk);
     $display("test %s seed %0d", test_name, seed);
 
+    search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
+        (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
+        (test_name == "move") || (test_name == "skip") || (test_name == "reset");
+
     case (test_name)
       "search": begin
         setup(rng.range(0, 1), 0, 0);
@@ -2014,6 +2037,18 @@ module tb_ssb_detect;
                  det_total);
         // Regression floor of this unit-level run, not the cell-search target
         if (det_ok * 100 < det_total * 85) fail("detection rate below the 85 % floor of this test");
+      end
+      "paths": begin
+        // Close paths at high SNR with a 15 kHz SSB. The floor is above what the
+        // slope over the 1.9 MHz of PSS and SSS alone reaches in deep fades.
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) begin
+          search_trial(t, snr_db_arg, real'(rng.range(-20000, 20000)), max_delay_full / cap_rate,
+                       1'b0);
+        end
+        $display("paths: %0d of %0d with N_ID, index and timing within 2 samples", det_ok, det_total);
+        if (det_ok * 100 < det_total * paths_floor)
+          fail($sformatf("below the %0d %% floor of this test", paths_floor));
       end
       "replace": begin
         setup(0, 0, 0);
