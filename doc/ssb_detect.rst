@@ -234,7 +234,14 @@ finished and discarded.
 Steps of one candidate
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The working store is three RAMs of 256 words of 20 bits.
+The working store is three RAMs of 256 words of 20 bits. The steps run in the
+order of the table, where symbol 1 has a row for each spacing. With a 15 kHz
+SSB, symbol 1 is requested after the SSS test, when ``N_ID mod 4`` is known,
+so that RAM C can hold its DMRS REs over the whole band instead of the centre
+band. At the real capture rate the SSS test ends about 920 entries after the
+window start, and symbol 1 stays in the capture buffer until entry 1042. A
+30 kHz SSB fills the entries twice as fast, so its symbol 1 would be
+overwritten before the SSS test ends.
 
 .. list-table::
    :header-rows: 1
@@ -244,12 +251,14 @@ The working store is three RAMs of 256 words of 20 bits.
      - Work
    * - Symbol 0
      - ``H0 = d_PSS(n) v`` into RAM A, then smoothed in place
-   * - Symbol 1
+   * - Symbol 1 (30 kHz)
      - ``v`` of the centre band into RAM C
    * - Symbol 2
      - ``Y2 = v`` of the centre band into RAM B
    * - SSS correlation
      - 42 passes over RAM A and B, N_ID1 and the SSS test
+   * - Symbol 1 (15 kHz)
+     - The 60 DMRS REs of each antenna into RAM C
    * - Power pass
      - RAM B with the detected ``d_SSS``: power and noise
    * - Smoothing
@@ -257,15 +266,18 @@ The working store is three RAMs of 256 words of 20 bits.
    * - Slope passes
      - RAM A then B at lag 8, then at the fine lag
    * - Symbol 3
-     - Centre-band DMRS REs into RAM A
+     - The 60 DMRS REs of each antenna into RAM A
    * - DMRS search
      - 8 hypotheses over RAM A, B and C
+   * - DMRS slope (15 kHz)
+     - RAM A and C at the fine lag with the best hypothesis
    * - Results
      - Angles, timing, offset, RSRP, SINR
 
 A candidate ends without a result when symbol 0, 1 or 2 is lost or the SSS
-test fails. When symbol 3 is lost, the index comes from symbol 1 alone and the
-frequency offset is not refined.
+test fails. When symbol 3 is lost, its sums are left at zero, so the index
+comes from symbol 1 alone, the frequency offset is not refined and the DMRS
+slope has symbol 1 alone.
 
 Smoothing
 ~~~~~~~~~
@@ -324,7 +336,32 @@ C: 2, 8, 16, 22, 30, 36, 44, 50; case B: 4, 8, 16, 20, 32, 36, 44, 48) times
 
 The fine lag is a trade between noise and multipath. With unresolved paths the
 phase slope follows the group delay of the composite channel, which departs
-from the power-weighted mean delay of the paths in deep fades (see Results).
+from the power-weighted mean delay of the paths in deep fades, and less so the
+wider the band the slope is taken over (see Results).
+
+With a 15 kHz SSB the PSS and SSS span only 1.9 MHz, so the fine angle is
+averaged with that of a slope over the PBCH DMRS of symbols 1 and 3, which
+spans the 3.6 MHz of the whole SSB. Once the hypothesis search has chosen
+``i``, the unit requests that hypothesis's sequence again and forms the LS
+estimates ``L(m) = sqrt(2) Y(4m + v) conj(r(m))`` of DMRS REs ``m`` = 0 to 59.
+Sums of two neighbours, ``U(m) = L(m) + L(m+1)``, double the SNR of each
+estimate and lose under 0.4 dB of signal for delays of up to 6 SSB samples.
+The slope is
+
+``Q = sum over a, s and m = 0 to 50 of U_s,a(m) conj(U_s,a(m+8))``,
+
+over symbols ``s`` 1 and 3, at 32 subcarriers, the fine lag, so ``Q`` has the
+fine slope's period and advance. The angle of ``Q`` replaces the fine angle
+by their mean over the shorter arc, before the coarse angle selects the
+period. The sums ``U`` are scaled by 1/4 to the 10-bit operands of the DMRS
+search's multipliers, which the slope reuses with its accumulators, so the
+slope adds 287 flip-flops, a dozen narrow adders and no multiplier (see
+Results).
+
+An average is used rather than the DMRS slope alone, because at the
+cell-search SNR the DMRS slope is noisier than the smoothed PSS and SSS slope:
+its estimates are not smoothed over seven subcarriers, and a lag product of
+two noisy estimates loses more than it gains from the wider band.
 
 SSB index and frequency
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,13 +482,14 @@ Working store
      - Search
      - Connected mode
    * - A
-     - ``H0`` at ``{a, n}``, later symbol 3's DMRS at ``{a, 00, j}``
+     - ``H0`` at ``{a, n}``, later symbol 3's DMRS at ``{a, 0, m}``
      - y of antenna 0 at the data index, ``h`` at 192 + RB
    * - B
      - ``Y2``, later the smoothed ``H2``, at ``{a, n}``
      - y and ``h`` of antenna 1
    * - C
-     - ``Y1`` at ``{a, n}``
+     - ``Y1`` at ``{a, n}`` (30 kHz), or symbol 1's DMRS at ``{a, 0, m}``
+       (15 kHz)
      - symbol 1's DMRS LS at ``{a, 0, m}``
 
 The three RAMs hold 15,360 bits. A search and an occasion never overlap.
@@ -511,7 +549,11 @@ channel of up to four paths (fractional delays, power-weighted mean delay
 known), a frequency offset and white noise. The FFT model starts each request
 after a random delay, skips it when the window has been overwritten, and
 returns the words with a random block exponent. A candidate is offered within
-2 SSB samples of the true PSS and with a rotation error of 300 Hz rms.
+2 SSB samples of the true PSS and with a rotation error of 300 Hz rms. The
+search tests write the capture buffer at the real rate, one entry per 120
+cycles for a 15 kHz SSB and per 60 for 30 kHz, because a 15 kHz SSB's symbol 1
+is requested only after the SSS. The other tests write an entry every 24
+cycles unless ``+CAP_PERIOD`` sets another period.
 
 .. list-table::
    :header-rows: 1
@@ -527,6 +569,11 @@ returns the words with a random block exponent. A candidate is offered within
      - 100 cells at -3 dB per antenna, 15 kHz, offset up to 20 kHz, fading
        with paths up to 8 samples. Prints the rate and each miss; fails below
        85 %, a floor of this test, not the cell-search target
+   * - ``paths``
+     - 200 cells at 30 dB, 15 kHz, four paths within 16 samples with the power
+       profile of the top-level channel. Fails when fewer than 92 % of
+       the half-frame times are within 2 samples, a floor that the PSS and SSS
+       slope alone does not reach
    * - ``replace``
      - A weak candidate replaced by a stronger one, and a strong one kept
        against a weaker later one. The replaced or refused entry has no
@@ -586,31 +633,34 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 91 of 100
+     - 93 of 100
      - ``make test-ssb_detect``
+   * - Half-frame times within 2 samples at 30 dB, four paths within 16
+       samples, 15 kHz (``paths_s18``)
+     - 188 of 200
+     - same
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 5,955
+   * - All storage of the unit: RAMs, ROMs, register arrays and 6,242
        flip-flops
-     - 23,787 bits
+     - 24,074 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
 
 The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
-the real part): the imaginary halves of the eight lane accumulators and the
-scan pipeline. The ``sensitivity_s4`` figure read 87 with the real part and
-91 with the weighted magnitude.
+the real part), and the PBCH DMRS slope 287 flip-flops (23,787 bits before).
 
-The nine misses of ``sensitivity_s4`` are four half-frame times 3 or 4
-samples off, four wrong N_ID1 and one wrong index, all in deep fades of both
-antennas. The cell-search target
-of the requirements is measured at the top level with the PSS search in front
-of this unit and is not claimed here. In 100 cells at 10 dB with paths up to
-8 samples (15 kHz), 4 half-frame times were 3 or 4 samples from the
-power-weighted mean delay; with a single path every time was within 1 sample.
+The seven misses of ``sensitivity_s4`` are six wrong N_ID1 and one
+half-frame time 3 samples off, all in deep fades of both antennas. The test
+read 91 of 100 with the PSS and SSS slope alone, when it still wrote the
+capture buffer every 24 cycles. The revision before the DMRS slope, run with
+the same testbench, has 179 of 200 half-frame times within 2 samples in
+``paths_s18``, below the test's floor of 92 %. The cell-search target of the
+requirements is measured at the top level with the PSS search in front of
+this unit and is not claimed here.
 
 Limitations
 -----------
@@ -624,14 +674,23 @@ Limitations
   of an overlapping SSB of another cell, so the RSRP of a neighbour measured
   below about 0 dB SINR reads high (3.3 dB at -6 dB in ``neighbours_s14``
   before the noise was taken from the SSS alone, not measured since).
-* With a 15 kHz SSB the SSS band spans 1.9 MHz, so paths less than about 16
-  samples apart are not resolved. In a floating-point model of the phase
-  slope without noise, over channels like those of the top-level cell-search
-  test (four Rayleigh paths within 8 samples, both antennas), 6.7 % of the
-  half-frame times fall more than 2 samples from the power-weighted mean
-  delay at the fine lag of 32, and no lag from 8 to 48 does better than
-  6 %. Over the 240 subcarriers of the PBCH the same model gives 1.9 %; this
-  revision does not use the PBCH band for timing.
+* With a 15 kHz SSB the PSS and SSS span 1.9 MHz, so paths less than about
+  16 samples apart are not resolved by their slope, and the average with the
+  PBCH DMRS slope removes only part of that error. In a floating-point model
+  of the estimators over channels like those of the top-level cell-search
+  test (four Rayleigh paths within 8 samples, both antennas), the share of
+  half-frame times more than 2 samples from the power-weighted mean delay is
+  7.5 % for the PSS and SSS slope, 4.4 % for the average and 2.3 % for the
+  DMRS slope alone without noise, and 11.0 %, 9.5 % and 14.9 % at -3 dB per
+  RE. The DMRS slope alone would suit a high SNR, not the cell-search SNR.
+* A 30 kHz SSB keeps the PSS and SSS slope alone, over 3.8 MHz, because its
+  symbol 1 would be overwritten before the SSS test ends. A DMRS slope over
+  symbol 3 alone gained too little in the same model (5.2 % to 4.1 % at
+  -3 dB) to be worth a second lag.
+* A 15 kHz SSB's symbol 1 is requested after the SSS test, about 120 capture
+  entries (14,000 cycles) before the buffer overwrites it. An FFT that holds
+  the request longer, for example behind data symbols while a search runs
+  with the grid, ends the candidate without a result.
 * The frequency offset is refined only from the PBCH DMRS, whose phase
   between symbols 1 and 3 is ambiguous beyond plus or minus 3.5 kHz for a
   15 kHz SSB (7 kHz for 30 kHz). The SSS phase is not used to resolve it.
