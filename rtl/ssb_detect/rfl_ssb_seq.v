@@ -226,7 +226,6 @@ module rfl_ssb_seq (
   reg job_pending;
   reg job_replace;
   reg job_lost;
-  reg [RFL_SSB_ROT_W-1:0] job_phase;
   reg [RFL_NID2_W-1:0] search_nid2;
   reg [RFL_TIME_W-1:0] occ_pss;
   reg [ORDER_W-1:0] order;
@@ -307,6 +306,11 @@ module rfl_ssb_seq (
   wire [RFL_SSB_ROT_W-1:0] rot_step = {job_rot[7:0], 8'b0} + {job_rot[11:0], 4'b0} +
       {job_rot[14:0], 1'b0};
 
+  // Start phase 274 j rot of symbol j, from the symbol and not from the
+  // request count, because a 15 kHz SSB requests symbol 2 before symbol 1
+  wire [RFL_SSB_ROT_W-1:0] sym_phase = (job_sym[1] ? {rot_step[14:0], 1'b0} : 16'd0) +
+      (job_sym[0] ? rot_step : 16'd0);
+
   // c_init of the serving cell's PBCH DMRS with i_SSB-bar of the occasion
   wire [3:0] ibar_one = {1'b0, occ_ibar} + 4'd1;
   wire [8:0] nid_quarter = {1'b0, ctl_serv_nid[9:2]} + 9'd1;
@@ -343,7 +347,6 @@ module rfl_ssb_seq (
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
       job_ramp <= {RAMP_W{1'b0}};
-      job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
       order <= {ORDER_W{1'b1}};
@@ -400,7 +403,6 @@ module rfl_ssb_seq (
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
       job_ramp <= {RAMP_W{1'b0}};
-      job_phase <= {RFL_SSB_ROT_W{1'b0}};
       search_nid2 <= {RFL_NID2_W{1'b0}};
       occ_pss <= {RFL_TIME_W{1'b0}};
       order <= {ORDER_W{1'b1}};
@@ -509,7 +511,6 @@ module rfl_ssb_seq (
               job_sym <= 2'd0;
               job_t_win <= cand_t_win;
               job_rot <= cand_rot;
-              job_phase <= {RFL_SSB_ROT_W{1'b0}};
               search_nid2 <= cand_nid2;
               job_nid <= {RFL_NID_W{1'b0}};
               cell_eref_set <= {RFL_NCELL{1'b0}};
@@ -520,7 +521,6 @@ module rfl_ssb_seq (
               occ_pend <= 1'b0;
               job_conn <= 1'b1;
               job_rot <= {RFL_SSB_ROT_W{1'b0}};
-              job_phase <= {RFL_SSB_ROT_W{1'b0}};
               occ_pss <= occ_t_pss;
               order <= occ_order;
               cell_on <= occ_cells;
@@ -592,7 +592,7 @@ module rfl_ssb_seq (
               ssb_fft_req_valid <= 1'b1;
               ssb_fft_req_pos <= sym_pos;
               ssb_fft_req_rot <= job_rot;
-              ssb_fft_req_phase <= job_phase;
+              ssb_fft_req_phase <= sym_phase;
               job_ramp <= job_conn ? win_ramp : {RAMP_W{1'b0}};
             end
           end
@@ -613,7 +613,6 @@ module rfl_ssb_seq (
           end
           ST_SETTLE: begin
             if (!front_busy && !stats_busy) begin
-              job_phase <= job_phase + rot_step;
               if (job_conn) begin
                 if (job_lost) begin
                   cell_skip[job_cell] <= 1'b1;
