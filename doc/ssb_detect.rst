@@ -564,7 +564,8 @@ cycles unless ``+CAP_PERIOD`` sets another period.
    * - ``search``
      - 12 cells at 10 dB, random spacing, case, L8, offset up to 20 kHz, one
        path. N_ID, index, half frame exactly, half-frame time within 2
-       samples; RSRP and SINR reported against the truth
+       samples, FFO within the specification's bound; RSRP and SINR reported
+       against the truth
    * - ``sensitivity``
      - 100 cells at -3 dB per antenna, 15 kHz, offset up to 20 kHz, fading
        with paths up to 8 samples. Prints the rate and each miss; fails below
@@ -633,7 +634,7 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 93 of 100
+     - 92 of 100
      - ``make test-ssb_detect``
    * - Half-frame times within 2 samples at 30 dB, four paths within 16
        samples, 15 kHz (``paths_s18``)
@@ -653,8 +654,8 @@ Results
 The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
 the real part), and the PBCH DMRS slope 287 flip-flops (23,787 bits before).
 
-The seven misses of ``sensitivity_s4`` are six wrong N_ID1 and one
-half-frame time 3 samples off, all in deep fades of both antennas. The test
+The eight misses of ``sensitivity_s4`` are six wrong N_ID1, one wrong index
+and one half-frame time 3 samples off, all in deep fades of both antennas. The test
 read 91 of 100 with the PSS and SSS slope alone, when it still wrote the
 capture buffer every 24 cycles. The revision before the DMRS slope, run with
 the same testbench, has 179 of 200 half-frame times within 2 samples in

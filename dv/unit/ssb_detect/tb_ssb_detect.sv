@@ -278,6 +278,7 @@ module tb_ssb_detect;
   int force_taps;
   bit decay_profile;
   int paths_floor;
+  bit ffo_check;
   int fft_min;
   int fft_max;
   real max_delay_full;
@@ -1105,6 +1106,7 @@ module tb_ssb_detect;
     int got_nid, got_idx, got_half;
     bit got_det;
     real rsrp_true, rsrp_got, sinr_true, sinr_got;
+    real ffo_err, ffo_bound;
     string why;
     // Expected results
     got_det = ssb_res_detected[entry];
@@ -1118,6 +1120,11 @@ module tb_ssb_detect;
     rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
     sinr_true = rsrp_true / (256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN);
     sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+    // FFO in NCO_FREQ units against the specification's bound, 4 sigma_f
+    // plus one LSB over the 548 SSB samples from symbol 1 to symbol 3
+    ffo_err = real'($signed(ssb_res_ffo[entry*32+:32])) * 30.72e6 / 4294967296.0 - cl.cfo_hz;
+    ffo_bound = 4.0 / (TWO_PI * (548.0 * real'(cap_rate) / 30.72e6) * $sqrt(64.0 * sinr_true)) +
+        30.72e6 / 4294967296.0;
 
     det_total++;
     why = "";
@@ -1126,6 +1133,8 @@ module tb_ssb_detect;
     else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
     else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
     else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
+    else if (ffo_check && fabs(ffo_err) > ffo_bound)
+      why = $sformatf("FFO error %.0f Hz beyond %.0f Hz", ffo_err, ffo_bound);
     if (why == "") begin
       det_ok++;
       time_ok++;
@@ -1134,9 +1143,9 @@ module tb_ssb_detect;
       sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
       sinr_count++;
     end
-    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
+    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, ffo error %.0f Hz, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
              trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cl.cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
-             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
+             hf_err, ffo_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
     if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
     checks++;
   endtask
@@ -2016,6 +2025,10 @@ module tb_ssb_detect;
     search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
         (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
         (test_name == "move") || (test_name == "skip") || (test_name == "reset");
+
+    // Only the search test keeps the rotation error inside the range of the
+    // frequency refinement
+    ffo_check = (test_name == "search");
 
     case (test_name)
       "search": begin
