@@ -355,7 +355,7 @@ fine slope's period and advance. The angle of ``Q`` replaces the fine angle
 by their mean over the shorter arc, before the coarse angle selects the
 period. The sums ``U`` are scaled by 1/4 to the 10-bit operands of the DMRS
 search's multipliers, which the slope reuses with its accumulators, so the
-slope adds 287 flip-flops, a dozen narrow adders and no multiplier (see
+slope adds 270 flip-flops, a dozen narrow adders and no multiplier (see
 Results).
 
 An average is used rather than the DMRS slope alone, because at the
@@ -643,16 +643,17 @@ Results
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 6,242
+   * - All storage of the unit: RAMs, ROMs, register arrays and 6,225
        flip-flops
-     - 24,074 bits
+     - 24,057 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
 
 The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
-the real part), and the PBCH DMRS slope 287 flip-flops (23,787 bits before).
+the real part), and the PBCH DMRS slope 270 flip-flops net (23,787 bits
+before).
 
 The eight misses of ``sensitivity_s4`` are six wrong N_ID1, one wrong index
 and one half-frame time 3 samples off, all in deep fades of both antennas. The test
