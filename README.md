@@ -137,7 +137,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -144.1 ps before placement, resets excluded, 58 failing endpoints (SSB detection and channel estimation) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,391 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.02 dB, measured against the sent symbols -0.01 dB; 11,980 of 1,255,148 beats outside the per-beat bounds (known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
-| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 93 of 100 (missed): 4 half-frame times 2.2 to 4.5 samples off, 1 wrong SSB index, 1 peak not declared detected, 1 capture without a peak | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
+| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 92 of 100 (missed): 5 half-frame times 2.2 to 4.5 samples off, 1 wrong SSB index, 1 peak not declared detected, 1 capture without a peak | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
 | FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
 | FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
 | Equalizer cycles per RE | 13 or fewer | 13.00 with one and with two layers | `make test-equalizer` |
@@ -170,7 +170,7 @@ target, or a weakness found by a test or by reasoning.
   expect 50 Hz (the specification gives no accuracy), and under 100 ppm of
   sample-clock drift the grid lags the signal by 1.5 to 2.1 samples while
   TRK_TIME reads under 0.9, which lowers the reported SINR.
-- The cell-search target is missed (93 of 100). Four misses are half-frame
+- The cell-search target is missed (92 of 100). Five misses are half-frame
   times 2.2 to 4.5 samples off with closely spaced paths and SS-SINR of
   -3.8 to -8.6 dB, the others a wrong SSB index, a peak not declared detected
   and a capture without a peak, all below -9 dB SS-SINR.
