@@ -238,9 +238,10 @@ The working store is three RAMs of 256 words of 20 bits. The steps run in the
 order of the table, where symbol 1 has a row for each spacing. With a 15 kHz
 SSB, symbol 1 is requested after the SSS test, when ``N_ID mod 4`` is known,
 so that RAM C can hold its DMRS REs over the whole band instead of the centre
-band. At the real capture rate the SSS test ends about 920 entries after the
-window start, and symbol 1 stays in the capture buffer until entry 1042. A
-30 kHz SSB fills the entries twice as fast, so its symbol 1 would be
+band. At the real capture rate the SSS correlation takes about 93 entries
+(11,200 cycles), so with an FFT that serves the requests at once the SSS test
+ends near entry 920, and symbol 1 stays in the capture buffer until entry
+1042. A 30 kHz SSB fills the entries twice as fast, so its symbol 1 would be
 overwritten before the SSS test ends.
 
 .. list-table::
