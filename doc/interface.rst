@@ -851,7 +851,10 @@ half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame
 bit reads 0 because it is not known, and HF_TIME is the start of the half
 frame that holds the SSB. The frequency offset is then refined from the PBCH-DMRS phase
 between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
-and SSS channel across subcarriers.
+and SSS channel across subcarriers. With a 15 kHz SSB the timing also takes
+the phase slope of the PBCH-DMRS estimates of symbols 1 and 3 across all 240
+subcarriers, whose wider band follows the power-weighted mean delay of
+closely spaced paths better.
 
 .. list-table::
    :header-rows: 1
@@ -1040,10 +1043,15 @@ TIMING_UNLOCK, and slips continue at one per symbol.
   ``round(x / 16)`` saturated to -128 and 127. The frequency error is
   ``e = -angle * 2^16 / N`` in NCO_FREQ units.
 * DMRS phase between DMRS symbols ``p < d`` of one job: the angle of
-  ``sum h_d conj(h_p)``, less the difference of the two symbols' phase
+  ``sum h'_d conj(h'_p)``, less the difference of the two symbols' phase
   records, wrapped to half a turn, times ``2^16 / ((d - p) T)`` with ``T``
   2192 (15 kHz) or 1096 (30 kHz) sample pairs, plus the residual ``rho`` when
-  both records were written with PHASE_EN set.
+  both records were written with PHASE_EN set. Each estimate is first
+  rotated by its own symbol's timing record ``R(l)``, as
+  ``h'_l(k) = h_l(k) exp(-j 2 pi R(l) (k - 6 NRB) / (256 N))`` with ``k`` the
+  subcarrier at the middle of the pilot's CDM pair, so that a timing change
+  between the two symbols that the records hold (drift or a slip) leaves no
+  phase ramp, whatever the channel's power across the band.
 * PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
   ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
   ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.

@@ -274,6 +274,11 @@ module tb_ssb_detect;
   int seed;
   int trials;
   int cap_period;
+  bit cap_period_arg;
+  int force_taps;
+  bit decay_profile;
+  int paths_floor;
+  bit ffo_check;
   int fft_min;
   int fft_max;
   real max_delay_full;
@@ -967,10 +972,15 @@ module tb_ssb_detect;
   function automatic cell_t random_channel(input cell_t cl_in, input real max_delay);
     cell_t cl = cl_in;
     real total = 0.0;
-    cl.ntaps = (max_delay > 0.0) ? rng.range(1, 4) : 1;
+    real profile = 0.0;
+    cl.ntaps = (max_delay <= 0.0) ? 1 : (force_taps > 0) ? force_taps : rng.range(1, 4);
     for (int l = 0; l < cl.ntaps; l++) begin
       real pw = (l == 0) ? 1.0 : $exp(-2.0 * rng.uniform());
       cl.tap_delay[l] = (l == 0) ? 0.0 : max_delay * rng.uniform();
+      // The top-level channel's profile: power falling with delay over
+      // max_delay / 2 + 1 samples
+      if (decay_profile) pw = $exp(-cl.tap_delay[l] * cap_rate / (max_delay * cap_rate / 2.0 + 1.0));
+      profile += pw;
       for (int a = 0; a < 2; a++) begin
         cl.tap_re[a][l] = $sqrt(pw / 2.0) * rng.gauss();
         cl.tap_im[a][l] = $sqrt(pw / 2.0) * rng.gauss();
@@ -978,6 +988,7 @@ module tb_ssb_detect;
     end
     // Unit mean gain per antenna over the profile, faded per realization
     for (int l = 0; l < cl.ntaps; l++) total += (l == 0) ? 1.0 : 0.5;
+    if (decay_profile) total = profile;
     for (int l = 0; l < cl.ntaps; l++) begin
       for (int a = 0; a < 2; a++) begin
         cl.tap_re[a][l] /= $sqrt(total);
@@ -1095,6 +1106,7 @@ module tb_ssb_detect;
     int got_nid, got_idx, got_half;
     bit got_det;
     real rsrp_true, rsrp_got, sinr_true, sinr_got;
+    real ffo_err, ffo_bound;
     string why;
     // Expected results
     got_det = ssb_res_detected[entry];
@@ -1108,6 +1120,11 @@ module tb_ssb_detect;
     rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
     sinr_true = rsrp_true / (256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN);
     sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+    // FFO in NCO_FREQ units against the specification's bound, 4 sigma_f
+    // plus one LSB over the 548 SSB samples from symbol 1 to symbol 3
+    ffo_err = real'($signed(ssb_res_ffo[entry*32+:32])) * 30.72e6 / 4294967296.0 - cl.cfo_hz;
+    ffo_bound = 4.0 / (TWO_PI * (548.0 * real'(cap_rate) / 30.72e6) * $sqrt(64.0 * sinr_true)) +
+        30.72e6 / 4294967296.0;
 
     det_total++;
     why = "";
@@ -1116,6 +1133,8 @@ module tb_ssb_detect;
     else if (got_idx != (ctl_ssb_l8 ? cl.ibar : cl.ibar % 4)) why = $sformatf("index %0d", got_idx);
     else if (!ctl_ssb_l8 && got_half != cl.ibar / 4) why = "half frame";
     else if (hf_err > 2 || hf_err < -2) why = $sformatf("timing error %0d samples", hf_err);
+    else if (ffo_check && fabs(ffo_err) > ffo_bound)
+      why = $sformatf("FFO error %.0f Hz beyond %.0f Hz", ffo_err, ffo_bound);
     if (why == "") begin
       det_ok++;
       time_ok++;
@@ -1124,9 +1143,9 @@ module tb_ssb_detect;
       sinr_err_sum += 10.0 * $log10((sinr_got + 0.02) / sinr_true);
       sinr_count++;
     end
-    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
+    $display("trial %0d: mu %0d nid %0d ibar %0d snr %.1f cfo %.0f taps %0d spread %.2f: %s (timing %0d, ffo error %.0f Hz, rsrp %.0f/%.0f, sinr %.2f/%.2f, fft skips %0d)",
              trial, ctl_ssb_mu, cl.nid, cl.ibar, snr_db, cl.cfo_hz, cl.ntaps, mean_delay(cl), (why == "") ? "ok" : why,
-             hf_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
+             hf_err, ffo_err, rsrp_got, rsrp_true, sinr_got, sinr_true, fft_skips);
     if (strict && why != "") fail($sformatf("trial %0d: %s", trial, why));
     checks++;
   endtask
@@ -1900,19 +1919,28 @@ module tb_ssb_detect;
     repeat (2) @(negedge clk);
   endtask
 
+  bit search_pacing;
+
   task automatic setup(input bit mu, input int pattern, input bit l8);
     @(negedge clk);
     ctl_ssb_mu = mu;
     ctl_ssb_case = pattern[1:0];
     ctl_ssb_l8 = l8;
     cap_rate = mu ? 4 : 8;
+    // Search tests capture at the real rate, 15 cycles per sample pair,
+    // because a 15 kHz SSB requests symbol 1 only after the SSS
+    if (!cap_period_arg && search_pacing) cap_period = mu ? 60 : 120;
   endtask
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "search";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TRIALS=%d", trials)) trials = 10;
-    if (!$value$plusargs("CAP_PERIOD=%d", cap_period)) cap_period = 24;
+    cap_period_arg = $value$plusargs("CAP_PERIOD=%d", cap_period);
+    if (!cap_period_arg) cap_period = 24;
+    if (!$value$plusargs("TAPS=%d", force_taps)) force_taps = 0;
+    decay_profile = $test$plusargs("DECAY");
+    if (!$value$plusargs("FLOOR=%d", paths_floor)) paths_floor = 92;
     if (!$value$plusargs("FFT_MIN=%d", fft_min)) fft_min = 20;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
@@ -1994,6 +2022,14 @@ module tb_ssb_detect;
     repeat (CAP_N * cap_period + 100) @(posedge clk);
     $display("test %s seed %0d", test_name, seed);
 
+    search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
+        (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
+        (test_name == "move") || (test_name == "skip") || (test_name == "reset");
+
+    // Only the search test keeps the rotation error inside the range of the
+    // frequency refinement
+    ffo_check = (test_name == "search");
+
     case (test_name)
       "search": begin
         setup(rng.range(0, 1), 0, 0);
@@ -2014,6 +2050,18 @@ module tb_ssb_detect;
                  det_total);
         // Regression floor of this unit-level run, not the cell-search target
         if (det_ok * 100 < det_total * 85) fail("detection rate below the 85 % floor of this test");
+      end
+      "paths": begin
+        // Close paths at high SNR with a 15 kHz SSB. The floor is above what the
+        // slope over the 1.9 MHz of PSS and SSS alone reaches in deep fades.
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) begin
+          search_trial(t, snr_db_arg, real'(rng.range(-20000, 20000)), max_delay_full / cap_rate,
+                       1'b0);
+        end
+        $display("paths: %0d of %0d with N_ID, index and timing within 2 samples", det_ok, det_total);
+        if (det_ok * 100 < det_total * paths_floor)
+          fail($sformatf("below the %0d %% floor of this test", paths_floor));
       end
       "replace": begin
         setup(0, 0, 0);

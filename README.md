@@ -99,7 +99,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   (rotated copy from the capture buffer, 256-point transforms of both
   antennas, 240 subcarriers out) in the engine's spare time.
 - Tracking: a second-order frequency loop on the CP correlation, the phase
-  between DMRS symbols of one job and the PBCH-DMRS phase of the serving SSB,
+  between DMRS symbols of one job with each pilot rotated by its symbol's
+  timing record, and the PBCH-DMRS phase of the serving SSB,
   a timing loop on the estimates' phase slope with sample-clock drift and
   slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
   timing records that include the carrier phase.
@@ -113,7 +114,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   bias per coefficient set, Wiener interpolation from eight programmable
   coefficient sets with edge sets at allocation and PRG boundaries, removal of
   the DMRS power offset, and the phase slope and DMRS-to-DMRS phase for
-  tracking.
+  tracking, the latter on pilots rotated by a CORDIC by their symbols'
+  timing records.
 - Equalizer: the per-symbol phase and timing correction from the tracking
   records, MRC for one layer and MMSE-IRC for two with a closed-form inverse
   and one shared pipelined reciprocal, unbiased outputs and post-SINR per
@@ -145,7 +147,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +120.5 ps before placement, resets excluded, no failing endpoint of 58,749 (443,420 cells, 117 of them RAM macros), from a full run on a revision before the last SSB detection and tracking changes (see the synthesis document) | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
-| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 90 of 100 (missed): 7 half-frame times 2.4 to 4.5 samples off, 1 capture without a peak, 1 not detected, 1 wrong SSB index | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
+| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 92 of 100 (missed): 5 half-frame times 2.2 to 4.5 samples off, 1 capture without a peak, 1 not detected, 1 wrong SSB index | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
 | FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
 | FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
 | Equalizer cycles per RE | 13 or fewer | 13.00 with one and with two layers | `make test-equalizer` |
@@ -186,20 +188,23 @@ target, or a weakness found by a test or by reasoning.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
   three times the typical figure of the specification's Accuracy paragraph in
   slots whose channel fades, not a bias of the discriminator.
-- The DMRS phase between two DMRS symbols is formed from chunk sums of 8 RB
-  without removing a timing change between the symbols. Under drift or a
-  slip between them and a channel whose power differs from chunk to chunk,
-  the chunks' phase ramps do not cancel and bias the frequency measurement.
-  By calculation, with 24 RB at 30 kHz, chunk powers of 2, 1 and 0.5 and one
-  sample of timing change over 9 symbols, the error is about 130 Hz. No
-  top-level test combines drift with a frequency-selective channel.
-- The cell-search target is missed: 90 of 100 captures against at least 95.
-  Seven misses are half-frame times 2.4 to 4.5 samples off with the right
-  cell ID, six of them with a 15 kHz SSB, whose 127-subcarrier SSS band
-  does not resolve paths a few samples apart; the fine timing does not yet
-  use the wider PBCH band. The others are a capture without a peak at
-  -11.1 dB SS-SINR, one not detected with a 5.5 kHz offset error left after
-  the PSS at -9.2 dB, and one wrong SSB index at -11.7 dB.
+- The DMRS phase removes a timing change between its two DMRS symbols only
+  as far as the timing records hold it. The timing loop's own error still
+  enters, weighted by the channel's power across the band. No top-level test
+  combines drift with a frequency-selective channel. The chest's unit tests
+  `track_timing_*` cover the rotation with known records.
+- The cell-search target is missed: 92 of 100 captures against at least 95.
+  Five misses are half-frame times 2.2 to 4.5 samples off with the right
+  cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
+  (the half-frame time now averages the PSS and SSS slope with the
+  PBCH-DMRS slope over the whole SSB), one with a 30 kHz SSB. The others
+  are a capture without a peak at -11.1 dB SS-SINR, one not detected with a
+  5.5 kHz offset error left after the PSS at -9.2 dB, and one wrong SSB
+  index at -11.7 dB.
+- With a 15 kHz SSB the detector requests SSB symbol 1 again after the SSS
+  test for the PBCH-DMRS slope; by the specification's count this leaves a
+  margin of about 14,000 cycles before the capture buffer overwrites that
+  symbol, smaller than at 30 kHz (see the SSB detection document).
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
   windows and the PBCH noise variance agree with the model. In failing
