@@ -1069,7 +1069,17 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
 * A frequency error ``e`` adds ``e * 2^-KF_P`` to the loop frequency and
   ``e * 2^-KF_I`` to TRK_DRIFT when FREQ_EN is set. The residual ``rho``
   moves by ``2^-KF_P`` of the way toward ``e`` less the frequency step just
-  taken.
+  taken. While TRK_STATE.LOCK is set, the shifts move weight from the CP
+  correlation to the DMRS and SSB phases, which scatter far less. The error
+  of a CP correlation then uses ``KF_P + KF_L`` and ``KF_I + KF_L`` in place
+  of ``KF_P`` and ``KF_I`` in all three, and a DMRS or SSB phase uses
+  ``KF_P - b`` and ``KF_I - b``, with ``b`` the smaller of KF_L and KF_P and
+  ``KF_I - b`` no less than 0. LOCK is the value in the cycle in which the
+  error is formed.
+* A DMRS or SSB phase measurement sets LOCK when its error ``e`` lies from
+  ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8``, and clears it otherwise.
+  The first slot start that makes HOLD read 1 clears it, and so do both
+  resets. With KF_L 0 the lock has no effect on the loop.
 * At every symbol end of a running grid TRK_FREQ takes the loop frequency,
   TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
   NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
@@ -1094,15 +1104,19 @@ with ``P`` and ``R`` the phase and timing records. A record not written since
 the last reset reads as zero.
 
 **Accuracy.** The CP correlation sets the noise of the frequency loop. One
-CP measurement scatters by about ``1 / (2 pi sqrt(2 S rho))`` of a subcarrier
-spacing RMS, with ``rho`` the SNR per sample pair, which is the SNR per
-subcarrier times the fraction of the N subcarriers that the carrier fills.
-With a transformed symbol in every symbol, the loop frequency scatters by
-about 0.31 of that RMS with KF_P 3 and KF_I 8, and by 0.50 with KF_P 2 and
-KF_I 6. At 30 kHz with 24 RB and 25 dB SNR this is about 17 Hz RMS with
-KF_P 3 and KF_I 8. These figures are calculated, as RMS over channels. In a
-slot whose channel fades over much of the carrier the CP measurement and
-the loop scatter two to three times as much.
+CP measurement scatters by about ``sigma_1 = 1 / (2 pi sqrt(2 S rho))`` of a
+subcarrier spacing RMS, with ``rho`` the SNR per sample pair, which is the
+SNR per subcarrier times the fraction of the N subcarriers that the carrier
+fills. With a transformed symbol in every symbol, the loop frequency
+scatters by about 0.31 ``sigma_1`` with KF_P 3 and KF_I 8, and by 0.50
+``sigma_1`` with KF_P 2 and KF_I 6. While LOCK is set, KF_L lowers this by
+about ``2^(-KF_L/2)`` or more, down to the far smaller noise of the DMRS
+phase. At 30 kHz with 24 RB and 25 dB SNR, ``sigma_1`` is about 52 Hz and
+the loop scatters by about 17 Hz RMS with KF_P 3 and KF_I 8, and by about
+4 Hz with KF_L 3 as well. These figures are calculated, as RMS over
+channels, with a symbol-level model of the loop. In a slot whose channel
+fades over much of the carrier the CP measurement and the loop scatter two
+to three times as much.
 
 **Hold-over.** Slot starts are counted from the last DMRS or SSB measurement.
 TRK_STATE.HOLD reads 1 while the count is 2 or more, and LOST is set with
@@ -1124,7 +1138,9 @@ records.
      - RW
      - FREQ_EN (0), TIME_EN (1), PHASE_EN (2), frequency loop shifts KF_P
        (11:8) and KF_I (15:12), timing loop shifts KT_P (19:16) and KT_I
-       (23:20). Reset value: shifts 4, 8, 4 and 8, enables 0
+       (23:20), lock shift KF_L (27:24) and lock threshold
+       LOCK_TH (31:28). Reset value: shifts 4, 8, 4 and 8, KF_L and LOCK_TH
+       0, enables 0
    * - 0x304
      - TRK_HOLD
      - RW
@@ -1152,8 +1168,8 @@ records.
    * - 0x320
      - TRK_STATE
      - RO
-     - HOLD (1), LOST (2), UNLOCK (3), slips issued by tracking (31:16,
-       wrapping)
+     - LOCK (0), HOLD (1), LOST (2), UNLOCK (3), slips issued by tracking
+       (31:16, wrapping)
 
 Registers
 ---------

@@ -275,9 +275,12 @@
 #define RFL_TRC_KF_I_LSB             12
 #define RFL_TRC_KT_P_LSB             16
 #define RFL_TRC_KT_I_LSB             20
+#define RFL_TRC_KF_L_LSB             24
+#define RFL_TRC_LOCK_TH_LSB          28
 #define RFL_TRK_CTRL_RESET           0x00848400u
 #define RFL_TRK_HOLD_RESET           20u
 #define RFL_TRK_TLIMIT_RESET         1024u
+#define RFL_TRS_LOCK                 0
 #define RFL_TRS_HOLD                 1
 #define RFL_TRS_LOST                 2
 #define RFL_TRS_UNLOCK               3
