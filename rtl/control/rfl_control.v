@@ -90,6 +90,8 @@ module rfl_control (
     ctl_trk_kf_i,
     ctl_trk_kt_p,
     ctl_trk_kt_i,
+    ctl_trk_kf_l,
+    ctl_trk_lock_th,
     ctl_trk_hold,
     ctl_trk_tlimit,
     trk_freq,
@@ -99,6 +101,7 @@ module rfl_control (
     trk_hold,
     trk_lost,
     trk_unlock,
+    trk_locked,
     trk_slips,
     trk_lost_ev,
     trk_unlock_ev,
@@ -289,6 +292,8 @@ module rfl_control (
   output wire [3:0] ctl_trk_kf_i;
   output wire [3:0] ctl_trk_kt_p;
   output wire [3:0] ctl_trk_kt_i;
+  output wire [3:0] ctl_trk_kf_l;
+  output wire [3:0] ctl_trk_lock_th;
   output wire [15:0] ctl_trk_hold;
   output wire [15:0] ctl_trk_tlimit;
   input wire [31:0] trk_freq;
@@ -298,6 +303,7 @@ module rfl_control (
   input wire trk_hold;
   input wire trk_lost;
   input wire trk_unlock;
+  input wire trk_locked;
   input wire [15:0] trk_slips;
   input wire trk_lost_ev;
   input wire trk_unlock_ev;
@@ -719,6 +725,8 @@ module rfl_control (
       .ctl_trk_kf_i    (ctl_trk_kf_i),
       .ctl_trk_kt_p    (ctl_trk_kt_p),
       .ctl_trk_kt_i    (ctl_trk_kt_i),
+      .ctl_trk_kf_l    (ctl_trk_kf_l),
+      .ctl_trk_lock_th (ctl_trk_lock_th),
       .ctl_trk_hold    (ctl_trk_hold),
       .ctl_trk_tlimit  (ctl_trk_tlimit),
       .trk_freq        (trk_freq),
@@ -728,6 +736,7 @@ module rfl_control (
       .trk_hold        (trk_hold),
       .trk_lost        (trk_lost),
       .trk_unlock      (trk_unlock),
+      .trk_locked      (trk_locked),
       .trk_slips       (trk_slips)
   );
 

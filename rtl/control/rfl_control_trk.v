@@ -17,6 +17,8 @@ module rfl_control_trk (
     ctl_trk_kf_i,
     ctl_trk_kt_p,
     ctl_trk_kt_i,
+    ctl_trk_kf_l,
+    ctl_trk_lock_th,
     ctl_trk_hold,
     ctl_trk_tlimit,
     trk_freq,
@@ -26,6 +28,7 @@ module rfl_control_trk (
     trk_hold,
     trk_lost,
     trk_unlock,
+    trk_locked,
     trk_slips
 );
 
@@ -35,7 +38,7 @@ module rfl_control_trk (
   localparam integer LIMIT_W = 16;
   localparam integer SLIPS_W = 16;
 
-  localparam [31:0] MASK_TRK_CTRL = 32'h00FF_FF07;
+  localparam [31:0] MASK_TRK_CTRL = 32'hFFFF_FF07;
   localparam [31:0] MASK_LIMIT = 32'h0000_FFFF;
 
   input wire clk;
@@ -54,6 +57,8 @@ module rfl_control_trk (
   output reg [SHIFT_W-1:0] ctl_trk_kf_i;
   output reg [SHIFT_W-1:0] ctl_trk_kt_p;
   output reg [SHIFT_W-1:0] ctl_trk_kt_i;
+  output reg [SHIFT_W-1:0] ctl_trk_kf_l;
+  output reg [SHIFT_W-1:0] ctl_trk_lock_th;
   output reg [LIMIT_W-1:0] ctl_trk_hold;
   output reg [LIMIT_W-1:0] ctl_trk_tlimit;
   input wire [31:0] trk_freq;
@@ -63,6 +68,7 @@ module rfl_control_trk (
   input wire trk_hold;
   input wire trk_lost;
   input wire trk_unlock;
+  input wire trk_locked;
   input wire [SLIPS_W-1:0] trk_slips;
 
   function [31:0] merge;
@@ -90,7 +96,8 @@ module rfl_control_trk (
   assign trk_hit_ro = hit_freq || hit_drift || hit_time || hit_tdrift || hit_state;
 
   wire [31:0] ctrl_word = {
-    8'd0,
+    ctl_trk_lock_th,
+    ctl_trk_kf_l,
     ctl_trk_kt_i,
     ctl_trk_kt_p,
     ctl_trk_kf_i,
@@ -102,7 +109,7 @@ module rfl_control_trk (
   };
   wire [31:0] hold_word = {16'd0, ctl_trk_hold};
   wire [31:0] tlimit_word = {16'd0, ctl_trk_tlimit};
-  wire [31:0] state_word = {trk_slips, 12'd0, trk_unlock, trk_lost, trk_hold, 1'b0};
+  wire [31:0] state_word = {trk_slips, 12'd0, trk_unlock, trk_lost, trk_hold, trk_locked};
 
   // Merge the strobed bytes. Only the defined fields are kept.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,6 +128,8 @@ module rfl_control_trk (
       ctl_trk_kf_i     <= RFL_TRK_CTRL_RESET[RFL_TRC_KF_I_LSB+:SHIFT_W];
       ctl_trk_kt_p     <= RFL_TRK_CTRL_RESET[RFL_TRC_KT_P_LSB+:SHIFT_W];
       ctl_trk_kt_i     <= RFL_TRK_CTRL_RESET[RFL_TRC_KT_I_LSB+:SHIFT_W];
+      ctl_trk_kf_l     <= RFL_TRK_CTRL_RESET[RFL_TRC_KF_L_LSB+:SHIFT_W];
+      ctl_trk_lock_th  <= RFL_TRK_CTRL_RESET[RFL_TRC_LOCK_TH_LSB+:SHIFT_W];
       ctl_trk_hold     <= RFL_TRK_HOLD_RESET[LIMIT_W-1:0];
       ctl_trk_tlimit   <= RFL_TRK_TLIMIT_RESET[LIMIT_W-1:0];
     end else if (trk_we) begin
@@ -132,6 +141,8 @@ module rfl_control_trk (
         ctl_trk_kf_i     <= ctrl_new[RFL_TRC_KF_I_LSB+:SHIFT_W];
         ctl_trk_kt_p     <= ctrl_new[RFL_TRC_KT_P_LSB+:SHIFT_W];
         ctl_trk_kt_i     <= ctrl_new[RFL_TRC_KT_I_LSB+:SHIFT_W];
+        ctl_trk_kf_l     <= ctrl_new[RFL_TRC_KF_L_LSB+:SHIFT_W];
+        ctl_trk_lock_th  <= ctrl_new[RFL_TRC_LOCK_TH_LSB+:SHIFT_W];
       end
       if (hit_hold) ctl_trk_hold <= hold_new[LIMIT_W-1:0];
       if (hit_tlimit) ctl_trk_tlimit <= tlimit_new[LIMIT_W-1:0];

@@ -94,6 +94,8 @@ module rfl_top (
   wire [                         3:0] ctl_trk_kf_i;
   wire [                         3:0] ctl_trk_kt_p;
   wire [                         3:0] ctl_trk_kt_i;
+  wire [                         3:0] ctl_trk_kf_l;
+  wire [                         3:0] ctl_trk_lock_th;
   wire [                        15:0] ctl_trk_hold;
   wire [                        15:0] ctl_trk_tlimit;
 
@@ -127,6 +129,7 @@ module rfl_top (
   wire                                trk_hold;
   wire                                trk_lost;
   wire                                trk_unlock;
+  wire                                trk_locked;
   wire [                        15:0] trk_slips;
   wire                                trk_lost_ev;
   wire                                trk_unlock_ev;
@@ -481,6 +484,8 @@ module rfl_top (
       .ctl_trk_kf_i         (ctl_trk_kf_i),
       .ctl_trk_kt_p         (ctl_trk_kt_p),
       .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_kf_l         (ctl_trk_kf_l),
+      .ctl_trk_lock_th      (ctl_trk_lock_th),
       .ctl_trk_hold         (ctl_trk_hold),
       .ctl_trk_tlimit       (ctl_trk_tlimit),
       .trk_freq             (trk_freq),
@@ -490,6 +495,7 @@ module rfl_top (
       .trk_hold             (trk_hold),
       .trk_lost             (trk_lost),
       .trk_unlock           (trk_unlock),
+      .trk_locked           (trk_locked),
       .trk_slips            (trk_slips),
       .trk_lost_ev          (trk_lost_ev),
       .trk_unlock_ev        (trk_unlock_ev),
@@ -1256,6 +1262,8 @@ module rfl_top (
       .ctl_trk_kf_i         (ctl_trk_kf_i),
       .ctl_trk_kt_p         (ctl_trk_kt_p),
       .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_kf_l         (ctl_trk_kf_l),
+      .ctl_trk_lock_th      (ctl_trk_lock_th),
       .ctl_trk_hold         (ctl_trk_hold),
       .ctl_trk_tlimit       (ctl_trk_tlimit),
       .ctl_act_carrier_phase(ctl_act_carrier_phase),
@@ -1309,6 +1317,7 @@ module rfl_top (
       .trk_hold             (trk_hold),
       .trk_lost             (trk_lost),
       .trk_unlock           (trk_unlock),
+      .trk_locked           (trk_locked),
       .trk_slips            (trk_slips),
       .trk_lost_ev          (trk_lost_ev),
       .trk_unlock_ev        (trk_unlock_ev)

@@ -10,6 +10,8 @@ module rfl_trk_loops (
     input  wire [ 3:0] ctl_trk_kf_i,
     input  wire [ 3:0] ctl_trk_kt_p,
     input  wire [ 3:0] ctl_trk_kt_i,
+    input  wire [ 3:0] ctl_trk_kf_l,
+    input  wire [ 3:0] ctl_trk_lock_th,
     input  wire [15:0] ctl_trk_hold,
     input  wire [15:0] ctl_trk_tlimit,
     input  wire        ing_smp_valid,
@@ -32,6 +34,7 @@ module rfl_trk_loops (
     output reg         trk_hold,
     output reg         trk_lost,
     output reg         trk_unlock,
+    output reg         trk_locked,
     output reg  [15:0] trk_slips,
     output reg         trk_lost_ev,
     output reg         trk_unlock_ev,
@@ -46,6 +49,8 @@ module rfl_trk_loops (
   localparam integer LP_TIME_FRAC = 8;
   localparam integer LP_COUNT_W = 17;
   localparam integer LP_OUT16_W = 16;
+  localparam integer LP_SHIFT_W = 5;
+  localparam integer LP_LOCK_BASE = 8;
   localparam [LP_W-1:0] LP_ONE_SAMPLE = 32'h0001_0000;
   localparam [LP_W-1:0] LP_SLIP_AT = 32'h0000_C000;
   localparam [LP_COUNT_W-1:0] LP_COUNT_MAX = {LP_COUNT_W{1'b1}};
@@ -62,16 +67,30 @@ module rfl_trk_loops (
   reg lp_t_valid;
   reg signed [LP_W-1:0] lp_f_prop;
   reg signed [LP_W-1:0] lp_f_int;
-  reg signed [LP_W-1:0] lp_f_rest;
+  reg signed [LP_W-1:0] lp_f_meas;
+  reg [LP_SHIFT_W-1:0] lp_f_shift;
   reg lp_f_valid2;
   reg signed [LP_W-1:0] lp_rho_diff;
   reg signed [LP_W-1:0] lp_t_prop;
   reg signed [LP_W-1:0] lp_t_int;
 
+  // Gains while locked. A CP correlation scatters far more than a DMRS or
+  // SSB phase, so once a reference has confirmed the lock the CP errors are
+  // shifted KF_L further and the references KF_L less, at most down to a
+  // proportional gain of one.
+  wire [3:0] ref_boost = (ctl_trk_kf_l > ctl_trk_kf_p) ? ctl_trk_kf_p : ctl_trk_kf_l;
+  wire [3:0] ref_kf_i = (ctl_trk_kf_i > ref_boost) ? ctl_trk_kf_i - ref_boost : 4'd0;
+  wire [LP_SHIFT_W-1:0] cp_shift_p = {1'b0, ctl_trk_kf_p} + {1'b0, ctl_trk_kf_l};
+  wire [LP_SHIFT_W-1:0] cp_shift_i = {1'b0, ctl_trk_kf_i} + {1'b0, ctl_trk_kf_l};
+  wire [LP_SHIFT_W-1:0] shift_p = !trk_locked ? {1'b0, ctl_trk_kf_p} :
+      meas_ref ? {1'b0, ctl_trk_kf_p - ref_boost} : cp_shift_p;
+  wire [LP_SHIFT_W-1:0] shift_i = !trk_locked ? {1'b0, ctl_trk_kf_i} :
+      meas_ref ? {1'b0, ref_kf_i} : cp_shift_i;
+
   wire signed [LP_W-1:0] meas = meas_value;
   wire signed [LP_W-1:0] meas_time16 = meas_value << LP_TIME_FRAC;
-  wire signed [LP_W-1:0] meas_fp = meas >>> ctl_trk_kf_p;
-  wire signed [LP_W-1:0] meas_fi = meas >>> ctl_trk_kf_i;
+  wire signed [LP_W-1:0] meas_fp = meas >>> shift_p;
+  wire signed [LP_W-1:0] meas_fi = meas >>> shift_i;
   wire signed [LP_W-1:0] meas_tp = meas_time16 >>> ctl_trk_kt_p;
 
   // A timing error beyond the limit is mostly a jump, not drift, so the drift
@@ -101,12 +120,13 @@ module rfl_trk_loops (
 
   always @(posedge clk) begin
     if (meas_freq_valid) begin
-      lp_f_prop <= ctl_trk_freq_en ? meas_fp : {LP_W{1'b0}};
-      lp_f_int  <= ctl_trk_freq_en ? meas_fi : {LP_W{1'b0}};
-      lp_f_rest <= ctl_trk_freq_en ? meas - meas_fp : meas;
+      lp_f_shift <= shift_p;
+      lp_f_prop  <= ctl_trk_freq_en ? meas_fp : {LP_W{1'b0}};
+      lp_f_int   <= ctl_trk_freq_en ? meas_fi : {LP_W{1'b0}};
+      lp_f_meas  <= meas;
     end
     if (lp_f_valid) begin
-      lp_rho_diff <= lp_f_rest - $signed(loop_rho);
+      lp_rho_diff <= lp_f_meas - lp_f_prop - $signed(loop_rho);
     end
     if (meas_time_valid) begin
       lp_t_prop <= ctl_trk_time_en ? meas_tp : {LP_W{1'b0}};
@@ -118,7 +138,7 @@ module rfl_trk_loops (
   // every symbol end the drift added and the NCO word published
   wire freq_sym = sym_sym_end && sym_grid_run && ctl_trk_freq_en;
   wire signed [LP_W-1:0] freq_step = lp_f_valid ? lp_f_prop : {LP_W{1'b0}};
-  wire signed [LP_W-1:0] rho_step = lp_rho_diff >>> ctl_trk_kf_p;
+  wire signed [LP_W-1:0] rho_step = lp_rho_diff >>> lp_f_shift;
   wire signed [LP_W-1:0] drift_step = freq_sym ? $signed(trk_drift) : {LP_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,6 +265,14 @@ module rfl_trk_loops (
   // Slots since the last DMRS or SSB reference, for hold-over and loss
   wire ref_seen = (meas_freq_valid || meas_time_valid) && meas_ref;
   wire lost_now = lp_count > {1'b0, ctl_trk_hold};
+  wire hold_now = (lp_count >= LP_HOLD_AFTER);
+
+  // Lock: a DMRS or SSB frequency error within -2^k to 2^k - 1, k = LOCK_TH
+  // + 8. The counter is already clear in the cycle after a reference, so the
+  // hold-over clear never meets the reference that set the lock.
+  wire [LP_SHIFT_W-1:0] lock_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_BASE[LP_SHIFT_W-1:0];
+  wire signed [LP_W-1:0] meas_lock = meas >>> lock_k;
+  wire lock_in = (meas_lock == {LP_W{1'b0}}) || (meas_lock == {LP_W{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,6 +282,7 @@ module rfl_trk_loops (
       trk_lost_ev   <= 1'b0;
       trk_unlock    <= 1'b0;
       trk_unlock_ev <= 1'b0;
+      trk_locked    <= 1'b0;
     end else if (srst) begin
       lp_count      <= {LP_COUNT_W{1'b0}};
       trk_hold      <= 1'b0;
@@ -261,13 +290,19 @@ module rfl_trk_loops (
       trk_lost_ev   <= 1'b0;
       trk_unlock    <= 1'b0;
       trk_unlock_ev <= 1'b0;
+      trk_locked    <= 1'b0;
     end else begin
+      if (meas_freq_valid && meas_ref) begin
+        trk_locked <= lock_in;
+      end else if (hold_now) begin
+        trk_locked <= 1'b0;
+      end
       if (ref_seen) begin
         lp_count <= {LP_COUNT_W{1'b0}};
       end else if (sym_slot_start && (lp_count != LP_COUNT_MAX)) begin
         lp_count <= lp_count + 1'b1;
       end
-      trk_hold      <= (lp_count >= LP_HOLD_AFTER);
+      trk_hold      <= hold_now;
       trk_lost      <= lost_now;
       trk_lost_ev   <= lost_now && !trk_lost;
       trk_unlock    <= unlock_now;

@@ -107,7 +107,6 @@ module rfl_trk_meas (
   reg [RFL_SYM_W-1:0] ms_sym;
   reg [RFL_SYM_W-1:0] ms_prev;
   reg ms_zero;
-  reg [RFL_TIME_W-1:0] ms_time;
   reg [32:0] ms_rec_a;
   reg [MS_PART_W:0] ms_rec_b;
   reg ms_rec_a_ok;
@@ -277,8 +276,10 @@ module rfl_trk_meas (
   wire [MS_PART_W-1:0] ssb_angle = cordic_angle + ms_wrap;
   wire signed [MS_ANGLE_W-1:0] negated = -{cordic_angle[MS_PART_W-1], cordic_angle};
   wire dist_ok = (ms_sym > ms_prev);
-  // Whether the SSB lies in the current slot, settled while the angle forms
-  wire [RFL_TIME_W-1:0] ssb_age = ms_time - slot_time_now;
+  // Whether the SSB lies in the current slot, settled while the angle forms.
+  // The capture is read in place, because the next SSB capture cannot come
+  // while this one's phase item still waits behind its slope item.
+  wire [RFL_TIME_W-1:0] ssb_age = ssb_time - slot_time_now;
   reg ssb_now;
   wire [MS_VALUE_W-1:0] ssb_tau = ssb_now ? slot_tau_now : slot_tau_prev;
   wire [MS_VALUE_W-1:0] prod_scaled = {
@@ -397,7 +398,6 @@ module rfl_trk_meas (
           ms_mu   <= cp_mu;
         end
       endcase
-      ms_time <= ssb_time;
       ms_wrap_diff <= ctl_act_carrier_phase - loop_rho;
     end
     if (ms_state == ST_ANGLE) begin

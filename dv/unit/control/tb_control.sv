@@ -64,6 +64,7 @@ module tb_control;
   logic trk_hold = 0;
   logic trk_lost = 0;
   logic trk_unlock = 0;
+  logic trk_locked = 0;
   logic [15:0] trk_slips = 0;
   logic trk_lost_ev = 0;
   logic trk_unlock_ev = 0;
@@ -127,6 +128,8 @@ module tb_control;
   wire [3:0] ctl_trk_kf_i;
   wire [3:0] ctl_trk_kt_p;
   wire [3:0] ctl_trk_kt_i;
+  wire [3:0] ctl_trk_kf_l;
+  wire [3:0] ctl_trk_lock_th;
   wire [15:0] ctl_trk_hold;
   wire [15:0] ctl_trk_tlimit;
   wire ctl_ssb_mu;
@@ -260,6 +263,8 @@ module tb_control;
       .ctl_trk_kf_i         (ctl_trk_kf_i),
       .ctl_trk_kt_p         (ctl_trk_kt_p),
       .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_kf_l         (ctl_trk_kf_l),
+      .ctl_trk_lock_th      (ctl_trk_lock_th),
       .ctl_trk_hold         (ctl_trk_hold),
       .ctl_trk_tlimit       (ctl_trk_tlimit),
       .trk_freq             (trk_freq),
@@ -269,6 +274,7 @@ module tb_control;
       .trk_hold             (trk_hold),
       .trk_lost             (trk_lost),
       .trk_unlock           (trk_unlock),
+      .trk_locked           (trk_locked),
       .trk_slips            (trk_slips),
       .trk_lost_ev          (trk_lost_ev),
       .trk_unlock_ev        (trk_unlock_ev),
@@ -667,7 +673,7 @@ module tb_control;
       trk_drift = $urandom;
       trk_time = $urandom;
       trk_tdrift = $urandom;
-      {trk_hold, trk_lost, trk_unlock} = 3'($urandom);
+      {trk_hold, trk_lost, trk_unlock, trk_locked} = 4'($urandom);
       trk_slips = 16'($urandom);
       pss_peak_valid = 4'($urandom);
       for (int i = 0; i < 4; i++) begin
@@ -901,6 +907,8 @@ module tb_control;
     tb_check::equal("ctl_trk_kf_i", ctl_trk_kf_i, o.trk_kf_i);
     tb_check::equal("ctl_trk_kt_p", ctl_trk_kt_p, o.trk_kt_p);
     tb_check::equal("ctl_trk_kt_i", ctl_trk_kt_i, o.trk_kt_i);
+    tb_check::equal("ctl_trk_kf_l", ctl_trk_kf_l, o.trk_kf_l);
+    tb_check::equal("ctl_trk_lock_th", ctl_trk_lock_th, o.trk_lock_th);
     tb_check::equal("ctl_trk_hold", ctl_trk_hold, o.trk_hold);
     tb_check::equal("ctl_trk_tlimit", ctl_trk_tlimit, o.trk_tlimit);
     tb_check::equal("ctl_ssb_mu", ctl_ssb_mu, o.ssb_mu);
@@ -995,6 +1003,7 @@ module tb_control;
     in.trk_hold = trk_hold;
     in.trk_lost = trk_lost;
     in.trk_unlock = trk_unlock;
+    in.trk_locked = trk_locked;
     in.trk_slips = trk_slips;
     in.trk_lost_ev = trk_lost_ev;
     in.trk_unlock_ev = trk_unlock_ev;

@@ -1428,7 +1428,7 @@
       chk($sformatf("directed nbr %0d offset", j), ctl_nbr_offset[16*j+:16], offsets[j]);
     end
     wr(RFL_REG_TRK_CTRL, 32'hFFFF_FFFF);
-    rd_expect(RFL_REG_TRK_CTRL, 32'h00FF_FF07, "TRK_CTRL fields");
+    rd_expect(RFL_REG_TRK_CTRL, 32'hFFFF_FF07, "TRK_CTRL fields");
     wr(RFL_REG_TRK_CTRL, 32'h0037_A905);
     step();
     chk("directed freq en", ctl_trk_freq_en, 1'b1);
