@@ -48,6 +48,8 @@ module tb_tracking;
   logic [ 3:0] ctl_trk_kf_i = 4'd8;
   logic [ 3:0] ctl_trk_kt_p = 4'd1;
   logic [ 3:0] ctl_trk_kt_i = 4'd4;
+  logic [ 3:0] ctl_trk_kf_l = 4'd0;
+  logic [ 3:0] ctl_trk_lock_th = 4'd0;
   logic [15:0] ctl_trk_hold = 16'd20;
   logic [15:0] ctl_trk_tlimit = 16'd1024;
   logic        che_trk_valid = 1'b0;
@@ -122,6 +124,7 @@ module tb_tracking;
   wire         trk_hold;
   wire         trk_lost;
   wire         trk_unlock;
+  wire         trk_locked;
   wire  [15:0] trk_slips;
   wire         trk_lost_ev;
   wire         trk_unlock_ev;
@@ -248,6 +251,8 @@ module tb_tracking;
       .ctl_trk_kf_i         (ctl_trk_kf_i),
       .ctl_trk_kt_p         (ctl_trk_kt_p),
       .ctl_trk_kt_i         (ctl_trk_kt_i),
+      .ctl_trk_kf_l         (ctl_trk_kf_l),
+      .ctl_trk_lock_th      (ctl_trk_lock_th),
       .ctl_trk_hold         (ctl_trk_hold),
       .ctl_trk_tlimit       (ctl_trk_tlimit),
       .ctl_act_carrier_phase(ctl_act_carrier_phase),
@@ -301,6 +306,7 @@ module tb_tracking;
       .trk_hold             (trk_hold),
       .trk_lost             (trk_lost),
       .trk_unlock           (trk_unlock),
+      .trk_locked           (trk_locked),
       .trk_slips            (trk_slips),
       .trk_lost_ev          (trk_lost_ev),
       .trk_unlock_ev        (trk_unlock_ev)
@@ -872,6 +878,10 @@ module tb_tracking;
       got = real'(s32(dut.meas_value)) * 30.72e6 / TWO32;
       meas_count[kind]++;
       if (fabs(got - truth) > worst_meas_hz[kind]) worst_meas_hz[kind] = fabs(got - truth);
+      if (gear_window && kind == 4) begin
+        cp_err_sum2 += (got - truth) * (got - truth);
+        cp_err_count++;
+      end
       if (test_name == "open") begin
         check(fabs(got - truth) < meas_bound_hz[kind], $sformatf(
               "frequency measurement of kind %0d: %0.1f Hz, expected %0.1f Hz", kind, got, truth));
@@ -926,6 +936,35 @@ module tb_tracking;
   bit     reset_hard;
   longint drift_turn_slot;
 
+  // Lock gear: the loop's frequency error in every symbol and the CP
+  // measurements' error over the same slots, and the lock at slot starts
+  longint      gear_from;
+  longint      gear_to;
+  bit          gear_window;
+  real         loop_err_sum2;
+  longint      loop_err_count;
+  real         cp_err_sum2;
+  longint      cp_err_count;
+  real         gear_ratio_bound;
+  longint      lock_slots;
+  longint      lock_expected;
+  longint      lock_dropped_at;
+  longint      lock_back_at;
+  bit          hold_seen;
+
+  always @(negedge clk) begin
+    if (rst_n && !srst && trk_freq_update && gear_window) begin
+      loop_err_sum2 += freq_error_hz() * freq_error_hz();
+      loop_err_count++;
+    end
+    // HOLD and the lock overlap for one cycle when a reference ends a
+    // hold-over, so the lock is checked at slot starts only
+    if (rst_n && !srst && trk_hold && sym_slot_start) begin
+      hold_seen = 1'b1;
+      check(!trk_locked, "lock kept during hold-over");
+    end
+  end
+
   // Hold-over bookkeeping
   int          slots_since_ref;
   bit          lost_seen;
@@ -951,6 +990,11 @@ module tb_tracking;
     reset_hard = 1'b0;
     drift_turn_slot = -1;
     drift_ppm = 0.0;
+    gear_from = -1;
+    gear_to = -1;
+    gear_ratio_bound = 0.0;
+    ctl_trk_kf_l = 4'd0;
+    ctl_trk_lock_th = 4'd0;
     chest_on = 1'b1;
     ssb_on = 1'b0;
     ssb_every = 1;
@@ -1026,6 +1070,28 @@ module tb_tracking;
         no_ref_to = 20;
         run_slots = 26;
         freq_bound_hz = 60.0;
+      end
+      "gear": begin
+        // CP correlations three times as noisy as elsewhere. Locked, the CP
+        // gains drop 2^-4 and the loop noise should fall 2^-2 or more from
+        // the 0.31 of one CP measurement's RMS that the loop shows without
+        // the lock, so 0.2 separates the two. A gap without jobs must drop
+        // the lock through HOLD, and a step beyond the threshold must drop
+        // it at the next DMRS phase.
+        noise_sigma = 30.0;
+        f_true = hz(600.0);
+        ctl_trk_kf_l = 4'd4;
+        ctl_trk_lock_th = 4'd6;
+        void'($value$plusargs("KF_L=%d", ctl_trk_kf_l));
+        settle_slots = 10;
+        gear_from = 10;
+        gear_to = 40;
+        gear_ratio_bound = 0.2;
+        no_ref_from = 40;
+        no_ref_to = 43;
+        step_slot = 52;
+        step_hz = 800.0;
+        run_slots = 66;
       end
       "unlock": begin
         f_true = hz(400.0);
@@ -1146,6 +1212,16 @@ module tb_tracking;
     refs_sent = 0;
     rec_checked = 0;
     rec_exact = 0;
+    gear_window = 1'b0;
+    loop_err_sum2 = 0.0;
+    loop_err_count = 0;
+    cp_err_sum2 = 0.0;
+    cp_err_count = 0;
+    lock_slots = 0;
+    lock_expected = 0;
+    lock_dropped_at = -1;
+    lock_back_at = -1;
+    hold_seen = 1'b0;
     unlock_events = 0;
     slips_seen = 0;
     window_open = 1'b0;
@@ -1211,6 +1287,15 @@ module tb_tracking;
     if (sym_slip_take) slot_slips += sym_slip_take_late ? 1 : -1;
     if (sym_slot_start) begin
       slots_seen++;
+      gear_window = (gear_from >= 0) && (slots_seen >= gear_from) && (slots_seen < gear_to);
+      if (gear_window) begin
+        lock_expected++;
+        if (trk_locked) lock_slots++;
+      end
+      if (gear_from >= 0 && step_hz == 0.0 && step_slot >= 0 && slots_seen > step_slot) begin
+        if (!trk_locked && lock_dropped_at < 0) lock_dropped_at = slots_seen;
+        if (trk_locked && lock_dropped_at >= 0 && lock_back_at < 0) lock_back_at = slots_seen;
+      end
       ctl_slot_ctx = ~ctl_slot_ctx;
       slots_since_ref++;
       freq_at_slot.push_back(trk_freq);
@@ -1428,6 +1513,27 @@ module tb_tracking;
         learned = drift_at_slot[no_ref_from+2];
         check(learned != 32'd0, "no drift was learned before the hold-over");
       end
+    end
+    if (test_name == "gear") begin
+      real cp_rms;
+      real loop_rms;
+      cp_rms = (cp_err_count > 0) ? $sqrt(cp_err_sum2 / real'(cp_err_count)) : 0.0;
+      loop_rms = (loop_err_count > 0) ? $sqrt(loop_err_sum2 / real'(loop_err_count)) : 0.0;
+      $display("tb_tracking: slots %0d to %0d, CP measurement RMS error %0.1f Hz over %0d, loop RMS error %0.1f Hz over %0d symbols, ratio %0.3f against %0.3f",
+               gear_from, gear_to - 1, cp_rms, cp_err_count, loop_rms, loop_err_count,
+               (cp_rms > 0.0) ? loop_rms / cp_rms : 0.0, gear_ratio_bound);
+      $display("tb_tracking: locked at %0d of %0d slot starts, lock dropped at slot %0d and back at slot %0d after the step",
+               lock_slots, lock_expected, lock_dropped_at, lock_back_at);
+      check(cp_err_count >= 200 && loop_err_count >= 200, "too few symbols for the loop noise");
+      check(loop_rms <= gear_ratio_bound * cp_rms, $sformatf(
+            "loop RMS error %0.1f Hz above %0.2f of the CP measurement RMS %0.1f Hz", loop_rms,
+            gear_ratio_bound, cp_rms));
+      check(lock_slots == lock_expected, "lock not held at every slot start once settled");
+      check(hold_seen, "the gap without jobs did not reach hold-over");
+      check(lock_dropped_at >= step_slot && lock_dropped_at <= step_slot + 2, $sformatf(
+            "lock dropped at slot %0d after the step in slot %0d", lock_dropped_at, step_slot));
+      check(lock_back_at > lock_dropped_at && lock_back_at <= step_slot + 8, $sformatf(
+            "lock back at slot %0d after the step in slot %0d", lock_back_at, step_slot));
     end
     if (test_name == "unlock") begin
       check(unlock_events >= 1, "timing unlock was not raised");
