@@ -131,7 +131,8 @@ the write cycle.
        ``ctl_nbr_offset[j*16 +: 16]``
      - NBRj_CELL EN, N_ID and NBRj_OFFSET
    * - ``ctl_trk_freq_en``, ``ctl_trk_time_en``, ``ctl_trk_phase_en``,
-       ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``
+       ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``,
+       ``ctl_trk_kf_l``, ``ctl_trk_lock_th``
      - TRK_CTRL fields
    * - ``ctl_trk_hold``, ``ctl_trk_tlimit``
      - TRK_HOLD, TRK_TLIMIT

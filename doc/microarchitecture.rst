@@ -348,7 +348,7 @@ with ``che_trk_rec_ctx`` and ``che_trk_rec_sym``. Tracking grants it with
 ``trk_che_rec_gnt`` in a cycle in which neither the equalizer nor its own
 engine reads, and ``trk_che_rec_time`` carries the record in the next cycle
 only. Results go to control on
-``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``, ``trk_hold``,
-``trk_lost``, ``trk_unlock``, ``trk_slips`` and the event strobes
+``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``, ``trk_locked``,
+``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips`` and the event strobes
 ``trk_lost_ev`` and ``trk_unlock_ev``. Tracking also reads ``ctl_ssb_mu``,
 ``ctl_act_carrier_phase`` and ``ing_smp_valid``.

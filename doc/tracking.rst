@@ -31,6 +31,10 @@ Ports
    * - ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``
      - 4 each
      - Loop gains as right shifts
+   * - ``ctl_trk_kf_l``, ``ctl_trk_lock_th``
+     - 4, 4
+     - Shift moved from the CP correlation to the references while locked,
+       and the lock threshold
    * - ``ctl_trk_hold``, ``ctl_trk_tlimit``
      - 16, 16
      - Hold-over limit in slots, timing limit in 1/256 sample pairs
@@ -88,8 +92,9 @@ Ports
    * - ``trk_drift``, ``trk_time``, ``trk_tdrift``
      - 32 each
      - TRK_DRIFT, TRK_TIME and TRK_TDRIFT
-   * - ``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips``
-     - 1, 1, 1, 16
+   * - ``trk_locked``, ``trk_hold``, ``trk_lost``, ``trk_unlock``,
+       ``trk_slips``
+     - 1, 1, 1, 1, 16
      - TRK_STATE
    * - ``trk_lost_ev``, ``trk_unlock_ev``
      - 1, 1
@@ -176,7 +181,9 @@ gains in the cycle after it arrives and applied in the next.
    * - Frequency error ``e``
      - With FREQ_EN: loop frequency plus ``e >> KF_P``, TRK_DRIFT plus
        ``e >> KF_I``. The residual ``rho`` moves by ``>> KF_P`` of the way to
-       ``e`` less the step just taken (``e`` itself without FREQ_EN).
+       ``e`` less the step just taken (``e`` itself without FREQ_EN). While
+       locked, the shifts of a CP error grow by KF_L and those of a DMRS or
+       SSB error shrink by the smaller of KF_L and KF_P (see Lock).
    * - Timing error ``d``
      - With TIME_EN: ``tau`` plus ``d >> KT_P``, TRK_TDRIFT plus ``d``
        clipped to TRK_TLIMIT ``>> KT_I``, both in 2^-16 sample pairs. A jump
@@ -214,6 +221,74 @@ take the gains one step lower. The correlation has no bias of its own beyond
 a few hertz, because its span ends at the window start, ``w`` samples inside
 the ISI-free part of the CP, and a carrier phase that is constant over the
 symbol drops out of ``r[n] conj(r[n+N])``.
+
+Lock
+~~~~
+
+The DMRS phase of one job scatters far less than one CP correlation,
+because it sums every pilot of two symbols over nine or so symbols of
+phase, while the CP correlation sums ``S`` products of one symbol. At
+24 RB, 30 kHz and 25 dB the CP correlation scatters by about 60 Hz and the
+DMRS phase by a few hertz. Once the loop is near the offset, the DMRS should
+steer it and the CP correlation should only fill the symbols between. The
+lock does this with one flag and two shift offsets.
+
+A DMRS or SSB phase error ``e`` sets ``trk_locked`` when ``e >>> (LOCK_TH +
+8)`` is 0 or -1, and clears it otherwise. The flag is also cleared by the
+slot counter of hold-over once it reaches 2, and by both resets. It is
+decided in the cycle in which the error leaves the engine, and the
+counter is already clear in the next cycle, so the hold-over clear never
+meets the reference that set it. While the flag is set, a CP error is
+shifted by ``KF_P + KF_L`` and ``KF_I + KF_L``, and a reference error by
+``KF_P - b`` and ``KF_I - b`` (not below 0), with ``b`` the smaller of KF_L
+and KF_P. The residual uses the same proportional shift as the frequency
+step, so the shift is kept with the error for the residual's stage. The
+shift amounts come from the static settings and the flag through 4-bit
+adders and a multiplexer ahead of the barrel shifters, and the residual's
+difference is formed one stage later as ``e - step - rho`` so that no adder
+follows the shifter in the first stage.
+
+With KF_L 0 the lock changes nothing. ``dv/py/trk_loop_noise.py`` models
+the loop at symbol level, with the DMRS phase of symbols 2 and 11 in every
+slot scattering by a thirtieth of one CP measurement and a lock threshold of
+twice that measurement's RMS ``sigma_1``. Over 3,000 slots with a random
+channel power per slot it gives these frequency errors in units of
+``sigma_1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - KF_P, KF_I, KF_L
+     - RMS, several paths
+     - RMS, one path
+     - largest, one path
+   * - 3, 8, 0
+     - 0.33
+     - 0.42
+     - 4.41
+   * - 3, 8, 2
+     - 0.14
+     - 0.17
+     - 1.34
+   * - 3, 8, 3
+     - 0.08
+     - 0.10
+     - 0.75
+   * - 2, 6, 0
+     - 0.53
+     - 0.68
+     - 7.50
+   * - 2, 6, 3
+     - 0.16
+     - 0.20
+     - 1.52
+
+The one-path channel fades flat on both antennas, which gives the long tail
+without the lock. A lock taken with KF_P 2 during a large pull-in can ring
+for a few slots before it settles, so you should raise KF_P to 3 before you
+set KF_L. The unit test ``gear`` measures the ratio on the RTL (see
+Verification).
 
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
@@ -388,6 +463,16 @@ have to wait. Every test must see at least 10 engine reads that wait.
    * - ``unlock``
      - A jump of 12 samples with TRK_TLIMIT at 2 samples: TIMING_UNLOCK must
        rise, and tracking must lock again
+   * - ``gear``
+     - KF_L 4 and LOCK_TH 6, noise three times as strong as in the other
+       tests, 600 Hz to pull in. From slot 10 to 39 the lock must hold at
+       every slot start and the RMS frequency error over every symbol must
+       stay within 0.2 of the RMS error of the CP measurements over the same
+       slots. The model above puts the loop at 0.33 without the lock and
+       below 0.14 with it. Slots 40 to 42 have no job, and the lock must be
+       clear at every slot start with HOLD set. An 800 Hz step in slot 52
+       must clear the lock within two slots and the lock must return within
+       eight
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
        first cycle after it a record read must return zero and every result
@@ -427,3 +512,11 @@ in between. Every test must compare at least 10 such reads. The list
 compared 121 to 385 per test, of which some waited 11 to 34 cycles in all for
 the equalizer or the engine.
 The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.
+
+In ``gear`` (seed 1) the CP measurements scattered by 77.3 Hz RMS over slots
+10 to 39 and the loop by 4.0 Hz, a ratio of 0.052. The lock held at all 30
+slot starts, fell at slot 53 after the step and returned at slot 56, and the
+largest record phase left was 0.025 rad. Run with ``+KF_L=0``, which leaves
+the lock without effect, the same test fails: ten record phase errors of
+0.070 to 0.097 rad against the bound of 0.07 rad in slots 11 to 20 stop it
+before the ratio is taken.
