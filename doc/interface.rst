@@ -1118,6 +1118,39 @@ channels, with a symbol-level model of the loop. In a slot whose channel
 fades over much of the carrier the CP measurement and the loop scatter two
 to three times as much.
 
+The frequency error, NCO_FREQ plus TRK_FREQ against the offset of the
+received carrier, stays within 0.8 % of the subcarrier spacing (240 Hz at
+30 kHz, 120 Hz at 15 kHz) in every symbol that ends while LOCK reads 1,
+under these conditions:
+
+* FREQ_EN is set, with KF_P 3 and KF_I 8 or with KF_P 2 and KF_I 6, and
+  LOCK_TH is 6 or less (a lock threshold of 117 Hz or less).
+* Every slot has a job with two DMRS symbols, or every second slot has one
+  and the other slots a job with one.
+* Fifteen times the loop's RMS from the paragraph above lies within the
+  bound, which is five RMS in a slot that fades to three times the typical
+  scatter. With KF_P 3, KF_I 8 and KF_L 0 this asks ``sigma_1`` of at most
+  0.0017 of the spacing, that is ``rho`` of 89 at 30 kHz and 45 at 15 kHz
+  (25 dB SNR per subcarrier for 24 RB at either spacing). Each step of KF_L
+  halves the ``rho`` needed, so KF_L 2 asks 19 dB for 24 RB. KF_P 2 and
+  KF_I 6 ask 4 dB more than KF_P 3 and KF_I 8 at the same KF_L.
+* At least 14 symbols have ended since the last change of KF_P, KF_I or
+  KF_L.
+
+At 30 kHz with 24 RB and 25 dB SNR, KF_P 3, KF_I 8 and KF_L 2, the loop
+scatters by about 7 Hz RMS, and fifteen times that, about 110 Hz, lies
+well within 240 Hz.
+
+The bound is set by the inter-carrier interference of a residual offset. An
+offset of a fraction ``eps`` of the spacing leaks about ``(pi eps)^2 / 3`` of
+every subcarrier's power into the others, which at 0.8 % is -36.8 dB. Against
+the noise at 20 dB SNR, the point of the post-equalization SINR target, that
+costs 0.09 dB, a fifth of the 0.5 dB that the target allows against the
+real-valued reference receiver. The
+common phase that the same error turns between a data symbol and its DMRS
+symbol is not part of this bound. The equalizer removes it through the
+records as far as ``rho`` follows the error.
+
 **Hold-over.** Slot starts are counted from the last DMRS or SSB measurement.
 TRK_STATE.HOLD reads 1 while the count is 2 or more, and LOST is set with
 TRACK_LOST when it reaches TRK_HOLD + 1. A reference clears both. UNLOCK
