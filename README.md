@@ -100,7 +100,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   antennas, 240 subcarriers out) in the engine's spare time.
 - Tracking: a second-order frequency loop on the CP correlation, the phase
   between DMRS symbols of one job with each pilot rotated by its symbol's
-  timing record, and the PBCH-DMRS phase of the serving SSB,
+  timing record, and the PBCH-DMRS phase of the serving SSB, with a lock
+  that moves the loop's weight from the CP correlation to the references,
   a timing loop on the estimates' phase slope with sample-clock drift and
   slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
   timing records that include the carrier phase.
@@ -187,7 +188,10 @@ target, or a weakness found by a test or by reasoning.
   offset where the tests expect 50 Hz, a bound of the tests' own.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
   three times the typical figure of the specification's Accuracy paragraph in
-  slots whose channel fades, not a bias of the discriminator.
+  slots whose channel fades, not a bias of the discriminator. The
+  specification now bounds the error at 0.8 % of the subcarrier spacing
+  while the loop is locked, with KF_L and LOCK_TH set, and the tests do not
+  yet program the lock or take that bound.
 - The DMRS phase removes a timing change between its two DMRS symbols only
   as far as the timing records hold it. The timing loop's own error still
   enters, weighted by the channel's power across the band. No top-level test
