@@ -107,6 +107,7 @@ module rfl_trk_meas (
   reg [RFL_SYM_W-1:0] ms_sym;
   reg [RFL_SYM_W-1:0] ms_prev;
   reg ms_zero;
+  // Record words, correction and product
   reg [32:0] ms_rec_a;
   reg [MS_PART_W:0] ms_rec_b;
   reg ms_rec_a_ok;
