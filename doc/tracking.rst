@@ -356,7 +356,13 @@ Area
 
 The plan gives the CP buffer and the tracking records 6,144 bits together.
 The chest's read of the records costs tracking one flip-flop, which holds
-whether the record read was written since the last reset.
+whether the record read was written since the last reset. The lock costs a
+flag and the 5-bit shift kept for the residual's stage, and its two 4-bit
+fields in TRK_CTRL cost control 8 flip-flops. To pay for them, the engine
+reads the SSB capture's time in place instead of copying it into the item
+(32 flip-flops). The bound checker's assertion that no SSB capture arrives
+while the previous one's phase item still waits keeps that time stable
+while the slope item uses it.
 The table counts every bit that tracking and symbol timing hold, arrays and
 flip-flops, as the coarse synthesis of ``make synth`` (``syn/synth.ys``)
 counts them. The records are kept once, and the engine shares their read
@@ -377,11 +383,11 @@ the unlock compare keeps the timing magnitude in 17 bits.
    * - Records and CP buffer, against the 6,144 bits of the plan
      - 3,996
    * - Flip-flops of tracking
-     - 1,253
+     - 1,227
    * - Flip-flops of symbol timing
      - 695
    * - Everything the two units hold
-     - 5,944
+     - 5,918
 
 The CP buffer is as large as the CP correlation needs, 96 pairs of 8-bit
 I/Q at 15 kHz. Ingress, with its own budget of 5,120 bits for the FIFO and
