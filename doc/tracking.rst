@@ -480,9 +480,10 @@ have to wait. Every test must see at least 10 engine reads that wait.
        must clear the lock within two slots and the lock must return within
        eight
    * - ``srst``, ``hwreset``
-     - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
-       first cycle after it a record read must return zero and every result
-       must be clear. An SSB reference presented in that cycle must give
+     - A reset of 1 to 30 cycles in slot 10 under drift and offset, with
+       LOCK_TH 15 so that LOCK is set before it. In the first cycle after it
+       a record read must return zero and every result, LOCK included, must
+       be clear. An SSB reference presented in that cycle must give
        exactly one timing and one frequency measurement, and its phase must
        reach TRK_DRIFT. Its slope sum lies on the positive real axis, so the
        timing error is zero and TRK_TIME and TRK_TDRIFT must stay exactly

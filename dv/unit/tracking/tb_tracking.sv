@@ -1106,6 +1106,9 @@ module tb_tracking;
         drift_ppm = 50.0;
         reset_slot = 10;
         reset_hard = (test_name == "hwreset");
+        // The widest threshold locks at every reference, and KF_L 0 keeps
+        // the loop as it is, so the reset must clear a lock that was set
+        ctl_trk_lock_th = 4'd15;
         run_slots = 28;
       end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
@@ -1120,11 +1123,14 @@ module tb_tracking;
   int     after_reset_time_meas;
   int     after_reset_freq_meas;
 
+  bit locked_before_reset;
+
   task automatic do_reset();
     int length;
     length = rnd_range(1, 30);
     $display("  cycle %0d: %s reset of %0d cycles in slot %0d", cycle,
              reset_hard ? "hardware" : "soft", length, slots_seen);
+    locked_before_reset = trk_locked;
     if (reset_hard) rst_n = 1'b0;
     else srst = 1'b1;
     for (int c = 0; c < length; c++) begin
@@ -1322,7 +1328,7 @@ module tb_tracking;
     if (after_reset_checks && cycle == after_reset_cycle) begin
       check(trk_rec_phase == 16'd0 && trk_rec_time == 16'd0, "record read after the reset is not zero");
       check(trk_freq == '0 && trk_drift == '0 && trk_tdrift == '0 && trk_slips == '0 && !trk_lost
-            && !trk_hold && !trk_unlock, "tracking state not cleared by the reset");
+            && !trk_hold && !trk_unlock && !trk_locked, "tracking state not cleared by the reset");
     end
     if (after_reset_checks && cycle >= after_reset_cycle && cycle < after_reset_cycle + 60) begin
       if (dut.meas_time_valid) after_reset_time_meas++;
@@ -1534,6 +1540,9 @@ module tb_tracking;
             "lock dropped at slot %0d after the step in slot %0d", lock_dropped_at, step_slot));
       check(lock_back_at > lock_dropped_at && lock_back_at <= step_slot + 8, $sformatf(
             "lock back at slot %0d after the step in slot %0d", lock_back_at, step_slot));
+    end
+    if (test_name == "srst" || test_name == "hwreset") begin
+      check(locked_before_reset, "no lock set before the reset");
     end
     if (test_name == "unlock") begin
       check(unlock_events >= 1, "timing unlock was not raised");
