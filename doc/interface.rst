@@ -1079,7 +1079,8 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
 * A DMRS or SSB phase measurement sets LOCK when its error ``e`` lies from
   ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8``, and clears it otherwise.
   The first slot start that makes HOLD read 1 clears it, and so do both
-  resets. With KF_L 0 the lock has no effect on the loop.
+  resets. LOCK stays clear while KF_L is 0, and the loop is then as without
+  the lock.
 * At every symbol end of a running grid TRK_FREQ takes the loop frequency,
   TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
   NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
