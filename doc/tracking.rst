@@ -234,8 +234,9 @@ steer it and the CP correlation should only fill the symbols between. The
 lock does this with one flag and two shift offsets.
 
 A DMRS or SSB phase error ``e`` sets ``trk_locked`` when ``e >>> (LOCK_TH +
-8)`` is 0 or -1, and clears it otherwise. The flag is also cleared by the
-slot counter of hold-over once it reaches 2, and by both resets. It is
+8)`` is 0 or -1 and KF_L is not 0, and clears it otherwise. The flag is
+also cleared while KF_L is 0, by the slot counter of hold-over once it
+reaches 2, and by both resets. It is
 decided in the cycle in which the error leaves the engine, and the
 counter is already clear in the next cycle, so the hold-over clear never
 meets the reference that set it. While the flag is set, a CP error is
@@ -248,7 +249,7 @@ adders and a multiplexer ahead of the barrel shifters, and the residual's
 difference is formed one stage later as ``e - step - rho`` so that no adder
 follows the shifter in the first stage.
 
-With KF_L 0 the lock changes nothing. ``dv/py/trk_loop_noise.py`` models
+With KF_L 0 the lock stays clear and changes nothing. ``dv/py/trk_loop_noise.py`` models
 the loop at symbol level, with the DMRS phase of symbols 2 and 11 in every
 slot scattering by a thirtieth of one CP measurement and a lock threshold of
 twice that measurement's RMS ``sigma_1``. Over 3,000 slots with a random
@@ -481,7 +482,7 @@ have to wait. Every test must see at least 10 engine reads that wait.
        eight
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset, with
-       LOCK_TH 15 so that LOCK is set before it. In the first cycle after it
+       KF_L 1 and LOCK_TH 15 so that LOCK is set before it. In the first cycle after it
        a record read must return zero and every result, LOCK included, must
        be clear. An SSB reference presented in that cycle must give
        exactly one timing and one frequency measurement, and its phase must

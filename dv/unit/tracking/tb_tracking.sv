@@ -1106,8 +1106,9 @@ module tb_tracking;
         drift_ppm = 50.0;
         reset_slot = 10;
         reset_hard = (test_name == "hwreset");
-        // The widest threshold locks at every reference, and KF_L 0 keeps
-        // the loop as it is, so the reset must clear a lock that was set
+        // The widest threshold locks at every reference, so the reset must
+        // clear a lock that was set
+        ctl_trk_kf_l = 4'd1;
         ctl_trk_lock_th = 4'd15;
         run_slots = 28;
       end
