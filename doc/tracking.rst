@@ -472,19 +472,19 @@ have to wait. Every test must see at least 10 engine reads that wait.
        rise, and tracking must lock again
    * - ``gear``
      - KF_L 4 and LOCK_TH 6, noise three times as strong as in the other
-       tests, 600 Hz to pull in. From slot 10 to 39 the lock must hold at
+       tests, 3.5 GHz carrier, 600 Hz to pull in. From slot 10 to 39 the lock must hold at
        every slot start and the RMS frequency error over every symbol must
        stay within 0.2 of the RMS error of the CP measurements over the same
        slots. The model above puts the loop at 0.33 without the lock and
        below 0.14 with it. Slots 40 to 42 have no job, and the lock must be
        clear at every slot start with HOLD set. An 800 Hz step in slot 52
        must clear the lock within two slots and the lock must return within
-       eight
+       eight. A soft reset in slot 60 must find LOCK set and clear it, with
+       the checks of ``srst`` in the first cycle after it
    * - ``srst``, ``hwreset``
-     - A reset of 1 to 30 cycles in slot 10 under drift and offset, with
-       KF_L 1 and LOCK_TH 15 so that LOCK is set before it. In the first cycle after it
-       a record read must return zero and every result, LOCK included, must
-       be clear. An SSB reference presented in that cycle must give
+     - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
+       first cycle after it a record read must return zero and every result
+       must be clear. An SSB reference presented in that cycle must give
        exactly one timing and one frequency measurement, and its phase must
        reach TRK_DRIFT. Its slope sum lies on the positive real axis, so the
        timing error is zero and TRK_TIME and TRK_TDRIFT must stay exactly
@@ -521,10 +521,11 @@ compared 121 to 385 per test, of which some waited 11 to 34 cycles in all for
 the equalizer or the engine.
 The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.
 
-In ``gear`` (seed 1) the CP measurements scattered by 77.3 Hz RMS over slots
-10 to 39 and the loop by 4.0 Hz, a ratio of 0.052. The lock held at all 30
-slot starts, fell at slot 53 after the step and returned at slot 56, and the
-largest record phase left was 0.025 rad. Run with ``+KF_L=0``, which leaves
-the lock without effect, the same test fails: ten record phase errors of
-0.070 to 0.097 rad against the bound of 0.07 rad in slots 11 to 20 stop it
-before the ratio is taken.
+In ``gear`` (seed 1) the CP measurements scattered by 78.9 Hz RMS over slots
+10 to 39 and the loop by 3.9 Hz, a ratio of 0.050. The lock held at all 30
+slot starts, fell at slot 53 after the step and returned at slot 56, the
+reset in slot 60 cleared it, and the largest record phase left was
+0.034 rad. Run with ``+KF_L=0``, which leaves the lock clear, an earlier
+form of the same test (without the reset and the 3.5 GHz carrier) failed:
+ten record phase errors of 0.070 to 0.097 rad against the bound of 0.07 rad
+in slots 11 to 20 stopped it before the ratio was taken.

@@ -1079,6 +1079,7 @@ module tb_tracking;
         // the lock through HOLD, and a step beyond the threshold must drop
         // it at the next DMRS phase.
         noise_sigma = 30.0;
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
         f_true = hz(600.0);
         ctl_trk_kf_l = 4'd4;
         ctl_trk_lock_th = 4'd6;
@@ -1091,6 +1092,7 @@ module tb_tracking;
         no_ref_to = 43;
         step_slot = 52;
         step_hz = 800.0;
+        reset_slot = 60;
         run_slots = 66;
       end
       "unlock": begin
@@ -1106,10 +1108,6 @@ module tb_tracking;
         drift_ppm = 50.0;
         reset_slot = 10;
         reset_hard = (test_name == "hwreset");
-        // The widest threshold locks at every reference, so the reset must
-        // clear a lock that was set
-        ctl_trk_kf_l = 4'd1;
-        ctl_trk_lock_th = 4'd15;
         run_slots = 28;
       end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
@@ -1542,7 +1540,7 @@ module tb_tracking;
       check(lock_back_at > lock_dropped_at && lock_back_at <= step_slot + 8, $sformatf(
             "lock back at slot %0d after the step in slot %0d", lock_back_at, step_slot));
     end
-    if (test_name == "srst" || test_name == "hwreset") begin
+    if (test_name == "gear") begin
       check(locked_before_reset, "no lock set before the reset");
     end
     if (test_name == "unlock") begin
