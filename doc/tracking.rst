@@ -288,7 +288,17 @@ channel power per slot it gives these frequency errors in units of
 The one-path channel fades flat on both antennas, which gives the long tail
 without the lock. A lock taken with KF_P 2 during a large pull-in can ring
 for a few slots before it settles, so you should raise KF_P to 3 before you
-set KF_L. The unit test ``gear`` measures the ratio on the RTL (see
+set KF_L.
+
+The lock also slows the loop's recovery from the drift that a pull-in
+leaves in TRK_DRIFT, because the CP correlation no longer removes it within
+a slot and the DMRS phase comes once per slot. In a run of the
+``trk_pull_in`` top-level line on a copy of its test that sets KF_L 2 and
+LOCK_TH 6 (not the committed test), the error stayed at -37 to -92 Hz over
+slots 4 and 5, against -4 to -118 Hz without the lock, while TRK_DRIFT
+still held -490 to -432 (about -50 Hz per slot) from the pull-in. This is
+within the specification's bound but is a weakness of the lock: a loop that
+locks only once the drift has settled would do better. The unit test ``gear`` measures the ratio on the RTL (see
 Verification).
 
 The slip threshold of three quarters of a sample leaves a quarter of a sample

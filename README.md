@@ -192,6 +192,11 @@ target, or a weakness found by a test or by reasoning.
   specification now bounds the error at 0.8 % of the subcarrier spacing
   while the loop is locked, with KF_L and LOCK_TH set, and the tests do not
   yet program the lock or take that bound.
+- The lock of the frequency loop slows the recovery from the drift that a
+  pull-in leaves in TRK_DRIFT. With KF_L 2 and LOCK_TH 6 set in a copy of
+  `trk_pull_in`, the error stayed at -37 to -92 Hz over slots 4 and 5 while
+  TRK_DRIFT still held about -50 Hz per slot from the pull-in (within the
+  specification's 240 Hz, see the tracking document, section Lock).
 - The DMRS phase removes a timing change between its two DMRS symbols only
   as far as the timing records hold it. The timing loop's own error still
   enters, weighted by the channel's power across the band. No top-level test
