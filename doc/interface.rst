@@ -1079,8 +1079,7 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
 * A DMRS or SSB phase measurement sets LOCK when its error ``e`` lies from
   ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8``, and clears it otherwise.
   The first slot start that makes HOLD read 1 clears it, and so do both
-  resets. LOCK stays clear while KF_L is 0, and the loop is then as without
-  the lock.
+  resets. With KF_L 0 the lock has no effect on the loop.
 * At every symbol end of a running grid TRK_FREQ takes the loop frequency,
   TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
   NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
@@ -1124,8 +1123,9 @@ received carrier, stays within 0.8 % of the subcarrier spacing (240 Hz at
 30 kHz, 120 Hz at 15 kHz) in every symbol that ends while LOCK reads 1,
 under these conditions:
 
-* FREQ_EN is set, with KF_P 3 and KF_I 8 or with KF_P 2 and KF_I 6, and
-  LOCK_TH is 6 or less (a lock threshold of 117 Hz or less).
+* FREQ_EN is set and LOCK_TH is 6 or less (a lock threshold of 117 Hz or
+  less), with KF_P 2 and KF_I 6 and KF_L 0, or with KF_P 3 and KF_I 8 and
+  KF_L 0 to 3.
 * Every slot has a job with two DMRS symbols, or every second slot has one
   and the other slots a job with one.
 * Fifteen times the loop's RMS from the paragraph above lies within the
