@@ -234,9 +234,10 @@ steer it and the CP correlation should only fill the symbols between. The
 lock does this with one flag and two shift offsets.
 
 A DMRS or SSB phase error ``e`` sets ``trk_locked`` when ``e >>> (LOCK_TH +
-8)`` is 0 or -1 and KF_L is not 0, and clears it otherwise. The flag is
-also cleared while KF_L is 0, by the slot counter of hold-over once it
-reaches 2, and by both resets. It is
+8)`` is 0 or -1, and clears it otherwise. The flag is also cleared by the
+slot counter of hold-over once it reaches 2, and by both resets. With KF_L
+0 it only reports the lock, which lets you check the loop against the
+specification's bound without the lock's gains. It is
 decided in the cycle in which the error leaves the engine, and the
 counter is already clear in the next cycle, so the hold-over clear never
 meets the reference that set it. While the flag is set, a CP error is
@@ -249,7 +250,7 @@ adders and a multiplexer ahead of the barrel shifters, and the residual's
 difference is formed one stage later as ``e - step - rho`` so that no adder
 follows the shifter in the first stage.
 
-With KF_L 0 the lock stays clear and changes nothing. ``dv/py/trk_loop_noise.py`` models
+With KF_L 0 the lock changes nothing in the loop. ``dv/py/trk_loop_noise.py`` models
 the loop at symbol level, with the DMRS phase of symbols 2 and 11 in every
 slot scattering by a thirtieth of one CP measurement and a lock threshold of
 twice that measurement's RMS ``sigma_1``. Over 3,000 slots with a random
@@ -288,7 +289,10 @@ channel power per slot it gives these frequency errors in units of
 The one-path channel fades flat on both antennas, which gives the long tail
 without the lock. A lock taken with KF_P 2 during a large pull-in can ring
 for a few slots before it settles, so you should raise KF_P to 3 before you
-set KF_L.
+set KF_L. In a copy of the ``trk_numerology`` top-level test that set KF_L 2
+with KF_P 2 and KF_I 6 (not the committed test), the record phase of slot 2
+turned 0.11 to 0.17 rad against the model, beyond the test's limits of 0.095
+to 0.117 rad, so the specification's bound asks KF_L 0 with those gains.
 
 The lock also slows the loop's recovery from the drift that a pull-in
 leaves in TRK_DRIFT, because the CP correlation no longer removes it within

@@ -268,10 +268,8 @@ module rfl_trk_loops (
   wire hold_now = (lp_count >= LP_HOLD_AFTER);
 
   // Lock: a DMRS or SSB frequency error within -2^k to 2^k - 1, k = LOCK_TH
-  // + 8, and only with KF_L set. The counter is already clear in the cycle
-  // after a reference, so the hold-over clear never meets the reference that
-  // set the lock.
-  wire lock_on = (ctl_trk_kf_l != 4'd0);
+  // + 8. The counter is already clear in the cycle after a reference, so the
+  // hold-over clear never meets the reference that set the lock.
   wire [LP_SHIFT_W-1:0] lock_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_BASE[LP_SHIFT_W-1:0];
   wire signed [LP_W-1:0] meas_lock = meas >>> lock_k;
   wire lock_in = (meas_lock == {LP_W{1'b0}}) || (meas_lock == {LP_W{1'b1}});
@@ -295,8 +293,8 @@ module rfl_trk_loops (
       trk_locked    <= 1'b0;
     end else begin
       if (meas_freq_valid && meas_ref) begin
-        trk_locked <= lock_in && lock_on;
-      end else if (hold_now || !lock_on) begin
+        trk_locked <= lock_in;
+      end else if (hold_now) begin
         trk_locked <= 1'b0;
       end
       if (ref_seen) begin
