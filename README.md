@@ -199,9 +199,16 @@ target, or a weakness found by a test or by reasoning.
   specification's 240 Hz, see the tracking document, section Lock).
 - The DMRS phase removes a timing change between its two DMRS symbols only
   as far as the timing records hold it. The timing loop's own error still
-  enters, weighted by the channel's power across the band. No top-level test
-  combines drift with a frequency-selective channel. The chest's unit tests
-  `track_timing_*` cover the rotation with known records.
+  enters, weighted by the channel's power across the band. A record is
+  written at its CP end, so when the slope of the first DMRS symbol later
+  finds the grid samples off and slips follow before the second, the records
+  miss those slips. The block then sums the rotated pilots per 8-RB chunk
+  before the product, which departs from the specification's per-pilot sum
+  under such a ramp: in `trk_drift_selective` with seed 87 (a probe, 100 ppm
+  drift, two paths 4.7 samples apart) slot 1 read about 1,234 Hz where the
+  per-pilot sum gives 230.5 Hz. Seed 86, the listed line, passes. The
+  chest's unit tests `track_timing_*` cover the rotation with known
+  records.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
