@@ -539,7 +539,7 @@ In ``gear`` (seed 1) the CP measurements scattered by 78.9 Hz RMS over slots
 10 to 39 and the loop by 3.9 Hz, a ratio of 0.050. The lock held at all 30
 slot starts, fell at slot 53 after the step and returned at slot 56, the
 reset in slot 60 cleared it, and the largest record phase left was
-0.034 rad. Run with ``+KF_L=0``, which leaves the lock clear, the same test
-fails: nine record phase errors of 0.070 to 0.111 rad against the bound of
+0.034 rad. Run with ``+KF_L=0``, which keeps the loop's gains as without
+the lock, the same test fails: nine record phase errors of 0.070 to 0.111 rad against the bound of
 0.07 rad and a frequency error of 49.0 Hz against 40 Hz, in slots 11 to 28,
 stop it at ten errors before the ratio is taken.
