@@ -31,6 +31,10 @@ Ports
    * - ``ctl_trk_kf_p``, ``ctl_trk_kf_i``, ``ctl_trk_kt_p``, ``ctl_trk_kt_i``
      - 4 each
      - Loop gains as right shifts
+   * - ``ctl_trk_kf_l``, ``ctl_trk_lock_th``
+     - 4, 4
+     - Shift moved from the CP correlation to the references while locked,
+       and the lock threshold
    * - ``ctl_trk_hold``, ``ctl_trk_tlimit``
      - 16, 16
      - Hold-over limit in slots, timing limit in 1/256 sample pairs
@@ -88,8 +92,9 @@ Ports
    * - ``trk_drift``, ``trk_time``, ``trk_tdrift``
      - 32 each
      - TRK_DRIFT, TRK_TIME and TRK_TDRIFT
-   * - ``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips``
-     - 1, 1, 1, 16
+   * - ``trk_locked``, ``trk_hold``, ``trk_lost``, ``trk_unlock``,
+       ``trk_slips``
+     - 1, 1, 1, 1, 16
      - TRK_STATE
    * - ``trk_lost_ev``, ``trk_unlock_ev``
      - 1, 1
@@ -176,7 +181,9 @@ gains in the cycle after it arrives and applied in the next.
    * - Frequency error ``e``
      - With FREQ_EN: loop frequency plus ``e >> KF_P``, TRK_DRIFT plus
        ``e >> KF_I``. The residual ``rho`` moves by ``>> KF_P`` of the way to
-       ``e`` less the step just taken (``e`` itself without FREQ_EN).
+       ``e`` less the step just taken (``e`` itself without FREQ_EN). While
+       locked, the shifts of a CP error grow by KF_L and those of a DMRS or
+       SSB error shrink by the smaller of KF_L and KF_P (see Lock).
    * - Timing error ``d``
      - With TIME_EN: ``tau`` plus ``d >> KT_P``, TRK_TDRIFT plus ``d``
        clipped to TRK_TLIMIT ``>> KT_I``, both in 2^-16 sample pairs. A jump
@@ -214,6 +221,89 @@ take the gains one step lower. The correlation has no bias of its own beyond
 a few hertz, because its span ends at the window start, ``w`` samples inside
 the ISI-free part of the CP, and a carrier phase that is constant over the
 symbol drops out of ``r[n] conj(r[n+N])``.
+
+Lock
+~~~~
+
+The DMRS phase of one job scatters far less than one CP correlation,
+because it sums every pilot of two symbols over nine or so symbols of
+phase, while the CP correlation sums ``S`` products of one symbol. At
+24 RB, 30 kHz and 25 dB the CP correlation scatters by about 60 Hz and the
+DMRS phase by a few hertz. Once the loop is near the offset, the DMRS should
+steer it and the CP correlation should only fill the symbols between. The
+lock does this with one flag and two shift offsets.
+
+A DMRS or SSB phase error ``e`` sets ``trk_locked`` when ``e >>> (LOCK_TH +
+8)`` is 0 or -1, and clears it otherwise. The flag is also cleared by the
+slot counter of hold-over once it reaches 2, and by both resets. With KF_L
+0 it only reports the lock, which lets you check the loop against the
+specification's bound without the lock's gains. It is
+decided in the cycle in which the error leaves the engine, and the
+counter is already clear in the next cycle, so the hold-over clear never
+meets the reference that set it. While the flag is set, a CP error is
+shifted by ``KF_P + KF_L`` and ``KF_I + KF_L``, and a reference error by
+``KF_P - b`` and ``KF_I - b`` (not below 0), with ``b`` the smaller of KF_L
+and KF_P. The residual uses the same proportional shift as the frequency
+step, so the shift is kept with the error for the residual's stage. The
+shift amounts come from the static settings and the flag through 4-bit
+adders and a multiplexer ahead of the barrel shifters, and the residual's
+difference is formed one stage later as ``e - step - rho`` so that no adder
+follows the shifter in the first stage.
+
+With KF_L 0 the lock changes nothing in the loop. ``dv/py/trk_loop_noise.py`` models
+the loop at symbol level, with the DMRS phase of symbols 2 and 11 in every
+slot scattering by a thirtieth of one CP measurement and a lock threshold of
+twice that measurement's RMS ``sigma_1``. Over 3,000 slots with a random
+channel power per slot it gives these frequency errors in units of
+``sigma_1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - KF_P, KF_I, KF_L
+     - RMS, several paths
+     - RMS, one path
+     - largest, one path
+   * - 3, 8, 0
+     - 0.33
+     - 0.42
+     - 4.41
+   * - 3, 8, 2
+     - 0.14
+     - 0.17
+     - 1.34
+   * - 3, 8, 3
+     - 0.08
+     - 0.10
+     - 0.75
+   * - 2, 6, 0
+     - 0.53
+     - 0.68
+     - 7.50
+   * - 2, 6, 3
+     - 0.16
+     - 0.20
+     - 1.52
+
+The one-path channel fades flat on both antennas, which gives the long tail
+without the lock. A lock taken with KF_P 2 during a large pull-in can ring
+for a few slots before it settles, so you should raise KF_P to 3 before you
+set KF_L. In a copy of the ``trk_numerology`` top-level test that set KF_L 2
+with KF_P 2 and KF_I 6 (not the committed test), the record phase of slot 2
+turned 0.11 to 0.17 rad against the model, beyond the test's limits of 0.095
+to 0.117 rad, so the specification's bound asks KF_L 0 with those gains.
+
+The lock also slows the loop's recovery from the drift that a pull-in
+leaves in TRK_DRIFT, because the CP correlation no longer removes it within
+a slot and the DMRS phase comes once per slot. In a run of the
+``trk_pull_in`` top-level line on a copy of its test that sets KF_L 2 and
+LOCK_TH 6 (not the committed test), the error stayed at -37 to -92 Hz over
+slots 4 and 5, against -4 to -118 Hz without the lock, while TRK_DRIFT
+still held -490 to -432 (about -50 Hz per slot) from the pull-in. This is
+within the specification's bound but is a weakness of the lock: a loop that
+locks only once the drift has settled would do better. The unit test ``gear`` measures the ratio on the RTL (see
+Verification).
 
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
@@ -281,7 +371,13 @@ Area
 
 The plan gives the CP buffer and the tracking records 6,144 bits together.
 The chest's read of the records costs tracking one flip-flop, which holds
-whether the record read was written since the last reset.
+whether the record read was written since the last reset. The lock costs a
+flag and the 5-bit shift kept for the residual's stage, and its two 4-bit
+fields in TRK_CTRL cost control 8 flip-flops. To pay for them, the engine
+reads the SSB capture's time in place instead of copying it into the item
+(32 flip-flops). The bound checker's assertion that no SSB capture arrives
+while the previous one's phase item still waits keeps that time stable
+while the slope item uses it.
 The table counts every bit that tracking and symbol timing hold, arrays and
 flip-flops, as the coarse synthesis of ``make synth`` (``syn/synth.ys``)
 counts them. The records are kept once, and the engine shares their read
@@ -302,11 +398,11 @@ the unlock compare keeps the timing magnitude in 17 bits.
    * - Records and CP buffer, against the 6,144 bits of the plan
      - 3,996
    * - Flip-flops of tracking
-     - 1,253
+     - 1,227
    * - Flip-flops of symbol timing
      - 695
    * - Everything the two units hold
-     - 5,944
+     - 5,918
 
 The CP buffer is as large as the CP correlation needs, 96 pairs of 8-bit
 I/Q at 15 kHz. Ingress, with its own budget of 5,120 bits for the FIFO and
@@ -388,6 +484,17 @@ have to wait. Every test must see at least 10 engine reads that wait.
    * - ``unlock``
      - A jump of 12 samples with TRK_TLIMIT at 2 samples: TIMING_UNLOCK must
        rise, and tracking must lock again
+   * - ``gear``
+     - KF_L 4 and LOCK_TH 6, noise three times as strong as in the other
+       tests, 3.5 GHz carrier, 600 Hz to pull in. From slot 10 to 39 the lock must hold at
+       every slot start and the RMS frequency error over every symbol must
+       stay within 0.2 of the RMS error of the CP measurements over the same
+       slots. The model above puts the loop at 0.33 without the lock and
+       below 0.14 with it. Slots 40 to 42 have no job, and the lock must be
+       clear at every slot start with HOLD set. An 800 Hz step in slot 52
+       must clear the lock within two slots and the lock must return within
+       eight. A soft reset in slot 60 must find LOCK set and clear it, with
+       the checks of ``srst`` in the first cycle after it
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
        first cycle after it a record read must return zero and every result
@@ -427,3 +534,12 @@ in between. Every test must compare at least 10 such reads. The list
 compared 121 to 385 per test, of which some waited 11 to 34 cycles in all for
 the equalizer or the engine.
 The list runs every test on seed 1 and ``drift``, ``ssb`` and ``srst`` also on seed 2.
+
+In ``gear`` (seed 1) the CP measurements scattered by 78.9 Hz RMS over slots
+10 to 39 and the loop by 3.9 Hz, a ratio of 0.050. The lock held at all 30
+slot starts, fell at slot 53 after the step and returned at slot 56, the
+reset in slot 60 cleared it, and the largest record phase left was
+0.034 rad. Run with ``+KF_L=0``, which keeps the loop's gains as without
+the lock, the same test fails: nine record phase errors of 0.070 to 0.111 rad against the bound of
+0.07 rad and a frequency error of 49.0 Hz against 40 Hz, in slots 11 to 28,
+stop it at ten errors before the ratio is taken.

@@ -100,7 +100,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   antennas, 240 subcarriers out) in the engine's spare time.
 - Tracking: a second-order frequency loop on the CP correlation, the phase
   between DMRS symbols of one job with each pilot rotated by its symbol's
-  timing record, and the PBCH-DMRS phase of the serving SSB,
+  timing record, and the PBCH-DMRS phase of the serving SSB, with a lock
+  that moves the loop's weight from the CP correlation to the references,
   a timing loop on the estimates' phase slope with sample-clock drift and
   slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
   timing records that include the carrier phase.
@@ -187,12 +188,27 @@ target, or a weakness found by a test or by reasoning.
   offset where the tests expect 50 Hz, a bound of the tests' own.
   This is the noise of the CP correlation at the tests' SNR and gains, two to
   three times the typical figure of the specification's Accuracy paragraph in
-  slots whose channel fades, not a bias of the discriminator.
+  slots whose channel fades, not a bias of the discriminator. The
+  specification now bounds the error at 0.8 % of the subcarrier spacing
+  while the loop is locked, with KF_L and LOCK_TH set, and the tests do not
+  yet program the lock or take that bound.
+- The lock of the frequency loop slows the recovery from the drift that a
+  pull-in leaves in TRK_DRIFT. With KF_L 2 and LOCK_TH 6 set in a copy of
+  `trk_pull_in`, the error stayed at -37 to -92 Hz over slots 4 and 5 while
+  TRK_DRIFT still held about -50 Hz per slot from the pull-in (within the
+  specification's 240 Hz, see the tracking document, section Lock).
 - The DMRS phase removes a timing change between its two DMRS symbols only
   as far as the timing records hold it. The timing loop's own error still
-  enters, weighted by the channel's power across the band. No top-level test
-  combines drift with a frequency-selective channel. The chest's unit tests
-  `track_timing_*` cover the rotation with known records.
+  enters, weighted by the channel's power across the band. A record is
+  written at its CP end, so when the slope of the first DMRS symbol later
+  finds the grid samples off and slips follow before the second, the records
+  miss those slips. The block then sums the rotated pilots per 8-RB chunk
+  before the product, which departs from the specification's per-pilot sum
+  under such a ramp: in `trk_drift_selective` with seed 87 (a probe, 100 ppm
+  drift, two paths 4.7 samples apart) slot 1 read about 1,234 Hz where the
+  per-pilot sum gives 230.5 Hz. Seed 86, the listed line, passes. The
+  chest's unit tests `track_timing_*` cover the rotation with known
+  records.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
