@@ -524,6 +524,61 @@ function automatic void rfl_ssb_transform(rfl_ref_rx rx, rfl_ssb_cfg cfg, longin
   end
 endfunction
 
+// Decimated stream around one SSB window, band-limited as in
+// rfl_ssb_transform and taken at every decim-th pair: x[m] for m = 0 to
+// size - 1 is decimated sample m - lead of the window at useful_first.
+// Its 256-point DFT over m = lead to lead + 255 is close to the transform's Y.
+function automatic void rfl_ssb_decimated(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
+                                          int ant, int lead, int size, output real x_re[],
+                                          output real x_im[]);
+  int n = cfg.fft_size(), d = cfg.decim();
+  int len = n, margin;
+  real s_re[], s_im[], angle, xr, xi, offset, gain;
+  longint first;
+  while (len < (size + 2 * 256) * d) len *= 2;
+  margin = (len - size * d) / 2 + lead * d;
+  first = useful_first - margin;
+  x_re = new[size];
+  x_im = new[size];
+  if (first < 0 || first + len > rx.pushed || first < rx.pushed - rfl_ref_rx::BufSize) begin
+    foreach (x_re[m]) begin
+      x_re[m] = 0.0;
+      x_im[m] = 0.0;
+    end
+    return;
+  end
+
+  // Mix down, phase zero at the useful part
+  s_re = new[len];
+  s_im = new[len];
+  for (int m = 0; m < len; m++) begin
+    longint slot = (first + m) % rfl_ref_rx::BufSize;
+    xr = rx.buf_re[ant][slot];
+    xi = rx.buf_im[ant][slot];
+    angle = -2.0 * RFL_PI * cfg.shift_hz() * real'(m - margin) / RFL_FS_HZ;
+    s_re[m] = xr * $cos(angle) - xi * $sin(angle);
+    s_im[m] = xr * $sin(angle) + xi * $cos(angle);
+  end
+
+  // Limit to the decimated band, edge in SSB subcarriers as in the transform
+  rfl_fft::run(s_re, s_im, 0);
+  for (int b = 0; b < len; b++) begin
+    offset = real'((b < len / 2) ? b : len - b) * real'(n) / real'(len);
+    if (offset <= 120.5) gain = 1.0;
+    else if (offset >= 128.0) gain = 0.0;
+    else gain = 0.5 * (1.0 + $cos(RFL_PI * (offset - 120.5) / 7.5));
+    s_re[b] *= gain / real'(len);
+    s_im[b] *= gain / real'(len);
+  end
+  rfl_fft::run(s_re, s_im, 1);
+
+  // Keep every decim-th pair from the first requested sample
+  for (int m = 0; m < size; m++) begin
+    x_re[m] = s_re[margin - lead * d + m * d];
+    x_im[m] = s_im[margin - lead * d + m * d];
+  end
+endfunction
+
 // PBCH REs of one SSB with the estimates and noise variance of the
 // specification. useful_first[s] is the first pushed pair of symbol s.
 function automatic void rfl_pbch_expect(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first[4],

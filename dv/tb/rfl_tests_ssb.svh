@@ -1174,6 +1174,236 @@ class rfl_test_connected extends rfl_test_ssb;
                                  total));
   endfunction
 
+  // Fit one antenna's y error over a packet with a single wrong sample of
+  // the decimated window, e(k) = a exp(-j 2 pi (k - 120) n / 256), and test
+  // what that sample could be: the window one sample late or early, sample n
+  // of the next or previous symbol, or any nearby sample of the stream. The
+  // stream is the model's band-limited decimated input at the useful part,
+  // while the block's window may start up to a decimation factor earlier.
+  function void impulse_fit(int o, rfl_cs_packet p, int ant, rfl_pbch_re exp[$], int sc[$],
+                            int index_of[$], real e_re[$], real e_im[$]);
+    localparam int Around = 300;
+    int count = sc.size(), best_n = 0, best_shift = 0, stride_next, stride_prev;
+    real energy = 0.0, best = -1.0, a_re = 0.0, a_im = 0.0, x_rms = 0.0, y_rms = 0.0;
+    real x_re[], x_im[], w_re[], w_im[], mismatch = 0.0, mismatch_ref = 0.0;
+    real share_late, share_early, share_next, share_prev, share_stream, share_zero;
+    longint useful = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, p.sym) -
+        env.epoch_gen0;
+    real low_edge = 0.0, high_edge = 0.0, o_re[], o_im[], share_other, share_scaled_own;
+    real share_scaled_other;
+    int other_shift = 0;
+    string hint, early_text = "";
+    if (count < 8) return;
+
+    // Best sample index and amplitude
+    foreach (e_re[i]) energy += e_re[i] ** 2 + e_im[i] ** 2;
+    for (int n = 0; n < 256; n++) begin
+      real c_re = 0.0, c_im = 0.0;
+      for (int i = 0; i < count; i++) begin
+        real angle = 2.0 * RFL_PI * real'((sc[i] - 120) * n) / 256.0;
+        c_re += e_re[i] * $cos(angle) - e_im[i] * $sin(angle);
+        c_im += e_re[i] * $sin(angle) + e_im[i] * $cos(angle);
+      end
+      if (c_re ** 2 + c_im ** 2 > best) begin
+        best = c_re ** 2 + c_im ** 2;
+        best_n = n;
+        a_re = c_re / real'(count);
+        a_im = c_im / real'(count);
+      end
+    end
+
+    // Model stream around the window, checked against the model's own Y
+    rfl_ssb_decimated(env.drv.ref_rx, cfg, useful, ant, Around, 256 + 2 * Around, x_re, x_im);
+    foreach (x_re[m]) x_rms += x_re[m] ** 2 + x_im[m] ** 2;
+    x_rms = $sqrt(x_rms / real'(x_re.size()));
+    if (x_rms == 0.0) begin
+      rfl_log::info($sformatf("occasion %0d: %s antenna %0d: the model's stream around the window is no longer kept",
+                              o, p.name(), ant));
+      return;
+    end
+    w_re = new[256];
+    w_im = new[256];
+    for (int m = 0; m < 256; m++) begin
+      w_re[m] = x_re[Around + m];
+      w_im[m] = x_im[Around + m];
+    end
+    rfl_fft::run(w_re, w_im, 0);
+    for (int i = 0; i < count; i++) begin
+      int bin = (sc[i] - 120 + 256) % 256;
+      mismatch += (w_re[bin] - exp[index_of[i]].y_re[ant]) ** 2 +
+          (w_im[bin] - exp[index_of[i]].y_im[ant]) ** 2;
+      mismatch_ref += exp[index_of[i]].y_re[ant] ** 2 + exp[index_of[i]].y_im[ant] ** 2;
+    end
+    y_rms = $sqrt(mismatch_ref / real'(count));
+
+    // Hypotheses, each as the share of the error energy it removes
+    stride_next = (cfg.useful_start(index, p.sym + 1) - cfg.useful_start(index, p.sym)) / cfg.decim();
+    stride_prev = (cfg.useful_start(index, p.sym) - cfg.useful_start(index, p.sym - 1)) / cfg.decim();
+    share_late = window_shift_share(x_re, x_im, Around, 1, sc, e_re, e_im, energy);
+    share_early = window_shift_share(x_re, x_im, Around, -1, sc, e_re, e_im, energy);
+    share_next = sample_share(x_re, x_im, Around, best_n, stride_next, sc, e_re, e_im, energy);
+    share_prev = sample_share(x_re, x_im, Around, best_n, -stride_prev, sc, e_re, e_im, energy);
+    share_zero = sample_share(x_re, x_im, Around, best_n, 0, sc, e_re, e_im, energy);
+    share_stream = -1.0e9;
+    for (int shift = -Around - best_n; shift < Around + 256 - best_n; shift++) begin
+      real share;
+      if (shift == 0) continue;
+      share = sample_share(x_re, x_im, Around, best_n, shift, sc, e_re, e_im, energy);
+      if (share > share_stream) begin
+        share_stream = share;
+        best_shift = shift;
+      end
+    end
+    // Window starting d input pairs early, the ramp of d/decim samples taken out
+    for (int d = 1; d < cfg.decim(); d++) begin
+      real share = early_share(useful, ant, d, sc, e_re, e_im, energy, x_re, x_im, Around);
+      early_text = {early_text, $sformatf(" %0d: %.1f %%", d, 100.0 * share)};
+    end
+
+    // Other antenna's stream in this one: a sample, or its Y scaled
+    rfl_ssb_decimated(env.drv.ref_rx, cfg, useful, 1 - ant, Around, 256 + 2 * Around, o_re, o_im);
+    share_other = -1.0e9;
+    for (int shift = -Around - best_n; shift < Around + 256 - best_n; shift++) begin
+      real share = other_sample_share(x_re, x_im, o_re, o_im, Around, best_n, shift, sc, e_re, e_im,
+                                      energy);
+      if (share > share_other) begin
+        share_other = share;
+        other_shift = shift;
+      end
+    end
+    share_scaled_own = scaled_share(exp, index_of, ant, e_re, e_im, energy);
+    share_scaled_other = scaled_share(exp, index_of, 1 - ant, e_re, e_im, energy);
+
+    // Error energy by distance from the SSB edges
+    foreach (sc[i]) begin
+      real term = e_re[i] ** 2 + e_im[i] ** 2;
+      if (sc[i] < 40) low_edge += term;
+      else if (sc[i] >= 200) high_edge += term;
+    end
+    hint = (best / (real'(count) * energy + 1.0e-30) > 0.8) ? "one sample" : "not one sample";
+    rfl_log::info($sformatf("occasion %0d: %s antenna %0d: error RMS %.3f of y RMS, best single sample n %0d a (%.1f, %.1f) = %.2f sample RMS explains %.1f %% (%s); window late by 1 %.1f %%, early by 1 %.1f %%, sample n of the next symbol (+%0d) %.1f %%, of the previous (-%0d) %.1f %%, sample zeroed %.1f %%, best stream sample n + (%0d) %.1f %%; window early by d pairs, ramp removed,%s; sample n replaced by the other antenna's n + (%0d) %.1f %%, best complex multiple of this antenna's Y %.1f %%, of the other antenna's Y %.1f %%; error energy at subcarriers 8 to 39 %.0f %%, 200 to 231 %.0f %%; model stream against model Y %.2f %%",
+                            o, p.name(), ant, $sqrt(energy / real'(count)) / (y_rms + 1.0e-12),
+                            best_n, a_re, a_im, $sqrt(a_re ** 2 + a_im ** 2) / x_rms,
+                            100.0 * best / (real'(count) * energy + 1.0e-30), hint,
+                            100.0 * share_late, 100.0 * share_early, stride_next,
+                            100.0 * share_next, stride_prev, 100.0 * share_prev,
+                            100.0 * share_zero, best_shift, 100.0 * share_stream, early_text,
+                            other_shift, 100.0 * share_other, 100.0 * share_scaled_own,
+                            100.0 * share_scaled_other,
+                            100.0 * low_edge / (energy + 1.0e-30),
+                            100.0 * high_edge / (energy + 1.0e-30),
+                            100.0 * $sqrt(mismatch / (mismatch_ref + 1.0e-30))));
+  endfunction
+
+  // Share of the error removed by window sample n holding the other
+  // antenna's sample n + shift instead of its own
+  function real other_sample_share(real x_re[], real x_im[], real o_re[], real o_im[], int around,
+                                   int n, int shift, int sc[$], real e_re[$], real e_im[$],
+                                   real energy);
+    real d_re = o_re[around + n + shift] - x_re[around + n];
+    real d_im = o_im[around + n + shift] - x_im[around + n];
+    real rest = 0.0;
+    foreach (sc[i]) begin
+      real angle = -2.0 * RFL_PI * real'(((sc[i] - 120) * n) % 256) / 256.0;
+      real u_re = d_re * $cos(angle) - d_im * $sin(angle);
+      real u_im = d_re * $sin(angle) + d_im * $cos(angle);
+      rest += (e_re[i] - u_re) ** 2 + (e_im[i] - u_im) ** 2;
+    end
+    return 1.0 - rest / (energy + 1.0e-30);
+  endfunction
+
+  // Share of the error explained by the best complex multiple of one
+  // antenna's model Y
+  function real scaled_share(rfl_pbch_re exp[$], int index_of[$], int ant, real e_re[$],
+                             real e_im[$], real energy);
+    real c_re = 0.0, c_im = 0.0, power = 0.0;
+    foreach (index_of[i]) begin
+      real y_re = exp[index_of[i]].y_re[ant], y_im = exp[index_of[i]].y_im[ant];
+      c_re += e_re[i] * y_re + e_im[i] * y_im;
+      c_im += e_im[i] * y_re - e_re[i] * y_im;
+      power += y_re ** 2 + y_im ** 2;
+    end
+    return (c_re ** 2 + c_im ** 2) / (power * energy + 1.0e-30);
+  endfunction
+
+  // Share of the error removed by the block's window starting d input pairs
+  // before the useful part, with the ramp of that advance taken out
+  function real early_share(longint useful, int ant, int d, int sc[$], real e_re[$],
+                            real e_im[$], real energy, real x_re[], real x_im[], int around);
+    real w_re[], w_im[], y0_re[], y0_im[], rest = 0.0, turn, c, s;
+    rfl_ssb_decimated(env.drv.ref_rx, cfg, useful - d, ant, 0, 256, w_re, w_im);
+    y0_re = new[256];
+    y0_im = new[256];
+    turn = 2.0 * RFL_PI * cfg.shift_hz() * real'(d) / RFL_FS_HZ;
+    c = $cos(turn);
+    s = $sin(turn);
+    for (int m = 0; m < 256; m++) begin
+      real re = w_re[m] * c - w_im[m] * s, im = w_re[m] * s + w_im[m] * c;
+      w_re[m] = re;
+      w_im[m] = im;
+      y0_re[m] = x_re[around + m];
+      y0_im[m] = x_im[around + m];
+    end
+    rfl_fft::run(w_re, w_im, 0);
+    rfl_fft::run(y0_re, y0_im, 0);
+    foreach (sc[i]) begin
+      int bin = (sc[i] - 120 + 256) % 256;
+      real angle = 2.0 * RFL_PI * real'(sc[i] - 120) * real'(d) / (256.0 * real'(cfg.decim()));
+      real u_re = w_re[bin] * $cos(angle) - w_im[bin] * $sin(angle) - y0_re[bin];
+      real u_im = w_re[bin] * $sin(angle) + w_im[bin] * $cos(angle) - y0_im[bin];
+      rest += (e_re[i] - u_re) ** 2 + (e_im[i] - u_im) ** 2;
+    end
+    return 1.0 - rest / (energy + 1.0e-30);
+  endfunction
+
+  // Share of the error removed by the block's window starting shift samples
+  // away, with that shift's phase ramp taken out as the block does
+  function real window_shift_share(real x_re[], real x_im[], int around, int shift, int sc[$],
+                                   real e_re[$], real e_im[$], real energy);
+    real w_re[], w_im[], y0_re[], y0_im[], rest = 0.0;
+    w_re = new[256];
+    w_im = new[256];
+    y0_re = new[256];
+    y0_im = new[256];
+    for (int m = 0; m < 256; m++) begin
+      w_re[m] = x_re[around + shift + m];
+      w_im[m] = x_im[around + shift + m];
+      y0_re[m] = x_re[around + m];
+      y0_im[m] = x_im[around + m];
+    end
+    rfl_fft::run(w_re, w_im, 0);
+    rfl_fft::run(y0_re, y0_im, 0);
+    foreach (sc[i]) begin
+      int bin = (sc[i] - 120 + 256) % 256;
+      real angle = -2.0 * RFL_PI * real'((sc[i] - 120) * shift) / 256.0;
+      real u_re = w_re[bin] * $cos(angle) - w_im[bin] * $sin(angle) - y0_re[bin];
+      real u_im = w_re[bin] * $sin(angle) + w_im[bin] * $cos(angle) - y0_im[bin];
+      rest += (e_re[i] - u_re) ** 2 + (e_im[i] - u_im) ** 2;
+    end
+    return 1.0 - rest / (energy + 1.0e-30);
+  endfunction
+
+  // Share of the error removed by window sample n holding the stream's
+  // sample n + shift instead of its own
+  function real sample_share(real x_re[], real x_im[], int around, int n, int shift, int sc[$],
+                             real e_re[$], real e_im[$], real energy);
+    real d_re, d_im, rest = 0.0;
+    if (shift == 0) begin
+      d_re = -x_re[around + n];
+      d_im = -x_im[around + n];
+    end else begin
+      d_re = x_re[around + n + shift] - x_re[around + n];
+      d_im = x_im[around + n + shift] - x_im[around + n];
+    end
+    foreach (sc[i]) begin
+      real angle = -2.0 * RFL_PI * real'(((sc[i] - 120) * n) % 256) / 256.0;
+      real u_re = d_re * $cos(angle) - d_im * $sin(angle);
+      real u_im = d_re * $sin(angle) + d_im * $cos(angle);
+      rest += (e_re[i] - u_re) ** 2 + (e_im[i] - u_im) ** 2;
+    end
+    return 1.0 - rest / (energy + 1.0e-30);
+  endfunction
+
   // Values within the bounds after removing the common phase and the phase
   // ramp of the window position, which the specification leaves open
   function void compare_pbch(int o, rfl_cs_packet p, rfl_pbch_re exp[$], real v_model,
@@ -1182,6 +1412,8 @@ class rfl_test_connected extends rfl_test_ssb;
     real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
     real worst_y = 0.0, worst_h = 0.0, v_db, v_block, v_lsb, v_low, misaligned_term;
+    real err_re[2][$], err_im[2][$];
+    int err_sc[$], err_index[$];
     int flips = 0;
     if (n > exp.size() || (!cut && n != exp.size())) begin
       rfl_log::error($sformatf("occasion %0d: %s has %0d REs, model %0d", o, p.name(), n,
@@ -1254,6 +1486,8 @@ class rfl_test_connected extends rfl_test_ssb;
         yb_im[a] = p.y_im[a][i] * $cos(ay) - p.y_re[a][i] * $sin(ay);
         hb_re[a] = p.h_re[a][i] * $cos(ah) + p.h_im[a][i] * $sin(ah);
         hb_im[a] = p.h_im[a][i] * $cos(ah) - p.h_re[a][i] * $sin(ah);
+        err_re[a].push_back(yb_re[a] - exp[i].y_re[a]);
+        err_im[a].push_back(yb_im[a] - exp[i].y_im[a]);
         ey = $sqrt((yb_re[a] - exp[i].y_re[a]) ** 2 + (yb_im[a] - exp[i].y_im[a]) ** 2);
         eh = $sqrt((hb_re[a] - exp[i].h_re[a]) ** 2 + (hb_im[a] - exp[i].h_im[a]) ** 2);
         if (!inner) eh = 0.0;
@@ -1269,6 +1503,8 @@ class rfl_test_connected extends rfl_test_ssb;
                                      exp[i].h_im[a]));
         end
       end
+      err_sc.push_back(p.sc[i]);
+      err_index.push_back(i);
       rfl_pbch_mrc(yb_re, yb_im, hb_re, hb_im, z_re, z_im, pw);
       rfl_pbch_mrc(exp[i].y_re, exp[i].y_im, exp[i].h_re, exp[i].h_im, zm_re, zm_im, pw);
       if (inner && ((rfl_tb_abs(zm_re) > 0.25 && (z_re > 0.0) != (zm_re > 0.0)) ||
@@ -1306,6 +1542,7 @@ class rfl_test_connected extends rfl_test_ssb;
                                                           c_im[i] * $sin(phi0 + phi1 * p.sc[i])))};
       rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
                               p.name(), trace));
+      for (int a = 0; a < 2; a++) impulse_fit(o, p, a, exp, err_sc, err_index, err_re[a], err_im[a]);
     end
     rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, misaligned-cell term %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
                             o, p.name(), p.exponent, n, delta, worst_y, worst_h, misaligned_term / (rms_y + 1.0e-12), v_db, errors_here));
