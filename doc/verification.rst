@@ -187,6 +187,17 @@ SS-RSRP, SS-SINR, FFO and MEAS times with the specification's result bounds
 (see the reference model's SSB bounds), and check that each PBCH job posts
 its status only with its PBCH output finished.
 
+When a PBCH packet has REs outside the bounds, the test also prints, per
+antenna, the single window sample that best explains the packet's ``y``
+error (index ``n`` and amplitude ``a`` of ``a exp(-j 2 pi (k - 120) n / 256)``
+and the share of the error energy it removes). It then reports the share
+removed by each of these causes, computed from the model's band-limited
+decimated stream: the window one decimated sample late or early, the window
+one to ``D - 1`` input pairs early with its phase ramp taken out, sample
+``n`` taken from the next or the previous symbol, from anywhere in the
+stream nearby, or from the other antenna, and a complex multiple of either
+antenna's ``Y``. These lines are diagnostics and check nothing.
+
 The PDCCH tests compare every PDCCH packet of a job with the model once the
 job's status has been read and its CORESET symbols are in the reference
 receiver. The model (``rfl_pdcch_model``) demodulates the CORESET symbol,
