@@ -850,31 +850,32 @@ path that the first-order term ``G dH x`` leaves out.
        0.41.
    * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
      - PBCH ``y`` and ``h`` within the result bounds.
-     - Windows at the useful part and noise variances within 1 dB of the
-       model, yet single REs off by up to 18 % of the packet's RMS, nearly
-       all on one antenna: antenna 0 at the SSB edge that faces the PDSCH
-       in the two mixed-spacing tests (12 and 50 REs), antenna 1 across the
-       band in one packet of ``ssb_pdsch_overlap`` (10 REs).
-       ``ssb_15k_on_30k`` also raises SSB_SKIPPED in the half frame after
-       the grid start.
-   * - ``ssb_ctrl_hold``
-     - SS-SINR within the result bounds.
-     - The serving cell's SS-SINR 2.1 dB below the model's at 18.4 dB, just
-       outside the lower bound, with its RSRP within 0.14 dB. Other tests
-       read 0.2 to 1.3 dB low at 17 to 21 dB, inside the bounds.
+     - Windows at the useful part and noise variances within 0.5 dB of the
+       model, yet 16, 64 and 10 REs outside the ``y`` bound. In the two
+       mixed-spacing tests the error is 2 to 8 % of the packet's RMS on
+       both antennas and largest at the SSB edge next to the PDSCH, in the
+       half-band chain's transition band. In ``ssb_pdsch_overlap`` one
+       packet's antenna 1 is 7.8 % off, against 3.2 % for antenna 0. No
+       single wrong window sample explains the errors (the best removes 15
+       to 76 % of their energy, mostly at the window's first or last
+       sample). The model takes a full-rate transform of its band-limited
+       stream rather than the 256-point transform of the decimated stream
+       that the specification defines, which differs by 0.5 to 5.2 % of
+       the RMS in these packets and accounts for part of the error in some
+       of them.
    * - ``ssb_cp_gap``
      - Every neighbour measured within ``4 SHARE`` occasions, and the MRC
        decisions of the model's.
      - One neighbour, whose PSS lies 300 samples before the serving cell's
        in its turn, is not measured in four occasions, and the serving cell
-       is measured instead. With other cells stronger than the serving cell
-       the PBCH values lie on a grid of 512 or 1,024, a few bits of
-       resolution, and two REs equalize to another QPSK point. The
+       is measured instead. Three REs of the last occasion equalize to
+       another QPSK point. With other cells stronger than the serving cell
+       the PBCH values lie on a grid of 256 or 512 (E 6 or 7). The
        specification gives no rule for the PBCH exponent.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR within the result bounds.
      - Within the bounds, but cells below about -7 dB SS-SINR read up to
-       12.9 dB above the model's SS-SINR, a weakness of the noise estimate
+       13.4 dB above the model's SS-SINR, a weakness of the noise estimate
        with other cells' SSBs on the same REs.
    * - ``trk_pull_in``, ``trk_numerology``, ``trk_indep_symbols``
      - NCO_FREQ plus TRK_FREQ within 50 Hz of the offset once settled, the
