@@ -207,10 +207,13 @@ target, or a weakness found by a test or by reasoning.
   symbol, smaller than at 30 kHz (see the SSB detection document).
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
-  windows and the PBCH noise variance agree with the model. In failing
-  packets the printed errors are close to one complex value over the
-  subcarriers of one antenna, which points at one wrong time sample near the
-  window's start. With strong neighbours whose symbols are not aligned with
+  windows and the PBCH noise variance agree with the model. A fit of the
+  failing packets' errors with one wrong window sample removes only 15 to
+  76 % of their energy, so no single sample explains them. In the
+  mixed-spacing tests they are largest at the SSB edge next to the PDSCH,
+  in the half-band chain's transition band, whose response the
+  specification does not give. The model's transform also differs from the
+  specification's 256-point definition by up to 5 % of the RMS. With strong neighbours whose symbols are not aligned with
   the serving cell's (`ssb_cp_gap`), a window that starts up to 7 samples
   (15 kHz SSB) or 3 (30 kHz) before the useful part sees other interference
   than the model's window at the useful part, and one neighbour is not
