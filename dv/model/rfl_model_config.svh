@@ -108,6 +108,9 @@ class rfl_chan_cfg;
   real drift_ppm = 0.0;
   int ntaps = 4;
   real max_delay_samples = 8.0;
+
+  // Keep the paths of the slot before instead of drawing new ones
+  bit keep_paths = 0;
   bit prg_precoder = 0;
   real dc[2][2];
   real level_dbfs = -30.0;

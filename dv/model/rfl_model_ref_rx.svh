@@ -20,6 +20,16 @@ class rfl_ref_rx;
   real buf_re[2][];
   real buf_im[2][];
 
+  // Saturation at the block's NCO phase when clip_late is set: the buffer
+  // then holds unsaturated values, and from pair block_from[i] on the block
+  // derotates with block_base plus block_trk[i]
+  bit clip_late = 0;
+  bit [31:0] block_base = 0;
+  longint block_from[$];
+  bit [31:0] block_trk[$];
+  bit [31:0] block_start[$];
+  bit [31:0] phase_buf[];
+
   // Intermediate results of the last predict: per symbol l and subcarrier k
   // at index l * 12 * NRB + k the demodulated values per antenna and the
   // estimates per layer and antenna, and per DMRS symbol and RB group the
@@ -50,6 +60,7 @@ class rfl_ref_rx;
       buf_re[a] = new[BufSize];
       buf_im[a] = new[BufSize];
     end
+    phase_buf = new[BufSize];
     soft_reset();
   endfunction
 
@@ -83,16 +94,63 @@ class rfl_ref_rx;
       // Derotate and apply the gain with 12-bit saturation
       y[0] = g * (x[0] * cs + x[1] * sn);
       y[1] = g * (x[1] * cs - x[0] * sn);
-      foreach (y[c]) begin
-        if (y[c] > 2047.0) y[c] = 2047.0;
-        if (y[c] < -2048.0) y[c] = -2048.0;
-      end
+      if (!clip_late)
+        foreach (y[c]) y[c] = saturate(y[c]);
       buf_re[a][slot] = y[0];
       buf_im[a][slot] = y[1];
     end
+    phase_buf[slot] = phase;
     pushed++;
     if (pushed == nco_step_at) nco_freq = nco_step_freq;
     phase += nco_freq;
+  endfunction
+
+  static function real saturate(real x);
+    if (x > 2047.0) return 2047.0;
+    if (x < -2048.0) return -2048.0;
+    return x;
+  endfunction
+
+  // Take the block's NCO increment NCO_FREQ plus trk from pair first on
+  function void block_nco(longint first, bit [31:0] trk);
+    bit [31:0] start = 0;
+    int n = block_from.size();
+    if (n > 0) begin
+      if (first <= block_from[n - 1]) return;
+      start = block_start[n - 1] + (block_base + block_trk[n - 1]) * 32'(first - block_from[n - 1]);
+    end
+    block_from.push_back(first);
+    block_trk.push_back(trk);
+    block_start.push_back(start);
+  endfunction
+
+  // Pair i of antenna a from the buffer. With clip_late the value is
+  // saturated where the block derotates, at phase psi from the model's
+  // own NCO, and turned back onto the model's phase.
+  function void sample(int a, longint i, output real re, output real im);
+    bit [31:0] psi, block_phase = 0;
+    real angle, cs, sn, b_re, b_im;
+    int n;
+    re = buf_re[a][i % BufSize];
+    im = buf_im[a][i % BufSize];
+    if (!clip_late || re * re + im * im <= 2047.0 * 2047.0) return;
+
+    // Find the block's phase at pair i
+    n = block_from.size();
+    for (int e = n - 1; e >= 0; e--)
+      if (block_from[e] <= i) begin
+        block_phase = block_start[e] + (block_base + block_trk[e]) * 32'(i - block_from[e]);
+        break;
+      end
+    if (n == 0 || block_from[0] > i) block_phase = block_base * 32'(i);
+    psi = phase_buf[i % BufSize] - block_phase;
+    angle = 2.0 * RFL_PI * real'(psi) / 4294967296.0;
+    cs = $cos(angle);
+    sn = $sin(angle);
+    b_re = saturate(re * cs - im * sn);
+    b_im = saturate(re * sn + im * cs);
+    re = b_re * cs + b_im * sn;
+    im = b_im * cs - b_re * sn;
   endfunction
 
   // Y[k] of the N-sample window starting at sample start of t, with the
@@ -144,10 +202,7 @@ class rfl_ref_rx;
              first + n - 1, pushed);
     t_re = new[n];
     t_im = new[n];
-    for (int i = 0; i < n; i++) begin
-      t_re[i] = buf_re[ant][(first + i) % BufSize];
-      t_im[i] = buf_im[ant][(first + i) % BufSize];
-    end
+    for (int i = 0; i < n; i++) sample(ant, first + i, t_re[i], t_im[i]);
     demod_array(c, t_re, t_im, 0, out_re, out_im, peak);
   endfunction
 
@@ -170,10 +225,12 @@ class rfl_ref_rx;
              pushed);
     for (int a = 0; a < 2; a++)
       for (int i = lo; i <= last; i++) begin
-        x_re = cp_part(buf_re[a][(first + i) % BufSize]);
-        x_im = cp_part(buf_im[a][(first + i) % BufSize]);
-        y_re = cp_part(buf_re[a][(first + i + n) % BufSize]);
-        y_im = cp_part(buf_im[a][(first + i + n) % BufSize]);
+        sample(a, first + i, x_re, x_im);
+        sample(a, first + i + n, y_re, y_im);
+        x_re = cp_part(x_re);
+        x_im = cp_part(x_im);
+        y_re = cp_part(y_re);
+        y_im = cp_part(y_im);
         acc_re += x_re * y_re + x_im * y_im;
         acc_im += x_im * y_re - x_re * y_im;
         power += x_re * x_re + x_im * x_im + y_re * y_re + y_im * y_im;
@@ -192,6 +249,109 @@ class rfl_ref_rx;
     if (r > 127.0) r = 127.0;
     if (r < -128.0) r = -128.0;
     return r;
+  endfunction
+
+  // DMRS phase between DMRS symbols p < d of a job, whose windows start at
+  // pairs first_p and first_d, in turns. Each despread pilot is first turned
+  // by its symbol's timing record rec_p or rec_d (1/256 sample pairs) at the
+  // middle subcarrier of its CDM pair, then sum h'_d conj(h'_p) is taken over
+  // pilots, antennas and layers. sd_turns is the deviation that the rounding
+  // of the FFT output gives the angle. chunk_turns is the angle of the same
+  // products formed from sums over 8-RB chunks, and chunk_power the power of
+  // symbol p's pilots per chunk.
+  function real dmrs_phase_turns(rfl_carrier c, rfl_job job, int p, int d, longint first_p,
+                                 longint first_d, int rec_p, int rec_d, output real sd_turns,
+                                 output real chunk_turns, output real chunk_power[]);
+    int n = c.fft_size();
+    int np = job.pilots_per_rb();
+    int chunks = (c.nrb + 7) / 8;
+    int size = 2 * 2 * np * c.nrb;
+    int sym[2];
+    longint first[2];
+    int rec[2];
+    real q[2];
+    real h_re[2][], h_im[2][], sum_re[2][], sum_im[2][];
+    bit used[];
+    real out_re[2][], out_im[2][], peak;
+    real acc_re = 0.0, acc_im = 0.0, var_sum = 0.0, chunk_re = 0.0, chunk_im = 0.0;
+    sym = '{p, d};
+    first = '{first_p, first_d};
+    rec = '{rec_p, rec_d};
+    used = new[size];
+    foreach (used[i]) used[i] = 0;
+    chunk_power = new[chunks];
+    foreach (chunk_power[i]) chunk_power[i] = 0.0;
+
+    for (int s = 0; s < 2; s++) begin
+      bit bits[];
+      h_re[s] = new[size];
+      h_im[s] = new[size];
+      sum_re[s] = new[4 * chunks];
+      sum_im[s] = new[4 * chunks];
+      foreach (sum_re[s][i]) begin
+        sum_re[s][i] = 0.0;
+        sum_im[s][i] = 0.0;
+      end
+
+      // Demodulate both antennas on the given window
+      q[s] = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        demod(c, first[s], a, out_re[a], out_im[a], peak);
+        if (peak / 256.0 > q[s]) q[s] = peak / 256.0;
+      end
+      rfl_gold(rfl_pdsch_dmrs_cinit(job.slot, sym[s], job.nid, job.nscid), 0,
+               4 * np * (c.crb0 + c.nrb) + 4, bits);
+
+      // Despread, then turn by the timing record
+      for (int layer = 0; layer < job.layers; layer++) begin
+        int port = job.port_of(layer);
+        for (int r = 0; r < c.nrb; r++) begin
+          if (!job.rb_allocated(c, r)) continue;
+          for (int j = 0; j < np; j++) begin
+            real k_mid = 12.0 * r + 0.5 * real'(job.pilot_re(j, 0, port) + job.pilot_re(j, 1, port));
+            real angle = -2.0 * RFL_PI * real'(rec[s]) * (k_mid - 6.0 * c.nrb) / (256.0 * n);
+            for (int a = 0; a < 2; a++) begin
+              real acc_p_re = 0.0, acc_p_im = 0.0, r_re, r_im, wf;
+              int m = np * (c.crb0 + r) + j;
+              int i = ((layer * 2 + a) * c.nrb + r) * np + j;
+              int g = (layer * 2 + a) * chunks + r / 8;
+              for (int kp = 0; kp < 2; kp++) begin
+                int k = 12 * r + job.pilot_re(j, kp, port);
+                wf = job.wf(port, kp);
+                rfl_qpsk(bits[2 * (2 * m + kp)], bits[2 * (2 * m + kp) + 1], r_re, r_im);
+                acc_p_re += wf * (r_re * out_re[a][k] + r_im * out_im[a][k]);
+                acc_p_im += wf * (r_re * out_im[a][k] - r_im * out_re[a][k]);
+              end
+              acc_p_re *= 0.5;
+              acc_p_im *= 0.5;
+              h_re[s][i] = acc_p_re * $cos(angle) - acc_p_im * $sin(angle);
+              h_im[s][i] = acc_p_re * $sin(angle) + acc_p_im * $cos(angle);
+              sum_re[s][g] += h_re[s][i];
+              sum_im[s][g] += h_im[s][i];
+              used[i] = 1;
+              if (s == 0) chunk_power[r / 8] += h_re[s][i] ** 2 + h_im[s][i] ** 2;
+            end
+          end
+        end
+      end
+    end
+
+    // Products per pilot, and the rounding of both factors (q^2/12 per part
+    // before the despreading average)
+    foreach (used[i]) begin
+      if (!used[i]) continue;
+      acc_re += h_re[1][i] * h_re[0][i] + h_im[1][i] * h_im[0][i];
+      acc_im += h_im[1][i] * h_re[0][i] - h_re[1][i] * h_im[0][i];
+      var_sum += (h_re[0][i] ** 2 + h_im[0][i] ** 2) * q[1] * q[1] / 12.0 +
+          (h_re[1][i] ** 2 + h_im[1][i] ** 2) * q[0] * q[0] / 12.0;
+    end
+    for (int g = 0; g < 4 * chunks; g++) begin
+      chunk_re += sum_re[1][g] * sum_re[0][g] + sum_im[1][g] * sum_im[0][g];
+      chunk_im += sum_im[1][g] * sum_re[0][g] - sum_re[1][g] * sum_im[0][g];
+    end
+    chunk_turns = $atan2(chunk_im, chunk_re) / (2.0 * RFL_PI);
+    sd_turns = $sqrt(var_sum / 2.0) / $sqrt(acc_re * acc_re + acc_im * acc_im) / (2.0 * RFL_PI);
+    return $atan2(acc_im, acc_re) / (2.0 * RFL_PI);
   endfunction
 
   // Records of a slot whose first sample is pair slot_first. The carrier

@@ -501,8 +501,8 @@ class rfl_transceiver;
       end
     end
 
-    // Channel taps, a new draw for every slot
-    draw_channel(ch);
+    // Channel taps, a new draw for every slot unless the slot keeps them
+    if (!ch.keep_paths || path_delay[0][0].size() == 0) draw_channel(ch);
     for (int a = 0; a < 2; a++)
       for (int t = 0; t < ntx; t++) channel_fir(a, t, fir_len, h_re[a][t], h_im[a][t]);
 

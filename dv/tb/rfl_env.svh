@@ -41,6 +41,10 @@ class rfl_env extends rfl_gain_listener;
   // pulls the block onto the stimulus offset
   bit [31:0] ideal_nco_offset = 0;
 
+  // Saturate the ideal receiver's input at the block's NCO phase, which the
+  // test gives it symbol by symbol
+  bit clip_at_block = 0;
+
   // Slot plans and what has been generated of them
   rfl_slot_plan plans[$];
   int gen_seq = 0;
@@ -590,6 +594,8 @@ class rfl_env extends rfl_gain_listener;
   function void new_epoch();
     rfl_ref_rx r = new();
     r.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
+    r.clip_late = clip_at_block;
+    r.block_base = nco_freq;
     epoch++;
     drv.ref_rx = r;
     drv.ref_count = 0;
