@@ -128,9 +128,17 @@ symbol with these records, as the equalizer does.
 With the loops off, the records depend only on the registers and the slips,
 so the model predicts them exactly and every beat is held to the usual
 bounds. With a loop on, the block's records also carry the loop's residual
-phase and timing, which the model cannot know. The specification gives no
-accuracy for the loops, so these tests hold NCO_FREQ plus TRK_FREQ, once
-settled, within 50 Hz of the stimulus offset. For every symbol the scoreboard
+phase and timing, which the model cannot know. ``trk_pull_in``,
+``trk_indep_slots``, ``trk_indep_symbols``, ``trk_numerology`` and
+``trk_drift_selective`` hold NCO_FREQ plus TRK_FREQ to the specification's
+frequency error bound, 0.8 % of the subcarrier spacing, in every read where
+its conditions hold: TRK_STATE.LOCK reads 1, 14 symbols have ended since the
+last gain change, and the slots carry jobs as the bound asks. They set
+LOCK_TH to 6 with KF_L 0, which leaves the loop unchanged and makes LOCK
+readable. A read where the bound does not apply is printed with the reason,
+and a test in which it applies to no read fails. The other tracking tests
+hold NCO_FREQ plus TRK_FREQ, once settled, within their own 50 Hz of the
+stimulus offset. For every symbol the scoreboard
 then fits the common phase and the subcarrier ramp between the block's
 values and the model's, fails the job if the phase exceeds 0.05 rad plus the
 phase of 50 Hz over the distance to the DMRS symbol or the ramp reaches a
@@ -151,14 +159,32 @@ symbol's own drift increment reaches TRK_FREQ one symbol later. The block
 must agree within five deviations of the difference that the two sides'
 independent 8-bit rounding makes, which the model computes for each symbol.
 Steps that may hold a DMRS phase (after symbol 11 of a job with two DMRS
-symbols) or the stimulus step are not compared.
+symbols) or the stimulus step are not compared, except in
+``trk_drift_selective``.
+
+In ``trk_drift_selective`` the model also predicts the DMRS phase. It reads
+TRK_TIME in the middle of every symbol, which is that symbol's timing record,
+and finds the block's grid from SLOT_TIME and the slips that tracking issued
+(TRK_STATE), each taken where TRK_TIME moves by a sample pair beyond the
+drift step. It demodulates DMRS symbols 2 and 11 on the block's windows,
+despreads the pilots, turns each by its symbol's record at the middle of its
+CDM pair, and takes the angle of the sum of ``h'_11 conj(h'_2)`` over pilots
+and antennas. To that it adds the residual that the TRK_FREQ of each symbol
+left between the two windows and the carrier-phase records, and scales as
+the specification does. The three steps after symbol 11 must then hold this
+error times ``2^-KF_P`` in one of them and nothing in the others, each within
+its CP step bound plus the drift increment ``e * 2^-KF_I``, which may reach
+TRK_FREQ one symbol early. PHASE_EN stays clear in this test, because the
+residual ``rho`` that it adds to the DMRS phase is not visible at the ports.
 
 The tracking tests send their job slots at -30 dBFS and 25 dB SNR with GAIN
 3, which keeps each component of the ingress output more than five standard
 deviations below saturation. Clipping after the derotation depends on the NCO
-phase, which the loop sets and the model does not follow, so a saturating
-level would make the block and the model differ for reasons other than
-tracking. ``+LEVEL_DBFS``, ``+SNR_DB`` and ``+PATHS`` change the level, the
+phase, which the loop sets. ``trk_numerology`` comes within three deviations
+of full scale on one antenna, so there the model saturates each sample where
+the block does: it keeps the samples unsaturated, follows the block's NCO
+phase from NCO_FREQ and the TRK_FREQ read in every symbol, and clips each
+sample at that phase before turning it back onto its own. ``+LEVEL_DBFS``, ``+SNR_DB`` and ``+PATHS`` change the level, the
 SNR and the number of channel paths of a tracking test. The frequency tests
 print NCO_FREQ plus TRK_FREQ against the offset in the middle of every
 symbol.
@@ -519,9 +545,10 @@ Tests
      - 30 kHz, 3.5 GHz carrier, an offset of -5.3 kHz with NCO_FREQ set
        2 kHz away, as search could leave it. Frequency and phase loops on,
        with KF_P 2 and KF_I 6 for three slots, then the gains of the unit's
-       own tests (KF_P 3, KF_I 8). NCO_FREQ plus TRK_FREQ within 50 Hz of
-       the offset at the end of slots 4 and 5. Beats of slots 1 to 3 are not
-       compared.
+       own tests (KF_P 3, KF_I 8). NCO_FREQ plus TRK_FREQ within the
+       specification's bound (240 Hz) at the end of slot 5, the end of slot 4
+       being fewer than 14 symbols after the gain change. Beats of slots 1
+       to 3 are not compared.
      - Frequency pull-in
    * - ``trk_step``
      - As ``trk_pull_in`` with NCO_FREQ on the offset, KF_P 2 and KF_I 6
@@ -531,13 +558,14 @@ Tests
      - Frequency step in mid-slot
    * - ``trk_indep_slots``
      - A new channel every slot, jobs alternating one DMRS symbol and two,
-       a 700 Hz offset on NCO_FREQ, KF_P 3 and KF_I 8. Within 50 Hz at the
-       end of every slot, and every TRK_FREQ step against the model's CP
-       correlation.
+       a 700 Hz offset on NCO_FREQ, KF_P 3 and KF_I 8. Within the
+       specification's bound at the end of every slot, and every TRK_FREQ
+       step against the model's CP correlation.
      - R8
    * - ``trk_indep_symbols``
-     - ``trk_indep_slots`` with ``+EVERY_SYMBOL``: within 50 Hz in the
-       middle of every symbol of every slot.
+     - ``trk_indep_slots`` with ``+EVERY_SYMBOL``: within the
+       specification's bound in the middle of every symbol of every slot,
+       where LOCK reads 1 in that read.
      - R8, the NCO frequency within its bound throughout
    * - ``trk_drift``
      - Sample clock 100 ppm slow from slot 1, applied by the transmitter as
@@ -552,6 +580,19 @@ Tests
        ``+DELAY`` set the drift and the starting delay, so a constant
        fractional delay probes the timing measurement without slips.
      - R4, slips in many slots and inside slots
+   * - ``trk_drift_selective``
+     - Sample clock 100 ppm slow as in ``trk_drift`` over 8 slots, a 1.3 kHz
+       offset 300 Hz from NCO_FREQ and two paths up to 8 samples apart,
+       kept in every slot, so the power of the three 8-RB chunks differs
+       and the timing the loop settles on lies between the paths. FREQ_EN
+       and TIME_EN with KF_P 3, KF_I 8, KT_P 1 and KT_I 4, PHASE_EN clear.
+       Jobs with DMRS at 2 and 11, and tracking slips between them in most
+       slots. Every TRK_FREQ step against the model's CP correlation and the
+       DMRS phase step against the model's rotated pilots, at least one slot
+       with a slip between the DMRS symbols and one with chunk powers 3 dB
+       apart, and every beat from slot 4 on within its bounds. The model's
+       grid follows the drift plus the slope timing of the drawn paths.
+     - R4, DMRS phase under a timing change and a frequency-selective channel
    * - ``trk_drift_fast``
      - ``trk_drift`` with the sample clock 100 ppm fast: the signal starts
        20 samples late, the grid with it, and the delay shrinks by about 1.5
@@ -577,8 +618,12 @@ Tests
    * - ``trk_numerology``
      - Frequency loop on, 30 kHz with an offset 300 Hz from NCO_FREQ, KF_P
        2 and KF_I 6 in slot 1 and KF_P 3 and KF_I 8 from slot 2, CARRIER
-       changed to 15 kHz at a subframe boundary under jobs.
-       NCO_FREQ plus TRK_FREQ within 50 Hz before and after the change.
+       changed to 15 kHz at a subframe boundary under jobs, input close to
+       full scale on one antenna. NCO_FREQ plus TRK_FREQ within the
+       specification's bound before the change. Slot 4 holds no job, so
+       after the change only the loop rule of every step is checked and the
+       error is printed. Every beat within its bounds against the model,
+       which saturates at the block's NCO phase.
      - Loop across a numerology change
    * - ``pdcch_noise``
      - 30 kHz, 51 RB. A PDSCH job with a CORESET at 32 dB SNR, then

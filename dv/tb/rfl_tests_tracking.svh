@@ -10,11 +10,23 @@ virtual class rfl_test_trk extends rfl_test;
   localparam bit [11:0] RegTrkTdrift = 12'h31C;
   localparam bit [11:0] RegTrkState = 12'h320;
 
-  // The specification gives no accuracy for the frequency loop. The tests
-  // hold NCO_FREQ plus TRK_FREQ, once settled, to this distance from the
-  // stimulus offset, and allow the residual phase it makes between a symbol
-  // and its DMRS symbol.
+  // The tests' own distance of NCO_FREQ plus TRK_FREQ from the stimulus
+  // offset once settled, where the specification's bound does not apply,
+  // and the residual phase it makes between a symbol and its DMRS symbol
   localparam real FreqBoundHz = 50.0;
+
+  // The specification's frequency error bound, a fraction of the subcarrier
+  // spacing in every symbol that ends while TRK_STATE.LOCK reads 1. With
+  // spec_bound set, check_freq and trace_slot apply it where its conditions
+  // hold: LOCK read 1, 14 symbols since the last gain change, and the
+  // test's jobs as the specification asks (spec_jobs).
+  localparam real LockBoundSpacing = 0.008;
+  localparam int LockThreshold = 6;
+  bit spec_bound = 0;
+  bit spec_jobs = 1;
+  int bound_mu = 1;
+  longint gains_gen = 0;
+  int spec_checks = 0;
 
   real true_hz = 0.0;
 
@@ -99,6 +111,11 @@ virtual class rfl_test_trk extends rfl_test;
     word[15:12] = kf_i[3:0];
     word[19:16] = kt_p[3:0];
     word[23:20] = kt_i[3:0];
+
+    // KF_L stays 0, so the lock changes nothing in the loop and only makes
+    // LOCK readable for the bound
+    if (spec_bound) word[31:28] = 4'(LockThreshold);
+    if (word[15:8] != trk_ctrl_word[15:8]) gains_gen = env.drv.gen_next;
     env.apb.write(RegTrkCtrl, word);
     trk_ctrl_word = word;
     env.apb.read_check(RegTrkCtrl, word, '1, "TRK_CTRL");
@@ -115,14 +132,38 @@ virtual class rfl_test_trk extends rfl_test;
                             env.nco_freq, nco_hz));
   endfunction
 
+  // Whether the specification's bound holds now, and its value in Hz
+  task spec_applies(output bit applies, output real bound_hz, output string why);
+    bit [31:0] state;
+    longint symbol = 64'(2192 >> bound_mu);
+    bound_hz = LockBoundSpacing * 15.0e3 * real'(1 << bound_mu);
+    env.apb.read(RegTrkState, state);
+    applies = 0;
+    if (!spec_jobs) why = "the jobs are not as the specification's bound asks";
+    else if (!state[0]) why = "LOCK reads 0";
+    else if (env.drv.gen_next - gains_gen < 14 * symbol) why = "fewer than 14 symbols since the gain change";
+    else applies = 1;
+  endtask
+
   // NCO_FREQ plus TRK_FREQ against the stimulus offset
   task check_freq(string when, real bound_hz = FreqBoundHz);
     bit [31:0] trk, drift;
     real got, err;
+    bit applies;
+    string why;
+    if (spec_bound && bound_hz < 1.0e9) begin
+      spec_applies(applies, bound_hz, why);
+      if (!applies) bound_hz = 1.0e9;
+      else spec_checks++;
+    end
     env.apb.read(RegTrkFreq, trk);
     env.apb.read(RegTrkDrift, drift);
     got = word_hz(env.nco_freq + trk);
     err = got - true_hz;
+    if (spec_bound && !applies)
+      rfl_log::info($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, error %.1f Hz, not held to the specification's bound because %s",
+                              when, got, err, why));
+    else
     if (rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
     if (rfl_tb_abs(err) > bound_hz) begin
       freq_errors++;
@@ -150,6 +191,12 @@ virtual class rfl_test_trk extends rfl_test;
                               env.sb.fit_phase_seen, env.sb.fit_time_seen));
     if (freq_errors == 0 && worst_freq_hz > 0.0)
       rfl_log::info($sformatf("largest frequency error read back %.1f Hz", worst_freq_hz));
+    if (spec_bound) begin
+      if (spec_checks == 0) rfl_log::error("the specification's frequency bound applied to no read");
+      else
+        rfl_log::info($sformatf("%0d reads held to the specification's bound of %.1f %% of the spacing",
+                                spec_checks, 100.0 * LockBoundSpacing));
+    end
     if (step_checks > 0)
       rfl_log::info($sformatf("TRK_FREQ steps against the model's CP correlation: %0d checked, largest difference %.2f Hz, at most %.2f of its bound, %0d outside",
                               step_checks, worst_step_hz, worst_step_ratio, step_errors));
@@ -222,8 +269,9 @@ virtual class rfl_test_trk extends rfl_test;
 
   task trace_slot(int seq, bit check = 0);
     bit [31:0] trk, drift;
-    real err;
-    string line = "";
+    real err, bound_hz = FreqBoundHz;
+    bit applies = 1;
+    string line = "", why;
     for (int l = 0; l < 14; l++) begin
       env.wait_sym(seq, l, 0.5);
       if (seq == step_seq && l == step_sym) begin
@@ -231,6 +279,7 @@ virtual class rfl_test_trk extends rfl_test;
         rfl_log::info($sformatf("stimulus offset steps to %.1f Hz in symbol %0d of slot %0d",
                                 true_hz, l, seq));
       end
+      if (check && spec_bound) spec_applies(applies, bound_hz, why);
       env.apb.read(RegTrkFreq, trk);
       env.apb.read(RegTrkDrift, drift);
       check_step(seq, l, trk, drift);
@@ -241,11 +290,13 @@ virtual class rfl_test_trk extends rfl_test;
       last_true_hz = true_hz;
       err = word_hz(env.nco_freq + trk) - true_hz;
       line = {line, $sformatf(" %.0f", err)};
-      if (check && rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
-      if (check && rfl_tb_abs(err) > FreqBoundHz) begin
+      line = {line, (check && !applies) ? "*" : ""};
+      if (check && applies && spec_bound) spec_checks++;
+      if (check && applies && rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
+      if (check && applies && rfl_tb_abs(err) > bound_hz) begin
         freq_errors++;
         rfl_log::error($sformatf("slot %0d symbol %0d: NCO_FREQ + TRK_FREQ %.1f Hz from the offset, above %.1f",
-                                 seq, l, err, FreqBoundHz));
+                                 seq, l, err, bound_hz));
       end
     end
     rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz):%s", seq, line));
@@ -254,7 +305,7 @@ virtual class rfl_test_trk extends rfl_test;
   task read_state(output bit hold, output bit lost, output bit unlock, output int slips);
     bit [31:0] value;
     env.apb.read(RegTrkState, value);
-    if ((value & 32'h0000_FFF1) != 0)
+    if ((value & 32'h0000_FFF0) != 0)
       rfl_log::error($sformatf("TRK_STATE 0x%08h has unlisted bits set", value));
     hold = value[1];
     lost = value[2];
@@ -555,6 +606,7 @@ class rfl_test_trk_freq extends rfl_test_trk;
     // +EVERY_SYMBOL holds the frequency to its bound in every symbol of the
     // checked slots, not only at their ends
     bit every_symbol = $test$plusargs("EVERY_SYMBOL");
+    spec_bound = mode != 1;
     case (mode)
       0: begin
         // 2 kHz left by search
@@ -851,7 +903,8 @@ class rfl_test_trk_numerology extends rfl_test_trk;
     rfl_carrier c30 = trk_carrier(1, 24, 3.5e9);
     rfl_carrier c15 = trk_carrier(0, 24, 3.5e9);
     rfl_slot_plan p[$];
-    bit [31:0] value;
+    bit [31:0] trk, drift;
+    string line;
     env.watchdog.limit = 64'd5 * 64'(c30.slot_len()) * 15 + 64'd3 * 64'(c15.slot_len()) * 15;
     p.push_back(env.add_plan(c30));
     for (int s = 1; s <= 5; s++) begin
@@ -866,24 +919,399 @@ class rfl_test_trk_numerology extends rfl_test_trk;
     end
     set_offset(-2600.0, -2300.0);
     foreach (p[s]) p[s].ch.cfo_hz = true_hz;
+
+    // The input comes close to full scale, so the model saturates where the
+    // block derotates, at NCO_FREQ plus the TRK_FREQ read in every symbol
+    env.clip_at_block = 1;
+    spec_bound = 1;
     env.bring_up(c30);
     set_loops(1, 0, 1, 2, 6);
     fit_for_loops(c30);
-    env.wait_slot(2, 0.0);
-    set_loops(1, 0, 1, 3, 8);
 
-    // MU 0 committed in slot 3, active from slot 4, a subframe boundary
-    env.wait_slot(3, 0.4);
-    check_freq("slot 3 at 30 kHz");
-    env.apb.write(REG_CARRIER, c15.carrier_word());
-    env.apb.write(REG_CTRL, 32'h2);
-    env.wait_slot(4, 0.5);
-    env.apb.read_check(REG_CARRIER_ACT, c15.carrier_word(), '1, "CARRIER_ACT after the change");
-    check_freq("slot 4, first at 15 kHz");
-    env.wait_slot(5, 0.9);
-    check_freq("slot 5 at 15 kHz");
+    for (int s = 0; s <= 5; s++) begin
+      rfl_carrier c = env.plans[s].c;
+      line = "";
+      if (s == 2) begin
+        env.wait_slot(2, 0.0);
+        set_loops(1, 0, 1, 3, 8);
+      end
+      for (int l = 0; l < 14; l++) begin
+        env.wait_sym(s, l, 0.5);
+        env.apb.read(RegTrkFreq, trk);
+        env.apb.read(RegTrkDrift, drift);
+        env.drv.ref_rx.block_nco(env.slot_ref(s) + c.sym_start(l), trk);
+        check_step(s, l, trk, drift);
+        last_seq = s;
+        last_sym = l;
+        last_trk = trk;
+        last_drift = drift;
+        last_true_hz = true_hz;
+        line = {line, $sformatf(" %.0f", word_hz(env.nco_freq + trk) - true_hz)};
+
+        // MU 0 committed in slot 3, active from slot 4, a subframe boundary
+        if (s == 3 && l == 5) begin
+          env.wait_slot(3, 0.4);
+          check_freq("slot 3 at 30 kHz");
+          env.apb.write(REG_CARRIER, c15.carrier_word());
+          env.apb.write(REG_CTRL, 32'h2);
+        end
+        // Slot 4 holds no job, so the specification's bound does not
+        // apply from there on
+        if (s == 4 && l == 6) begin
+          spec_jobs = 0;
+          bound_mu = 0;
+          env.wait_slot(4, 0.5);
+          env.apb.read_check(REG_CARRIER_ACT, c15.carrier_word(), '1, "CARRIER_ACT after the change");
+          check_freq("slot 4, first at 15 kHz");
+        end
+        if (s == 5 && l == 12) begin
+          env.wait_slot(5, 0.9);
+          check_freq("slot 5 at 15 kHz");
+        end
+      end
+      rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz):%s", s, line));
+    end
     env.drain();
     for (int s = 1; s <= 5; s++) if (s != 4) expect_code(p[s], ST_DONE);
+    report_fit();
+    env.finish();
+  endtask
+endclass
+
+// Drift that slips the grid between the two DMRS symbols of a job, under a
+// channel whose power differs from chunk to chunk. Every TRK_FREQ step is
+// held to the loop rule, the DMRS phase included, and every beat from slot 4
+// on to its bounds.
+class rfl_test_trk_drift_selective extends rfl_test_trk;
+  localparam int DmrsFirst = 2;
+  localparam int DmrsLast = 11;
+
+  // Per symbol of the slot under way: TRK_FREQ, the timing record, the
+  // slips the grid took in the slot up to that symbol, and the grid's delay
+  // against the nominal slot start
+  bit [31:0] sym_trk[14];
+  int sym_rec[14];
+  int sym_slips[14];
+  longint grid_late = 0;
+  int slot_of_syms = -1;
+
+  // Steps of the DMRS window, from the read in symbol 11 to the read in
+  // symbol 0 of the next slot, less the CP step, and their bounds
+  real window_diff[3];
+  real window_bound[3];
+  int dmrs_checks = 0;
+  int dmrs_errors = 0;
+  real worst_dmrs_ratio = 0.0;
+  int slip_slots = 0;
+  int selective_slots = 0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // First pair of symbol l of slot seq on the block's grid, in the model's
+  // buffer
+  function longint block_first(int seq, int l);
+    return env.plans[seq].gen_first - env.epoch_gen0 + grid_late + env.plans[seq].c.sym_start(l) +
+        sym_slips[l];
+  endfunction
+
+  // Frequency error the DMRS phase of slot seq gives, by the specification's
+  // formula with PHASE_EN clear: the model's angle on the block's windows
+  // and records, the residual that TRK_FREQ left between the two windows, and
+  // the carrier phase records
+  function real dmrs_error_hz(int seq, output real sd_hz, output real chunk_hz, output real spread_db);
+    rfl_carrier c = env.plans[seq].c;
+    rfl_job job = env.plans[seq].job;
+    int n = c.fft_size();
+    real interval = real'(DmrsLast - DmrsFirst) * real'((c.mu == 0) ? 2192 : 1096);
+    real model_turns, sd_turns, chunk_turns, residual_turns = 0.0, carrier_turns, total;
+    real power[];
+    longint a = c.sym_start(DmrsFirst) + c.cp_len(DmrsFirst) - c.win + n / 2;
+    longint b = c.sym_start(DmrsLast) + c.cp_len(DmrsLast) - c.win + n / 2;
+    bit [31:0] theta;
+    model_turns = env.drv.ref_rx.dmrs_phase_turns(
+        c, job, DmrsFirst, DmrsLast, block_first(seq, DmrsFirst) + c.cp_len(DmrsFirst) - c.win,
+        block_first(seq, DmrsLast) + c.cp_len(DmrsLast) - c.win, sym_rec[DmrsFirst],
+        sym_rec[DmrsLast], sd_turns, chunk_turns, power);
+
+    // Integrate the residual of each symbol between the window middles
+    for (int l = DmrsFirst; l <= DmrsLast; l++) begin
+      longint lo = c.sym_start(l), hi = c.sym_start(l) + c.cp_len(l) + n;
+      if (lo < a) lo = a;
+      if (hi > b) hi = b;
+      if (hi > lo)
+        residual_turns += (true_hz - word_hz(env.nco_freq + sym_trk[l])) * real'(hi - lo) / RFL_FS_HZ;
+    end
+
+    // The phase records differ by the carrier phase between the CP ends
+    theta = c.carrier_phase * 32'(c.sym_start(DmrsLast) + c.cp_len(DmrsLast) -
+                                  c.sym_start(DmrsFirst) - c.cp_len(DmrsFirst));
+    carrier_turns = real'(theta) / 4294967296.0;
+    total = model_turns + residual_turns + carrier_turns;
+    total -= $floor(total + 0.5);
+    chunk_hz = chunk_turns + residual_turns + carrier_turns;
+    chunk_hz -= $floor(chunk_hz + 0.5);
+    chunk_hz *= RFL_FS_HZ / interval;
+    sd_hz = sd_turns * RFL_FS_HZ / interval;
+    spread_db = 0.0;
+    foreach (power[i])
+      foreach (power[m])
+        if (power[m] > 0.0 && 10.0 * $log10(power[i] / power[m]) > spread_db)
+          spread_db = 10.0 * $log10(power[i] / power[m]);
+    rfl_log::info($sformatf("slot %0d DMRS phase: model %.4f, residual %.4f, carrier %.4f turns, chunk powers up to %.1f dB apart, slips between the DMRS symbols %0d, records %0d and %0d",
+                            seq, model_turns, residual_turns, carrier_turns, spread_db,
+                            sym_slips[DmrsLast] - sym_slips[DmrsFirst], sym_rec[DmrsFirst],
+                            sym_rec[DmrsLast]));
+    return total * RFL_FS_HZ / interval;
+  endfunction
+
+  // One TRK_FREQ step between the reads of symbol pl of slot pseq and the
+  // next symbol. The CP correlation is formed on the block's grid.
+  function void check_interval(int pseq, int pl, bit [31:0] trk, longint cp_first);
+    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    rfl_carrier c = env.plans[pseq].c;
+    real noise, noise_sd, residual, e, expected, seen, diff, bound;
+    bit window = pl >= DmrsLast;
+    noise = env.drv.ref_rx.cp_error_hz(c, cp_first, pl, noise_sd);
+    residual = last_true_hz - word_hz(env.nco_freq + last_trk);
+    e = residual + noise;
+    expected = word_hz(last_trk) + e / real'(1 << kf_p) + word_hz(last_drift);
+    seen = word_hz(trk);
+    diff = seen - expected;
+    bound = (5.0 * noise_sd + RFL_FS_HZ / real'(c.fft_size()) / 65536.0) / real'(1 << kf_p);
+    if (window) begin
+      window_diff[pl - DmrsLast] = diff;
+      window_bound[pl - DmrsLast] = bound;
+    end
+
+    // A step of the DMRS window may carry the DMRS phase, which is checked
+    // over the whole window
+    if (window && rfl_tb_abs(diff) > bound) return;
+    step_checks++;
+    if (rfl_tb_abs(diff) > worst_step_hz) worst_step_hz = rfl_tb_abs(diff);
+    if (rfl_tb_abs(diff) / bound > worst_step_ratio) worst_step_ratio = rfl_tb_abs(diff) / bound;
+    if (rfl_tb_abs(diff) > bound) begin
+      step_errors++;
+      rfl_log::error($sformatf("slot %0d symbol %0d: TRK_FREQ stepped %.2f Hz, the model's CP correlation (%.1f Hz, %.1f Hz of it residual) gives %.2f, bound %.2f",
+                               pseq, pl, seen - word_hz(last_trk), e, residual,
+                               expected - word_hz(last_trk), bound));
+    end
+  endfunction
+
+  // The DMRS phase of slot seq against the steps of its window. It lands in
+  // one of them, and the drift increment it makes may reach TRK_FREQ one
+  // symbol earlier or later depending on when it arrives, so every step is
+  // allowed that increment too.
+  function void check_dmrs(int seq);
+    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    real e, sd_hz, chunk_hz, spread_db, expected, increment, dmrs_bound, ratio, worst;
+    int best = 0;
+    string line = "";
+    e = dmrs_error_hz(seq, sd_hz, chunk_hz, spread_db);
+    expected = e / real'(1 << kf_p);
+    increment = rfl_tb_abs(e) / real'(1 << kf_i);
+    dmrs_bound = (5.0 * sd_hz + RFL_FS_HZ / real'(env.plans[seq].c.fft_size()) / 65536.0) /
+        real'(1 << kf_p);
+
+    // Take the step that fits best
+    ratio = 1.0e9;
+    for (int k = 0; k < 3; k++) begin
+      worst = rfl_tb_abs(window_diff[k] - expected) / (window_bound[k] + increment + dmrs_bound);
+      for (int m = 0; m < 3; m++)
+        if (m != k && rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment) > worst)
+          worst = rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment);
+      if (worst < ratio) begin
+        ratio = worst;
+        best = k;
+      end
+    end
+    foreach (window_diff[k])
+      line = {line, $sformatf(" %.2f (bound %.2f)", window_diff[k], window_bound[k])};
+    dmrs_checks++;
+    if (ratio > worst_dmrs_ratio) worst_dmrs_ratio = ratio;
+    if (sym_slips[DmrsLast] != sym_slips[DmrsFirst]) slip_slots++;
+    if (spread_db >= 3.0) selective_slots++;
+    if (ratio > 1.0) begin
+      dmrs_errors++;
+      rfl_log::error($sformatf("slot %0d: the DMRS phase of the model (%.1f Hz, %.1f per 8-RB chunk) gives a step of %.2f Hz, which fits none of the window's steps beyond the CP step:%s",
+                               seq, e, chunk_hz, expected, line));
+    end else
+      rfl_log::info($sformatf("slot %0d: DMRS phase %.1f Hz (%.1f per 8-RB chunk, deviation %.2f), step %.2f Hz in symbol %0d, window steps beyond the CP step:%s, %.2f of the bound",
+                              seq, e, chunk_hz, sd_hz, expected, DmrsLast + best, line, ratio));
+  endfunction
+
+  // Timing of the channel of slot 0 as the DMRS slope measures it, in
+  // samples, from the paths of transmit antenna 0 to both antennas
+  function real channel_timing(rfl_carrier c);
+    int n = c.fft_size();
+    real acc_re = 0.0, acc_im = 0.0;
+    real h_re[], h_im[];
+    h_re = new[12 * c.nrb];
+    h_im = new[12 * c.nrb];
+    for (int a = 0; a < 2; a++) begin
+      foreach (h_re[k]) begin
+        h_re[k] = 0.0;
+        h_im[k] = 0.0;
+        foreach (env.tx.path_delay[a][0][m]) begin
+          real angle = -2.0 * RFL_PI * real'(k - 6 * c.nrb) * env.tx.path_delay[a][0][m] / real'(n);
+          h_re[k] += env.tx.path_re[a][0][m] * $cos(angle) - env.tx.path_im[a][0][m] * $sin(angle);
+          h_im[k] += env.tx.path_re[a][0][m] * $sin(angle) + env.tx.path_im[a][0][m] * $cos(angle);
+        end
+      end
+      for (int k = 0; k + 12 < 12 * c.nrb; k++) begin
+        acc_re += h_re[k] * h_re[k + 12] + h_im[k] * h_im[k + 12];
+        acc_im += h_im[k] * h_re[k + 12] - h_re[k] * h_im[k + 12];
+      end
+    end
+    return $atan2(acc_im, acc_re) * real'(n) / (2.0 * RFL_PI * 12.0);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = trk_carrier(1, 24, 3.5e9);
+    rfl_slot_plan p[$];
+    real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, jump, delay_slot[$];
+    int model_slips = 0, slots = 8, t, last_t = 0, taken, issued = 0, slips, last_slips;
+    bit hold, lost, unlock;
+    bit [31:0] trk, drift, tdrift, last_tdrift = 0, slot_time;
+    bit [31:0] prev_trk[14];
+    int prev_slips[14];
+    longint prev_grid = 0;
+    bit have_last = 0;
+    if (paths == 0) paths = 2;
+    env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= slots; s++) begin
+      p.push_back(env.add_plan(c));
+      void'(plain_job(p[s], 14'h0804));
+      if (s <= 3) p[s].skip_values = 1;
+    end
+
+    // Paths up to 8 samples apart, so the power of the 8-RB chunks differs.
+    // Every slot keeps the paths of slot 0, because a new draw would move
+    // the timing that the slope measures from slot to slot.
+    foreach (p[s]) begin
+      p[s].ch.ntaps = paths;
+      p[s].ch.max_delay_samples = spread;
+      p[s].ch.keep_paths = s > 0;
+    end
+    set_offset(1300.0, 1000.0);
+    foreach (p[s]) p[s].ch.cfo_hz = true_hz;
+
+    // The grid starts on the first path
+    spec_bound = 1;
+    env.tx.drift_delay = delay;
+    env.grid_offset = 8;
+    foreach (p[s]) p[s].ch.drift_ppm = (s == 0) ? 0.0 : ppm;
+
+    // The loop settles up to 8 samples from the first path, beyond TRK_TLIMIT
+    env.allowed_events[EV_TIMING_UNLOCK] = 1;
+    env.bring_up(c);
+
+    // The ideal receiver follows the drift and the channel's timing with its
+    // own slips, where their rounded sum steps, so its windows sit where the
+    // block's timing loop settles
+    channel_delay = channel_timing(c);
+    for (int s = 0; s <= slots; s++) begin
+      delay_slot.push_back(delay);
+      for (int l = 0; l < 14; l++) begin
+        int want = int'($floor(delay + channel_delay + 0.5));
+        p[s].air_delay[l] = delay + channel_delay;
+        while (model_slips < want) begin
+          env.note_slip(s, l, 1);
+          model_slips++;
+        end
+        delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
+      end
+    end
+    rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d paths over %.0f samples, channel timing %.2f samples",
+                            ppm, delay - delay_slot[0], slots, paths, spread, channel_delay));
+
+    // PHASE_EN stays clear because the residual it adds to the DMRS phase is
+    // not visible at the ports, so the DMRS step could not be predicted
+    set_loops(1, 1, 0, 3, 8, 1, 4);
+    fit_for_loops(c);
+    env.sb.fit_time_pairs = 0.5;
+    read_state(hold, lost, unlock, last_slips);
+
+    for (int s = 1; s <= slots; s++) begin
+      for (int l = 0; l < 14; l++) begin
+        env.wait_sym(s, l, 0.5);
+        env.apb.read(RegTrkFreq, trk);
+        env.apb.read(RegTrkDrift, drift);
+        read_time(t);
+        env.apb.read(RegTrkTdrift, tdrift);
+        if (l == 0) begin
+          prev_trk = sym_trk;
+          prev_slips = sym_slips;
+          prev_grid = grid_late;
+          env.apb.read(REG_SLOT_TIME, slot_time);
+          grid_late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
+        end
+
+        // A slip that tracking issued is taken at the next symbol start or
+        // the one after, and moves TRK_TIME by a sample pair beyond the
+        // drift step
+        read_state(hold, lost, unlock, slips);
+        issued += int'(16'(slips - last_slips));
+        last_slips = slips;
+        taken = 0;
+        if (have_last) begin
+          jump = real'(t - last_t) - real'($signed(last_tdrift)) / 256.0;
+          if (issued > 0 && (jump >= 128.0 || jump <= -128.0)) begin
+            taken = (jump > 0.0) ? 1 : -1;
+            issued--;
+          end
+        end
+        sym_slips[l] = ((l == 0) ? 0 : sym_slips[l - 1]) + taken;
+        sym_trk[l] = trk;
+        sym_rec[l] = t;
+
+        // Check the step from the last read, on the grid of that symbol
+        if (have_last) begin
+          if (l == 0) begin
+            longint keep_grid = grid_late;
+            int keep_slips[14] = sym_slips;
+            grid_late = prev_grid;
+            sym_slips = prev_slips;
+            check_interval(s - 1, 13, trk, block_first(s - 1, 13));
+            sym_trk = prev_trk;
+            check_dmrs(s - 1);
+            grid_late = keep_grid;
+            sym_slips = keep_slips;
+            sym_trk[0] = trk;
+          end else check_interval(s, l - 1, trk, block_first(s, l - 1));
+        end
+        last_trk = trk;
+        last_drift = drift;
+        last_true_hz = true_hz;
+        last_t = t;
+        last_tdrift = tdrift;
+        have_last = 1;
+      end
+      begin
+        string taken_at = "";
+        for (int l = 0; l < 14; l++)
+          if (sym_slips[l] != ((l == 0) ? 0 : sym_slips[l - 1])) taken_at = {taken_at, $sformatf(" %0d", l)};
+        rfl_log::info($sformatf("slot %0d: grid %0d samples late, first path %.2f, TRK_TIME %0d, TRK_TDRIFT %0d, slips taken at symbols%s",
+                                s, grid_late, delay_slot[s], t, $signed(tdrift), taken_at));
+      end
+
+      // The window stays in the ISI-free part of the CP
+      begin
+        real error = real'(grid_late) - delay_slot[s];
+        if (error - real'(c.win) > 0.0 || real'(c.cp_len(1) - c.win) + error < spread)
+          rfl_log::error($sformatf("slot %0d: grid %.2f samples from the first path, window outside the ISI-free part",
+                                   s, error));
+      end
+    end
+    check_freq($sformatf("slot %0d", slots));
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+    rfl_log::info($sformatf("DMRS phase steps: %0d checked, at most %.2f of their bound, %0d outside; %0d slots with a slip between the DMRS symbols, %0d with chunk powers 3 dB or more apart",
+                            dmrs_checks, worst_dmrs_ratio, dmrs_errors, slip_slots, selective_slots));
+    if (slip_slots == 0) rfl_log::error("no slot slipped between its DMRS symbols");
+    if (selective_slots == 0) rfl_log::error("no slot had chunk powers 3 dB apart");
     report_fit();
     env.finish();
   endtask
