@@ -149,29 +149,27 @@ virtual class rfl_test_trk extends rfl_test;
   task check_freq(string when, real bound_hz = FreqBoundHz);
     bit [31:0] trk, drift;
     real got, err;
-    bit applies;
+    bit applies = 1;
     string why;
     if (spec_bound && bound_hz < 1.0e9) begin
       spec_applies(applies, bound_hz, why);
-      if (!applies) bound_hz = 1.0e9;
-      else spec_checks++;
+      if (applies) spec_checks++;
     end
     env.apb.read(RegTrkFreq, trk);
     env.apb.read(RegTrkDrift, drift);
     got = word_hz(env.nco_freq + trk);
     err = got - true_hz;
-    if (spec_bound && !applies)
+    if (rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
+    if (!applies)
       rfl_log::info($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, error %.1f Hz, not held to the specification's bound because %s",
                               when, got, err, why));
-    else
-    if (rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
-    if (rfl_tb_abs(err) > bound_hz) begin
+    else if (rfl_tb_abs(err) > bound_hz) begin
       freq_errors++;
       rfl_log::error($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, stimulus %.1f Hz, error %.1f Hz above %.1f",
                                when, got, true_hz, err, bound_hz));
     end else
-      rfl_log::info($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, error %.1f Hz, TRK_DRIFT %0d",
-                              when, got, err, $signed(drift)));
+      rfl_log::info($sformatf("%s: NCO_FREQ + TRK_FREQ at %.1f Hz, error %.1f Hz, within %.1f, TRK_DRIFT %0d",
+                              when, got, err, bound_hz, $signed(drift)));
   endtask
 
   // Loose limits on the records' residual where the frequency loop runs: the
@@ -1173,6 +1171,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, jump, delay_slot[$];
     int model_slips = 0, slots = 8, t, last_t = 0, taken, issued = 0, slips, last_slips;
     bit hold, lost, unlock;
+    string records = "";
     bit [31:0] trk, drift, tdrift, last_tdrift = 0, slot_time;
     bit [31:0] prev_trk[14];
     int prev_slips[14];
@@ -1232,6 +1231,12 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     set_loops(1, 1, 0, 3, 8, 1, 4);
     fit_for_loops(c);
     env.sb.fit_time_pairs = 0.5;
+
+    // Without PHASE_EN the records leave the phase of the frequency error
+    // between a symbol and its DMRS symbol, so the fit allows the phase of
+    // the specification's bound
+    env.sb.fit_phase_per_symbol = 2.0 * RFL_PI * LockBoundSpacing * 30.0e3 *
+        real'(c.fft_size() + c.cp_len(1)) / RFL_FS_HZ;
     read_state(hold, lost, unlock, last_slips);
 
     for (int s = 1; s <= slots; s++) begin
@@ -1266,6 +1271,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
         sym_slips[l] = ((l == 0) ? 0 : sym_slips[l - 1]) + taken;
         sym_trk[l] = trk;
         sym_rec[l] = t;
+        records = {records, $sformatf(" %0d", t)};
 
         // Check the step from the last read, on the grid of that symbol
         if (have_last) begin
@@ -1276,7 +1282,13 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
             sym_slips = prev_slips;
             check_interval(s - 1, 13, trk, block_first(s - 1, 13));
             sym_trk = prev_trk;
-            check_dmrs(s - 1);
+
+            // In slot 1 the timing loop still pulls the grid from the first
+            // path onto the channel's timing, a slip a symbol with timing
+            // steps of several pairs, and the slips cannot be placed from
+            // TRK_TIME
+            if (s - 1 >= 2) check_dmrs(s - 1);
+            else rfl_log::info("slot 1: DMRS phase not compared while the timing loop pulls in");
             grid_late = keep_grid;
             sym_slips = keep_slips;
             sym_trk[0] = trk;
@@ -1293,8 +1305,9 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
         string taken_at = "";
         for (int l = 0; l < 14; l++)
           if (sym_slips[l] != ((l == 0) ? 0 : sym_slips[l - 1])) taken_at = {taken_at, $sformatf(" %0d", l)};
-        rfl_log::info($sformatf("slot %0d: grid %0d samples late, first path %.2f, TRK_TIME %0d, TRK_TDRIFT %0d, slips taken at symbols%s",
-                                s, grid_late, delay_slot[s], t, $signed(tdrift), taken_at));
+        rfl_log::info($sformatf("slot %0d: grid %0d samples late, first path %.2f, TRK_TDRIFT %0d, slips taken at symbols%s, TRK_TIME by symbol%s",
+                                s, grid_late, delay_slot[s], $signed(tdrift), taken_at, records));
+        records = "";
       end
 
       // The window stays in the ISI-free part of the CP
