@@ -174,29 +174,13 @@ target, or a weakness found by a test or by reasoning.
   a term for it, which leaves one beat outside in each of `layers_overrun`
   and `sinr_4` (model SINR 0.48 and 0.33), where the MMSE weights also pass
   the error on through the noise.
-- In `trk_numerology` the demodulated values of antenna 1 in the first 15 kHz
-  job differ from the model's by about three times as much as antenna 0's,
-  white across the band, so the noise estimate of antenna 1 and the SINR of
-  one RB group (34 % low) fall outside. That slot's channel drives antenna 1
-  into the 12-bit saturation of the ingress output at the test's input level,
-  and the model, which derotates at the stimulus offset instead of the
-  tracked frequency, saturates other parts. The FFT and the ingress are
-  within their own accuracy on both antennas, and at an input level 4 dB
-  lower every beat is within its bound.
-- Tracking at the top level (`trk_pull_in`, `trk_numerology`,
-  `trk_indep_symbols`): the frequency loop wanders up to 107 Hz from the
-  offset where the tests expect 50 Hz, a bound of the tests' own.
-  This is the noise of the CP correlation at the tests' SNR and gains, two to
-  three times the typical figure of the specification's Accuracy paragraph in
-  slots whose channel fades, not a bias of the discriminator. The
-  specification now bounds the error at 0.8 % of the subcarrier spacing
-  while the loop is locked, with KF_L and LOCK_TH set, and the tests do not
-  yet program the lock or take that bound.
 - The DMRS phase removes a timing change between its two DMRS symbols only
   as far as the timing records hold it. The timing loop's own error still
-  enters, weighted by the channel's power across the band. No top-level test
-  combines drift with a frequency-selective channel. The chest's unit tests
-  `track_timing_*` cover the rotation with known records.
+  enters, weighted by the channel's power across the band.
+  `trk_drift_selective` predicts this from the block's own records and
+  windows and holds every DMRS step to the loop rule, but the test cannot
+  place the block's slips while the timing loop pulls in, so it skips the
+  first slot's DMRS phase.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
