@@ -587,8 +587,14 @@ Tests
        and the timing the loop settles on lies between the paths. FREQ_EN
        and TIME_EN with KF_P 3, KF_I 8, KT_P 1 and KT_I 4, PHASE_EN clear.
        Jobs with DMRS at 2 and 11, and tracking slips between them in most
-       slots. Every TRK_FREQ step against the model's CP correlation and the
-       DMRS phase step against the model's rotated pilots, at least one slot
+       slots. Every TRK_FREQ step against the model's CP correlation and,
+       from slot 2 on, the DMRS phase step against the model's rotated
+       pilots. In slot 1 the timing loop pulls the grid from the first path
+       onto the channel's timing at a slip a symbol, with timing steps of
+       several sample pairs, and the test cannot place the slips from
+       TRK_TIME. NCO_FREQ plus TRK_FREQ within the specification's bound at
+       the end of slot 8, the record fit allowing the phase of that bound
+       between a symbol and its DMRS symbol, at least one slot
        with a slip between the DMRS symbols and one with chunk powers 3 dB
        apart, and every beat from slot 4 on within its bounds. The model's
        grid follows the drift plus the slope timing of the drawn paths.
