@@ -916,6 +916,15 @@ path that the first-order term ``G dH x`` leaves out.
      - Within the bounds, but cells below about -7 dB SS-SINR read up to
        12.9 dB above the model's SS-SINR, a weakness of the noise estimate
        with other cells' SSBs on the same REs.
+   * - ``trk_drift_selective`` with ``+SEED=87`` (a probe, not in the list)
+     - Every DMRS step from slot 2 on in the step after symbol 11 that the
+       model's rotated pilots give.
+     - Five of six slots agree (at most 0.70 of the bound). In slot 3 the
+       model gives -70.5 Hz and the block steps as for about -139 Hz, in the
+       slot where tracking takes a slip at symbol 3, right after DMRS symbol
+       2. The cause, the block or the test's placement of that slip, is not
+       known. The probe also fails the line's own stimulus condition, its
+       chunk powers lying only 2.3 dB apart.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -988,7 +997,8 @@ Design review cases
        step must follow the model's CP correlation, which a phase compared
        across slots would break.
    * - R4
-     - ``trk_drift``, ``trk_drift_fast``, ``slip_window``
+     - ``trk_drift``, ``trk_drift_fast``, ``trk_drift_selective``,
+       ``slip_window``
      - Sample-clock drift of 100 ppm either way, so tracking slips the grid
        late or early in most slots and inside slots, and firmware slips
        inside slots. At most one slip per symbol, the grid within a sample

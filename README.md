@@ -180,7 +180,10 @@ target, or a weakness found by a test or by reasoning.
   `trk_drift_selective` predicts this from the block's own records and
   windows and holds every DMRS step to the loop rule, but the test cannot
   place the block's slips while the timing loop pulls in, so it skips the
-  first slot's DMRS phase.
+  first slot's DMRS phase. A probe with another seed found one slot of six
+  whose DMRS step reads about twice the model's (-139 against -70.5 Hz),
+  where tracking slips right after the first DMRS symbol. Its cause is not
+  yet known.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
