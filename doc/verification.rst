@@ -164,9 +164,10 @@ symbols) or the stimulus step are not compared, except in
 
 In ``trk_drift_selective`` the model also predicts the DMRS phase. It reads
 TRK_TIME in the middle of every symbol, which is that symbol's timing record,
-and finds the block's grid from SLOT_TIME and the slips that tracking issued
-(TRK_STATE), each taken where TRK_TIME moves by a sample pair beyond the
-drift step. It demodulates DMRS symbols 2 and 11 on the block's windows,
+and finds the block's grid from SLOT_TIME and the slips taken since the last
+read, which are the slips that tracking issued (TRK_STATE) less the growth
+of the pending count (SLIP). A jump of TRK_TIME cannot place them, because
+with KT_P 1 a timing measurement moves it by up to a sample pair as well. It demodulates DMRS symbols 2 and 11 on the block's windows,
 despreads the pilots, turns each by its symbol's record at the middle of its
 CDM pair, and takes the angle of the sum of ``h'_11 conj(h'_2)`` over pilots
 and antennas. To that it adds the residual that the TRK_FREQ of each symbol
@@ -587,12 +588,9 @@ Tests
        and the timing the loop settles on lies between the paths. FREQ_EN
        and TIME_EN with KF_P 3, KF_I 8, KT_P 1 and KT_I 4, PHASE_EN clear.
        Jobs with DMRS at 2 and 11, and tracking slips between them in most
-       slots. Every TRK_FREQ step against the model's CP correlation and,
-       from slot 2 on, the DMRS phase step against the model's rotated
-       pilots. In slot 1 the timing loop pulls the grid from the first path
-       onto the channel's timing at a slip a symbol, with timing steps of
-       several sample pairs, and the test cannot place the slips from
-       TRK_TIME. NCO_FREQ plus TRK_FREQ within the specification's bound at
+       slots. Every TRK_FREQ step against the model's CP correlation, and
+       the DMRS phase step of every slot but the last against the model's
+       rotated pilots. NCO_FREQ plus TRK_FREQ within the specification's bound at
        the end of slot 8, the record fit allowing the phase of that bound
        between a symbol and its DMRS symbol, at least one slot
        with a slip between the DMRS symbols and one with chunk powers 3 dB
@@ -917,12 +915,14 @@ path that the first-order term ``G dH x`` leaves out.
        12.9 dB above the model's SS-SINR, a weakness of the noise estimate
        with other cells' SSBs on the same REs.
    * - ``trk_drift_selective`` with ``+SEED=87`` (a probe, not in the list)
-     - Every DMRS step from slot 2 on in the step after symbol 11 that the
-       model's rotated pilots give.
-     - Five of six slots agree (at most 0.70 of the bound). In slot 3 the
-       model gives -70.5 Hz and the block steps as for about -139 Hz, in the
-       slot where tracking takes a slip at symbol 3, right after DMRS symbol
-       2. The cause, the block or the test's placement of that slip, is not
+     - Every DMRS step in one of the steps after symbol 11, as the model's
+       rotated pilots give it.
+     - Five of seven slots agree (at most 0.70 of the bound). In slot 1,
+       while the grid moves 4.7 samples onto the channel's timing, the model
+       gives 230 Hz and the block steps as for about 1,230 Hz, and in slot
+       3, with a timing measurement of about 1.7 sample pairs after DMRS
+       symbol 2, the model gives -48 Hz and the block about -142 Hz. The
+       cause, the block or the test's placement of its windows, is not
        known. The probe also fails the line's own stimulus condition, its
        chunk powers lying only 2.3 dB apart.
 

@@ -1168,8 +1168,10 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   virtual task run();
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
-    real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, jump, delay_slot[$];
-    int model_slips = 0, slots = 8, t, last_t = 0, taken, issued = 0, slips, last_slips;
+    real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, delay_slot[$];
+    int model_slips = 0, slots = 8, t, last_t = 0, taken, slips, last_slips;
+    int pending, last_pending = 0;
+    bit [31:0] pending_word;
     bit hold, lost, unlock;
     string records = "";
     bit [31:0] trk, drift, tdrift, last_tdrift = 0, slot_time;
@@ -1254,20 +1256,18 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
           grid_late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
         end
 
-        // A slip that tracking issued is taken at the next symbol start or
-        // the one after, and moves TRK_TIME by a sample pair beyond the
-        // drift step
+        // Slips taken since the last read are those that tracking issued
+        // less the growth of the pending count, in the pending direction.
+        // A jump of TRK_TIME cannot tell them, because with KT_P 1 a timing
+        // measurement moves it by up to a sample pair too.
         read_state(hold, lost, unlock, slips);
-        issued += int'(16'(slips - last_slips));
+        env.apb.read(REG_SLIP, pending_word);
+        pending = int'($signed(pending_word[3:0]));
+        taken = int'(16'(slips - last_slips)) - (((pending < 0) ? -pending : pending) -
+                                                 ((last_pending < 0) ? -last_pending : last_pending));
+        if (pending < 0 || (pending == 0 && last_pending < 0)) taken = -taken;
         last_slips = slips;
-        taken = 0;
-        if (have_last) begin
-          jump = real'(t - last_t) - real'($signed(last_tdrift)) / 256.0;
-          if (issued > 0 && (jump >= 128.0 || jump <= -128.0)) begin
-            taken = (jump > 0.0) ? 1 : -1;
-            issued--;
-          end
-        end
+        last_pending = pending;
         sym_slips[l] = ((l == 0) ? 0 : sym_slips[l - 1]) + taken;
         sym_trk[l] = trk;
         sym_rec[l] = t;
@@ -1282,13 +1282,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
             sym_slips = prev_slips;
             check_interval(s - 1, 13, trk, block_first(s - 1, 13));
             sym_trk = prev_trk;
-
-            // In slot 1 the timing loop still pulls the grid from the first
-            // path onto the channel's timing, a slip a symbol with timing
-            // steps of several pairs, and the slips cannot be placed from
-            // TRK_TIME
-            if (s - 1 >= 2) check_dmrs(s - 1);
-            else rfl_log::info("slot 1: DMRS phase not compared while the timing loop pulls in");
+            check_dmrs(s - 1);
             grid_late = keep_grid;
             sym_slips = keep_slips;
             sym_trk[0] = trk;

@@ -178,12 +178,11 @@ target, or a weakness found by a test or by reasoning.
   as far as the timing records hold it. The timing loop's own error still
   enters, weighted by the channel's power across the band.
   `trk_drift_selective` predicts this from the block's own records and
-  windows and holds every DMRS step to the loop rule, but the test cannot
-  place the block's slips while the timing loop pulls in, so it skips the
-  first slot's DMRS phase. A probe with another seed found one slot of six
-  whose DMRS step reads about twice the model's (-139 against -70.5 Hz),
-  where tracking slips right after the first DMRS symbol. Its cause is not
-  yet known.
+  windows and holds every DMRS step to the loop rule. A probe with another
+  seed, whose second path is strong, found two slots of seven whose DMRS
+  step differs from the model's by 90 Hz or more, both with timing steps of
+  more than a sample pair between the DMRS symbols. Its cause, the block or
+  the test's placement of the windows, is not yet known.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
