@@ -920,8 +920,8 @@ path that the first-order term ``G dH x`` leaves out.
      - Five of seven slots agree (at most 0.70 of the bound). In slot 1,
        while the grid moves 4.7 samples onto the channel's timing, the model
        gives 230 Hz and the block steps as for about 1,230 Hz, and in slot
-       3, with a timing measurement of about 1.7 sample pairs after DMRS
-       symbol 2, the model gives -48 Hz and the block about -142 Hz. The
+       3, where TRK_TIME moves by 0.8 sample pairs at symbol 3, right after
+       DMRS symbol 2, the model gives -48 Hz and the block about -142 Hz. The
        cause, the block or the test's placement of its windows, is not
        known. The probe also fails the line's own stimulus condition, its
        chunk powers lying only 2.3 dB apart.

@@ -180,8 +180,9 @@ target, or a weakness found by a test or by reasoning.
   `trk_drift_selective` predicts this from the block's own records and
   windows and holds every DMRS step to the loop rule. A probe with another
   seed, whose second path is strong, found two slots of seven whose DMRS
-  step differs from the model's by 90 Hz or more, both with timing steps of
-  more than a sample pair between the DMRS symbols. Its cause, the block or
+  step differs from the model's by 90 Hz or more, both with TRK_TIME moving
+  by 0.8 sample pairs or more in one symbol between the DMRS symbols. Its
+  cause, the block or
   the test's placement of the windows, is not yet known.
 - The cell-search target is missed: 92 of 100 captures against at least 95.
   Five misses are half-frame times 2.2 to 4.5 samples off with the right
