@@ -991,7 +991,6 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   int sym_rec[14];
   int sym_slips[14];
   longint grid_late = 0;
-  int slot_of_syms = -1;
 
   // Steps of the DMRS window, from the read in symbol 11 to the read in
   // symbol 0 of the next slot, less the CP step, and their bounds
@@ -1169,12 +1168,12 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
     real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, delay_slot[$];
-    int model_slips = 0, slots = 8, t, last_t = 0, taken, slips, last_slips;
+    int model_slips = 0, slots = 8, t, taken, slips, last_slips;
     int pending, last_pending = 0;
     bit [31:0] pending_word;
     bit hold, lost, unlock;
     string records = "";
-    bit [31:0] trk, drift, tdrift, last_tdrift = 0, slot_time;
+    bit [31:0] trk, drift, tdrift, slot_time;
     bit [31:0] prev_trk[14];
     int prev_slips[14];
     longint prev_grid = 0;
@@ -1291,8 +1290,6 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
         last_trk = trk;
         last_drift = drift;
         last_true_hz = true_hz;
-        last_t = t;
-        last_tdrift = tdrift;
         have_last = 1;
       end
       begin
