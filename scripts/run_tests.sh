@@ -6,13 +6,15 @@
 # result is reported, and a failure does not fail the run. Each run gets
 # +OUTDIR with the folder for any files it writes. Runs go in
 # parallel (RUN_JOBS, default the core count); STOP_ON_FAIL=1 runs them one
-# by one and stops at the first failure.
+# by one and stops at the first failure. A run that exceeds RUN_TIMEOUT
+# seconds of wall time (default 900) fails as timed out.
 set -u
 bin=$1
 list=$2
 out=$3
 mkdir -p "$out"
 jobs=${RUN_JOBS:-$(nproc)}
+export RUN_TIMEOUT=${RUN_TIMEOUT:-900}
 [[ ${STOP_ON_FAIL:-0} == 1 ]] && jobs=1
 
 run_one() {
@@ -23,12 +25,15 @@ run_one() {
     known=1
     name=${name%:known}
   fi
-  local log="$out/$name.log" start result
+  local log="$out/$name.log" start result rc
   start=$(date +%s)
   # shellcheck disable=SC2086
-  if timeout 900 "$bin" +verilator+rand+reset+2 +OUTDIR="$out" $args > "$log" 2>&1 \
-    && grep -q "^TEST PASSED" "$log"; then
+  timeout "$RUN_TIMEOUT" "$bin" +verilator+rand+reset+2 +OUTDIR="$out" $args > "$log" 2>&1
+  rc=$?
+  if [[ $rc == 0 ]] && grep -q "^TEST PASSED" "$log"; then
     result=pass
+  elif [[ $rc == 124 ]]; then
+    result=timeout
   else
     result=fail
   fi
@@ -71,6 +76,9 @@ for line in "${lines[@]}"; do
   elif [[ $known == 1 ]]; then
     known_fail=$((known_fail + 1))
     echo "KNOWN $name (${secs}s, listed known issue)"
+  elif [[ $result == timeout ]]; then
+    fail=$((fail + 1))
+    echo "FAIL  $name (timed out after ${secs}s), log $out/$name.log"
   else
     fail=$((fail + 1))
     echo "FAIL  $name (${secs}s), log $out/$name.log"
