@@ -27,7 +27,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
-WORK = os.path.join(ROOT, "build", "mutant_equiv")
+WORK = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutant_equiv")
 # A proof may take several minutes on a loaded machine; a time-out fails it
 TIMEOUT = 1200
 

@@ -20,7 +20,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from mutant_equiv import ROOT, TABLE, apply_mutant, find_row  # noqa: E402
 
-WORK = os.path.join(ROOT, "build", "mutant_equiv_comb")
+WORK = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutant_equiv_comb")
 
 
 def main():

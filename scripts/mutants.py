@@ -8,7 +8,8 @@
 
 A row whose note starts with "waived:" may survive (at most two, each with
 its reason). A row whose note reads "equivalent: COMMAND" may survive only
-if COMMAND, an equivalence proof, passes.
+if COMMAND, an equivalence proof, passes. The proof runs first, and the
+unit's test runs only when the proof fails, so a proved row is never built.
 
 The table (dv/mutants/mutants.tsv) is committed before any run. Lines are
 drawn with shuf from a fixed random source, so a draw can be repeated.
@@ -24,7 +25,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units.txt")
-WORK = os.path.join(ROOT, "build", "mutants")
+WORK = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
 SEED = "rafaela-ofdm-mutants"
 
 # Fault operators, tried in this order on a drawn line
@@ -127,6 +128,22 @@ def draw(unit, count):
 
 def run_one(row):
     ident, unit, path, number, old, new, test, note = row
+
+    # Settle an equivalent row by its proof; test it only when the proof fails
+    proof_failed = False
+    if note.startswith("equivalent:"):
+        if prove(ident, note):
+            return ident, "equivalent, proved before testing", note
+        proof_failed = True
+
+    outcome = mutate_and_test(row)
+    if proof_failed:
+        outcome += ", proof failed"
+    return ident, outcome, note
+
+
+def mutate_and_test(row):
+    ident, unit, path, number, old, new, test, note = row
     copy = os.path.join(WORK, ident)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -145,23 +162,34 @@ def run_one(row):
     if index >= len(lines) or old not in lines[index]:
         found = [i for i, text in enumerate(lines) if old in text]
         if len(found) != 1:
-            return ident, "line gone", note
+            return "line gone"
         index = found[0]
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as f:
         f.writelines(lines)
-    # Mutant builds outnumber their test runs, so they keep the faster-building -Os
-    env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2", VL_OPT="-Os")
+    # Mutant builds outnumber their test runs, so they keep the faster-building
+    # -Os. The rows run at a low priority beside the tests, so their runs get a
+    # long wall-time limit; a time-out is never taken as a kill.
+    env = dict(os.environ, BUILD="build", STOP_ON_FAIL="1", VL_BUILD_JOBS="2", VL_OPT="-Os",
+               RUN_TIMEOUT="3600")
     result = subprocess.run(["make", "--no-print-directory", "-C", copy, test],
                             capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{ident}.log"), "w") as f:
         f.write(log)
-    if not os.path.exists(os.path.join(copy, "build", f"unit_{unit}", "Vtb")):
-        return ident, "build error", note
-    if result.returncode != 0:
-        return ident, "killed", note
-    return ident, "survived", note
+    runs = os.path.join(copy, "build", f"unit_{unit}")
+    if not os.path.exists(os.path.join(runs, "Vtb")):
+        return "build error"
+    if result.returncode == 0:
+        return "survived"
+    outcomes = []
+    for name in os.listdir(runs):
+        if name.endswith(".result"):
+            with open(os.path.join(runs, name)) as f:
+                outcomes.append(f.read().split()[0])
+    if "fail" in outcomes:
+        return "killed"
+    return "timed out" if "timeout" in outcomes else "test error"
 
 
 def prove(ident, note):
@@ -183,18 +211,17 @@ def run(only=None):
     if not rows:
         print("mutants: no rows for the enabled units")
         return 1
-    # Start the rows expected to survive first: they run their unit's whole test list
-    rows.sort(key=lambda r: not r[7])
+    # Start the waived rows first, because they run their unit's whole test
+    # list, then the proofs, which are short
+    rows.sort(key=lambda r: 0 if r[7].startswith("waived:") else 1 if r[7] else 2)
     os.makedirs(WORK, exist_ok=True)
     print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}")
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = os.cpu_count() or 2
     failures = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, outcome, note in pool.map(run_one, rows):
             waived = note.startswith("waived:")
-            if outcome == "survived" and note.startswith("equivalent:"):
-                outcome = "equivalent" if prove(ident, note) else "survived, proof failed"
-            ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
+            ok = outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waived)
             failures += not ok
             print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}")
     killed = len(rows) - failures
