@@ -11,22 +11,32 @@ UNITS := control ingress symbol_timing fft buffers seqgen chest pdcch equalizer 
 RTL_INC := -Irtl/include
 TOP_F := rtl/rfl_top.f
 
+# Cache compiled objects when ccache is installed, so that the Verilator
+# runtime and the unchanged files of the mutant copies are compiled once
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
 	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
-# The test command CI runs. The mutants run beside the tests so that both
-# keep every core busy, at a lower priority so the long top-level runs go
-# first; their log is printed when both have finished.
-check: lint elab
+# The test command CI runs. Lint, elab and the mutants run beside the tests,
+# the mutants at a lower priority so that the long top-level runs go first.
+# Their logs are printed when everything has finished.
+check:
 	@mkdir -p $(BUILD)
-	@echo "check: mutants started in the background, log in $(BUILD)/mutants.log"
-	@nice -n 10 python3 scripts/mutants.py run > $(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
+	@echo "check: lint, elab and mutants started in the background, logs in $(BUILD)"
+	@BUILD=$(BUILD) scripts/lint.sh > $(BUILD)/lint.log 2>&1 & lint_pid=$$!; \
+	BUILD=$(BUILD) scripts/elab.sh > $(BUILD)/elab.log 2>&1 & elab_pid=$$!; \
+	BUILD=$(BUILD) nice -n 10 python3 scripts/mutants.py run > $(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
 	BUILD=$(BUILD) scripts/test_all.sh; test_rc=$$?; \
+	wait $$lint_pid; lint_rc=$$?; \
+	wait $$elab_pid; elab_rc=$$?; \
 	wait $$mutants_pid; mutants_rc=$$?; \
-	cat $(BUILD)/mutants.log; \
-	echo "check: tests exit $$test_rc, mutants exit $$mutants_rc"; \
-	[ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
+	cat $(BUILD)/lint.log $(BUILD)/elab.log $(BUILD)/mutants.log; \
+	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
+	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
 
 .PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 
@@ -59,7 +69,7 @@ test-top: $(BUILD)/top/Vtb
 	scripts/run_tests.sh $(BUILD)/top/Vtb dv/tb/tests.txt $(BUILD)/top
 
 test:
-	scripts/test_all.sh
+	BUILD=$(BUILD) scripts/test_all.sh
 
 lint:
 	scripts/lint.sh
@@ -71,7 +81,7 @@ synth:
 	BUILD=$(BUILD) scripts/synth.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	BUILD=$(BUILD) python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

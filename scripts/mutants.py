@@ -167,11 +167,10 @@ def mutate_and_test(row):
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as f:
         f.writelines(lines)
-    # Mutant builds outnumber their test runs, so they keep the faster-building
-    # -Os. The rows run at a low priority beside the tests, so their runs get a
-    # long wall-time limit; a time-out is never taken as a kill.
-    env = dict(os.environ, BUILD="build", STOP_ON_FAIL="1", VL_BUILD_JOBS="2", VL_OPT="-Os",
-               RUN_TIMEOUT="3600")
+    # Build with the unit builds' options, so that ccache, where installed,
+    # supplies every file that the fault leaves unchanged. The rows run at a
+    # low priority beside the tests, so their runs get a long wall-time limit.
+    env = dict(os.environ, BUILD="build", STOP_ON_FAIL="1", VL_BUILD_JOBS="2", RUN_TIMEOUT="3600")
     result = subprocess.run(["make", "--no-print-directory", "-C", copy, test],
                             capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr

@@ -9,15 +9,28 @@ units="control ingress symbol_timing fft buffers seqgen chest pdcch equalizer ps
 pass=0
 fail=0
 
-# Top-level tests in the background, so their long runs overlap the units
-echo "test: top-level tests started in the background"
-make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1 &
+# Top-level build on every core, then its lines, which hold most of the
+# simulation time, so they start first and run at full priority
+echo "test: top-level build and tests started in the background"
+VL_BUILD_JOBS=$jobs make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1 &
 top_pid=$!
 
-# Unit tests in parallel, one log each
+# Cross-checks outside the simulator, beside the tests at a lower priority
+run_check() {
+  local name=$1; shift
+  nice -n 5 "$@" > "$build/check_$name.log" 2>&1
+  echo $? > "$build/check_$name.rc"
+}
+rm -f "$build"/check_*.rc
+run_check reg_header python3 scripts/check_reg_header.py &
+check_pids=$!
+run_check model_py3gpp scripts/check_model.sh &
+check_pids="$check_pids $!"
+
+# Unit builds and tests at a lower priority, two runs per unit at a time
 echo "test: unit tests ($units)"
-printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
-  "make --no-print-directory BUILD=$build test-{} > $build/test_{}.log 2>&1; echo \$? > $build/test_{}.rc"
+printf '%s\n' $units | nice -n 5 xargs -P "$jobs" -I{} sh -c \
+  "RUN_JOBS=2 VL_BUILD_JOBS=2 make --no-print-directory BUILD=$build test-{} > $build/test_{}.log 2>&1; echo \$? > $build/test_{}.rc"
 for u in $units; do
   rc=$(cat "$build/test_$u.rc" 2>/dev/null || echo 1)
   if [[ -f $build/unit_$u/summary ]]; then
@@ -33,18 +46,16 @@ for u in $units; do
   [[ $f != 0 ]] && tail -30 "$build/test_$u.log" | sed 's/^/      /'
 done
 
-# Cross-checks outside the simulator
-run_check() {
-  local name=$1; shift
-  if "$@" > "$build/check_$name.log" 2>&1; then
+# Cross-checks, the sequence generator's on its unit's test output
+run_check seqgen_py3gpp python3 dv/py/check_seqgen_py3gpp.py "$build/unit_seqgen"
+wait $check_pids
+for name in reg_header seqgen_py3gpp model_py3gpp; do
+  if [[ $(cat "$build/check_$name.rc" 2>/dev/null) == 0 ]]; then
     pass=$((pass + 1)); echo "test: check $name passed"
   else
     fail=$((fail + 1)); echo "test: check $name FAILED"; tail -20 "$build/check_$name.log" | sed 's/^/      /'
   fi
-}
-run_check reg_header python3 scripts/check_reg_header.py
-run_check seqgen_py3gpp python3 dv/py/check_seqgen_py3gpp.py "$build/unit_seqgen"
-run_check model_py3gpp scripts/check_model.sh
+done
 
 # Top-level tests
 echo "test: waiting for the top-level tests"

@@ -44,10 +44,12 @@ The test command is
 make check
 ```
 
-which runs `make lint` and `make elab`, then `make test` with `make mutants`
-beside it at a lower priority, and fails if either fails. CI runs it through
-`.ci/run`, which first installs the Python packages it needs. Test binaries
-are built at `-O2` (`VL_OPT`), mutant copies at `-Os`. On this release
+which runs `make test` with `make lint`, `make elab` and `make mutants`
+beside it, the mutants at a lower priority, and fails if any of them fails.
+CI runs it through `.ci/run`, which first installs ccache and the Python
+packages it needs. Test binaries and mutant copies are built at `-O2`
+(`VL_OPT`), and ccache, when installed, lets a mutant copy reuse every
+compiled file that its fault leaves unchanged. On this release
 `make check` used 314 CPU minutes and took 86 minutes of wall time on an
 eight-core machine shared with other simulation and synthesis jobs; the
 previous release took 35 minutes in CI. Both miss the aim of 30 minutes for
