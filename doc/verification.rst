@@ -991,7 +991,10 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the unit test list of that row's unit, stopping at the first
-failing run. The 30 rows were drawn once with shuf by ``scripts/mutants.py
+failing run. A row whose note names an equivalence proof runs the proof
+first and is built and tested only when the proof fails. A run that fails on
+the 3,600-second wall-time limit of a mutant run is reported as timed out,
+never as a kill. The 30 rows were drawn once with shuf by ``scripts/mutants.py
 draw`` from a seeded source, 15 from the units that are mostly control logic
 (control 8, buffers 4, symbol timing 3) and 15 from the datapath units
 (ingress 3, FFT 4, sequence generator 2, channel estimation 3, equalizer 3).
@@ -1027,7 +1030,7 @@ the behaviour it breaks. The remaining survivors are settled as follows.
        the cosine cycle before the derotator reads it. The miter proof could
        not be run on the ingress, whose netlist holds undefined bits.
 
-The proofs run as part of ``make mutants``.
+The proofs run as part of ``make mutants``, ahead of the rows' builds.
 
 When two layers, tracking and the SSB path were added, the lines of nine rows
 changed or went away: m06 and m08 (control), m22 (FFT, the last-pair record
