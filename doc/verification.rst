@@ -25,6 +25,49 @@ To run one test by hand after a build::
 
     build/top/Vtb +TEST=attach +SEED=20
 
+Running the whole check
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make check`` runs everything that CI runs. The top-level build starts first
+with one compile job per core, and its lines follow at full priority in list
+order, which puts the longest lines first. Lint and elab run beside the
+build. The unit builds and tests, two runs per unit at a time, and the
+cross-checks run at nice 5, and the mutant rows at nice 10. Every run has a
+wall-time limit of 900 seconds (``RUN_TIMEOUT``), 3,600 seconds for a mutant
+run, and a run that reaches it fails as timed out. Keep the long lines at the
+head of ``dv/tb/tests.txt`` when you add tests.
+
+Nearly all of the time is spent in the evaluation of the design. A profile
+with perf of ``cellsearch`` (capture 0) and ``sinr`` (slots 0 to 2) puts
+about 77 % of the samples in the design and its bound assertions, 13 % in
+Verilator's scheduler and 1 to 3 % in the testbench and model classes.
+Building the model at ``-O3`` instead of ``-O2`` left the CPU time of the
+cell-search capture unchanged at 24 seconds. The CPU times of the runs below
+are the simulator's own reports in the logs of a ``make check`` run of this
+release, and those of the build, lint and elab were taken with ``time``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part
+     - CPU time
+   * - Top-level lines
+     - about 7,500 s, of which ``ssb_neighbours`` 358 s, ``ssb_ctrl_hold``
+       192 s, each ``cellsearch_*`` line 172 to 193 s and each ``sinr_*``
+       line 133 to 163 s (nine failing known-issue lines print no report
+       and are estimated from their wall time)
+   * - Unit tests, all twelve lists
+     - about 870 s, the longest run 30 s
+   * - Top-level build
+     - about 400 s
+   * - Lint and elab
+     - 32 s and 16 s
+
+With the unit builds and the mutant rows, which were not timed on their
+own, this comes to an estimated 25 minutes for ``make check`` on an idle
+eight-core machine. The estimate has not been confirmed by a timed run.
+
 Environment
 -----------
 
@@ -768,10 +811,10 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        own
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
-     - 282 to 893 seconds with four to seven top-level runs in parallel on
-       a machine loaded about six times over its cores, which comes close to
-       the 900-second limit of ``scripts/run_tests.sh``. Earlier, 168 to 271
-       seconds with two lines in parallel at about 2.5 times over its cores
+     - 133 to 163 CPU seconds per line, see `Running the whole check`_.
+       The wall time depends on the load of the machine, and was 282 to 893
+       seconds with four to seven top-level runs in parallel on a machine
+       loaded about six times over its cores
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
        ``dv/py/cellsearch_figure.py``

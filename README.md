@@ -49,13 +49,23 @@ beside it, the mutants at a lower priority, and fails if any of them fails.
 CI runs it through `.ci/run`, which first installs ccache and the Python
 packages it needs. Test binaries and mutant copies are built at `-O2`
 (`VL_OPT`), and ccache, when installed, lets a mutant copy reuse every
-compiled file that its fault leaves unchanged. On this release
-`make check` used 314 CPU minutes and took 86 minutes of wall time on an
-eight-core machine shared with other simulation and synthesis jobs; the
-previous release took 35 minutes in CI. Both miss the aim of 30 minutes for
-the whole check, and lint, test and elab alone take far longer than 10
-minutes, most of it in the cell-search and SINR lines and in the mutant rows
-that run a unit's whole test list before their equivalence proof.
+compiled file that its fault leaves unchanged.
+
+The top-level lines take about 7,500 CPU seconds, two thirds of the check,
+and nine tenths of that is the evaluation of the design with its bound
+assertions. `make check` therefore starts the top-level build on every core
+and runs its lines first, longest first, with lint and elab beside them, the
+unit builds and tests and the cross-checks at a lower priority and the
+mutants lower still. A mutant row that names an equivalence proof is settled by the
+proof without a build. From the CPU time of its parts, `make check` should
+take about 25 minutes on an idle eight-core machine, which meets the aim of
+30 minutes for the whole check but not the 10 minutes for lint, test and
+elab, and well over an hour on two cores. This has not been confirmed by a
+timed run. The one attempt on this release ran on a machine loaded about
+seven times over its eight cores, where the top-level build alone took 16
+minutes, and it was stopped. The last CI run, before these changes, took 51
+minutes.
+
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
 | Target | What it does |
