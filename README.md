@@ -52,8 +52,8 @@ packages it needs. Test binaries and mutant copies are built at `-O2`
 compiled file that its fault leaves unchanged.
 
 The top-level lines take about 7,500 CPU seconds, two thirds of the check,
-and nine tenths of that is the evaluation of the design with its bound
-assertions. `make check` therefore starts the top-level build on every core
+and nine tenths of that is spent evaluating the design and its bound
+assertions in Verilator's scheduler. `make check` therefore starts the top-level build on every core
 and runs its lines first, longest first, with lint and elab beside them, the
 unit builds and tests and the cross-checks at a lower priority and the
 mutants lower still. A mutant row that names an equivalence proof is settled by the
