@@ -170,8 +170,12 @@ def mutate_and_test(row):
     # Build with the unit builds' options, so that ccache, where installed,
     # supplies every file that the fault leaves unchanged. The rows run at a
     # low priority beside the tests, so their runs get a long wall-time limit.
-    env = dict(os.environ, BUILD="build", STOP_ON_FAIL="1", VL_BUILD_JOBS="2", RUN_TIMEOUT="3600")
-    result = subprocess.run(["make", "--no-print-directory", "-C", copy, test],
+    env = dict(os.environ, STOP_ON_FAIL="1", VL_BUILD_JOBS="2", RUN_TIMEOUT="3600")
+
+    # Drop the calling make's flags, which would carry its BUILD into the copy
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD"):
+        env.pop(name, None)
+    result = subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", test],
                             capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{ident}.log"), "w") as f:
