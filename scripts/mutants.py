@@ -20,7 +20,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -218,15 +218,17 @@ def run(only=None):
     # list, then the proofs, which are short
     rows.sort(key=lambda r: 0 if r[7].startswith("waived:") else 1 if r[7] else 2)
     os.makedirs(WORK, exist_ok=True)
-    print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}")
+    print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}", flush=True)
     jobs = os.cpu_count() or 2
     failures = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, outcome, note in pool.map(run_one, rows):
+        # Report each row as it finishes
+        for done in as_completed([pool.submit(run_one, row) for row in rows]):
+            ident, outcome, note = done.result()
             waived = note.startswith("waived:")
             ok = outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waived)
             failures += not ok
-            print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}")
+            print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}", flush=True)
     killed = len(rows) - failures
     print(f"mutants: {killed} passed, {failures} failed")
     return 1 if failures else 0
