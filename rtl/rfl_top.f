@@ -35,7 +35,6 @@ rtl/buffers/rfl_buffers_jobs.v
 rtl/buffers/rfl_buffers_pdc.v
 rtl/buffers/rfl_buffers_enum.v
 rtl/buffers/rfl_buffers.v
-rtl/seqgen/rfl_seqgen_jump_table.v
 rtl/seqgen/rfl_seqgen.v
 rtl/chest/rfl_chest_seg.v
 rtl/chest/rfl_chest_ls.v

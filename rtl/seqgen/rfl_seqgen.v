@@ -27,7 +27,10 @@ module rfl_seqgen #(
   localparam integer PROD_W = 2 * LFSR_W - 1;
   localparam integer SEQ_W = 2 * LFSR_W - 1;
   localparam integer JUMP_N = START_W + 1;
-  localparam integer JUMP_AW = 5;
+  localparam integer DIGIT_W = 2;
+  localparam integer STEP_W = 4;
+  localparam [STEP_W-1:0] JUMP_STEPS = 4'd9;
+  localparam [JUMP_N-1:0] NC = 18'd1600;
   localparam integer USER_W = (NUSER > 1) ? $clog2(NUSER) : 1;
   localparam integer USER_LAST_INT = NUSER - 1;
   localparam [USER_W-1:0] USER_LAST = USER_LAST_INT[USER_W-1:0];
@@ -57,31 +60,51 @@ module rfl_seqgen #(
   output reg [WORD_W-1:0] seq_out_data;
   output reg seq_out_last;
 
-  // Product of two polynomials modulo x^31 + taps
-  function [LFSR_W-1:0] mulmod;
-    input [LFSR_W-1:0] a;
-    input [LFSR_W-1:0] b;
+  // Product reduced modulo x^31 + taps
+  function [LFSR_W-1:0] reduce;
+    input [PROD_W-1:0] product;
     input [LFSR_W-1:0] taps;
-    reg [PROD_W-1:0] product;
+    reg [PROD_W-1:0] rest;
     reg top;
-    integer i;
     integer j;
     integer degree;
     begin
-      product = {PROD_W{1'b0}};
-      for (i = 0; i < LFSR_W; i = i + 1) begin
-        for (j = 0; j < LFSR_W; j = j + 1) begin
-          product[i+j] = product[i+j] ^ (a[i] & b[j]);
-        end
-      end
+      rest = product;
       for (degree = PROD_W - 1; degree >= LFSR_W; degree = degree - 1) begin
-        top = product[degree];
-        product[degree] = 1'b0;
+        top = rest[degree];
+        rest[degree] = 1'b0;
         for (j = 0; j < LFSR_W; j = j + 1) begin
-          product[degree-LFSR_W+j] = product[degree-LFSR_W+j] ^ (top & taps[j]);
+          rest[degree-LFSR_W+j] = rest[degree-LFSR_W+j] ^ (top & taps[j]);
         end
       end
-      mulmod = product[LFSR_W-1:0];
+      reduce = rest[LFSR_W-1:0];
+    end
+  endfunction
+
+  // Square modulo x^31 + taps, which over GF(2) only spreads the bits
+  function [LFSR_W-1:0] square;
+    input [LFSR_W-1:0] a;
+    input [LFSR_W-1:0] taps;
+    reg [PROD_W-1:0] spread;
+    integer i;
+    begin
+      spread = {PROD_W{1'b0}};
+      for (i = 0; i < LFSR_W; i = i + 1) begin
+        spread[2*i] = a[i];
+      end
+      square = reduce(spread, taps);
+    end
+  endfunction
+
+  // One ladder step for two exponent bits, r^4 x^digit modulo x^31 + taps
+  function [LFSR_W-1:0] ladder;
+    input [LFSR_W-1:0] r;
+    input [DIGIT_W-1:0] digit;
+    input [LFSR_W-1:0] taps;
+    reg [PROD_W-1:0] shifted;
+    begin
+      shifted = {{(PROD_W - LFSR_W) {1'b0}}, square(square(r, taps), taps)} << digit;
+      ladder  = reduce(shifted, taps);
     end
   endfunction
 
@@ -140,8 +163,9 @@ module rfl_seqgen #(
   reg [STATE_W-1:0] seq_state;
   reg [USER_W-1:0] seq_user;
   reg [USER_W-1:0] seq_rr_last;
+  // The jump distance start + Nc, taken two bits per step from the top
   reg [JUMP_N-1:0] seq_jump_mask;
-  reg seq_jump_pend;
+  reg [STEP_W-1:0] seq_jump_steps;
   reg [WORDS_W-1:0] seq_words_left;
   reg seq_out_pend;
 
@@ -154,13 +178,8 @@ module rfl_seqgen #(
   reg seq_grant_any;
   reg [USER_W-1:0] seq_grant_user;
   reg [USER_W:0] seq_grant_scan;
-  reg [JUMP_AW-1:0] seq_jump_index;
-
-  wire [LFSR_W-1:0] seq_jump_x1;
-  wire [LFSR_W-1:0] seq_jump_x2;
 
   integer offset;
-  integer bit_index;
 
   // Round-robin grant, starting after the last user served
   always @(*) begin
@@ -190,23 +209,6 @@ module rfl_seqgen #(
     end
   endgenerate
 
-  // Lowest pending jump bit
-  always @(*) begin
-    seq_jump_index = {JUMP_AW{1'b0}};
-    for (bit_index = JUMP_N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (seq_jump_mask[bit_index]) begin
-        seq_jump_index = bit_index[JUMP_AW-1:0];
-      end
-    end
-  end
-
-  rfl_seqgen_jump_table u_jump_table (
-      .clk           (clk),
-      .seq_jump_index(seq_jump_index),
-      .seq_jump_x1   (seq_jump_x1),
-      .seq_jump_x2   (seq_jump_x2)
-  );
-
   wire seq_out_take = seq_out_pend && usr_out_ready[seq_user];
   wire seq_out_load = (seq_state == ST_RUN) && (seq_words_left != {WORDS_W{1'b0}}) &&
       (!seq_out_pend || seq_out_take);
@@ -218,7 +220,7 @@ module rfl_seqgen #(
       seq_user <= {USER_W{1'b0}};
       seq_rr_last <= USER_LAST;
       seq_jump_mask <= {JUMP_N{1'b0}};
-      seq_jump_pend <= 1'b0;
+      seq_jump_steps <= {STEP_W{1'b0}};
       seq_words_left <= {WORDS_W{1'b0}};
       seq_out_pend <= 1'b0;
       seq_out_last <= 1'b0;
@@ -227,7 +229,7 @@ module rfl_seqgen #(
       seq_user <= {USER_W{1'b0}};
       seq_rr_last <= USER_LAST;
       seq_jump_mask <= {JUMP_N{1'b0}};
-      seq_jump_pend <= 1'b0;
+      seq_jump_steps <= {STEP_W{1'b0}};
       seq_words_left <= {WORDS_W{1'b0}};
       seq_out_pend <= 1'b0;
       seq_out_last <= 1'b0;
@@ -238,15 +240,17 @@ module rfl_seqgen #(
             seq_state <= ST_JUMP;
             seq_user <= seq_grant_user;
             seq_rr_last <= seq_grant_user;
-            seq_jump_mask <= {1'b1, usr_req_start[seq_grant_user*START_W+:START_W]};
+            seq_jump_mask <= {1'b0, usr_req_start[seq_grant_user*START_W+:START_W]} + NC;
+            seq_jump_steps <= JUMP_STEPS;
             seq_words_left <= usr_req_words[seq_grant_user*WORDS_W+:WORDS_W];
           end
         end
         ST_JUMP: begin
-          seq_jump_pend <= (seq_jump_mask != {JUMP_N{1'b0}});
-          seq_jump_mask <= seq_jump_mask & (seq_jump_mask - 1'b1);
-          if ((seq_jump_mask == {JUMP_N{1'b0}}) && !seq_jump_pend) begin
+          if (seq_jump_steps == {STEP_W{1'b0}}) begin
             seq_state <= ST_CONV;
+          end else begin
+            seq_jump_mask  <= seq_jump_mask << DIGIT_W;
+            seq_jump_steps <= seq_jump_steps - 1'b1;
           end
         end
         ST_CONV: begin
@@ -276,9 +280,9 @@ module rfl_seqgen #(
       seq_x1 <= POLY_ONE;
       seq_x2 <= POLY_ONE;
     end
-    if (seq_jump_pend) begin
-      seq_x1 <= mulmod(seq_x1, seq_jump_x1, TAPS_X1);
-      seq_x2 <= mulmod(seq_x2, seq_jump_x2, TAPS_X2);
+    if ((seq_state == ST_JUMP) && (seq_jump_steps != {STEP_W{1'b0}})) begin
+      seq_x1 <= ladder(seq_x1, seq_jump_mask[JUMP_N-1-:DIGIT_W], TAPS_X1);
+      seq_x2 <= ladder(seq_x2, seq_jump_mask[JUMP_N-1-:DIGIT_W], TAPS_X2);
     end
     if (seq_state == ST_CONV) begin
       seq_x1 <= window(seq_x1, extend(X1_INIT, TAPS_X1));
