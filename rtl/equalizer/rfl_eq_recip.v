@@ -18,6 +18,11 @@ module rfl_eq_recip #(
 
   localparam integer SEED_AW = 7;
   localparam integer SEED_W = 10;
+  localparam integer OFFSET_W = 4;
+  localparam integer SLOPE_W = 8;
+  localparam integer SLOPE_FRAC = 4;
+  localparam integer REST_W = 2;
+  localparam integer STEP_W = SLOPE_W + OFFSET_W;
   localparam integer PROD_W = MANT_W + SEED_W;
   localparam integer CORR_DROP = 8;
   localparam integer CORR_W = PROD_W - CORR_DROP;
@@ -65,7 +70,10 @@ module rfl_eq_recip #(
   reg [LEAD_W-1:0] eq_lead_s7;
   reg eq_zero_s7;
 
-  wire [SEED_W-1:0] eq_seed_s3;
+  reg [SEED_W-1:0] eq_seed_s3;
+  wire [SEED_W-1:0] eq_seed_base;
+  wire [SLOPE_W-1:0] eq_seed_slope;
+  wire [REST_W-1:0] eq_seed_rest;
 
   // Each of these keeps only its upper bits, by design
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,10 +104,19 @@ module rfl_eq_recip #(
   end
 
   rfl_eq_recip_table u_seed (
-      .clk          (clk),
       .eq_seed_index(eq_mant_s2[MANT_W-2-:SEED_AW]),
-      .eq_seed_value(eq_seed_s3)
+      .eq_seed_base (eq_seed_base),
+      .eq_seed_slope(eq_seed_slope),
+      .eq_seed_rest (eq_seed_rest)
   );
+
+  // Rebuild the seed from its segment line and rest
+  wire [OFFSET_W-1:0] eq_seed_offset = eq_mant_s2[MANT_W-2-SEED_AW+OFFSET_W-:OFFSET_W];
+  wire [STEP_W-1:0] eq_seed_step = eq_seed_slope * eq_seed_offset;
+
+  always @(posedge clk) begin
+    eq_seed_s3 <= eq_seed_base - eq_seed_step[STEP_W-1:SLOPE_FRAC] + {{(SEED_W - REST_W) {1'b0}}, eq_seed_rest};
+  end
 
   // Newton step r1 = r0 (2 - m r0)
   always @(posedge clk) begin

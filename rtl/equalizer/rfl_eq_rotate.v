@@ -93,6 +93,7 @@ module rfl_eq_rotate (
   wire eq_load_exact = (eq_residual == {Z_W{1'b0}});
   wire eq_step = (eq_iter < ITER_LAST) && !eq_exact;
   wire eq_dir = !eq_z[Z_W-1];
+  wire signed [Z_W-1:0] eq_atan = atan_step(eq_iter);
 
   // Iteration control
   always @(posedge clk or negedge rst_n) begin
@@ -167,7 +168,7 @@ module rfl_eq_rotate (
         end
       end
     end else if (eq_step) begin
-      eq_z <= eq_dir ? (eq_z - atan_step(eq_iter)) : (eq_z + atan_step(eq_iter));
+      eq_z <= eq_dir ? (eq_z - eq_atan) : (eq_z + eq_atan);
       for (ant = 0; ant < 2; ant = ant + 1) begin
         eq_re[ant] <= eq_dir ? (eq_re[ant] - (eq_im[ant] >>> eq_iter)) :
             (eq_re[ant] + (eq_im[ant] >>> eq_iter));
