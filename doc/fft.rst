@@ -289,48 +289,21 @@ half circle follow by symmetry. The two angles the eighth wave cannot reach,
 ``pi/4`` and ``3 pi/4``, use 1448 for both parts. The multiplier sees signed
 13-bit values from -2048 to 2048.
 
-To save area the values are not stored whole. Each quarter of the eighth wave
-(``q = r[7:6]``, ``x = r[5:0]``) has a straight line for each part, and a
-generated table (``rfl_fft_twiddle_rom``, written by
-``scripts/gen_fft_twiddle.py``) of 256 entries of 7 bits holds what the line
-leaves, 3 bits for the sine and 4 for the cosine:
+To save area the values are not stored whole. Each sixteenth of the eighth
+wave (``q = r[7:4]``, ``x = r[3:0]``) has a straight line for each part, and
+a generated table (``rfl_fft_twiddle_rom``, written by
+``scripts/gen_fft_twiddle.py``) of 256 entries of 2 bits holds what the line
+leaves, one bit for the sine and one for the cosine:
 
-* ``sin = Bs[q] + floor(Ss[q] * x / 8) + rs[r]``
-* ``cos = Bc[q] - floor(Sc[q] * x / 8) - rc[r]``
+* ``sin = Bs[q] + floor(Ss[q] * x / 16) + rs[r]``
+* ``cos = Bc[q] - floor(Sc[q] * x / 16) - rc[r]``
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``q``
-     - ``Bs``
-     - ``Ss``
-     - ``Bc``
-     - ``Sc``
-   * - 0
-     - 0
-     - 50
-     - 2058
-     - 5
-   * - 1
-     - 400
-     - 48
-     - 2016
-     - 14
-   * - 2
-     - 784
-     - 44
-     - 1902
-     - 24
-   * - 3
-     - 1137
-     - 39
-     - 1711
-     - 32
-
-The line is evaluated with two 6 x 6 multipliers beside the table read, and
-the residual is added in the next cycle together with the symmetry, so the
-lookup keeps its latency of three cycles. The result is the same as a full
-table of rounded values, which the generator asserts for every entry.
+The generator picks each slope (7 bits) so that the residual fits one bit and
+writes the 16 lines into the same file as a second constant table. The line
+is evaluated with two 4 x 7 multipliers beside the table read, and the
+residual is added in the next cycle together with the symmetry, so the lookup
+keeps its latency of three cycles. The result is the same as a full table of
+rounded values, which the generator asserts for every entry.
 
 Block floating point
 --------------------
@@ -417,8 +390,8 @@ Area
    * - Data memories, 16 banks of 512 x 24 bits
      - 196,608 bits
      - 196,608 bits
-   * - Twiddle residual table, 256 x 7 bits
-     - 1,792 bits
+   * - Twiddle residual table, 256 x 2 bits
+     - 512 bits
      - 6,144 bits
 
 Transform sequencer and records

@@ -11,14 +11,15 @@ module rfl_fft_twiddle (
 
   localparam integer TW_IDX_W = 10;
   localparam integer TW_ROM_AW = 8;
-  localparam integer TW_X_W = TW_ROM_AW - 2;
-  localparam integer TW_SLOPE_W = 6;
+  localparam integer TW_SEGMENT_W = 4;
+  localparam integer TW_X_W = TW_ROM_AW - TW_SEGMENT_W;
+  localparam integer TW_SLOPE_W = 7;
   localparam integer TW_PROD_W = TW_X_W + TW_SLOPE_W;
-  localparam integer TW_SLOPE_SHIFT = 3;
+  localparam integer TW_SLOPE_SHIFT = 4;
   localparam integer TW_VALUE_W = 12;
   localparam integer TW_W = TW_VALUE_W + 1;
-  localparam integer TW_SIN_RES_W = 3;
-  localparam integer TW_COS_RES_W = 4;
+  localparam integer TW_SIN_RES_W = 1;
+  localparam integer TW_COS_RES_W = 1;
   localparam integer TW_ROM_W = TW_SIN_RES_W + TW_COS_RES_W;
 
   // 2^11 cos(pi/4), the one point that falls outside the table
@@ -49,43 +50,14 @@ module rfl_fft_twiddle (
     diagonal_s2 <= diagonal_s1;
   end
 
-  // Lines through each quarter of the table, in eighths, as in the table generator
-  reg [TW_SLOPE_W-1:0] sin_slope;
-  reg [TW_SLOPE_W-1:0] cos_slope;
-  reg [TW_VALUE_W-1:0] sin_base;
-  reg [TW_VALUE_W-1:0] cos_base;
-
-  always @(*) begin
-    case (rom_addr_s1[TW_ROM_AW-1-:2])
-      2'd0: begin
-        sin_slope = 6'd50;
-        sin_base  = 12'd0;
-        cos_slope = 6'd5;
-        cos_base  = 12'd2058;
-      end
-      2'd1: begin
-        sin_slope = 6'd48;
-        sin_base  = 12'd400;
-        cos_slope = 6'd14;
-        cos_base  = 12'd2016;
-      end
-      2'd2: begin
-        sin_slope = 6'd44;
-        sin_base  = 12'd784;
-        cos_slope = 6'd24;
-        cos_base  = 12'd1902;
-      end
-      default: begin
-        sin_slope = 6'd39;
-        sin_base  = 12'd1137;
-        cos_slope = 6'd32;
-        cos_base  = 12'd1711;
-      end
-    endcase
-  end
+  // Line of the sixteenth of the table that the entry falls in
+  wire [TW_SLOPE_W-1:0] sin_slope;
+  wire [TW_SLOPE_W-1:0] cos_slope;
+  wire [TW_VALUE_W-1:0] sin_base;
+  wire [TW_VALUE_W-1:0] cos_base;
 
   wire [TW_X_W-1:0] x_s1 = rom_addr_s1[TW_X_W-1:0];
-  // The products' three fraction bits are dropped, as in the generator
+  // The products' four fraction bits are dropped, as in the generator
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TW_PROD_W-1:0] sin_step = x_s1 * sin_slope;
   wire [TW_PROD_W-1:0] cos_step = x_s1 * cos_slope;
@@ -104,9 +76,14 @@ module rfl_fft_twiddle (
   end
 
   rfl_fft_twiddle_rom u_rom (
-      .clk     (clk),
-      .rom_addr(rom_addr_s1),
-      .rom_data(rom_data_s2)
+      .clk           (clk),
+      .rom_addr      (rom_addr_s1),
+      .rom_data      (rom_data_s2),
+      .line_segment  (rom_addr_s1[TW_ROM_AW-1-:TW_SEGMENT_W]),
+      .line_sin_base (sin_base),
+      .line_sin_slope(sin_slope),
+      .line_cos_base (cos_base),
+      .line_cos_slope(cos_slope)
   );
 
   // Add the residuals
