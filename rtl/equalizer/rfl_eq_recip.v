@@ -112,10 +112,14 @@ module rfl_eq_recip #(
 
   // Rebuild the seed from its segment line and rest
   wire [OFFSET_W-1:0] eq_seed_offset = eq_mant_s2[MANT_W-2-SEED_AW+OFFSET_W-:OFFSET_W];
+  // The step's fraction bits are dropped, as in the table generator
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [STEP_W-1:0] eq_seed_step = eq_seed_slope * eq_seed_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SEED_W-1:0] eq_seed_fall = {{(SEED_W - STEP_W + SLOPE_FRAC) {1'b0}}, eq_seed_step[STEP_W-1:SLOPE_FRAC]};
 
   always @(posedge clk) begin
-    eq_seed_s3 <= eq_seed_base - eq_seed_step[STEP_W-1:SLOPE_FRAC] + {{(SEED_W - REST_W) {1'b0}}, eq_seed_rest};
+    eq_seed_s3 <= eq_seed_base - eq_seed_fall + {{(SEED_W - REST_W) {1'b0}}, eq_seed_rest};
   end
 
   // Newton step r1 = r0 (2 - m r0)
