@@ -69,9 +69,11 @@ multipliers by a constant.
 Storage savings
 ~~~~~~~~~~~~~~~
 
-The changes below brought storage under the target. None of them changes
-what a unit computes or when its outputs change. Each saving is the
-difference in the coarse count of ``make synth``.
+The changes below keep storage under the target with room for the other
+units. None of them changes what a unit computes. All but one keep the timing
+of the unit's outputs, and the sequence generator's jump now takes a fixed
+nine cycles (see the sequence generator document). Each saving is the
+difference in the coarse count of ``make synth`` before and after the change.
 
 .. list-table::
    :header-rows: 1
@@ -80,14 +82,29 @@ difference in the coarse count of ``make synth``.
    * - Change
      - Unit
      - Bits saved
-   * - The twiddle table holds 7-bit residuals from four straight lines per
-       part instead of the rounded values (23 bits after synthesis)
+   * - The twiddle table holds residuals from straight lines instead of the
+       rounded values, first 7 bits from four lines per part (from 23 bits
+       after synthesis), then one bit per part from sixteen lines, with the
+       lines in a 16 x 36 table
      - FFT
-     - 4,096
+     - 4,800
+   * - The jump of the Gold generator squares and shifts over the bits of the
+       distance, so the 1,344-bit jump table and its 62-bit output register
+       are gone
+     - sequence generator
+     - 1,403
+   * - The reciprocal seeds are held as a line per 16 seeds and a 2-bit rest
+       per seed (from 9 bits per seed)
+     - equalizer
+     - 896
    * - The input FIFO keeps the low 8 bits of each pair's sample time, and
        the pair pipeline restores the upper 24 from the counter
      - ingress
      - 384
+   * - The rotator reads its arctangent table once per step, where the add
+       and the subtract each had a copy
+     - equalizer
+     - 272
    * - The DC estimator forms the rounded error beside the difference, which
        removes one 33-bit register per component
      - ingress
@@ -98,7 +115,7 @@ difference in the coarse count of ``make synth``.
      - 62
    * - Total
      -
-     - 4,674
+     - 7,949
 
 RAM macros
 ----------
