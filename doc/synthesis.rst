@@ -288,43 +288,45 @@ target would save little.
 Measured results
 ----------------
 
-Two full runs of ``make synth`` are recorded. Commit aa23e73 holds the
-storage savings above, and commit c8a4270 is the same design without them.
+Storage and multipliers of this release come from the coarse synthesis step
+of ``make synth``, which was stopped after that step, so this release has no
+timing figure of its own. The same step was run on the revision just before
+this release's storage savings, which already holds the DMRS pilot rotation
+and the PBCH-DMRS timing slope of cell search. The last full run is on commit
+aa23e73, which is older than both of those changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
+     - This release
+     - Before the savings
      - aa23e73
-     - c8a4270
    * - Storage (coarse synthesis), target at most 640,000 bits
+     - 636,495 bits
+     - 639,770 bits
      - 638,318 bits
-     - 642,992 bits, over target, so ``make synth`` fails
+   * - Of which in memories
+     - 605,147 bits
+     - 608,363 bits
+     - 608,167 bits
    * - Of which flip-flops
+     - 31,348 bits
+     - 31,407 bits
      - 30,151 bits
-     - 30,345 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
+     - 24
    * - Cells after flow synthesis
+     - not run
+     - not run
      - 443,420, of which 117 macros and 55,164 flip-flops
-     - 446,006, of which 117 macros and 55,760 flip-flops
-   * - Cell area, macros included
-     - 88,769 um2
-     - 89,173 um2
    * - Worst setup slack before placement, slow corner, resets excluded
+     - not run
+     - not run
      - +120.5 ps (``u_chest``), no failing endpoint of 58,749
-     - +99.8 ps (``u_ssb_detect``), no failing endpoint of 59,346
-   * - Endpoints reached from the reset synchronizer (left out)
-     - 1, not failing
-     - 1, not failing
-   * - Wall time of ``make synth``
-     - 47 minutes, of which 42 in the flow's synthesis
-     - 82 minutes, of which 78 in the flow's synthesis
-
-Both runs shared an eight-core machine with other heavy jobs, so the wall
-times are only a guide.
 
 .. list-table:: Worst setup slack by unit before placement, commit aa23e73
    :header-rows: 1
@@ -395,7 +397,7 @@ The tightest path runs from the chest's covariance output ``che_fir_cov_im``
 into the noise accumulator ``col_im`` of ``rfl_chest_noise``. The other units
 within 200 ps are the equalizer's lane accumulator, the SSS front end of SSB
 detection and the PSS correlator's sample counter. Note that the slack of an
-unchanged unit moves by tens of picoseconds between the two runs, because
+unchanged unit moves by tens of picoseconds from one run to the next, because
 technology mapping sees the whole netlist.
 
 Known issues
@@ -404,4 +406,8 @@ Known issues
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
-  not yet known. Every unit has at least 120 ps of slack before placement.
+  not yet known.
+* This release has not been through the flow synthesis and timing of
+  ``make synth``. Its new logic (the sequence generator's jump step, the
+  line and rest sums of the reciprocal seed and of the twiddles, and the
+  rotator's shared arctangent table) is timed by no run of ``make synth``.
