@@ -290,10 +290,10 @@ Measured results
 
 Storage and multipliers of this release come from the coarse synthesis step
 of ``make synth``, which was stopped after that step, so this release has no
-timing figure of its own. The same step was run on the revision just before
+timing figure of its own. A full run was made on the revision just before
 this release's storage savings, which already holds the DMRS pilot rotation
-and the PBCH-DMRS timing slope of cell search. The last full run is on commit
-aa23e73, which is older than both of those changes.
+and the PBCH-DMRS timing slope of cell search. Commit aa23e73 is older than
+both of those changes.
 
 .. list-table::
    :header-rows: 1
@@ -321,11 +321,11 @@ aa23e73, which is older than both of those changes.
      - 24
    * - Cells after flow synthesis
      - not run
-     - not run
+     - 458,556, of which 117 macros and 56,557 flip-flops
      - 443,420, of which 117 macros and 55,164 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
      - not run
-     - not run
+     - -15.9 ps (``u_chest``), 1 failing endpoint of 60,140
      - +120.5 ps (``u_chest``), no failing endpoint of 58,749
 
 .. list-table:: Worst setup slack by unit before placement, commit aa23e73
@@ -407,6 +407,12 @@ Known issues
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
   not yet known.
+* On the revision before this release's savings one endpoint fails by
+  15.9 ps: the three-term add of the chest's noise accumulator, from
+  ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. It is not fixed. The
+  other units keep at least 33 ps (SSB detection 33.7, equalizer 36.2, PSS
+  search 58.9, ingress 59.9). The DMRS pilot rotation keeps 349 ps and the
+  PBCH-DMRS paths 245 ps.
 * This release has not been through the flow synthesis and timing of
   ``make synth``. Its new logic (the sequence generator's jump step, the
   line and rest sums of the reciprocal seed and of the twiddles, and the
