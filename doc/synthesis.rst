@@ -69,9 +69,11 @@ multipliers by a constant.
 Storage savings
 ~~~~~~~~~~~~~~~
 
-The changes below brought storage under the target. None of them changes
-what a unit computes or when its outputs change. Each saving is the
-difference in the coarse count of ``make synth``.
+The changes below keep storage under the target with room for the other
+units. None of them changes what a unit computes. All but one keep the timing
+of the unit's outputs, and the sequence generator's jump now takes a fixed
+nine cycles (see the sequence generator document). Each saving is the
+difference in the coarse count of ``make synth`` before and after the change.
 
 .. list-table::
    :header-rows: 1
@@ -80,14 +82,29 @@ difference in the coarse count of ``make synth``.
    * - Change
      - Unit
      - Bits saved
-   * - The twiddle table holds 7-bit residuals from four straight lines per
-       part instead of the rounded values (23 bits after synthesis)
+   * - The twiddle table holds residuals from straight lines instead of the
+       rounded values, first 7 bits from four lines per part (from 23 bits
+       after synthesis), then one bit per part from sixteen lines, with the
+       lines in a 16 x 36 table
      - FFT
-     - 4,096
+     - 4,800
+   * - The jump of the Gold generator squares and shifts over the bits of the
+       distance, so the 1,344-bit jump table and its 62-bit output register
+       are gone
+     - sequence generator
+     - 1,403
+   * - The reciprocal seeds are held as a line per 16 seeds and a 2-bit rest
+       per seed (from 9 bits per seed)
+     - equalizer
+     - 896
    * - The input FIFO keeps the low 8 bits of each pair's sample time, and
        the pair pipeline restores the upper 24 from the counter
      - ingress
      - 384
+   * - The rotator reads its arctangent table once per step, where the add
+       and the subtract each had a copy
+     - equalizer
+     - 272
    * - The DC estimator forms the rounded error beside the difference, which
        removes one 33-bit register per component
      - ingress
@@ -98,7 +115,7 @@ difference in the coarse count of ``make synth``.
      - 62
    * - Total
      -
-     - 4,674
+     - 7,949
 
 RAM macros
 ----------
@@ -271,43 +288,45 @@ target would save little.
 Measured results
 ----------------
 
-Two full runs of ``make synth`` are recorded. Commit aa23e73 holds the
-storage savings above, and commit c8a4270 is the same design without them.
+Storage and multipliers of this release come from the coarse synthesis step
+of ``make synth``, which was stopped after that step, so this release has no
+timing figure of its own. A full run was made on the revision just before
+this release's storage savings, which already holds the DMRS pilot rotation
+and the PBCH-DMRS timing slope of cell search. Commit aa23e73 is older than
+both of those changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
+     - This release
+     - Before the savings
      - aa23e73
-     - c8a4270
    * - Storage (coarse synthesis), target at most 640,000 bits
+     - 636,495 bits
+     - 639,770 bits
      - 638,318 bits
-     - 642,992 bits, over target, so ``make synth`` fails
+   * - Of which in memories
+     - 605,147 bits
+     - 608,363 bits
+     - 608,167 bits
    * - Of which flip-flops
+     - 31,348 bits
+     - 31,407 bits
      - 30,151 bits
-     - 30,345 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
+     - 24
    * - Cells after flow synthesis
+     - not run
+     - 458,556, of which 117 macros and 56,557 flip-flops
      - 443,420, of which 117 macros and 55,164 flip-flops
-     - 446,006, of which 117 macros and 55,760 flip-flops
-   * - Cell area, macros included
-     - 88,769 um2
-     - 89,173 um2
    * - Worst setup slack before placement, slow corner, resets excluded
+     - not run
+     - -15.9 ps (``u_chest``), 1 failing endpoint of 60,140
      - +120.5 ps (``u_chest``), no failing endpoint of 58,749
-     - +99.8 ps (``u_ssb_detect``), no failing endpoint of 59,346
-   * - Endpoints reached from the reset synchronizer (left out)
-     - 1, not failing
-     - 1, not failing
-   * - Wall time of ``make synth``
-     - 47 minutes, of which 42 in the flow's synthesis
-     - 82 minutes, of which 78 in the flow's synthesis
-
-Both runs shared an eight-core machine with other heavy jobs, so the wall
-times are only a guide.
 
 .. list-table:: Worst setup slack by unit before placement, commit aa23e73
    :header-rows: 1
@@ -378,7 +397,7 @@ The tightest path runs from the chest's covariance output ``che_fir_cov_im``
 into the noise accumulator ``col_im`` of ``rfl_chest_noise``. The other units
 within 200 ps are the equalizer's lane accumulator, the SSS front end of SSB
 detection and the PSS correlator's sample counter. Note that the slack of an
-unchanged unit moves by tens of picoseconds between the two runs, because
+unchanged unit moves by tens of picoseconds from one run to the next, because
 technology mapping sees the whole netlist.
 
 Known issues
@@ -387,4 +406,14 @@ Known issues
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
-  not yet known. Every unit has at least 120 ps of slack before placement.
+  not yet known.
+* On the revision before this release's savings one endpoint fails by
+  15.9 ps: the three-term add of the chest's noise accumulator, from
+  ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. It is not fixed. The
+  other units keep at least 33 ps (SSB detection 33.7, equalizer 36.2, PSS
+  search 58.9, ingress 59.9). The DMRS pilot rotation keeps 349 ps and the
+  PBCH-DMRS paths 245 ps.
+* This release has not been through the flow synthesis and timing of
+  ``make synth``. Its new logic (the sequence generator's jump step, the
+  line and rest sums of the reciprocal seed and of the twiddles, and the
+  rotator's shared arctangent table) is timed by no run of ``make synth``.
