@@ -772,7 +772,9 @@ SSB transform
 The decimated stream ``s_a[n]`` of antenna ``a`` has 256 samples per SSB
 symbol (3.84 Msps for a 15 kHz SSB, 7.68 Msps for 30 kHz) and the gain of
 the ingress output in its passband. The half-band chain passes SSB
-subcarriers 8 to 231 with a loss of at most 0.5 dB, and the PSS correlator's
+subcarriers 8 to 231 with a loss of at most 0.5 dB, attenuates every ingress
+frequency that aliases onto those subcarriers by at least 40 dB against the
+passband, and the PSS correlator's
 stream (128 samples per PSS symbol) passes the PSS within 1 dB except its four
 outermost subcarriers on each side, which are attenuated by up to 6.1 dB. A
 symbol of the SSB whose useful part starts with decimated sample ``n0`` is
@@ -850,11 +852,18 @@ channel and takes the best. With L8 clear, the SSB index is ``i mod 4`` and the
 half-frame bit is ``i / 4``. With L8 set, the index is ``i``, the half-frame
 bit reads 0 because it is not known, and HF_TIME is the start of the half
 frame that holds the SSB. The frequency offset is then refined from the PBCH-DMRS phase
-between SSB symbols 1 and 3, and the timing from the phase slope of the PSS
+between SSB symbols 1 and 3, taken after the carrier-phase rotation of
+`Carrier phase`_, and the timing from the phase slope of the PSS
 and SSS channel across subcarriers. With a 15 kHz SSB the timing also takes
 the phase slope of the PBCH-DMRS estimates of symbols 1 and 3 across all 240
 subcarriers, whose wider band follows the power-weighted mean delay of
 closely spaced paths better.
+
+A candidate is not detected when its PSS or SSS symbol, or both of SSB
+symbols 1 and 3, are overwritten in the capture buffer before the FFT takes
+them. If only one of symbols 1 and 3 is lost, the peak is detected from the
+other one, and its FFO is the PSS estimate without the refinement, to which
+the FFO bound of `Result bounds`_ does not apply.
 
 .. list-table::
    :header-rows: 1
