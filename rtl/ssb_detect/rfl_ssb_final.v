@@ -9,6 +9,7 @@ module rfl_ssb_final (
     fin_meas,
     fin_coarse_take,
     ctl_search_det,
+    ctl_carrier_phase,
     ssb_mu,
     ssb_case,
     ssb_l8,
@@ -25,7 +26,7 @@ module rfl_ssb_final (
     dm_best_a3_im,
     dm_slope_re,
     dm_slope_im,
-    fin_sym3_ok,
+    fin_pair_ok,
     fin_eref,
     fin_t_win,
     fin_rot,
@@ -85,6 +86,7 @@ module rfl_ssb_final (
   input wire fin_meas;
   input wire fin_coarse_take;
   input wire [15:0] ctl_search_det;
+  input wire [31:0] ctl_carrier_phase;
   input wire ssb_mu;
   input wire [1:0] ssb_case;
   input wire ssb_l8;
@@ -101,14 +103,14 @@ module rfl_ssb_final (
   input wire [ACC_W-1:0] dm_best_a3_im;
   input wire [ACC_W-1:0] dm_slope_re;
   input wire [ACC_W-1:0] dm_slope_im;
-  input wire fin_sym3_ok;
+  input wire fin_pair_ok;
   input wire [RFL_EXP_W-1:0] fin_eref;
   input wire [RFL_TIME_W-1:0] fin_t_win;
   input wire [RFL_SSB_ROT_W-1:0] fin_rot;
   output reg fin_done;
   output reg fin_detected;
-  output reg [RFL_SSB_IDX_W-1:0] fin_index;
-  output reg fin_half;
+  output wire [RFL_SSB_IDX_W-1:0] fin_index;
+  output wire fin_half;
   output reg [RFL_TIME_W-1:0] fin_hf_time;
   output reg [RFL_TIME_W-1:0] fin_ffo;
   output reg [RFL_RSRP_W-1:0] fin_rsrp;
@@ -271,8 +273,22 @@ module rfl_ssb_final (
       {26'd0, start_sym} * 32'd1096 + {24'd0, long_cps, 4'd0} + 32'd72 :
       {26'd0, start_sym} * 32'd2192 + {24'd0, long_cps, 4'd0} + 32'd144;
 
+  // The best hypothesis is held until the next DMRS search, after the
+  // result has been posted
+  assign fin_index = res_index;
+  assign fin_half  = !ssb_l8 && dm_best_i[2];
+
+  // Carrier phase advance from symbol 1 to symbol 3, CARRIER_PHASE times
+  // 4384 (15 kHz) or 2192 (30 kHz) sample times. Only the upper half of the
+  // advance is a phase in 2^-16 turns.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cph_base = ssb_mu ? ctl_carrier_phase : {ctl_carrier_phase[30:0], 1'b0};
+  wire [31:0] cph_advance = {cph_base[20:0], 11'd0} + {cph_base[24:0], 7'd0} +
+      {cph_base[27:0], 4'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Frequency offset in NCO_FREQ units
-  wire signed [ANG_W-1:0] ffo_phase = fin_sym3_ok ? ang_sym3 - ang_sym1 : {ANG_W{1'b0}};
+  wire signed [ANG_W-1:0] ffo_phase = fin_pair_ok ? ang_sym3 - ang_sym1 : {ANG_W{1'b0}};
   wire signed [RFL_TIME_W-1:0] ffo_refine_wide = ffo_phase * $signed({1'b0, FFO_SCALE});
   wire signed [RFL_TIME_W-1:0] ffo_refine = ssb_mu ? (ffo_refine_wide >>> 8) :
       (ffo_refine_wide >>> 9);
@@ -377,22 +393,26 @@ module rfl_ssb_final (
       coarse_re <= stats_slope_re_s;
       coarse_im <= stats_slope_im_s;
     end
+    // Symbol 3 is rotated by the carrier phase's advance before the phase
+    // comparison. The advance is loaded while the CORDIC runs, to keep its
+    // three-term sum apart from the angle's addition.
+    if ((fin_state == ST_ANGLE) && !fin_angle_busy && (fin_angle_idx == 3'd3)) begin
+      ang_sym3 <= cph_advance[31:16];
+    end
     if ((fin_state == ST_ANGLE) && cordic_done) begin
       case (fin_angle_idx)
         3'd0: ang_coarse <= cordic_angle;
         3'd1: ang_fine <= cordic_angle;
         3'd2: ang_sym1 <= cordic_angle;
-        3'd3: ang_sym3 <= cordic_angle;
+        3'd3: ang_sym3 <= ang_sym3 + cordic_angle;
         // The PBCH DMRS slope has the fine lag, so the two angles are
         // averaged over the shorter arc
         default: ang_fine <= ang_fine + ang_half_step;
       endcase
     end
     if (fin_state == ST_TIME) begin
-      tau_reg   <= tau_units;
-      fin_index <= res_index;
-      fin_half  <= !ssb_l8 && dm_best_i[2];
-      fin_ffo   <= ffo_rot + ffo_refine;
+      tau_reg <= tau_units;
+      fin_ffo <= ffo_rot + ffo_refine;
     end
     if (fin_state == ST_TIME2) begin
       fin_hf_time <= fin_t_win + {{(RFL_TIME_W - TAU_W) {tau_full[TAU_W-1]}}, tau_full} -
