@@ -12,6 +12,7 @@ module rfl_ssb_dmrs (
     dm_nid,
     dm_v,
     dm_wide,
+    dm_sym1_ok,
     dm_sym3_ok,
     dm_done,
     dm_best_i,
@@ -90,6 +91,7 @@ module rfl_ssb_dmrs (
   input wire [RFL_NID_W-1:0] dm_nid;
   input wire [1:0] dm_v;
   input wire dm_wide;
+  input wire dm_sym1_ok;
   input wire dm_sym3_ok;
   output reg dm_done;
   output reg [RFL_SSB_IDX_W-1:0] dm_best_i;
@@ -570,9 +572,11 @@ module rfl_ssb_dmrs (
       a1_re <= a1_re + a3_re;
       a1_im <= a1_im + a3_im;
     end else if (pipe_valid[PIPE-1]) begin
-      a1_re <= a1_re + {{(ACC_W - ROT_W) {u1[ROT_W-1]}}, u1[ROT_W-1:0]};
-      a1_im <= a1_im + {{(ACC_W - ROT_W) {u1[2*ROT_W-1]}}, u1[2*ROT_W-1:ROT_W]};
-      // A lost symbol 3 leaves stale words in RAM A
+      // A lost symbol leaves stale words in RAM C or A
+      if (dm_sym1_ok) begin
+        a1_re <= a1_re + {{(ACC_W - ROT_W) {u1[ROT_W-1]}}, u1[ROT_W-1:0]};
+        a1_im <= a1_im + {{(ACC_W - ROT_W) {u1[2*ROT_W-1]}}, u1[2*ROT_W-1:ROT_W]};
+      end
       if (dm_sym3_ok) begin
         a3_re <= a3_re + {{(ACC_W - ROT_W) {u3[ROT_W-1]}}, u3[ROT_W-1:0]};
         a3_im <= a3_im + {{(ACC_W - ROT_W) {u3[2*ROT_W-1]}}, u3[2*ROT_W-1:ROT_W]};

@@ -46,6 +46,7 @@ module rfl_ssb_seq (
     job_eref_set,
     job_eref,
     job_detected,
+    job_sym1_ok,
     job_sym3_ok,
     job_t_win,
     job_rot,
@@ -175,6 +176,7 @@ module rfl_ssb_seq (
   output wire job_eref_set;
   output wire [RFL_EXP_W-1:0] job_eref;
   output reg job_detected;
+  output reg job_sym1_ok;
   output reg job_sym3_ok;
   output reg [RFL_TIME_W-1:0] job_t_win;
   output reg [RFL_SSB_ROT_W-1:0] job_rot;
@@ -343,6 +345,7 @@ module rfl_ssb_seq (
       job_replace <= 1'b0;
       job_lost <= 1'b0;
       job_detected <= 1'b0;
+      job_sym1_ok <= 1'b0;
       job_sym3_ok <= 1'b0;
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
@@ -399,6 +402,7 @@ module rfl_ssb_seq (
       job_replace <= 1'b0;
       job_lost <= 1'b0;
       job_detected <= 1'b0;
+      job_sym1_ok <= 1'b0;
       job_sym3_ok <= 1'b0;
       job_t_win <= {RFL_TIME_W{1'b0}};
       job_rot <= {RFL_SSB_ROT_W{1'b0}};
@@ -515,6 +519,7 @@ module rfl_ssb_seq (
               job_nid <= {RFL_NID_W{1'b0}};
               cell_eref_set <= {RFL_NCELL{1'b0}};
               job_lost <= 1'b0;
+              job_sym1_ok <= 1'b1;
               job_sym3_ok <= 1'b0;
               job_detected <= 1'b0;
             end else if (occ_pend && !cand_start && !pss_search_busy && !occ_start) begin
@@ -580,9 +585,21 @@ module rfl_ssb_seq (
                 seq_state <= ST_CELL_POST;
                 cell_skip[job_cell] <= 1'b1;
                 pb_skip <= (job_cell == 3'd0);
-              end else if (job_sym == 2'd3) begin
+              end else if ((job_sym == 2'd3) && job_sym1_ok) begin
                 seq_state <= ST_DMRS;
                 dm_search <= 1'b1;
+              end else if ((job_sym == 2'd1) && ctl_ssb_mu) begin
+                // A lost symbol 1 leaves the index and the slope to symbol 3
+                job_sym1_ok <= 1'b0;
+                job_sym <= 2'd2;
+              end else if (job_sym == 2'd1) begin
+                job_sym1_ok <= 1'b0;
+                seq_state <= ST_PASS;
+                pass_kind <= PASS_POWER;
+                pass_ram_b <= 1'b1;
+                pass_step <= 8'd0;
+                stats_clear <= 1'b1;
+                stats_clear_slope <= 1'b1;
               end else begin
                 seq_state <= ST_RESULT;
                 job_detected <= 1'b0;
@@ -624,7 +641,8 @@ module rfl_ssb_seq (
                 end else begin
                   seq_state <= ST_NEXT;
                 end
-              end else if (job_lost && (job_sym != 2'd3)) begin
+              end else if (job_lost && (!job_sym[0] || ((job_sym == 2'd3) && !job_sym1_ok))) begin
+                // Without the PSS, the SSS or both DMRS symbols there is no result
                 seq_state <= ST_RESULT;
                 job_detected <= 1'b0;
               end else if (job_sym == 2'd0) begin
@@ -639,9 +657,11 @@ module rfl_ssb_seq (
                 seq_state   <= ST_DMRS;
                 dm_search   <= 1'b1;
               end else if (ctl_ssb_mu) begin
+                job_sym1_ok <= !job_lost;
                 job_sym   <= 2'd2;
                 seq_state <= ST_WAIT;
               end else begin
+                job_sym1_ok <= !job_lost;
                 seq_state <= ST_PASS;
                 pass_kind <= PASS_POWER;
                 pass_ram_b <= 1'b1;
