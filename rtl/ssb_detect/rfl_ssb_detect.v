@@ -18,6 +18,7 @@ module rfl_ssb_detect (
     pss_search_busy,
     pss_search_end,
     ctl_search_det,
+    ctl_act_carrier_phase,
     ctl_ssb_mu,
     ctl_ssb_shift,
     ctl_ssb_case,
@@ -125,6 +126,7 @@ module rfl_ssb_detect (
   input wire pss_search_busy;
   input wire pss_search_end;
   input wire [RFL_SSB_THRESH_W-1:0] ctl_search_det;
+  input wire [31:0] ctl_act_carrier_phase;
   input wire ctl_ssb_mu;
   // Only the shift modulo 512 matters here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -250,6 +252,7 @@ module rfl_ssb_detect (
   wire job_eref_set;
   wire [RFL_EXP_W-1:0] job_eref;
   wire job_detected;
+  wire job_sym1_ok;
   wire job_sym3_ok;
   wire [RFL_TIME_W-1:0] job_t_win;
   wire [RFL_SSB_ROT_W-1:0] job_rot;
@@ -617,6 +620,7 @@ module rfl_ssb_detect (
       .dm_nid           (job_nid),
       .dm_v             (job_v),
       .dm_wide          (!ctl_ssb_mu),
+      .dm_sym1_ok       (job_sym1_ok),
       .dm_sym3_ok       (job_sym3_ok),
       .dm_done          (dm_done),
       .dm_best_i        (dm_best_i),
@@ -665,6 +669,7 @@ module rfl_ssb_detect (
       .fin_meas       (fin_meas),
       .fin_coarse_take(fin_coarse_take),
       .ctl_search_det (ctl_search_det),
+      .ctl_carrier_phase(ctl_act_carrier_phase),
       .ssb_mu         (ctl_ssb_mu),
       .ssb_case       (ctl_ssb_case),
       .ssb_l8         (ctl_ssb_l8),
@@ -681,7 +686,7 @@ module rfl_ssb_detect (
       .dm_best_a3_im  (dm_best_a3_im),
       .dm_slope_re    (dm_slope_re),
       .dm_slope_im    (dm_slope_im),
-      .fin_sym3_ok    (job_sym3_ok),
+      .fin_pair_ok    (job_sym1_ok && job_sym3_ok),
       .fin_eref       (job_eref),
       .fin_t_win      (job_t_win),
       .fin_rot        (job_rot),
@@ -845,6 +850,7 @@ module rfl_ssb_detect (
       .job_eref_set      (job_eref_set),
       .job_eref          (job_eref),
       .job_detected      (job_detected),
+      .job_sym1_ok       (job_sym1_ok),
       .job_sym3_ok       (job_sym3_ok),
       .job_t_win         (job_t_win),
       .job_rot           (job_rot),
