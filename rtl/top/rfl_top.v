@@ -1112,6 +1112,7 @@ module rfl_top (
       .pss_search_busy  (pss_search_busy),
       .pss_search_end   (pss_search_end),
       .ctl_search_det   (ctl_search_det),
+      .ctl_act_carrier_phase(ctl_act_carrier_phase),
       .ctl_ssb_mu       (ctl_ssb_mu),
       .ctl_ssb_shift    (ctl_ssb_shift),
       .ctl_ssb_case     (ctl_ssb_case),
