@@ -472,6 +472,27 @@ def write(path, lines):
     print(f"wrote {os.path.relpath(path)}")
 
 
+def chain_alias(quant, q1, ssb_mu):
+    """Largest gain of the chain at ingress frequencies that alias onto SSB
+    subcarriers 8 to 231, against the gain at 0 Hz, in dB."""
+    spacing = 30e3 if ssb_mu else 15e3
+    rate = 7.68e6 if ssb_mu else 3.84e6
+    rates = [30.72e6, 15.36e6] if ssb_mu else [30.72e6, 15.36e6, 7.68e6]
+    band = np.linspace(-112 * spacing, 111 * spacing, 4461)
+    worst = -math.inf
+    for wraps in range(-8, 9):
+        freqs = band + wraps * rate
+        freqs = freqs[(freqs >= -15.36e6) & (freqs < 15.36e6)]
+        if wraps == 0 or freqs.size == 0:
+            continue
+        gain = np.ones_like(freqs)
+        for stage, stage_rate in enumerate(rates):
+            gain = gain * np.abs(hb_response(q1 if stage == 0 else quant, freqs / stage_rate))
+        worst = max(worst, float(np.max(gain)))
+    dc = hb_response(q1, 0.0)[0] * hb_response(quant, 0.0)[0] ** (len(rates) - 1)
+    return 20 * math.log10(worst / dc)
+
+
 def report(ints, hb1_ints, reps, offset):
     quant = np.array(ints) / (1 << HB_FRAC)
     fp = np.linspace(0.0, HB_PASS, 400)
@@ -491,6 +512,9 @@ def report(ints, hb1_ints, reps, offset):
     print(f"  passband ripple to {HB1_PASS} fs: "
           f"{np.max(np.abs(20 * np.log10(hb_response(q1, fp1)))):.3f} dB, "
           f"stopband from {0.5 - HB1_PASS:.2f} fs: {20 * math.log10(stop_peak(q1, HB1_PASS)):.1f} dB")
+    for ssb_mu in (0, 1):
+        print(f"chain to the {30 if ssb_mu else 15} kHz SSB stream: largest alias onto subcarriers "
+              f"8 to 231 {chain_alias(quant, q1, ssb_mu):.1f} dB")
     for nid2, (real, imag, scale) in enumerate(reps):
         ideal = pss_time(nid2)
         quantized = [complex(r, i) for r, i in zip(real, imag)]
