@@ -41,6 +41,7 @@ module tb_ssb_detect;
   logic pss_search_busy;
   logic pss_search_end;
   logic [15:0] ctl_search_det;
+  logic [31:0] carrier_phase;
   logic ctl_ssb_mu;
   logic [1:0] ctl_ssb_case;
   logic ctl_ssb_l8;
@@ -146,6 +147,7 @@ module tb_ssb_detect;
       .pss_search_busy  (pss_search_busy),
       .pss_search_end   (pss_search_end),
       .ctl_search_det   (ctl_search_det),
+      .ctl_act_carrier_phase(carrier_phase),
       .ctl_ssb_mu       (ctl_ssb_mu),
       .ctl_ssb_shift    (16'd0),
       .ctl_ssb_case     (ctl_ssb_case),
@@ -953,7 +955,7 @@ module tb_ssb_detect;
           int rel = int'(abs_i - sig_first);
           int src = (n + NFFT) % NFFT;
           real t = real'(s * SYM_LEN + n);
-          real ang = TWO_PI * (cl.cfo_hz / ssb_rate_hz() * t + phase0);
+          real ang = TWO_PI * (cl.cfo_hz / ssb_rate_hz() * t + phase0 - carrier_turns(cl, s));
           real vr = amp_scale * tr[src] / real'(NFFT);
           real vi = amp_scale * ti[src] / real'(NFFT);
           if (rel < 0 || rel >= sig_re[a].size()) continue;
@@ -963,6 +965,13 @@ module tb_ssb_detect;
       end
     end
   endtask
+
+  // Carrier phase restarted at the useful part of SSB symbol s: the block
+  // takes back CARRIER_PHASE times the sample time of that part
+  function automatic real carrier_turns(input cell_t cl, input int s);
+    bit [31:0] theta = carrier_phase * entry_time(cl.pss_abs + longint'(s * SYM_LEN));
+    return real'(theta) / 4294967296.0;
+  endfunction
 
   function automatic real ssb_rate_hz();
     return ctl_ssb_mu ? 7.68e6 : 3.84e6;
@@ -2024,11 +2033,13 @@ module tb_ssb_detect;
 
     search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
         (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
-        (test_name == "move") || (test_name == "skip") || (test_name == "reset");
+        (test_name == "move") || (test_name == "skip") || (test_name == "reset") ||
+        (test_name == "carrier");
 
     // Only the search test keeps the rotation error inside the range of the
     // frequency refinement
-    ffo_check = (test_name == "search");
+    ffo_check = (test_name == "search") || (test_name == "carrier");
+    carrier_phase = 32'h0;
 
     case (test_name)
       "search": begin
@@ -2037,6 +2048,22 @@ module tb_ssb_detect;
         ctl_ssb_l8 = rng.chance(50);
         // A single path, so that the arrival time is exact
         for (int t = 0; t < trials; t++) begin
+          search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
+        end
+      end
+      "carrier": begin
+        // A CARRIER_PHASE word of a carrier between 0.4 and 6 GHz, so the
+        // symbols of an SSB are rotated against each other
+        setup(rng.range(0, 1), 0, 0);
+        if (ctl_ssb_mu) ctl_ssb_case = rng.chance(50) ? 2'd1 : 2'd2;
+        ctl_ssb_l8 = rng.chance(50);
+        for (int t = 0; t < trials; t++) begin
+          real carrier_hz;
+          carrier_hz = 0.4e9 + rng.uniform() * 5.6e9;
+          carrier_phase = 32'(longint'($floor(carrier_hz / 30.72e6 * 4294967296.0)) % 64'd4294967296);
+          if ($value$plusargs("CPH=%h", carrier_phase)) carrier_hz = 0.0;
+          $display("trial %0d: carrier %.4f GHz, CARRIER_PHASE 0x%08h", t, carrier_hz / 1.0e9,
+                   carrier_phase);
           search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
         end
       end
@@ -2083,15 +2110,16 @@ module tb_ssb_detect;
         for (int t = 0; t < trials; t++) move_trial(t, (t % 2) == 0);
       end
       "skip": begin
-        // Lose each symbol of the SSB in turn: symbols 0 to 2 end the
-        // detection without a result, symbol 3 leaves symbol 1 for the index
+        // Lose each request of the SSB in turn. A 15 kHz SSB requests symbols
+        // 0, 2, 1 and 3 in that order. Losing symbol 0 or 2 ends the detection
+        // without a result; losing symbol 1 or 3 leaves the other for the index.
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) begin
           int lost;
           lost = t % 4;
           fft_force_skip = fft_requests + 1 + lost;
-          search_trial(t, 10.0, 0.0, 0.0, lost == 3);
-          if (lost != 3 && ssb_res_detected != 4'd0) fail("detected without all of PSS, symbol 1 and SSS");
+          search_trial(t, 10.0, 0.0, 0.0, lost >= 2);
+          if (lost < 2 && ssb_res_detected != 4'd0) fail("detected without both PSS and SSS");
           fft_force_skip = -1;
         end
         if (fft_skips < trials) fail("skips were not made");
