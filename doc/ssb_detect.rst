@@ -277,10 +277,11 @@ overwritten before the SSS test ends.
    * - Results
      - Angles, timing, offset, RSRP, SINR
 
-A candidate ends without a result when symbol 0, 1 or 2 is lost or the SSS
-test fails. When symbol 3 is lost, its sums are left at zero, so the index
-comes from symbol 1 alone, the frequency offset is not refined and the DMRS
-slope has symbol 1 alone.
+A candidate ends without a result when symbol 0 or 2 is lost, when symbols 1
+and 3 are both lost, or when the SSS test fails. A lost symbol 1 or 3 leaves
+its DMRS sums at zero, so the index and, with a 15 kHz SSB, the DMRS slope
+come from the other one, and the frequency offset is not refined. A lost
+symbol 1 does not stop the steps that follow it.
 
 Smoothing
 ~~~~~~~~~
@@ -379,6 +380,15 @@ values), which tolerates the residual frequency offset between the symbols.
 The offset is refined from ``angle(A_3) - angle(A_1)``, two symbols of 274
 samples, and reported with the candidate's rotation in NCO_FREQ units:
 ``rot 2^16 / R + dphi 2^16 / (548 R)``, with ``R`` 8 or 4.
+
+Symbols 1 and 3 carry the carrier phase of their useful parts, which differ
+by CARRIER_PHASE times the ``548 R`` sample times between them. That advance,
+the upper 16 bits of ``CARRIER_PHASE * 548 R`` modulo 2^32 as a three-term
+shift-add, is added to ``angle(A_3)``. The sum is loaded into the angle's
+register while the CORDIC works on ``A_3``, so the sum and the angle's
+addition sit in different cycles and no register is added. The other search
+steps compare symbols only by magnitude or within one symbol, so they need no
+carrier phase.
 
 With L8 clear, the index is ``i mod 4`` and the half-frame bit ``i / 4``; with
 L8 set, the index is ``i`` and the half-frame bit reads 0.
@@ -600,8 +610,12 @@ cycles unless ``+CAP_PERIOD`` sets another period.
        moves from entry 2 to 3 and is abandoned when it falls out of entry 3,
        and results that fall out are gone
    * - ``skip``
-     - Symbol 0, 1, 2 or 3 lost in turn. No result without symbols 0 to 2; a
-       full result without symbol 3
+     - Each of the four requests lost in turn (15 kHz, symbols 0, 2, 1, 3). No
+       result without symbol 0 or 2; a full result without symbol 1 or 3
+   * - ``carrier``
+     - As ``search``, with a CARRIER_PHASE word of a random carrier from 0.4
+       to 6 GHz applied to every SSB symbol as the specification defines it.
+       N_ID, index, half-frame time and FFO within the specification's bound
    * - ``reset``
      - Soft or hardware reset at a random point of a detection, results
        cleared, no stray done or request, then a normal search
@@ -651,9 +665,9 @@ Results
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 6,225
+   * - All storage of the unit: RAMs, ROMs, register arrays and 6,273
        flip-flops
-     - 24,057 bits
+     - 24,105 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
@@ -661,7 +675,9 @@ Results
 
 The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
 the real part), and the PBCH DMRS slope 270 flip-flops net (23,787 bits
-before).
+before). The carrier-phase term and the symbol 1 flag removed 3 flip-flops
+net (24,108 bits before), because the index and half-frame bit are now read
+from the held best hypothesis instead of being registered again.
 
 The eight misses of ``sensitivity_s4`` are six wrong N_ID1, one wrong index
 and one half-frame time 3 samples off, all in deep fades of both antennas. The test
@@ -675,12 +691,13 @@ this unit and is not claimed here.
 Limitations
 -----------
 
-* CARRIER_PHASE is not removed from SSB symbols. In connected mode that is
-  intended, because tracking adds the carrier phase's advance over the 548 SSB
-  samples to ``ssb_trk_phase``'s angle. In a search it is not taken out before
-  the frequency refinement between symbols 1 and 3, so with CARRIER_PHASE not
-  0 the refinement takes the carrier phase's advance between the two symbols
-  for a frequency offset.
+* In connected mode CARRIER_PHASE is not removed from SSB symbols, because
+  tracking adds the carrier phase's advance over the 548 SSB samples to
+  ``ssb_trk_phase``'s angle. In a search it is removed from the frequency
+  refinement with the word active when the result is formed, so a word
+  committed between symbols 1 and 3, or a slip of a running grid between
+  them, puts the difference into the offset. The top-level tests do not run a
+  search with a carrier phase (the unit test ``carrier`` does).
 * The PBCH noise variance has a resolution of one word squared, so at a
   signal to noise above about 35 dB it reads only a few units.
 * The second-difference noise estimate does not see all of the interference
@@ -705,7 +722,9 @@ Limitations
 * A 15 kHz SSB's symbol 1 is requested after the SSS test, about 120 capture
   entries (14,000 cycles) before the buffer overwrites it. An FFT that holds
   the request longer, for example behind data symbols while a search runs
-  with the grid, ends the candidate without a result.
+  with the grid, loses symbol 1. The peak is then detected from symbol 3
+  alone, with a noisier index and DMRS slope, and its FFO is the PSS
+  estimate, to which the specification's FFO bound does not apply.
 * The frequency offset is refined only from the PBCH DMRS, whose phase
   between symbols 1 and 3 is ambiguous beyond plus or minus 3.5 kHz for a
   15 kHz SSB (7 kHz for 30 kHz). The SSS phase is not used to resolve it.
