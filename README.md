@@ -204,7 +204,11 @@ target, or a weakness found by a test or by reasoning.
 - With a 15 kHz SSB the detector requests SSB symbol 1 again after the SSS
   test for the PBCH-DMRS slope; by the specification's count this leaves a
   margin of about 14,000 cycles before the capture buffer overwrites that
-  symbol, smaller than at 30 kHz (see the SSB detection document).
+  symbol, smaller than at 30 kHz (see the SSB detection document). An FFT
+  that holds the request longer leaves the peak detected from symbol 3
+  alone, with the PSS offset estimate as its FFO.
+- No top-level test runs a search with a carrier phase; the SSB detection
+  unit test `carrier` does.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
   `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
   windows and the PBCH noise variance agree with the model. In failing
@@ -222,11 +226,6 @@ target, or a weakness found by a test or by reasoning.
   the specification's result bounds but by up to 13.4 dB for a cell at
   -19 dB in `ssb_neighbours`, because the second-difference noise estimate
   does not see all of another cell's overlapping SSB.
-- The half-band chain's stopband is not stated in the specification, so no
-  test checks the SSB path against a strong signal just outside the SSB's
-  band.
-- In a search, CARRIER_PHASE is not removed before the frequency refinement
-  between SSB symbols 1 and 3. No test runs a search with a carrier phase.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
 - Coverage, formal proofs and the place-and-route flow are not set up yet.
