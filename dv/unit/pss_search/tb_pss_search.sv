@@ -231,8 +231,8 @@ module tb_pss_search;
 
   // SSB-rate and PSS-rate samples of the chain at 12 bits, for the response
   // measurement
-  real ssb_re[$];
-  real ssb_im[$];
+  real ssb_re[2][$];
+  real ssb_im[2][$];
   int ssb_times[$];
   real pss_re[2][$];
   real pss_im[2][$];
@@ -240,8 +240,10 @@ module tb_pss_search;
 
   always @(posedge clk) begin
     if (rst_n && dut.ssb_valid) begin
-      ssb_re.push_back(real'($signed(dut.ssb_word[11:0])));
-      ssb_im.push_back(real'($signed(dut.ssb_word[23:12])));
+      for (int a = 0; a < 2; a++) begin
+        ssb_re[a].push_back(real'($signed(dut.ssb_word[a*24+:12])));
+        ssb_im[a].push_back(real'($signed(dut.ssb_word[a*24+12+:12])));
+      end
       ssb_times.push_back(dut.ssb_time);
     end
   end
@@ -316,10 +318,10 @@ module tb_pss_search;
     for (int a = 0; a < 2; a++) begin
       pss_re[a].delete();
       pss_im[a].delete();
+      ssb_re[a].delete();
+      ssb_im[a].delete();
     end
     pss_times.delete();
-    ssb_re.delete();
-    ssb_im.delete();
     ssb_times.delete();
   endtask
 
@@ -520,23 +522,26 @@ module tb_pss_search;
     repeat (50) @(negedge clk);
     ssb_gain.delete();
     pss_gain.delete();
-    foreach (freqs[i]) begin
-      real acc_re = 0.0;
-      real acc_im = 0.0;
-      for (int n = ssb_times.size() - SSB_N; n < ssb_times.size(); n++) begin
-        real angle = -TWO_PI * freqs[i] * real'(ssb_times[n]) / FS;
-        acc_re += ssb_re[n] * $cos(angle) - ssb_im[n] * $sin(angle);
-        acc_im += ssb_re[n] * $sin(angle) + ssb_im[n] * $cos(angle);
+    // Gains of antenna 0 for every tone, then those of antenna 1
+    for (int a = 0; a < 2; a++) begin
+      foreach (freqs[i]) begin
+        real acc_re = 0.0;
+        real acc_im = 0.0;
+        for (int n = ssb_times.size() - SSB_N; n < ssb_times.size(); n++) begin
+          real angle = -TWO_PI * freqs[i] * real'(ssb_times[n]) / FS;
+          acc_re += ssb_re[a][n] * $cos(angle) - ssb_im[a][n] * $sin(angle);
+          acc_im += ssb_re[a][n] * $sin(angle) + ssb_im[a][n] * $cos(angle);
+        end
+        ssb_gain.push_back($sqrt(acc_re * acc_re + acc_im * acc_im) / real'(SSB_N) / amp);
+        acc_re = 0.0;
+        acc_im = 0.0;
+        for (int n = pss_times.size() - SSB_N; n < pss_times.size(); n++) begin
+          real angle = -TWO_PI * freqs[i] * real'(pss_times[n]) / FS;
+          acc_re += pss_re[a][n] * $cos(angle) - pss_im[a][n] * $sin(angle);
+          acc_im += pss_re[a][n] * $sin(angle) + pss_im[a][n] * $cos(angle);
+        end
+        pss_gain.push_back($sqrt(acc_re * acc_re + acc_im * acc_im) / real'(SSB_N) / amp);
       end
-      ssb_gain.push_back($sqrt(acc_re * acc_re + acc_im * acc_im) / real'(SSB_N) / amp);
-      acc_re = 0.0;
-      acc_im = 0.0;
-      for (int n = pss_times.size() - SSB_N; n < pss_times.size(); n++) begin
-        real angle = -TWO_PI * freqs[i] * real'(pss_times[n]) / FS;
-        acc_re += pss_re[0][n] * $cos(angle) - pss_im[0][n] * $sin(angle);
-        acc_im += pss_re[0][n] * $sin(angle) + pss_im[0][n] * $cos(angle);
-      end
-      pss_gain.push_back($sqrt(acc_re * acc_re + acc_im * acc_im) / real'(SSB_N) / amp);
     end
     check(ssb_times.size() >= SSB_N && pss_times.size() >= SSB_N, "too few stream samples");
   endtask
@@ -566,10 +571,11 @@ module tb_pss_search;
       freqs.delete();
       for (int k = first; k < first + 8; k++) freqs.push_back(real'(k - SSB_CENTRE) * scs);
       tone_run(mu, shift, freqs, 25.0, g_ssb, g_pss);
-      for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 16; j++) begin
+        int i = j % 8;
         int k = first + i;
-        real ssb_db = db20(g_ssb[i]);
-        real pss_db = db20(g_pss[i]);
+        real ssb_db = db20(g_ssb[j]);
+        real pss_db = db20(g_pss[j]);
         int rel = k - SSB_CENTRE;
         if (k >= 8 && k < 232) begin
           if ((ssb_db < 0.0 ? -ssb_db : ssb_db) > worst_ssb) worst_ssb = (ssb_db < 0.0) ? -ssb_db : ssb_db;
@@ -582,28 +588,42 @@ module tb_pss_search;
           edge_64 = -pss_db;
         end
         if (k < 8 || k >= 232 || rel < -58 || rel > 56) begin
-          $display("tb_pss:   subcarrier %0d: SSB stream %.3f dB, PSS stream %.3f dB", k, ssb_db,
-                   pss_db);
+          $display("tb_pss:   subcarrier %0d, antenna %0d: SSB stream %.3f dB, PSS stream %.3f dB", k,
+                   j / 8, ssb_db, pss_db);
         end
       end
     end
 
-    // Stopband: tones whose alias lands on an inner subcarrier
-    for (int group = 0; group < 24; group++) begin
+    // Stopband: tones whose alias lands on SSB subcarriers 8 to 231, first
+    // next to the response's worst points, then anywhere below the input
+    // rate's Nyquist frequency
+    for (int group = 0; group < 26; group++) begin
       freqs.delete();
-      for (int i = 0; i < 2; i++) begin
-        real alias_f = real'(rng.range(-100, 100)) * scs;
-        int wrap = rng.range(1, mu ? 1 : 3);
-        real f = alias_f + real'((rng.next() & 1) ? wrap : -wrap) * fs_ssb;
-        freqs.push_back(f);
+      if (group == 0) begin
+        freqs.push_back(real'(14 - SSB_CENTRE) * scs + fs_ssb);
+        freqs.push_back(real'(226 - SSB_CENTRE) * scs - fs_ssb);
+      end else if (group == 1) begin
+        int low_sc = mu ? 120 : 112;
+        int high_sc = mu ? 121 : 128;
+        real wraps = mu ? 2.0 : 4.0;
+        freqs.push_back(real'(low_sc - SSB_CENTRE) * scs + wraps * fs_ssb);
+        freqs.push_back(real'(high_sc - SSB_CENTRE) * scs - wraps * fs_ssb);
+      end else begin
+        while (freqs.size() < 2) begin
+          real alias_f = real'(rng.range(8 - SSB_CENTRE, 231 - SSB_CENTRE)) * scs;
+          int wrap = rng.range(1, mu ? 2 : 4);
+          real f = alias_f + real'((rng.next() & 1) ? wrap : -wrap) * fs_ssb;
+          if (f >= -15.36e6 && f < 15.36e6) freqs.push_back(f);
+        end
       end
       tone_run(mu, shift, freqs, 900.0, g_ssb, g_pss);
-      foreach (freqs[i]) begin
-        real ssb_db = db20(g_ssb[i]);
-        if ($test$plusargs("VERBOSE")) $display("tb_pss:   tone %.0f Hz: SSB stream %.1f dB", freqs[i], ssb_db);
+      foreach (g_ssb[j]) begin
+        real ssb_db = db20(g_ssb[j]);
+        if ($test$plusargs("VERBOSE"))
+          $display("tb_pss:   tone %.0f Hz, antenna %0d: SSB stream %.1f dB", freqs[j % 2], j / 2, ssb_db);
         if (ssb_db > worst_stop_ssb) begin
           worst_stop_ssb = ssb_db;
-          worst_stop_ssb_f = freqs[i];
+          worst_stop_ssb_f = freqs[j % 2];
         end
       end
       freqs.delete();
@@ -614,11 +634,11 @@ module tb_pss_search;
         freqs.push_back(f);
       end
       tone_run(mu, shift, freqs, 900.0, g_ssb, g_pss);
-      foreach (freqs[i]) begin
-        real pss_db = db20(g_pss[i]);
+      foreach (g_pss[j]) begin
+        real pss_db = db20(g_pss[j]);
         if (pss_db > worst_stop_pss) begin
           worst_stop_pss = pss_db;
-          worst_stop_pss_f = freqs[i];
+          worst_stop_pss_f = freqs[j % 2];
         end
       end
     end
@@ -628,8 +648,8 @@ module tb_pss_search;
              worst_pss, PSS_PASS_DB);
     $display("tb_pss: PSS stream, subcarriers -63 to -61 and 59 to 62 down %.3f dB at most, -64 down %.3f dB (specification %.1f dB)",
              worst_edge, edge_64, PSS_EDGE_DB);
-    $display("tb_pss: largest alias into the SSB band %.1f dB (tone at %.0f Hz)", worst_stop_ssb,
-             worst_stop_ssb_f);
+    $display("tb_pss: largest alias into SSB subcarriers 8 to 231 %.1f dB (tone at %.0f Hz, specification %.1f dB)",
+             worst_stop_ssb, worst_stop_ssb_f, STOP_DB);
     $display("tb_pss: largest alias into the PSS band %.1f dB (tone at %.0f Hz)", worst_stop_pss,
              worst_stop_pss_f);
     check(worst_ssb <= SSB_PASS_DB, "SSB stream passband");
