@@ -55,5 +55,9 @@ bind rfl_fft rfl_fft_checker #(
     .ssb_valid     (fft_ssb_valid),
     .ssb_ant       (fft_ssb_ant),
     .ssb_sc        (fft_ssb_sc),
-    .ssb_last      (fft_ssb_last)
+    .ssb_last      (fft_ssb_last),
+    .cap_wr        (pss_cap_wr),
+    .cap_wr_addr   (pss_cap_wr_addr),
+    .cap_rd_en     (fft_cap_rd_en),
+    .cap_rd_addr   (fft_cap_rd_addr)
 );

@@ -62,7 +62,12 @@ module rfl_fft_checker #(
     input logic                 ssb_valid,
     input logic                 ssb_ant,
     input logic [          7:0] ssb_sc,
-    input logic                 ssb_last
+    input logic                 ssb_last,
+    // Internal: capture buffer writes and copy reads
+    input logic                 cap_wr,
+    input logic [          9:0] cap_wr_addr,
+    input logic                 cap_rd_en,
+    input logic [          9:0] cap_rd_addr
 );
 
   `include "rfl_defs.vh"
@@ -240,6 +245,55 @@ module rfl_fft_checker #(
   a_ssb_last_word :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       ssb_valid |-> ssb_last == (ssb_ant && ssb_sc == 8'(RFL_SSB_NSC - 1)));
+
+  // Capture reads of one copy come from one run of consecutive writes
+  //
+  // Every entry keeps the number of the write that filled it. Each antenna
+  // reads an entry once, so a read of the next entry must find the next write
+  // number, and an entry overwritten before its read or read before its write
+  // breaks the run.
+  int unsigned cap_number     [0:RFL_CAP_DEPTH-1];
+  logic        cap_filled     [0:RFL_CAP_DEPTH-1];
+  int unsigned cap_writes;
+  logic        cap_run;
+  logic [ 9:0] cap_run_addr;
+  int unsigned cap_run_number;
+
+  function automatic logic [9:0] cap_next(input logic [9:0] addr);
+    return (int'(addr) == RFL_CAP_DEPTH - 1) ? 10'd0 : addr + 10'd1;
+  endfunction
+
+  // Keep the write numbers through resets, as the RAM keeps its words
+  initial begin
+    cap_writes = 0;
+    for (int entry = 0; entry < RFL_CAP_DEPTH; entry++) cap_filled[entry] = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_wr) begin
+      cap_number[cap_wr_addr] <= cap_writes;
+      cap_filled[cap_wr_addr] <= 1'b1;
+      cap_writes              <= cap_writes + 1;
+    end
+    cap_run <= rst_n && cap_rd_en;
+    if (cap_rd_en) begin
+      cap_run_addr   <= cap_rd_addr;
+      cap_run_number <= cap_number[cap_rd_addr];
+    end
+  end
+
+  a_cap_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      cap_rd_en |-> cap_filled[cap_rd_addr]);
+  a_cap_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      cap_rd_en && cap_wr |-> cap_rd_addr != cap_wr_addr);
+  a_cap_read_run :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      cap_rd_en && cap_run |->
+      ((cap_rd_addr == cap_run_addr) && (cap_number[cap_rd_addr] == cap_run_number)) ||
+      ((cap_rd_addr == cap_next(cap_run_addr)) &&
+       (cap_number[cap_rd_addr] == cap_run_number + 1)));
 
   // Window input protocol: N samples numbered (n - w) mod N
   logic [AW-1:0] chk_next_idx;
