@@ -263,7 +263,13 @@ module rfl_ssb_seq (
   // the symbol: all four for the serving cell, PSS and SSS for a neighbour
   wire [CELL_W-1:0] pick_cell = order[pick_slot*CELL_W+:CELL_W];
   wire pick_valid = (pick_cell != CELL_NONE) && cell_on[pick_cell] && !cell_skip[pick_cell];
-  wire pick_needs = (pick_cell == 3'd0) || !pick_sym[0];
+  // A neighbour given priority takes its SSS in the round of symbol 1,
+  // ahead of the serving cell's PBCH symbol. At 30 kHz with the FFT busy the
+  // SSS of a neighbour whose symbols end before the serving cell's would
+  // otherwise be overwritten while the serving cell's symbol 1 is taken.
+  wire pick_shared = shared_first && (pick_slot == 3'd0);
+  wire [1:0] pick_job_sym = (pick_shared && (pick_sym == 2'd1)) ? 2'd2 : pick_sym;
+  wire pick_needs = (pick_cell == 3'd0) || (pick_shared ? !pick_sym[1] : !pick_sym[0]);
   wire [1:0] cell_last_sym = (job_cell == 3'd0) ? 2'd3 : 2'd2;
 
   // PSS time of a cell: the serving cell's plus the neighbour's offset
@@ -543,9 +549,9 @@ module rfl_ssb_seq (
           // Connected mode: the next (symbol, cell) in round order
           ST_PICK: begin
             if (pick_valid && pick_needs) begin
-              stats_clear_nbr <= (pick_cell != 3'd0) && (pick_sym == 2'd2);
+              stats_clear_nbr <= (pick_cell != 3'd0) && (pick_job_sym == 2'd2);
               job_cell <= pick_cell;
-              job_sym <= pick_sym;
+              job_sym <= pick_job_sym;
               job_nid <= (pick_cell == 3'd0) ? ctl_serv_nid : nbr_nid;
               job_t_win <= pick_pss - advance_back;
               seq_state <= ST_WAIT;
