@@ -1545,6 +1545,8 @@ module tb_ssb_detect;
   // frame), nnbr neighbours, PBCH jobs in the PSS slots of pbch_mask
   cell_t occ_cell[NOCC_MAX][5];
   int occ_nbr_off[4];
+  // Offset of neighbour 0 in samples, or the largest int for a random one
+  int force_nbr_off = 32'h7FFF_FFFF;
 
   task automatic connected_run(input int nocc, input int nnbr, input int share,
                                input int pbch_mask, input real snr_db, input int serv_index,
@@ -1590,6 +1592,7 @@ module tb_ssb_detect;
       nids[j+1] = (nid_serv + 1 + rng.range(0, 300) + 301 * j) % 1008;
       gains[j+1] = $sqrt(10.0 ** ((nbr_db - real'(rng.range(0, 4))) / 10.0));
       occ_nbr_off[j] = rng.range(-1024 / cap_rate, 1024 / cap_rate) * cap_rate;
+      if (j == 0 && force_nbr_off != 32'h7FFF_FFFF) occ_nbr_off[j] = force_nbr_off;
     end
     sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
     first = grid_first - 100;
@@ -2156,6 +2159,35 @@ module tb_ssb_detect;
           if (nocc - 1 - last_seen[j] >= 4 * share)
             fail($sformatf("neighbour %0d not measured after occasion %0d", j, last_seen[j]));
         end
+        checks++;
+      end
+      "share_early": begin
+        // One neighbour whose SSB ends 600 samples before the serving cell's,
+        // first on every occasion, and an FFT that takes one SSB symbol per
+        // symbol time; its SSS must be taken before the serving cell's
+        // symbol 1, or the capture buffer overwrites it
+        int nocc;
+        int measured[NOCC_MAX];
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        setup(0, 0, 0);
+        force_nbr_off = -600;
+        connected_run(nocc, 1, 1, 0, 20.0, 1, -2.0, 0);
+        force_nbr_off = 32'h7FFF_FFFF;
+        skip_values = 1'b1;
+        connected_check(nocc, 1, 0, 1'b0, 20.0, 0, 1'b0);
+        skip_values = 1'b0;
+        for (int o = 0; o < nocc; o++) measured[o] = 0;
+        foreach (meas_log[i]) begin
+          for (int o = 0; o < nocc; o++)
+            if (meas_log[i].cidx == 1 && !meas_log[i].skip &&
+                meas_log[i].time_v == entry_time(occ_cell[o][1].pss_abs))
+              measured[o]++;
+        end
+        for (int o = 0; o < nocc; o++) begin
+          $display("share_early: occasion %0d, neighbour measured %0d times", o, measured[o]);
+          if (measured[o] != 1) fail($sformatf("occasion %0d: neighbour measured %0d times", o, measured[o]));
+        end
+        $display("share_early: %0d FFT requests, %0d skipped", fft_requests, fft_skips);
         checks++;
       end
       "cstream": begin
