@@ -425,7 +425,13 @@ next enabled neighbour after every occasion, the share pointer after an
 occasion in which its neighbour was measured. Requests go in rounds of
 symbols: symbol 0 of every cell in order, then symbol 1 (serving cell only),
 symbol 2, symbol 3. A neighbour needs symbols 0 and 2, the serving cell all
-four. A symbol that is lost (skipped by the FFT or overwritten before its
+four. The share neighbour takes its symbol 2 in the round of symbol 1, ahead
+of the serving cell's symbol 1. With the FFT busy at 30 kHz (one SSB symbol
+per data symbol) a share neighbour whose symbols end a few hundred samples
+before the serving cell's would otherwise lose its SSS to the capture buffer
+while the serving cell's symbol 1 is taken. The serving cell can then lose
+symbol 1 instead, which the specification allows on an occasion that gives a
+neighbour priority. A symbol that is lost (skipped by the FFT or overwritten before its
 request) marks its cell skipped: its later symbols are not requested, and
 ``ssb_skipped`` pulses with the cell's SKIPPED bit set.
 
@@ -618,6 +624,10 @@ cycles unless ``+CAP_PERIOD`` sets another period.
    * - ``neighbours``
      - Four neighbours near the serving level, SHARE 2 and a slow FFT; every
        neighbour measured within any 8 occasions
+   * - ``share_early``
+     - One neighbour 600 samples ahead of the serving cell, SHARE 1, an FFT
+       that takes one SSB symbol per symbol time and a capture at the real
+       15 kHz rate; the neighbour measured on every occasion
    * - ``cstream``, ``cstream_srst``
      - The stage alone with two random sources and random TREADY: beat
        format, no interleaving, abort beats, final reports, soft resets with
