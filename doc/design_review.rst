@@ -240,6 +240,6 @@ specification.
        The specification bounds the rotation to ``4 SHARE`` occasions and
        lets the serving cell be skipped only on an occasion with a
        neighbour's priority.
-     - ``test-ssb_detect`` (``share_s15``), top tests ``ssb_neighbours``
-       (the rotation meets its bound) and ``ssb_cp_gap`` (a listed known
-       issue: one neighbour is not measured within the bound)
+     - ``test-ssb_detect`` (``share_s15``, ``share_early_s19``), top tests
+       ``ssb_neighbours`` (the rotation meets its bound) and ``ssb_cp_gap``
+       (a share neighbour 300 samples ahead of the serving cell)

@@ -205,19 +205,15 @@ target, or a weakness found by a test or by reasoning.
   test for the PBCH-DMRS slope; by the specification's count this leaves a
   margin of about 14,000 cycles before the capture buffer overwrites that
   symbol, smaller than at 30 kHz (see the SSB detection document).
-- Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
-  `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
-  windows and the PBCH noise variance agree with the model. In failing
-  packets the printed errors are close to one complex value over the
-  subcarriers of one antenna, which points at one wrong time sample near the
-  window's start. With strong neighbours whose symbols are not aligned with
-  the serving cell's (`ssb_cp_gap`), a window that starts up to 7 samples
-  (15 kHz SSB) or 3 (30 kHz) before the useful part sees other interference
-  than the model's window at the useful part, and one neighbour is not
-  measured within the four occasions that the specification allows with
-  SSB_SHARE 1. With other cells stronger than the serving cell the PBCH
-  values keep only a few bits, and the specification gives no rule for the
-  PBCH exponent.
+- Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`
+  and `ssb_pdsch_overlap` fail on single PBCH REs. The windows and the
+  PBCH noise variance agree with the model. In `ssb_pdsch_overlap` the
+  ingress output clips (GAIN 4 with PDSCH on every RB), and the block's
+  mixer and half-band stages saturate the clipped pairs again where the
+  model works in real arithmetic; at a 10 dB lower level the test passes.
+  The cause in `ssb_15k_on_30k` is not clipping and is not known. With
+  other cells stronger than the serving cell the PBCH values keep only a
+  few bits, and the specification gives no rule for the PBCH exponent.
 - The SS-SINR of a neighbour well below the serving cell reads high, inside
   the specification's result bounds but by up to 13.4 dB for a cell at
   -19 dB in `ssb_neighbours`, because the second-difference noise estimate
