@@ -263,13 +263,6 @@ module rfl_ssb_seq (
   // the symbol: all four for the serving cell, PSS and SSS for a neighbour
   wire [CELL_W-1:0] pick_cell = order[pick_slot*CELL_W+:CELL_W];
   wire pick_valid = (pick_cell != CELL_NONE) && cell_on[pick_cell] && !cell_skip[pick_cell];
-  // A neighbour given priority takes its SSS in the round of symbol 1,
-  // ahead of the serving cell's PBCH symbol. At 30 kHz with the FFT busy the
-  // SSS of a neighbour whose symbols end before the serving cell's would
-  // otherwise be overwritten while the serving cell's symbol 1 is taken.
-  wire pick_shared = shared_first && (pick_slot == 3'd0);
-  wire [1:0] pick_job_sym = (pick_shared && (pick_sym == 2'd1)) ? 2'd2 : pick_sym;
-  wire pick_needs = (pick_cell == 3'd0) || (pick_shared ? !pick_sym[1] : !pick_sym[0]);
   wire [1:0] cell_last_sym = (job_cell == 3'd0) ? 2'd3 : 2'd2;
 
   // PSS time of a cell: the serving cell's plus the neighbour's offset
@@ -278,6 +271,16 @@ module rfl_ssb_seq (
   wire [RFL_NID_W-1:0] nbr_nid = ctl_nbr_nid[nbr_idx*RFL_NID_W+:RFL_NID_W];
   wire [RFL_TIME_W-1:0] pick_pss = (pick_cell == 3'd0) ? occ_pss :
       occ_pss + {{(RFL_TIME_W - RFL_NBR_OFF_W) {nbr_off[RFL_NBR_OFF_W-1]}}, nbr_off};
+
+  // A neighbour given priority whose SSB comes before the serving cell's
+  // takes its SSS in the round of symbol 1, ahead of the serving cell's PBCH
+  // symbol. At 30 kHz with the FFT busy its SSS would otherwise be
+  // overwritten while the serving cell's symbol 1 is taken. A later
+  // neighbour keeps the plain order, so the serving cell does not wait for it.
+  wire pick_shared = shared_first && (pick_slot == 3'd0) && nbr_off[RFL_NBR_OFF_W-1];
+  wire [1:0] pick_job_sym = (pick_shared && (pick_sym == 2'd1)) ? 2'd2 : pick_sym;
+  wire pick_needs = (pick_cell == 3'd0) || (pick_shared ? !pick_sym[1] : !pick_sym[0]);
+
   // A search window starts A samples into the CP; connected-mode windows
   // start at the useful part, as the SSB transform is defined
   wire [RFL_TIME_W-1:0] advance_back = job_conn ? 32'd0 : ctl_ssb_mu ? ADVANCE * 4 : ADVANCE * 8;
