@@ -425,13 +425,14 @@ next enabled neighbour after every occasion, the share pointer after an
 occasion in which its neighbour was measured. Requests go in rounds of
 symbols: symbol 0 of every cell in order, then symbol 1 (serving cell only),
 symbol 2, symbol 3. A neighbour needs symbols 0 and 2, the serving cell all
-four. The share neighbour takes its symbol 2 in the round of symbol 1, ahead
-of the serving cell's symbol 1. With the FFT busy at 30 kHz (one SSB symbol
-per data symbol) a share neighbour whose symbols end a few hundred samples
-before the serving cell's would otherwise lose its SSS to the capture buffer
-while the serving cell's symbol 1 is taken. The serving cell can then lose
-symbol 1 instead, which the specification allows on an occasion that gives a
-neighbour priority. A symbol that is lost (skipped by the FFT or overwritten before its
+four. A share neighbour with a negative offset takes its symbol 2 in the
+round of symbol 1, ahead of the serving cell's symbol 1. With the FFT busy
+at 30 kHz (one SSB symbol per data symbol) such a neighbour, whose symbols
+end before the serving cell's, would otherwise lose its SSS to the capture
+buffer while the serving cell's symbol 1 is taken. The serving cell can then
+lose symbol 1 instead, which the specification allows on an occasion that
+gives a neighbour priority. A share neighbour at offset 0 or later keeps the
+plain order, because its SSS outlasts the serving cell's. A symbol that is lost (skipped by the FFT or overwritten before its
 request) marks its cell skipped: its later symbols are not requested, and
 ``ssb_skipped`` pulses with the cell's SKIPPED bit set.
 
