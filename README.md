@@ -214,6 +214,11 @@ target, or a weakness found by a test or by reasoning.
   The cause in `ssb_15k_on_30k` is not clipping and is not known. With
   other cells stronger than the serving cell the PBCH values keep only a
   few bits, and the specification gives no rule for the PBCH exponent.
+- With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
+  takes one SSB symbol per data symbol, which is too few for a neighbour
+  and the serving cell together: in `ssb_cp_gap` the serving cell is
+  skipped on all four occasions. The specification allows this, but
+  tracking then gets no SSB reference from those occasions.
 - The SS-SINR of a neighbour well below the serving cell reads high, inside
   the specification's result bounds but by up to 13.4 dB for a cell at
   -19 dB in `ssb_neighbours`, because the second-difference noise estimate
