@@ -223,22 +223,27 @@ target, or a weakness found by a test or by reasoning.
   alone, with the PSS offset estimate as its FFO.
 - No top-level test runs a search with a carrier phase; the SSB detection
   unit test `carrier` does.
-- Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`,
-  `ssb_pdsch_overlap` and `ssb_cp_gap` fail on single PBCH REs. The
-  windows and the PBCH noise variance agree with the model. A fit of the
-  failing packets' errors with one wrong window sample removes only 15 to
-  76 % of their energy, so no single sample explains them. In the
-  mixed-spacing tests they are largest at the SSB edge next to the PDSCH,
-  in the half-band chain's transition band, whose response the
-  specification does not give. The model's transform also differs from the
-  specification's 256-point definition by up to 5 % of the RMS. With strong neighbours whose symbols are not aligned with
-  the serving cell's (`ssb_cp_gap`), a window that starts up to 7 samples
-  (15 kHz SSB) or 3 (30 kHz) before the useful part sees other interference
-  than the model's window at the useful part, and one neighbour is not
-  measured within the four occasions that the specification allows with
-  SSB_SHARE 1. With other cells stronger than the serving cell the PBCH
-  values keep only a few bits, and the specification gives no rule for the
-  PBCH exponent.
+- Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`
+  and `ssb_pdsch_overlap` fail on single PBCH REs. The windows and the
+  PBCH noise variance agree with the model, and the FFT checker's
+  capture-read assertions hold. A fit of the failing packets' errors with
+  one wrong window sample removes only 15 to 76 % of their energy, so no
+  single sample explains them. In the mixed-spacing tests they are largest
+  at the SSB edge next to the PDSCH, in the half-band chain's transition
+  band, and they remain at a 10 dB lower input level, so they are not
+  clipping; their cause is not known. The model's transform also differs
+  from the specification's 256-point definition by up to 5 % of the RMS.
+  In `ssb_pdsch_overlap` the ingress output clips (GAIN 4 with PDSCH on
+  every RB), and the block's mixer and half-band stages saturate the
+  clipped pairs again where the model works in real arithmetic; at a 10 dB
+  lower level the test passes. With other cells stronger than the serving
+  cell the PBCH values keep only a few bits, and the specification gives
+  no rule for the PBCH exponent.
+- With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
+  takes one SSB symbol per data symbol, which is too few for a neighbour
+  and the serving cell together: in `ssb_cp_gap` the serving cell is
+  skipped on all four occasions. The specification allows this, but
+  tracking then gets no SSB reference from those occasions.
 - The SS-SINR of a neighbour well below the serving cell reads high, inside
   the specification's result bounds but by up to 13.4 dB for a cell at
   -19 dB in `ssb_neighbours`, because the second-difference noise estimate
