@@ -156,6 +156,13 @@ module rfl_chest_noise (
   reg signed [SER_XW-1:0] ser_im;
   reg [BIAS_W-1:0] ser_bias;
 
+  // Keep three times each term beside it, so that a bias digit of 3 needs
+  // no three-input add into the group sums
+  reg [SER_DW-1:0] ser3_r00;
+  reg [SER_DW-1:0] ser3_r11;
+  reg signed [SER_XW-1:0] ser3_re;
+  reg signed [SER_XW-1:0] ser3_im;
+
   // Sum the group
   reg [STATE_W-1:0] fin_state;
   reg grp_open;
@@ -173,6 +180,35 @@ module rfl_chest_noise (
   wire push = (ser_start && grp_open && grp_new) || close_push;
 
   reg [BIAS_W-1:0] col_bias;
+
+  // Select a term by one bias digit
+  function [ACC_DW-1:0] digit_u;
+    input [1:0] digit;
+    input [SER_DW-1:0] once;
+    input [SER_DW-1:0] thrice;
+    begin
+      case (digit)
+        2'd1:    digit_u = {4'b0000, once};
+        2'd2:    digit_u = {3'b000, once, 1'b0};
+        2'd3:    digit_u = {4'b0000, thrice};
+        default: digit_u = {ACC_DW{1'b0}};
+      endcase
+    end
+  endfunction
+
+  function signed [ACC_XW-1:0] digit_s;
+    input [1:0] digit;
+    input signed [SER_XW-1:0] once;
+    input signed [SER_XW-1:0] thrice;
+    begin
+      case (digit)
+        2'd1:    digit_s = {{4{once[SER_XW-1]}}, once};
+        2'd2:    digit_s = {{3{once[SER_XW-1]}}, once, 1'b0};
+        2'd3:    digit_s = {{4{thrice[SER_XW-1]}}, thrice};
+        default: digit_s = {ACC_XW{1'b0}};
+      endcase
+    end
+  endfunction
 
   always @(*) begin
     case (col_class)
@@ -259,6 +295,10 @@ module rfl_chest_noise (
       ser_re   <= {{BIAS_W{col_re[COL_XW-1]}}, col_re};
       ser_im   <= {{BIAS_W{col_im[COL_XW-1]}}, col_im};
       ser_bias <= col_bias;
+      ser3_r00 <= {{(BIAS_W - 2) {1'b0}}, {2'b00, col_r00} + {1'b0, col_r00, 1'b0}};
+      ser3_r11 <= {{(BIAS_W - 2) {1'b0}}, {2'b00, col_r11} + {1'b0, col_r11, 1'b0}};
+      ser3_re  <= {{(BIAS_W - 2) {col_re[COL_XW-1]}}, {{2{col_re[COL_XW-1]}}, col_re} + {col_re[COL_XW-1], col_re, 1'b0}};
+      ser3_im  <= {{(BIAS_W - 2) {col_im[COL_XW-1]}}, {{2{col_im[COL_XW-1]}}, col_im} + {col_im[COL_XW-1], col_im, 1'b0}};
       if (grp_new) begin
         grp_group <= col_group;
         grp_nrb <= {{(NRB_W - 1) {1'b0}}, 1'b1};
@@ -270,18 +310,18 @@ module rfl_chest_noise (
         grp_nrb <= grp_nrb + 1'b1;
       end
     end else if (ser_busy) begin
-      grp_r00 <= grp_r00 + (ser_bias[0] ? {4'b0000, ser_r00} : {ACC_DW{1'b0}}) +
-          (ser_bias[1] ? {3'b000, ser_r00, 1'b0} : {ACC_DW{1'b0}});
-      grp_r11 <= grp_r11 + (ser_bias[0] ? {4'b0000, ser_r11} : {ACC_DW{1'b0}}) +
-          (ser_bias[1] ? {3'b000, ser_r11, 1'b0} : {ACC_DW{1'b0}});
-      grp_re <= grp_re + (ser_bias[0] ? {{4{ser_re[SER_XW-1]}}, ser_re} : {ACC_XW{1'b0}}) +
-          (ser_bias[1] ? {{3{ser_re[SER_XW-1]}}, ser_re, 1'b0} : {ACC_XW{1'b0}});
-      grp_im <= grp_im + (ser_bias[0] ? {{4{ser_im[SER_XW-1]}}, ser_im} : {ACC_XW{1'b0}}) +
-          (ser_bias[1] ? {{3{ser_im[SER_XW-1]}}, ser_im, 1'b0} : {ACC_XW{1'b0}});
+      grp_r00 <= grp_r00 + digit_u(ser_bias[1:0], ser_r00, ser3_r00);
+      grp_r11 <= grp_r11 + digit_u(ser_bias[1:0], ser_r11, ser3_r11);
+      grp_re <= grp_re + digit_s(ser_bias[1:0], ser_re, ser3_re);
+      grp_im <= grp_im + digit_s(ser_bias[1:0], ser_im, ser3_im);
       ser_r00 <= ser_r00 << 2;
       ser_r11 <= ser_r11 << 2;
       ser_re <= ser_re <<< 2;
       ser_im <= ser_im <<< 2;
+      ser3_r00 <= ser3_r00 << 2;
+      ser3_r11 <= ser3_r11 << 2;
+      ser3_re <= ser3_re <<< 2;
+      ser3_im <= ser3_im <<< 2;
       ser_bias <= ser_bias >> 2;
     end
   end
