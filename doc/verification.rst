@@ -1182,9 +1182,9 @@ NCO phase clear at a soft reset and the NCO phase across a numerology change
 are not observable in the equalized data, because every slot's estimate
 absorbs a constant phase, so no test checks them. ``trk_numerology`` checks
 the loop frequency across the change instead. The half-band chain's
-stopband is not specified, so the connected-mode SSB tests keep the PDSCH
-2 MHz clear of the SSB except where the SSB rectangle is rate-matched out,
-and no test checks the SSB path against a strong signal just outside the
-SSB's band. No PDCCH test runs a CORESET with a carrier phase, a slip or the
+alias attenuation is measured with tones by the PSS search unit tests, but
+no top-level test checks the SSB path against a strong signal just outside
+the SSB's band, and the connected-mode SSB tests keep the PDSCH 2 MHz clear
+of the SSB except where the SSB rectangle is rate-matched out. No PDCCH test runs a CORESET with a carrier phase, a slip or the
 tracking loops on. Coverage of the RTL's lines and branches is not measured
 by this target.

@@ -166,6 +166,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Equalizer cycles per RE | 13 or fewer | 13.00 with one and with two layers | `make test-equalizer` |
 | PSS search band edges | SSB subcarriers 8 to 231 within 0.5 dB, PSS within 1 dB but for its four outer subcarriers each side (up to 6.1 dB), from the Interface specification, section SSB transform | 0.17 dB, 0.76 dB, outer 6.03 dB at 15 kHz (0.11, 0.73, 6.01 at 30 kHz) | `make test-pss_search` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
+| Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
 
 `make mutants` runs all 32 rows of `dv/mutants/mutants.tsv` for the enabled
 units: 25 are killed, 6 proved equivalent and 1 waived with its reason (see
@@ -223,6 +224,9 @@ target, or a weakness found by a test or by reasoning.
   alone, with the PSS offset estimate as its FFO.
 - No top-level test runs a search with a carrier phase; the SSB detection
   unit test `carrier` does.
+- No top-level test drives a strong signal just outside the SSB's band; the
+  half-band chain's alias attenuation is measured with tones by the PSS
+  search unit tests.
 - Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`
   and `ssb_pdsch_overlap` fail on single PBCH REs. The windows and the
   PBCH noise variance agree with the model, and the FFT checker's
