@@ -64,9 +64,11 @@ release, and those of the build, lint and elab were taken with ``time``.
    * - Lint and elab
      - 32 s and 16 s
 
-With the unit builds and the mutant rows, which were not timed on their
-own, this comes to an estimated 25 minutes for ``make check`` on an idle
-eight-core machine. The estimate has not been confirmed by a timed run.
+A timed ``make check`` of this release from a clean clone on an idle
+eight-core machine took 37 minutes 51 seconds of wall time and 16,136 CPU
+seconds. The top-level tests, the critical path, ended after 36 minutes,
+and the mutant rows two minutes later. This is over the 30 minutes aimed at
+for the whole check.
 
 Environment
 -----------
@@ -876,18 +878,18 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        seconds with four to seven top-level runs in parallel on a machine
        loaded about six times over its cores
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
-       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_7`` summed by
-       ``dv/py/cellsearch_figure.py``
+       -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_12`` summed
+       by ``dv/py/cellsearch_figure.py``
      - at least 95 %
-     - 84 of 100 (missed): 10 peaks with the right N_ID2 not detected, 3
-       HF_TIME errors of 2.4 to 3.6 samples at 15 kHz, 1 capture without a
-       peak, 1 wrong N_ID1, 1 wrong N_ID2. 12 of the misses had a realized
-       SS-SINR below -5 dB. In every undetected capture the first peak's
-       FFO is 1.1 to 3.8 kHz off. Each line took 250 to 694 s on a shared
-       machine, which is close to the 900 s limit of ``run_tests.sh``
-   * - Result of the first 25 lines of the test list (the PDSCH tests)
+     - 92 of 100 (missed): 5 HF_TIME errors of 2.2 to 4.5 samples (four
+       with a 15 kHz SSB, one with 30 kHz), 1 capture without a peak, 1
+       peak not detected whose FFO was 5.5 kHz off, 1 wrong SSB index. Each
+       line took 287 to 350 s of wall time in the timed ``make check``
+   * - Result of the 90 lines of the test list in the timed ``make check``
      - every test passes
-     - 15 pass, 10 fail as listed known issues
+     - 85 pass, 5 fail as listed known issues (``layers_overrun``,
+       ``sinr_4``, ``ssb_30k_on_15k``, ``ssb_15k_on_30k``,
+       ``ssb_pdsch_overlap``)
 
 The latency is the same in every case because the backlog of the waiting
 symbols clears well before the slot ends, so the last symbol's transform and

@@ -51,20 +51,17 @@ packages it needs. Test binaries and mutant copies are built at `-O2`
 (`VL_OPT`), and ccache, when installed, lets a mutant copy reuse every
 compiled file that its fault leaves unchanged.
 
-The top-level lines take about 7,500 CPU seconds, two thirds of the check,
-and nine tenths of that is spent evaluating the design and its bound
-assertions in Verilator's scheduler. `make check` therefore starts the top-level build on every core
-and runs its lines first, longest first, with lint and elab beside them, the
-unit builds and tests and the cross-checks at a lower priority and the
-mutants lower still. A mutant row that names an equivalence proof is settled by the
-proof without a build. From the CPU time of its parts, `make check` should
-take about 25 minutes on an idle eight-core machine, which meets the aim of
-30 minutes for the whole check but not the 10 minutes for lint, test and
-elab, and well over an hour on two cores. This has not been confirmed by a
-timed run. The one attempt on this release ran on a machine loaded about
-seven times over its eight cores, where the top-level build alone took 16
-minutes, and it was stopped. The last CI run, before these changes, took 51
-minutes.
+`make check` starts the top-level build on every core and runs its lines
+first, longest first, with lint and elab beside them, the unit builds and
+tests and the cross-checks at a lower priority and the mutants lower still.
+A mutant row that names an equivalence proof is settled by the proof without
+a build. Nine tenths of a top-level line's time is spent evaluating the
+design and its bound assertions in Verilator's scheduler, not in the
+testbench. On this release `make check` took 37 minutes 51 seconds on an
+idle eight-core machine from a clean clone (16,136 CPU seconds, the
+top-level tests done after 36 minutes), over the aim of 30 minutes for the
+whole check and well over the 10 minutes for lint, test and elab. On two
+cores it would take more than two hours.
 
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
