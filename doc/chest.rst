@@ -199,7 +199,9 @@ request per layer.
 The noise unit collects the covariance terms of one RB, which all share one
 bias ``b`` (NBIAS of the set that smoothed the RB). It multiplies the RB's
 four sums by ``b``, two bits per cycle in eight cycles, and adds them into the
-sums of the RB's group. The smoothing pass keeps at most two RBs between its
+sums of the RB's group. Three times each sum is kept beside it, so each cycle
+adds one selected multiple (0, 1, 2 or 3 times the shifted sum) with a
+two-input adder, which keeps the 55-bit sums within one cycle at 460.8 MHz. The smoothing pass keeps at most two RBs between its
 first request and the end of their multiplication, and it starts a new group
 only once every closed group has been scaled and written. A group closed by
 the walk therefore always finds the scaling step idle and moves into it
