@@ -288,12 +288,11 @@ target would save little.
 Measured results
 ----------------
 
-Storage and multipliers of this release come from the coarse synthesis step
-of ``make synth``, which was stopped after that step, so this release has no
-timing figure of its own. A full run was made on the revision just before
-this release's storage savings, which already holds the DMRS pilot rotation
-and the PBCH-DMRS timing slope of cell search. Commit aa23e73 is older than
-both of those changes.
+The figures of this release come from a full run of ``make synth``. A full
+run was also made on the revision just before this release's storage
+savings, which already holds the DMRS pilot rotation and the PBCH-DMRS
+timing slope of cell search. Commit aa23e73 is older than both of those
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +303,7 @@ both of those changes.
      - Before the savings
      - aa23e73
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 636,495 bits
+     - 636,680 bits
      - 639,770 bits
      - 638,318 bits
    * - Of which in memories
@@ -312,7 +311,7 @@ both of those changes.
      - 608,363 bits
      - 608,167 bits
    * - Of which flip-flops
-     - 31,348 bits
+     - 31,533 bits
      - 31,407 bits
      - 30,151 bits
    * - Real multipliers of 12 bits or wider, target at most 32
@@ -320,11 +319,11 @@ both of those changes.
      - 24
      - 24
    * - Cells after flow synthesis
-     - not run
+     - 458,494, of which 117 macros and 56,753 flip-flops
      - 458,556, of which 117 macros and 56,557 flip-flops
      - 443,420, of which 117 macros and 55,164 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
-     - not run
+     - +88.3 ps (``u_pss_search``), no failing endpoint of 60,337
      - -15.9 ps (``u_chest``), 1 failing endpoint of 60,140
      - +120.5 ps (``u_chest``), no failing endpoint of 58,749
 
@@ -407,13 +406,10 @@ Known issues
   which the fake macros do not state.
 * No placement or routing has been run, so wire delay, clock skew and hold are
   not yet known.
-* On the revision before this release's savings one endpoint fails by
+* On the revision before this release's savings one endpoint failed by
   15.9 ps: the three-term add of the chest's noise accumulator, from
-  ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. It is not fixed. The
-  other units keep at least 33 ps (SSB detection 33.7, equalizer 36.2, PSS
-  search 58.9, ingress 59.9). The DMRS pilot rotation keeps 349 ps and the
-  PBCH-DMRS paths 245 ps.
-* This release has not been through the flow synthesis and timing of
-  ``make synth``. Its new logic (the sequence generator's jump step, the
-  line and rest sums of the reciprocal seed and of the twiddles, and the
-  rotator's shared arctangent table) is timed by no run of ``make synth``.
+  ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. This release keeps
+  three times each term beside it, so the add has two inputs, and the run
+  of this release times no failing endpoint. Its tightest paths are the PSS
+  correlator's sample counter (+88.3 ps), the chest's noise collection
+  (+96.7 ps) and the SSS front end of SSB detection (+125.6 ps).

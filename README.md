@@ -152,9 +152,9 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 636,495 bits (605,147 in memories, 31,348 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
+| Storage | at most 640,000 bits | 636,680 bits (605,147 in memories, 31,533 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | -15.9 ps before placement, resets excluded, 1 failing endpoint of 60,140 (the chest noise accumulator, 458,556 cells, 117 of them RAM macros), from a full run on the revision before this release's storage savings; this release has not been timed (see the synthesis document) | `make synth` |
+| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +88.3 ps before placement on this release, resets excluded, no failing endpoint of 60,337 (458,494 cells, 117 of them RAM macros); the tightest paths are the PSS correlator's sample counter and the chest's noise collection | `make synth` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
 | Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 92 of 100 (missed): 5 half-frame times 2.2 to 4.5 samples off, 1 capture without a peak, 1 not detected, 1 wrong SSB index | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
@@ -251,8 +251,4 @@ target, or a weakness found by a test or by reasoning.
   does not see all of another cell's overlapping SSB.
 - One layer now runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
-- This release's netlist has not been timed by `make synth`. The full run on
-  the revision before its storage savings misses 460.8 MHz by 15.9 ps on one
-  endpoint before placement, the three-term add of the chest's noise
-  accumulator (`rfl_chest_noise`, `ser_r11` into `grp_r11`).
 - Coverage, formal proofs and the place-and-route flow are not set up yet.
