@@ -1052,15 +1052,28 @@ TIMING_UNLOCK, and slips continue at one per symbol.
   ``round(x / 16)`` saturated to -128 and 127. The frequency error is
   ``e = -angle * 2^16 / N`` in NCO_FREQ units.
 * DMRS phase between DMRS symbols ``p < d`` of one job: the angle of
-  ``sum h'_d conj(h'_p)``, less the difference of the two symbols' phase
-  records, wrapped to half a turn, times ``2^16 / ((d - p) T)`` with ``T``
-  2192 (15 kHz) or 1096 (30 kHz) sample pairs, plus the residual ``rho`` when
-  both records were written with PHASE_EN set. Each estimate is first
-  rotated by its own symbol's timing record ``R(l)``, as
-  ``h'_l(k) = h_l(k) exp(-j 2 pi R(l) (k - 6 NRB) / (256 N))`` with ``k`` the
-  subcarrier at the middle of the pilot's CDM pair, so that a timing change
-  between the two symbols that the records hold (drift or a slip) leaves no
-  phase ramp, whatever the channel's power across the band.
+  ``sum over c of S_d(c) conj(S_p(c))``, less the difference of the two
+  symbols' phase records, wrapped to half a turn, times
+  ``2^16 / ((d - p) T)`` with ``T`` 2192 (15 kHz) or 1096 (30 kHz) sample
+  pairs, plus the residual ``rho`` when both records were written with
+  PHASE_EN set. ``S_l(c)`` is the sum of the rotated pilots
+  ``h'_l(k) = h_l(k) exp(-j 2 pi D_l (k - 6 NRB) / (256 N))`` of symbol
+  ``l`` in carrier RBs ``8c`` to ``8c + 7``, formed for every antenna and
+  layer and multiplied only with the same antenna and layer of the other
+  symbol. ``k`` is the subcarrier at the middle of the pilot's CDM pair, and
+  ``D_l = W(l) - W(f)`` is the window timing of symbol ``l`` (see Records)
+  less that of the job's first DMRS symbol ``f``, a 16-bit difference in
+  1/256 sample pairs. The rotation therefore turns every pilot of ``d``
+  against the pilot of ``p`` at the same subcarrier by the timing
+  difference of their two windows, ``W(d) - W(p)``, which holds every slip
+  that the grid took between the two windows and the drift steps of
+  TRK_TDRIFT between them. A timing measurement that moves ``tau`` between
+  the two symbols does not enter it, because it corrects the estimate of
+  where the signal lies and does not move a window. With the pilots so
+  aligned the chunk product has the angle of the per-pilot sum
+  ``sum h'_d conj(h'_p)`` to within its noise, whatever the channel's power
+  across the band. What is left is a ramp of the drift that TRK_TDRIFT
+  misses over the distance, under which the two sums can differ.
 * PBCH-DMRS phase of SSB symbol 3 against symbol 1: the angle plus
   ``(CARRIER_PHASE - rho) dT / 2^16``, wrapped, times ``2^16 / dT``, plus
   ``rho``, with ``dT`` 4384 or 2192 sample pairs for a 15 or 30 kHz SSB.
@@ -1101,12 +1114,24 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   quarters of a sample pair off, one slip toward zero is requested. Every slip
   taken by the grid, from tracking or from SLIP, moves ``tau`` by one sample
   pair, and a grid start clears ``tau``.
+* The window timing ``W``, in 2^-16 sample pairs, follows the windows
+  alone. Every slip taken by the grid moves it by one sample pair like
+  ``tau``, later for a late slip, and at every symbol end of a running grid
+  with TIME_EN set it adds TRK_TDRIFT, in the same cycle as ``tau``. It
+  takes no timing error ``d``. A grid start and both resets clear it.
 
 **Records.** At the CP end of every symbol of a slot with a job, the record of
 the job's context and that symbol is written: the phase
-``Phi - theta'`` and the timing ``tau / 256`` saturated to 16 bits, where
+``Phi - theta'``, the timing ``tau / 256`` saturated to 16 bits and the
+window timing ``W / 256`` rounded down and kept modulo 2^16, where
 ``theta'`` is the recorded carrier phase and ``Phi`` accumulates ``rho`` once
-per pair (0 while PHASE_EN is clear), both in 2^-16 turns. The equalizer
+per pair (0 while PHASE_EN is clear), both in 2^-16 turns. Slips are taken
+at a symbol start, so the window timing in the record of a symbol is that of
+the window from which its samples were collected. Two window timings of one
+slot differ by 256 times the net slips taken between their CP ends (late
+slips positive) plus the TRK_TDRIFT steps added at the symbol ends between
+them, over 256, to within the rounding of each record. The window timing is
+not readable at the ports. The equalizer
 rotates an RE of symbol ``l`` using DMRS symbol ``d`` by
 ``exp(-j 2 pi ((P(l) - P(d)) / 2^16 + (R(l) - R(d)) (k - 6 NRB) / (256 N)))``
 with ``P`` and ``R`` the phase and timing records. A record not written since
