@@ -1099,9 +1099,15 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   ``KF_I - b`` no less than 0. LOCK is the value in the cycle in which the
   error is formed.
 * A DMRS or SSB phase measurement sets LOCK when its error ``e`` lies from
-  ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8``, and clears it otherwise.
-  The first slot start that makes HOLD read 1 clears it, and so do both
-  resets. With KF_L 0 the lock has no effect on the loop.
+  ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8`` and TRK_DRIFT, in the
+  same cycle, lies from ``-2^(k-5)`` to ``2^(k-5) - 1``, and clears it
+  otherwise. The first slot start that makes HOLD read 1 clears it, and so
+  do both resets. With KF_L 0 the lock has no effect on the loop. The drift
+  condition keeps the lock off while TRK_DRIFT still holds what a pull-in
+  or a step has put into it. At the unlocked gains the CP correlation
+  takes that drift out within about a slot, while the locked gains would
+  take several slots over it and meanwhile hold the frequency off by about
+  the drift of one slot.
 * At every symbol end of a running grid TRK_FREQ takes the loop frequency,
   TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
   NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step
@@ -1152,6 +1158,18 @@ channels, with a symbol-level model of the loop. In a slot whose channel
 fades over much of the carrier the CP measurement and the loop scatter two
 to three times as much.
 
+**Settings.** The recommended settings are FREQ_EN and PHASE_EN set, KF_P
+3, KF_I 8, KF_L 2 and LOCK_TH 6, which is a lock threshold of 117 Hz and a
+drift limit of 512 NCO_FREQ units (3.7 Hz) per symbol, at either
+subcarrier spacing. They need no change between acquisition and tracking.
+The loop pulls in from the few kilohertz that search leaves at the unlocked
+gains, and LOCK first reads 1 at the first DMRS or SSB phase after the
+error has come within the threshold and the drift within its limit. A step
+of the received carrier's offset is followed by the unlocked gains once the
+next DMRS or SSB phase has cleared LOCK. You can use KF_P 2 and KF_I 6 with
+KF_L 0 to pull in faster, and change to the recommended settings once LOCK
+reads 1.
+
 The frequency error, NCO_FREQ plus TRK_FREQ against the offset of the
 received carrier, stays within 0.8 % of the subcarrier spacing (240 Hz at
 30 kHz, 120 Hz at 15 kHz) in every symbol that ends while LOCK reads 1,
@@ -1171,6 +1189,11 @@ under these conditions:
   KF_I 6 ask 4 dB more than KF_P 3 and KF_I 8 at the same KF_L.
 * At least 14 symbols have ended since the last change of KF_P, KF_I or
   KF_L.
+* The offset of the received carrier has not changed since the start of
+  the earlier of the two symbols compared by the DMRS or SSB phase
+  measurement that last set LOCK. A step of the offset leaves LOCK set
+  until a later measurement clears it, and the bound does not apply in
+  between.
 
 At 30 kHz with 24 RB and 25 dB SNR, KF_P 3, KF_I 8 and KF_L 2, the loop
 scatters by about 7 Hz RMS, and fifteen times that, about 110 Hz, lies
