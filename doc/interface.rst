@@ -1060,14 +1060,14 @@ TIMING_UNLOCK, and slips continue at one per symbol.
   ``h'_l(k) = h_l(k) exp(-j 2 pi D_l (k - 6 NRB) / (256 N))`` of symbol
   ``l`` in carrier RBs ``8c`` to ``8c + 7``, formed for every antenna and
   layer and multiplied only with the same antenna and layer of the other
-  symbol. ``k`` is the subcarrier at the middle of the pilot's CDM pair, and
-  ``D_l = W(l) - W(f)`` is the window timing of symbol ``l`` (see Records)
-  less that of the job's first DMRS symbol ``f``, a 16-bit difference in
-  1/256 sample pairs. The rotation therefore turns every pilot of ``d``
-  against the pilot of ``p`` at the same subcarrier by the timing
-  difference of their two windows, ``W(d) - W(p)``, which holds every slip
-  that the grid took between the two windows and the drift steps of
-  TRK_TDRIFT between them. A timing measurement that moves ``tau`` between
+  symbol. ``k`` is the subcarrier at the middle of the pilot's CDM pair,
+  and ``D_l = omega(l) - omega(f)`` is the window timing of symbol ``l``
+  (see Records) less that of the job's first DMRS symbol ``f``, a 16-bit
+  difference in 1/256 sample pairs. The rotation therefore turns every
+  pilot of ``d`` against the pilot of ``p`` at the same subcarrier by the
+  timing difference of their two windows, ``omega(d) - omega(p)``, which
+  holds every slip that the grid took between the two windows and the drift
+  steps of TRK_TDRIFT between them. A timing measurement that moves ``tau`` between
   the two symbols does not enter it, because it corrects the estimate of
   where the signal lies and does not move a window. With the pilots so
   aligned the chunk product has the angle of the per-pilot sum
@@ -1120,7 +1120,7 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   quarters of a sample pair off, one slip toward zero is requested. Every slip
   taken by the grid, from tracking or from SLIP, moves ``tau`` by one sample
   pair, and a grid start clears ``tau``.
-* The window timing ``W``, in 2^-16 sample pairs, follows the windows
+* The window timing ``omega``, in 2^-16 sample pairs, follows the windows
   alone. Every slip taken by the grid moves it by one sample pair like
   ``tau``, later for a late slip, and at every symbol end of a running grid
   with TIME_EN set it adds TRK_TDRIFT, in the same cycle as ``tau``. It
@@ -1129,7 +1129,7 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
 **Records.** At the CP end of every symbol of a slot with a job, the record of
 the job's context and that symbol is written: the phase
 ``Phi - theta'``, the timing ``tau / 256`` saturated to 16 bits and the
-window timing ``W / 256`` rounded down and kept modulo 2^16, where
+window timing ``omega / 256`` rounded down and kept modulo 2^16, where
 ``theta'`` is the recorded carrier phase and ``Phi`` accumulates ``rho`` once
 per pair (0 while PHASE_EN is clear), both in 2^-16 turns. Slips are taken
 at a symbol start, so the window timing in the record of a symbol is that of
