@@ -1,4 +1,4 @@
-// Pilot rotation by the symbol's timing record
+// Pilot rotation by the symbol's window timing
 
 module rfl_chest_rotate (
     clk,
@@ -98,7 +98,7 @@ module rfl_chest_rotate (
     end
   endfunction
 
-  // Stage 2: R times the index, in 2^(mu - 20) turns per unit
+  // Stage 2: D times the index, in 2^(mu - 20) turns per unit
   reg v_t2;
   reg [1:0] value_t2;
   reg [CHUNK_W-1:0] chunk_t2;

@@ -151,26 +151,32 @@ module rfl_chest_track (
   wire [PEXP_W-1:0] pexp_max = (meas_pexp0 > meas_pexp1) ? meas_pexp0 : meas_pexp1;
   wire [PEXP_W-1:0] prev_pexp_max = (sum_pexp0 > sum_pexp1) ? sum_pexp0 : sum_pexp1;
 
-  // Latch the job's grid and CDM groups, and read the symbol's timing
-  // record from tracking before its first pilot
+  // Latch the job's grid and CDM groups, and read the symbol's window
+  // timing from tracking before its first pilot. The job's first DMRS
+  // symbol sets the base, and every later one is turned by its window
+  // timing less the base, a difference of a few sample pairs at most.
   reg lag_two;
   reg [RFL_RB_W-1:0] rot_nrb;
   reg rot_mu;
   reg [1:0] rot_lambda0;
   reg [1:0] rot_lambda1;
   reg rec_load;
+  reg [RFL_TRK_TIME_W-1:0] rot_base;
   reg signed [RFL_TRK_TIME_W-1:0] rot_time;
+  reg fin_dph;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lag_two <= 1'b0;
       che_trk_rec_req <= 1'b0;
       rec_load <= 1'b0;
+      rot_base <= {RFL_TRK_TIME_W{1'b0}};
       rot_time <= {RFL_TRK_TIME_W{1'b0}};
     end else if (srst) begin
       lag_two <= 1'b0;
       che_trk_rec_req <= 1'b0;
       rec_load <= 1'b0;
+      rot_base <= {RFL_TRK_TIME_W{1'b0}};
       rot_time <= {RFL_TRK_TIME_W{1'b0}};
     end else begin
       rec_load <= che_trk_rec_req && trk_che_rec_gnt;
@@ -180,8 +186,11 @@ module rfl_chest_track (
       end else if (trk_che_rec_gnt) begin
         che_trk_rec_req <= 1'b0;
       end
-      if (rec_load) begin
-        rot_time <= trk_che_rec_time;
+      if (rec_load && !fin_dph) begin
+        rot_base <= trk_che_rec_time;
+        rot_time <= {RFL_TRK_TIME_W{1'b0}};
+      end else if (rec_load) begin
+        rot_time <= trk_che_rec_time - rot_base;
       end
     end
   end
@@ -270,14 +279,10 @@ module rfl_chest_track (
     end
   end
 
-  // Rotate each pilot by -2 pi R (k - 6 NRB) / (256 N) with R its symbol's
-  // timing record, so that a timing change between two DMRS symbols that
-  // the records hold leaves no ramp in their product. The phase difference
-  // takes the rotated pilots, the slope the plain ones.
-  // Rotate each pilot by -2 pi R (k - 6 NRB) / (256 N), R the symbol's
-  // timing record, so that a timing change between two DMRS symbols that
-  // the records hold leaves no ramp in their product. The phase difference
-  // takes the rotated pilots and the slope the plain ones.
+  // Rotate each pilot by -2 pi D (k - 6 NRB) / (256 N), D the window timing
+  // against the base, so that the slips and drift between two DMRS windows
+  // leave no ramp in their product. The phase difference takes the rotated
+  // pilots and the slope the plain ones.
   wire v_r;
   wire [1:0] value_r;
   wire [CHUNK_W-1:0] chunk_r;
@@ -608,7 +613,6 @@ module rfl_chest_track (
   wire owner_match = sum_valid && (sum_owner == job_owner) && (sum_sym < che_job_sym) && !dmrs_between;
   reg fin_v1;
   reg fin_v2;
-  reg fin_dph;
   reg [MSB_W-1:0] fin_sl_msb;
   reg [MSB_W-1:0] fin_dp_msb;
 

@@ -78,6 +78,7 @@ module rfl_tracking (
   localparam integer TRK_REC_AW = 5;
   localparam integer TRK_REC_W = RFL_TRK_PHASE_W + RFL_TRK_TIME_W;
   localparam integer TRK_OWN_W = TRK_REC_W + 1;
+  localparam integer TRK_WORD_W = TRK_OWN_W + RFL_TRK_TIME_W;
   localparam [TRK_REC_AW-1:0] TRK_CTX_STEP = RFL_NSYM[TRK_REC_AW-1:0];
 
   // Loops and measurements
@@ -88,6 +89,7 @@ module rfl_tracking (
   wire [         31:0] loop_rho;
   wire [         15:0] loop_phase16;
   wire [         15:0] loop_time16;
+  wire [         15:0] loop_window16;
   wire                 rec_rd_en;
   wire                 rec_rd_wait;
   wire [          4:0] rec_rd_addr;
@@ -178,7 +180,8 @@ module rfl_tracking (
       .trk_slip_late     (trk_slip_late),
       .loop_rho          (loop_rho),
       .loop_phase16      (loop_phase16),
-      .loop_time16       (loop_time16)
+      .loop_time16       (loop_time16),
+      .loop_window16     (loop_window16)
   );
 
   // A slip moves the grid but not the symbol on the air, so the carrier phase
@@ -226,20 +229,20 @@ module rfl_tracking (
   wire che_rd_gnt = che_trk_rec_req && !eq_trk_rd_en && !rec_rd_en;
   wire rec_ram_ren = eq_trk_rd_en || rec_rd_en || che_rd_gnt;
   wire [TRK_REC_AW-1:0] rec_ram_raddr = eq_trk_rd_en ? eq_rd_addr : rec_rd_en ? rec_rd_addr : che_rd_addr;
-  wire [TRK_OWN_W-1:0] rec_ram_rdata;
+  wire [TRK_WORD_W-1:0] rec_ram_rdata;
 
   assign rec_rd_wait = eq_trk_rd_en;
-  assign rec_rd_data = rec_ram_rdata;
+  assign rec_rd_data = rec_ram_rdata[TRK_OWN_W-1:0];
 
   rfl_ram_1r1w #(
       .DEPTH(TRK_REC_DEPTH),
-      .WIDTH(TRK_OWN_W),
+      .WIDTH(TRK_WORD_W),
       .AW   (TRK_REC_AW)
   ) u_rec (
       .clk      (clk),
       .ram_wen  (rec_wr),
       .ram_waddr(rec_wr_addr),
-      .ram_wdata({ctl_trk_phase_en, rec_phase, loop_time16}),
+      .ram_wdata({loop_window16, ctl_trk_phase_en, rec_phase, loop_time16}),
       .ram_ren  (rec_ram_ren),
       .ram_raddr(rec_ram_raddr),
       .ram_rdata(rec_ram_rdata)
@@ -293,8 +296,9 @@ module rfl_tracking (
   assign trk_rec_phase = eq_rec[TRK_REC_W-1:RFL_TRK_TIME_W];
   assign trk_rec_time = eq_rec[RFL_TRK_TIME_W-1:0];
 
-  // The chest's timing record is valid in the cycle after its grant
+  // The chest reads the window timing of its record, valid in the cycle
+  // after its grant
   assign trk_che_rec_gnt = che_rd_gnt;
-  assign trk_che_rec_time = che_rd_valid ? rec_ram_rdata[RFL_TRK_TIME_W-1:0] : {RFL_TRK_TIME_W{1'b0}};
+  assign trk_che_rec_time = che_rd_valid ? rec_ram_rdata[TRK_WORD_W-1-:RFL_TRK_TIME_W] : {RFL_TRK_TIME_W{1'b0}};
 
 endmodule

@@ -42,7 +42,8 @@ module rfl_trk_loops (
     output reg         trk_slip_late,
     output reg  [31:0] loop_rho,
     output wire [15:0] loop_phase16,
-    output wire [15:0] loop_time16
+    output wire [15:0] loop_time16,
+    output wire [15:0] loop_window16
 );
 
   localparam integer LP_W = 32;
@@ -51,6 +52,8 @@ module rfl_trk_loops (
   localparam integer LP_OUT16_W = 16;
   localparam integer LP_SHIFT_W = 5;
   localparam integer LP_LOCK_BASE = 8;
+  localparam integer LP_LOCK_DRIFT = 3;
+  localparam integer LP_WINDOW_W = 24;
   localparam [LP_W-1:0] LP_ONE_SAMPLE = 32'h0001_0000;
   localparam [LP_W-1:0] LP_SLIP_AT = 32'h0000_C000;
   localparam [LP_COUNT_W-1:0] LP_COUNT_MAX = {LP_COUNT_W{1'b1}};
@@ -206,6 +209,25 @@ module rfl_trk_loops (
     end
   end
 
+  // Window timing: the same slips and drift steps as the timing, without its
+  // measurements, so that it follows the windows alone. Only differences
+  // within a slot are used, so it wraps.
+  reg [LP_WINDOW_W-1:0] lp_window;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_window <= {LP_WINDOW_W{1'b0}};
+    end else if (srst) begin
+      lp_window <= {LP_WINDOW_W{1'b0}};
+    end else if (sym_grid_started) begin
+      lp_window <= {LP_WINDOW_W{1'b0}};
+    end else begin
+      lp_window <= lp_window + tau_drift[LP_WINDOW_W-1:0] + tau_slip[LP_WINDOW_W-1:0];
+    end
+  end
+
+  assign loop_window16 = lp_window[LP_WINDOW_W-1:LP_TIME_FRAC];
+
   // Slips: one toward zero once the grid is three quarters of a sample off
   // and no other slip waits. Decide in the cycle after the symbol end, so
   // the timing compared already holds that symbol's drift step.
@@ -268,11 +290,17 @@ module rfl_trk_loops (
   wire hold_now = (lp_count >= LP_HOLD_AFTER);
 
   // Lock: a DMRS or SSB frequency error within -2^k to 2^k - 1, k = LOCK_TH
-  // + 8. The counter is already clear in the cycle after a reference, so the
-  // hold-over clear never meets the reference that set the lock.
+  // + 8, with TRK_DRIFT within -2^(k-5) to 2^(k-5) - 1. A pull-in leaves a
+  // drift that the CP correlation removes within a slot, but the locked
+  // gains would take several slots over it, so the lock waits for the drift
+  // to settle. The counter is already clear in the cycle after a reference,
+  // so the hold-over clear never meets the reference that set the lock.
   wire [LP_SHIFT_W-1:0] lock_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_BASE[LP_SHIFT_W-1:0];
+  wire [LP_SHIFT_W-1:0] lock_drift_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_DRIFT[LP_SHIFT_W-1:0];
   wire signed [LP_W-1:0] meas_lock = meas >>> lock_k;
-  wire lock_in = (meas_lock == {LP_W{1'b0}}) || (meas_lock == {LP_W{1'b1}});
+  wire signed [LP_W-1:0] drift_lock = $signed(trk_drift) >>> lock_drift_k;
+  wire lock_in = ((meas_lock == {LP_W{1'b0}}) || (meas_lock == {LP_W{1'b1}})) &&
+      ((drift_lock == {LP_W{1'b0}}) || (drift_lock == {LP_W{1'b1}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -227,6 +227,7 @@ module tb_chest;
   int force_pattern;
   int force_layers;
   int force_dmrs;
+  int slips_max;
   int force_group;
   bit colored;
   int force_mu;
@@ -386,7 +387,10 @@ module tb_chest;
     bit unused;
     real phase;
     real tau;
-    int rec;
+    // Window timing relative to the job's first DMRS symbol, and the 16-bit
+    // word that tracking returns for it
+    int rel;
+    int win;
   endclass
 
   class job_c;
@@ -1569,6 +1573,9 @@ module tb_chest;
   real dph_cost_max;
   int dph_cost_n;
   int truth_n;
+  int pilot_n;
+  int pilot_slip_n;
+  real pilot_max;
   real truth_max;
   real truth_ref_max;
   real truth_allowed_max;
@@ -1695,6 +1702,7 @@ module tb_chest;
     real sl_re, sl_im, sl_err, dp_re, dp_im, dp_err, full_re, full_im, round_pow;
     bit skipped;
     int found;
+    int turn_p, turn_d;
     d = j.dm[k];
     found = -1;
     foreach (trk_q[i]) if (found < 0 && trk_q[i].ctx == j.ctx && trk_q[i].sym == d.sym) found = i;
@@ -1768,9 +1776,14 @@ module tb_chest;
     if (k == 0 || !t.dp_valid) return;
     dp = j.dm[k-1];
 
+    // Both symbols turn by their window timing against the job's first DMRS
+    // symbol, as the 16-bit difference of the words tracking returned
+    turn_p = int'($signed(16'(dp.win - j.dm[0].win)));
+    turn_d = int'($signed(16'(d.win - j.dm[0].win)));
+
     // Reference: sums over chunks of 8 carrier RBs of this symbol's pilots
     // times the conjugate of the previous symbol's chunk sums, each pilot
-    // first cut and rotated by its symbol's timing record as the block does
+    // first cut and rotated by its symbol's window timing as the block does
     dp_re = 0.0;
     dp_im = 0.0;
     dp_err = 0.0;
@@ -1796,17 +1809,17 @@ module tb_chest;
             p  = j.rb_base[r] + np;
             x2 = j.centre_distance2(v % 2, r, np);
             // The block's rotated pilots, from the pilots cut to 10 bits
-            rotate_pilot(dp.m_re[v*MAXPIL+p] >>> 2, dp.m_im[v*MAXPIL+p] >>> 2, dp.rec, x2, j.mu,
+            rotate_pilot(dp.m_re[v*MAXPIL+p] >>> 2, dp.m_im[v*MAXPIL+p] >>> 2, turn_p, x2, j.mu,
                          r1_re, r1_im);
-            rotate_pilot(d.m_re[v*MAXPIL+p] >>> 2, d.m_im[v*MAXPIL+p] >>> 2, d.rec, x2, j.mu,
+            rotate_pilot(d.m_re[v*MAXPIL+p] >>> 2, d.m_im[v*MAXPIL+p] >>> 2, turn_d, x2, j.mu,
                          r2_re, r2_im);
             s1_re[v] += real'(r1_re) * 4.0 * pow2(dp.pexp[v/2]);
             s1_im[v] += real'(r1_im) * 4.0 * pow2(dp.pexp[v/2]);
             s2_re[v] += real'(r2_re) * 4.0 * pow2(d.pexp[v/2]);
             s2_im[v] += real'(r2_im) * 4.0 * pow2(d.pexp[v/2]);
             // Exact rotation of the stored pilots, for the per-pilot sum
-            t1 = j.record_turn(dp.rec, v % 2, r, np);
-            t2 = j.record_turn(d.rec, v % 2, r, np);
+            t1 = j.record_turn(turn_p, v % 2, r, np);
+            t2 = j.record_turn(turn_d, v % 2, r, np);
             a0 = dp.st_re[v*MAXPIL+p];
             b0 = dp.st_im[v*MAXPIL+p];
             a1 = a0 * $cos(t1) - b0 * $sin(t1);
@@ -1890,7 +1903,24 @@ module tb_chest;
              miss,
              wrap(truth),
              allowed,
-             d.rec - dp.rec
+             turn_d - turn_p
+             ));
+
+      // Against the per-pilot sum of the specification on the stored
+      // pilots, with the same bound
+      miss = abs_r(wrap($atan2(real'(t.dp_im), real'(t.dp_re)) - $atan2(full_im, full_re)));
+      pilot_n++;
+      if (turn_d - turn_p >= 192 || turn_d - turn_p <= -192) pilot_slip_n++;
+      if (miss > pilot_max) pilot_max = miss;
+      checks++;
+      if (miss > allowed)
+        fail($sformatf(
+             "job %0d DMRS symbol %0d phase difference %f rad from the per-pilot sum, bound %f (timing change %0d/256)",
+             j.id,
+             d.sym,
+             miss,
+             allowed,
+             turn_d - turn_p
              ));
     end
   endtask
@@ -2009,7 +2039,7 @@ module tb_chest;
       ctx_busy[j.ctx] = 1;
       foreach (rec_set[j.ctx][s]) rec_set[j.ctx][s] = 1'b0;
       foreach (j.dm[k]) begin
-        rec_table[j.ctx][j.dm[k].sym] = j.dm[k].rec;
+        rec_table[j.ctx][j.dm[k].sym] = j.dm[k].win;
         rec_set[j.ctx][j.dm[k].sym] = 1'b1;
       end
       ctl_ctx_desc[j.ctx*RFL_D_W+:RFL_D_W] <= j.desc();
@@ -2228,7 +2258,9 @@ module tb_chest;
     int n_dm;
     for (int id = 0; id < jobs_total; id++) begin
       job_c j;
+      int win_base;
       j = new_job(id);
+      win_base = $urandom_range(0, 65535);
       n_dm = ($urandom_range(0, 4) == 0 && test_name != "abort" && !one_set) ? 2 : 1;
       if (force_dmrs > 0) n_dm = (force_dmrs == 3) ? $urandom_range(2, 3) : force_dmrs;
       for (int k = 0; k < n_dm; k++) begin
@@ -2240,9 +2272,16 @@ module tb_chest;
         // its set is free again for the third
         d.unused = (n_dm == 3 && k == 0);
         d.phase = urand(0.0, 6.283185307179586);
-        // The timing record R is the symbol's offset in 1/256 sample pairs
-        d.rec = $urandom_range(0, 1024) - 512;
-        d.tau = real'(d.rec) / 256.0;
+        // The symbol's offset in 1/256 sample pairs. With +SLIPS a later
+        // DMRS symbol moves by whole slips and a drift of up to a quarter of
+        // a sample from the one before. The window timing that tracking
+        // returns is the offset plus a base common to the job, in 16 bits.
+        if (k == 0 || slips_max == 0) d.rel = $urandom_range(0, 1024) - 512;
+        else
+          d.rel = j.dm[k-1].rel + 256 * ($urandom_range(0, 2 * slips_max) - slips_max) +
+              $urandom_range(0, 128) - 64;
+        d.tau = real'(d.rel) / 256.0;
+        d.win = (win_base + d.rel) & 16'hffff;
         d.set = -1;
         d.expo[0] = $urandom_range(4, 12);
         d.expo[1] = ($urandom_range(0, 2) == 0) ? d.expo[0] + $urandom_range(0, 3) - 1 : d.expo[0];
@@ -2430,6 +2469,7 @@ module tb_chest;
     one_set = $test$plusargs("ONESET");
     if (!$value$plusargs("LAYERS=%d", force_layers)) force_layers = 0;
     if (!$value$plusargs("DMRS=%d", force_dmrs)) force_dmrs = 0;
+    if (!$value$plusargs("SLIPS=%d", slips_max)) slips_max = 0;
     if (!$value$plusargs("GROUP=%d", force_group)) force_group = 0;
     colored = $test$plusargs("COLOR");
     if (!$value$plusargs("MU=%d", force_mu)) force_mu = 0;
@@ -2529,6 +2569,13 @@ module tb_chest;
           truth_max, truth_n, truth_ref_max, truth_bound, truth_allowed_max);
       checks++;
       if (truth_n == 0) fail("no phase difference checked against the truth");
+      $display(
+          "TRACKING phase difference against the per-pilot sum: largest %0.4f rad over %0d, %0d of them a slip or more apart",
+          pilot_max, pilot_n, pilot_slip_n);
+      if (slips_max > 0) begin
+        checks++;
+        if (pilot_slip_n == 0) fail("no phase difference checked across a slip");
+      end
     end
     $display("tb_chest: %0d timing records read", rec_reads);
     if (ratio_n > 0)

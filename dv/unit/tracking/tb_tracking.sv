@@ -769,6 +769,12 @@ module tb_tracking;
   int     worst_grid;
   longint windows;
 
+  real    grid_offset[NSYM];
+  real    window_bound = 0.08;
+  real    worst_window;
+  longint window_checked;
+  longint window_slipped;
+
   task automatic window_done(int slot, int sym, logic [0:0] ctx);
     longint offset;
     real    offset_real;
@@ -781,6 +787,7 @@ module tb_tracking;
 
     // Grid CP end against the signal's useful part, in samples
     offset_real = real'(cp_end_rx[sym] - u_rx[slot%2][sym]) - frac_rx[slot%2][sym];
+    grid_offset[sym] = offset_real;
     offset = longint'($floor(offset_real + 0.5));
     if (grid_check_on) begin
       if (offset > worst_grid) worst_grid = int'(offset);
@@ -797,9 +804,45 @@ module tb_tracking;
       che_slope_value = pack(re, im);
       che_dphase_on = 1'b0;
       if (sym == 11 && h_ok[2]) begin
-        correlate(11, 2, 0, re, im);
+        int  turn;
+        real moved;
+        int  n;
+        n = (sym_win_mu == 1'b1) ? 1024 : 2048;
+
+        // Turn symbol 11 by the window timing difference before the
+        // product, as the chest does
+        turn = s16(win_rec[ctx][11] - win_rec[ctx][2]);
+        re = 0.0;
+        im = 0.0;
+        for (int a = 0; a < 2; a++) begin
+          for (int k = 0; k < NSC; k++) begin
+            real angle, tr, ti;
+            angle = -TWO_PI * real'(turn) * real'(k - HALF_SPAN) / (256.0 * real'(n));
+            tr = h_re[11][a][k] * $cos(angle) - h_im[11][a][k] * $sin(angle);
+            ti = h_re[11][a][k] * $sin(angle) + h_im[11][a][k] * $cos(angle);
+            re += tr * h_re[2][a][k] + ti * h_im[2][a][k];
+            im += ti * h_re[2][a][k] - tr * h_im[2][a][k];
+          end
+        end
         che_dphase_value = pack(re, im);
         che_dphase_on = 1'b1;
+
+        // The window timings must follow the grid against the signal, slips
+        // included, to within the drift that TRK_TDRIFT misses over the nine
+        // symbols against the sample clock's true drift
+        moved = grid_offset[11] - grid_offset[2];
+        if (rec_check_on) begin
+          real rate;
+          real allowed;
+          rate = -drift_ppm * 1.0e-6 * real'((tx_mu == 1) ? 1096 : 2192);
+          allowed = window_bound + 9.0 * fabs(real'(s32(trk_tdrift)) / 65536.0 - rate);
+          window_checked++;
+          if (slips_at_sym[11] != slips_at_sym[2]) window_slipped++;
+          if (fabs(real'(turn) / 256.0 - moved) > worst_window) worst_window = fabs(real'(turn) / 256.0 - moved);
+          check(fabs(real'(turn) / 256.0 - moved) <= allowed, $sformatf(
+                "slot %0d: window timings of symbols 2 and 11 differ by %0.3f samples, the grid moved %0.3f against the signal, bound %0.3f",
+                slot, real'(turn) / 256.0, moved, allowed));
+        end
       end
       che_ctx_value = ctx;
       che_sym_value = sym;
@@ -965,6 +1008,17 @@ module tb_tracking;
     end
   end
 
+  // Frequency bound while locked, at every symbol end. A step leaves the
+  // lock set until a reference clears it, and the bound waits for the lock
+  // to fall and return. The lock may rise only with TRK_DRIFT within its
+  // limit.
+  real    lock_bound_hz;
+  real    worst_locked_hz;
+  longint locked_symbols;
+  int     lock_first_slot = -1;
+  bit     lock_last;
+  bit     lock_step_wait;
+
   // Hold-over bookkeeping
   int          slots_since_ref;
   bit          lost_seen;
@@ -993,6 +1047,7 @@ module tb_tracking;
     gear_from = -1;
     gear_to = -1;
     gear_ratio_bound = 0.0;
+    lock_bound_hz = 0.0;
     ctl_trk_kf_l = 4'd0;
     ctl_trk_lock_th = 4'd0;
     chest_on = 1'b1;
@@ -1094,6 +1149,23 @@ module tb_tracking;
         step_hz = 800.0;
         reset_slot = 60;
         run_slots = 66;
+      end
+      "lock": begin
+        // The recommended settings from a pull-in of 3 kHz, under 100 ppm of
+        // drift with slips, and a 1 kHz step: the frequency error must stay
+        // within the bound in every symbol that ends while locked, except
+        // from the step until the lock has fallen and returned
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
+        f_true = hz(3000.0);
+        ctl_ing_nco_freq = hz(-200.0);
+        drift_ppm = 100.0;
+        ctl_trk_kf_l = 4'd2;
+        ctl_trk_lock_th = 4'd6;
+        lock_bound_hz = 240.0;
+        step_slot = 16;
+        step_hz = 1000.0;
+        settle_slots = 10;
+        run_slots = 32;
       end
       "unlock": begin
         f_true = hz(400.0);
@@ -1315,6 +1387,26 @@ module tb_tracking;
               "frequency error %0.1f Hz at slot %0d", freq_error_hz(), slots_seen));
       end
     end
+    // Lock rule and the frequency bound while locked
+    if (!rst_n || srst) begin
+      lock_last = 1'b0;
+    end else begin
+      if (trk_locked && !lock_last && ctl_trk_kf_l != 4'd0) begin
+        if (lock_first_slot < 0) lock_first_slot = slots_seen;
+        check(s32(trk_drift) >= -(512 << ctl_trk_lock_th) / 64 &&
+              s32(trk_drift) < (512 << ctl_trk_lock_th) / 64, $sformatf(
+              "lock rose in slot %0d with TRK_DRIFT %0d", slots_seen, s32(trk_drift)));
+      end
+      lock_last = trk_locked;
+      if (lock_step_wait && !trk_locked) lock_step_wait = 1'b0;
+      if (lock_bound_hz > 0.0 && trk_freq_update && trk_locked && !lock_step_wait) begin
+        locked_symbols++;
+        if (fabs(freq_error_hz()) > worst_locked_hz) worst_locked_hz = fabs(freq_error_hz());
+        check(fabs(freq_error_hz()) <= lock_bound_hz, $sformatf(
+              "slot %0d: frequency error %0.1f Hz while locked, bound %0.0f", slots_seen,
+              freq_error_hz(), lock_bound_hz));
+      end
+    end
     if (trk_unlock_ev) unlock_events++;
     if (trk_slip_req) slips_seen++;
     if (trk_lost_ev) begin
@@ -1424,6 +1516,7 @@ module tb_tracking;
     if (slots_seen == step_slot && step_hz != 0.0) begin
       quiet_until = slots_seen + settle_slots;
       f_true = f_true + hz(step_hz);
+      lock_step_wait = 1'b1;
       $display("  cycle %0d: frequency step of %0.0f Hz", cycle, step_hz);
       step_hz = 0.0;
     end
@@ -1553,6 +1646,12 @@ module tb_tracking;
 
     $display("tb_tracking: %0d windows, %0d references, %0d record checks, %0d slips, %0d inserted and %0d dropped pairs",
              windows, refs_sent, rec_checked, slips_seen, inserted, deleted);
+    if (lock_bound_hz > 0.0) begin
+      $display("tb_tracking: lock first at slot %0d, %0d symbols ended while locked, worst error %0.1f Hz against %0.0f",
+               lock_first_slot, locked_symbols, worst_locked_hz, lock_bound_hz);
+      check(lock_first_slot >= 0 && lock_first_slot <= settle_slots, "no lock by the end of settling");
+      check(locked_symbols > 14 * (run_slots - settle_slots) / 2, "locked for less than half of the settled symbols");
+    end
     $display("tb_tracking: worst frequency error %0.1f Hz once settled, final %0.1f Hz", worst_freq_hz,
              freq_error_hz());
     $display("tb_tracking: worst record phase error %0.4f rad (symbol %0d), timing %0.3f samples (symbol %0d)",
@@ -1561,6 +1660,9 @@ module tb_tracking;
     $display("tb_tracking: %0d engine record reads waited for an equalizer read", read_collisions);
     $display("tb_tracking: %0d chest record reads compared, %0d cycles waited for the port", chest_reads,
              chest_wait_cycles);
+    $display("tb_tracking: %0d DMRS window timing differences checked, %0d across slips, worst %0.3f samples from the grid's move",
+             window_checked, window_slipped, worst_window);
+    if (test_name == "drift") check(window_slipped > 0, "no DMRS window timing difference checked across a slip");
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
     for (int k = 0; k < 5; k++) begin
@@ -1578,9 +1680,26 @@ module tb_tracking;
     $finish;
   endtask
 
-  // Chest reads of the timing record: granted in a cycle, the word in the
-  // next one. A read is compared with the equalizer's read of the same
-  // record just before it, unless a CP end may have rewritten it.
+  // Window timing, modelled from the slips the grid takes and the drift
+  // steps at symbol ends, and its value at every CP end of a job
+  longint win_model = 0;
+  logic [15:0] win_rec[2][NSYM];
+
+  always @(posedge clk) begin
+    if (!rst_n || srst || sym_grid_started) begin
+      win_model <= 0;
+    end else begin
+      win_model <= win_model +
+          ((sym_sym_end && sym_grid_run && ctl_trk_time_en) ? longint'(s32(trk_tdrift)) : 0) +
+          (!sym_slip_take ? 0 : sym_slip_take_late ? 65536 : -65536);
+    end
+    if (rst_n && !srst && sym_cp_end && sym_cp_end_job)
+      win_rec[sym_cp_end_ctx][sym_cp_end_sym] <= 16'(win_model >>> 8);
+  end
+
+  // Chest reads of the window timing: granted in a cycle, the word in the
+  // next one. A read is compared with the model's word for that record,
+  // unless a CP end may have rewritten it since.
   logic    che_rec_granted = 1'b0;
   longint  last_cp_end_cycle = -100;
   logic [15:0] che_rec_expect;
@@ -1604,14 +1723,14 @@ module tb_tracking;
       if (last_cp_end_cycle < che_rec_from - 1) begin
         chest_reads++;
         check(trk_che_rec_time == che_rec_expect, $sformatf(
-              "chest read of record %0d/%0d gave %0d, the equalizer's read %0d", che_rec_ctx,
+              "chest read of record %0d/%0d gave window timing %0d, the model %0d", che_rec_ctx,
               che_rec_sym, s16(trk_che_rec_time), s16(che_rec_expect)));
       end
       che_rec_req = 1'b0;
     end else if (!che_rec_req && read_cycle >= 0 && read_cycle + 2 == cycle) begin
       // Ask a few cycles later, so that some reads meet the others
       che_rec_at = cycle + rnd_range(1, 24);
-      che_rec_expect = rec_hold_time;
+      che_rec_expect = win_rec[read_ctx][read_sym];
       che_rec_from = read_cycle;
       che_rec_next_ctx = read_ctx;
       che_rec_next_sym = 4'(read_sym);
