@@ -294,17 +294,23 @@ terms aligned to the larger block exponent.
   symbol just before it.
 
 Each pilot of the phase difference is first rotated by
-``-2 pi R (k - 6 NRB) / (256 N)``, where ``R`` is the timing record of its
-symbol and ``k`` the subcarrier at the middle of its CDM pair. A slip or
-drift between the two symbols then leaves no phase ramp in their product, so
-the chunks no longer weight a ramp by their power. At the start of a DMRS job
-the unit asks tracking for ``R`` (``che_trk_rec_req``) and latches it from
-``trk_che_rec_time`` in the cycle after the grant. Despreading carries each
-pilot's RB and pair (``che_ls_trk_place``, 9 bits) in place of the chunk
-number, so the rotator knows ``k`` also across allocation gaps.
+``-2 pi D (k - 6 NRB) / (256 N)``, where ``k`` is the subcarrier at the
+middle of its CDM pair and ``D`` the window timing of its symbol less that of
+the job's first DMRS symbol, in 1/256 sample pairs. Two DMRS symbols of a job
+are then turned against each other by the timing difference of their
+windows, every slip between them included, so a slip or drift between them
+leaves no phase ramp in their product and the chunks no longer weight a ramp
+by their power. At the start of a DMRS job the unit asks tracking for the
+window timing of the symbol's record (``che_trk_rec_req``) and takes it from
+``trk_che_rec_time`` in the cycle after the grant. A measurement that finds
+no earlier symbol of its job in the summary keeps that word as the base and
+turns its pilots by zero, and a later one turns them by its word less the
+base, a 16-bit difference. Despreading carries each pilot's RB and pair
+(``che_ls_trk_place``, 9 bits) in place of the chunk number, so the rotator
+knows ``k`` also across allocation gaps.
 
 The rotator (``rfl_chest_rotate``) takes eight stages after the pilot's
-first register. The first multiplies ``R`` by an index of the pilot's place
+first register. The first multiplies ``D`` by an index of the pilot's place
 in one 16 by 11 bit multiplier, alone in its stage. The second forms the
 angle in ``2^-14`` turns with one add and takes the nearest quarter turn by
 swaps and ones' complements. Five stages run ten CORDIC iterations, two
@@ -317,8 +323,8 @@ same for every pilot, so only the products' scale changes. By calculation
 the ten iterations leave at most 0.003 rad of the angle, and the rounding
 to 11 bits adds up to 0.006 rad for a pilot of 100 LSBs. With eight
 iterations the residual at a zero angle is a steady 0.007 rad, which a small
-record would turn into a bias. The slope takes the plain pilots, since a
-rotation would move it by the record.
+timing difference would turn into a bias. The slope takes the plain pilots,
+since a rotation would move it by the timing difference.
 
 The rotation costs 470 flip-flops and no multiplier with both operands 12
 bits or wider (coarse step of ``make synth`` on the whole block, 6,445
@@ -339,11 +345,13 @@ leaves no summary.
 The chunk summary costs accuracy against the per-pilot sum ``sum of
 h'_d(n) conj(h'_p(n))``. For a channel that is static apart from a common
 phase, both give that phase exactly, and with the rotation this also holds
-under a timing change that the records hold. A channel that changes across a
-chunk lowers its sum, so the chunks are weighted differently from the pilots.
-The unit test reports the angle between the two under its own channel
-(independent phase per PRG and layer, up to two samples of timing offset per
-DMRS symbol, which its records hold exactly), see the measured table.
+under a timing change that the window timings hold. A channel that changes
+across a chunk lowers its sum, so the chunks are weighted differently from
+the pilots. The unit test reports the angle between the two under its own
+channel (independent phase per PRG and layer, up to two samples of timing
+offset per DMRS symbol, which its window timings hold exactly), see the
+measured table, and the ``track_timing`` and ``track_slips`` tests hold the
+measurement to the per-pilot sum.
 
 The carrier phase of the two symbols is not removed here. Tracking rotates
 ``che_trk_dphase`` by the carrier phase difference of the two symbols.
@@ -377,13 +385,13 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
      - The earlier DMRS symbol of the phase difference
    * - ``che_trk_rec_req``
      - 1
-     - Asks for the timing record, from the job's start until the grant
+     - Asks for the window timing, from the job's start until the grant
    * - ``che_trk_rec_ctx``, ``che_trk_rec_sym``
      - 1, 4
      - Context and symbol of the record
    * - ``trk_che_rec_gnt``, ``trk_che_rec_time``
      - 1, 16
-     - Grant, and the record in the cycle after it
+     - Grant, and the record's window timing in the cycle after it
 
 Both results are scaled by a power of two chosen for each measurement, the
 same for I and Q, so that the larger of ``|I|`` and ``|Q|`` lies in
@@ -551,9 +559,16 @@ covariance operations and the coefficient port timing.
      - the same with 2 RB PRGs of independent power and phase, little
        noise, and 15 and 30 kHz. Every phase difference must lie within 0.01
        rad plus five times the RMS angle of the pilots' roundings of the true
-       phase change at the carrier centre. With the rotation removed (records
-       read as zero, on a copy of the RTL) both tests fail, by up to 2.79 and
-       3.07 rad
+       phase change at the carrier centre, and within the same bound of the
+       per-pilot sum of the specification on the stored pilots. With the
+       rotation removed (its timing input held at zero on a copy of the RTL
+       in which it still took the timing records) both tests failed, by up
+       to 2.79 and 3.07 rad
+   * - ``track_slips_*``
+     - the same checks with the later DMRS symbols of a job moved by up to
+       four whole slips and a quarter sample of drift from the one before,
+       and the window timings on a random 16-bit base, so that their
+       differences also wrap
    * - ``srst_*``, ``rst_*``, ``two_srst_*``, ``two_rst_*``
      - soft and hardware reset in the middle of traffic, then new jobs
    * - ``throughput``

@@ -92,13 +92,20 @@ specification.
        frequency loop every slot.
      - Serious
      - Phases are compared only between DMRS symbols of one job or within one
-       SSB.
-     - ``test-chest`` (phase only within one job), ``test-tracking``, top
-       tests ``trk_indep_slots`` (a new channel every slot, NCO frequency
-       read back every symbol and within its bound at every slot end, every
-       step against the model's CP correlation) and ``trk_indep_symbols``
-       (within the bound in every symbol, a listed known issue because the
-       tests' bound is below the loop's noise)
+       SSB. The pilots of the later DMRS symbol are turned by the timing
+       difference of the two symbols' windows, which holds every slip taken
+       between them and the drift of TRK_TDRIFT but no timing measurement, so
+       that slips after the first symbol's record leave no ramp in the
+       product.
+     - ``test-chest`` (phase only within one job, ``track_slips_*`` against
+       the truth and the per-pilot sum across up to four slips),
+       ``test-tracking`` (``drift``: window timings against the grid's move
+       across slips), top tests ``trk_drift_selective`` (seeds 86 and 87,
+       every DMRS step against the model across slips), ``trk_indep_slots``
+       (a new channel every slot, NCO frequency read back every symbol and
+       within its bound at every slot end, every step against the model's CP
+       correlation) and ``trk_indep_symbols`` (within the bound in every
+       symbol)
    * - R9
      - The noise variance in PDCCH beats comes from an older PDSCH slot, or is
        zero after reset.
@@ -189,8 +196,9 @@ specification.
      - ``test-tracking`` (records with the carrier phase), ``test-equalizer``
        (rotation by random records), top tests ``trk_carrier_30k`` and
        ``trk_carrier_15k`` (loops off, slips inside the slot), and the loop
-       tests ``trk_step``, ``trk_indep_slots`` and ``trk_pull_in`` (a listed
-       known issue) at 3.5 GHz
+       tests ``trk_step``, ``trk_indep_slots``, ``trk_pull_in`` and
+       ``trk_drift_selective`` at 3.5 GHz, where every DMRS step removes the
+       carrier phase through the records
    * - C2
      - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
        the estimate is the PDSCH channel times the square root of two, the
