@@ -562,16 +562,22 @@ have to wait. Every test must see at least 10 engine reads that wait.
      - Value
    * - Largest frequency error once settled, over ``pull_in``, ``pull_in_mu0``,
        ``drift``, ``ssb``, ``unlock``, ``srst`` and ``hwreset``
-     - 27.7 Hz (``srst``, ``hwreset``)
+     - 25.7 Hz (``srst``, ``hwreset``)
    * - Largest common phase left after the record correction, all tests
-     - 0.057 rad (``pull_in``), 0.047 rad (``drift``)
+     - 0.064 rad (``pull_in``), 0.043 rad (``drift``)
    * - Largest timing left after the record correction
-     - 0.176 sample pairs (``ssb``), 0.142 (``unlock``), 0.091 (``drift``)
+     - 0.171 sample pairs (``ssb``), 0.121 (``unlock``), 0.079 (``drift``)
    * - Slips in ``drift``, with the window inside the CP throughout
      - 166
+   * - Window timings of symbols 2 and 11 against the grid's move, ``drift``
+     - 0.056 sample pairs at most over 20 slots, each with slips between
+       the two symbols
+   * - ``lock``: first slot with the lock, symbols ended while locked,
+       largest frequency error while locked
+     - slot 7, 256, 39.8 Hz against 240 Hz
    * - Measurement errors with the loops open (``open``): DMRS phase, SSB
        phase, CP correlation, DMRS slope, SSB slope
-     - 6.6 Hz, 35.8 Hz, 85.4 Hz, 0.027 and 0.012 sample pairs
+     - 6.5 Hz, 24.8 Hz, 75.8 Hz, 0.031 and 0.016 sample pairs
    * - Checker failures (NCO continuity, one slip per symbol, window inside
        the ISI-free part, no lost reference, engine read waits)
      - 0
