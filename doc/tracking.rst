@@ -330,6 +330,13 @@ drift limit of ``2^(LOCK_TH+3)``, 512 at LOCK_TH 6, is a drift of about
 half the lock threshold per slot. The unit test ``gear`` measures the ratio
 on the RTL (see Verification).
 
+The specification recommends KF_P 3, KF_I 8, KF_L 2 and LOCK_TH 6 for both
+acquisition and tracking (section Tracking, Settings). With them the unit
+test ``lock`` pulls in from 3,200 Hz under 100 ppm of drift, takes the lock
+in slot 7 once TRK_DRIFT has come below 512, and keeps the frequency error
+within 39.8 Hz in every symbol that ends while locked, a 1 kHz step
+included once the lock has fallen and returned.
+
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
 forth. A slip is requested two cycles after a symbol end and is taken at the
