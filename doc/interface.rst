@@ -1099,15 +1099,15 @@ positive when the grid is late, and TRK_TIME reads ``tau / 256``.
   ``KF_I - b`` no less than 0. LOCK is the value in the cycle in which the
   error is formed.
 * A DMRS or SSB phase measurement sets LOCK when its error ``e`` lies from
-  ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8`` and TRK_DRIFT, in the
-  same cycle, lies from ``-2^(k-5)`` to ``2^(k-5) - 1``, and clears it
-  otherwise. The first slot start that makes HOLD read 1 clears it, and so
-  do both resets. With KF_L 0 the lock has no effect on the loop. The drift
-  condition keeps the lock off while TRK_DRIFT still holds what a pull-in
-  or a step has put into it. At the unlocked gains the CP correlation
-  takes that drift out within about a slot, while the locked gains would
-  take several slots over it and meanwhile hold the frequency off by about
-  the drift of one slot.
+  ``-2^k`` to ``2^k - 1`` with ``k = LOCK_TH + 8`` and, when KF_L is not 0,
+  TRK_DRIFT in the same cycle lies from ``-2^(k-5)`` to ``2^(k-5) - 1``. It
+  clears LOCK otherwise. The first slot start that makes HOLD read 1 clears
+  it, and so do both resets. With KF_L 0 the lock has no effect on the loop
+  and the drift is not compared. The drift condition keeps the locked gains
+  off while TRK_DRIFT still holds what a pull-in or a step has put into it.
+  At the unlocked gains the CP correlation takes that drift out within about
+  a slot, while the locked gains would take several slots over it and
+  meanwhile hold the frequency off by about the drift of one slot.
 * At every symbol end of a running grid TRK_FREQ takes the loop frequency,
   TRK_DRIFT is then added to the loop frequency when FREQ_EN is set, and the
   NCO uses NCO_FREQ plus TRK_FREQ from the next pair on. A drift step

@@ -290,17 +290,18 @@ module rfl_trk_loops (
   wire hold_now = (lp_count >= LP_HOLD_AFTER);
 
   // Lock: a DMRS or SSB frequency error within -2^k to 2^k - 1, k = LOCK_TH
-  // + 8, with TRK_DRIFT within -2^(k-5) to 2^(k-5) - 1. A pull-in leaves a
-  // drift that the CP correlation removes within a slot, but the locked
-  // gains would take several slots over it, so the lock waits for the drift
-  // to settle. The counter is already clear in the cycle after a reference,
-  // so the hold-over clear never meets the reference that set the lock.
+  // + 8, and with KF_L above 0 also TRK_DRIFT within -2^(k-5) to 2^(k-5) -
+  // 1. A pull-in leaves a drift that the CP correlation removes within a
+  // slot, but the locked gains would take several slots over it, so the
+  // gear waits for the drift to settle. The counter is already clear in the
+  // cycle after a reference, so the hold-over clear never meets the
+  // reference that set the lock.
   wire [LP_SHIFT_W-1:0] lock_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_BASE[LP_SHIFT_W-1:0];
   wire [LP_SHIFT_W-1:0] lock_drift_k = {1'b0, ctl_trk_lock_th} + LP_LOCK_DRIFT[LP_SHIFT_W-1:0];
   wire signed [LP_W-1:0] meas_lock = meas >>> lock_k;
   wire signed [LP_W-1:0] drift_lock = $signed(trk_drift) >>> lock_drift_k;
   wire lock_in = ((meas_lock == {LP_W{1'b0}}) || (meas_lock == {LP_W{1'b1}})) &&
-      ((drift_lock == {LP_W{1'b0}}) || (drift_lock == {LP_W{1'b1}}));
+      ((drift_lock == {LP_W{1'b0}}) || (drift_lock == {LP_W{1'b1}}) || (ctl_trk_kf_l == 4'd0));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
