@@ -254,8 +254,8 @@ steer it and the CP correlation should only fill the symbols between. The
 lock does this with one flag and two shift offsets.
 
 A DMRS or SSB phase error ``e`` sets ``trk_locked`` when ``e >>> (LOCK_TH +
-8)`` and ``TRK_DRIFT >>> (LOCK_TH + 3)`` are both 0 or -1, and clears it
-otherwise. The flag is also cleared by the
+8)`` is 0 or -1 and, with KF_L above 0, ``TRK_DRIFT >>> (LOCK_TH + 3)`` is
+too, and clears it otherwise. The flag is also cleared by the
 slot counter of hold-over once it reaches 2, and by both resets. With KF_L
 0 it only reports the lock, which lets you check the loop against the
 specification's bound without the lock's gains. It is
