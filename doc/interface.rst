@@ -1067,9 +1067,9 @@ TIMING_UNLOCK, and slips continue at one per symbol.
   pilot of ``d`` against the pilot of ``p`` at the same subcarrier by the
   timing difference of their two windows, ``omega(d) - omega(p)``, which
   holds every slip that the grid took between the two windows and the drift
-  steps of TRK_TDRIFT between them. A timing measurement that moves ``tau`` between
-  the two symbols does not enter it, because it corrects the estimate of
-  where the signal lies and does not move a window. With the pilots so
+  steps of TRK_TDRIFT between them. A timing measurement that moves ``tau``
+  between the two symbols does not enter it, because it corrects the
+  estimate of where the signal lies and does not move a window. With the pilots so
   aligned the chunk product has the angle of the per-pilot sum
   ``sum h'_d conj(h'_p)`` to within its noise, whatever the channel's power
   across the band. What is left is a ramp of the drift that TRK_TDRIFT
@@ -1166,9 +1166,7 @@ The loop pulls in from the few kilohertz that search leaves at the unlocked
 gains, and LOCK first reads 1 at the first DMRS or SSB phase after the
 error has come within the threshold and the drift within its limit. A step
 of the received carrier's offset is followed by the unlocked gains once the
-next DMRS or SSB phase has cleared LOCK. You can use KF_P 2 and KF_I 6 with
-KF_L 0 to pull in faster, and change to the recommended settings once LOCK
-reads 1.
+next DMRS or SSB phase has cleared LOCK.
 
 The frequency error, NCO_FREQ plus TRK_FREQ against the offset of the
 received carrier, stays within 0.8 % of the subcarrier spacing (240 Hz at
