@@ -1158,15 +1158,16 @@ channels, with a symbol-level model of the loop. In a slot whose channel
 fades over much of the carrier the CP measurement and the loop scatter two
 to three times as much.
 
-**Settings.** The recommended settings are FREQ_EN and PHASE_EN set, KF_P
-3, KF_I 8, KF_L 2 and LOCK_TH 6, which is a lock threshold of 117 Hz and a
-drift limit of 512 NCO_FREQ units (3.7 Hz) per symbol, at either
-subcarrier spacing. They need no change between acquisition and tracking.
-The loop pulls in from the few kilohertz that search leaves at the unlocked
-gains, and LOCK first reads 1 at the first DMRS or SSB phase after the
-error has come within the threshold and the drift within its limit. A step
-of the received carrier's offset is followed by the unlocked gains once the
-next DMRS or SSB phase has cleared LOCK.
+**Settings.** For tracking the recommended settings are FREQ_EN and
+PHASE_EN set, KF_P 3, KF_I 8, KF_L 2 and LOCK_TH 6, which is a lock
+threshold of 117 Hz and a drift limit of 512 NCO_FREQ units (3.7 Hz) per
+symbol, at either subcarrier spacing. Pull in with KF_P 2, KF_I 6 and KF_L
+0 at LOCK_TH 6, and change to the tracking settings once LOCK reads 1. At
+KF_P 3 and KF_I 8 a pull-in of a few kilohertz charges TRK_DRIFT so far that
+the error can stay above the lock threshold for several slots. After the
+change the next DMRS or SSB phase also compares TRK_DRIFT, and keeps LOCK
+only once the drift has settled. A step of the received carrier's offset is
+followed by the unlocked gains once a DMRS or SSB phase has cleared LOCK.
 
 The frequency error, NCO_FREQ plus TRK_FREQ against the offset of the
 received carrier, stays within 0.8 % of the subcarrier spacing (240 Hz at
