@@ -330,12 +330,17 @@ drift limit of ``2^(LOCK_TH+3)``, 512 at LOCK_TH 6, is a drift of about
 half the lock threshold per slot. The unit test ``gear`` measures the ratio
 on the RTL (see Verification).
 
-The specification recommends KF_P 3, KF_I 8, KF_L 2 and LOCK_TH 6 for both
-acquisition and tracking (section Tracking, Settings). With them the unit
-test ``lock`` pulls in from 3,200 Hz under 100 ppm of drift, takes the lock
-in slot 7 once TRK_DRIFT has come below 512, and keeps the frequency error
-within 39.8 Hz in every symbol that ends while locked, a 1 kHz step
-included once the lock has fallen and returned.
+The specification recommends a pull-in at KF_P 2, KF_I 6 and KF_L 0, and
+KF_P 3, KF_I 8, KF_L 2 and LOCK_TH 6 for tracking once LOCK reads 1
+(section Tracking, Settings). The unit test ``lock_acq`` runs that sequence,
+and ``lock`` runs the tracking settings from the start. In ``lock`` the loop
+pulls in from 3,200 Hz under 100 ppm of drift, takes the lock in slot 7 once
+TRK_DRIFT has come below 512, and keeps the frequency error within 39.8 Hz
+in every symbol that ends while locked, a 1 kHz step included once the lock
+has fallen and returned. At the top level, with the channel of
+``trk_pull_in``, the tracking settings from the start pulled in from 2 kHz
+only to an error of 100 to 300 Hz over slots 2 to 5 and never took the lock,
+which is why the pull-in uses the faster gains.
 
 The slip threshold of three quarters of a sample leaves a quarter of a sample
 of hysteresis after each slip, so noise does not make the grid step back and
@@ -552,6 +557,9 @@ have to wait. Every test must see at least 10 engine reads that wait.
        TRK_DRIFT within its limit, and the frequency error must stay within
        240 Hz in every symbol that ends while it is set, except from the
        step until the lock has fallen
+   * - ``lock_acq``
+     - As ``lock``, but pulling in at KF_P 2, KF_I 6 and KF_L 0 and
+       changing to the tracking settings when LOCK first reads 1
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
        first cycle after it a record read must return zero and every result
@@ -582,6 +590,8 @@ have to wait. Every test must see at least 10 engine reads that wait.
    * - ``lock``: first slot with the lock, symbols ended while locked,
        largest frequency error while locked
      - slot 7, 256, 39.8 Hz against 240 Hz
+   * - ``lock_acq``: the same
+     - slot 3 (the change of gains), 298, 151.3 Hz against 240 Hz
    * - Measurement errors with the loops open (``open``): DMRS phase, SSB
        phase, CP correlation, DMRS slope, SSB slope
      - 6.5 Hz, 24.8 Hz, 75.8 Hz, 0.031 and 0.016 sample pairs
@@ -599,7 +609,8 @@ port, 1 to 24 cycles later, where it requires its own window timing for that
 record, unless a CP end came in between. Every test must compare at least 10
 such reads.
 The list runs every test on seed 1 and ``drift``, ``ssb``, ``srst`` and
-``lock`` also on seed 2.
+``lock`` also on seed 2. The figures above are from runs of this RTL, with
+``lock_acq`` run alone after the others.
 
 In ``gear`` (seed 1) the CP measurements scattered by 78.9 Hz RMS over slots
 10 to 39 and the loop by 4.0 Hz, a ratio of 0.051. The lock held at all 30

@@ -1018,6 +1018,8 @@ module tb_tracking;
   int     lock_first_slot = -1;
   bit     lock_last;
   bit     lock_step_wait;
+  bit     lock_gear_switch;
+  int     lock_switch_slot = -1;
 
   // Hold-over bookkeeping
   int          slots_since_ref;
@@ -1048,6 +1050,9 @@ module tb_tracking;
     gear_to = -1;
     gear_ratio_bound = 0.0;
     lock_bound_hz = 0.0;
+    lock_gear_switch = 1'b0;
+    ctl_trk_kf_p = 4'd3;
+    ctl_trk_kf_i = 4'd8;
     ctl_trk_kf_l = 4'd0;
     ctl_trk_lock_th = 4'd0;
     chest_on = 1'b1;
@@ -1162,6 +1167,25 @@ module tb_tracking;
         ctl_trk_kf_l = 4'd2;
         ctl_trk_lock_th = 4'd6;
         lock_bound_hz = 240.0;
+        step_slot = 16;
+        step_hz = 1000.0;
+        settle_slots = 10;
+        run_slots = 32;
+      end
+      "lock_acq": begin
+        // Acquisition at KF_P 2, KF_I 6 and KF_L 0, then the tracking gains
+        // with the lock once LOCK first reads 1, as the specification
+        // recommends, with the checks of lock
+        ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
+        f_true = hz(3000.0);
+        ctl_ing_nco_freq = hz(-200.0);
+        drift_ppm = 100.0;
+        ctl_trk_kf_p = 4'd2;
+        ctl_trk_kf_i = 4'd6;
+        ctl_trk_kf_l = 4'd0;
+        ctl_trk_lock_th = 4'd6;
+        lock_bound_hz = 240.0;
+        lock_gear_switch = 1'b1;
         step_slot = 16;
         step_hz = 1000.0;
         settle_slots = 10;
@@ -1391,13 +1415,22 @@ module tb_tracking;
     if (!rst_n || srst) begin
       lock_last = 1'b0;
     end else begin
-      if (trk_locked && !lock_last && ctl_trk_kf_l != 4'd0) begin
+      if (trk_locked && !lock_last && (ctl_trk_kf_l != 4'd0 || lock_gear_switch)) begin
         if (lock_first_slot < 0) lock_first_slot = slots_seen;
+      end
+      if (trk_locked && !lock_last && ctl_trk_kf_l != 4'd0) begin
         check(s32(trk_drift) >= -(512 << ctl_trk_lock_th) / 64 &&
               s32(trk_drift) < (512 << ctl_trk_lock_th) / 64, $sformatf(
               "lock rose in slot %0d with TRK_DRIFT %0d", slots_seen, s32(trk_drift)));
       end
       lock_last = trk_locked;
+      if (lock_gear_switch && trk_locked && lock_switch_slot < 0) begin
+        lock_switch_slot = slots_seen;
+        ctl_trk_kf_p = 4'd3;
+        ctl_trk_kf_i = 4'd8;
+        ctl_trk_kf_l = 4'd2;
+        $display("  cycle %0d: tracking gains with the lock from slot %0d", cycle, slots_seen);
+      end
       if (lock_step_wait && !trk_locked) lock_step_wait = 1'b0;
       if (lock_bound_hz > 0.0 && trk_freq_update && trk_locked && !lock_step_wait) begin
         locked_symbols++;
