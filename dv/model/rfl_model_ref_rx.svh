@@ -253,22 +253,24 @@ class rfl_ref_rx;
 
   // DMRS phase between DMRS symbols p < d of a job, whose windows start at
   // pairs first_p and first_d, in turns. Each despread pilot is first turned
-  // by its symbol's timing record rec_p or rec_d (1/256 sample pairs) at the
-  // middle subcarrier of its CDM pair, then sum h'_d conj(h'_p) is taken over
-  // pilots, antennas and layers. sd_turns is the deviation that the rounding
-  // of the FFT output gives the angle. chunk_turns is the angle of the same
-  // products formed from sums over 8-RB chunks, and chunk_power the power of
-  // symbol p's pilots per chunk.
+  // by its symbol's window timing time_p or time_d (1/256 sample pairs) at
+  // the middle subcarrier of its CDM pair, and summed per antenna, layer and
+  // 8-RB chunk of the carrier. The angle is that of the sum over chunks,
+  // antennas and layers of S_d conj(S_p). sd_turns is the deviation that the
+  // rounding of the FFT output gives it. pilot_turns is the angle of the
+  // same products taken pilot by pilot, and chunk_power the power of symbol
+  // p's pilots per chunk.
   function real dmrs_phase_turns(rfl_carrier c, rfl_job job, int p, int d, longint first_p,
-                                 longint first_d, int rec_p, int rec_d, output real sd_turns,
-                                 output real chunk_turns, output real chunk_power[]);
+                                 longint first_d, real time_p, real time_d, output real sd_turns,
+                                 output real pilot_turns, output real chunk_power[]);
     int n = c.fft_size();
     int np = job.pilots_per_rb();
     int chunks = (c.nrb + 7) / 8;
     int size = 2 * 2 * np * c.nrb;
     int sym[2];
     longint first[2];
-    int rec[2];
+    real rec[2];
+    int count[];
     real q[2];
     real h_re[2][], h_im[2][], sum_re[2][], sum_im[2][];
     bit used[];
@@ -276,7 +278,9 @@ class rfl_ref_rx;
     real acc_re = 0.0, acc_im = 0.0, var_sum = 0.0, chunk_re = 0.0, chunk_im = 0.0;
     sym = '{p, d};
     first = '{first_p, first_d};
-    rec = '{rec_p, rec_d};
+    rec = '{time_p, time_d};
+    count = new[4 * chunks];
+    foreach (count[i]) count[i] = 0;
     used = new[size];
     foreach (used[i]) used[i] = 0;
     chunk_power = new[chunks];
@@ -309,7 +313,7 @@ class rfl_ref_rx;
           if (!job.rb_allocated(c, r)) continue;
           for (int j = 0; j < np; j++) begin
             real k_mid = 12.0 * r + 0.5 * real'(job.pilot_re(j, 0, port) + job.pilot_re(j, 1, port));
-            real angle = -2.0 * RFL_PI * real'(rec[s]) * (k_mid - 6.0 * c.nrb) / (256.0 * n);
+            real angle = -2.0 * RFL_PI * rec[s] * (k_mid - 6.0 * c.nrb) / (256.0 * n);
             for (int a = 0; a < 2; a++) begin
               real acc_p_re = 0.0, acc_p_im = 0.0, r_re, r_im, wf;
               int m = np * (c.crb0 + r) + j;
@@ -328,6 +332,7 @@ class rfl_ref_rx;
               h_im[s][i] = acc_p_re * $sin(angle) + acc_p_im * $cos(angle);
               sum_re[s][g] += h_re[s][i];
               sum_im[s][g] += h_im[s][i];
+              if (s == 0) count[g]++;
               used[i] = 1;
               if (s == 0) chunk_power[r / 8] += h_re[s][i] ** 2 + h_im[s][i] ** 2;
             end
@@ -336,22 +341,25 @@ class rfl_ref_rx;
       end
     end
 
-    // Products per pilot, and the rounding of both factors (q^2/12 per part
-    // before the despreading average)
+    // Products per pilot
     foreach (used[i]) begin
       if (!used[i]) continue;
       acc_re += h_re[1][i] * h_re[0][i] + h_im[1][i] * h_im[0][i];
       acc_im += h_im[1][i] * h_re[0][i] - h_re[1][i] * h_im[0][i];
-      var_sum += (h_re[0][i] ** 2 + h_im[0][i] ** 2) * q[1] * q[1] / 12.0 +
-          (h_re[1][i] ** 2 + h_im[1][i] ** 2) * q[0] * q[0] / 12.0;
     end
+    pilot_turns = $atan2(acc_im, acc_re) / (2.0 * RFL_PI);
+
+    // Products per chunk, and the rounding of both factors (q^2/12 per part
+    // and pilot before the despreading average)
     for (int g = 0; g < 4 * chunks; g++) begin
       chunk_re += sum_re[1][g] * sum_re[0][g] + sum_im[1][g] * sum_im[0][g];
       chunk_im += sum_im[1][g] * sum_re[0][g] - sum_re[1][g] * sum_im[0][g];
+      var_sum += real'(count[g]) * ((sum_re[0][g] ** 2 + sum_im[0][g] ** 2) * q[1] * q[1] +
+                                    (sum_re[1][g] ** 2 + sum_im[1][g] ** 2) * q[0] * q[0]) / 12.0;
     end
-    chunk_turns = $atan2(chunk_im, chunk_re) / (2.0 * RFL_PI);
-    sd_turns = $sqrt(var_sum / 2.0) / $sqrt(acc_re * acc_re + acc_im * acc_im) / (2.0 * RFL_PI);
-    return $atan2(acc_im, acc_re) / (2.0 * RFL_PI);
+    sd_turns = $sqrt(var_sum / 2.0) / $sqrt(chunk_re * chunk_re + chunk_im * chunk_im) /
+        (2.0 * RFL_PI);
+    return $atan2(chunk_im, chunk_re) / (2.0 * RFL_PI);
   endfunction
 
   // Records of a slot whose first sample is pair slot_first. The carrier

@@ -59,6 +59,16 @@ class rfl_scoreboard extends rfl_beat_listener;
   real fit_time_seen = 0.0;
   int fit_errors = 0;
 
+  // Common phase per symbol that a test predicts for a job's tag, in turns:
+  // the residual phase that the loop left against the DMRS symbol, less the
+  // records' Phi. A predicted symbol is held to fit_phase_rad around it.
+  // Likewise the ramp in sample pairs that the block's timing records leave
+  // against the grid's true timing, held to fit_time_predicted around it.
+  real phase_expected[int][14];
+  real time_expected[int][14];
+  real fit_time_predicted = 0.1;
+  int phase_predicted = 0;
+
   // Every compared beat goes to this file with +BEAT_DUMP=<path>, for diagnosis
   int dump_fd = 0;
 
@@ -351,7 +361,8 @@ class rfl_scoreboard extends rfl_beat_listener;
                             ref real rot_re[], ref real rot_im[]);
     int nfft = j.c.fft_size();
     real z_re[], z_im[], f[];
-    real x_re, x_im, sinr, angle, phi, tau, limit, best, best_tau, best_re, best_im;
+    real x_re, x_im, sinr, angle, phi, tau, limit, best, best_tau, best_re, best_im, deviation;
+    real center, span;
     real sum_re, sum_im;
     int sym, sc, layer, d;
     int idx[$];
@@ -369,13 +380,20 @@ class rfl_scoreboard extends rfl_beat_listener;
       for (int i = 0; i < n; i++) if (expected[i].sym == l) idx.push_back(i);
       if (idx.size() == 0) continue;
 
-      // Search the ramp, then take the phase at the best one
+      // Search the ramp around its prediction, then take the phase at the
+      // best one
       best = -1.0;
       best_tau = 0.0;
       best_re = 1.0;
       best_im = 0.0;
+      center = 0.0;
+      span = fit_time_pairs;
+      if (time_expected.exists(int'(j.job.tag))) begin
+        center = time_expected[int'(j.job.tag)][l];
+        span = fit_time_predicted;
+      end
       for (int step = -40; step <= 40; step++) begin
-        tau = fit_time_pairs * real'(step) / 40.0;
+        tau = center + span * real'(step) / 40.0;
         sum_re = 0.0;
         sum_im = 0.0;
         foreach (idx[m]) begin
@@ -392,20 +410,32 @@ class rfl_scoreboard extends rfl_beat_listener;
       end
       phi = $atan2(best_im, best_re);
 
-      // Hold the fit to the limits of its distance from the DMRS symbol
+      // Hold the fit to the predicted phase, or else to the limits of its
+      // distance from the DMRS symbol
       d = dmrs_used[l];
       limit = fit_phase_rad + fit_phase_per_symbol * real'((l > d) ? l - d : d - l);
-      if (rfl_tb_abs(phi) > fit_phase_seen) fit_phase_seen = rfl_tb_abs(phi);
-      if (rfl_tb_abs(best_tau) > fit_time_seen) fit_time_seen = rfl_tb_abs(best_tau);
-      if (rfl_tb_abs(phi) > limit) begin
-        fit_errors++;
-        rfl_log::error($sformatf("%s: symbol %0d on DMRS %0d turned %.3f rad against the model, limit %.3f",
-                                 j.name(), l, d, phi, limit));
+      deviation = phi;
+      if (phase_expected.exists(int'(j.job.tag))) begin
+        real turns = phi / (2.0 * RFL_PI) - phase_expected[int'(j.job.tag)][l];
+        deviation = 2.0 * RFL_PI * (turns - $floor(turns + 0.5));
+        limit = fit_phase_rad;
+        phase_predicted++;
       end
-      if (fit_time_pairs > 0.0 && rfl_tb_abs(best_tau) >= fit_time_pairs) begin
+      if (rfl_tb_abs(deviation) > fit_phase_seen) fit_phase_seen = rfl_tb_abs(deviation);
+      if (rfl_tb_abs(best_tau - center) > fit_time_seen) fit_time_seen = rfl_tb_abs(best_tau - center);
+      if (rfl_tb_abs(deviation) > limit) begin
         fit_errors++;
-        rfl_log::error($sformatf("%s: symbol %0d timing ramp at the %.2f sample-pair limit",
-                                 j.name(), l, fit_time_pairs));
+        if (phase_expected.exists(int'(j.job.tag)))
+          rfl_log::error($sformatf("%s: symbol %0d on DMRS %0d turned %.3f rad against the model, %.3f from the predicted phase, limit %.3f",
+                                   j.name(), l, d, phi, deviation, limit));
+        else
+          rfl_log::error($sformatf("%s: symbol %0d on DMRS %0d turned %.3f rad against the model, limit %.3f",
+                                   j.name(), l, d, phi, limit));
+      end
+      if (span > 0.0 && rfl_tb_abs(best_tau - center) >= span) begin
+        fit_errors++;
+        rfl_log::error($sformatf("%s: symbol %0d timing ramp %.2f sample pairs from %.2f, at the limit",
+                                 j.name(), l, best_tau - center, center));
       end
       foreach (idx[m]) begin
         angle = -(phi + f[idx[m]] * best_tau);

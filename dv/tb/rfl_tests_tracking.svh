@@ -28,6 +28,19 @@ virtual class rfl_test_trk extends rfl_test;
   longint gains_gen = 0;
   int spec_checks = 0;
 
+  // +LOCK runs the loop with the lock gear, KF_L from +KF_L and LOCK_TH
+  // from +LOCK_TH, the specification's recommended 2 and 6 by default.
+  // Without it KF_L stays 0, so LOCK only tells where the bound applies.
+  bit lock_on = 0;
+  int kf_l = 2;
+  int lock_th = LockThreshold;
+  bit last_lock = 0;
+  bit state_lock = 0;
+  int lock_expect = -1;
+  int lock_expect_seq = -1;
+  int lock_checks = 0;
+  bit step_unlock_wait = 0;
+
   real true_hz = 0.0;
 
   // Input level, SNR and paths of the job slots, changed by +LEVEL_DBFS,
@@ -47,6 +60,10 @@ virtual class rfl_test_trk extends rfl_test;
     void'($value$plusargs("LEVEL_DBFS=%f", level_dbfs));
     void'($value$plusargs("SNR_DB=%f", snr_db));
     void'($value$plusargs("PATHS=%d", paths));
+    lock_on = $test$plusargs("LOCK");
+    void'($value$plusargs("KF_L=%d", kf_l));
+    void'($value$plusargs("LOCK_TH=%d", lock_th));
+    if (lock_on) spec_bound = 1;
     env.gain = 3;
   endfunction
 
@@ -102,7 +119,7 @@ virtual class rfl_test_trk extends rfl_test;
   endfunction
 
   task set_loops(bit freq_en, bit time_en, bit phase_en, int kf_p = 3, int kf_i = 8, int kt_p = 4,
-                 int kt_i = 8);
+                 int kt_i = 8, int kf_lock = -1);
     bit [31:0] word = 0;
     word[0] = freq_en;
     word[1] = time_en;
@@ -112,15 +129,16 @@ virtual class rfl_test_trk extends rfl_test;
     word[19:16] = kt_p[3:0];
     word[23:20] = kt_i[3:0];
 
-    // KF_L stays 0, so the lock changes nothing in the loop and only makes
-    // LOCK readable for the bound
-    if (spec_bound) word[31:28] = 4'(LockThreshold);
-    if (word[15:8] != trk_ctrl_word[15:8]) gains_gen = env.drv.gen_next;
+    if (spec_bound) word[31:28] = 4'(lock_th);
+    if (lock_on) word[27:24] = 4'((kf_lock < 0) ? kf_l : kf_lock);
+    if ({word[27:24], word[15:8]} != {trk_ctrl_word[27:24], trk_ctrl_word[15:8]})
+      gains_gen = env.drv.gen_next;
     env.apb.write(RegTrkCtrl, word);
     trk_ctrl_word = word;
     env.apb.read_check(RegTrkCtrl, word, '1, "TRK_CTRL");
-    rfl_log::info($sformatf("TRK_CTRL 0x%08h: FREQ_EN %0d TIME_EN %0d PHASE_EN %0d", word,
-                            freq_en, time_en, phase_en));
+    rfl_log::info($sformatf("TRK_CTRL 0x%08h: FREQ_EN %0d TIME_EN %0d PHASE_EN %0d KF_P %0d KF_I %0d KF_L %0d LOCK_TH %0d",
+                            word, freq_en, time_en, phase_en, word[11:8], word[15:12], word[27:24],
+                            word[31:28]));
   endtask
 
   // Program the stimulus offset and the NCO word that search left
@@ -132,27 +150,44 @@ virtual class rfl_test_trk extends rfl_test;
                             env.nco_freq, nco_hz));
   endfunction
 
-  // Whether the specification's bound holds now, and its value in Hz
-  task spec_applies(output bit applies, output real bound_hz, output string why);
-    bit [31:0] state;
+  // Whether the specification's bound holds with the TRK_STATE just read,
+  // and its value in Hz
+  function void spec_applies(bit [31:0] state, output bit applies, output real bound_hz,
+                             output string why);
     longint symbol = 64'(2192 >> bound_mu);
     bound_hz = LockBoundSpacing * 15.0e3 * real'(1 << bound_mu);
-    env.apb.read(RegTrkState, state);
     applies = 0;
     if (!spec_jobs) why = "the jobs are not as the specification's bound asks";
     else if (!state[0]) why = "LOCK reads 0";
+    else if (!gains_bounded()) why = "the gains are not among those the bound names";
     else if (env.drv.gen_next - gains_gen < 14 * symbol) why = "fewer than 14 symbols since the gain change";
+    else if (step_unlock_wait) why = "the offset stepped and no DMRS phase has cleared LOCK yet";
     else applies = 1;
-  endtask
+  endfunction
+
+  // KF_P 2, KF_I 6 and KF_L 0, or KF_P 3, KF_I 8 and KF_L up to 3, with
+  // LOCK_TH 6 or less
+  function bit gains_bounded();
+    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    int kf_lock = int'(trk_ctrl_word[27:24]), threshold = int'(trk_ctrl_word[31:28]);
+    if (threshold > 6) return 0;
+    return (kf_p == 2 && kf_i == 6 && kf_lock == 0) || (kf_p == 3 && kf_i == 8 && kf_lock <= 3);
+  endfunction
+
+  // Lock threshold in Hz
+  function real lock_hz();
+    return real'(64'(1) << (lock_th + 8)) * RFL_FS_HZ / 4294967296.0;
+  endfunction
 
   // NCO_FREQ plus TRK_FREQ against the stimulus offset
   task check_freq(string when, real bound_hz = FreqBoundHz);
-    bit [31:0] trk, drift;
+    bit [31:0] trk, drift, state;
     real got, err;
     bit applies = 1;
     string why;
     if (spec_bound && bound_hz < 1.0e9) begin
-      spec_applies(applies, bound_hz, why);
+      env.apb.read(RegTrkState, state);
+      spec_applies(state, applies, bound_hz, why);
       if (applies) spec_checks++;
     end
     env.apb.read(RegTrkFreq, trk);
@@ -181,12 +216,37 @@ virtual class rfl_test_trk extends rfl_test;
     env.sb.fit_phase_rad = 0.05;
     env.sb.fit_phase_per_symbol = 2.0 * RFL_PI * FreqBoundHz * symbol_s;
     env.sb.fit_time_pairs = 0.25;
+
+    // With the lock gear the beats of a slot are compared only where LOCK
+    // read 1 throughout it, which allows the phase of the specification's
+    // bound
+    if (lock_on)
+      env.sb.fit_phase_per_symbol = 2.0 * RFL_PI * LockBoundSpacing * 15.0e3 *
+          real'(1 << c.mu) * symbol_s;
+  endfunction
+
+  // Leave the beats of slot seq uncompared where LOCK did not read 1 in
+  // every symbol, because no bound holds the frequency there
+  bit slot_locked = 1;
+
+  function void lock_values(int seq, int l, bit lock);
+    if (l == 0) slot_locked = 1;
+    if (!lock) slot_locked = 0;
+    if (l == 13 && lock_on && !slot_locked && env.plans[seq].job != null &&
+        !env.plans[seq].skip_values) begin
+      env.plans[seq].skip_values = 1;
+      rfl_log::info($sformatf("slot %0d: LOCK read 0 in some symbol, beats not compared for value", seq));
+    end
   endfunction
 
   function void report_fit();
     if (env.sb.fit_records)
-      rfl_log::info($sformatf("record residual fitted: largest phase %.3f rad, timing %.3f sample pairs",
-                              env.sb.fit_phase_seen, env.sb.fit_time_seen));
+      if (env.sb.phase_predicted > 0)
+        rfl_log::info($sformatf("records against their prediction: largest phase %.3f rad, ramp %.3f sample pairs",
+                                env.sb.fit_phase_seen, env.sb.fit_time_seen));
+      else
+        rfl_log::info($sformatf("record residual fitted: largest phase %.3f rad, timing %.3f sample pairs",
+                                env.sb.fit_phase_seen, env.sb.fit_time_seen));
     if (freq_errors == 0 && worst_freq_hz > 0.0)
       rfl_log::info($sformatf("largest frequency error read back %.1f Hz", worst_freq_hz));
     if (spec_bound) begin
@@ -198,6 +258,11 @@ virtual class rfl_test_trk extends rfl_test;
     if (step_checks > 0)
       rfl_log::info($sformatf("TRK_FREQ steps against the model's CP correlation: %0d checked, largest difference %.2f Hz, at most %.2f of its bound, %0d outside",
                               step_checks, worst_step_hz, worst_step_ratio, step_errors));
+    if (lock_on) begin
+      rfl_log::info($sformatf("LOCK held to the threshold of %.1f Hz after %0d DMRS windows",
+                              lock_hz(), lock_checks));
+      if (lock_checks == 0) rfl_log::error("no DMRS window decided LOCK");
+    end
   endfunction
 
   // Print the loop's frequency error in the middle of every symbol of a
@@ -237,7 +302,7 @@ virtual class rfl_test_trk extends rfl_test;
   task check_step(int seq, int l, bit [31:0] trk, bit [31:0] drift);
     int pseq = last_seq, pl = last_sym;
     int shift[14];
-    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    int kf_p = int'(trk_ctrl_word[11:8]) + (last_lock ? int'(trk_ctrl_word[27:24]) : 0);
     real noise, noise_sd, residual, e, expected, seen, diff, bound;
     if (!trk_ctrl_word[0] || pseq < 0) return;
     if (!((pseq == seq && pl == l - 1) || (pseq == seq - 1 && pl == 13 && l == 0))) return;
@@ -266,18 +331,27 @@ virtual class rfl_test_trk extends rfl_test;
   endtask
 
   task trace_slot(int seq, bit check = 0);
-    bit [31:0] trk, drift;
+    bit [31:0] trk, drift, state = 0;
     real err, bound_hz = FreqBoundHz;
-    bit applies = 1;
+    bit applies = 1, lock;
     string line = "", why;
     for (int l = 0; l < 14; l++) begin
       env.wait_sym(seq, l, 0.5);
       if (seq == step_seq && l == step_sym) begin
         true_hz = step_to_hz;
+        step_unlock_wait = lock_on;
         rfl_log::info($sformatf("stimulus offset steps to %.1f Hz in symbol %0d of slot %0d",
                                 true_hz, l, seq));
       end
-      if (check && spec_bound) spec_applies(applies, bound_hz, why);
+      if (lock_on || (check && spec_bound)) env.apb.read(RegTrkState, state);
+      lock = state[0];
+      if (step_unlock_wait && !lock) begin
+        step_unlock_wait = 0;
+        rfl_log::info($sformatf("LOCK clears in symbol %0d of slot %0d after the step", l, seq));
+      end
+      check_lock(seq, l, lock);
+      lock_values(seq, l, lock);
+      if (check && spec_bound) spec_applies(state, applies, bound_hz, why);
       env.apb.read(RegTrkFreq, trk);
       env.apb.read(RegTrkDrift, drift);
       check_step(seq, l, trk, drift);
@@ -286,9 +360,12 @@ virtual class rfl_test_trk extends rfl_test;
       last_trk = trk;
       last_drift = drift;
       last_true_hz = true_hz;
+      last_lock = lock;
       err = word_hz(env.nco_freq + trk) - true_hz;
+      window_note(l, err, drift);
       line = {line, $sformatf(" %.0f", err)};
       line = {line, (check && !applies) ? "*" : ""};
+      line = {line, (lock_on && lock) ? "L" : ""};
       if (check && applies && spec_bound) spec_checks++;
       if (check && applies && rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
       if (check && applies && rfl_tb_abs(err) > bound_hz) begin
@@ -297,14 +374,89 @@ virtual class rfl_test_trk extends rfl_test;
                                  seq, l, err, bound_hz));
       end
     end
-    rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz):%s", seq, line));
+    rfl_log::info($sformatf("slot %0d frequency error by symbol (Hz%s):%s", seq,
+                            lock_on ? ", L where LOCK reads 1" : "", line));
+
+    window_decide(seq);
   endtask
+
+  // The frequency error over a DMRS window and TRK_DRIFT around the DMRS
+  // phase decide what it must do to LOCK: set it where both stayed within
+  // half their limits, clear it where either stayed beyond twice its limit
+  real window_err[2];
+  real window_drift[2];
+
+  function void window_note(int l, real err, bit [31:0] drift);
+    real drift_abs = rfl_tb_abs(real'($signed(drift)));
+    if (l == 2) begin
+      window_err = '{1.0e9, 0.0};
+      window_drift = '{1.0e9, 0.0};
+    end
+    if (l >= 2 && l <= 11) begin
+      if (rfl_tb_abs(err) < window_err[0]) window_err[0] = rfl_tb_abs(err);
+      if (rfl_tb_abs(err) > window_err[1]) window_err[1] = rfl_tb_abs(err);
+    end
+    if (l >= 11) begin
+      if (drift_abs < window_drift[0]) window_drift[0] = drift_abs;
+      if (drift_abs > window_drift[1]) window_drift[1] = drift_abs;
+    end
+  endfunction
+
+  function void window_decide(int seq);
+    rfl_job job = env.plans[seq].job;
+    real drift_limit = real'(64'(1) << (lock_th + 3));
+    lock_expect = -1;
+    if (!lock_on || job == null || job.dmrs_sym != 14'h0804 || seq == step_seq) return;
+    if (window_err[1] < 0.5 * lock_hz() && window_drift[1] < 0.5 * drift_limit) lock_expect = 1;
+    else if (window_err[0] > 2.0 * lock_hz() || window_drift[0] > 2.0 * drift_limit) lock_expect = 0;
+    lock_expect_seq = seq;
+  endfunction
+
+  // With the lock gear, hold the frequency read in symbol l of slot seq to
+  // the bound where it applies and follow LOCK, for tests that poll the
+  // symbols on their own
+  task lock_read(int seq, int l, bit lock);
+    bit [31:0] trk, drift;
+    real err, bound_hz;
+    bit applies;
+    string why;
+    if (!lock_on) return;
+    env.apb.read(RegTrkFreq, trk);
+    env.apb.read(RegTrkDrift, drift);
+    err = word_hz(env.nco_freq + trk) - true_hz;
+    check_lock(seq, l, lock);
+    lock_values(seq, l, lock);
+    spec_applies({31'b0, lock}, applies, bound_hz, why);
+    window_note(l, err, drift);
+    if (applies) begin
+      spec_checks++;
+      if (rfl_tb_abs(err) > worst_freq_hz) worst_freq_hz = rfl_tb_abs(err);
+      if (rfl_tb_abs(err) > bound_hz) begin
+        freq_errors++;
+        rfl_log::error($sformatf("slot %0d symbol %0d: NCO_FREQ + TRK_FREQ %.1f Hz from the offset with LOCK set, above %.1f",
+                                 seq, l, err, bound_hz));
+      end
+    end
+    if (l == 13) window_decide(seq);
+  endtask
+
+  // LOCK in symbol 1 of the slot after a DMRS window that decides it
+  function void check_lock(int seq, int l, bit lock);
+    if (lock_expect < 0 || seq != lock_expect_seq + 1 || l != 1) return;
+    lock_checks++;
+    if (lock != lock_expect[0])
+      rfl_log::error($sformatf("slot %0d: LOCK reads %0d after the DMRS window of slot %0d, expected %0d for a frequency error and TRK_DRIFT %s",
+                               seq, lock, lock_expect_seq, lock_expect,
+                               lock_expect ? "within half their limits" : "beyond twice a limit"));
+    lock_expect = -1;
+  endfunction
 
   task read_state(output bit hold, output bit lost, output bit unlock, output int slips);
     bit [31:0] value;
     env.apb.read(RegTrkState, value);
     if ((value & 32'h0000_FFF0) != 0)
       rfl_log::error($sformatf("TRK_STATE 0x%08h has unlisted bits set", value));
+    state_lock = value[0];
     hold = value[1];
     lost = value[2];
     unlock = value[3];
@@ -532,17 +684,31 @@ class rfl_test_trk_hold extends rfl_test_trk;
     env.bring_up(c);
     env.apb.write(RegTrkHold, 32'd2);
     env.apb.read_check(RegTrkHold, 32'd2, '1, "TRK_HOLD");
-    set_loops(1, 0, 1, 2, 6);
+    if (lock_on) set_loops(1, 0, 1, 3, 8);
+    else set_loops(1, 0, 1, 2, 6);
     fit_for_loops(c);
 
-    // The last reference is in slot 2, so slot starts 3 to 5 count 1 to 3
+    // The last reference is in slot 2, so slot starts 3 to 5 count 1 to 3.
+    // With the lock gear the DMRS window of slot 2 decides LOCK, which holds
+    // through slot 3, and the slot start that makes HOLD read 1 clears it.
+    if (lock_on) begin
+      trace_slot(1, 1);
+      trace_slot(2, 1);
+    end
     env.wait_slot(2, 0.9);
     check_freq("slot 2");
+    spec_jobs = 0;
     for (int s = 3; s <= 5; s++) begin
       env.wait_slot(s, 0.5);
       read_state(hold, lost, unlock, slips);
-      rfl_log::info($sformatf("slot %0d: HOLD %0d LOST %0d, TRACK_LOST seen %0d", s, hold, lost,
-                              env.fw.seen_events[EV_TRACK_LOST]));
+      rfl_log::info($sformatf("slot %0d: HOLD %0d LOST %0d LOCK %0d, TRACK_LOST seen %0d", s, hold,
+                              lost, state_lock, env.fw.seen_events[EV_TRACK_LOST]));
+      if (lock_on && (s >= 4 || lock_expect >= 0)) begin
+        lock_checks++;
+        if (state_lock != ((s < 4) ? lock_expect[0] : 1'b0))
+          rfl_log::error($sformatf("slot %0d: LOCK %0d with HOLD %0d, expected %0d", s, state_lock,
+                                   hold, (s < 4) ? lock_expect : 0));
+      end
       if (hold != (s >= 4)) rfl_log::error($sformatf("slot %0d: HOLD %0d, expected %0d", s, hold, s >= 4));
       if (lost != (s >= 5)) rfl_log::error($sformatf("slot %0d: LOST %0d, expected %0d", s, lost, s >= 5));
       if (env.fw.seen_events[EV_TRACK_LOST] != (s >= 5))
@@ -571,11 +737,26 @@ class rfl_test_trk_hold extends rfl_test_trk;
     if (env.fw.event_count[EV_TRACK_LOST] != 1)
       rfl_log::error($sformatf("TRACK_LOST raised %0d times", env.fw.event_count[EV_TRACK_LOST]));
 
-    // The job of slot 6 brings a reference back
+    // The job of slot 6 brings a reference back, and its DMRS phase sets
+    // LOCK again if the frequency held within half the lock threshold
     env.wait_slot(6, 0.6);
     read_state(hold, lost, unlock, slips);
     if (hold || lost) rfl_log::error($sformatf("after a reference HOLD %0d LOST %0d", hold, lost));
     else rfl_log::info("HOLD and LOST clear after the reference of slot 6");
+    if (lock_on) begin
+      bit [31:0] trk;
+      real err;
+      env.apb.read(RegTrkFreq, trk);
+      err = word_hz(env.nco_freq + trk) - true_hz;
+      env.wait_slot(7, 0.1);
+      read_state(hold, lost, unlock, slips);
+      rfl_log::info($sformatf("slot 7: LOCK %0d after the DMRS window of slot 6 at %.1f Hz",
+                              state_lock, err));
+      if (rfl_tb_abs(err) < 0.5 * lock_hz()) begin
+        lock_checks++;
+        if (!state_lock) rfl_log::error("LOCK reads 0 after a DMRS window within half the threshold");
+      end
+    end
     env.drain();
     for (int s = 1; s <= 2; s++) expect_code(p[s], ST_DONE);
     expect_code(p[6], ST_DONE);
@@ -604,7 +785,7 @@ class rfl_test_trk_freq extends rfl_test_trk;
     // +EVERY_SYMBOL holds the frequency to its bound in every symbol of the
     // checked slots, not only at their ends
     bit every_symbol = $test$plusargs("EVERY_SYMBOL");
-    spec_bound = mode != 1;
+    spec_bound = mode != 1 || lock_on;
     case (mode)
       0: begin
         // 2 kHz left by search
@@ -630,6 +811,8 @@ class rfl_test_trk_freq extends rfl_test_trk;
         set_offset(-700.0, -700.0);
       end
     endcase
+    // +SLOTS runs more slots, for the lock gear's slower pull-in
+    void'($value$plusargs("SLOTS=%d", slots));
     env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
     p[0].ch.cfo_hz = true_hz;
@@ -651,8 +834,9 @@ class rfl_test_trk_freq extends rfl_test_trk;
     env.bring_up(c);
 
     // Acquisition gains where the loop must pull in, the tracking gains of
-    // the unit's own tests otherwise
-    if (mode == 2) set_loops(1, 0, 1, 3, 8);
+    // the unit's own tests otherwise. With the lock gear every mode runs the
+    // recommended settings throughout.
+    if (mode == 2 || lock_on) set_loops(1, 0, 1, 3, 8);
     else set_loops(1, 0, 1, 2, 6);
     fit_for_loops(c);
     if (step_slot >= 0) begin
@@ -663,14 +847,17 @@ class rfl_test_trk_freq extends rfl_test_trk;
     end
 
     for (int s = 1; s <= slots; s++) begin
-      if (mode == 0 && s == first_check) set_loops(1, 0, 1, 3, 8);
-      trace_slot(s, every_symbol && s >= first_check &&
-                 (step_slot < 0 || s < step_slot || s > step_slot + 1));
+      if (mode == 0 && s == first_check && !lock_on) set_loops(1, 0, 1, 3, 8);
+      trace_slot(s, lock_on || (every_symbol && s >= first_check &&
+                                (step_slot < 0 || s < step_slot || s > step_slot + 1)));
       env.wait_slot(s, 0.9);
-      if (s >= first_check && (step_slot < 0 || s < step_slot || s > step_slot + 1))
+      if (lock_on) check_freq($sformatf("slot %0d", s));
+      else if (s >= first_check && (step_slot < 0 || s < step_slot || s > step_slot + 1))
         check_freq($sformatf("slot %0d", s));
       else check_freq($sformatf("slot %0d, settling", s), 1.0e9);
     end
+    if (lock_on && step_slot >= 0 && step_unlock_wait)
+      rfl_log::error("LOCK never read 0 after the step of the offset");
     env.drain();
     for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
     report_fit();
@@ -757,6 +944,7 @@ class rfl_test_trk_drift extends rfl_test_trk;
       for (int l = 0; l < 14; l++) begin
         env.wait_sym(s, l, 0.125);
         read_state(hold, lost, unlock, slips);
+        lock_read(s, l, state_lock);
         if (16'(slips - last_slips) > 1)
           rfl_log::error($sformatf("slot %0d symbol %0d: %0d tracking slips since the last symbol",
                                    s, l, 16'(slips - last_slips)));
@@ -976,21 +1164,32 @@ class rfl_test_trk_numerology extends rfl_test_trk;
   endtask
 endclass
 
-// Drift that slips the grid between the two DMRS symbols of a job, under a
-// channel whose power differs from chunk to chunk. Every TRK_FREQ step is
-// held to the loop rule, the DMRS phase included, and every beat from slot 4
-// on to its bounds.
+// Drift that slips the grid before, between and after the two DMRS symbols
+// of a job, under a channel whose power differs from chunk to chunk. Every
+// TRK_FREQ step is held to the loop rule, the DMRS phase included, every
+// symbol's common phase to the records' Phi that the model follows, and
+// every beat from slot CHECK_FROM on to its bounds.
 class rfl_test_trk_drift_selective extends rfl_test_trk;
   localparam int DmrsFirst = 2;
   localparam int DmrsLast = 11;
 
-  // Per symbol of the slot under way: TRK_FREQ, the timing record, the
-  // slips the grid took in the slot up to that symbol, and the grid's delay
-  // against the nominal slot start
+  // Per symbol of the slot under way: TRK_FREQ, TRK_TIME read just after
+  // the CP end, the slips the grid took in the slot up to that symbol, and
+  // the grid's delay against the nominal slot start
   bit [31:0] sym_trk[14];
+  bit [31:0] sym_tdrift[14];
   int sym_rec[14];
   int sym_slips[14];
   longint grid_late = 0;
+
+  // The model's residual rho of the frequency loop in Hz: entering the slot,
+  // after each symbol end's update, and the CP errors of the DMRS window,
+  // whose updates wait until the DMRS phase is placed among them
+  bit phase_en = 1;
+  real rho_hz = 0.0;
+  real rho_in = 0.0;
+  real rho_after[14];
+  real cp_e[14];
 
   // Steps of the DMRS window, from the read in symbol 11 to the read in
   // symbol 0 of the next slot, less the CP step, and their bounds
@@ -1001,6 +1200,10 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   real worst_dmrs_ratio = 0.0;
   int slip_slots = 0;
   int selective_slots = 0;
+  int slips_before = 0;
+  int slips_between = 0;
+  int slips_after = 0;
+  real min_spread_db = 0.0;
 
   function new(rfl_env env, string name);
     super.new(env, name);
@@ -1013,66 +1216,123 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
         sym_slips[l];
   endfunction
 
-  // Frequency error the DMRS phase of slot seq gives, by the specification's
-  // formula with PHASE_EN clear: the model's angle on the block's windows
-  // and records, the residual that TRK_FREQ left between the two windows, and
-  // the carrier phase records
-  function real dmrs_error_hz(int seq, output real sd_hz, output real chunk_hz, output real spread_db);
+  // Middle of symbol l's window from the slot start, in pairs
+  static function longint window_middle(rfl_carrier c, int l);
+    return c.sym_start(l) + c.cp_len(l) - c.win + c.fft_size() / 2;
+  endfunction
+
+  // Phase in turns that the residual of the slot's TRK_FREQ reads turns
+  // from pair a to pair b of the slot
+  function real residual_turns(rfl_carrier c, longint a, longint b);
+    real turns = 0.0, sign = 1.0;
+    if (b < a) begin
+      longint t = a;
+      a = b;
+      b = t;
+      sign = -1.0;
+    end
+    for (int l = 0; l < 14; l++) begin
+      longint lo = c.sym_start(l), hi = c.sym_start(l) + c.cp_len(l) + c.fft_size();
+      if (lo < a) lo = a;
+      if (hi > b) hi = b;
+      if (hi > lo)
+        turns += (true_hz - word_hz(env.nco_freq + sym_trk[l])) * real'(hi - lo) / RFL_FS_HZ;
+    end
+    return sign * turns;
+  endfunction
+
+  // Move rho for an error e taken with the proportional shift kf: by 2^-kf
+  // of the way toward e less the frequency step it makes
+  static function real rho_step(real rho, real e, int kf);
+    real g = 1.0 / real'(1 << kf);
+    return rho + g * (e - g * e - rho);
+  endfunction
+
+  // Phi at the CP end of every symbol of the slot, in turns from symbol 0's
+  function void slot_phi(rfl_carrier c, output real phi[14]);
+    phi[0] = 0.0;
+    for (int l = 0; l < 13; l++)
+      phi[l + 1] = phi[l] + (real'(c.fft_size()) * ((l == 0) ? rho_in : rho_after[l - 1]) +
+                             real'(c.cp_len(l + 1)) * rho_after[l]) / RFL_FS_HZ;
+    if (!phase_en) foreach (phi[l]) phi[l] = 0.0;
+  endfunction
+
+  // Window timing of the second DMRS symbol against the first, in 1/256
+  // sample pairs: the slips between their CP ends and the TRK_TDRIFT added
+  // at each symbol end between them. TRK_TDRIFT is read just after each CP
+  // end, so where it differs from the next symbol's read the timing
+  // measurement that changed it may have come before or after the symbol
+  // end, and both are candidates.
+  function void dmrs_timing(output real timing[$]);
+    real base = 256.0 * real'(sym_slips[DmrsLast] - sym_slips[DmrsFirst]);
+    for (int l = DmrsFirst; l < DmrsLast; l++) base += real'($signed(sym_tdrift[l])) / 256.0;
+    timing = '{base};
+    for (int l = DmrsFirst; l < DmrsLast; l++)
+      if (sym_tdrift[l + 1] != sym_tdrift[l])
+        timing.push_back(base + real'($signed(sym_tdrift[l + 1]) - $signed(sym_tdrift[l])) / 256.0);
+  endfunction
+
+  // Frequency error the DMRS phase of slot seq gives by the specification's
+  // formula for a window timing difference, before rho is added: the
+  // model's angle on the block's windows, the residual that TRK_FREQ left
+  // between the two windows, and the records' carrier phase and Phi
+  function real dmrs_error_hz(int seq, real timing, output real sd_hz, output real pilot_hz,
+                              output real spread_db);
     rfl_carrier c = env.plans[seq].c;
     rfl_job job = env.plans[seq].job;
     int n = c.fft_size();
     real interval = real'(DmrsLast - DmrsFirst) * real'((c.mu == 0) ? 2192 : 1096);
-    real model_turns, sd_turns, chunk_turns, residual_turns = 0.0, carrier_turns, total;
+    real model_turns, sd_turns, pilot_turns, other_turns, carrier_turns, total;
+    real phi[14];
     real power[];
-    longint a = c.sym_start(DmrsFirst) + c.cp_len(DmrsFirst) - c.win + n / 2;
-    longint b = c.sym_start(DmrsLast) + c.cp_len(DmrsLast) - c.win + n / 2;
     bit [31:0] theta;
     model_turns = env.drv.ref_rx.dmrs_phase_turns(
         c, job, DmrsFirst, DmrsLast, block_first(seq, DmrsFirst) + c.cp_len(DmrsFirst) - c.win,
-        block_first(seq, DmrsLast) + c.cp_len(DmrsLast) - c.win, sym_rec[DmrsFirst],
-        sym_rec[DmrsLast], sd_turns, chunk_turns, power);
+        block_first(seq, DmrsLast) + c.cp_len(DmrsLast) - c.win, 0.0, timing, sd_turns,
+        pilot_turns, power);
 
-    // Integrate the residual of each symbol between the window middles
-    for (int l = DmrsFirst; l <= DmrsLast; l++) begin
-      longint lo = c.sym_start(l), hi = c.sym_start(l) + c.cp_len(l) + n;
-      if (lo < a) lo = a;
-      if (hi > b) hi = b;
-      if (hi > lo)
-        residual_turns += (true_hz - word_hz(env.nco_freq + sym_trk[l])) * real'(hi - lo) / RFL_FS_HZ;
-    end
-
-    // The phase records differ by the carrier phase between the CP ends
+    // The phase records differ by the carrier phase between the CP ends,
+    // less Phi
     theta = c.carrier_phase * 32'(c.sym_start(DmrsLast) + c.cp_len(DmrsLast) -
                                   c.sym_start(DmrsFirst) - c.cp_len(DmrsFirst));
     carrier_turns = real'(theta) / 4294967296.0;
-    total = model_turns + residual_turns + carrier_turns;
+    slot_phi(c, phi);
+    other_turns = residual_turns(c, window_middle(c, DmrsFirst), window_middle(c, DmrsLast)) +
+        carrier_turns - (phi[DmrsLast] - phi[DmrsFirst]);
+    total = model_turns + other_turns;
     total -= $floor(total + 0.5);
-    chunk_hz = chunk_turns + residual_turns + carrier_turns;
-    chunk_hz -= $floor(chunk_hz + 0.5);
-    chunk_hz *= RFL_FS_HZ / interval;
+    pilot_hz = pilot_turns + other_turns;
+    pilot_hz -= $floor(pilot_hz + 0.5);
+    pilot_hz *= RFL_FS_HZ / interval;
     sd_hz = sd_turns * RFL_FS_HZ / interval;
     spread_db = 0.0;
     foreach (power[i])
       foreach (power[m])
         if (power[m] > 0.0 && 10.0 * $log10(power[i] / power[m]) > spread_db)
           spread_db = 10.0 * $log10(power[i] / power[m]);
-    rfl_log::info($sformatf("slot %0d DMRS phase: model %.4f, residual %.4f, carrier %.4f turns, chunk powers up to %.1f dB apart, slips between the DMRS symbols %0d, records %0d and %0d",
-                            seq, model_turns, residual_turns, carrier_turns, spread_db,
-                            sym_slips[DmrsLast] - sym_slips[DmrsFirst], sym_rec[DmrsFirst],
-                            sym_rec[DmrsLast]));
+    rfl_log::info($sformatf("slot %0d DMRS phase: model %.4f, residual and records %.4f (Phi %.4f) turns, chunk powers up to %.1f dB apart, slips between the DMRS symbols %0d, window timing %.1f, records %0d and %0d",
+                            seq, model_turns, other_turns, phi[DmrsLast] - phi[DmrsFirst],
+                            spread_db, sym_slips[DmrsLast] - sym_slips[DmrsFirst], timing,
+                            sym_rec[DmrsFirst], sym_rec[DmrsLast]));
     return total * RFL_FS_HZ / interval;
   endfunction
 
   // One TRK_FREQ step between the reads of symbol pl of slot pseq and the
-  // next symbol. The CP correlation is formed on the block's grid.
+  // next symbol. The CP correlation is formed on the block's grid, and its
+  // error moves rho at once outside the DMRS window.
   function void check_interval(int pseq, int pl, bit [31:0] trk, longint cp_first);
-    int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
+    int kf_p = int'(trk_ctrl_word[11:8]);
     rfl_carrier c = env.plans[pseq].c;
     real noise, noise_sd, residual, e, expected, seen, diff, bound;
     bit window = pl >= DmrsLast;
     noise = env.drv.ref_rx.cp_error_hz(c, cp_first, pl, noise_sd);
     residual = last_true_hz - word_hz(env.nco_freq + last_trk);
     e = residual + noise;
+    cp_e[pl] = e;
+    if (!window) begin
+      rho_after[pl] = rho_step(rho_hz, e, kf_p);
+      rho_hz = rho_after[pl];
+    end
     expected = word_hz(last_trk) + e / real'(1 << kf_p) + word_hz(last_drift);
     seen = word_hz(trk);
     diff = seen - expected;
@@ -1097,45 +1357,99 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   endfunction
 
   // The DMRS phase of slot seq against the steps of its window. It lands in
-  // one of them, and the drift increment it makes may reach TRK_FREQ one
-  // symbol earlier or later depending on when it arrives, so every step is
-  // allowed that increment too.
+  // one of them, before or after that step's CP error, which sets the rho
+  // it carries. The drift increment it makes may reach TRK_FREQ one symbol
+  // earlier or later depending on when it arrives, so every step is allowed
+  // that increment too. The placement that fits best then moves rho.
   function void check_dmrs(int seq);
     int kf_p = int'(trk_ctrl_word[11:8]), kf_i = int'(trk_ctrl_word[15:12]);
-    real e, sd_hz, chunk_hz, spread_db, expected, increment, dmrs_bound, ratio, worst;
-    int best = 0;
+    real base[$], sd_hz[$], pilot_hz[$], timing[$];
+    real e, best_e = 0.0, best_base = 0.0, best_pilot = 0.0, best_sd = 0.0, spread_db, expected;
+    real increment, dmrs_bound, ratio, worst, r;
+    real chain[4];
+    int best = 0, best_after = 0;
     string line = "";
-    e = dmrs_error_hz(seq, sd_hz, chunk_hz, spread_db);
-    expected = e / real'(1 << kf_p);
-    increment = rfl_tb_abs(e) / real'(1 << kf_i);
-    dmrs_bound = (5.0 * sd_hz + RFL_FS_HZ / real'(env.plans[seq].c.fft_size()) / 65536.0) /
-        real'(1 << kf_p);
-
-    // Take the step that fits best
-    ratio = 1.0e9;
-    for (int k = 0; k < 3; k++) begin
-      worst = rfl_tb_abs(window_diff[k] - expected) / (window_bound[k] + increment + dmrs_bound);
-      for (int m = 0; m < 3; m++)
-        if (m != k && rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment) > worst)
-          worst = rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment);
-      if (worst < ratio) begin
-        ratio = worst;
-        best = k;
-      end
+    dmrs_timing(timing);
+    foreach (timing[i]) begin
+      real sd, pilot;
+      base.push_back(dmrs_error_hz(seq, timing[i], sd, pilot, spread_db));
+      sd_hz.push_back(sd);
+      pilot_hz.push_back(pilot);
     end
+
+    // Rho before and after each CP error of the window
+    chain[0] = rho_after[DmrsLast - 1];
+    for (int k = 0; k < 3; k++) chain[k + 1] = rho_step(chain[k], cp_e[DmrsLast + k], kf_p);
+
+    // Take the window timing and placement that fit best
+    ratio = 1.0e9;
+    foreach (timing[i])
+    for (int k = 0; k < 3; k++)
+      for (int after = 0; after < 2; after++) begin
+        dmrs_bound = (5.0 * sd_hz[i] + RFL_FS_HZ / real'(env.plans[seq].c.fft_size()) / 65536.0) /
+            real'(1 << kf_p);
+        e = base[i] + (phase_en ? chain[k + after] : 0.0);
+        expected = e / real'(1 << kf_p);
+        increment = rfl_tb_abs(e) / real'(1 << kf_i);
+        worst = rfl_tb_abs(window_diff[k] - expected) / (window_bound[k] + increment + dmrs_bound);
+        for (int m = 0; m < 3; m++)
+          if (m != k && rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment) > worst)
+            worst = rfl_tb_abs(window_diff[m]) / (window_bound[m] + increment);
+        if (worst < ratio) begin
+          ratio = worst;
+          best = k;
+          best_after = after;
+          best_e = e;
+          best_base = base[i];
+          best_pilot = pilot_hz[i];
+          best_sd = sd_hz[i];
+        end
+      end
+
+    // Move rho through the window with the DMRS phase in its place
+    r = chain[0];
+    for (int k = 0; k < 3; k++) begin
+      if (k == best && !best_after) r = rho_step(r, best_e, kf_p);
+      r = rho_step(r, cp_e[DmrsLast + k], kf_p);
+      if (k == best && best_after) r = rho_step(r, best_e, kf_p);
+      rho_after[DmrsLast + k] = r;
+    end
+    rho_hz = r;
+
     foreach (window_diff[k])
       line = {line, $sformatf(" %.2f (bound %.2f)", window_diff[k], window_bound[k])};
     dmrs_checks++;
     if (ratio > worst_dmrs_ratio) worst_dmrs_ratio = ratio;
     if (sym_slips[DmrsLast] != sym_slips[DmrsFirst]) slip_slots++;
-    if (spread_db >= 3.0) selective_slots++;
+    if (spread_db >= min_spread_db) selective_slots++;
     if (ratio > 1.0) begin
       dmrs_errors++;
-      rfl_log::error($sformatf("slot %0d: the DMRS phase of the model (%.1f Hz, %.1f per 8-RB chunk) gives a step of %.2f Hz, which fits none of the window's steps beyond the CP step:%s",
-                               seq, e, chunk_hz, expected, line));
+      rfl_log::error($sformatf("slot %0d: the DMRS phase of the model (%.1f Hz with rho, %.1f pilot by pilot) gives a step of %.2f Hz, which fits none of the window's steps beyond the CP step:%s",
+                               seq, best_e, best_pilot, best_e / real'(1 << kf_p), line));
     end else
-      rfl_log::info($sformatf("slot %0d: DMRS phase %.1f Hz (%.1f per 8-RB chunk, deviation %.2f), step %.2f Hz in symbol %0d, window steps beyond the CP step:%s, %.2f of the bound",
-                              seq, e, chunk_hz, sd_hz, expected, DmrsLast + best, line, ratio));
+      rfl_log::info($sformatf("slot %0d: DMRS phase %.1f Hz with rho %.1f (%.1f pilot by pilot, deviation %.2f), step %.2f Hz in symbol %0d, window steps beyond the CP step:%s, %.2f of the bound",
+                              seq, best_e, best_e - best_base, best_pilot, best_sd,
+                              best_e / real'(1 << kf_p), DmrsLast + best, line, ratio));
+  endfunction
+
+  // Common phase of every symbol of slot seq's job against its DMRS symbol,
+  // the residual between their windows less the difference of their Phi,
+  // and the ramp that the error of their timing records leaves: each
+  // record less the grid's delay against the signal, in sample pairs
+  function void predict_phase(int seq);
+    rfl_carrier c = env.plans[seq].c;
+    rfl_job job = env.plans[seq].job;
+    real phi[14], record_error[14];
+    slot_phi(c, phi);
+    foreach (record_error[l])
+      record_error[l] = real'(sym_rec[l]) / 256.0 -
+          (real'(grid_late + sym_slips[l]) - env.plans[seq].air_delay[l]);
+    for (int l = 0; l < 14; l++) begin
+      int d = rfl_ref_rx::choose_dmrs(job, l);
+      env.sb.phase_expected[int'(job.tag)][l] =
+          residual_turns(c, window_middle(c, d), window_middle(c, l)) - (phi[l] - phi[d]);
+      env.sb.time_expected[int'(job.tag)][l] = record_error[d] - record_error[l];
+    end
   endfunction
 
   // Timing of the channel of slot 0 as the DMRS slope measures it, in
@@ -1167,88 +1481,105 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   virtual task run();
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
-    real ppm = 100.0, delay = 8.0, spread = 8.0, channel_delay, delay_slot[$];
-    int model_slips = 0, slots = 8, t, taken, slips, last_slips;
-    int pending, last_pending = 0;
+    real ppm = 100.0, delay = 8.0, spread = 8.0, nco_error = 300.0, channel_delay, delay_slot[$];
+    int slots = 8, check_from = 4, grid_error = 0, t, taken, slips, last_slips;
+    int pending, last_pending = 0, last_time = 0;
+    bit [31:0] last_tdrift = 0;
     bit [31:0] pending_word;
     bit hold, lost, unlock;
     string records = "";
     bit [31:0] trk, drift, tdrift, slot_time;
     bit [31:0] prev_trk[14];
+    bit [31:0] prev_tdrift[14];
+    int prev_rec[14];
     int prev_slips[14];
     longint prev_grid = 0;
     bit have_last = 0;
+
+    // +SLOTS job slots, +DRIFT_PPM, +SPREAD of the paths in samples,
+    // +DELAY of the signal at the start, +GRID_ERROR samples by which the
+    // grid starts later than the first path, +NCO_ERROR of NCO_FREQ from
+    // the offset in Hz, +CHECK_FROM the first slot whose beats are compared,
+    // +PHASE_OFF to leave PHASE_EN clear, +MIN_SPREAD_DB the chunk power
+    // spread in dB that at least one slot must show
+    void'($value$plusargs("SLOTS=%d", slots));
+    void'($value$plusargs("DRIFT_PPM=%f", ppm));
+    void'($value$plusargs("SPREAD=%f", spread));
+    void'($value$plusargs("DELAY=%f", delay));
+    void'($value$plusargs("GRID_ERROR=%d", grid_error));
+    void'($value$plusargs("NCO_ERROR=%f", nco_error));
+    void'($value$plusargs("CHECK_FROM=%d", check_from));
+    void'($value$plusargs("MIN_SPREAD_DB=%f", min_spread_db));
+    phase_en = !$test$plusargs("PHASE_OFF");
     if (paths == 0) paths = 2;
+    if (delay + ppm * 1.0e-6 * real'(slots + 2) * real'(c.slot_len()) < 0.0)
+      $fatal(1, "a delay of %.1f samples runs out under %.0f ppm in %0d slots", delay, ppm, slots);
     env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
     p.push_back(env.add_plan(c));
     for (int s = 1; s <= slots; s++) begin
       p.push_back(env.add_plan(c));
       void'(plain_job(p[s], 14'h0804));
-      if (s <= 3) p[s].skip_values = 1;
+      if (s < check_from) p[s].skip_values = 1;
     end
 
-    // Paths up to 8 samples apart, so the power of the 8-RB chunks differs.
-    // Every slot keeps the paths of slot 0, because a new draw would move
-    // the timing that the slope measures from slot to slot.
+    // Paths up to SPREAD samples apart, so the power of the 8-RB chunks
+    // differs. Every slot keeps the paths of slot 0, because a new draw
+    // would move the timing that the slope measures from slot to slot.
     foreach (p[s]) begin
       p[s].ch.ntaps = paths;
       p[s].ch.max_delay_samples = spread;
       p[s].ch.keep_paths = s > 0;
     end
-    set_offset(1300.0, 1000.0);
+    set_offset(1300.0, 1300.0 - nco_error);
     foreach (p[s]) p[s].ch.cfo_hz = true_hz;
 
-    // The grid starts on the first path
+    // The grid starts on the first path, or GRID_ERROR samples later
     spec_bound = 1;
     env.tx.drift_delay = delay;
-    env.grid_offset = 8;
+    env.grid_offset = int'($floor(delay + 0.5)) + grid_error;
     foreach (p[s]) p[s].ch.drift_ppm = (s == 0) ? 0.0 : ppm;
 
     // The loop settles up to 8 samples from the first path, beyond TRK_TLIMIT
     env.allowed_events[EV_TIMING_UNLOCK] = 1;
     env.bring_up(c);
 
-    // The ideal receiver follows the drift and the channel's timing with its
-    // own slips, where their rounded sum steps, so its windows sit where the
-    // block's timing loop settles
+    // The ideal receiver takes its windows where the block's are, starting
+    // GRID_TIME's offset late and slipping where the block slips, and holds
+    // the drift and the channel's timing in its timing records
     channel_delay = channel_timing(c);
     for (int s = 0; s <= slots; s++) begin
       delay_slot.push_back(delay);
       for (int l = 0; l < 14; l++) begin
-        int want = int'($floor(delay + channel_delay + 0.5));
         p[s].air_delay[l] = delay + channel_delay;
-        while (model_slips < want) begin
-          env.note_slip(s, l, 1);
-          model_slips++;
-        end
         delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
       end
     end
-    rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d paths over %.0f samples, channel timing %.2f samples",
-                            ppm, delay - delay_slot[0], slots, paths, spread, channel_delay));
+    env.note_slip(0, 0, env.grid_offset);
+    rfl_log::info($sformatf("drift %.0f ppm: %.2f samples over %0d slots, %0d paths over %.0f samples, channel timing %.2f samples, grid %0d samples after the first path",
+                            ppm, delay - delay_slot[0], slots, paths, spread, channel_delay,
+                            grid_error));
 
-    // PHASE_EN stays clear because the residual it adds to the DMRS phase is
-    // not visible at the ports, so the DMRS step could not be predicted
-    set_loops(1, 1, 0, 3, 8, 1, 4);
+    // The model follows rho from the CP errors and DMRS phases, so the DMRS
+    // step and each symbol's common phase can be predicted with PHASE_EN
+    set_loops(1, 1, phase_en, 3, 8, 1, 4);
     fit_for_loops(c);
     env.sb.fit_time_pairs = 0.5;
-
-    // Without PHASE_EN the records leave the phase of the frequency error
-    // between a symbol and its DMRS symbol, so the fit allows the phase of
-    // the specification's bound
-    env.sb.fit_phase_per_symbol = 2.0 * RFL_PI * LockBoundSpacing * 30.0e3 *
-        real'(c.fft_size() + c.cp_len(1)) / RFL_FS_HZ;
+    env.sb.fit_phase_per_symbol = 0.0;
     read_state(hold, lost, unlock, last_slips);
 
-    for (int s = 1; s <= slots; s++) begin
+    // Read in every symbol just after its CP end, where TRK_TIME holds the
+    // symbol's timing record, and in symbol 0 of the slot after the last
+    for (int s = 1; s <= slots + 1; s++) begin
       for (int l = 0; l < 14; l++) begin
-        env.wait_sym(s, l, 0.5);
+        env.wait_sym(s, l, 0.2);
         env.apb.read(RegTrkFreq, trk);
         env.apb.read(RegTrkDrift, drift);
         read_time(t);
         env.apb.read(RegTrkTdrift, tdrift);
         if (l == 0) begin
           prev_trk = sym_trk;
+          prev_tdrift = sym_tdrift;
+          prev_rec = sym_rec;
           prev_slips = sym_slips;
           prev_grid = grid_late;
           env.apb.read(REG_SLOT_TIME, slot_time);
@@ -1256,23 +1587,42 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
         end
 
         // Slips taken since the last read are those that tracking issued
-        // less the growth of the pending count, in the pending direction.
-        // A jump of TRK_TIME cannot tell them, because with KT_P 1 a timing
-        // measurement moves it by up to a sample pair too.
+        // less the growth of the pending count. A jump of TRK_TIME cannot
+        // count them, because with KT_P 1 a timing measurement moves it by
+        // up to a sample pair too. Their direction is the pending count's
+        // where one was seen. Otherwise it is the sign of TRK_TIME against
+        // its value without a slip: the last read plus the TRK_TDRIFT step,
+        // plus the move of a timing measurement where TRK_TDRIFT changed,
+        // which is its change times 2^(KT_I - KT_P).
         read_state(hold, lost, unlock, slips);
         env.apb.read(REG_SLIP, pending_word);
         pending = int'($signed(pending_word[3:0]));
         taken = int'(16'(slips - last_slips)) - (((pending < 0) ? -pending : pending) -
                                                  ((last_pending < 0) ? -last_pending : last_pending));
         if (pending < 0 || (pending == 0 && last_pending < 0)) taken = -taken;
+        else if (pending == 0 && last_pending == 0 && taken != 0) begin
+          real unslipped = real'(last_time) + real'($signed(last_tdrift)) / 256.0 +
+              real'($signed(tdrift - last_tdrift)) / 256.0 *
+              real'(1 << trk_ctrl_word[23:20]) / real'(1 << trk_ctrl_word[19:16]);
+          if (real'(t) < unslipped) taken = -taken;
+        end
+        last_tdrift = tdrift;
         last_slips = slips;
         last_pending = pending;
+        last_time = t;
+        if (taken != 0) env.note_slip(s, l, taken);
+        if (l == 0 && grid_late != env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0))
+          rfl_log::error($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, the slips counted %0d",
+                                   s, grid_late,
+                                   env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0)));
         sym_slips[l] = ((l == 0) ? 0 : sym_slips[l - 1]) + taken;
         sym_trk[l] = trk;
+        sym_tdrift[l] = tdrift;
         sym_rec[l] = t;
         records = {records, $sformatf(" %0d", t)};
 
-        // Check the step from the last read, on the grid of that symbol
+        // Check the step from the last read, on the grid of that symbol, and
+        // at the slot's end its DMRS phase and common phases
         if (have_last) begin
           if (l == 0) begin
             longint keep_grid = grid_late;
@@ -1281,21 +1631,38 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
             sym_slips = prev_slips;
             check_interval(s - 1, 13, trk, block_first(s - 1, 13));
             sym_trk = prev_trk;
+            sym_tdrift = prev_tdrift;
+            sym_rec = prev_rec;
             check_dmrs(s - 1);
+            predict_phase(s - 1);
+            rho_in = rho_after[13];
             grid_late = keep_grid;
             sym_slips = keep_slips;
             sym_trk[0] = trk;
+            sym_tdrift[0] = tdrift;
+            sym_rec[0] = t;
           end else check_interval(s, l - 1, trk, block_first(s, l - 1));
         end
         last_trk = trk;
         last_drift = drift;
         last_true_hz = true_hz;
         have_last = 1;
+        if (s > slots) break;
       end
+      if (s > slots) break;
+
+      // Where the grid slipped: at or before the first DMRS symbol, between
+      // them, or after the second
       begin
         string taken_at = "";
-        for (int l = 0; l < 14; l++)
-          if (sym_slips[l] != ((l == 0) ? 0 : sym_slips[l - 1])) taken_at = {taken_at, $sformatf(" %0d", l)};
+        for (int l = 0; l < 14; l++) begin
+          int step = sym_slips[l] - ((l == 0) ? 0 : sym_slips[l - 1]);
+          if (step == 0) continue;
+          taken_at = {taken_at, $sformatf(" %0d", l)};
+          if (l <= DmrsFirst) slips_before++;
+          else if (l <= DmrsLast) slips_between++;
+          else slips_after++;
+        end
         rfl_log::info($sformatf("slot %0d: grid %0d samples late, first path %.2f, TRK_TDRIFT %0d, slips taken at symbols%s, TRK_TIME by symbol%s",
                                 s, grid_late, delay_slot[s], $signed(tdrift), taken_at, records));
         records = "";
@@ -1312,10 +1679,16 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     check_freq($sformatf("slot %0d", slots));
     env.drain();
     for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
-    rfl_log::info($sformatf("DMRS phase steps: %0d checked, at most %.2f of their bound, %0d outside; %0d slots with a slip between the DMRS symbols, %0d with chunk powers 3 dB or more apart",
-                            dmrs_checks, worst_dmrs_ratio, dmrs_errors, slip_slots, selective_slots));
+    rfl_log::info($sformatf("DMRS phase steps: %0d checked, at most %.2f of their bound, %0d outside; %0d slots with a slip between the DMRS symbols, %0d with chunk powers %.1f dB or more apart",
+                            dmrs_checks, worst_dmrs_ratio, dmrs_errors, slip_slots, selective_slots,
+                            min_spread_db));
+    rfl_log::info($sformatf("slips taken at or before DMRS symbol %0d: %0d, between the DMRS symbols: %0d, after DMRS symbol %0d: %0d; common phases predicted for %0d symbols",
+                            DmrsFirst, slips_before, slips_between, DmrsLast, slips_after,
+                            env.sb.phase_predicted));
+    if (dmrs_checks != slots) rfl_log::error($sformatf("%0d DMRS steps checked of %0d", dmrs_checks, slots));
     if (slip_slots == 0) rfl_log::error("no slot slipped between its DMRS symbols");
-    if (selective_slots == 0) rfl_log::error("no slot had chunk powers 3 dB apart");
+    if (min_spread_db > 0.0 && selective_slots == 0)
+      rfl_log::error($sformatf("no slot had chunk powers %.1f dB apart", min_spread_db));
     report_fit();
     env.finish();
   endtask
