@@ -173,7 +173,9 @@ symbol with these records, as the equalizer does.
 With the loops off, the records depend only on the registers and the slips,
 so the model predicts them exactly and every beat is held to the usual
 bounds. With a loop on, the block's records also carry the loop's residual
-phase and timing, which the model cannot know. ``trk_pull_in``,
+phase and timing. Only the ``trk_drift_selective`` and ``trk_sel_*`` lines
+predict them, from the tracking registers read in every symbol (see below),
+and the other tracking tests fit them within limits. ``trk_pull_in``,
 ``trk_indep_slots``, ``trk_indep_symbols``, ``trk_numerology`` and
 ``trk_drift_selective`` hold NCO_FREQ plus TRK_FREQ to the specification's
 frequency error bound, 0.8 % of the subcarrier spacing, in every read where
@@ -192,6 +194,25 @@ before applying the bounds. The test prints the largest fitted phase and
 timing. Beats of the slots in which a loop is still pulling in are checked
 for order, tags and count but not for value, and the test says which.
 
+The ``trk_lock_*`` lines run the frequency loop with the specification's
+recommended settings (FREQ_EN and PHASE_EN set, KF_P 3, KF_I 8, KF_L 2 and
+LOCK_TH 6) from the start, through a pull-in, a step, drift with slips, and
+hold-over to tracking lost. ``+LOCK`` selects them in ``trk_pull_in``,
+``trk_step``, ``trk_drift`` and ``trk_hold``, and ``+KF_L`` and
+``+LOCK_TH`` change them. In every symbol the test reads TRK_STATE,
+TRK_FREQ and TRK_DRIFT, holds NCO_FREQ plus TRK_FREQ to the specification's
+bound wherever LOCK reads 1 and its other conditions hold, and holds every
+CP step to the loop rule with the shifts that the LOCK read in that symbol
+selects. After a step of the offset the bound waits until LOCK has read 0,
+because the specification leaves LOCK set until a later measurement clears
+it. After each DMRS window the test decides what LOCK must read in symbol 1
+of the next slot: 1 where the frequency error stayed within half the lock
+threshold over symbols 2 to 11 and TRK_DRIFT within half its limit over
+symbols 11 to 13, 0 where either stayed beyond twice its limit, and nothing
+in between. In ``trk_lock_hold`` LOCK must also read 0 from the slot start
+that makes HOLD read 1. A line in which no window decides LOCK, or in which
+the bound applies to no read, fails.
+
 The frequency tests also hold every step of the loop to the specification.
 In the middle of every symbol they read TRK_FREQ and TRK_DRIFT. The model
 forms the CP correlation of the symbol since the last read from its own
@@ -207,21 +228,57 @@ Steps that may hold a DMRS phase (after symbol 11 of a job with two DMRS
 symbols) or the stimulus step are not compared, except in
 ``trk_drift_selective``.
 
-In ``trk_drift_selective`` the model also predicts the DMRS phase. It reads
-TRK_TIME in the middle of every symbol, which is that symbol's timing record,
-and finds the block's grid from SLOT_TIME and the slips taken since the last
-read, which are the slips that tracking issued (TRK_STATE) less the growth
-of the pending count (SLIP). A jump of TRK_TIME cannot place them, because
-with KT_P 1 a timing measurement moves it by up to a sample pair as well. It demodulates DMRS symbols 2 and 11 on the block's windows,
-despreads the pilots, turns each by its symbol's record at the middle of its
-CDM pair, and takes the angle of the sum of ``h'_11 conj(h'_2)`` over pilots
-and antennas. To that it adds the residual that the TRK_FREQ of each symbol
-left between the two windows and the carrier-phase records, and scales as
-the specification does. The three steps after symbol 11 must then hold this
-error times ``2^-KF_P`` in one of them and nothing in the others, each within
-its CP step bound plus the drift increment ``e * 2^-KF_I``, which may reach
-TRK_FREQ one symbol early. PHASE_EN stays clear in this test, because the
-residual ``rho`` that it adds to the DMRS phase is not visible at the ports.
+In ``trk_drift_selective`` and the ``trk_sel_*`` lines the model also
+predicts the DMRS phase and, for every beat, the phase and timing
+corrections of the records. The test reads the tracking registers in every
+symbol just after its CP end, where TRK_TIME holds the symbol's timing
+record, and finds the block's grid from SLOT_TIME and the slips taken since
+the last read. These are the slips that tracking issued (TRK_STATE) less the
+growth of the pending count (SLIP). A jump of TRK_TIME cannot count them,
+because with KT_P 1 a timing measurement moves it by up to a sample pair as
+well. Their direction is that of the pending count where one was seen, and
+otherwise toward zero from the timing before the slip.
+
+The model demodulates DMRS symbols 2 and 11 on the block's windows,
+despreads the pilots, turns the pilots of symbol 11 by the window timing
+difference of the two symbols at the middle of each CDM pair, and takes the
+angle of the sum over 8-RB chunks, antennas and layers of the chunk sums'
+product, as the specification defines it. The window timing difference is
+the net slips between the two CP ends plus the TRK_TDRIFT added at each
+symbol end between them. TRK_TDRIFT is read once per symbol, so where a
+timing measurement changed it between two reads the model tries both symbol
+ends. To the angle it adds the residual that the TRK_FREQ of each symbol
+left between the two windows and the carrier-phase records, takes off the
+difference of Phi and scales as the specification does.
+
+With PHASE_EN set the model follows ``rho`` itself. Every CP error that the
+model forms moves it by ``2^-KF_P`` of the way toward the error less the
+frequency step that the error makes, and so does each DMRS error, and ``Phi``
+adds ``rho`` once per pair. The DMRS phase lands in one of the three steps
+after symbol 11, before or after that step's CP error, which sets the
+``rho`` it carries. The test tries every window timing candidate and every
+placement, and takes the one that fits best. That step must then hold the
+error times ``2^-KF_P`` and the others nothing, each within its CP step
+bound plus the drift increment ``e * 2^-KF_I``, which may reach TRK_FREQ
+one symbol early. The DMRS bound adds five deviations of the rounding of
+the chunk sums. ``rho`` then moves through the window with the DMRS error
+in its place. The test reads the slot after the last job slot up to its
+symbol 0, so the DMRS phase of every job slot is checked.
+
+For every symbol of every job in these lines the scoreboard is given the
+phase and the ramp that the block's output must show against the model's.
+The phase is the residual that TRK_FREQ left between the window middles of
+the symbol and its DMRS symbol, less the difference of their ``Phi``. The
+ramp is the difference of the two symbols' timing-record errors, each the
+TRK_TIME read less the grid's delay against the signal (the grid's lateness
+from SLOT_TIME and the slips, less the drift and channel timing that the
+transmitter applied). The fit must land within 0.05 rad of the predicted
+phase and 0.1 sample pairs of the predicted ramp. ``trk_sel_phase_off``
+keeps PHASE_EN clear (``+PHASE_OFF``), where ``Phi`` is zero, and the other
+lines run with PHASE_EN set, as in operation. The model takes its windows
+where the block's are: it starts GRID_TIME's offset late and slips where the
+block's slips were counted, and at every slot start the grid's lateness
+from SLOT_TIME must equal the slips counted.
 
 The tracking tests send their job slots at -30 dBFS and 25 dB SNR with GAIN
 3, which keeps each component of the ingress output more than five standard
@@ -641,18 +698,50 @@ Tests
      - Sample clock 100 ppm slow as in ``trk_drift`` over 8 slots, a 1.3 kHz
        offset 300 Hz from NCO_FREQ and two paths up to 8 samples apart,
        kept in every slot, so the power of the three 8-RB chunks differs
-       and the timing the loop settles on lies between the paths. FREQ_EN
-       and TIME_EN with KF_P 3, KF_I 8, KT_P 1 and KT_I 4, PHASE_EN clear.
-       Jobs with DMRS at 2 and 11, and tracking slips between them in most
-       slots. Every TRK_FREQ step against the model's CP correlation, and
-       the DMRS phase step of every slot but the last against the model's
-       rotated pilots. NCO_FREQ plus TRK_FREQ within the specification's bound at
-       the end of slot 8, the record fit allowing the phase of that bound
-       between a symbol and its DMRS symbol, at least one slot
-       with a slip between the DMRS symbols and one with chunk powers 3 dB
-       apart, and every beat from slot 4 on within its bounds. The model's
-       grid follows the drift plus the slope timing of the drawn paths.
+       and the timing the loop settles on lies between the paths. FREQ_EN,
+       TIME_EN and PHASE_EN with KF_P 3, KF_I 8, KT_P 1 and KT_I 4. Jobs
+       with DMRS at 2 and 11, and tracking slips
+       between them in most slots. Every TRK_FREQ step against the model's
+       CP correlation, and the DMRS phase step of every slot against the
+       model's chunk sums on the window timing difference. NCO_FREQ plus
+       TRK_FREQ within the specification's bound at the end of slot 8,
+       every symbol's phase and ramp against their prediction, at least
+       one slot with a slip between the DMRS symbols and one with chunk
+       powers 3 dB apart, and every beat from slot 4 on within its bounds.
      - R4, DMRS phase under a timing change and a frequency-selective channel
+   * - ``trk_sel_*`` (twelve lines, see below)
+     - ``trk_drift_selective`` over 3 job slots, drifts of 20 to 100 ppm
+       either way, one to four paths spread over up to 8 samples, and the
+       grid started up to 3 samples from the first path, PHASE_EN set but
+       in ``trk_sel_phase_off``. Every DMRS step, every CP step and every
+       symbol's phase and ramp against the model, and every beat from slot 2
+       on within its bounds. At least one slot per line with a slip between
+       the DMRS symbols, and no chunk power condition.
+     - R4, slips before, between and after the DMRS symbols, PHASE_EN
+   * - ``trk_lock_pull_in``
+     - ``trk_pull_in`` with the recommended settings throughout: a 2 kHz
+       offset from NCO_FREQ pulled in with KF_L 2 and LOCK_TH 6 on. The
+       bound in every symbol where LOCK reads 1, LOCK against every DMRS
+       window that decides it.
+     - Lock gear at the top level, pull-in
+   * - ``trk_lock_step``
+     - ``trk_step`` with the recommended settings: a 1 kHz step in symbol 6
+       of slot 2 while locked. LOCK must clear at the next DMRS phase, the
+       bound is held wherever LOCK reads 1 outside the interval from the
+       step to that clearing, and LOCK must set again.
+     - Lock gear, step in mid-slot
+   * - ``trk_lock_drift``
+     - ``trk_drift`` (100 ppm, slips in many slots) with the recommended
+       settings, the frequency read in every symbol and held to the bound
+       where LOCK reads 1.
+     - Lock gear, drift with slips
+   * - ``trk_lock_hold``
+     - ``trk_hold`` with the recommended settings: LOCK after the DMRS
+       window of slot 2 as that window decides, 0 from the slot start that
+       makes HOLD read 1 and through tracking lost, and 1 again after the
+       reference of slot 6 where the frequency held within half the
+       threshold.
+     - Lock gear, hold-over and tracking lost
    * - ``trk_drift_fast``
      - ``trk_drift`` with the sample clock 100 ppm fast: the signal starts
        20 samples late, the grid with it, and the delay shrinks by about 1.5
@@ -783,6 +872,132 @@ Tests
        FFO, RSRP and SINR within the specification's result bounds at the
        model's SS-RSRP and SS-SINR, with the field rules of every PEAK set.
      - Search results against their bounds
+
+The ``trk_sel_*`` lines run at 30 kHz with 24 RB, a 1.3 kHz offset 300 Hz
+from NCO_FREQ and three job slots. The grid column gives where the grid
+starts against the first path, and the slip columns count the slips that
+the block took at or before DMRS symbol 2, between the DMRS symbols and
+after symbol 11, summed over the line's slots. CPU seconds are the
+simulator's reports in a run of these lines with three at a time on a
+loaded machine, and the DMRS column the largest DMRS step difference as a
+fraction of its bound, both on the RTL that turns the pilots by the timing
+records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 16 10 14 10 10
+
+   * - Line
+     - Seed
+     - Drift (ppm)
+     - Paths, spread (samples)
+     - Grid
+     - Slips before, between, after
+     - DMRS
+     - CPU s
+   * - ``trk_sel_p100``
+     - 90
+     - 100
+     - 2, 8
+     - 0
+     - 1, 3, 1
+     - 0.28
+     - 28
+   * - ``trk_sel_m100``
+     - 91
+     - -100
+     - 2, 8
+     - 0
+     - 1, 4, 0
+     - 0.58
+     - 28
+   * - ``trk_sel_p60``
+     - 92
+     - 60
+     - 2, 4
+     - 0
+     - 1, 1, 1
+     - 0.28
+     - 27
+   * - ``trk_sel_m60``
+     - 93
+     - -60
+     - 2, 6
+     - 0
+     - 0, 1, 1
+     - 0.55
+     - 26
+   * - ``trk_sel_p20``
+     - 94
+     - 20
+     - 2, 8
+     - +2
+     - 0, 3, 0
+     - 0.47
+     - 26
+   * - ``trk_sel_m20``
+     - 95
+     - -20
+     - 2, 2
+     - -2
+     - 0, 3, 0
+     - 3.48
+     - about 27
+   * - ``trk_sel_p40``
+     - 96
+     - 40
+     - 3, 8
+     - 0
+     - 0, 2, 1
+     - 0.49
+     - 26
+   * - ``trk_sel_m40``
+     - 97
+     - -40
+     - 2, 5
+     - +3
+     - 1, 3, 0
+     - 1.19
+     - about 27
+   * - ``trk_sel_p80``
+     - 98
+     - 80
+     - 1, 0
+     - -3
+     - 1, 4, 2
+     - 0.39
+     - about 27
+   * - ``trk_sel_m80``
+     - 99
+     - -80
+     - 4, 8
+     - 0
+     - 0, 4, 1
+     - 16.9
+     - about 27
+   * - ``trk_sel_p100_5``
+     - 100
+     - 100
+     - 2, 5
+     - -2
+     - 1, 6, 1
+     - 1.95
+     - about 27
+   * - ``trk_sel_phase_off``
+     - 105
+     - -100
+     - 2, 7
+     - 0
+     - 0, 4, 1
+     - 0.83
+     - 24
+
+Lines that failed print no CPU report, and their time is estimated from the
+others. The ``trk_lock_*`` lines took 40 to 46 CPU seconds each where they
+passed, ``trk_drift_selective`` about 60. Every symbol's phase and ramp came
+within 0.011 rad and 0.005 sample pairs of their prediction, except in
+``trk_sel_m80``, where the block's slot-1 DMRS step moves ``rho`` away from
+the model's.
 
 Results in registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -982,6 +1197,23 @@ path that the first-order term ``G dH x`` leaves out.
        cause, the block or the test's placement of its windows, is not
        known. The probe also fails the line's own stimulus condition, its
        chunk powers lying only 2.3 dB apart.
+   * - ``trk_lock_pull_in``
+     - NCO_FREQ plus TRK_FREQ within the specification's bound wherever LOCK
+       reads 1, with the recommended settings from the start.
+     - Within the bound in every read that it applies to. A pull-in of
+       2 kHz overshoots to -281 Hz in slots 2 and 3 and LOCK first reads 1
+       at the end of slot 5, after 4.5 ms, with the error still -85 to
+       -177 Hz through slots 4 and 5. KF_P 2 and KF_I 6 pulled the same
+       offset within 50 Hz by slot 4 (``trk_pull_in``).
+   * - ``trk_lock_hold``
+     - Every symbol's common phase against its DMRS symbol within the
+       test's own limit, 0.05 rad plus the phase of the frequency bound
+       over the distance.
+     - Within it, but with LOCK set and the frequency error rising from 46
+       to 101 Hz across slot 2, symbols 5 to 8 turn by up to 0.185 rad
+       against the model, as for about 140 Hz, so the records' ``Phi``
+       follows the error only in part while locked. The specification's
+       bound leaves this common phase out.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
@@ -1055,7 +1287,7 @@ Design review cases
        across slots would break.
    * - R4
      - ``trk_drift``, ``trk_drift_fast``, ``trk_drift_selective``,
-       ``slip_window``
+       ``trk_sel_*``, ``trk_lock_drift``, ``slip_window``
      - Sample-clock drift of 100 ppm either way, so tracking slips the grid
        late or early in most slots and inside slots, and firmware slips
        inside slots. At most one slip per symbol, the grid within a sample

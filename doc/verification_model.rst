@@ -202,6 +202,68 @@ Where the specification leaves a choice, the model takes the following one.
      - Covariance 0, which never reaches a beat because such a group has no
        PDSCH RE.
 
+Tracking measurements
+---------------------
+
+The ideal receiver forms the two tracking measurements that a test can
+predict from its own samples, on windows that the test gives it.
+
+``cp_error_hz(c, first, l, sd)`` returns the frequency error of the CP
+correlation of symbol ``l`` whose CP starts at pair ``first``, as the
+specification's Tracking section defines it: the CP samples before the
+window on both antennas against the samples N later, each part rounded to
+8 bits as ``round(x / 16)`` and saturated. The samples carry no offset, so
+the result is the noise of the measurement, to which the test adds the
+residual that the block's TRK_FREQ left. ``sd`` is the deviation that the
+two sides' independent 8-bit rounding gives the error.
+
+``dmrs_phase_turns(c, job, p, d, first_p, first_d, time_p, time_d, sd,
+pilot, power)`` returns the angle in turns of the DMRS phase between DMRS
+symbols ``p < d`` whose windows start at pairs ``first_p`` and
+``first_d``. It demodulates both symbols, despreads every pilot with the
+port's ``w_f``, turns it by the symbol's window timing ``time_p`` or
+``time_d`` (1/256 sample pairs) at the middle subcarrier of its CDM pair,
+and sums the turned pilots per antenna, layer and 8-RB chunk of the
+carrier. The angle is that of the sum over chunks, antennas and layers of
+``S_d conj(S_p)``. ``sd`` is the deviation that the FFT rounding of both
+symbols gives the angle, with each pilot off by ``q^2 / 12`` per part.
+``pilot`` returns the angle of the same products taken pilot by pilot, and
+``power`` the power of symbol ``p``'s pilots per chunk, which the tests
+print.
+
+The test that predicts the DMRS step (``rfl_test_trk_drift_selective``)
+completes the specification's formula itself. The window timing
+difference is the net slips between the two CP ends plus the TRK_TDRIFT
+added at each symbol end between them, the residual phase is that which
+the block's TRK_FREQ of each symbol leaves between the two window middles,
+and the records add the carrier phase between the CP ends and take off
+``Phi``. With PHASE_EN set the test follows ``rho``: each CP or DMRS error
+``e`` moves it by ``2^-KF_P`` of the way toward ``e - e 2^-KF_P``, and
+``Phi`` adds ``rho`` once per pair, with ``rho`` changing at the symbol
+end. The same ``rho`` and the residual give each symbol's predicted
+common phase against its DMRS symbol, and the block's TRK_TIME reads, less
+the grid's delay against the signal, give its predicted ramp.
+
+Where the specification leaves a choice, the test takes the following one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Model
+   * - "The frequency step just taken" in the move of ``rho``
+     - ``e 2^-KF_P``, the step that the error itself makes, without the
+       drift step of the symbol end.
+   * - When a CP error moves ``rho``
+     - At the end of its symbol. A DMRS error moves it before or after the
+       CP error of the step in which it lands, whichever fits.
+   * - TRK_TDRIFT added at a symbol end
+     - The value read in that symbol, or the next symbol's read where a
+       timing measurement changed it in between, whichever fits.
+   * - Window timing rounding
+     - Real-valued, without the records' rounding to 1/256 sample pairs.
+
 Error bounds
 ------------
 

@@ -445,9 +445,9 @@ virtual class rfl_test_trk extends rfl_test;
     if (lock_expect < 0 || seq != lock_expect_seq + 1 || l != 1) return;
     lock_checks++;
     if (lock != lock_expect[0])
-      rfl_log::error($sformatf("slot %0d: LOCK reads %0d after the DMRS window of slot %0d, expected %0d for a frequency error and TRK_DRIFT %s",
-                               seq, lock, lock_expect_seq, lock_expect,
-                               lock_expect ? "within half their limits" : "beyond twice a limit"));
+      rfl_log::error($sformatf("slot %0d: LOCK reads %0d after the DMRS window of slot %0d, expected %0d for a frequency error of %.1f to %.1f Hz and TRK_DRIFT of %.0f to %.0f in magnitude",
+                               seq, lock, lock_expect_seq, lock_expect, window_err[0], window_err[1],
+                               window_drift[0], window_drift[1]));
     lock_expect = -1;
   endfunction
 
@@ -1203,7 +1203,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
   int slips_before = 0;
   int slips_between = 0;
   int slips_after = 0;
-  real min_spread_db = 0.0;
+  real min_spread_db = 3.0;
 
   function new(rfl_env env, string name);
     super.new(env, name);
