@@ -716,7 +716,11 @@ Tests
        in ``trk_sel_phase_off``. Every DMRS step, every CP step and every
        symbol's phase and ramp against the model, and every beat from slot 2
        on within its bounds. At least one slot per line with a slip between
-       the DMRS symbols, and no chunk power condition.
+       the DMRS symbols, and no chunk power condition. NCO_FREQ plus
+       TRK_FREQ is held to the specification's bound at the end where LOCK
+       reads 1, but with the lock's drift condition LOCK may still read 0
+       after three slots, so these lines pass where the bound applied to no
+       read.
      - R4, slips before, between and after the DMRS symbols, PHASE_EN
    * - ``trk_lock_pull_in``
      - ``trk_pull_in`` with the recommended settings throughout: a 2 kHz
@@ -993,7 +997,9 @@ records.
      - 24
 
 Lines that failed print no CPU report, and their time is estimated from the
-others. The ``trk_lock_*`` lines took 40 to 46 CPU seconds each where they
+others. On the RTL that turns the pilots by the window timings every DMRS
+step of these lines and of ``trk_drift_selective`` came within 0.47 of its
+bound, in 18 to 27 CPU seconds a line (52 for ``trk_drift_selective``). The ``trk_lock_*`` lines took 40 to 46 CPU seconds each where they
 passed, ``trk_drift_selective`` about 60. Every symbol's phase and ramp came
 within 0.011 rad and 0.005 sample pairs of their prediction, except in
 ``trk_sel_m80``, where the block's slot-1 DMRS step moves ``rho`` away from
