@@ -740,7 +740,8 @@ Tests
        where LOCK reads 1.
      - Lock gear, drift with slips
    * - ``trk_lock_hold``
-     - ``trk_hold`` with the recommended settings: LOCK after the DMRS
+     - ``trk_hold`` with the recommended settings and NCO_FREQ on the
+       offset, so that TRK_DRIFT meets the drift condition: LOCK after the DMRS
        window of slot 2 as that window decides, 0 from the slot start that
        makes HOLD read 1 and through tracking lost, and 1 again after the
        reference of slot 6 where the frequency held within half the
@@ -1207,19 +1208,23 @@ path that the first-order term ``G dH x`` leaves out.
      - NCO_FREQ plus TRK_FREQ within the specification's bound wherever LOCK
        reads 1, with the recommended settings from the start.
      - Within the bound in every read that it applies to. A pull-in of
-       2 kHz overshoots to -281 Hz in slots 2 and 3 and LOCK first reads 1
-       at the end of slot 5, after 4.5 ms, with the error still -85 to
-       -177 Hz through slots 4 and 5. KF_P 2 and KF_I 6 pulled the same
-       offset within 50 Hz by slot 4 (``trk_pull_in``).
+       2 kHz overshoots to -281 Hz in slots 2 and 3, and the error is still
+       -85 to -177 Hz through slots 4 and 5. With the lock's drift
+       condition LOCK first reads 1 at the end of slot 7 (3.5 ms), so the
+       bound applies to 2 reads of the line. KF_P 2 and KF_I 6 pulled the
+       same offset within 50 Hz by slot 4 (``trk_pull_in``).
    * - ``trk_lock_hold``
      - Every symbol's common phase against its DMRS symbol within the
        test's own limit, 0.05 rad plus the phase of the frequency bound
        over the distance.
-     - Within it, but with LOCK set and the frequency error rising from 46
-       to 101 Hz across slot 2, symbols 5 to 8 turn by up to 0.185 rad
-       against the model, as for about 140 Hz, so the records' ``Phi``
-       follows the error only in part while locked. The specification's
-       bound leaves this common phase out.
+     - In an earlier form of the line, with NCO_FREQ 200 Hz off the offset
+       and on the RTL without the drift condition, LOCK was set while the
+       frequency error rose from 46 to 101 Hz across slot 2, and symbols 5
+       to 8 turned by up to 0.185 rad against the model, as for about
+       140 Hz, so the records' ``Phi`` followed the error only in part while
+       locked. That is within the present limit, which allows the phase of
+       the specification's bound, and the specification's bound leaves this
+       common phase out.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,

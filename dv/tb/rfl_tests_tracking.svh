@@ -24,6 +24,10 @@ virtual class rfl_test_trk extends rfl_test;
   localparam int LockThreshold = 6;
   bit spec_bound = 0;
   bit spec_jobs = 1;
+
+  // A test too short for LOCK to be sure of reading 1 clears spec_needed, so
+  // a run in which the bound applied to no read still passes
+  bit spec_needed = 1;
   int bound_mu = 1;
   longint gains_gen = 0;
   int spec_checks = 0;
@@ -250,7 +254,10 @@ virtual class rfl_test_trk extends rfl_test;
     if (freq_errors == 0 && worst_freq_hz > 0.0)
       rfl_log::info($sformatf("largest frequency error read back %.1f Hz", worst_freq_hz));
     if (spec_bound) begin
-      if (spec_checks == 0) rfl_log::error("the specification's frequency bound applied to no read");
+      if (spec_checks == 0 && spec_needed)
+        rfl_log::error("the specification's frequency bound applied to no read");
+      else if (spec_checks == 0)
+        rfl_log::info("the specification's frequency bound applied to no read in this short run");
       else
         rfl_log::info($sformatf("%0d reads held to the specification's bound of %.1f %% of the spacing",
                                 spec_checks, 100.0 * LockBoundSpacing));
@@ -679,7 +686,11 @@ class rfl_test_trk_hold extends rfl_test_trk;
       if (s <= 2 || s == 6) void'(plain_job(p[s], 14'h0804));
       if (s == 1) p[s].skip_values = 1;
     end
-    set_offset(2200.0, 2000.0);
+    // With the lock gear NCO_FREQ starts on the offset, so that TRK_DRIFT
+    // stays within the lock's drift condition and LOCK is set before the
+    // hold-over
+    if (lock_on) set_offset(2200.0, 2200.0);
+    else set_offset(2200.0, 2000.0);
     foreach (p[s]) p[s].ch.cfo_hz = true_hz;
     env.bring_up(c);
     env.apb.write(RegTrkHold, 32'd2);
@@ -1512,6 +1523,10 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     void'($value$plusargs("MIN_SPREAD_DB=%f", min_spread_db));
     phase_en = !$test$plusargs("PHASE_OFF");
     if (paths == 0) paths = 2;
+
+    // With the lock's drift condition LOCK may still read 0 after a few
+    // slots of drift, so only the full-length run must reach the bound
+    spec_needed = slots >= 8;
     if (delay + ppm * 1.0e-6 * real'(slots + 2) * real'(c.slot_len()) < 0.0)
       $fatal(1, "a delay of %.1f samples runs out under %.0f ppm in %0d slots", delay, ppm, slots);
     env.watchdog.limit = 64'(slots + 3) * 64'(c.slot_len()) * 15;
