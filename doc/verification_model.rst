@@ -342,9 +342,14 @@ to the carrier's received signal in connected mode.
    * - ``rfl_ssb_capture``
      - A stand-alone capture: cells, white noise, CFO, level and 16-bit
        quantization, without a carrier.
-   * - ``rfl_ssb_transform``
-     - The SSB transform of the specification on the ingress output kept by a
-       reference receiver, after an ideal band limit.
+   * - ``rfl_ssb_chain``, ``rfl_ssb_transform``
+     - The mixer and half-band chain of the specification in real arithmetic,
+       evaluated at any sample times, and the 256-point SSB transform of the
+       decimated stream, on the ingress output kept by a reference receiver
+       or on any stream the model renders.
+   * - ``rfl_ssb_sss_power``
+     - The mean ``|Y|^2`` over the SSS REs of a set of cells alone, through
+       the transform, for SS-RSRP and the interference of SS-SINR.
    * - ``rfl_pbch_expect``
      - The PBCH REs of one SSB in stream order with ``y``, the local estimate
        ``h`` and the noise variance of every packet.
@@ -375,25 +380,27 @@ Expected results
      - Sample time of the half frame's first sample plus the power-weighted
        mean delay of the cell's paths over both antennas.
    * - SS-RSRP
-     - ``256 (s g / sqrt(N))^2`` times the cell's channel power, averaged over
-       the SSS subcarriers and both antennas, where ``s`` is the input LSBs
-       per unit amplitude and ``g`` the ingress gain. This is the
-       specification's ``|H|^2 / 256`` for a half-band chain without loss.
+     - The specification's ``S / 256``: the cell rendered alone through its
+       channel and transformed in its own SSS window, ``|Y|^2`` averaged over
+       the 127 SSS REs and both antennas, scaled by ``(s g)^2`` with ``s``
+       the input LSBs per unit amplitude and ``g`` the ingress gain. The
+       chain's passband response is therefore part of it.
    * - SS-SINR
-     - The cell's channel power over the noise per sample plus the channel
-       power of every other cell on the same REs.
+     - ``S / N`` with ``N`` the receiver noise on the SSS REs (the noise per
+       sample times the chain's power gain at each RE and its aliases,
+       averaged over the SSS REs) plus every other cell on the air rendered
+       together without noise and transformed in the measured cell's SSS
+       window, as TS 38.215 section 5.1.5 counts it. Other cells whose
+       symbols overlap the window only in part therefore count with the
+       energy they actually put on those REs.
    * - PBCH ``y``
-     - The SSB transform of the received pairs with the window at the
-       useful part's first sample, divided by the decimation (8 or 4), which
-       is the decimated stream's 256-point transform for an ideal half-band
-       chain. Before the window the stream is limited to the decimated band:
-       flat to 120.5 SSB subcarriers from the SSB's centre, a raised-cosine
-       edge to 128 subcarriers and nothing beyond, applied by one transform
-       over the window and half a window on each side. Without the band
-       limit, carrier symbols outside the SSB's band leak through the
-       rectangular window into its edge subcarriers wherever they are not
-       orthogonal to it (another spacing, or a symbol boundary inside the
-       window), and the block's chain has removed them before its window.
+     - The SSB transform of the specification (SSB transform section) on the
+       reference receiver's ingress output: the mixer with its phase 0 at the
+       useful part's first sample, the HB1, HB2 and, for a 15 kHz SSB, HB3
+       taps of the specification's table evaluated as one centred filter at
+       every ``D``-th sample time from that sample on, and the 256-point
+       transform of those 256 values. All of it is in real arithmetic, so the
+       block's rounding and the 10-bit capture are left to the bounds.
    * - PBCH ``h``, noise
      - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
        ``3/2`` times the mean squared difference of the LS estimates from
@@ -424,7 +431,9 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
        checked.
    * - SS-RSRP, SS-SINR
      - Within the specification's four-deviation bounds around the model's
-       values, at every SS-SINR.
+       ``S`` and ``N``, at every SS-SINR, in searches and in connected mode.
+       For a cell at -19 dB the upper bound lies 10.4 dB above the model's
+       SS-SINR, and the lower bound is 0.
    * - MEASc_TIME
      - Equal to the nominal PSS time of the grid, plus the neighbour's
        programmed offset.
@@ -450,6 +459,11 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
      - On RBs 1 to 18, the MRC of the block's ``y`` and ``h`` falls in the
        model's QPSK quadrant wherever the model's is 0.25 or more from an
        axis.
+   * - PBCH exponent
+     - When MEAS0_STATUS.VALID was set and MEAS0_RSRP not 0 at the check
+       after the previous occasion, every PBCH packet of the occasion has
+       ``E = floor(p / 2) - 6``, limited to 3 to 15, with ``p`` the highest
+       set bit of that MEAS0_RSRP. Otherwise ``E`` is free.
 
 The phase is removed because the mixer's phase at the window is left open
 by the specification.

@@ -206,6 +206,12 @@ class rfl_ssb_cell;
   int period_hf = 1;
   bit [7:0] ssb_mask = 8'h0F;
   int unsigned seed;
+
+  // Carrier phase restarted at each useful part, as a receiver with a
+  // free-running oscillator and the word carrier_phase sees it; time_base
+  // is the sample time of render position 0
+  bit [31:0] carrier_phase = 0;
+  longint time_base = 0;
   rfl_chan_cfg ch;
   rfl_transceiver chan;
   int fir_len;
@@ -308,8 +314,14 @@ class rfl_ssb_cell;
     b_re = new[n];
     b_im = new[n];
     for (int s = 0; s < 4; s++) begin
+      real turn_re = 1.0, turn_im = 0.0;
       sym = cfg.first_symbol(i) + s;
       cp = cfg.cp_len(sym);
+      if (carrier_phase != 0) begin
+        bit [31:0] theta = carrier_phase * 32'(time_base + start + pos + cp);
+        turn_re = $cos(2.0 * RFL_PI * real'(theta) / 4294967296.0);
+        turn_im = -$sin(2.0 * RFL_PI * real'(theta) / 4294967296.0);
+      end
       foreach (b_re[j]) begin
         b_re[j] = 0.0;
         b_im[j] = 0.0;
@@ -321,8 +333,8 @@ class rfl_ssb_cell;
       rfl_fft::run(b_re, b_im, 1);
       for (int m = -cp; m < n; m++) begin
         angle = 2.0 * RFL_PI * cfg.shift_hz() * real'(m) / RFL_FS_HZ;
-        re = scale * b_re[(m+n)%n];
-        im = scale * b_im[(m+n)%n];
+        re = scale * (b_re[(m+n)%n] * turn_re - b_im[(m+n)%n] * turn_im);
+        im = scale * (b_re[(m+n)%n] * turn_im + b_im[(m+n)%n] * turn_re);
         o.w_re[pos+cp+m] = re * $cos(angle) - im * $sin(angle);
         o.w_im[pos+cp+m] = re * $sin(angle) + im * $cos(angle);
       end
@@ -364,15 +376,21 @@ class rfl_ssb_cell;
     foreach (cache[start]) if (start + RFL_HALF_FRAME < first) cache.delete(start);
   endfunction
 
-  // Truth of SSB i in half frame b. scale is the input LSBs per unit
-  // amplitude, gain the ingress gain, noise_var the noise per sample and
-  // interference the received power per RE of other cells on the same REs.
+  // Truth of SSB i in half frame b, with the signal power and the noise and
+  // interference power of the specification's SS-SINR. scale is the input
+  // LSBs per unit amplitude, gain the ingress gain, noise_var the noise per
+  // sample and interference the other cells' power on this cell's SSS REs
+  // (rfl_ssb_air::sss_interference), both in units of one RE's power through
+  // a flat channel.
   function rfl_ssb_truth truth(rfl_ssb_cfg cfg, longint b, int i, real scale, real gain,
                                real noise_var, real interference = 0.0);
     rfl_ssb_truth t = new();
     rfl_ssb_occasion o = occasion(cfg, b, i);
     real unit = scale * gain / $sqrt(real'(cfg.fft_size()));
-    real power = sss_power(cfg);
+    rfl_ssb_cell own[$];
+    real power;
+    own.push_back(this);
+    power = rfl_ssb_sss_power(cfg, own, o.hf_start + cfg.useful_start(i, 2));
     t.cell_id = cell_id;
     t.index = i;
     t.hf = o.hf;
@@ -382,7 +400,7 @@ class rfl_ssb_cell;
     t.mean_delay = mean_delay();
     t.hf_time_exact = real'(t.hf_gen) + t.mean_delay;
     t.rsrp = 256.0 * unit * unit * power;
-    t.sinr = power / (noise_var + interference);
+    t.sinr = power / (noise_var * rfl_ssb_noise_gain(cfg) + interference);
     return t;
   endfunction
 endclass
@@ -394,6 +412,15 @@ class rfl_ssb_air;
 
   function new(rfl_ssb_cfg cfg);
     this.cfg = cfg;
+  endfunction
+
+  // Power per RE that the cells other than own put on own's SSS REs in its
+  // SSS window, whose useful part starts at render time sss_useful: the
+  // interference of SS-SINR
+  function real sss_interference(rfl_ssb_cell own, longint sss_useful);
+    rfl_ssb_cell others[$];
+    foreach (cells[c]) if (cells[c] != own) others.push_back(cells[c]);
+    return rfl_ssb_sss_power(cfg, others, sss_useful);
   endfunction
 
   function void render(longint first, int len, ref real out_re[2][], ref real out_im[2][]);
@@ -461,122 +488,233 @@ class rfl_pbch_exp;
   real inner_share[3];
 endclass
 
-// Ideal SSB transform of the specification on the ingress output kept by a
-// reference receiver, with the window from useful_first and the mixer's
-// phase restarted there. cfo_hz is removed as well.
-//
-// The specification defines the transform on the decimated stream, so the
-// stream is first limited to the decimated band, as an ideal half-band chain
-// would: flat to 120.5 SSB subcarriers from the centre, a raised-cosine edge
-// to 128 and nothing beyond. Without it the rectangular window lets the
-// carrier's symbols outside the band leak into the SSB's edge subcarriers
-// wherever they are not orthogonal to the window (a different spacing, or a
-// symbol boundary inside it), which the chain removes before the window.
-function automatic void rfl_ssb_transform(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
-                                          int ant, real cfo_hz, output real y_re[],
-                                          output real y_im[]);
-  int n = cfg.fft_size();
-  int margin = n / 2;
-  int len = 2 * n;
-  real b_re[], b_im[], s_re[], s_im[], angle, xr, xi, offset, gain;
-  longint first = useful_first - margin, slot;
-  if (first < 0 || first + len > rx.pushed || first < rx.pushed - rfl_ref_rx::BufSize)
-    $fatal(1, "rfl_ssb_transform: window at %0d and its margins outside the %0d pairs kept",
-           useful_first, rx.pushed);
-
-  // Mix the segment down, phase zero at the useful part
-  s_re = new[len];
-  s_im = new[len];
-  for (int m = 0; m < len; m++) begin
-    slot = (first + m) % rfl_ref_rx::BufSize;
-    xr = rx.buf_re[ant][slot];
-    xi = rx.buf_im[ant][slot];
-    angle = -2.0 * RFL_PI * (cfg.shift_hz() + cfo_hz) * real'(m - margin) / RFL_FS_HZ;
-    s_re[m] = xr * $cos(angle) - xi * $sin(angle);
-    s_im[m] = xr * $sin(angle) + xi * $cos(angle);
-  end
-
-  // Limit it to the decimated band; a bin is half an SSB subcarrier
-  rfl_fft::run(s_re, s_im, 0);
-  for (int b = 0; b < len; b++) begin
-    offset = real'((b < len / 2) ? b : len - b) / 2.0;
-    if (offset <= 120.5) gain = 1.0;
-    else if (offset >= 128.0) gain = 0.0;
-    else gain = 0.5 * (1.0 + $cos(RFL_PI * (offset - 120.5) / 7.5));
-    s_re[b] *= gain / real'(len);
-    s_im[b] *= gain / real'(len);
-  end
-  rfl_fft::run(s_re, s_im, 1);
-
-  // Transform the window
-  b_re = new[n];
-  b_im = new[n];
-  for (int m = 0; m < n; m++) begin
-    b_re[m] = s_re[margin + m];
-    b_im[m] = s_im[margin + m];
-  end
-  rfl_fft::run(b_re, b_im, 0);
-  y_re = new[240];
-  y_im = new[240];
-  for (int k = 0; k < 240; k++) begin
-    y_re[k] = b_re[(k-120+n)%n] / real'(cfg.decim());
-    y_im[k] = b_im[(k-120+n)%n] / real'(cfg.decim());
+// Taps of half-band stage k (1 from the ingress side) of the SSB
+// transform, h[j] at offset j - (size - 1) / 2 input samples of the stage
+function automatic void rfl_ssb_stage_taps(int stage, output real h[]);
+  int hb1[2] = '{75, -12};
+  int hb2[12] = '{5200, -1696, 988, -664, 483, -356, 267, -202, 150, -108, 76, -87};
+  int pairs = (stage == 1) ? 2 : 12;
+  real c;
+  h = new[4 * pairs - 1];
+  foreach (h[j]) h[j] = 0.0;
+  h[2 * pairs - 1] = 0.5;
+  for (int i = 0; i < pairs; i++) begin
+    c = (stage == 1) ? real'(hb1[i]) / 256.0 : real'(hb2[i]) / 16384.0;
+    h[2 * pairs - 2 - 2 * i] = c;
+    h[2 * pairs + 2 * i] = c;
   end
 endfunction
 
-// Decimated stream around one SSB window, band-limited as in
-// rfl_ssb_transform and taken at every decim-th pair: x[m] for m = 0 to
-// size - 1 is decimated sample m - lead of the window at useful_first.
-// Its 256-point DFT over m = lead to lead + 255 is close to the transform's Y.
+// Input pairs the chain reaches on either side of the output's sample time
+function automatic int rfl_ssb_chain_reach(rfl_ssb_cfg cfg);
+  int reach = 0;
+  real h[];
+  for (int k = 1; (1 << k) <= cfg.decim(); k++) begin
+    rfl_ssb_stage_taps(k, h);
+    reach += (h.size() - 1) / 2 * (1 << (k - 1));
+  end
+  return reach;
+endfunction
+
+// Decimated stream of the SSB transform in real arithmetic: the mixer and
+// the half-band stages evaluated at sample times first + n D for n below
+// count. x holds the ingress output from sample time x_first on, and the
+// mixer's phase is 0 at sample time phase_ref.
+function automatic void rfl_ssb_chain(rfl_ssb_cfg cfg, real x_re[], real x_im[],
+                                      longint x_first,
+                                      longint first, int count, longint phase_ref,
+                                      output real s_re[],
+                                      output real s_im[]);
+  int d = cfg.decim(), reach = rfl_ssb_chain_reach(cfg), stages = $clog2(cfg.decim());
+  int lead[4], size;
+  real cur_re[], cur_im[], next_re[], next_im[], h[], angle;
+  longint t;
+
+  // Reach of every stage's output grid before first
+  lead[stages] = 0;
+  for (int k = stages; k >= 1; k--) begin
+    rfl_ssb_stage_taps(k, h);
+    lead[k-1] = lead[k] + (h.size() - 1) / 2 * (1 << (k - 1));
+  end
+  if (first - reach < x_first || first + longint'(count - 1) * d + reach >= x_first + x_re.size())
+    $fatal(1, "rfl_ssb_chain: samples %0d to %0d outside the %0d kept from %0d", first - reach,
+           first + longint'(count - 1) * d + reach, x_re.size(), x_first);
+
+  // Mix to the SSB's centre
+  size = (count - 1) * d + 2 * lead[0] + 1;
+  cur_re = new[size];
+  cur_im = new[size];
+  for (int m = 0; m < size; m++) begin
+    t = first - lead[0] + m;
+    angle = -2.0 * RFL_PI * cfg.shift_hz() * real'(t - phase_ref) / RFL_FS_HZ;
+    cur_re[m] = x_re[t - x_first] * $cos(angle) - x_im[t - x_first] * $sin(angle);
+    cur_im[m] = x_re[t - x_first] * $sin(angle) + x_im[t - x_first] * $cos(angle);
+  end
+
+  // Each stage on the grid of its output rate, centred on its middle tap
+  for (int k = 1; k <= stages; k++) begin
+    int half, step = 1 << (k - 1);
+    rfl_ssb_stage_taps(k, h);
+    half = (h.size() - 1) / 2;
+    size = ((count - 1) * d + 2 * lead[k]) / (2 * step) + 1;
+    next_re = new[size];
+    next_im = new[size];
+    for (int j = 0; j < size; j++) begin
+      int centre = (2 * step * j + lead[k-1] - lead[k]) / step;
+      next_re[j] = 0.0;
+      next_im[j] = 0.0;
+      foreach (h[i]) begin
+        if (h[i] == 0.0) continue;
+        next_re[j] += h[i] * cur_re[centre + i - half];
+        next_im[j] += h[i] * cur_im[centre + i - half];
+      end
+    end
+    cur_re = next_re;
+    cur_im = next_im;
+  end
+  s_re = cur_re;
+  s_im = cur_im;
+endfunction
+
+// SSB transform of the specification: the 256-point transform of the
+// decimated stream from useful_first on, with the mixer's phase restarted
+// there and cfo_hz removed
+function automatic void rfl_ssb_transform_stream(rfl_ssb_cfg cfg, real x_re[], real x_im[],
+                                                 longint x_first, longint useful_first,
+                                                 real cfo_hz,
+                                                 output real y_re[], output real y_im[]);
+  real s_re[], s_im[], angle, re, im;
+  rfl_ssb_chain(cfg, x_re, x_im, x_first, useful_first, 256, useful_first, s_re, s_im);
+  for (int n = 0; n < 256; n++) begin
+    angle = -2.0 * RFL_PI * cfo_hz * real'(n * cfg.decim()) / RFL_FS_HZ;
+    re = s_re[n] * $cos(angle) - s_im[n] * $sin(angle);
+    im = s_re[n] * $sin(angle) + s_im[n] * $cos(angle);
+    s_re[n] = re;
+    s_im[n] = im;
+  end
+  rfl_fft::run(s_re, s_im, 0);
+  y_re = new[240];
+  y_im = new[240];
+  for (int k = 0; k < 240; k++) begin
+    y_re[k] = s_re[(k + 136) % 256];
+    y_im[k] = s_im[(k + 136) % 256];
+  end
+endfunction
+
+// Mean |Y|^2 over the SSS REs and both antennas of the cells in list alone,
+// in the SSS window whose useful part starts at render time sss_useful, in
+// units of one RE's power through a flat channel
+function automatic real rfl_ssb_sss_power(rfl_ssb_cfg cfg, rfl_ssb_cell list[$],
+                                          longint sss_useful);
+  int reach = rfl_ssb_chain_reach(cfg), len = 255 * cfg.decim() + 2 * reach + 1;
+  longint first = sss_useful - reach;
+  real x_re[2][], x_im[2][], y_re[], y_im[], sum = 0.0;
+  if (list.size() == 0) return 0.0;
+  for (int a = 0; a < 2; a++) begin
+    x_re[a] = new[len];
+    x_im[a] = new[len];
+    foreach (x_re[a][i]) begin
+      x_re[a][i] = 0.0;
+      x_im[a][i] = 0.0;
+    end
+  end
+  foreach (list[c]) list[c].render(cfg, first, len, x_re, x_im);
+  for (int a = 0; a < 2; a++) begin
+    rfl_ssb_transform_stream(cfg, x_re[a], x_im[a], first, sss_useful, 0.0, y_re, y_im);
+    for (int k = 56; k <= 182; k++) sum += y_re[k] ** 2 + y_im[k] ** 2;
+  end
+  return sum / 254.0 * real'(cfg.fft_size()) / 65536.0;
+endfunction
+
+// Taps of the whole chain on the 30.72 Msps stream, g[q + reach]
+function automatic void rfl_ssb_cascade(rfl_ssb_cfg cfg, output real g[]);
+  real h[], next[];
+  g = new[1];
+  g[0] = 1.0;
+  for (int k = 1; (1 << k) <= cfg.decim(); k++) begin
+    int step = 1 << (k - 1);
+    rfl_ssb_stage_taps(k, h);
+    next = new[g.size() + (h.size() - 1) * step];
+    foreach (next[i]) next[i] = 0.0;
+    foreach (g[i])
+      foreach (h[j]) next[i + j * step] += g[i] * h[j];
+    g = next;
+  end
+endfunction
+
+// Receiver noise on an SSS RE of Y for white noise of unit power per sample,
+// in units of one RE's power through a flat channel: the chain's power gain
+// at the RE plus its aliases, averaged over the SSS REs
+function automatic real rfl_ssb_noise_gain(rfl_ssb_cfg cfg);
+  real g[], sum = 0.0, nu, re, im;
+  int d = cfg.decim(), reach;
+  rfl_ssb_cascade(cfg, g);
+  reach = (g.size() - 1) / 2;
+  for (int k = 56; k <= 182; k++)
+    for (int m = 0; m < d; m++) begin
+      nu = (real'(k - 120) / 256.0 + real'(m)) / real'(d);
+      re = 0.0;
+      im = 0.0;
+      foreach (g[q]) begin
+        re += g[q] * $cos(2.0 * RFL_PI * nu * real'(q - reach));
+        im -= g[q] * $sin(2.0 * RFL_PI * nu * real'(q - reach));
+      end
+      sum += re * re + im * im;
+    end
+  return sum / 127.0;
+endfunction
+
+// Ingress output of one antenna around a window, from a reference receiver
+function automatic void rfl_ssb_segment(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint first,
+                                        int count, int ant, output longint x_first,
+                                        output real x_re[], output real x_im[]);
+  int reach = rfl_ssb_chain_reach(cfg), len;
+  longint slot;
+  x_first = first - reach;
+  len = (count - 1) * cfg.decim() + 2 * reach + 1;
+  if (x_first < 0 || x_first + len > rx.pushed || x_first < rx.pushed - rfl_ref_rx::BufSize)
+    $fatal(1, "rfl_ssb_segment: pairs %0d to %0d outside the %0d pairs kept", x_first,
+           x_first + len - 1, rx.pushed);
+  x_re = new[len];
+  x_im = new[len];
+  for (int m = 0; m < len; m++) begin
+    slot = (x_first + m) % rfl_ref_rx::BufSize;
+    x_re[m] = rx.buf_re[ant][slot];
+    x_im[m] = rx.buf_im[ant][slot];
+  end
+endfunction
+
+// SSB transform on the ingress output kept by a reference receiver
+function automatic void rfl_ssb_transform(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
+                                          int ant, real cfo_hz, output real y_re[],
+                                          output real y_im[]);
+  real x_re[], x_im[];
+  longint x_first;
+  rfl_ssb_segment(rx, cfg, useful_first, 256, ant, x_first, x_re, x_im);
+  rfl_ssb_transform_stream(cfg, x_re, x_im, x_first, useful_first, cfo_hz, y_re, y_im);
+endfunction
+
+// Decimated stream around one SSB window: x[m] for m = 0 to size - 1 is
+// decimated sample m - lead of the window at useful_first, mixer phase 0 at
+// useful_first, or zeros when the reference receiver no longer keeps it
 function automatic void rfl_ssb_decimated(rfl_ref_rx rx, rfl_ssb_cfg cfg, longint useful_first,
                                           int ant, int lead, int size, output real x_re[],
                                           output real x_im[]);
-  int n = cfg.fft_size(), d = cfg.decim();
-  int len = n, margin;
-  real s_re[], s_im[], angle, xr, xi, offset, gain;
-  longint first;
-  while (len < (size + 2 * 256) * d) len *= 2;
-  margin = (len - size * d) / 2 + lead * d;
-  first = useful_first - margin;
-  x_re = new[size];
-  x_im = new[size];
-  if (first < 0 || first + len > rx.pushed || first < rx.pushed - rfl_ref_rx::BufSize) begin
+  real in_re[], in_im[];
+  longint first = useful_first - longint'(lead) * cfg.decim(), x_first;
+  int reach = rfl_ssb_chain_reach(cfg);
+  if (first - reach < 0 || first + longint'(size - 1) * cfg.decim() + reach >= rx.pushed ||
+      first - reach < rx.pushed - rfl_ref_rx::BufSize) begin
+    x_re = new[size];
+    x_im = new[size];
     foreach (x_re[m]) begin
       x_re[m] = 0.0;
       x_im[m] = 0.0;
     end
     return;
   end
-
-  // Mix down, phase zero at the useful part
-  s_re = new[len];
-  s_im = new[len];
-  for (int m = 0; m < len; m++) begin
-    longint slot = (first + m) % rfl_ref_rx::BufSize;
-    xr = rx.buf_re[ant][slot];
-    xi = rx.buf_im[ant][slot];
-    angle = -2.0 * RFL_PI * cfg.shift_hz() * real'(m - margin) / RFL_FS_HZ;
-    s_re[m] = xr * $cos(angle) - xi * $sin(angle);
-    s_im[m] = xr * $sin(angle) + xi * $cos(angle);
-  end
-
-  // Limit to the decimated band, edge in SSB subcarriers as in the transform
-  rfl_fft::run(s_re, s_im, 0);
-  for (int b = 0; b < len; b++) begin
-    offset = real'((b < len / 2) ? b : len - b) * real'(n) / real'(len);
-    if (offset <= 120.5) gain = 1.0;
-    else if (offset >= 128.0) gain = 0.0;
-    else gain = 0.5 * (1.0 + $cos(RFL_PI * (offset - 120.5) / 7.5));
-    s_re[b] *= gain / real'(len);
-    s_im[b] *= gain / real'(len);
-  end
-  rfl_fft::run(s_re, s_im, 1);
-
-  // Keep every decim-th pair from the first requested sample
-  for (int m = 0; m < size; m++) begin
-    x_re[m] = s_re[margin - lead * d + m * d];
-    x_im[m] = s_im[margin - lead * d + m * d];
-  end
+  rfl_ssb_segment(rx, cfg, first, size, ant, x_first, in_re, in_im);
+  rfl_ssb_chain(cfg, in_re, in_im, x_first, first, size, useful_first, x_re, x_im);
 endfunction
 
 // PBCH REs of one SSB with the estimates and noise variance of the

@@ -229,25 +229,50 @@ def parse_captures(folder):
     return captures
 
 
-def band_gain(offset):
-    """Ideal half-band chain: flat to 120.5 SSB subcarriers, raised-cosine edge to 128."""
-    offset = np.abs(offset)
-    edge = 0.5 * (1 + np.cos(np.pi * (np.clip(offset, 120.5, 128.0) - 120.5) / 7.5))
-    return np.where(offset <= 120.5, 1.0, np.where(offset >= 128.0, 0.0, edge))
+# Half-band coefficients of the specification's SSB transform at odd offsets 1, 3, 5, ...
+HB1 = np.array([75, -12]) / 256
+HB2 = np.array([5200, -1696, 988, -664, 483, -356, 267, -202, 150, -108, 76, -87]) / 16384
+
+
+def half_band(pairs, spacing):
+    """Symmetric half-band taps with centre 1/2, spaced for the 30.72 Msps stream."""
+    taps = np.zeros(4 * len(pairs) - 1)
+    centre = 2 * len(pairs) - 1
+    taps[centre] = 0.5
+    taps[centre + 1::2] = pairs
+    taps[centre - 1::-2] = pairs
+    spaced = np.zeros((len(taps) - 1) * spacing + 1)
+    spaced[::spacing] = taps
+    return spaced
+
+
+def cascade(mu):
+    """The chain as one filter on the 30.72 Msps stream: 99 taps at 30 kHz, 283 at 15 kHz."""
+    g = np.convolve(half_band(HB1, 1), half_band(HB2, 2))
+    if mu == 0:
+        g = np.convolve(g, half_band(HB2, 4))
+    return g
 
 
 def numpy_transform(c, ant, s):
-    """Window at the useful part of the stream limited to the decimated band."""
+    """256-point transform of the chain's output at every D-th pair from the useful part."""
     mu = c["mu"]
-    nfft = 2048 >> mu
+    d = 8 >> mu
+    g = cascade(mu)
+    reach = (len(g) - 1) // 2
     first = c["useful"][s]
-    m = np.arange(-nfft // 2, nfft + nfft // 2)
+    m = np.arange(-reach, 255 * d + reach + 1)
     x = np.array([c["x"][first + i][ant] for i in m])
-    x = x * np.exp(-2j * np.pi * 7500 * c["shift"] * m / FS)
-    offset = np.fft.fftfreq(len(m), d=1.0 / len(m)) / 2
-    x = np.fft.ifft(np.fft.fft(x) * band_gain(offset))[nfft // 2:nfft // 2 + nfft]
-    freq = (np.arange(240) - 120) * 15000 * 2**mu
-    return np.exp(-2j * np.pi * np.outer(freq, np.arange(nfft)) / FS) @ x / (8 >> mu)
+    x = x * np.exp(-2j * np.pi * c["shift"] * m / 4096)
+    stream = np.convolve(x, g, mode="valid")[::d]
+    return np.fft.fft(stream)[(np.arange(240) - 120) % 256]
+
+
+def chain_response(mu, nu):
+    """Response of the cascade at nu cycles per 30.72 Msps sample."""
+    g = cascade(mu)
+    q = np.arange(len(g)) - (len(g) - 1) // 2
+    return np.exp(-2j * np.pi * np.outer(nu, q)) @ g
 
 
 def check_capture(c, number):
@@ -260,7 +285,7 @@ def check_capture(c, number):
             y[a, s] = numpy_transform(c, a, s)
             model = np.array([c["y"][a, s, k] for k in range(240)])
             worst = max(worst, float(np.max(np.abs(model - y[a, s]) / (np.max(np.abs(y[a, s])) + 1e-30))))
-    report("SSB transform", worst < 1e-6, f"{label}: NumPy band limit and DFT, largest error {worst:.1e} of peak")
+    report("SSB transform", worst < 1e-6, f"{label}: NumPy half-band cascade and DFT, largest error {worst:.1e} of peak")
 
     # PBCH REs, estimates and noise from the specification's definitions
     cell_id, issb = c["cell"], c["issb"]
@@ -306,10 +331,17 @@ def check_capture(c, number):
     for a in range(2):
         fir = np.array(c["fir"][a])
         resp.append(np.exp(-2j * np.pi * np.outer(freq, np.arange(len(fir))) / FS) @ fir)
-    gain = np.mean(np.abs(np.concatenate(resp)) ** 2)
+    # The chain's gain on the signal at each SSS RE, and on white noise with its aliases
+    d = 8 >> mu
+    sub = (np.arange(56, 183) - 120) / 256
+    chain = np.abs(chain_response(mu, sub / d)) ** 2
+    gain = np.mean(np.abs(np.concatenate(resp)) ** 2 * np.tile(chain, 2))
+    noise_gain = np.mean(sum(np.abs(chain_response(mu, (sub + k) / d)) ** 2 for k in range(d)))
     rsrp = 256 * (c["scale"] / np.sqrt(nfft)) ** 2 * gain
-    sinr = gain / c["noise_var"]
-    ok = abs(delay - c["delay"]) < 1e-6 and abs(rsrp / c["rsrp"] - 1) < 1e-6 and abs(sinr / c["sinr"] - 1) < 1e-6
+    sinr = gain / (c["noise_var"] * noise_gain)
+    # The model transforms the cell through the chain, whose reach beyond the
+    # CP takes in a little of the neighbouring symbols
+    ok = abs(delay - c["delay"]) < 1e-6 and abs(rsrp / c["rsrp"] - 1) < 3e-3 and abs(sinr / c["sinr"] - 1) < 3e-3
     report("SSB truth", ok, f"{label}: mean delay {delay:.3f} (model {c['delay']:.3f}), "
            f"RSRP {rsrp:.2f} (model {c['rsrp']:.2f}), SINR {10 * np.log10(sinr):.2f} dB "
            f"(model {10 * np.log10(c['sinr']):.2f} dB)")
