@@ -567,6 +567,55 @@ Tests
        MEAS words at 0, then the grid started again, and occasion 2 measured
        with its PBCH complete and within the bounds.
      - Soft reset in mid-PBCH packet, SEARCH.START during a soft reset
+   * - ``ssb_search_carrier15``, ``ssb_search_carrier30``
+     - A search with CARRIER_PHASE of a 3.5 GHz carrier committed with the
+       grid stopped, a 15 kHz (case A) or 30 kHz (case C) SSB at 6 dB and a
+       CFO of 2.3 or -4.1 kHz. The model turns every SSB symbol by the word
+       times the sample time of its useful part, as a receiver with a
+       free-running oscillator sees it. N_ID and HF_TIME correct, PEAK FFO,
+       RSRP and SINR within the specification's bounds, so the PBCH-DMRS
+       phase that refines the FFO must be taken after the carrier-phase
+       rotation.
+     - C1 in a search
+   * - ``ssb_search_adjacent15``, ``ssb_search_adjacent30``
+     - A search while a carrier of the other spacing (30 kHz 51 RB or
+       15 kHz 106 RB) carries PDSCH 10 dB above the SSB per RE on every RB
+       around the SSB's rectangle, which is rate-matched out, so the RBs on
+       both sides of the SSB are occupied. The SSB 4.5 MHz from the
+       carrier's centre at 10 dB SS-SINR. N_ID and HF_TIME correct, FFO, RSRP
+       and SINR within their bounds.
+     - A strong signal next to the SSB's band, search
+   * - ``ssb_adjacent_30k_on_15k``, ``ssb_adjacent_15k_on_30k``
+     - Connected mode as in ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``, with
+       the serving cell 10 dB below the PDSCH per RE, the SSB's rectangle
+       rate-matched out and the PDSCH on every other RB, so on both
+       neighbouring RBs, at 30 dB SNR. One checked occasion: MEAS0 within its
+       bounds, every PBCH ``y`` and ``h`` within the result bounds against
+       the model's transform, the PBCH exponent by the specification's rule
+       and every PDSCH beat within its bounds.
+     - A strong signal next to the SSB's band, connected mode
+   * - ``ssb_search_loaded``
+     - A search with the grid running on a 15 kHz 106 RB carrier whose jobs
+       demodulate every symbol of every slot (PDSCH on all RBs but the
+       SSB's), so that the FFT serves SSB requests only between full data
+       symbols and the detector's second request of SSB symbol 1 can find
+       it overwritten. The specification's outcome either way: the cell is
+       detected with its N_ID and HF_TIME within 2 samples, RSRP and SINR
+       within their bounds. The FFO is held to its bound only when both
+       PBCH symbols were taken, which the ports do not show, so a FFO
+       outside it is printed, not failed. Every PDSCH beat within its
+       bounds while the search runs.
+     - Second request of SSB symbol 1 under full FFT load
+   * - ``ssb_strong_neighbour``
+     - Connected mode at 30 kHz with one neighbour 10 dB above the serving
+       cell and aligned with it, both parities. The PBCH exponent of the
+       checked occasion follows the specification's rule from MEAS0_RSRP, so
+       the serving cell's RMS sits between 64 and 128 field units whatever
+       the neighbour, and every PBCH ``y`` and ``h`` is within the result
+       bounds. MEAS0 and any neighbour result within their bounds around the
+       model's S and N, with the other cell's energy on the SSS REs counted
+       as interference.
+     - PBCH precision with a stronger cell
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE

@@ -89,6 +89,23 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_search_directed t = new(env, name, 2);
       test = t;
     end
+    "ssb_search_carrier15": begin
+      rfl_test_search_directed t = new(env, name, 3);
+      test = t;
+    end
+    "ssb_search_carrier30": begin
+      rfl_test_search_directed t = new(env, name, 4);
+      test = t;
+    end
+    "ssb_search_adjacent15": begin
+      rfl_test_search_directed t = new(env, name, 5);
+      test = t;
+    end
+    "ssb_search_adjacent30": begin
+      rfl_test_search_directed t = new(env, name, 6);
+      test = t;
+    end
+    "ssb_search_loaded": test = rfl_test_search_loaded::new(env, name);
     "ssb_reset": test = rfl_test_ssb_reset::new(env, name);
     "ssb_30k_on_15k": begin
       rfl_test_connected t = new(env, name, 0);
@@ -116,6 +133,18 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     end
     "ssb_pbch_reset": begin
       rfl_test_connected t = new(env, name, 6);
+      test = t;
+    end
+    "ssb_adjacent_30k_on_15k": begin
+      rfl_test_connected t = new(env, name, 7);
+      test = t;
+    end
+    "ssb_adjacent_15k_on_30k": begin
+      rfl_test_connected t = new(env, name, 8);
+      test = t;
+    end
+    "ssb_strong_neighbour": begin
+      rfl_test_connected t = new(env, name, 9);
       test = t;
     end
 

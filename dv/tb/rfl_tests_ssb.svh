@@ -157,22 +157,24 @@ virtual class rfl_test_ssb extends rfl_test;
     return r;
   endfunction
 
-  // RSRP and SINR against the specification's four-deviation bounds
+  // RSRP and SINR against the specification's four-deviation bounds, around
+  // the model's S and N
   function void check_rsrp_sinr(string what, rfl_ssb_truth t, real rsrp, real sinr);
     real s = t.rsrp, rho = t.sinr, n = t.rsrp / t.sinr, sigma, lo, hi;
-    sigma = s * $sqrt((2.0 / rho + 1.0 / (rho * rho)) / 254.0 + (0.09 / rho) ** 2);
+    sigma = s * $sqrt(2.0 / (254.0 * rho) + 1.0 / (4064.0 * rho * rho));
     lo = 0.89 * s - 4.0 * sigma - 1.0 / 256.0;
-    hi = s + 4.0 * sigma + 1.0 / 256.0;
+    hi = 1.01 * (s + 4.0 * sigma) + 1.0 / 256.0;
     if (rsrp < lo || rsrp > hi)
       rfl_log::error($sformatf("%s RSRP %.1f outside %.1f to %.1f (model %.1f)", what, rsrp, lo,
                                hi, s));
     lo = (0.89 * s - 4.0 * sigma) / (1.36 * n) - 1.0 / 64.0;
-    hi = (s + 4.0 * sigma) / (0.64 * n) + 1.0 / 64.0;
+    hi = 1.01 * (s + 4.0 * sigma) / (0.64 * n) + 1.0 / 64.0;
+    if (lo < 0.0) lo = 0.0;
     if (hi > 65535.0 / 64.0) hi = 65535.0 / 64.0;
     if (lo > 65535.0 / 64.0) lo = 65535.0 / 64.0;
     if (sinr < lo || sinr > hi)
-      rfl_log::error($sformatf("%s SINR %.2f outside %.2f to %.2f (model %.2f)", what, sinr, lo,
-                               hi, rho));
+      rfl_log::error($sformatf("%s SINR %.2f outside %.2f to %.2f (model %.2f, %.1f dB)", what,
+                               sinr, lo, hi, rho, 10.0 * $log10(rho)));
   endfunction
 
   task program_search(rfl_ssb_cfg cfg, int len = 61440, bit [31:0] thresh = 32'h0010_1800,
@@ -256,6 +258,61 @@ virtual class rfl_test_ssb extends rfl_test;
     c.period_hf = 4;
     c.ssb_mask = mask;
     return c;
+  endfunction
+
+  // CARRIER_PHASE of a carrier frequency, turns per sample pair times 2^32
+  static function bit [31:0] phase_word(real hz);
+    real turns = hz / RFL_FS_HZ;
+    turns -= $floor(turns);
+    return 32'(longint'($floor(turns * 4294967296.0 + 0.5)));
+  endfunction
+
+  // RBs of a carrier whose subcarrier centres lie inside the SSB's band
+  function rfl_rect ssb_band_rbs(rfl_carrier c, rfl_ssb_cfg cfg);
+    rfl_rect rect = new();
+    real lo = cfg.sc_hz(0) - cfg.scs_hz() / 2.0, hi = cfg.sc_hz(239) + cfg.scs_hz() / 2.0;
+    int first = -1, last = -1;
+    for (int k = 0; k < 12 * c.nrb; k++) begin
+      real f = real'(k - 6 * c.nrb) * c.scs_hz();
+      if (f <= lo || f >= hi) continue;
+      if (first < 0) first = k / 12;
+      last = k / 12;
+    end
+    rect.rb0 = (first < 0) ? 0 : first;
+    rect.nrb = (first < 0) ? 0 : last - first + 1;
+    return rect;
+  endfunction
+
+  // Symbols of a slot starting at gen time slot_first that an SSB starting at
+  // ssb_first with span ssb_len touches
+  function bit [13:0] ssb_symbols(rfl_carrier c, longint slot_first, longint ssb_first,
+                                  int ssb_len);
+    bit [13:0] mask = 0;
+    for (int l = 0; l < 14; l++)
+      if (slot_first + c.sym_start(l) < ssb_first + ssb_len &&
+          slot_first + c.sym_start(l + 1) > ssb_first)
+        mask[l] = 1'b1;
+    return mask;
+  endfunction
+
+  // A detected peak's FFO, RSRP and SINR against the specification's bounds
+  function void check_detected(string what, rfl_ssb_cfg cfg, rfl_ssb_truth t,
+                               rfl_search_result r, real cfo, bit ffo_bounded = 1);
+    real ffo_error = r.best.ffo_hz() - cfo;
+    real bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
+                        $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+    rfl_log::info($sformatf("%s: N_ID %0d index %0d, HF_TIME error %.2f, FFO %.0f Hz (error %.0f, bound %.0f), RSRP %.1f SINR %.2f against %s",
+                            what, r.best.nid(), r.best.index(), r.timing_error, r.best.ffo_hz(),
+                            ffo_error, bound, real'(r.best.rsrp) / 256.0,
+                            real'(r.best.sinr[15:0]) / 64.0, t.sprint()));
+    if (rfl_tb_abs(ffo_error) > bound) begin
+      if (ffo_bounded)
+        rfl_log::error($sformatf("%s: FFO error %.0f Hz beyond %.0f Hz", what, ffo_error, bound));
+      else
+        rfl_log::info($sformatf("%s: FFO error %.0f Hz beyond the refined bound, allowed when symbol 1 or 3 is lost",
+                                what, ffo_error));
+    end
+    check_rsrp_sinr(what, t, real'(r.best.rsrp) / 256.0, real'(r.best.sinr[15:0]) / 64.0);
   endfunction
 
   task start_bare();
@@ -406,11 +463,115 @@ class rfl_test_search_directed extends rfl_test_ssb;
     else if (which == 1) begin
       half_subcarrier(7.4e3, 1);
       half_subcarrier(-7.6e3, 2);
-    end else begin
+    end else if (which == 2) begin
       half_subcarrier(14.8e3, 3, 1);
       half_subcarrier(-15.2e3, 4, 1);
-    end
+    end else if (which <= 4) carrier_search(which - 3);
+    else adjacent_search(which - 5);
     env.finish();
+  endtask
+
+  // A 3.5 GHz carrier phase on every SSB symbol: the PBCH-DMRS phase that
+  // refines the FFO must come after the carrier-phase rotation
+  task carrier_search(int mu);
+    rfl_ssb_cfg cfg = new(mu, (mu == 0) ? RFL_SSB_CASE_A : RFL_SSB_CASE_C, 0, 0);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell c = burst_cell(cfg, 211 + 400 * mu, 720 + mu, 21000, 1, 8'h0F);
+    bit [31:0] word = phase_word(3.5e9);
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    longint t0;
+    real scale, noise_var, cfo = (mu == 0) ? 2300.0 : -4100.0;
+    bit ended;
+    string what = $sformatf("carrier phase 0x%08h, %0d kHz SSB", word, mu ? 30 : 15);
+
+    // Commit the word with the grid stopped
+    env.apb.write(REG_CARRIER_PHASE, word);
+    env.commit_now();
+    env.apb.read_check(REG_CARRIER_PHASE_ACT, word, '1, "CARRIER_PHASE_ACT");
+    program_search(cfg);
+
+    // Each SSB symbol turned by the word times the sample time of its useful part
+    c.carrier_phase = word;
+    c.time_base = env.drv.sample_time;
+    air.cells.push_back(c);
+    rfl_ssb_capture::make(air, 6.0, cfo, -40.0, 61440 + 30720, 730 + mu, env.tx.samples, scale,
+                          noise_var);
+    t = c.truth(cfg, 0, 1, scale, 1.0, noise_var);
+    rfl_log::info($sformatf("%s, offset %.0f Hz: %s", what, cfo, t.sprint()));
+    search(61440, t0, ended);
+    if (t0 != c.time_base) rfl_log::error("testbench: search started at another sample time");
+    read_peaks();
+    foreach (peaks[n]) rfl_log::info(peaks[n].sprint());
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+    r = judge(t, t0);
+    if (!r.hit) rfl_log::error($sformatf("%s: cell not found: %s", what, r.cause));
+    else check_detected(what, cfg, t, r, cfo);
+  endtask
+
+  // PDSCH 10 dB above the SSB per RE in the RBs on both sides of the SSB, in
+  // the other numerology, through the whole capture
+  task adjacent_search(int mu);
+    rfl_carrier c = carrier(1 - mu, (mu == 0) ? 51 : 106, 0);
+    rfl_ssb_cfg cfg = new(mu, (mu == 0) ? RFL_SSB_CASE_A : RFL_SSB_CASE_C, 0,
+                          (mu == 0) ? 600 : -600);
+    rfl_ssb_air air = new(cfg);
+    rfl_ssb_cell ssb_cell;
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    rfl_rect band = ssb_band_rbs(c, cfg);
+    rfl_chan_cfg ch = new();
+    longint t0, base = env.tx.sample_count, pss = 20000;
+    real cfo = 1500.0;
+    int slots = (61440 + 30720) / c.slot_len();
+    bit ended;
+    string what = $sformatf("%0d kHz SSB beside %0d kHz PDSCH 10 dB above it", mu ? 30 : 15,
+                            mu ? 15 : 30);
+
+    // The SSB's ssb_cell, 10 dB below the PDSCH
+    ssb_cell = burst_cell(cfg, 388 + mu, 740 + mu, base + pss, 0, 8'h01);
+    ssb_cell.gain_db = -10.0;
+    air.cells.push_back(ssb_cell);
+    env.tx.air = air;
+    env.tx.grid_ssb = 0;
+
+    // PDSCH on every RB, the SSB's rectangle rate-matched out where it lies
+    ch.snr_db = 20.0;
+    ch.ntaps = 2;
+    ch.max_delay_samples = 3.0;
+    ch.level_dbfs = -30.0;
+    ch.cfo_hz = cfo;
+    env.job_gen.pct_pending = 0;
+    env.job_gen.pct_ssb = 0;
+    env.job_gen.pct_coreset = 0;
+    env.job_gen.pct_rm = 0;
+    env.job_gen.pct_type_b = 0;
+    for (int s = 0; s < slots; s++) begin
+      rfl_job job = env.job_gen.random_job(c, 0, s, 8'(s + 1));
+      for (int rb = 0; rb < c.nrb; rb++) job.alloc[rb] = 1'b1;
+      env.job_gen.fit_segments(c, job);
+      job.pdsch_sym = 14'h3FFF;
+      job.dmrs_sym = 14'h0004;
+      job.ssb = new(band.rb0, band.nrb, ssb_symbols(c, base + longint'(s) * c.slot_len(),
+                                                    ssb_cell.hf_first + cfg.ssb_start(0),
+                                                    cfg.ssb_span(0)));
+      if (job.ssb.sym == 0) job.ssb.nrb = 0;
+      ch.seed = 750 + 16 * mu + s;
+      ch.keep_paths = (s > 0);
+      env.tx.gen_slot(c, 0, s, job, ch);
+    end
+    t = ssb_cell.truth(cfg, 0, 0, env.tx.last_scale, 1.0, $pow(10.0, -ch.snr_db / 10.0));
+    rfl_log::info($sformatf("%s, SSB RBs %0d to %0d of %0d: %s", what, band.rb0,
+                            band.rb0 + band.nrb - 1, c.nrb, t.sprint()));
+    program_search(cfg);
+    search(61440, t0, ended);
+    read_peaks();
+    foreach (peaks[n]) rfl_log::info(peaks[n].sprint());
+    check_peak_rules(cfg, t0, 61440, 16'h1800);
+    r = judge(t, t0 - base);
+    if (!r.hit) rfl_log::error($sformatf("%s: ssb_cell not found: %s", what, r.cause));
+    else check_detected(what, cfg, t, r, cfo);
+    env.tx.air = null;
   endtask
 
   // A weak cell whose PSS ends 40 us before the strongest cell's
@@ -639,6 +800,9 @@ class rfl_test_connected extends rfl_test_ssb;
   localparam int CtrlHold = 4;
   localparam int CpGap = 5;
   localparam int PbchReset = 6;
+  localparam int Adjacent30On15 = 7;
+  localparam int Adjacent15On30 = 8;
+  localparam int StrongNeighbour = 9;
 
   int mode;
   rfl_carrier c;
@@ -652,6 +816,9 @@ class rfl_test_connected extends rfl_test_ssb;
   int occasions = 3;
   int share = 0;
   real snr_db = 20.0;
+  real level_dbfs = -30.0;
+  real serving_gain_db = 0.0;
+  real nbr_gain_db[4] = '{-2.0, -4.0, -6.0, -8.0};
   longint time_offset;
   int tag_of[int];
   int meas_count[5];
@@ -660,6 +827,8 @@ class rfl_test_connected extends rfl_test_ssb;
   rfl_rect job_ssb;
   int pbch_dropped_at = 0;
   int planned;
+  bit [31:0] rsrp_before[int];
+  bit valid_before[int];
   bit serving_skipped[int];
 
   function new(rfl_env env, string name, int mode);
@@ -703,6 +872,30 @@ class rfl_test_connected extends rfl_test_ssb;
         nbr_offset[0] = '{0, 2, -3, 5};
         nbr_offset[1] = '{0, 2, -3, 5};
       end
+      Adjacent30On15, Adjacent15On30: begin
+        // PDSCH 10 dB above the SSB per RE in the RBs next to its rectangle
+        c = (mode == Adjacent30On15) ? carrier(0, 106, 4) : carrier(1, 51, 4);
+        if (mode == Adjacent30On15) cfg = new(1, RFL_SSB_CASE_C, 0, -600);
+        else cfg = new(0, RFL_SSB_CASE_A, 0, 600);
+        ssb_rectangle();
+        occasions = 1;
+        serving_gain_db = -10.0;
+        snr_db = 30.0;
+      end
+      StrongNeighbour: begin
+        c = carrier(1, 51, 0);
+        cfg = new(1, RFL_SSB_CASE_C, 0, 0);
+        index = 0;
+        occasions = 1;
+        nbr_enabled = 4'h1;
+        nbr_offset[0] = '{0, 0, 0, 0};
+        nbr_offset[1] = '{0, 0, 0, 0};
+        nbr_gain_db[0] = 10.0;
+
+        // Keep the input 20 dB lower, so that the stronger cell's SSB clips
+        // neither the ingress output nor the capture buffer
+        level_dbfs = -50.0;
+      end
       CtrlHold, PbchReset: begin
         c = carrier(1, 51, 0);
         cfg = new(1, RFL_SSB_CASE_C, 0, 0);
@@ -741,12 +934,10 @@ class rfl_test_connected extends rfl_test_ssb;
   // SSB rectangle in the carrier's RBs and symbols, from the RB of SSB
   // subcarrier 0 over the SSB's width and the symbols its four span
   function void ssb_rectangle();
-    int first = cfg.ssb_start(index), last = first + cfg.ssb_span(index);
-    job_ssb.rb0 = (int'(cfg.sc_hz(0) / c.scs_hz()) + 6 * c.nrb) / 12;
-    job_ssb.nrb = 240 * int'(cfg.scs_hz() / c.scs_hz()) / 12;
-    job_ssb.sym = 0;
-    for (int l = 0; l < 14; l++)
-      if (c.sym_start(l) < last && c.sym_start(l + 1) > first) job_ssb.sym[l] = 1'b1;
+    longint first = cfg.ssb_start(index);
+    job_ssb = ssb_band_rbs(c, cfg);
+    job_ssb.sym = ssb_symbols(c, longint'(slot_of(first)) * c.slot_len(), first,
+                              cfg.ssb_span(index));
   endfunction
 
   function int slot_of(longint gen);
@@ -765,6 +956,7 @@ class rfl_test_connected extends rfl_test_ssb;
     serving.hf_first = 0;
     serving.period_hf = 1;
     serving.ssb_mask = 8'(1 << index);
+    serving.gain_db = serving_gain_db;
     air.cells.push_back(serving);
     for (int j = 0; j < 4; j++) begin
       if (!nbr_enabled[j]) continue;
@@ -775,7 +967,7 @@ class rfl_test_connected extends rfl_test_ssb;
         n.period_hf = 2;
         n.hf_bit = parity;
         n.ssb_mask = serving.ssb_mask;
-        n.gain_db = -2.0 * real'(j + 1);
+        n.gain_db = nbr_gain_db[j];
         nbr.push_back(n);
         air.cells.push_back(n);
       end
@@ -825,7 +1017,7 @@ class rfl_test_connected extends rfl_test_ssb;
       ch.snr_db = snr_db;
       ch.ntaps = 2;
       ch.max_delay_samples = 3.0;
-      ch.level_dbfs = -30.0;
+      ch.level_dbfs = level_dbfs;
       ch.seed = env.rng.next32();
       p = env.add_plan(c, null, ch);
       for (int o = 1; o <= occasions; o++) begin
@@ -863,7 +1055,7 @@ class rfl_test_connected extends rfl_test_ssb;
   virtual task run();
     env.allowed_events[EV_SSB_MEAS] = 1;
     if (mode == CtrlHold || mode == PbchReset) env.allowed_events[EV_PBCH_DROP] = 1;
-    if (mode == CpGap || mode == Neighbours) begin
+    if (mode == CpGap || mode == Neighbours || mode == StrongNeighbour) begin
       env.allowed_events[EV_SSB_SKIPPED] = 1;
       env.allowed_events[EV_PBCH_DROP] = 1;
     end
@@ -994,15 +1186,12 @@ class rfl_test_connected extends rfl_test_ssb;
     if (o >= 1 && tag_of.exists(o)) check_pbch(o, 8'(tag_of[o]));
   endtask
 
-  function real interference(rfl_ssb_cell own, int o);
-    real sum = 0.0;
-    foreach (air.cells[i]) begin
-      rfl_ssb_cell other = air.cells[i];
-      if (other == own) continue;
-      if (other.period_hf == 2 && (o % 2) != other.hf_bit) continue;
-      sum += other.sss_power(cfg);
-    end
-    return sum;
+  // Other cells' power on a cell's SSS REs in its own SSS window, the
+  // interference of SS-SINR, from the model's transform of their signals
+  function real interference(rfl_ssb_cell own, int o, int m);
+    longint sss = pss_gen(o) + cfg.useful_start(index, 2) - cfg.useful_start(index, 0);
+    if (m > 0) sss += nbr_offset[o % 2][m - 1];
+    return air.sss_interference(own, sss);
   endfunction
 
   // Share of the PBCH REs' power that comes from other cells whose symbols
@@ -1041,6 +1230,10 @@ class rfl_test_connected extends rfl_test_ssb;
       env.apb.read(base + 12'hC, status);
       count = int'(status[15:0]);
       posted = (count - meas_count[m] + 65536) % 65536;
+      if (m == 0) begin
+        rsrp_before[o + 1] = rsrp;
+        valid_before[o + 1] = status[31];
+      end
       meas_count[m] = count;
       if (o == 0) continue;
       // With SSB_SHARE set a neighbour may go first and push the serving cell out
@@ -1063,7 +1256,7 @@ class rfl_test_connected extends rfl_test_ssb;
       if (!status[31]) rfl_log::error($sformatf("occasion %0d: MEAS%0d_STATUS not VALID", o, m));
       noise_var = $pow(10.0, -snr_db / 10.0);
       t = cell_of[m].truth(cfg, (m == 0) ? o : o / 2, index, env.plans[slot_of(pss_gen(o))].scale, gain_lin(),
-                           noise_var, interference(cell_of[m], o));
+                           noise_var, interference(cell_of[m], o, m));
       rsrp_db = 10.0 * $log10((real'(rsrp) / 256.0 + 1.0e-9) / t.rsrp);
       sinr_db = 10.0 * $log10(real'(sinr[15:0]) / 64.0 + 1.0e-9);
       truth_time = real'(time_offset) + real'(o) * RFL_HALF_FRAME + cfg.useful_start(index, 0) +
@@ -1142,6 +1335,7 @@ class rfl_test_connected extends rfl_test_ssb;
                                list.size(), tag, expect_packets));
       return;
     end
+    check_exponent(o, list);
     foreach (list[i]) begin
       bit last_cut = (mode == CtrlHold && o == 1 && i == list.size() - 1) ||
           (may_drop && i == list.size() - 1 && list[i].aborted);
@@ -1153,6 +1347,28 @@ class rfl_test_connected extends rfl_test_ssb;
       else compare_pbch(o, list[i], e.res[i], e.noise[i], e.noise_inner[i] * e.inner_share[i], last_cut);
     end
   endtask
+
+  // The PBCH exponent from MEAS0_RSRP before the occasion: E = floor(p / 2) - 6
+  // from its highest set bit p, limited to 3 to 15
+  function void check_exponent(int o, rfl_cs_packet list[$]);
+    bit [31:0] r;
+    int p = -1, expected;
+    if (!rsrp_before.exists(o) || !valid_before[o] || rsrp_before[o] == 0) begin
+      rfl_log::info($sformatf("occasion %0d: no valid MEAS0_RSRP before it, PBCH exponent free", o));
+      return;
+    end
+    r = rsrp_before[o];
+    for (int b = 0; b < 32; b++) if (r[b]) p = b;
+    expected = p / 2 - 6;
+    if (expected < 3) expected = 3;
+    if (expected > 15) expected = 15;
+    foreach (list[i])
+      if (list[i].exponent != expected)
+        rfl_log::error($sformatf("occasion %0d: %s exponent %0d, the rule gives %0d from MEAS0_RSRP %0d",
+                                 o, list[i].name(), list[i].exponent, expected, r));
+    rfl_log::info($sformatf("occasion %0d: PBCH exponent rule gives %0d from MEAS0_RSRP %0d", o,
+                            expected, r));
+  endfunction
 
   // Check the testbench's own alignment: without neighbours on the same REs
   // the model's PBCH expectation must equalize to the transmitted QPSK
@@ -1565,4 +1781,121 @@ class rfl_test_connected extends rfl_test_ssb;
     rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, misaligned-cell term %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
                             o, p.name(), p.exponent, n, delta, worst_y, worst_h, misaligned_term / (rms_y + 1.0e-12), v_db, errors_here));
   endfunction
+endclass
+
+// A search with the grid running and every symbol of a 15 kHz carrier
+// demodulated, so the FFT takes SSB symbols only beside full data symbols and
+// the second request of symbol 1 may find it overwritten
+class rfl_test_search_loaded extends rfl_test_connected;
+  localparam int Slots = 7;
+  localparam int BurstSlot = 2;
+  localparam int Window = 61440;
+
+  function new(rfl_env env, string name);
+    super.new(env, name, -1);
+  endfunction
+
+  virtual task run();
+    rfl_ssb_truth t;
+    rfl_search_result r;
+    rfl_rect band;
+    rfl_chan_cfg ch;
+    bit [31:0] value;
+    longint t0, start_gen;
+    int polls = 0;
+    env.allowed_events[EV_SEARCH_DONE] = 1;
+
+    // A 15 kHz SSB on RBs 20 to 39 of a 15 kHz 106 RB carrier, one burst of
+    // four SSBs from slot 2 on
+    c = carrier(0, 106, 0);
+    cfg = new(0, RFL_SSB_CASE_A, 0, 2 * (12 * 20 + 120 - 6 * 106));
+    band = ssb_band_rbs(c, cfg);
+    air = new(cfg);
+    serving = new(env.rng.range(0, 1007), env.seed * 16 + 5, short_channel());
+    serving.hf_first = BurstSlot * c.slot_len();
+    serving.period_hf = 4;
+    serving.ssb_mask = 8'h0F;
+    air.cells.push_back(serving);
+    env.tx.air = air;
+    env.tx.grid_ssb = 0;
+
+    // PDSCH in every symbol of every slot after the first, on every RB but
+    // the SSB's and the carrier's centre
+    env.job_gen.pct_pending = 0;
+    env.job_gen.pct_ssb = 0;
+    env.job_gen.pct_coreset = 0;
+    env.job_gen.pct_rm = 0;
+    env.job_gen.pct_type_b = 0;
+    for (int s = 0; s < Slots; s++) begin
+      rfl_slot_plan p;
+      ch = new();
+      ch.snr_db = snr_db;
+      ch.ntaps = 2;
+      ch.max_delay_samples = 3.0;
+      ch.level_dbfs = -30.0;
+      ch.seed = env.rng.next32();
+      p = env.add_plan(c, null, ch);
+      // The grid starts at slot 0, which a job pushed ahead of it would miss
+      if (s == 0) continue;
+      void'(env.random_job(p));
+      p.job.alloc = 0;
+      for (int rb = 0; rb < c.nrb; rb++)
+        if ((rb < band.rb0 || rb >= band.rb0 + band.nrb) && (rb < 52 || rb > 54))
+          p.job.alloc[rb] = 1'b1;
+      env.job_gen.fit_segments(c, p.job);
+      p.job.pdsch_sym = 14'h3FFF;
+      p.job.dmrs_sym = 14'h0004;
+    end
+    planned = Slots;
+    env.watchdog.limit = 64'(Slots + 4) * 64'(c.slot_len()) * 15;
+    rfl_log::info($sformatf("%s: carrier 15 kHz 106 RB with PDSCH in every symbol, %s on RBs %0d to %0d, N_ID %0d",
+                            name, cfg.sprint(), band.rb0, band.rb0 + band.nrb - 1,
+                            serving.cell_id));
+
+    // Grid and jobs first, the SSB path left off
+    env.sys.rst_n = 1'b1;
+    env.apb.idle();
+    env.drv.idle();
+    env.planned = planned;
+    env.start();
+    env.hardware_reset();
+    env.configure(c);
+    while (env.gen_seq < env.lookahead + 1) rfl_clock::cycles(64);
+    env.new_epoch();
+    env.start_grid(0);
+    env.drv.enabled = 1;
+    time_offset = env.sample_time_of(0);
+
+    // Search from shortly before the burst
+    start_gen = serving.hf_first - 3000;
+    env.wait_gen(start_gen - 2000);
+    program_search(cfg, Window);
+    env.wait_gen(start_gen);
+    env.apb.write(REG_SEARCH, 32'h1);
+    t0 = env.drv.sample_time;
+    do begin
+      rfl_clock::cycles(4096);
+      env.apb.read(REG_SEARCH, value);
+      polls++;
+    end while (value[0] && polls < 2000);
+    if (value[0]) protocol("SEARCH.START still 1 long after the window");
+    rfl_log::info($sformatf("search ended %0d pairs after it started",
+                            env.drv.sample_time - t0));
+    rfl_clock::cycles(2000);
+    if (!env.fw.seen_events[EV_SEARCH_DONE])
+      protocol("SEARCH_DONE not raised at the end of the search");
+
+    // The cell found and measured; the FFO is bounded only if both PBCH
+    // symbols were taken, which the ports do not show
+    t = serving.truth(cfg, 0, 0, env.plans[BurstSlot].scale, gain_lin(),
+                      $pow(10.0, -snr_db / 10.0));
+    read_peaks();
+    foreach (peaks[n]) rfl_log::info(peaks[n].sprint());
+    check_peak_rules(cfg, t0, Window, 16'h1800);
+    r = judge(t, time_offset);
+    if (!r.hit) rfl_log::error($sformatf("cell not found under full FFT load: %s", r.cause));
+    else check_detected("search under full FFT load", cfg, t, r, 0.0, 0);
+    env.drain();
+    env.finish();
+  endtask
 endclass
