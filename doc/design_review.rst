@@ -67,7 +67,9 @@ specification.
      - ``test-fft`` (``ssb_load15``, ``ssb_load30``, longest wait against
        the overwrite), top tests ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``,
        in which the serving cell is measured and its PBCH leaves on every
-       occasion (listed known issues for single PBCH REs, see the README)
+       occasion, and ``ssb_adjacent_30k_on_15k`` and
+       ``ssb_adjacent_15k_on_30k`` with PDSCH 10 dB above the SSB in the
+       RBs next to it (STATUS_MIXED)
    * - R6
      - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
        the job must be complete at the slot boundary.
@@ -143,7 +145,9 @@ specification.
      - Minor
      - 8 kbit budget, band-edge loss stated in the specification.
      - ``test-pss_search`` (band-edge and alias figures), top tests
-       ``cellsearch_0`` to ``cellsearch_12``
+       ``cellsearch_0`` to ``cellsearch_12``, and ``ssb_search_adjacent15``
+       and ``ssb_search_adjacent30`` (a search beside PDSCH of the other
+       spacing 10 dB above the SSB)
    * - R15
      - Nothing said what happens to a job that finds both contexts busy.
      - Minor
@@ -157,8 +161,7 @@ specification.
      - PBCH REs wait in the SSB working store, and an overtaken occasion is
        dropped and reported.
      - ``test-ssb_detect`` (``pbch_drop_s13``), top test ``ssb_ctrl_hold``
-       (drop, abort beat and job end as specified, the test a listed known
-       issue for the serving cell's SS-SINR)
+       (drop, abort beat and job end as specified)
    * - R17
      - A carrier change waited for an idle boundary that never comes with a
        job in every slot.
@@ -188,9 +191,11 @@ specification.
        same phase in the transmitter model.
      - ``test-tracking`` (records with the carrier phase), ``test-equalizer``
        (rotation by random records), top tests ``trk_carrier_30k`` and
-       ``trk_carrier_15k`` (loops off, slips inside the slot), and the loop
+       ``trk_carrier_15k`` (loops off, slips inside the slot), the loop
        tests ``trk_step``, ``trk_indep_slots`` and ``trk_pull_in`` (a listed
-       known issue) at 3.5 GHz
+       known issue) at 3.5 GHz, and the searches ``ssb_search_carrier15``
+       and ``ssb_search_carrier30`` at 3.5 GHz, whose FFO must come from the
+       PBCH-DMRS phase after the rotation
    * - C2
      - With two CDM groups without data the DMRS is 3 dB above the PDSCH, so
        the estimate is the PDSCH channel times the square root of two, the
@@ -209,8 +214,7 @@ specification.
        counts as finished for the job's end.
      - ``test-ssb_detect`` (``pbch_drop_s13``, ``cstream_srst_s8``),
        ``test-control`` (``pbch``), top test ``ssb_ctrl_hold`` (drop, abort
-       beat and job end as specified, the test a listed known issue for the
-       serving cell's SS-SINR)
+       beat and job end as specified)
    * - C4
      - An SSB job started in the CP gap before a symbol still uses its memory
        when unstallable sample collection begins (1,080 cycles of CP at 30 kHz
@@ -221,8 +225,7 @@ specification.
      - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
        ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
        test ``ssb_cp_gap``, in which SSB_SHARE 1 makes a neighbour's PSS and
-       SSS jobs run on every occasion (a listed known issue for its PBCH
-       packets)
+       SSS jobs run on every occasion
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.
