@@ -137,8 +137,8 @@ specification.
      - Minor
      - Serving cell first, neighbours in rotation, results time-stamped.
      - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours``,
-       whose rotation meets the four-occasion bound and whose MEAS results
-       and PBCH packets meet the result bounds
+       whose rotation meets the four-occasion bound (a listed known issue
+       for a neighbour at -19 dB whose SS-SINR reads 13 dB high)
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.

@@ -991,35 +991,42 @@ path that the first-order term ``G dH x`` leaves out.
      - One beat each, at offset 10 of an RB at a segment end, at a model
        SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
        0.41.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
-     - PBCH ``y`` and ``h`` within the result bounds.
-     - Windows at the useful part and noise variances within 0.5 dB of the
-       model, yet 16, 64 and 10 REs outside the ``y`` bound. In the two
-       mixed-spacing tests the error is 2 to 8 % of the packet's RMS on
-       both antennas and largest at the SSB edge next to the PDSCH, in the
-       half-band chain's transition band. In ``ssb_pdsch_overlap`` one
-       packet's antenna 1 is 7.8 % off, against 3.2 % for antenna 0. No
-       single wrong window sample explains the errors (the best removes 15
-       to 76 % of their energy, mostly at the window's first or last
-       sample). The model takes a full-rate transform of its band-limited
-       stream rather than the 256-point transform of the decimated stream
-       that the specification defines, which differs by 0.5 to 5.2 % of
-       the RMS in these packets and accounts for part of the error in some
-       of them.
-   * - ``ssb_cp_gap``
-     - Every neighbour measured within ``4 SHARE`` occasions, and the MRC
-       decisions of the model's.
-     - One neighbour, whose PSS lies 300 samples before the serving cell's
-       in its turn, is not measured in four occasions, and the serving cell
-       is measured instead. Three REs of the last occasion equalize to
-       another QPSK point. With other cells stronger than the serving cell
-       the PBCH values lie on a grid of 256 or 512 (E 6 or 7). The
-       specification gives no rule for the PBCH exponent.
-   * - ``ssb_neighbours``, ``ssb_cp_gap``
-     - SS-RSRP and SS-SINR within the result bounds.
-     - Within the bounds, but cells below about -7 dB SS-SINR read up to
-       13.4 dB above the model's SS-SINR, a weakness of the noise estimate
-       with other cells' SSBs on the same REs.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_adjacent_30k_on_15k``,
+       ``ssb_adjacent_15k_on_30k``
+     - PBCH ``y`` and ``h`` within the result bounds against the model's
+       transform of the specification (half-band cascade, window at the
+       useful part), and MEAS0 within its bounds.
+     - With the model computing the specification's definition, the first
+       occasion of ``ssb_30k_on_15k`` is within the bounds (worst ``y``
+       0.078 of the RMS), and the remaining REs outside it (1 to 21 per
+       packet at equal PDSCH level, up to 35 with the PDSCH 10 dB above the
+       SSB) are explained by the block's window. A window 3 input pairs
+       before the useful part, with its ramp taken back, removes 61 to 97 %
+       of the error energy of most failing packets. The block takes back the
+       ramp of that advance, which the specification says is exact only for
+       signals that continue over it, and the carrier's PDSCH of the other
+       spacing has symbol boundaries inside the SSB's window. The ``y``
+       bound's last term allows for that only for other cells. With the
+       PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
+       also reads 6.7 dB low at 15 kHz on 30 kHz.
+   * - ``ssb_pdsch_overlap``
+     - PBCH ``y`` and ``h`` within the result bounds with the ingress output
+       clipping.
+     - Against the model's exact transform 2 REs of one packet remain
+       outside the ``y`` bound (0.138 of the RMS on antenna 1), where this
+       block's mixer and half-band stages saturate the clipped pairs again.
+   * - ``ssb_neighbours``
+     - SS-RSRP and SS-SINR of every measured neighbour within the result
+       bounds around the model's ``S`` and ``N``, with the other cells'
+       energy on the SSS REs counted as interference.
+     - Cells down to -14.5 dB are within the bounds (a cell at -14.5 dB
+       reads -11.1 dB). The cell at -19.1 dB reads -5.8 dB and 12.2 dB high
+       in SS-RSRP, outside both bounds (SS-SINR at most -8.2 dB).
+   * - ``ssb_ctrl_hold``, ``ssb_neighbours``, ``ssb_30k_on_15k``,
+       ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
+     - PBCH exponent by the specification's rule from MEAS0_RSRP.
+     - This block's exponent is one or two below the rule's, because it
+       predates the rule.
    * - ``trk_drift_selective`` with ``+SEED=87`` (a probe, not in the list)
      - Every DMRS step in one of the steps after symbol 11, as the model's
        rotated pilots give it.

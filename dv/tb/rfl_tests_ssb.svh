@@ -892,9 +892,10 @@ class rfl_test_connected extends rfl_test_ssb;
         nbr_offset[1] = '{0, 0, 0, 0};
         nbr_gain_db[0] = 10.0;
 
-        // Keep the input 20 dB lower, so that the stronger cell's SSB clips
-        // neither the ingress output nor the capture buffer
-        level_dbfs = -50.0;
+        // Keep the input 16 dB lower, so that the stronger cell's SSB clips
+        // neither the ingress output nor the capture buffer while the rule
+        // still sets the exponent above its floor of 3
+        level_dbfs = -46.0;
       end
       CtrlHold, PbchReset: begin
         c = carrier(1, 51, 0);
