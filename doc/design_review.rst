@@ -69,7 +69,9 @@ specification.
        in which the serving cell is measured and its PBCH leaves on every
        occasion, and ``ssb_adjacent_30k_on_15k`` and
        ``ssb_adjacent_15k_on_30k`` with PDSCH 10 dB above the SSB in the
-       RBs next to it (STATUS_MIXED)
+       RBs next to it (all four listed known issues, because the window's
+       advance over the other spacing's PDSCH moves single PBCH REs outside
+       their bound, see the README)
    * - R6
      - A PDSCH scheduled by a PDCCH of its own slot cannot be received because
        the job must be complete at the slot boundary.
@@ -225,7 +227,8 @@ specification.
      - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
        ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
        test ``ssb_cp_gap``, in which SSB_SHARE 1 makes a neighbour's PSS and
-       SSS jobs run on every occasion
+       SSS jobs run on every occasion (a listed known issue for one
+       neighbour's SS-RSRP)
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.

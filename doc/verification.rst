@@ -608,7 +608,9 @@ Tests
      - Second request of SSB symbol 1 under full FFT load
    * - ``ssb_strong_neighbour``
      - Connected mode at 30 kHz with one neighbour 10 dB above the serving
-       cell and aligned with it, both parities. The PBCH exponent of the
+       cell and aligned with it, both parities, at -46 dBFS so that the
+       stronger SSB clips neither the ingress output nor the capture buffer
+       and the rule's exponent (4) lies above its floor. The PBCH exponent of the
        checked occasion follows the specification's rule from MEAS0_RSRP, so
        the serving cell's RMS sits between 64 and 128 field units whatever
        the neighbour, and every PBCH ``y`` and ``h`` is within the result
@@ -1009,21 +1011,18 @@ path that the first-order term ``G dH x`` leaves out.
        bound's last term allows for that only for other cells. With the
        PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
        also reads 6.7 dB low at 15 kHz on 30 kHz.
-   * - ``ssb_pdsch_overlap``
-     - PBCH ``y`` and ``h`` within the result bounds with the ingress output
-       clipping.
-     - Against the model's exact transform 2 REs of one packet remain
-       outside the ``y`` bound (0.138 of the RMS on antenna 1), where this
-       block's mixer and half-band stages saturate the clipped pairs again.
-   * - ``ssb_neighbours``
+   * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR of every measured neighbour within the result
        bounds around the model's ``S`` and ``N``, with the other cells'
        energy on the SSS REs counted as interference.
      - Cells down to -14.5 dB are within the bounds (a cell at -14.5 dB
-       reads -11.1 dB). The cell at -19.1 dB reads -5.8 dB and 12.2 dB high
-       in SS-RSRP, outside both bounds (SS-SINR at most -8.2 dB).
+       reads -11.1 dB). In ``ssb_neighbours`` the cell at -19.1 dB reads
+       -5.8 dB and 12.2 dB high in SS-RSRP, outside both bounds (SS-SINR at
+       most -8.2 dB). In ``ssb_cp_gap`` a neighbour 15 samples after the
+       serving cell at -11.2 dB reads -6.3 dB, and its SS-RSRP lies 5 %
+       above the upper bound.
    * - ``ssb_ctrl_hold``, ``ssb_neighbours``, ``ssb_30k_on_15k``,
-       ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
+       ``ssb_15k_on_30k``
      - PBCH exponent by the specification's rule from MEAS0_RSRP.
      - This block's exponent is one or two below the rule's, because it
        predates the rule.
