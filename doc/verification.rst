@@ -1021,11 +1021,6 @@ path that the first-order term ``G dH x`` leaves out.
        most -8.2 dB). In ``ssb_cp_gap`` a neighbour 15 samples after the
        serving cell at -11.2 dB reads -6.3 dB, and its SS-RSRP lies 5 %
        above the upper bound.
-   * - ``ssb_ctrl_hold``, ``ssb_neighbours``, ``ssb_30k_on_15k``,
-       ``ssb_15k_on_30k``
-     - PBCH exponent by the specification's rule from MEAS0_RSRP.
-     - This block's exponent is one or two below the rule's, because it
-       predates the rule.
    * - ``trk_drift_selective`` with ``+SEED=87`` (a probe, not in the list)
      - Every DMRS step in one of the steps after symbol 11, as the model's
        rotated pilots give it.
