@@ -624,6 +624,57 @@ Tests
        MEAS words at 0, then the grid started again, and occasion 2 measured
        with its PBCH complete and within the bounds.
      - Soft reset in mid-PBCH packet, SEARCH.START during a soft reset
+   * - ``ssb_search_carrier15``, ``ssb_search_carrier30``
+     - A search with CARRIER_PHASE of a 3.5 GHz carrier committed with the
+       grid stopped, a 15 kHz (case A) or 30 kHz (case C) SSB at 6 dB and a
+       CFO of 2.3 or -4.1 kHz. The model turns every SSB symbol by the word
+       times the sample time of its useful part, as a receiver with a
+       free-running oscillator sees it. N_ID and HF_TIME correct, PEAK FFO,
+       RSRP and SINR within the specification's bounds, so the PBCH-DMRS
+       phase that refines the FFO must be taken after the carrier-phase
+       rotation.
+     - C1 in a search
+   * - ``ssb_search_adjacent15``, ``ssb_search_adjacent30``
+     - A search while a carrier of the other spacing (30 kHz 51 RB or
+       15 kHz 106 RB) carries PDSCH 10 dB above the SSB per RE on every RB
+       around the SSB's rectangle, which is rate-matched out, so the RBs on
+       both sides of the SSB are occupied. The SSB 4.5 MHz from the
+       carrier's centre at 10 dB SS-SINR. N_ID and HF_TIME correct, FFO, RSRP
+       and SINR within their bounds.
+     - A strong signal next to the SSB's band, search
+   * - ``ssb_adjacent_30k_on_15k``, ``ssb_adjacent_15k_on_30k``
+     - Connected mode as in ``ssb_30k_on_15k`` and ``ssb_15k_on_30k``, with
+       the serving cell 10 dB below the PDSCH per RE, the SSB's rectangle
+       rate-matched out and the PDSCH on every other RB, so on both
+       neighbouring RBs, at 30 dB SNR. One checked occasion: MEAS0 within its
+       bounds, every PBCH ``y`` and ``h`` within the result bounds against
+       the model's transform, the PBCH exponent by the specification's rule
+       and every PDSCH beat within its bounds.
+     - A strong signal next to the SSB's band, connected mode
+   * - ``ssb_search_loaded``
+     - A search with the grid running on a 15 kHz 106 RB carrier whose jobs
+       demodulate every symbol of every slot (PDSCH on all RBs but the
+       SSB's), so that the FFT serves SSB requests only between full data
+       symbols and the detector's second request of SSB symbol 1 can find
+       it overwritten. The specification's outcome either way: the cell is
+       detected with its N_ID and HF_TIME within 2 samples, RSRP and SINR
+       within their bounds. The FFO is held to its bound only when both
+       PBCH symbols were taken, which the ports do not show, so a FFO
+       outside it is printed, not failed. Every PDSCH beat within its
+       bounds while the search runs.
+     - Second request of SSB symbol 1 under full FFT load
+   * - ``ssb_strong_neighbour``
+     - Connected mode at 30 kHz with one neighbour 10 dB above the serving
+       cell and aligned with it, both parities, at -46 dBFS so that the
+       stronger SSB clips neither the ingress output nor the capture buffer
+       and the rule's exponent (4) lies above its floor. The PBCH exponent of the
+       checked occasion follows the specification's rule from MEAS0_RSRP, so
+       the serving cell's RMS sits between 64 and 128 field units whatever
+       the neighbour, and every PBCH ``y`` and ``h`` is within the result
+       bounds. MEAS0 and any neighbour result within their bounds around the
+       model's S and N, with the other cell's energy on the SSS REs counted
+       as interference.
+     - PBCH precision with a stronger cell
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE
@@ -1164,35 +1215,34 @@ path that the first-order term ``G dH x`` leaves out.
      - One beat each, at offset 10 of an RB at a segment end, at a model
        SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
        0.41.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_pdsch_overlap``
-     - PBCH ``y`` and ``h`` within the result bounds.
-     - Windows at the useful part and noise variances within 0.5 dB of the
-       model, yet 16, 64 and 10 REs outside the ``y`` bound. In the two
-       mixed-spacing tests the error is 2 to 8 % of the packet's RMS on
-       both antennas and largest at the SSB edge next to the PDSCH, in the
-       half-band chain's transition band. In ``ssb_pdsch_overlap`` one
-       packet's antenna 1 is 7.8 % off, against 3.2 % for antenna 0. No
-       single wrong window sample explains the errors (the best removes 15
-       to 76 % of their energy, mostly at the window's first or last
-       sample). The model takes a full-rate transform of its band-limited
-       stream rather than the 256-point transform of the decimated stream
-       that the specification defines, which differs by 0.5 to 5.2 % of
-       the RMS in these packets and accounts for part of the error in some
-       of them.
-   * - ``ssb_cp_gap``
-     - Every neighbour measured within ``4 SHARE`` occasions, and the MRC
-       decisions of the model's.
-     - One neighbour, whose PSS lies 300 samples before the serving cell's
-       in its turn, is not measured in four occasions, and the serving cell
-       is measured instead. Three REs of the last occasion equalize to
-       another QPSK point. With other cells stronger than the serving cell
-       the PBCH values lie on a grid of 256 or 512 (E 6 or 7). The
-       specification gives no rule for the PBCH exponent.
+   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_adjacent_30k_on_15k``,
+       ``ssb_adjacent_15k_on_30k``
+     - PBCH ``y`` and ``h`` within the result bounds against the model's
+       transform of the specification (half-band cascade, window at the
+       useful part), and MEAS0 within its bounds.
+     - With the model computing the specification's definition, the first
+       occasion of ``ssb_30k_on_15k`` is within the bounds (worst ``y``
+       0.078 of the RMS), and the remaining REs outside it (1 to 21 per
+       packet at equal PDSCH level, up to 35 with the PDSCH 10 dB above the
+       SSB) are explained by the block's window. A window 3 input pairs
+       before the useful part, with its ramp taken back, removes 61 to 97 %
+       of the error energy of most failing packets. The block takes back the
+       ramp of that advance, which the specification says is exact only for
+       signals that continue over it, and the carrier's PDSCH of the other
+       spacing has symbol boundaries inside the SSB's window. The ``y``
+       bound's last term allows for that only for other cells. With the
+       PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
+       also reads 6.7 dB low at 15 kHz on 30 kHz.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
-     - SS-RSRP and SS-SINR within the result bounds.
-     - Within the bounds, but cells below about -7 dB SS-SINR read up to
-       13.4 dB above the model's SS-SINR, a weakness of the noise estimate
-       with other cells' SSBs on the same REs.
+     - SS-RSRP and SS-SINR of every measured neighbour within the result
+       bounds around the model's ``S`` and ``N``, with the other cells'
+       energy on the SSS REs counted as interference.
+     - Cells down to -14.5 dB are within the bounds (a cell at -14.5 dB
+       reads -11.1 dB). In ``ssb_neighbours`` the cell at -19.1 dB reads
+       -5.8 dB and 12.2 dB high in SS-RSRP, outside both bounds (SS-SINR at
+       most -8.2 dB). In ``ssb_cp_gap`` a neighbour 15 samples after the
+       serving cell at -11.2 dB reads -6.3 dB, and its SS-RSRP lies 5 %
+       above the upper bound.
    * - ``trk_drift_selective`` with ``+SEED=87`` (a probe, not in the list)
      - Every DMRS step in one of the steps after symbol 11, as the model's
        rotated pilots give it.
