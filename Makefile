@@ -38,7 +38,7 @@ check:
 	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
 	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
 
-.PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+.PHONY: all check lint test elab synth formal coverage mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 
 all: check
 
@@ -71,6 +71,28 @@ test-top: $(BUILD)/top/Vtb
 test:
 	BUILD=$(BUILD) scripts/test_all.sh
 
+# Coverage builds: line, toggle and user coverage with the covergroups on
+VL_COV_FLAGS := --coverage-line --coverage-toggle --coverage-user +define+RFL_COVERAGE
+
+$(BUILD)/cov/unit_pdcch/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COV_FLAGS) --top-module tb_pdcch -f rtl/chest/rfl_chest_pdcch.f \
+		-f dv/unit/pdcch/tb.f -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(BUILD)/cov/unit_%/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COV_FLAGS) --top-module tb_$* -f rtl/$*/rfl_$*.f -f dv/unit/$*/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(BUILD)/cov/top/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COV_FLAGS) --top-module tb_top -f $(TOP_F) -f dv/tb/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# Line, branch and toggle coverage per unit and the functional bins, outside CI
+coverage:
+	BUILD=$(BUILD) UNITS="$(UNITS)" scripts/coverage.sh
+
 lint:
 	scripts/lint.sh
 
@@ -82,6 +104,10 @@ synth:
 
 mutants:
 	BUILD=$(BUILD) python3 scripts/mutants.py run
+
+# Proofs of the job FIFO, the contexts and the RE buffer slots, outside CI
+formal:
+	BUILD=$(BUILD) scripts/formal.sh
 
 clean:
 	rm -rf $(BUILD)

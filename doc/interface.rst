@@ -309,6 +309,28 @@ for a job without a PDCCH flag and for a dropped job.
      - ATTACH_MISSED
      - The pending PDSCH was not attached before its deadline.
 
+Progress bound
+~~~~~~~~~~~~~~
+
+With pairs arriving at one every fifteen cycles and TREADY held high on both
+streams, every job that starts ends, with whatever status, within one slot and
+two symbols of its start. A symbol counts here as N samples plus the normal
+CP (2,192 samples at 15 kHz, 1,096 at 30 kHz), so the bound is 35,104 samples
+(526,560 cycles) at 15 kHz and 17,552 samples (263,280 cycles) at 30 kHz. Each
+slip that the grid takes in the two symbols after the slot adds one sample.
+
+The bound follows from the way a job ends. A job starts a few cycles after its
+own slot boundary, so its slot ends less than one slot after the start. A job
+without a PDSCH part finishes its data output at that slot's end, and a
+pending PDSCH that is not attached ends the job at the end of symbol 4. Every
+output of the job (its data packet, its PDCCH packets and its PBCH output)
+finishes within two symbols of the slot's last sample. For the data packet
+this is the latency target at full allocation with two layers, and a smaller
+allocation, one layer and the control stream finish sooner. The job ends in
+the cycle in which its last output finishes, and its status entry is posted
+a few cycles later. Under
+backpressure, an input overrun or a soft reset the bound does not apply.
+
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 

@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent to the original design.
 
-  mutant_equiv.py ID [--table PATH] [--quiet-after-srst INPUT,...] [--undef-zero]
+  mutant_equiv.py ID [--table PATH] [--top MODULE] [--mask OUTPUT=STROBE,...]
+                  [--quiet-after-srst INPUT,...] [--undef-zero]
 
 The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
 builds a miter of the unit's top module from the original and the mutated
 copy, and SymbiYosys proves with PDR that the outputs of the two never differ
-once a reset has been applied in the first cycle. Both copies start from the
+once a reset has been applied in the first cycle. With --top the miter is
+built of that module of the unit instead, with every input of it free, and
+--mask compares each named output only while its strobe output is high, for a
+field that every reader qualifies with its strobe. Both copies start from the
 same arbitrary power-up state. The soft reset and every other input stay free,
 except that the inputs named by --quiet-after-srst are assumed to be zero in
 every cycle that follows a cycle with the soft reset, as the unit's
@@ -84,6 +88,31 @@ def build_side(tree, flist, top, name, output):
               f"rename {top} {name}; write_rtlil {output}")
     return run(["yosys", "-q", "-m", "slang", "-p", script], tree,
                os.path.join(os.path.dirname(output), f"{name}.log"))
+
+
+def mask_outputs(path, masks):
+    """Gate each named output of one side with its strobe output."""
+    with open(path) as f:
+        text = f.read()
+    for output, strobe in masks:
+        match = re.search(rf"  wire width (\d+) output (\d+) \\{output}\n", text)
+        if not match:
+            raise RuntimeError(f"no output {output} to mask")
+        width = int(match.group(1))
+        raw = f"\\{output}_unmasked"
+        text = re.sub(rf"\\{output}(?=[\s\[]|$)", lambda _: raw, text, flags=re.M)
+        text = text.replace(f"  wire width {width} output {match.group(2)} {raw}\n",
+                            f"  wire width {width} {raw}\n"
+                            f"  wire width {width} output {match.group(2)} \\{output}\n")
+        cell = cell_text("$and", f"\\equiv_mask_{output}",
+                         {"\\A_SIGNED": "0", "\\A_WIDTH": str(width), "\\B_SIGNED": "0",
+                          "\\B_WIDTH": str(width), "\\Y_WIDTH": str(width)},
+                         {"\\A": raw, "\\B": "{ " + " ".join([f"\\{strobe}"] * width) + " }",
+                          "\\Y": f"\\{output}"})
+        position = text.rindex("\nend")
+        text = text[:position] + "\n" + "\n".join(cell) + text[position:]
+    with open(path, "w") as f:
+        f.write(text)
 
 
 def parse_cells(lines):
@@ -297,6 +326,16 @@ def main():
         position = args.index("--quiet-after-srst")
         quiet = args[position + 1].split(",")
         del args[position:position + 2]
+    masks = []
+    if "--mask" in args:
+        position = args.index("--mask")
+        masks = [tuple(item.split("=")) for item in args[position + 1].split(",")]
+        del args[position:position + 2]
+    module = None
+    if "--top" in args:
+        position = args.index("--top")
+        module = args[position + 1]
+        del args[position:position + 2]
     if "--table" in args:
         position = args.index("--table")
         table = os.path.abspath(args[position + 1])
@@ -312,6 +351,7 @@ def main():
         return 1
     _, unit, path, number, old, new = row[:6]
     flist, top = UNITS.get(unit, (f"rtl/{unit}/rfl_{unit}.f", f"rfl_{unit}"))
+    top = module or top
     for tool in ("yosys", "sby", "yosys-abc"):
         if shutil.which(tool) is None:
             say(f"{ident} FAIL ({tool} not found)")
@@ -336,6 +376,11 @@ def main():
                           os.path.join(workdir, f"{side}.il")):
             say(f"{ident} FAIL (Yosys could not build the {side} side, see {side}.log)")
             return 1
+        try:
+            mask_outputs(os.path.join(workdir, f"{side}.il"), masks)
+        except RuntimeError as error:
+            say(f"{ident} FAIL ({error})")
+            return 1
     script = ("read_rtlil gold.il; read_rtlil gate.il; "
               "miter -equiv -flatten -make_outputs gold gate miter; "
               "hierarchy -top miter; write_rtlil miter_raw.il")
@@ -352,6 +397,8 @@ def main():
         f"start equal, {unmatched} start independently")
     if quiet:
         say(f"{ident}: assumed zero after a soft reset: {', '.join(quiet)}")
+    for output, strobe in masks:
+        say(f"{ident}: {output} compared only with {strobe}")
 
     # Prove
     result = prove(workdir, undef_zero)

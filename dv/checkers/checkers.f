@@ -26,3 +26,9 @@ dv/checkers/rfl_buffers_cstream_checker.sv
 dv/checkers/rfl_buffers_cstream_bind.sv
 dv/checkers/rfl_tracking_checker.sv
 dv/checkers/rfl_tracking_bind.sv
+dv/checkers/rfl_fifo_checker.sv
+dv/checkers/rfl_fifo_bind.sv
+dv/checkers/rfl_control_jobs_checker.sv
+dv/checkers/rfl_control_jobs_bind.sv
+dv/checkers/rfl_buffers_slots_checker.sv
+dv/checkers/rfl_buffers_slots_bind.sv
