@@ -42,6 +42,7 @@ bind rfl_fft rfl_fft_checker #(
     .seq_mem       (seq_mem),
     .seq_rd_en     (seq_rd_en),
     .seq_wr_en     (seq_wr_en),
+    .seq_abort     (xf_abort),
     .ssb_seq_run   (u_ssb.job_seq_run),
     .ssb_mem_busy  (ssb_mem_busy),
     .main_xf_req   (xf_req),

@@ -47,6 +47,7 @@ module rfl_fft_checker #(
     input logic [          1:0] seq_mem,
     input logic                 seq_rd_en,
     input logic                 seq_wr_en,
+    input logic                 seq_abort,
     // Internal: SSB jobs against the main schedule
     input logic                 ssb_seq_run,
     input logic [          3:0] ssb_mem_busy,
@@ -77,6 +78,8 @@ module rfl_fft_checker #(
   localparam int AW = RFL_FFT_AW;
   localparam int SLOTS = RFL_NBSLOT;
   localparam int MAX_EXP = 13;
+  // Sequencer writeback latency plus the cycle of the abort
+  localparam int ABORT_QUIET = 8;
 
   // Bank of an address: {parity of all bits, parity of even bits}
   function automatic logic [1:0] bank_of(input logic [AW-1:0] addr);
@@ -126,6 +129,24 @@ module rfl_fft_checker #(
 
   a_bank_conflict_free :
   assert property (@(posedge clk) disable iff (!rst_n) chk_bank_clash == '0);
+
+  // An aborted transform reads and writes nothing more. Its last butterflies
+  // would otherwise be written back into a memory that may already collect.
+  int unsigned chk_abort_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_abort_age <= ABORT_QUIET;
+    else if (seq_abort) chk_abort_age <= 0;
+    else if (chk_abort_age < ABORT_QUIET) chk_abort_age <= chk_abort_age + 1;
+  end
+
+  a_abort_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) chk_abort_age == 0 |-> !seq_rd_en)
+  else $error("butterfly read in the cycle after an abort");
+
+  a_abort_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) chk_abort_age < ABORT_QUIET |-> !seq_wr_en)
+  else $error("writeback %0d cycles after an abort", chk_abort_age + 1);
 
   // Collection, engine and readout own disjoint memories
   logic [MEMS-1:0] chk_seq_on;

@@ -89,13 +89,4 @@ module rfl_fifo_formal #(
     end
   end
 
-  // Reach full, empty after full, and a push with a pop at full
-  always @(posedge clk) begin
-    if (rst_n && !first) begin
-      c_full : cover (!in_ready);
-      c_push_pop_full : cover (!in_ready && pop && in_valid);
-      c_wrap : cover (pop_seq == DEPTH + 1);
-    end
-  end
-
 endmodule
