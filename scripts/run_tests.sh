@@ -7,7 +7,8 @@
 # +OUTDIR with the folder for any files it writes. Runs go in
 # parallel (RUN_JOBS, default the core count); STOP_ON_FAIL=1 runs them one
 # by one and stops at the first failure. A run that exceeds RUN_TIMEOUT
-# seconds of wall time (default 900) fails as timed out.
+# seconds of wall time (default 900) fails as timed out. With COVERAGE_DIR
+# set, each run writes its coverage database there under the run's name.
 set -u
 bin=$1
 list=$2
@@ -27,6 +28,9 @@ run_one() {
   fi
   local log="$out/$name.log" start result rc
   start=$(date +%s)
+  if [[ -n ${COVERAGE_DIR:-} ]]; then
+    args="$args +verilator+coverage+file+$COVERAGE_DIR/$name.dat"
+  fi
   # shellcheck disable=SC2086
   timeout "$RUN_TIMEOUT" "$bin" +verilator+rand+reset+2 +OUTDIR="$out" $args > "$log" 2>&1
   rc=$?

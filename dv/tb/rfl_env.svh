@@ -311,6 +311,9 @@ class rfl_env extends rfl_gain_listener;
       return;
     end
     j.epoch = epoch;
+`ifdef RFL_COVERAGE
+    rfl_coverage::get().sample_job(p.job, p.c);
+`endif
     sb.add_job(j);
     fifo_model.push_back(j);
     rfl_log::info($sformatf("pushed %s: %0d PDSCH beats", j.name(), expected_beats(j)));

@@ -68,6 +68,9 @@ class rfl_firmware;
       rfl_log::error($sformatf("EVENTS reads 0x%08h, bits above %0d must be zero", events,
                                EV_COUNT - 1));
     if (events == 0) return;
+`ifdef RFL_COVERAGE
+    rfl_coverage::get().sample_events(events);
+`endif
     apb.write(REG_EVENTS, events);
     for (int i = 0; i < EV_COUNT; i++)
       if (events[i]) begin
@@ -90,6 +93,9 @@ class rfl_firmware;
       apb.read(REG_STATUS_BEATS, beats);
       apb.write(REG_STATUS_POP, 32'h1);
       statuses_read++;
+`ifdef RFL_COVERAGE
+      rfl_coverage::get().sample_status(int'(status[11:8]));
+`endif
       sb.on_status(status[7:0], int'(status[11:8]), int'(beats[15:0]), sys.cycle,
                    int'(beats[31:16]));
     end

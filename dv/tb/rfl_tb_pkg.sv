@@ -16,6 +16,7 @@ package rfl_tb_pkg;
   `include "rfl_tb_plan.svh"
   `include "rfl_demapper.svh"
   `include "rfl_scoreboard.svh"
+  `include "rfl_coverage.svh"
   `include "rfl_firmware.svh"
   `include "rfl_env.svh"
   `include "rfl_tests_base.svh"

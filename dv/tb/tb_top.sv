@@ -74,4 +74,25 @@ module tb_top;
     rfl_tb_pkg::rfl_test_main(sys_if, apb_if, in_if, data_if, ctrl_if);
   end
 
+`ifdef RFL_COVERAGE
+  rfl_tb_cover u_cover (
+      .clk        (clk),
+      .rst_n      (sys_if.rst_n),
+      .srst       (dut.ctl_srst),
+      .slot_start (dut.sym_slot_start),
+      .slip_take  (dut.sym_slip_take),
+      .slip_late  (dut.sym_slip_take_late),
+      .symbol     (dut.sym_sym),
+      .ssb_mu     (dut.ctl_ssb_mu),
+      .data_mu    (dut.ctl_act_mu),
+      .ssb_meas   (dut.u_control.event_set[13]),
+      .data_tvalid(data_if.tvalid),
+      .data_tready(data_if.tready),
+      .data_tlast (data_if.tlast),
+      .ctrl_tvalid(ctrl_if.tvalid),
+      .ctrl_tready(ctrl_if.tready),
+      .ctrl_tlast (ctrl_if.tlast)
+  );
+`endif
+
 endmodule
