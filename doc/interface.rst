@@ -325,11 +325,10 @@ without a PDSCH part finishes its data output at that slot's end, and a
 pending PDSCH that is not attached ends the job at the end of symbol 4. Every
 output of the job (its data packet, its PDCCH packets and its PBCH output)
 finishes within two symbols of the slot's last sample. For the data packet
-this is the latency target at full allocation with two layers, and a smaller
-allocation, one layer and the control stream finish sooner. The job ends in
-the cycle in which its last output finishes, and its status entry is posted
-a few cycles later. Under
-backpressure, an input overrun or a soft reset the bound does not apply.
+this is the latency target at full allocation with two layers, the worst
+case. The job ends in the cycle in which its last output finishes, and its
+status entry is posted a few cycles later. Under backpressure, an input
+overrun or a soft reset the bound does not apply.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~

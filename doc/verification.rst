@@ -1092,6 +1092,111 @@ Design review cases
        while the job behind it starts, and a job dropped NO_CONTEXT under
        backpressure across two slot boundaries.
 
+Formal proofs
+-------------
+
+You run the proofs with::
+
+    make formal
+
+which is not part of CI. ``scripts/formal.sh`` runs every SymbiYosys file in
+``dv/formal`` one after another and prints each task's result. A failed or
+undecided proof, a missing ``sby``, a process past ``FORMAL_CPU_LIMIT`` (1,800
+CPU seconds) or a file past ``FORMAL_TIMEOUT`` (7,200 seconds of wall time)
+fails the target. The logs and traces go to ``build/formal``. On this
+release ``make formal`` passes all four tasks, the job proof in 175 CPU
+seconds and each of the others in about one.
+
+Each proof runs on the RTL module itself, read with ``read_slang``, inside a
+harness that drives every input freely except where an assumption states how
+a neighbouring unit behaves. The harnesses are kept in ``dv/formal`` and not
+beside the bound checkers, because their assumptions and the counters that
+number the jobs would constrain a simulation. The same properties are
+written as concurrent assertions in the checkers bound to the same modules
+(``rfl_fifo_checker``, ``rfl_control_jobs_checker`` and
+``rfl_buffers_slots_checker``), which the buffers and control unit tests and
+every top-level test run. There the neighbours' behaviour that the proof
+assumes is asserted as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 16 40
+
+   * - Proof
+     - Module and size
+     - Engine
+     - What is proved
+   * - ``rfl_fifo_formal``, tasks ``depth4`` and ``depth3``
+     - ``rfl_fifo``, 4-bit entries, four and three deep
+     - k-induction (``smtbmc`` with yices), depth 4
+     - Every pushed entry carries its sequence number. The head is always the
+       oldest number not yet popped, so entries leave in push order and none
+       is lost or repeated. The level equals pushes minus pops, and full and
+       empty follow the level exactly.
+   * - ``rfl_control_jobs_formal``
+     - ``rfl_control_jobs`` with ``rfl_control_status``, at the design's
+       sizes (four-deep job FIFO, two contexts, four-deep status FIFO), a
+       slot of at most 32 cycles and outputs that end within 6 cycles
+     - PDR (``abc pdr``), unbounded
+     - Jobs leave the job FIFO in push order (their tags are sequence
+       numbers), never from an empty FIFO, and each pop has exactly one
+       outcome (LATE, start or NO_CONTEXT). The level is exact and full means
+       four. A start takes a free context and the head's tag. A context ends
+       only with a job in it, and jobs started minus jobs ended equals the
+       contexts in use, so every job ends exactly once. A boundary status is
+       posted only when the previous one has been taken. Progress: the slot
+       boundary sequence ends within 17 cycles, a context never waits once
+       all its outputs have finished, a job without PDSCH stays the slot's
+       job until its data output ends, a pending job is attached or ends by
+       the end of symbol 4, and every job ends within one slot plus the
+       output time of its start.
+   * - ``rfl_buffers_slots_formal``
+     - ``rfl_buffers_slots`` at the design's size (four slots, two
+       contexts, 14 symbols)
+     - PDR (``abc pdr``), unbounded
+     - A slot is offered and taken only while free, so no stored symbol is
+       overwritten before it is released. A slot is released only when no
+       reader that its job names still needs it (the chest for DMRS symbols,
+       the enumerator for PDSCH symbols, the PDCCH estimator for CORESET
+       symbols, none once the job has ended or been aborted, and never during
+       an open read), and it is released in the first cycle in which none
+       does. A freed slot is offered in the next cycle.
+
+The control harness assumes what the register block and the symbol timing
+guarantee: a push only when the FIFO is not full and no soft reset is under
+way, an attach only when one is accepted, PENDING only with PDSCH, slot
+boundaries at least two cycles apart, and symbol 4 ending once in each slot
+after the boundary sequence, as it does thousands of cycles into every real
+slot. It also assumes that every output of a job (the data end from the equalizer,
+the final control-stream packets, a PBCH or PDCCH output without a packet)
+finishes within the output time after the job's slot has ended. The job
+bound is proved for that output time, so it carries over to the progress
+bound of the specification (Interface specification, Job end and status)
+only together with the latency of the data path. That latency is not
+proved. The latency tests (``latency2_dmrs3``, ``latency2_dmrs3_11`` and
+``latency2_attach``) measure it in the worst cases, and no checker times
+every job of every test against the bound. The slot of 32 cycles is shorter than any real slot, but
+the control logic counts no cycles of its own, so a longer slot only
+lengthens the job bound by the same number of cycles.
+
+The boundary sequence takes two cycles per job dropped LATE and one more to
+finish, nine cycles with a full FIFO. A boundary status waits one extra
+cycle when a context's status is posted ahead of it or when the status FIFO
+is full and popped in that cycle. Two context statuses can go ahead, and
+each of the six posts can meet a full FIFO that is popped, so the sequence
+takes at most 9 + 2 + 6 = 17 cycles. A run with a bound of 16 was not decided
+within its time limit, so 17 is not shown to be the least bound.
+
+The slot harness assumes that the FFT finishes only a slot that it was given,
+that the chest and the PDCCH estimator finish only a read they started, and
+that each reader reads a stored slot once. The buffers checker asserts each
+of these in simulation, which is where "read exactly once" is checked. The
+proofs leave out the order of resource elements within a symbol and the
+enumerator's order across symbols, which the top-level scoreboard checks on
+every beat. They also leave out the RE buffer memories and their addressing,
+the estimate sets, the abort path inside the FFT, and the datapath units
+that carry a job's data, whose latency the job bound takes as given.
+
 Mutants
 -------
 
@@ -1172,6 +1277,211 @@ assumption the proof fails, as it must.
 release 25 are killed, six are proved equivalent (m19, m23, m24, m39, m40,
 m45) and one is waived (m32).
 
+For sign-off every unit outside the five whose RTL was still changing (SSB
+detection, PSS search, tracking, channel estimation and symbol timing) was
+brought to at least five rows. Rows m46 to m59 were drawn with the same
+script and committed before their first run: buffers 1, ingress 2, FFT 2,
+sequence generator 3, equalizer 3 and PDCCH 3. These are deliberate test
+faults, each applied only to a copy of the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 30 50
+
+   * - Row
+     - Unit
+     - Fault
+     - Outcome
+   * - m46
+     - buffers
+     - ``rfl_buffers_jobs.v`` line 394: ``dm_sent[ctx]   <= {RFL_NSYM{1'b0}};`` to ``dm_sent[ctx]   <= {RFL_NSYM{1'b1}};``
+     - Equivalent, proved by ``scripts/mutant_equiv.py`` on ``rfl_buffers_jobs`` with ``--mask``
+   * - m47
+     - ingress
+     - ``rfl_ingress_nco.v`` line 115: ``nco_fold_cos <= 1'b0;`` to ``nco_fold_cos <= 1'b1;``
+     - Waived (see below)
+   * - m48
+     - ingress
+     - ``rfl_ingress_power.v`` line 94: ``pwr_clip0 <= pwr_first ? {{(PWR_CLIP_W - 1) {1'b0}}, pwr_clip_in0} : pwr_clip0_next;`` to ``pwr_clip0 <= pwr_first ? {{(PWR_CLIP_W + 1) {1'b0}}, pwr_clip_in0} : pwr_clip0_next;``
+     - Equivalent, proved by ``scripts/mutant_equiv_comb.py`` on ``rfl_ingress_power``
+   * - m49
+     - fft
+     - ``rfl_fft_seq.v`` line 221: ``end else if (srst || seq_abort) begin`` to ``end else if (srst && seq_abort) begin``
+     - Survived the FFT unit tests. The FFT checker was strengthened (see below), and the row's run against it did not finish in this session
+   * - m50
+     - fft
+     - ``rfl_fft_sched.v`` line 427: ``busy_q <= 1'b0;`` to ``busy_q <= 1'b1;``
+     - Killed by the FFT unit tests
+   * - m51
+     - seqgen
+     - ``rfl_seqgen.v`` line 234: ``seq_out_pend <= 1'b0;`` to ``seq_out_pend <= 1'b1;``
+     - Killed by the sequence generator unit tests
+   * - m52
+     - seqgen
+     - ``rfl_seqgen.v`` line 262: ``seq_out_last   <= (seq_words_left == {{(WORDS_W - 1) {1'b0}}, 1'b1});`` to ``seq_out_last   <= (seq_words_left != {{(WORDS_W - 1) {1'b0}}, 1'b1});``
+     - Killed by the sequence generator unit tests
+   * - m53
+     - seqgen
+     - ``rfl_seqgen.v`` line 153: ``fresh = {WORD_W{1'b0}};`` to ``fresh = {WORD_W{1'b1}};``
+     - Killed by the sequence generator unit tests
+   * - m54
+     - equalizer
+     - ``rfl_eq_combine.v`` line 450: ``zq_im    <= $signed({zlead_im, 1'b0}) >>> zsh_im;`` to ``zq_im    <= $signed({zlead_im, 1'b1}) >>> zsh_im;``
+     - Killed by the equalizer unit tests
+   * - m55
+     - equalizer
+     - ``rfl_eq_out.v`` line 121: ``eq_open <= 1'b0;`` to ``eq_open <= 1'b1;``
+     - Not run to completion in this session
+   * - m56
+     - equalizer
+     - ``rfl_eq_out.v`` line 156: ``end else if (eq_pop && !eq_head_beat) begin`` to ``end else if (eq_pop || !eq_head_beat) begin``
+     - Not run to completion in this session
+   * - m57
+     - pdcch
+     - ``rfl_chest_pdcch_noise.v`` line 165: ``cnt <= {CNT_W{1'b0}};`` to ``cnt <= {CNT_W{1'b1}};``
+     - Not run to completion in this session
+   * - m58
+     - pdcch
+     - ``rfl_chest_pdcch.v`` line 678: ``none_fire = 1'b1;`` to ``none_fire = 1'b0;``
+     - Not run to completion in this session
+   * - m59
+     - pdcch
+     - ``rfl_chest_pdcch_dp.v`` line 115: ``li = yi + yq;`` to ``li = yi - yq;``
+     - Not run to completion in this session
+
+m46 sets the per-context DMRS flags of the buffers' job records in a soft
+reset instead of clearing them. A job start clears its context's flags
+before any use, and the only output that shows them while no job is queued
+is the slot field of the chest's take, which the slot manager reads only
+together with the take strobe. ``scripts/mutant_equiv.py`` proves the row on
+``rfl_buffers_jobs`` alone with that field compared only while its strobe is
+high (``--mask``). Without the mask the proof fails on the unqualified
+field, as it must. m47 sets the NCO's cosine stage tag in a soft reset. It
+is the fault class of m32 and is waived for the same reason: the one extra
+cosine load after the reset is rewritten by the cosine cycle of the first
+pair before the derotator reads it. Its miter proof on the ingress did not
+finish within the 1,200-second limit. m48 widens a zero extension that the
+assignment truncates again, which ``scripts/mutant_equiv_comb.py`` proves
+on ``rfl_ingress_power``.
+m49 stops the abort from clearing the sequencer's read enables. A butterfly
+issued in the cycle of an abort is then read in the next cycle and written
+back seven cycles later into the aborted transform's memory, which a new
+window may already be collecting, and its magnitude enters the peak of the
+next transform if one starts within those cycles. The FFT unit tests abort
+transforms, but the stray access changed nothing that they compare, so the
+row survived.
+The FFT checker now asserts that no butterfly is read in the cycle after an
+abort and that no writeback follows within eight cycles (``a_abort_no_read``
+and ``a_abort_no_write``). All 32 FFT unit tests pass with it. The row's run
+against the stronger checker, and rows m55 to m59, did not finish in this
+session, so they are not counted as killed.
+
+Coverage
+--------
+
+You measure coverage with::
+
+    make coverage
+
+which is not part of CI. ``scripts/coverage.sh`` builds every unit
+testbench and the top-level testbench again with Verilator's line, toggle
+and user coverage and the functional coverage of the testbench
+(``+define+RFL_COVERAGE``) into ``build/cov``, runs each unit's list and the
+top-level list with one coverage database per run, and merges them with
+``verilator_coverage``. ``scripts/coverage_report.py`` then merges the points
+of each source line over every instance and run and prints, per unit, the
+lines, branches and toggles hit. It writes every line with no hit point to
+``build/cov/unhit_lines.txt`` and every functional bin with its count to
+``build/cov/functional.txt``, and it fails when a unit is below 90 % of its
+lines or a bin was never hit. The annotated sources are in
+``build/cov/annotated``. ``COV_UNITS`` chooses the units and
+``COV_TOP_LIST`` the top-level list (``dv/tb/tests.txt`` by default), and
+``COV_BUILD=0`` runs the binaries of an earlier build again. The whole
+run costs the unit lists plus about 9,000 CPU seconds of top-level lines, and
+coverage builds run slower than the test builds.
+
+The functional coverage is sampled by the testbench, not by the design. The
+class ``rfl_coverage`` samples every job that the block accepts: the
+numerology and carrier width, the PDSCH part (none, direct or pending), PBCH,
+the number of CORESETs with PDCCH output, their granularity and bundle size,
+an SSB rectangle beside or overlapping the allocation, and the rate-matching
+patterns. For a PDSCH it samples the first allocated RB at the lower carrier
+edge and the last at the upper edge (and both together), the allocation
+length, the DMRS type, port, CDM groups and number of positions, the layers
+and the PRG size, with crosses of type and layers, type and CDM groups, and
+numerology and layers. Every status code read from the status FIFO and every
+event read from EVENTS is a bin. ``rfl_tb_cover`` in ``tb_top`` adds cover
+properties for slips late, early and inside a slot, backpressure on each
+stream and at a slot boundary, a soft reset with either stream's packet
+open, a hardware reset with a packet open, the first cycle after a soft
+reset, and SSB measurements at each pair of SSB and data spacing. Verilator
+returns 0 from ``get_coverage()``, so every figure is read from the coverage
+database.
+
+A line figure counts Verilator's line points, one per statement block,
+merged over every instance. ``unhit_lines.txt`` gives the source lines of
+each point that no run hit.
+
+The run on this release is partial. The coverage builds are far slower than
+the test builds, and only the units below were run, each with its own unit
+list and no top-level line (``COV_UNITS="seqgen control ingress buffers"
+COV_TOP_LIST= make coverage``). No functional bin was therefore sampled, and
+the target reports a failure. The other eight units have no figure, so the
+90 % line target is not shown for them, and the full measurement is ``make
+coverage`` with the defaults. The report names every unit without a
+figure and fails while no covergroup has been sampled. The figures below count only the unit tests,
+and ``rtl/common`` counts the instances inside these four units.
+
+Three unit tests fail in the coverage build although they pass in the test
+build: the control tests ``random_s2`` (at cycle 50,143 a job that the model
+starts does not start) and ``ssb_regs_s1`` (TRK_STATE reads 0x0102000B where
+0x0102000A is expected), which also pass in the test build with six other
+seeds of the random initial state, and the buffers test ``pdcch_rstn_s1``
+(job 6, symbol 11 of CORESET 1 never read for PDCCH). Their databases are
+missing from the figures. The cause was not found.
+
+The line points that no run hit are these:
+
+* ``rfl_buffers_analyzer.v`` lines 171 and 172, and 191 and 192: the
+  analysis of a context cancelled during its RB scan or its symbol pass (by
+  a start, attach or expiry of that context). No buffers test reaches
+  either, so both need a test.
+* ``rfl_buffers_analyzer.v`` line 198, the default of the analyser's state
+  case, which no reachable state takes.
+* ``rfl_control_pdregs.v`` line 124, the empty default of the word select,
+  which only the ten PDSCH-part words reach, because the staging block
+  asserts the write enable only for them.
+* ``rfl_ingress_sine_rom.v`` line 145, the default of a case that lists all
+  128 table addresses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points
+     - Branches
+     - Toggles
+   * - buffers
+     - 122 of 125 (97.6 %)
+     - 201 of 206 (97.6 %)
+     - 8,610 of 8,792 (97.9 %)
+   * - common (``rtl/common``)
+     - 13 of 13 (100.0 %)
+     - 24 of 24 (100.0 %)
+     - 1,350 of 1,350 (100.0 %)
+   * - control
+     - 130 of 131 (99.2 %)
+     - 325 of 326 (99.7 %)
+     - 21,072 of 22,984 (91.7 %)
+   * - ingress
+     - 200 of 201 (99.5 %)
+     - 76 of 76 (100.0 %)
+     - 6,645 of 6,828 (97.3 %)
+   * - sequence generator
+     - 27 of 27 (100.0 %)
+     - 21 of 22 (95.5 %)
+     - 560 of 562 (99.6 %)
+
 Not covered here
 ----------------
 
@@ -1188,5 +1498,4 @@ alias attenuation is measured with tones by the PSS search unit tests, but
 no top-level test checks the SSB path against a strong signal just outside
 the SSB's band, and the connected-mode SSB tests keep the PDSCH 2 MHz clear
 of the SSB except where the SSB rectangle is rate-matched out. No PDCCH test runs a CORESET with a carrier phase, a slip or the
-tracking loops on. Coverage of the RTL's lines and branches is not measured
-by this target.
+tracking loops on.

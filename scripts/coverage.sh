@@ -68,4 +68,5 @@ verilator_coverage --write "$cov/merged.dat" "${databases[@]}" > "$cov/merge.log
 }
 rm -rf "$cov/annotated"
 verilator_coverage --annotate "$cov/annotated" --annotate-min 1 "$cov/merged.dat" >> "$cov/merge.log" 2>&1
-python3 scripts/coverage_report.py "$cov/merged.dat" "$cov"
+# shellcheck disable=SC2086
+python3 scripts/coverage_report.py "$cov/merged.dat" "$cov" ${UNITS:-}

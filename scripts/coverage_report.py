@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Report coverage per unit from a merged Verilator coverage database.
 
-  coverage_report.py MERGED.dat OUTDIR
+  coverage_report.py MERGED.dat OUTDIR [UNIT ...]
 
 Points of the same source location are merged over every instance and run.
-Line, branch and toggle figures are given per unit, every unhit line and
-functional bin is listed in OUTDIR, and the exit status is 1 when a unit is
-below 90 % of its lines or a functional bin was never hit.
+Line, branch and toggle figures are given per unit, every line point and
+functional bin that no run hit is listed in OUTDIR, and the exit status is 1
+when a named unit has no figure or is below 90 % of its line points, when no
+covergroup was sampled, or when a functional bin was never hit.
 """
 import collections
 import os
@@ -54,10 +55,10 @@ def expand(span, line):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) < 3:
         print(__doc__)
         return 2
-    database, outdir = sys.argv[1], sys.argv[2]
+    database, outdir, expected = sys.argv[1], sys.argv[2], sys.argv[3:]
     points = parse(database)
     if not points:
         print(f"coverage: FAILED, no points in {database}")
@@ -86,7 +87,7 @@ def main():
 
     # Figures per unit
     totals = collections.defaultdict(lambda: collections.Counter())
-    lines = collections.defaultdict(lambda: [set(), set()])
+    unhit = collections.defaultdict(list)
     for key, count in merged.items():
         kind = key[0]
         unit, span = info[key]
@@ -94,8 +95,8 @@ def main():
             continue
         totals[unit][kind] += 1
         totals[unit][kind + "_hit"] += count > 0
-        if kind == "v_line":
-            lines[(unit, key[1])][0 if count > 0 else 1].update(span)
+        if kind == "v_line" and count == 0:
+            unhit[key[1]].append((min(span), max(span)))
 
     report = []
     failed = False
@@ -109,12 +110,16 @@ def main():
             failed = True
         report.append(f"{unit:<14}" + "".join(f"{h:>7}/{t:<5} {p:5.1f}%" for h, t, p in figures))
 
-    # Lines with no hit point
+    for unit in expected:
+        if unit not in totals:
+            report.append(f"{unit:<14}no figure, its list was not run")
+            failed = True
+
+    # Line points that no run hit, with their source lines
     with open(os.path.join(outdir, "unhit_lines.txt"), "w") as f:
-        for (unit, path), (hit, unhit) in sorted(lines.items()):
-            missing = sorted(unhit - hit)
-            if missing:
-                f.write(f"{path}: {', '.join(str(n) for n in missing)}\n")
+        for path in sorted(unhit):
+            spans = sorted(set(unhit[path]))
+            f.write(f"{path}: " + ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans) + "\n")
 
     # Functional bins and cover properties
     bins = sorted((key[1], count) for key, count in merged.items() if key[0] in ("v_covergroup", "v_user"))
@@ -125,7 +130,10 @@ def main():
     report.append(f"functional bins and cover properties: {len(bins) - len(unhit_bins)} of {len(bins)} hit")
     for name in unhit_bins:
         report.append(f"  never hit: {name}")
-    if not bins or unhit_bins:
+    if not any(key[0] == "v_covergroup" for key in merged):
+        report.append("no covergroup was sampled, so no top-level line ran")
+        failed = True
+    if unhit_bins:
         failed = True
 
     with open(os.path.join(outdir, "report.txt"), "w") as f:
@@ -134,7 +142,8 @@ def main():
         print(f"coverage: {text}")
     print(f"coverage: unhit lines in {os.path.join(outdir, 'unhit_lines.txt')}")
     if failed:
-        print(f"coverage: FAILED, a unit below {LINE_TARGET:.0f} % of its lines or a bin never hit")
+        print(f"coverage: FAILED, a unit missing or below {LINE_TARGET:.0f} % of its line points, "
+              "or a functional bin not sampled")
         return 1
     print("coverage: every unit at or above the line target and every bin hit")
     return 0
