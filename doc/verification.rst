@@ -1307,7 +1307,7 @@ faults, each applied only to a copy of the tree.
    * - m49
      - fft
      - ``rfl_fft_seq.v`` line 221: ``end else if (srst || seq_abort) begin`` to ``end else if (srst && seq_abort) begin``
-     - Survived the FFT unit tests. The FFT checker was strengthened (see below), and the row's run against it did not finish in this session
+     - Killed by the FFT unit test ``hold_late_s1`` through the new ``a_abort_no_read`` assertion, after it survived the first run
    * - m50
      - fft
      - ``rfl_fft_sched.v`` line 427: ``busy_q <= 1'b0;`` to ``busy_q <= 1'b1;``
@@ -1331,7 +1331,7 @@ faults, each applied only to a copy of the tree.
    * - m55
      - equalizer
      - ``rfl_eq_out.v`` line 121: ``eq_open <= 1'b0;`` to ``eq_open <= 1'b1;``
-     - Not run to completion in this session
+     - Survived the equalizer unit tests (see below)
    * - m56
      - equalizer
      - ``rfl_eq_out.v`` line 156: ``end else if (eq_pop && !eq_head_beat) begin`` to ``end else if (eq_pop || !eq_head_beat) begin``
@@ -1339,7 +1339,7 @@ faults, each applied only to a copy of the tree.
    * - m57
      - pdcch
      - ``rfl_chest_pdcch_noise.v`` line 165: ``cnt <= {CNT_W{1'b0}};`` to ``cnt <= {CNT_W{1'b1}};``
-     - Not run to completion in this session
+     - Survived the PDCCH unit tests (see below)
    * - m58
      - pdcch
      - ``rfl_chest_pdcch.v`` line 678: ``none_fire = 1'b1;`` to ``none_fire = 1'b0;``
@@ -1347,7 +1347,7 @@ faults, each applied only to a copy of the tree.
    * - m59
      - pdcch
      - ``rfl_chest_pdcch_dp.v`` line 115: ``li = yi + yq;`` to ``li = yi - yq;``
-     - Not run to completion in this session
+     - Killed by the PDCCH unit tests
 
 m46 sets the per-context DMRS flags of the buffers' job records in a soft
 reset instead of clearing them. A job start clears its context's flags
@@ -1372,9 +1372,23 @@ transforms, but the stray access changed nothing that they compare, so the
 row survived.
 The FFT checker now asserts that no butterfly is read in the cycle after an
 abort and that no writeback follows within eight cycles (``a_abort_no_read``
-and ``a_abort_no_write``). All 32 FFT unit tests pass with it. The row's run
-against the stronger checker, and rows m55 to m59, did not finish in this
-session, so they are not counted as killed.
+and ``a_abort_no_write``). All 32 FFT unit tests pass with it, and the
+row's second run is killed by ``hold_late_s1``, where the new assertion
+fires.
+
+m55 sets the equalizer output stage's open-packet flag in the hardware reset.
+After a hardware reset the stage then holds a packet as open that was never
+started, and a soft reset before the first job sends a closing abort beat
+that the specification does not allow. No equalizer test applies a soft
+reset before any traffic after a hardware reset, so the row survives. The
+test that kills it (a soft reset with TREADY high right after the hardware
+reset, no beat expected, then one job) is not yet written. m57 sets the
+PDCCH noise estimator's counter in the hardware reset. The counter is
+cleared whenever the estimator takes a CORESET symbol, before it is read,
+so the row is expected to be equivalent, but its miter proof had not finished when
+this table was written. m56 and m58 had not finished their runs, so the
+table has two survivors without a test or proof and two rows without a
+result.
 
 Coverage
 --------
