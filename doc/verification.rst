@@ -1335,7 +1335,7 @@ faults, each applied only to a copy of the tree.
    * - m56
      - equalizer
      - ``rfl_eq_out.v`` line 156: ``end else if (eq_pop && !eq_head_beat) begin`` to ``end else if (eq_pop || !eq_head_beat) begin``
-     - Not run to completion in this session
+     - Killed by the equalizer unit tests
    * - m57
      - pdcch
      - ``rfl_chest_pdcch_noise.v`` line 165: ``cnt <= {CNT_W{1'b0}};`` to ``cnt <= {CNT_W{1'b1}};``
@@ -1386,9 +1386,8 @@ reset, no beat expected, then one job) is not yet written. m57 sets the
 PDCCH noise estimator's counter in the hardware reset. The counter is
 cleared whenever the estimator takes a CORESET symbol, before it is read,
 so the row is expected to be equivalent, but its miter proof had not finished when
-this table was written. m56 and m58 had not finished their runs, so the
-table has two survivors without a test or proof and two rows without a
-result.
+this table was written. m58 had not finished its run, so the table has two
+survivors without a test or proof and one row without a result.
 
 Coverage
 --------
