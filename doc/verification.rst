@@ -1386,8 +1386,11 @@ reset, no beat expected, then one job) is not yet written. m57 sets the
 PDCCH noise estimator's counter in the hardware reset. The counter is
 cleared whenever the estimator takes a CORESET symbol, before it is read,
 so the row is expected to be equivalent, but its miter proof had not finished when
-this table was written. m58 had not finished its run, so the table has two
-survivors without a test or proof and one row without a result.
+this table was written. The run of m58 was stopped while its ``abort`` test
+made no progress (90 symbols done for several minutes) and before the
+testbench's watchdog or the time limit ended it, so it is not counted. The
+table therefore has two survivors without a test or proof and one row
+without a result.
 
 Coverage
 --------
