@@ -38,7 +38,7 @@ check:
 	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
 	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
 
-.PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+.PHONY: all check lint test elab synth pnr mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 
 all: check
 
@@ -79,6 +79,10 @@ elab:
 
 synth:
 	BUILD=$(BUILD) scripts/synth.sh
+
+# Layout of one unit, for example make pnr UNIT=chest
+pnr:
+	BUILD=$(BUILD) UNIT=$(UNIT) scripts/pnr.sh
 
 mutants:
 	BUILD=$(BUILD) python3 scripts/mutants.py run

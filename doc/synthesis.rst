@@ -273,12 +273,22 @@ clock is ideal and wires have no parasitics. Reset recovery and removal
 checks are not timed, because the reset nets get their buffer trees only at
 placement.
 
+The flow keeps each unit a module of its own (``SYNTH_KEEP_MODULES`` in
+``syn/config.mk``) and flattens everything inside it, so the flow's cell
+statistics give the cells and area of every unit. The reset synchronizer and
+the glue between the units are flattened into ``rfl_top``. Because no logic
+is optimized across a unit's ports, a path between two units is mapped as
+two halves. The units' outputs are registered or nearly so (see Layout), so
+this costs little.
+
 Each endpoint is given to the unit of its first hierarchy level under
 ``rfl_top`` (``u_fft``, ``u_chest`` and so on). Outputs go to ``ports``. A
 few flip-flops lose their names in synthesis and are listed as
-``(unnamed)``. The report gives, per unit, the number of endpoints, the
-failing ones, the worst slack and the total negative slack, then the worst
-path of each unit and the 20 worst paths overall, with start and end points.
+``(unnamed)``. The report gives, per unit, the cells and area, the number of
+endpoints, the failing ones, the worst slack and the total negative slack,
+then the worst path of each unit and the 20 worst paths overall, with start
+and end points. The report fails when the cells of the units and of
+``rfl_top`` do not add up to the cells timed.
 The full report of the worst path is in ``build/synth/worst_path.txt``.
 
 There is no separate ``make synth-timing``. The timing step needs the flow's

@@ -110,7 +110,7 @@ times+=("total $(elapsed "$start")")
 
 # Report
 python3 scripts/synth_report.py --coarse "$out/coarse.json" --flow-mem "$results/mem.json" \
-  --stat "$reports/synth_stat.txt" --timing "$out/timing.txt" \
+  --stat "$reports/synth_stat.txt" --netlist "$results/1_2_yosys.v" --timing "$out/timing.txt" \
   --times "$(IFS=,; echo "${times[*]}" | sed 's/,/, /g')" --out "$out/report.txt"
 status=$?
 echo "synth: report in $build/synth/report.txt, worst path in $build/synth/worst_path.txt"

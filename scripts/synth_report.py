@@ -163,16 +163,84 @@ def parse_timing(path):
 
 
 def parse_stat(path):
-    """Chip area from the flow's cell statistics."""
-    area = None
+    """Local cells, area and submodules of every module in the flow's cell
+    statistics. The design hierarchy section is not read."""
+    modules = {}
+    current = None
+    listing = None
+    header = re.compile(r"^=== \\?(.+) ===$")
+    count = re.compile(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]?\d+)?|-)\s+(cells|submodules)$")
+    item = re.compile(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]?\d+)?|-)\s{3}\\?(\S+)$")
+    area = re.compile(r"^\s+Chip area for module '\\?(.+)':\s+([\d.]+)$")
     with open(path) as f:
         for line in f:
-            match = re.search(r"Chip area for (?:top )?module '\\?rfl_top':\s+([\d.]+)", line)
+            line = line.rstrip("\n")
+            match = header.match(line)
             if match:
-                area = float(match.group(1))
-    if area is None:
-        raise ReportError(f"{path}: no chip area line")
-    return area
+                name = match.group(1)
+                current = None
+                if name != "design hierarchy":
+                    current = modules.setdefault(name, {"cells": 0, "area": None, "subs": {}})
+                listing = None
+                continue
+            if current is None:
+                continue
+            match = count.match(line)
+            if match:
+                listing = match.group(2)
+                if listing == "cells":
+                    current["cells"] = int(match.group(1))
+                continue
+            match = item.match(line)
+            if match:
+                if listing == "submodules":
+                    current["subs"][match.group(2)] = int(match.group(1))
+                continue
+            listing = None
+            match = area.match(line)
+            if match:
+                current["area"] = float(match.group(2))
+    if not modules:
+        raise ReportError(f"{path}: no module statistics")
+    for name, module in modules.items():
+        if module["area"] is None:
+            raise ReportError(f"{path}: no chip area line for {name}")
+    return modules
+
+
+def module_totals(modules, name, seen=()):
+    """Cells and area of a module with all of its submodules."""
+    if name not in modules:
+        raise ReportError(f"no cell statistics for module {name}")
+    if name in seen:
+        raise ReportError(f"module {name} contains itself")
+    module = modules[name]
+    cells, area = module["cells"], module["area"]
+    for sub, number in module["subs"].items():
+        sub_cells, sub_area = module_totals(modules, sub, seen + (name,))
+        cells += number * sub_cells
+        area += number * sub_area
+    return cells, area
+
+
+def unit_instances(netlist, modules, top="rfl_top"):
+    """Instance names of the modules kept in the top of the flow's netlist."""
+    instances = {}
+    inside = False
+    pattern = re.compile(r"^\s*\\?(\S+)\s+\\?(\S+)\s*\($")
+    with open(netlist) as f:
+        for line in f:
+            if re.match(rf"^module\s+\\?{top}\b", line):
+                inside = True
+            elif inside and line.startswith("endmodule"):
+                break
+            elif inside:
+                match = pattern.match(line)
+                if match and match.group(1) in modules:
+                    instances[match.group(2)] = match.group(1)
+    if not instances and modules[top]["subs"]:
+        raise ReportError(f"{netlist}: no instance of a kept module in {top}")
+    return instances
 
 
 def flow_memories(path):
@@ -192,26 +260,31 @@ def flow_memories(path):
     return found
 
 
+def plain(name):
+    """A flow name with the hierarchy of kept modules written like the rest."""
+    return name.replace("\\", "").replace("/", ".")
+
+
 def unit_of(pin):
     """First hierarchy level under rfl_top of a pin, or ports. A flip-flop whose
     name synthesis did not keep has no unit."""
     if "/" not in pin:
         return "ports"
-    instance = pin.rsplit("/", 1)[0]
+    instance = plain(pin.rsplit("/", 1)[0])
     if "." in instance:
         return instance.split(".", 1)[0]
     return "(unnamed)" if instance.startswith("_") else "rfl_top"
 
 
 def instance_of(pin):
-    return pin.rsplit("/", 1)[0] if "/" in pin else pin
+    return plain(pin.rsplit("/", 1)[0]) if "/" in pin else pin
 
 
 def macro_section(macros, arrays, lines):
     """Macro mapping table, and a check that every large array is mapped."""
     wrappers = defaultdict(lambda: {"cells": set(), "rows": 0, "cols": 0, "count": 0})
     for instance, cell in macros:
-        match = re.match(r"^(.*)\.g_macros\.u_macros\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.", instance)
+        match = re.match(r"^(.*)\.g_macros\.u_macros\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.", plain(instance))
         if not match:
             raise ReportError(f"macro {instance} is not inside a RAM wrapper")
         entry = wrappers[match.group(1)]
@@ -251,7 +324,7 @@ def macro_section(macros, arrays, lines):
     return ok
 
 
-def timing_section(counts, paths, lines):
+def timing_section(counts, paths, lines, unit_cells):
     worst = paths[0][0]
     failing = [p for p in paths if p[0] < 0]
     tns = sum(p[0] for p in failing)
@@ -272,12 +345,24 @@ def timing_section(counts, paths, lines):
     units = defaultdict(list)
     for slack, start, end in paths:
         units[unit_of(end)].append((slack, start, end))
-    lines.append("Worst setup slack by unit (endpoint's unit)")
-    lines.append(f"  {'unit':<16} {'endpoints':>9} {'failing':>7} {'worst ps':>9} {'TNS ps':>10}")
+    lines.append("Worst setup slack by unit (endpoint's unit), with the unit's cells and area")
+    lines.append("  (rfl_top holds the reset synchronizer and the glue between the units)")
+    lines.append(f"  {'unit':<16} {'cells':>7} {'area um2':>10} {'endpoints':>9} {'failing':>7} "
+                 f"{'worst ps':>9} {'TNS ps':>10}")
     ranked = sorted(units.items(), key=lambda u: u[1][0][0])
+    for unit in unit_cells:
+        if unit not in units:
+            raise ReportError(f"unit {unit} has no timed endpoint")
     for unit, unit_paths in ranked:
         unit_failing = [p for p in unit_paths if p[0] < 0]
-        lines.append(f"  {unit:<16} {len(unit_paths):9d} {len(unit_failing):7d} "
+        if unit in unit_cells:
+            cells, area = unit_cells[unit]
+            size = f"{cells:7d} {area:10.1f}"
+        elif unit in ("ports", "(unnamed)"):
+            size = f"{'-':>7} {'-':>10}"
+        else:
+            raise ReportError(f"no cell count for unit {unit}")
+        lines.append(f"  {unit:<16} {size} {len(unit_paths):9d} {len(unit_failing):7d} "
                      f"{unit_paths[0][0]:9.1f} {sum(p[0] for p in unit_failing):10.1f}")
 
     lines.append("Worst path of each unit")
@@ -304,6 +389,7 @@ def main():
     parser.add_argument("--coarse", required=True)
     parser.add_argument("--flow-mem")
     parser.add_argument("--stat")
+    parser.add_argument("--netlist")
     parser.add_argument("--timing")
     parser.add_argument("--times", default="")
     parser.add_argument("--out", required=True)
@@ -317,7 +403,16 @@ def main():
         problems += coarse_problems
         if args.timing:
             counts, macros, paths = parse_timing(args.timing)
-            area = parse_stat(args.stat)
+            modules = parse_stat(args.stat)
+            total_cells, area = module_totals(modules, "rfl_top")
+            if total_cells != counts["cells"]:
+                raise ReportError(f"{total_cells} cells in the statistics, {counts['cells']} timed")
+            unit_cells = defaultdict(lambda: (0, 0.0))
+            for instance, module in unit_instances(args.netlist, modules).items():
+                unit = instance.split(".", 1)[0]
+                cells, area = module_totals(modules, module)
+                unit_cells[unit] = (unit_cells[unit][0] + cells, unit_cells[unit][1] + area)
+            unit_cells["rfl_top"] = (modules["rfl_top"]["cells"], modules["rfl_top"]["area"])
             lines.append("")
             lines.append("Flow synthesis for ASAP7 at 460.8 MHz")
             # The timer counts the macros among the registers
@@ -330,7 +425,7 @@ def main():
                     problems.append("an array over 4,096 bits is left in the flow's netlist")
             if not macro_section(macros, arrays, lines):
                 problems.append("an array over 4,096 bits is not on macros")
-            worst = timing_section(counts, paths, lines)
+            worst = timing_section(counts, paths, lines, unit_cells)
         if args.times:
             lines.append("Wall time: " + args.times)
     except (ReportError, OSError, ValueError, KeyError) as error:

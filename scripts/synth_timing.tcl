@@ -20,15 +20,17 @@ proc ps {seconds} {
   return [sta::format_time $seconds 1]
 }
 
-# Count cells and flip-flops, and list the macros
+# Count cells and flip-flops, and list the macros. The units are modules of
+# their own in the netlist, so only leaf cells are counted.
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 set macros {}
-foreach cell [get_cells *] {
+foreach cell $leaf_cells {
   set lib_cell [get_property [get_lib_cells -of_objects $cell] name]
   if {[string match fake* $lib_cell]} {
     lappend macros "macro [get_full_name $cell] $lib_cell"
   }
 }
-puts $out "cells [llength [get_cells *]]"
+puts $out "cells [llength $leaf_cells]"
 puts $out "macros [llength $macros]"
 puts $out "registers [llength [all_registers -edge_triggered]]"
 foreach line $macros {

@@ -1,13 +1,34 @@
-# OpenROAD flow settings for rfl_top on ASAP7
+# OpenROAD flow settings for rfl_top and its units on ASAP7
 
-export PLATFORM    = asap7
-export DESIGN_NAME = rfl_top
+# Design to build: top (the default) or a unit of rtl/, such as chest or pdcch.
+# UNIT_MODULE and UNIT_FILES name a sub-module and its file list instead, and
+# UNIT_PARAMS its parameters as the parent sets them (OP_W 18 ACC_W 40).
+UNIT ?= top
 
 # Project root, found from this file so the flow can run from any folder
 RFL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-# Sources: the top file list plus the macro tiling of the RAM wrappers
-export VERILOG_FILES = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\#' $(RFL_ROOT)/rtl/rfl_top.f)) \
+# Unit module and file list
+ifeq ($(UNIT),top)
+  UNIT_MODULE ?= rfl_top
+  UNIT_FILES  ?= rtl/rfl_top.f
+else ifeq ($(UNIT),pdcch)
+  UNIT_MODULE ?= rfl_chest_pdcch
+  UNIT_FILES  ?= rtl/chest/rfl_chest_pdcch.f
+else ifeq ($(UNIT),cstream)
+  UNIT_MODULE ?= rfl_buffers_cstream
+  UNIT_FILES  ?= rtl/buffers/rfl_buffers_cstream.f
+else
+  UNIT_MODULE ?= rfl_$(UNIT)
+  UNIT_FILES  ?= rtl/$(UNIT)/rfl_$(UNIT).f
+endif
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT_MODULE)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+
+# Sources: the file list plus the macro tiling of the RAM wrappers
+export VERILOG_FILES = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\#' $(RFL_ROOT)/$(UNIT_FILES))) \
                        $(RFL_ROOT)/syn/rtl/rfl_ram_sp_macros.v \
                        $(RFL_ROOT)/syn/rtl/rfl_ram_1r1w_macros.v
 export VERILOG_INCLUDE_DIRS = $(RFL_ROOT)/rtl/include
@@ -16,6 +37,18 @@ export SDC_FILE             = $(RFL_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# Keep every unit a module of its own in the top, so that the cells of each
+# unit can be counted. The names are those the slang front end gives each
+# instance. A unit on its own keeps its larger sub-modules too.
+TOP_UNITS = control ingress symbol_timing fft buffers seqgen chest chest_pdcch \
+            equalizer pss_search ssb_detect tracking
+ifeq ($(UNIT_MODULE),rfl_top)
+  export SYNTH_KEEP_MODULES = $(foreach u,$(TOP_UNITS),rfl_$(u)$$rfl_top.u_$(u)) \
+                              rfl_buffers_cstream$$rfl_top.u_cstream
+else
+  export SYNTH_HIERARCHICAL = 1
+endif
 
 # Every RAM macro of the platform, so that the wrappers may pick any of them
 FAKE_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
@@ -38,3 +71,12 @@ export ADDER_MAP_FILE =
 
 # The wrappers size their macros with this halo, so keep the two in step
 export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement of a unit
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Time each corner on its own after routing
+export POST_FINAL_REPORT_TCL = $(RFL_ROOT)/syn/corner_slack.tcl

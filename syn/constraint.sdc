@@ -1,6 +1,4 @@
-# Timing constraints for rfl_top, times in ps
-
-current_design rfl_top
+# Timing constraints of rfl_top and of each unit, times in ps
 
 # Block clock, 460.8 MHz
 set clk_period 2170
