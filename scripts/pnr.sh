@@ -20,13 +20,13 @@ fail() {
 # Sub-modules get a work folder of their own
 name=${module:-$unit}
 work=$root/$build/pnr/$name
-mkdir -p "$work"
 flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   WORK_HOME="$work" NUM_CORES="$jobs" UNIT="$unit")
 if [[ -n "$module" ]]; then
   [[ -n "${UNIT_FILES:-}" ]] || fail "give the file list of $module in UNIT_FILES"
   flow+=(UNIT_MODULE="$module" UNIT_FILES="$UNIT_FILES" UNIT_PARAMS="${UNIT_PARAMS:-}")
 fi
+mkdir -p "$work"
 
 # Synthesize, then find the outputs with logic after their flip-flop
 echo "pnr: $name up to $stage in $build/pnr/$name, log in $build/pnr/$name/flow.log"

@@ -10,7 +10,8 @@ import sys
 from synth_report import ReportError as StatError, module_totals, parse_stat
 
 # Flow stages in order: name, log stems, metrics file and prefix of the stage
-# that closes it, and the result that marks it finished
+# that closes it, and the result that marks it finished. The GDS merge may
+# still be running when the final report is out.
 STAGES = [
     ("synth", ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"], None, None, "1_synth.odb"),
     ("floorplan", ["2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
@@ -20,7 +21,7 @@ STAGES = [
     ("cts", ["4_1_cts"], "4_1_cts", "cts", "4_cts.odb"),
     ("grt", ["5_1_grt"], "5_1_grt", "globalroute", "5_1_grt.odb"),
     ("route", ["5_2_route", "5_3_fillcell"], "5_2_route", "detailedroute", "5_route.odb"),
-    ("finish", ["6_1_fill", "6_report"], "6_report", "finish", "6_final.odb"),
+    ("finish", ["6_1_fill", "6_report", "6_1_merge"], "6_report", "finish", "6_final.odb"),
 ]
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.$")
 
@@ -115,7 +116,10 @@ def unit_report(work):
         if not os.path.exists(os.path.join(results, result)):
             break
         for stem in stems:
-            stem_time, stem_peak = stage_log(os.path.join(logs, stem + ".log"))
+            log = os.path.join(logs, stem + ".log")
+            if stem == "6_1_merge" and not os.path.exists(log):
+                continue
+            stem_time, stem_peak = stage_log(log)
             time += stem_time
             peak = max(peak, stem_peak)
         reached = (name, metrics_stem, prefix)
