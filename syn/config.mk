@@ -41,12 +41,14 @@ export SYNTH_ARGS         = -noabc
 # Keep every unit a module of its own in the top, so that the cells of each
 # unit can be counted. The names are those the slang front end gives each
 # instance. A unit on its own keeps its larger sub-modules too, but for the
-# PDCCH estimator, which crashes Yosys that way (SYNTH_HIERARCHICAL=0).
+# PDCCH estimator, whose hierarchical synthesis crashes Yosys.
 TOP_UNITS = control ingress symbol_timing fft buffers seqgen chest chest_pdcch \
             equalizer pss_search ssb_detect tracking
 ifeq ($(UNIT_MODULE),rfl_top)
   export SYNTH_KEEP_MODULES = $(foreach u,$(TOP_UNITS),rfl_$(u)$$rfl_top.u_$(u)) \
                               rfl_buffers_cstream$$rfl_top.u_cstream
+else ifeq ($(UNIT_MODULE),rfl_chest_pdcch)
+  export SYNTH_HIERARCHICAL ?= 0
 else
   export SYNTH_HIERARCHICAL ?= 1
 endif
