@@ -65,16 +65,10 @@ def corner_slack(path):
             slack[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
     if not ended:
         raise ReportError(f"{path}: no end mark")
-    for key in (("WC", "setup"), ("BC", "hold")):
+    for key in (("WC", "setup"), ("WC", "hold"), ("BC", "hold")):
         if key not in slack:
             raise ReportError(f"{path}: no {key[0]} {key[1]} line")
     return slack
-
-
-def drc_count(path):
-    """Violations left by the detailed router."""
-    with open(path) as f:
-        return sum(1 for line in f if line.startswith("violation type:"))
 
 
 def outputs(path):
@@ -136,10 +130,10 @@ def unit_report(work):
             raise ReportError(str(error))
         return row
 
-    # Cells, area and timing of that stage. After routing the cells are counted
-    # before the fill cells go in.
-    if name == "finish":
-        metrics_stem, prefix = "5_2_route", "detailedroute"
+    # Cells, area and timing of that stage. A finished detailed route has no
+    # figures of its own but for the violations, so global routing gives them.
+    if name == "route":
+        metrics_stem, prefix = "5_1_grt", "globalroute"
     path = os.path.join(logs, metrics_stem + ".json")
     with open(path) as f:
         metrics = json.load(f)
@@ -150,14 +144,18 @@ def unit_report(work):
     row["setup_wns"] = metric(metrics, f"{prefix}__timing__setup__ws", path)
     row["setup_tns"] = metric(metrics, f"{prefix}__timing__setup__tns", path)
     row["hold_wns"] = metric(metrics, f"{prefix}__timing__hold__ws", path)
+    row["hold_wc"] = None
     row["corners"] = "both"
     if name == "finish":
         slack = corner_slack(os.path.join(reports, "6_corner_slack.rpt"))
         row["setup_wns"], row["setup_tns"] = slack[("WC", "setup")]
         row["hold_wns"] = slack[("BC", "hold")][0]
+        row["hold_wc"] = slack[("WC", "hold")][0]
         row["corners"] = "WC/BC"
     if name in ("route", "finish"):
-        row["drc"] = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+        path = os.path.join(logs, "5_2_route.json")
+        with open(path) as f:
+            row["drc"] = metric(json.load(f), "detailedroute__route__drc_errors", path)
     return row
 
 
@@ -167,7 +165,7 @@ def main():
     args = parser.parse_args()
 
     header = (f"{'design':<24} {'stage':<9} {'cells':>7} {'area um2':>10} {'util':>5} "
-              f"{'setup WNS':>9} {'setup TNS':>10} {'hold WNS':>8} {'corners':>7} "
+              f"{'setup WNS':>9} {'setup TNS':>10} {'hold WNS':>8} {'corners':>7} {'hold WC':>7} "
               f"{'DRC':>5} {'time':>7} {'peak GB':>7} {'comb out':>8}")
     print(header)
     failed = False
@@ -182,13 +180,15 @@ def main():
         peak = f"{row['peak'] / 1048576:.1f}"
         if "util" not in row:
             print(f"{row['design']:<24} {row['stage']:<9} {row['cells']:7d} {row['area']:10.1f} "
-                  f"{'':>5} {'':>9} {'':>10} {'':>8} {'':>7} {'':>5} {minutes:>7} {peak:>7} "
+                  f"{'':>5} {'':>9} {'':>10} {'':>8} {'':>7} {'':>7} {'':>5} {minutes:>7} {peak:>7} "
                   f"{row['comb']:8d}")
             continue
         drc = str(row["drc"]) if "drc" in row else "-"
+        hold_wc = "-" if row["hold_wc"] is None else f"{row['hold_wc']:.1f}"
         print(f"{row['design']:<24} {row['stage']:<9} {row['cells']:7d} {row['area']:10.1f} "
               f"{row['util']:4.1f}% {row['setup_wns']:9.1f} {row['setup_tns']:10.1f} "
-              f"{row['hold_wns']:8.1f} {row['corners']:>7} {drc:>5} {minutes:>7} {peak:>7} {row['comb']:8d}")
+              f"{row['hold_wns']:8.1f} {row['corners']:>7} {hold_wc:>7} {drc:>5} {minutes:>7} "
+              f"{peak:>7} {row['comb']:8d}")
     return 1 if failed else 0
 
 
