@@ -350,20 +350,19 @@ def timing_section(counts, paths, lines, unit_cells):
     lines.append(f"  {'unit':<16} {'cells':>7} {'area um2':>10} {'endpoints':>9} {'failing':>7} "
                  f"{'worst ps':>9} {'TNS ps':>10}")
     ranked = sorted(units.items(), key=lambda u: u[1][0][0])
-    for unit in unit_cells:
-        if unit not in units:
-            raise ReportError(f"unit {unit} has no timed endpoint")
     for unit, unit_paths in ranked:
         unit_failing = [p for p in unit_paths if p[0] < 0]
+        # Ports, unnamed flip-flops and instances flattened into rfl_top have no count
         if unit in unit_cells:
             cells, area = unit_cells[unit]
             size = f"{cells:7d} {area:10.1f}"
-        elif unit in ("ports", "(unnamed)"):
-            size = f"{'-':>7} {'-':>10}"
         else:
-            raise ReportError(f"no cell count for unit {unit}")
+            size = f"{'-':>7} {'-':>10}"
         lines.append(f"  {unit:<16} {size} {len(unit_paths):9d} {len(unit_failing):7d} "
                      f"{unit_paths[0][0]:9.1f} {sum(p[0] for p in unit_failing):10.1f}")
+    for unit in sorted(set(unit_cells) - set(units)):
+        cells, area = unit_cells[unit]
+        lines.append(f"  {unit:<16} {cells:7d} {area:10.1f} {0:9d} {0:7d} {'-':>9} {'-':>10}")
 
     lines.append("Worst path of each unit")
     for unit, unit_paths in ranked:
