@@ -414,8 +414,11 @@ Known issues
 
 * The wrappers rely on macros whose read data holds while they are not read,
   which the fake macros do not state.
-* No placement or routing has been run, so wire delay, clock skew and hold are
-  not yet known.
+* Placement and routing are run unit by unit or by sub-module (see Layout),
+  and the paths between units are timed only before placement.
+* The figures above come from the flat synthesis of ``rfl_top``. The flow now
+  keeps each unit a module of its own, which changes technology mapping, and
+  ``make synth`` has not been run in full since.
 * On the revision before this release's savings one endpoint failed by
   15.9 ps: the three-term add of the chest's noise accumulator, from
   ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. This release keeps
@@ -423,3 +426,464 @@ Known issues
   of this release times no failing endpoint. Its tightest paths are the PSS
   correlator's sample counter (+88.3 ps), the chest's noise collection
   (+96.7 ps) and the SSS front end of SSB detection (+125.6 ps).
+
+Layout
+------
+
+The flat ``rfl_top`` is too large to place and route on the project's
+machines. Routing runs at about 30,000 cells an hour, and 60,000 cells take
+about 18 GB, against 24 GB per machine. The layout is therefore done unit by
+unit with the OpenROAD flow, from synthesis to the final report, using the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``::
+
+    make pnr UNIT=chest
+
+``UNIT`` takes the names of the unit tests, with ``pdcch`` for the PDCCH
+estimator and ``cstream`` for the control stream of the RE buffers. A unit
+too large for one run is laid out by its sub-modules. You name the module,
+its file list and, if its parent sets them, its parameters (as pairs of name
+and value)::
+
+    make pnr UNIT=chest UNIT_MODULE=rfl_chest_noise UNIT_FILES=rtl/chest/rfl_chest.f
+    make pnr UNIT=equalizer UNIT_MODULE=rfl_eq_lane UNIT_FILES=rtl/equalizer/rfl_equalizer.f \
+        UNIT_PARAMS="OP_W 17 ACC_W 36"
+
+The run works in ``build/pnr/<unit>`` (or ``build/pnr/<module>``) and logs to
+``flow.log`` there. ``PNR_STAGE`` stops it after an earlier stage of the flow
+(``synth``, ``floorplan``, ``place``, ``cts``, ``grt`` or ``route``), and the
+same command run again continues a stopped run from its last finished stage.
+``NUM_CORES`` sets the flow's threads (2 by default).
+
+.. list-table:: Flow settings of a unit
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Setting
+     - Value
+     - Reason
+   * - Synthesis
+     - hierarchical, flat for the PDCCH estimator
+     - Sub-modules over 1,000 gate equivalents stay modules, so the cell
+       statistics show where a large unit can be split
+   * - Core utilization, aspect ratio, margin
+     - 45 %, 1, 2 um
+     -
+   * - Placement density
+     - 0.60
+     - The platform's default
+   * - Macro halo
+     - 2 um
+     - The RAM wrappers size their tiling with it
+   * - Corners
+     - WC for synthesis, WC and BC after it
+     -
+   * - Parasitics at sign-off
+     - OpenRCX extraction after detailed routing
+     - Each corner is timed on its own by ``syn/corner_slack.tcl``
+
+A unit's ports have the same budget as the ports of ``rfl_top``, 30 % of the
+cycle on each side, so a path from an input to an output of a unit keeps 40 %
+of the cycle. For a sub-module the budget is pessimistic where its parent
+registers the port.
+
+``make pnr`` ends with the layout report. ``python3 scripts/pnr_report.py
+build/pnr/*`` prints it for every run at once, one line per run with the
+last finished stage and its figures. The report reads the flow's logs, its
+metrics and ``6_corner_slack.rpt``, and fails on a missing file, line or
+figure.
+
+.. list-table:: Columns of the layout report
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Column
+     - Content
+   * - stage
+     - Last finished stage of the flow
+   * - cells, area, util
+     - Cells (macros included, fill cells left out) with their area and
+       core utilization. At the ``synth`` stage the synthesized cells
+   * - setup WNS, setup TNS, hold WNS
+     - In ps. After the final stage, setup at WC and hold at BC with
+       extracted parasitics. At an earlier stage the flow's figure for that
+       stage, the worst of both corners with estimated parasitics (after
+       detailed routing, those of global routing)
+   * - hold WC
+     - Hold at WC after the final stage, which can be the tighter of the
+       two corners
+   * - DRC
+     - Violations left by the detailed router
+   * - time, peak GB
+     - Sum of the run times of the stages, and the largest peak memory of
+       any stage
+   * - comb out
+     - Outputs with logic between their flip-flop and the port, or reached
+       from an input
+
+The output check (``scripts/pnr_outputs.tcl``) runs after synthesis. It
+follows the worst path to each output and writes the outputs with logic in
+front of them to ``outputs.txt`` in the work folder, with the start point and
+slack before placement. Buffers and inverters do not count as logic, because
+the library's flip-flops have an inverted output only.
+
+Units and their outputs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit's own synthesis by ``make pnr`` (stage ``synth``) gives the cells
+below, macros included. The sum is larger than the cells of ``rfl_top``
+because nothing is optimized across the ports of a unit synthesized on its
+own. The PDCCH estimator is synthesized flat, because Yosys crashes on it in
+hierarchical synthesis, and ``syn/config.mk`` sets this for it.
+
+The outputs columns come from the output check. Most outputs that are not
+plain flip-flop outputs are valid, ready and status flags, or read data
+behind a FIFO or RAM read multiplexer. The ones reached from an input are
+ready and grant handshakes and a few status flags. They are timed by
+``make synth`` when the units are joined, and their tightest slack before
+placement is given with its input.
+
+.. list-table:: Cells and outputs per unit, measured by ``make pnr`` (stage synth)
+   :header-rows: 1
+   :widths: 18 11 11 10 10 10 30
+
+   * - Unit
+     - Cells
+     - Area um2
+     - Registered outputs
+     - With logic
+     - From an input
+     - Tightest output from an input, slack before placement
+   * - ``control``
+     - 28,263
+     - 3,642.3
+     - 1,392
+     - 47
+     - 33
+     - ``apb_pslverr`` from ``cs_final_ctx``, +251.4 ps
+   * - ``ingress``
+     - 30,843
+     - 3,980.3
+     - 323
+     - 0
+     - 0
+     -
+   * - ``symbol_timing``
+     - 23,068
+     - 3,123.4
+     - 235
+     - 0
+     - 0
+     -
+   * - ``fft``
+     - 18,826
+     - 10,647.8
+     - 110
+     - 0
+     - 0
+     -
+   * - ``buffers``
+     - 14,430
+     - 18,878.7
+     - 189
+     - 51
+     - 3
+     - ``buf_pdc_rb_gnt`` from ``che_rb_slot``, +662.2 ps
+   * - ``cstream``
+     - 2,235
+     - 323.2
+     - 85
+     - 4
+     - 3
+     - ``cs_che_ready`` from ``che_cs_valid``, +615.3 ps
+   * - ``seqgen``
+     - 3,670
+     - 459.9
+     - 25
+     - 4
+     - 2
+     - ``seq_req_ready`` from ``usr_req_valid``, +507.4 ps
+   * - ``chest``
+     - 90,721
+     - 12,329.9
+     - 468
+     - 68
+     - 41
+     - ``che_re_ready`` from ``ctl_ctx_abort``, +175.6 ps
+   * - ``pdcch``
+     - 20,530
+     - 2,738.8
+     - 102
+     - 146
+     - 2
+     - ``pdc_buf_ready`` from ``srst``, +643.6 ps
+   * - ``equalizer``
+     - 65,995
+     - 8,611.1
+     - 81
+     - 21
+     - 20
+     - ``eq_job_beats`` from ``m_data_tready``, +531.2 ps
+   * - ``pss_search``
+     - 96,356
+     - 15,373.7
+     - 439
+     - 41
+     - 0
+     -
+   * - ``ssb_detect``
+     - 88,994
+     - 12,847.1
+     - 1,175
+     - 125
+     - 1
+     - ``ssb_seq_out_ready`` from ``srst``, +585.3 ps
+   * - ``tracking``
+     - 19,369
+     - 2,518.7
+     - 153
+     - 49
+     - 1
+     - ``trk_che_rec_gnt`` from ``eq_trk_rd_en``, +687.6 ps
+
+Under the port budget an output reached from an input has 40 % of the cycle
+inside the unit. In the joined design such a path runs from a flip-flop of
+one unit through the logic of the next, and only ``make synth`` times it.
+The chest's ``che_re_ready`` follows the abort request through eleven cells,
+the longest such path found by the check.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The four units with the least slack before placement (channel estimation,
+equalizer, SSB detection and PSS search) have 66,000 to 96,000 cells each
+after their own synthesis, too many for one run. Each is laid out by the
+sub-module that holds its tightest paths:
+
+* ``rfl_chest_noise``, the noise collection of channel estimation
+* ``rfl_eq_terms``, the three multiply-accumulate lanes of the equalizer's
+  channel terms, the tightest paths of the equalizer on its own
+* ``rfl_ssb_sss``, the SSS correlation of SSB detection
+* ``rfl_pss_corr``, the PSS correlator with its sample counter and its two
+  delay-line macros
+
+The sub-modules follow the tightest paths of the flat ``rfl_top`` before
+placement (see Measured results).
+
+The other units are laid out whole. The sequence generator and the control
+stream went first, to try the flow out, and the others follow one after
+another up to global routing. The table gives the last stage each run had
+finished when this document was written. Timing at a stage before ``finish``
+is the flow's estimate at that stage, with the worst of both corners.
+
+.. list-table:: Layout by unit, measured by ``make pnr``, slack in ps
+   :header-rows: 1
+   :widths: 13 17 7 8 9 7 8 8 7 7 5 6 6
+
+   * - Unit
+     - Design
+     - Stage
+     - Cells
+     - Area um2
+     - Util
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Hold WC
+     - DRC
+     - Time h:mm
+     - Peak GB
+   * - ``seqgen``
+     - ``rfl_seqgen``
+     - finish
+     - 4,002
+     - 475.4
+     - 47.2 %
+     - 491.2
+     - 0.0
+     - 12.8
+     - 8.2
+     - 0
+     - 1:16
+     - 1.8
+   * - ``cstream``
+     - ``rfl_buffers_cstream``
+     - finish
+     - 2,851
+     - 360.7
+     - 51.0 %
+     - 493.2
+     - 0.0
+     - 12.4
+     - 5.0
+     - 0
+     - 0:42
+     - 1.6
+   * - ``chest``
+     - ``rfl_chest_noise``
+     - grt
+     - 19,899
+     - 2,566.1
+     - 47.1 %
+     - 457.0
+     - 0.0
+     - 20.1
+     -
+     -
+     - 0:51
+     - 0.8
+   * - ``equalizer``
+     - ``rfl_eq_terms``
+     - grt
+     - 11,816
+     - 1,409.5
+     - 48.6 %
+     - 630.9
+     - 0.0
+     - 13.1
+     -
+     -
+     - 0:23
+     - 0.6
+   * - ``ssb_detect``
+     - ``rfl_ssb_sss``
+     - grt
+     - 16,133
+     - 1,932.5
+     - 46.3 %
+     - 432.2
+     - 0.0
+     - 20.1
+     -
+     -
+     - 0:32
+     - 0.7
+   * - ``pss_search``
+     - ``rfl_pss_corr``
+     - grt
+     - 20,381
+     - 3,125.0
+     - 47.2 %
+     - 230.0
+     - 0.0
+     - 20.7
+     -
+     -
+     - 0:47
+     - 0.9
+   * - ``tracking``
+     - ``rfl_tracking``
+     - cts
+     - 22,359
+     - 2,747.0
+     - 49.3 %
+     - 470.3
+     - 0.0
+     - 0.0
+     -
+     -
+     - 0:17
+     - 0.6
+   * - ``ingress``
+     - ``rfl_ingress``
+     - synth
+     - 30,843
+     - 3,980.3
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:03
+     - 0.4
+   * - ``pdcch``
+     - ``rfl_chest_pdcch``
+     - synth
+     - 20,530
+     - 2,738.8
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:02
+     - 0.3
+   * - ``fft``
+     - ``rfl_fft``
+     - synth
+     - 18,826
+     - 10,647.8
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:02
+     - 0.3
+   * - ``control``
+     - ``rfl_control``
+     - synth
+     - 28,263
+     - 3,642.3
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:02
+     - 0.4
+   * - ``buffers``
+     - ``rfl_buffers``
+     - synth
+     - 14,430
+     - 18,878.7
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:01
+     - 0.3
+   * - ``symbol_timing``
+     - ``rfl_symbol_timing``
+     - synth
+     - 23,068
+     - 3,123.4
+     -
+     -
+     -
+     -
+     -
+     -
+     - 0:02
+     - 0.3
+
+Run times were measured on a machine shared with other jobs, with several
+times more runnable threads than cores, so they are longer than on an idle
+machine. Every run that reached ``finish`` met setup and hold at both corners
+with no routing violation.
+
+Layout known issues
+~~~~~~~~~~~~~~~~~~~
+
+* Not yet routed, each stopped at the stage given in the table: the
+  sub-modules of channel estimation, the equalizer, SSB detection and PSS
+  search, and the units ``tracking``, ``ingress``, ``pdcch``, ``fft``,
+  ``control``, ``buffers`` and ``symbol_timing``. Only the sequence
+  generator and the control stream are routed.
+* The four largest units are laid out only by the sub-module named above.
+  Their other sub-modules, and the paths between sub-modules, have no
+  layout yet.
+* Paths between units are timed only by ``make synth``, before placement.
+* The fast-corner Liberty file of the simple cells has timing arcs of the
+  XOR, XNOR and half-adder cells that OpenSTA cannot match with the slow
+  corner's (warning STA-1111). Hold at BC through those cells may not be
+  timed with the fast corner's delays.
+* Before placement the flow times the recovery of the unbuffered reset
+  input, so the figures of a run stopped at ``floorplan`` can be negative
+  (``rfl_ssb_sss`` showed -224.7 ps there). Placement buffers the reset and
+  clears them.
