@@ -524,7 +524,7 @@ The output check (``scripts/pnr_outputs.tcl``) runs after synthesis. It
 follows the worst path to each output and writes the outputs with logic in
 front of them to ``outputs.txt`` in the work folder, with the start point and
 slack before placement. Buffers and inverters do not count as logic, because
-the library's flip-flops have an inverted output only.
+synthesis often takes a flip-flop's inverted output and inverts it again.
 
 Units and their outputs
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,7 @@ link_design $::env(RFL_DESIGN)
 read_sdc $::env(RFL_SDC)
 
 # Follow the worst path to each output. Buffers and inverters do not count as
-# logic, because the flip-flops of the library have an inverted output only.
+# logic, because synthesis often takes the inverted output of a flip-flop.
 set out [open $::env(RFL_OUTPUTS) w]
 set registered 0
 foreach port [get_ports -filter "direction == output" *] {
