@@ -2,7 +2,7 @@
 
 # Design to build: top (the default) or a unit of rtl/, such as chest or pdcch.
 # UNIT_MODULE and UNIT_FILES name a sub-module and its file list instead, and
-# UNIT_PARAMS its parameters as the parent sets them (OP_W 18 ACC_W 40).
+# UNIT_PARAMS its parameters as the parent sets them (OP_W 17 ACC_W 36).
 UNIT ?= top
 
 # Project root, found from this file so the flow can run from any folder
