@@ -277,9 +277,9 @@ The flow keeps each unit a module of its own (``SYNTH_KEEP_MODULES`` in
 ``syn/config.mk``) and flattens everything inside it, so the flow's cell
 statistics give the cells and area of every unit. The reset synchronizer and
 the glue between the units are flattened into ``rfl_top``. Because no logic
-is optimized across a unit's ports, a path between two units is mapped as
-two halves. The units' outputs are registered or nearly so (see Layout), so
-this costs little.
+is optimized across a unit's ports, a path between two units is mapped in
+two parts. Layout lists the unit outputs that are not plain flip-flop
+outputs.
 
 Each endpoint is given to the unit of its first hierarchy level under
 ``rfl_top`` (``u_fft``, ``u_chest`` and so on). Outputs go to ``ports``. A
@@ -439,7 +439,7 @@ same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``::
     make pnr UNIT=chest
 
 ``UNIT`` takes the names of the unit tests, with ``pdcch`` for the PDCCH
-estimator and ``cstream`` for the control stream of the RE buffers. A unit
+estimator and ``cstream`` for the control-stream output stage. A unit
 too large for one run is laid out by its sub-modules. You name the module,
 its file list and, if its parent sets them, its parameters (as pairs of name
 and value)::
@@ -669,8 +669,8 @@ sub-module that holds its tightest paths:
 The sub-modules follow the tightest paths of the flat ``rfl_top`` before
 placement (see Measured results).
 
-The other units are laid out whole. The sequence generator and the control
-stream went first, to try the flow out, and the others follow one after
+The other units are laid out whole. The sequence generator and the
+control-stream stage went first, to try the flow out, and the others follow one after
 another up to global routing. The table gives the last stage each run had
 finished when this document was written. Timing at a stage before ``finish``
 is the flow's estimate at that stage, with the worst of both corners.
@@ -874,7 +874,7 @@ Layout known issues
   sub-modules of channel estimation, the equalizer, SSB detection and PSS
   search, and the units ``tracking``, ``ingress``, ``pdcch``, ``fft``,
   ``control``, ``buffers`` and ``symbol_timing``. Only the sequence
-  generator and the control stream are routed.
+  generator and the control-stream stage are routed.
 * The four largest units are laid out only by the sub-module named above.
   Their other sub-modules, and the paths between sub-modules, have no
   layout yet.
