@@ -670,10 +670,11 @@ The sub-modules follow the tightest paths of the flat ``rfl_top`` before
 placement (see Measured results).
 
 The other units are laid out whole. The sequence generator and the
-control-stream stage went first, to try the flow out, and the others follow one after
-another up to global routing. The table gives the last stage each run had
-finished when this document was written. Timing at a stage before ``finish``
-is the flow's estimate at that stage, with the worst of both corners.
+control-stream stage went first, to try the flow out, and the others were
+taken one after another to global routing. The table gives the last stage
+each run had finished when this document was written. Timing at a stage
+before ``finish`` is the flow's estimate at that stage, with the worst of
+both corners.
 
 .. list-table:: Layout by unit, measured by ``make pnr``, slack in ps
    :header-rows: 1
