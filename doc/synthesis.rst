@@ -773,30 +773,30 @@ both corners.
      - 0.9
    * - ``tracking``
      - ``rfl_tracking``
-     - cts
+     - grt
      - 22,359
      - 2,747.0
      - 49.3 %
-     - 470.3
+     - 457.4
      - 0.0
-     - 0.0
+     - 20.7
      -
      -
-     - 0:17
-     - 0.6
+     - 0:44
+     - 0.8
    * - ``ingress``
      - ``rfl_ingress``
-     - synth
-     - 30,843
-     - 3,980.3
+     - cts
+     - 33,694
+     - 4,207.1
+     - 47.8 %
+     - 566.5
+     - 0.0
+     - 0.0
      -
      -
-     -
-     -
-     -
-     -
-     - 0:03
-     - 0.4
+     - 0:20
+     - 0.8
    * - ``pdcch``
      - ``rfl_chest_pdcch``
      - synth
@@ -875,7 +875,11 @@ Layout known issues
   sub-modules of channel estimation, the equalizer, SSB detection and PSS
   search, and the units ``tracking``, ``ingress``, ``pdcch``, ``fft``,
   ``control``, ``buffers`` and ``symbol_timing``. Only the sequence
-  generator and the control-stream stage are routed.
+  generator and the control-stream stage are routed. Detailed routing of
+  ``rfl_eq_terms`` and ``rfl_pss_corr`` was still running when this
+  document was written. The detailed routes of ``rfl_pss_corr``,
+  ``rfl_ssb_sss`` and ``rfl_chest_noise`` were stopped once each when the
+  shared machine ran short of memory.
 * The four largest units are laid out only by the sub-module named above.
   Their other sub-modules, and the paths between sub-modules, have no
   layout yet.
