@@ -660,8 +660,8 @@ after their own synthesis, too many for one run. Each is laid out by the
 sub-module that holds its tightest paths:
 
 * ``rfl_chest_noise``, the noise collection of channel estimation
-* ``rfl_eq_terms``, the three multiply-accumulate lanes of the equalizer's
-  channel terms, the tightest paths of the equalizer on its own
+* ``rfl_eq_terms``, the channel terms with three of the equalizer's seven
+  multiply-accumulate lanes, whose accumulator is among the tightest paths
 * ``rfl_ssb_sss``, the SSS correlation of SSB detection
 * ``rfl_pss_corr``, the PSS correlator with its sample counter and its two
   delay-line macros
