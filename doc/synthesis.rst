@@ -734,17 +734,17 @@ both corners.
      - 0.8
    * - ``equalizer``
      - ``rfl_eq_terms``
-     - grt
+     - finish
      - 11,816
      - 1,409.5
      - 48.6 %
-     - 630.9
+     - 678.0
      - 0.0
-     - 13.1
-     -
-     -
-     - 0:23
-     - 0.6
+     - 22.1
+     - 35.2
+     - 0
+     - 1:51
+     - 3.6
    * - ``ssb_detect``
      - ``rfl_ssb_sss``
      - grt
@@ -872,14 +872,14 @@ Layout known issues
 ~~~~~~~~~~~~~~~~~~~
 
 * Not yet routed, each stopped at the stage given in the table: the
-  sub-modules of channel estimation, the equalizer, SSB detection and PSS
-  search, and the units ``tracking``, ``ingress``, ``pdcch``, ``fft``,
-  ``control``, ``buffers`` and ``symbol_timing``. Only the sequence
-  generator and the control-stream stage are routed. Detailed routing of
-  ``rfl_eq_terms`` and ``rfl_pss_corr`` was still running when this
-  document was written. The detailed routes of ``rfl_pss_corr``,
-  ``rfl_ssb_sss`` and ``rfl_chest_noise`` were stopped once each when the
-  shared machine ran short of memory.
+  sub-modules of channel estimation, SSB detection and PSS search, and the
+  units ``tracking``, ``ingress``, ``pdcch``, ``fft``, ``control``,
+  ``buffers`` and ``symbol_timing``. Only the sequence generator, the
+  control-stream stage and the equalizer's ``rfl_eq_terms`` are routed.
+  Detailed routing of ``rfl_pss_corr`` was still running when this document
+  was written. The detailed routes of ``rfl_pss_corr``, ``rfl_ssb_sss`` and
+  ``rfl_chest_noise`` were stopped once each when the shared machine ran
+  short of memory.
 * The four largest units are laid out only by the sub-module named above.
   Their other sub-modules, and the paths between sub-modules, have no
   layout yet.
