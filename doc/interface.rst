@@ -769,39 +769,215 @@ subcarriers of TS 38.211 section 7.4.3.
 SSB transform
 ~~~~~~~~~~~~~
 
-The decimated stream ``s_a[n]`` of antenna ``a`` has 256 samples per SSB
-symbol (3.84 Msps for a 15 kHz SSB, 7.68 Msps for 30 kHz) and the gain of
-the ingress output in its passband. The half-band chain passes SSB
-subcarriers 8 to 231 with a loss of at most 0.5 dB, attenuates every ingress
-frequency that aliases onto those subcarriers by at least 40 dB against the
-passband, and the PSS correlator's
-stream (128 samples per PSS symbol) passes the PSS within 1 dB except its four
-outermost subcarriers on each side, which are attenuated by up to 6.1 dB. A
-symbol of the SSB whose useful part starts with decimated sample ``n0`` is
+An SSB resource element is the 256-point transform of a decimated stream,
+which the block derives from the ingress output ``x_a(t)`` of antenna ``a``
+(12-bit I and Q, ``t`` the sample time) with a mixer and a chain of half-band
+filters. This section defines that stream in real arithmetic, so that you can
+compute every SSB value from the ingress output. The block's own rounding is
+listed in `SSB path arithmetic`_ and covered by the bounds of `Result bounds`_.
+
+The mixer moves SSB subcarrier 120 to 0 Hz:
+
+``m_a(t) = x_a(t) exp(-j 2 pi SHIFT t / 4096)``.
+
+One step of SHIFT is 7.5 kHz, exactly 1/4096 of a turn per sample pair. The
+phase at any one time is not specified (see the end of this section).
+
+The chain has up to four stages. Each stage keeps every second sample of its
+input after filtering it with a symmetric half-band filter. The first stage
+(HB1) has 7 taps and the three later stages (HB2, HB3 and HB4) share one set
+of 47 taps. Writing ``u`` for a stage's input at its own rate, an output
+centred on input sample ``i`` is
+
+``v = u(i) / 2 + sum over p of c_p (u(i - p) + u(i + p))``
+
+over the odd offsets ``p`` of the table below, with the coefficients in units
+of 2^-8 for HB1 and 2^-14 for the other stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset ``p``
+     - HB1 (``c_p`` times 256)
+     - HB2 to HB4 (``c_p`` times 16384)
+   * - 1
+     - 75
+     - 5200
+   * - 3
+     - -12
+     - -1696
+   * - 5
+     -
+     - 988
+   * - 7
+     -
+     - -664
+   * - 9
+     -
+     - 483
+   * - 11
+     -
+     - -356
+   * - 13
+     -
+     - 267
+   * - 15
+     -
+     - -202
+   * - 17
+     -
+     - 150
+   * - 19
+     -
+     - -108
+   * - 21
+     -
+     - 76
+   * - 23
+     -
+     - -87
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Input (Msps)
+     - Output (Msps)
+     - Output used for
+   * - HB1
+     - 30.72
+     - 15.36
+     - HB2
+   * - HB2
+     - 15.36
+     - 7.68
+     - SSB stream at 30 kHz, HB3
+   * - HB3
+     - 7.68
+     - 3.84
+     - SSB stream at 15 kHz, PSS stream at 30 kHz, HB4
+   * - HB4
+     - 3.84
+     - 1.92
+     - PSS stream at 15 kHz
+
+Every stage output is centred on one of its input samples, and so on one
+ingress pair, whose sample time the output carries. The cascade is therefore
+one symmetric filter on the 30.72 Msps stream. With ``h1`` the 7 taps of HB1
+and ``h`` the 47 shared taps, the SSB stream is
+
+``s_a(t) = sum over q of g(q) m_a(t - q)``,
+
+where ``g = h1 * h[2]`` (99 taps, ``q`` from -49 to 49) for a 30 kHz SSB and
+``g = h1 * h[2] * h[4]`` (283 taps, ``q`` from -141 to 141) for a 15 kHz SSB,
+``*`` is convolution and ``h[r]`` is ``h`` with ``r - 1`` zeros between its
+taps. ``s_a(t)`` is defined for every sample time ``t``. The block computes
+it only at the decimated times, one in ``D`` sample pairs (``D`` 8 for a
+15 kHz SSB and 4 for 30 kHz), and keeps those values in the capture buffer.
+The decimation phase follows from the stages: with the pairs that reach the
+chain counted ``i = 0, 1, 2, ...`` from the first one after a reset or a
+change of SSB_CFG.MU, HB1 outputs are centred on pairs ``3 + 2j``, HB2 on
+``49 + 4j``, HB3 on ``141 + 8j`` and HB4 on ``325 + 16j`` (``j = 0, 1, ...``),
+and a stage gives no output until all its taps hold samples of the new count.
+Pairs lost at an input overrun are not counted.
+
+The response of ``g`` in its passband varies by at most 0.5 dB over SSB
+subcarriers 8 to 231, every ingress frequency that aliases onto those
+subcarriers is attenuated by at least 40 dB against the passband, and the
+PSS correlator's stream (128 samples per PSS symbol) passes the PSS within
+1 dB except its four outermost subcarriers on each side, which are
+attenuated by up to 6.1 dB.
+
+A symbol of the SSB whose useful part starts at sample time ``t0`` is
 transformed as
 
-``Y_a[k] = sum over n < 256 of s_a[n0 + n] exp(-j 2 pi (f t(n) + (k - 120) n / 256))``
+``Y_a[k] = sum over n < 256 of s_a(t0 + D n) exp(-j 2 pi (f (t0 + D n) / 30.72 MHz + (k - 120) n / 256))``
 
-where the term ``f t(n)`` removes the candidate's frequency offset ``f``
-continuously from the candidate's PSS on (``t(n)`` the time of the sample).
-Decimated sample ``n`` stands for the sample time at which the capture
-buffer stores it, which the chain's delay is taken from. In a search, ``n0``
-is the capture entry that the block chooses for the candidate, and HF_TIME
-accounts for it. In connected mode the values are those of a window that
-starts exactly at the first sample of the useful part: the block starts the
-window at the capture entry at or before that sample, so it never takes
-samples of the next symbol, and multiplies ``Y_a[k]`` by
-``exp(+j 2 pi (k - 120) d / N)``, with ``d`` the distance in sample pairs
-and ``N`` 2048 or 1024. The mixer runs on, so from one SSB symbol to the
-next its phase moves by ``SHIFT * 274 D / 4096`` turns (``D`` 8 or 4); the
-block takes that back, in a search and in connected mode, so that SSB
-symbols compare as if the mixer restarted at each useful part. The common
-phase of symbol 0 is not specified.
-The SSB path works on these values, and SS-RSRP is given per RE in
-``|s|^2`` units: ``RSRP = mean over the SSS REs and both antennas of |H_a[k]|^2 / 256``,
-where ``H_a[k]`` is the channel of SSB RE ``k`` in ``Y`` units. SS-SINR is the
-ratio of RSRP to the noise and interference power per RE on the SSS REs, in
-the same units.
+where the term with ``f`` removes the candidate's frequency offset ``f``
+continuously from the candidate's PSS on. In a search, ``t0`` is the time of
+the capture entry that the block chooses for the candidate, and HF_TIME
+accounts for it. In connected mode ``t0`` is the first sample of the useful
+part. The block starts its window at the capture entry at or before that
+sample, so it never takes samples of the next symbol, and multiplies its
+values by ``exp(+j 2 pi (k - 120) d / N)``, with ``d`` the distance in sample
+pairs and ``N`` 2048 or 1024, which gives the definition's values for a
+signal that continues over those ``d`` pairs. The mixer runs on, so from one
+SSB symbol to the next its phase moves by ``SHIFT * 274 D / 4096`` turns; the
+block takes that back, in a search and in connected mode, so that SSB symbols
+compare as if the mixer restarted at each useful part. The common phase of
+symbol 0 is not specified.
+
+The SSB path works on these values. With ``H_a[k]`` the contribution of the
+measured cell to ``Y_a[k]`` divided by its SSS symbol ``d(k)`` (the cell's
+channel, in ``Y`` units), the cell's signal power and its noise and
+interference power per RE are
+
+``S = mean over the 127 SSS REs and both antennas of |H_a[k]|^2``,
+
+``N = mean over the same REs of |Y_a[k] - H_a[k] d(k)|^2``,
+
+where ``Y_a[k]`` is the SSS symbol of the measured cell at its own timing.
+``N`` contains the receiver noise and the energy of every other cell on
+those REs, whatever those cells transmit there, as TS 38.215 section 5.1.5
+defines SS-SINR. SS-RSRP is given per RE in ``|s|^2`` units,
+``RSRP = S / 256``, and SS-SINR is ``S / N``.
+
+SSB path arithmetic
+~~~~~~~~~~~~~~~~~~~
+
+The mixer rounds its phase to 2^-9 turns and its sine and cosine to 1/512,
+which leaves an error about 49 dB below the signal. Each half-band stage
+rounds its output to an integer in ingress units, half up. The shared stages
+form their taps as sums of signed powers of two with 6 fraction bits and add
+a constant that cancels the mean of the truncation. The capture buffer keeps
+``round(s / 4)`` in 10-bit I and Q, and the FFT transforms those words.
+
+Every value from the mixer to the SSB stream has the headroom that a
+full-scale ingress pair needs, so that the ingress output is the only place
+where an SSB value can be clipped before the capture buffer. A rotation
+raises one part of a sample by up to ``sqrt(2)``, and a filter output by up
+to the absolute sum of the coefficients that weigh the mixer output into it.
+For parts of at most 2048 this gives the largest values below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Absolute sum of weights
+     - Largest part (ingress units)
+     - Width of I and Q (bits)
+   * - Mixer output
+     - ``sqrt(2)`` (table values 724 / 512)
+     - 2,897
+     - 13
+   * - HB1 output
+     - 1.180
+     - 3,427
+     - 13
+   * - HB2 output
+     - 1.917
+     - 5,567
+     - 14
+   * - HB3 output
+     - 1.964
+     - 5,705
+     - 14
+   * - HB4 output
+     - 1.965
+     - 5,708
+     - 14
+
+The absolute sums are those of the cascade from the mixer output (``h1``,
+``h1 * h[2]``, and so on), which are smaller than the products of the
+stages' own sums. The values include the rounding of the earlier stages,
+which adds less than 4 ingress units.
+The capture buffer's 10-bit words hold the SSB stream from -2,050 to 2,045
+ingress units in each part and saturate outside. A full-scale tone inside
+the SSB's band can reach about 2,945 there (a pair of magnitude 2,896 times
+the passband gain of at most 1.017), so the capture buffer can clip a signal that the ingress
+output has not clipped. The PSS correlator's 8-bit input (`Cell search`_)
+holds up to 1,022 ingress units and saturates above, which affects only the
+metric of a search.
 
 Cell search
 ~~~~~~~~~~~
@@ -932,6 +1108,22 @@ packet's noise variance is ``3/2`` times the mean of the squared differences
 between those LS estimates and their RB's mean, over the symbol and both
 antennas.
 
+The common exponent ``E`` of an occasion's PBCH packets is set from the
+serving cell's own SSB power, so that its REs keep their precision when
+other cells are stronger. With ``R`` the value of MEAS0_RSRP before the
+occasion, as an unsigned integer, and ``p`` the position of its highest set
+bit,
+
+``E = floor(p / 2) - 6``, limited to 3 to 15,
+
+which places the serving cell's RMS per RE (``sqrt(R)`` in ``Y`` units)
+between 64 and 128 in the units of ``y`` and ``h``. Their parts are
+multiples of 4 and saturate at -2048 and 2044, 24 dB above that RMS. When
+MEAS0_STATUS.VALID is clear or ``R`` is 0 before the occasion (the first
+occasion after SSB_SERV.EN is set or after a reset), the block chooses ``E``
+from the total power of the serving cell's SSB window, and only the bounds
+of `Result bounds`_ apply to it.
+
 A packet waits in the SSB path's store until the control stream takes it. If
 the next PBCH symbol is ready before the previous packet has been sent, or the
 serving cell is skipped, the rest of the occasion's PBCH is dropped: an open
@@ -944,16 +1136,24 @@ Result bounds
 
 The SSB path's measurements are estimates from one occasion, so they are
 held to bounds rather than to exact values. The bounds below follow from the
-definitions of this section and the passband of `SSB transform`_. In them,
-``S`` is the SS-RSRP and ``N`` the noise and interference power per RE of the
-definition, ``rho = S / N`` the SS-SINR, ``f`` the true frequency offset, and
-``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A power estimate from the 254
-SSS REs of both antennas, with a noise estimate of relative deviation 0.09,
-deviates from ``S`` by
+definitions of `SSB transform`_. In them, ``S`` and ``N`` are the
+definition's signal and noise and interference powers per RE, both divided
+by 256 (so ``S`` is the SS-RSRP), ``rho = S / N`` the SS-SINR, ``f`` the
+true frequency offset, and ``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A
+signal power estimate that correlates the cell's SSS channel across
+neighbouring subcarriers, over the 254 SSS REs of both antennas and eight
+subcarrier lags, deviates from ``S`` by
 
-``sigma_S = S sqrt((2 / rho + 1 / rho^2) / 254 + (0.09 / rho)^2)``.
+``sigma_S = S sqrt(2 / (254 rho) + 1 / (4064 rho^2))``,
 
-Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
+and a noise and interference estimate from the same REs deviates from ``N``
+by 0.09 of ``N``. The signal estimate may take the magnitude of its
+correlation to within 3 % below and 1 % above. The bounds hold for a cell
+whose arrival lies within the window's first 4 decimated samples, through a
+channel whose delay spread is within the CP.
+
+Every bound is four deviations wide. The factor 0.89 covers the passband
+loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
 
 .. list-table::
    :header-rows: 1
@@ -961,9 +1161,9 @@ Every bound is four deviations wide, and 0.89 is the passband loss of 0.5 dB.
    * - Result
      - Bound
    * - RSRP (PEAKn, MEASc)
-     - ``0.89 S - 4 sigma_S <= RSRP <= S + 4 sigma_S``, plus one LSB
+     - ``0.89 S - 4 sigma_S <= RSRP <= 1.01 (S + 4 sigma_S)``, plus one LSB
    * - SINR (PEAKn, MEASc)
-     - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= (S + 4 sigma_S) / (0.64 N)``,
+     - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= 1.01 (S + 4 sigma_S) / (0.64 N)``,
        plus one LSB, and within the register's range
    * - MEASc_TIME
      - The sample time of the cell's PSS as the grid places it (the serving
