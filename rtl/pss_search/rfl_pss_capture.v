@@ -5,7 +5,7 @@ module rfl_pss_capture (
     input  wire        rst_n,
     input  wire        srst,
     input  wire        ssb_valid,
-    input  wire [47:0] ssb_word,
+    input  wire [55:0] ssb_word,
     input  wire [31:0] ssb_time,
     input  wire [ 9:0] ssb_addr,
     input  wire        fft_cap_rd_en,
@@ -19,22 +19,26 @@ module rfl_pss_capture (
   `include "rfl_defs.vh"
 
   localparam integer CAP_LANES = 4;
-  localparam integer CAP_SHIFT = RFL_IQ_W - RFL_SSB_IQ_W;
-  localparam integer CAP_ROUND_W = RFL_IQ_W + 1 - CAP_SHIFT;
+  localparam integer CAP_IN_W = RFL_IQ_W + 2;
+  localparam integer CAP_SHIFT = 2;
+  localparam integer CAP_ROUND_W = CAP_IN_W + 1 - CAP_SHIFT;
   localparam signed [CAP_ROUND_W-1:0] CAP_MAX = (1 <<< (RFL_SSB_IQ_W - 1)) - 1;
   localparam signed [CAP_ROUND_W-1:0] CAP_MIN = -(1 <<< (RFL_SSB_IQ_W - 1));
 
-  // Scale one component to 10 bits: a quarter of the ingress value, rounded
+  // Scale one part to 10 bits: a quarter of the ingress value, rounded and
+  // saturated
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [RFL_SSB_IQ_W-1:0] scale;
-    input [RFL_IQ_W-1:0] value;
-    reg signed [RFL_IQ_W:0] biased;
+    input [CAP_IN_W-1:0] value;
+    reg signed [CAP_IN_W:0] biased;
     reg signed [CAP_ROUND_W-1:0] shifted;
     begin
       biased  = $signed(value) + (1 <<< (CAP_SHIFT - 1));
-      shifted = biased[RFL_IQ_W:CAP_SHIFT];
+      shifted = biased[CAP_IN_W:CAP_SHIFT];
       if (shifted > CAP_MAX) begin
         scale = CAP_MAX[RFL_SSB_IQ_W-1:0];
+      end else if (shifted < CAP_MIN) begin
+        scale = CAP_MIN[RFL_SSB_IQ_W-1:0];
       end else begin
         scale = shifted[RFL_SSB_IQ_W-1:0];
       end
@@ -58,7 +62,7 @@ module rfl_pss_capture (
   always @(posedge clk) begin
     if (ssb_valid) begin
       for (lane = 0; lane < CAP_LANES; lane = lane + 1) begin
-        cap_wdata[lane*RFL_SSB_IQ_W+:RFL_SSB_IQ_W] <= scale(ssb_word[lane*RFL_IQ_W+:RFL_IQ_W]);
+        cap_wdata[lane*RFL_SSB_IQ_W+:RFL_SSB_IQ_W] <= scale(ssb_word[lane*CAP_IN_W+:CAP_IN_W]);
       end
       pss_cap_wr_addr <= ssb_addr;
       pss_cap_wr_time <= ssb_time;

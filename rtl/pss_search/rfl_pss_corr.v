@@ -9,7 +9,7 @@ module rfl_pss_corr (
     input  wire [ 31:0] srch_time,
     input  wire [ 23:0] srch_len,
     input  wire         pss_valid,
-    input  wire [ 47:0] pss_word,
+    input  wire [ 55:0] pss_word,
     input  wire [ 31:0] pss_time,
     input  wire [  9:0] pss_pos,
     output reg  [ 31:0] corr_time0,
@@ -51,7 +51,8 @@ module rfl_pss_corr (
   localparam integer CORR_E_W = CORR_SQ_W + 2;
   localparam integer CORR_EACC_W = 24;
   localparam integer CORR_IN_SHIFT = 3;
-  localparam integer CORR_IN_ROUND_W = RFL_IQ_W + 1 - CORR_IN_SHIFT;
+  localparam integer CORR_IN_W = RFL_IQ_W + 2;
+  localparam integer CORR_IN_ROUND_W = CORR_IN_W + 1 - CORR_IN_SHIFT;
   localparam signed [CORR_IN_ROUND_W-1:0] CORR_IN_MAX = (1 <<< (CORR_D_W - 1)) - 1;
   localparam signed [CORR_IN_ROUND_W-1:0] CORR_IN_MIN = -(1 <<< (CORR_D_W - 1));
   localparam signed [CORR_ROUND_W-1:0] CORR_SEG_MAX = (1 <<< (CORR_SEG_W - 1)) - 1;
@@ -72,14 +73,15 @@ module rfl_pss_corr (
   localparam [6:0] CORR_J_MIRROR = 7'd64;
 
   // Scale one component to 8 bits: an eighth of the ingress value, rounded
+  // and saturated
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [CORR_D_W-1:0] scale;
-    input [RFL_IQ_W-1:0] value;
-    reg signed [RFL_IQ_W:0] biased;
+    input [CORR_IN_W-1:0] value;
+    reg signed [CORR_IN_W:0] biased;
     reg signed [CORR_IN_ROUND_W-1:0] shifted;
     begin
       biased  = $signed(value) + (1 <<< (CORR_IN_SHIFT - 1));
-      shifted = biased[RFL_IQ_W:CORR_IN_SHIFT];
+      shifted = biased[CORR_IN_W:CORR_IN_SHIFT];
       if (shifted > CORR_IN_MAX) begin
         scale = CORR_IN_MAX[CORR_D_W-1:0];
       end else if (shifted < CORR_IN_MIN) begin
@@ -204,10 +206,10 @@ module rfl_pss_corr (
 
   // Delay line, one word per PSS-rate sample with both antennas
   wire [CORR_SMP_W-1:0] corr_wdata = {
-    scale(pss_word[3*RFL_IQ_W+:RFL_IQ_W]),
-    scale(pss_word[2*RFL_IQ_W+:RFL_IQ_W]),
-    scale(pss_word[1*RFL_IQ_W+:RFL_IQ_W]),
-    scale(pss_word[0*RFL_IQ_W+:RFL_IQ_W])
+    scale(pss_word[3*CORR_IN_W+:CORR_IN_W]),
+    scale(pss_word[2*CORR_IN_W+:CORR_IN_W]),
+    scale(pss_word[1*CORR_IN_W+:CORR_IN_W]),
+    scale(pss_word[0*CORR_IN_W+:CORR_IN_W])
   };
   wire [CORR_SMP_W-1:0] corr_rdata;
 

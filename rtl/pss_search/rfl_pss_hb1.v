@@ -6,10 +6,10 @@ module rfl_pss_hb1 (
     input  wire        srst,
     input  wire        hb1_flush,
     input  wire        mix_valid,
-    input  wire [47:0] mix_word,
+    input  wire [51:0] mix_word,
     input  wire [31:0] mix_time,
     output reg         hb1_valid,
-    output reg  [47:0] hb1_word,
+    output reg  [51:0] hb1_word,
     output reg  [31:0] hb1_time
 );
 
@@ -23,12 +23,10 @@ module rfl_pss_hb1 (
   localparam integer HB1_FILL_W = 3;
   localparam integer HB1_LANES = 4;
   localparam integer HB1_LANE_W = 2;
-  localparam integer HB1_WORD_W = HB1_LANES * RFL_IQ_W;
-  localparam integer HB1_PAIR_W = RFL_IQ_W + 1;
-  localparam integer HB1_ACC_W = RFL_IQ_W + HB1_FRAC + 2;
-  localparam integer HB1_OUT_W = HB1_ACC_W - HB1_FRAC;
-  localparam signed [HB1_OUT_W-1:0] HB1_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
-  localparam signed [HB1_OUT_W-1:0] HB1_MIN = -(1 <<< (RFL_IQ_W - 1));
+  localparam integer HB1_IN_W = RFL_IQ_W + 1;
+  localparam integer HB1_WORD_W = HB1_LANES * HB1_IN_W;
+  localparam integer HB1_PAIR_W = HB1_IN_W + 1;
+  localparam integer HB1_ACC_W = HB1_IN_W + HB1_FRAC + 2;
 
   // Delay lines: even samples newest first, odd samples newest first
   reg [HB1_WORD_W-1:0] hb1_even0;
@@ -91,11 +89,11 @@ module rfl_pss_hb1 (
   end
 
   // Stage 1: pick the lane and pre-add the symmetric pairs
-  function automatic signed [RFL_IQ_W-1:0] lane_of;
+  function automatic signed [HB1_IN_W-1:0] lane_of;
     input [HB1_WORD_W-1:0] word;
     input [HB1_LANE_W-1:0] lane;
     begin
-      lane_of = word[lane*RFL_IQ_W+:RFL_IQ_W];
+      lane_of = word[lane*HB1_IN_W+:HB1_IN_W];
     end
   endfunction
 
@@ -103,7 +101,7 @@ module rfl_pss_hb1 (
   reg hb1_last_s1;
   reg signed [HB1_PAIR_W-1:0] hb1_inner_s1;
   reg signed [HB1_PAIR_W-1:0] hb1_outer_s1;
-  reg signed [RFL_IQ_W-1:0] hb1_centre_s1;
+  reg signed [HB1_IN_W-1:0] hb1_centre_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +137,7 @@ module rfl_pss_hb1 (
     {(HB1_ACC_W - HB1_PAIR_W) {hb1_outer_s1[HB1_PAIR_W-1]}}, hb1_outer_s1
   };
   wire signed [HB1_ACC_W-1:0] hb1_centre_ext = {
-    {(HB1_ACC_W - RFL_IQ_W) {hb1_centre_s1[RFL_IQ_W-1]}}, hb1_centre_s1
+    {(HB1_ACC_W - HB1_IN_W) {hb1_centre_s1[HB1_IN_W-1]}}, hb1_centre_s1
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -163,13 +161,13 @@ module rfl_pss_hb1 (
     end
   end
 
-  // Stage 3: sum, round and saturate, lanes collected into the word
+  // Stage 3: sum and round, lanes collected into the word. A part stays
+  // within 3,427 for mixer parts up to 2,897, so 13 bits hold it without
+  // saturation.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [HB1_ACC_W-1:0] hb1_sum = hb1_inner_s2 + hb1_outer_s2 + hb1_centre_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [HB1_OUT_W-1:0] hb1_shifted = hb1_sum[HB1_ACC_W-1:HB1_FRAC];
-  wire [RFL_IQ_W-1:0] hb1_sat = (hb1_shifted > HB1_MAX) ? HB1_MAX[RFL_IQ_W-1:0] :
-      (hb1_shifted < HB1_MIN) ? HB1_MIN[RFL_IQ_W-1:0] : hb1_shifted[RFL_IQ_W-1:0];
+  wire [HB1_IN_W-1:0] hb1_round = hb1_sum[HB1_FRAC+:HB1_IN_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +181,7 @@ module rfl_pss_hb1 (
 
   always @(posedge clk) begin
     if (hb1_valid_s2) begin
-      hb1_word <= {hb1_sat, hb1_word[HB1_WORD_W-1:RFL_IQ_W]};
+      hb1_word <= {hb1_round, hb1_word[HB1_WORD_W-1:HB1_IN_W]};
     end
     if (hb1_valid_s2 && hb1_last_s2) begin
       hb1_time <= hb1_time_even;

@@ -7,14 +7,14 @@ module rfl_pss_hb_engine (
     input  wire        eng_flush,
     input  wire        eng_mu,
     input  wire        hb1_valid,
-    input  wire [47:0] hb1_word,
+    input  wire [51:0] hb1_word,
     input  wire [31:0] hb1_time,
     output reg         ssb_valid,
-    output reg  [47:0] ssb_word,
+    output reg  [55:0] ssb_word,
     output reg  [31:0] ssb_time,
     output reg  [ 9:0] ssb_addr,
     output reg         pss_valid,
-    output reg  [47:0] pss_word,
+    output reg  [55:0] pss_word,
     output reg  [31:0] pss_time,
     output reg  [ 9:0] pss_pos
 );
@@ -22,7 +22,9 @@ module rfl_pss_hb_engine (
   `include "rfl_defs.vh"
 
   localparam integer ENG_LANES = 4;
-  localparam integer ENG_WORD_W = ENG_LANES * RFL_IQ_W;
+  localparam integer ENG_HB1_W = RFL_IQ_W + 1;
+  localparam integer ENG_IN_W = RFL_IQ_W + 2;
+  localparam integer ENG_WORD_W = ENG_LANES * ENG_IN_W;
   localparam integer ENG_STAGES = 3;
   localparam integer ENG_STAGE_W = 2;
   localparam integer ENG_PAIRS = 12;
@@ -39,14 +41,12 @@ module rfl_pss_hb_engine (
   localparam integer ENG_SHIFT_W = 4;
   localparam integer ENG_DIGIT_W = ENG_SHIFT_W + 2;
   localparam integer ENG_GUARD = 6;
-  localparam integer ENG_PRE_W = RFL_IQ_W + 1;
+  localparam integer ENG_PRE_W = ENG_IN_W + 1;
   localparam integer ENG_TERM_W = ENG_PRE_W + ENG_GUARD;
   localparam integer ENG_SUM_W = ENG_TERM_W + 2;
   localparam integer ENG_ACC_W = ENG_SUM_W;
   localparam integer ENG_OUT_W = ENG_ACC_W - ENG_GUARD;
   localparam signed [ENG_ACC_W-1:0] ENG_HALF = 1 <<< (ENG_GUARD - 1);
-  localparam signed [ENG_OUT_W-1:0] ENG_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
-  localparam signed [ENG_OUT_W-1:0] ENG_MIN = -(1 <<< (RFL_IQ_W - 1));
   localparam [ENG_STAGE_W-1:0] ENG_HB2 = 2'd0;
   localparam [ENG_STAGE_W-1:0] ENG_HB3 = 2'd1;
   localparam [ENG_STAGE_W-1:0] ENG_HB4 = 2'd2;
@@ -67,6 +67,19 @@ module rfl_pss_hb_engine (
         ENG_HB3: stage_delay = ENG_CENTRE * 4;
         default: stage_delay = ENG_CENTRE * 8;
       endcase
+    end
+  endfunction
+
+  // Sign-extend the first stage's parts to the delay-line width
+  function automatic [ENG_WORD_W-1:0] widen;
+    input [ENG_LANES*ENG_HB1_W-1:0] word;
+    integer lane;
+    begin
+      for (lane = 0; lane < ENG_LANES; lane = lane + 1) begin
+        widen[lane*ENG_IN_W+:ENG_IN_W] = {
+          word[lane*ENG_HB1_W+ENG_HB1_W-1], word[lane*ENG_HB1_W+:ENG_HB1_W]
+        };
+      end
     end
   endfunction
 
@@ -369,8 +382,8 @@ module rfl_pss_hb_engine (
       // Pre-add
       reg signed [ENG_PRE_W-1:0] eng_pre_p;
       always @(posedge clk) begin
-        eng_pre_p <= $signed(eng_rdata0[l*RFL_IQ_W+:RFL_IQ_W]) +
-            $signed(eng_rdata1[l*RFL_IQ_W+:RFL_IQ_W]);
+        eng_pre_p <= $signed(eng_rdata0[l*ENG_IN_W+:ENG_IN_W]) +
+            $signed(eng_rdata1[l*ENG_IN_W+:ENG_IN_W]);
       end
 
       // Terms
@@ -396,9 +409,9 @@ module rfl_pss_hb_engine (
 
       // Accumulate, the first pair adds the half-weight centre and the bias.
       // The odd RAM keeps the centre on its output until the next job reads it.
-      wire signed [RFL_IQ_W-1:0] eng_centre_raw = eng_rdata_odd[l*RFL_IQ_W+:RFL_IQ_W];
+      wire signed [ENG_IN_W-1:0] eng_centre_raw = eng_rdata_odd[l*ENG_IN_W+:ENG_IN_W];
       wire signed [ENG_ACC_W-1:0] eng_centre = {
-        {(ENG_ACC_W - RFL_IQ_W) {eng_centre_raw[RFL_IQ_W-1]}}, eng_centre_raw
+        {(ENG_ACC_W - ENG_IN_W) {eng_centre_raw[ENG_IN_W-1]}}, eng_centre_raw
       };
       wire signed [ENG_ACC_W-1:0] eng_init = (eng_centre <<< (ENG_GUARD - 1)) + eng_bias_ext;
       reg signed [ENG_ACC_W-1:0] eng_acc;
@@ -408,14 +421,16 @@ module rfl_pss_hb_engine (
         end
       end
 
-      // Round and saturate the finished output
-      wire signed [ENG_OUT_W-1:0] eng_shifted = eng_acc[ENG_ACC_W-1:ENG_GUARD];
-      wire [RFL_IQ_W-1:0] eng_sat = (eng_shifted > ENG_MAX) ? ENG_MAX[RFL_IQ_W-1:0] :
-          (eng_shifted < ENG_MIN) ? ENG_MIN[RFL_IQ_W-1:0] : eng_shifted[RFL_IQ_W-1:0];
-      reg [RFL_IQ_W-1:0] eng_out;
+      // Round the finished output. A part stays within 5,708 for mixer
+      // parts up to 2,897 (the absolute sum of the cascade's taps is at most
+      // 1.965), so 14 bits hold it without saturation.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENG_OUT_W-1:0] eng_shifted = eng_acc[ENG_ACC_W-1:ENG_GUARD];
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [ENG_IN_W-1:0] eng_out;
       always @(posedge clk) begin
         if (eng_done) begin
-          eng_out <= eng_sat;
+          eng_out <= eng_shifted[ENG_IN_W-1:0];
         end
       end
     end
@@ -505,7 +520,7 @@ module rfl_pss_hb_engine (
       pss_pos  <= eng_out_pos;
     end
     if (hb1_valid) begin
-      eng_wq1_word <= hb1_word;
+      eng_wq1_word <= widen(hb1_word);
       eng_wq1_time <= hb1_time;
     end
     if (eng_feed) begin

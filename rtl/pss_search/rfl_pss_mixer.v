@@ -13,7 +13,7 @@ module rfl_pss_mixer (
     input  wire [15:0] ctl_ssb_shift,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg         mix_valid,
-    output reg  [47:0] mix_word,
+    output reg  [51:0] mix_word,
     output reg  [31:0] mix_time
 );
 
@@ -28,9 +28,8 @@ module rfl_pss_mixer (
   localparam integer MIX_SUM_W = MIX_PROD_W + 1;
   localparam integer MIX_FRAC = 9;
   localparam integer MIX_ROUND_W = MIX_SUM_W - MIX_FRAC;
+  localparam integer MIX_OUT_W = RFL_IQ_W + 1;
   localparam [MIX_SINE_W-1:0] MIX_ONE = 10'd512;
-  localparam signed [MIX_ROUND_W-1:0] MIX_MAX = (1 <<< (RFL_IQ_W - 1)) - 1;
-  localparam signed [MIX_ROUND_W-1:0] MIX_MIN = -(1 <<< (RFL_IQ_W - 1));
 
   // Phase accumulator and table index
   reg [MIX_PHASE_W-1:0] mix_phase;
@@ -237,28 +236,24 @@ module rfl_pss_mixer (
     mix_sum_im <= mix_im_cos - mix_re_sin;
   end
 
-  // Round and saturate to the ingress width
+  // Round to the output width. A part stays within 2,897 because the sine
+  // and cosine of the table add up to at most 724 / 512, so 13 bits hold it
+  // without saturation.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [RFL_IQ_W-1:0] round_sat;
+  function automatic [MIX_OUT_W-1:0] round_part;
     input signed [MIX_SUM_W-1:0] value;
     reg signed [  MIX_SUM_W-1:0] biased;
     reg signed [MIX_ROUND_W-1:0] shifted;
     begin
-      biased  = value + (1 <<< (MIX_FRAC - 1));
+      biased = value + (1 <<< (MIX_FRAC - 1));
       shifted = biased[MIX_SUM_W-1:MIX_FRAC];
-      if (shifted > MIX_MAX) begin
-        round_sat = MIX_MAX[RFL_IQ_W-1:0];
-      end else if (shifted < MIX_MIN) begin
-        round_sat = MIX_MIN[RFL_IQ_W-1:0];
-      end else begin
-        round_sat = shifted[RFL_IQ_W-1:0];
-      end
+      round_part = shifted[MIX_OUT_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output word {a1 Q, a1 I, a0 Q, a0 I}
-  reg [2*RFL_IQ_W-1:0] mix_a0_out;
+  reg [2*MIX_OUT_W-1:0] mix_a0_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,10 +267,10 @@ module rfl_pss_mixer (
 
   always @(posedge clk) begin
     if (mix_sum_valid && !mix_sum_ant) begin
-      mix_a0_out <= {round_sat(mix_sum_im), round_sat(mix_sum_re)};
+      mix_a0_out <= {round_part(mix_sum_im), round_part(mix_sum_re)};
     end
     if (mix_sum_valid && mix_sum_ant) begin
-      mix_word <= {round_sat(mix_sum_im), round_sat(mix_sum_re), mix_a0_out};
+      mix_word <= {round_part(mix_sum_im), round_part(mix_sum_re), mix_a0_out};
       mix_time <= mix_time_s3;
     end
   end

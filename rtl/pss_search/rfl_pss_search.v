@@ -39,6 +39,8 @@ module rfl_pss_search (
 
   `include "rfl_defs.vh"
 
+  localparam integer PSS_MIX_W = RFL_IQ_W + 1;
+  localparam integer PSS_CHAIN_W = RFL_IQ_W + 2;
   localparam [2:0] SRCH_IDLE = 3'd0;
   localparam [2:0] SRCH_ARM = 3'd1;
   localparam [2:0] SRCH_RUN = 3'd2;
@@ -59,10 +61,10 @@ module rfl_pss_search (
 
   // Mixer and first half-band
   wire mix_valid;
-  wire [4*RFL_IQ_W-1:0] mix_word;
+  wire [4*PSS_MIX_W-1:0] mix_word;
   wire [RFL_TIME_W-1:0] mix_time;
   wire hb1_valid;
-  wire [4*RFL_IQ_W-1:0] hb1_word;
+  wire [4*PSS_MIX_W-1:0] hb1_word;
   wire [RFL_TIME_W-1:0] hb1_time;
 
   rfl_pss_mixer u_mixer (
@@ -94,11 +96,11 @@ module rfl_pss_search (
 
   // Sharp half-band stages
   wire ssb_valid;
-  wire [4*RFL_IQ_W-1:0] ssb_word;
+  wire [4*PSS_CHAIN_W-1:0] ssb_word;
   wire [RFL_TIME_W-1:0] ssb_time;
   wire [RFL_CAP_AW-1:0] ssb_addr;
   wire chain_pss_valid;
-  wire [4*RFL_IQ_W-1:0] chain_pss_word;
+  wire [4*PSS_CHAIN_W-1:0] chain_pss_word;
   wire [RFL_TIME_W-1:0] chain_pss_time;
   wire [RFL_CAP_AW-1:0] chain_pss_pos;
 

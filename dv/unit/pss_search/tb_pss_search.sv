@@ -229,8 +229,8 @@ module tb_pss_search;
     end
   end
 
-  // SSB-rate and PSS-rate samples of the chain at 12 bits, for the response
-  // measurement
+  // SSB-rate and PSS-rate samples of the chain (14-bit parts), for the
+  // response and full-scale measurements
   real ssb_re[2][$];
   real ssb_im[2][$];
   int ssb_times[$];
@@ -241,8 +241,8 @@ module tb_pss_search;
   always @(posedge clk) begin
     if (rst_n && dut.ssb_valid) begin
       for (int a = 0; a < 2; a++) begin
-        ssb_re[a].push_back(real'($signed(dut.ssb_word[a*24+:12])));
-        ssb_im[a].push_back(real'($signed(dut.ssb_word[a*24+12+:12])));
+        ssb_re[a].push_back(real'($signed(dut.ssb_word[a*28+:14])));
+        ssb_im[a].push_back(real'($signed(dut.ssb_word[a*28+14+:14])));
       end
       ssb_times.push_back(dut.ssb_time);
     end
@@ -251,8 +251,8 @@ module tb_pss_search;
   always @(posedge clk) begin
     if (rst_n && dut.chain_pss_valid) begin
       for (int a = 0; a < 2; a++) begin
-        pss_re[a].push_back(real'($signed(dut.chain_pss_word[a*24+:12])));
-        pss_im[a].push_back(real'($signed(dut.chain_pss_word[a*24+12+:12])));
+        pss_re[a].push_back(real'($signed(dut.chain_pss_word[a*28+:14])));
+        pss_im[a].push_back(real'($signed(dut.chain_pss_word[a*28+14+:14])));
       end
       pss_times.push_back(dut.chain_pss_time);
     end
@@ -977,6 +977,234 @@ module tb_pss_search;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Full-scale pairs through the mixer and the chain
+  // ---------------------------------------------------------------------
+
+  // Half-band taps of the Interface specification, section SSB transform
+  function automatic real hb1_tap(int p);
+    case (p < 0 ? -p : p)
+      0: return 0.5;
+      1: return 75.0 / 256.0;
+      3: return -12.0 / 256.0;
+      default: return 0.0;
+    endcase
+  endfunction
+
+  function automatic real hb_tap(int p);
+    int q = (p < 0) ? -p : p;
+    int c[12] = '{5200, -1696, 988, -664, 483, -356, 267, -202, 150, -108, 76, -87};
+    if (q == 0) return 0.5;
+    if (q % 2 == 0 || q > 23) return 0.0;
+    return real'(c[(q-1)/2]) / 16384.0;
+  endfunction
+
+  // Cascade of HB1 and the given number of 47-tap stages, centred at
+  // index half
+  function automatic void cascade(int stages, output real g[], output int half);
+    real cur[];
+    cur = new[7];
+    for (int i = 0; i < 7; i++) cur[i] = hb1_tap(i - 3);
+    half = 3;
+    for (int s = 0; s < stages; s++) begin
+      int up = 2 << s;
+      int new_half = half + 23 * up;
+      real next[] = new[2 * new_half + 1];
+      foreach (next[i]) next[i] = 0.0;
+      for (int j = -23; j <= 23; j++) begin
+        real w = hb_tap(j);
+        if (w == 0.0) continue;
+        for (int i = 0; i < cur.size(); i++) next[i + (j + 23) * up] += w * cur[i];
+      end
+      cur = next;
+      half = new_half;
+    end
+    g = cur;
+  endfunction
+
+  // Mixer output of one pair in real arithmetic, with the phase rounded to
+  // 2^-9 turns as the specification states
+  function automatic void mixed(int shift, int t, real x_re, real x_im, output real m_re,
+                                output real m_im);
+    int phase = (shift * t) & 4095;
+    int index = ((phase + 4) >> 3) & 511;
+    real angle = -TWO_PI * real'(index) / 512.0;
+    m_re = x_re * $cos(angle) - x_im * $sin(angle);
+    m_im = x_re * $sin(angle) + x_im * $cos(angle);
+  endfunction
+
+  function automatic real mag(real v);
+    return (v < 0.0) ? -v : v;
+  endfunction
+
+  function automatic real larger(real a, real b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Full-scale pairs: diagonal values of 2047 (2048 for negative parts)
+  // with signs chosen at a few targets so that one part of the SSB stream
+  // reaches its largest value, random signs elsewhere. The SSB and PSS
+  // streams and the capture words are compared with the real-arithmetic
+  // chain; none of them may be saturated except the capture words.
+  task automatic test_fullscale(bit mu);
+    localparam real TOL_SSB = 16.0;
+    localparam real TOL_PSS = 20.0;
+    int length = mu ? 2400 : 4800;
+    int shift = rng.range(-600, 600);
+    int step = mu ? 4 : 8;
+    int first_ssb = mu ? 49 : 141;
+    int first_pss = mu ? 141 : 325;
+    real g_ssb[];
+    real g_pss[];
+    int half_ssb;
+    int half_pss;
+    real m_re[2][];
+    real m_im[2][];
+    real worst_ssb = 0.0;
+    real worst_pss = 0.0;
+    real largest_ssb = 0.0;
+    real largest_pss = 0.0;
+    int saturated = 0;
+    int targets = 0;
+
+    cascade(mu ? 1 : 2, g_ssb, half_ssb);
+    cascade(mu ? 2 : 3, g_pss, half_pss);
+    ctl_ssb_mu = mu;
+    ctl_ssb_shift = shift[15:0];
+    sig = new(length);
+    for (int a = 0; a < 2; a++) begin
+      for (int t = 0; t < length; t++) begin
+        sig.re[a][t] = (rng.range(0, 1) != 0) ? INGRESS_MAX : INGRESS_MIN;
+        sig.im[a][t] = (rng.range(0, 1) != 0) ? INGRESS_MAX : INGRESS_MIN;
+      end
+    end
+
+    // Targets on the SSB grid: antenna 0 drives I up, antenna 1 drives Q down
+    for (int target = first_ssb + 2 * half_ssb; target + half_ssb < length - 8 * half_ssb;
+         target += 2 * half_ssb + 8 * step) begin
+      for (int q = -half_ssb; q <= half_ssb; q++) begin
+        int t = target - q;
+        real w = g_ssb[q + half_ssb];
+        for (int a = 0; a < 2; a++) begin
+          real best = -1.0e30;
+          for (int c = 0; c < 4; c++) begin
+            real x_re = c[0] ? INGRESS_MAX : INGRESS_MIN;
+            real x_im = c[1] ? INGRESS_MAX : INGRESS_MIN;
+            real y_re;
+            real y_im;
+            real score;
+            mixed(shift, t, x_re, x_im, y_re, y_im);
+            score = (a == 0) ? w * y_re : -w * y_im;
+            if (score > best) begin
+              best = score;
+              sig.re[a][t] = x_re;
+              sig.im[a][t] = x_im;
+            end
+          end
+        end
+      end
+      targets++;
+    end
+
+    // Mixer output of the whole signal
+    for (int a = 0; a < 2; a++) begin
+      m_re[a] = new[length];
+      m_im[a] = new[length];
+      for (int t = 0; t < length; t++) mixed(shift, t, sig.re[a][t], sig.im[a][t], m_re[a][t], m_im[a][t]);
+    end
+
+    $display("tb_pss: full scale, %0d kHz SSB, shift %0d, %0d targets", mu ? 30 : 15, shift,
+             targets);
+    hw_reset();
+    repeat (4) @(negedge clk);
+    clear_monitors();
+    feed_next = 0;
+    feed_end = length;
+    steady_gap = 1'b0;
+    feed();
+    repeat (400) @(negedge clk);
+
+    // SSB stream: grid and values
+    check(ssb_times.size() > 100, $sformatf("only %0d SSB samples", ssb_times.size()));
+    foreach (ssb_times[n]) begin
+      int t = ssb_times[n];
+      check(t == first_ssb + n * step, $sformatf("SSB sample %0d at time %0d, expected %0d", n, t,
+                                                 first_ssb + n * step));
+      if (t - half_ssb < 0 || t + half_ssb >= length) continue;
+      for (int a = 0; a < 2; a++) begin
+        real s_re = 0.0;
+        real s_im = 0.0;
+        for (int q = -half_ssb; q <= half_ssb; q++) begin
+          s_re += g_ssb[q + half_ssb] * m_re[a][t - q];
+          s_im += g_ssb[q + half_ssb] * m_im[a][t - q];
+        end
+        worst_ssb = larger(worst_ssb, larger(mag(ssb_re[a][n] - s_re), mag(ssb_im[a][n] - s_im)));
+        largest_ssb = larger(largest_ssb, larger(mag(ssb_re[a][n]), mag(ssb_im[a][n])));
+        check(mag(ssb_re[a][n] - s_re) <= TOL_SSB && mag(ssb_im[a][n] - s_im) <= TOL_SSB,
+              $sformatf("SSB sample at %0d antenna %0d: %.0f, %.0f, chain %.1f, %.1f", t, a,
+                        ssb_re[a][n], ssb_im[a][n], s_re, s_im));
+      end
+    end
+
+    // PSS stream
+    check(pss_times.size() > 50, $sformatf("only %0d PSS samples", pss_times.size()));
+    foreach (pss_times[n]) begin
+      int t = pss_times[n];
+      check(t == first_pss + n * 2 * step, $sformatf("PSS sample %0d at time %0d, expected %0d", n,
+                                                     t, first_pss + n * 2 * step));
+      if (t - half_pss < 0 || t + half_pss >= length) continue;
+      for (int a = 0; a < 2; a++) begin
+        real s_re = 0.0;
+        real s_im = 0.0;
+        for (int q = -half_pss; q <= half_pss; q++) begin
+          s_re += g_pss[q + half_pss] * m_re[a][t - q];
+          s_im += g_pss[q + half_pss] * m_im[a][t - q];
+        end
+        worst_pss = larger(worst_pss, larger(mag(pss_re[a][n] - s_re), mag(pss_im[a][n] - s_im)));
+        largest_pss = larger(largest_pss, larger(mag(pss_re[a][n]), mag(pss_im[a][n])));
+        check(mag(pss_re[a][n] - s_re) <= TOL_PSS && mag(pss_im[a][n] - s_im) <= TOL_PSS,
+              $sformatf("PSS sample at %0d antenna %0d: %.0f, %.0f, chain %.1f, %.1f", t, a,
+                        pss_re[a][n], pss_im[a][n], s_re, s_im));
+      end
+    end
+    check(largest_ssb > 4096.0, $sformatf("largest SSB part %.0f, the targets did not reach 4096",
+                                          largest_ssb));
+
+    // Capture words: a quarter of the chain, saturated at 10 bits
+    for (int e = 0; e < CAP_DEPTH; e++) begin
+      int v[4];
+      int t;
+      if (!cap_seen[e]) continue;
+      t = cap_time[e];
+      if (t - half_ssb < 0 || t + half_ssb >= length) continue;
+      cap_read(e, v);
+      for (int a = 0; a < 2; a++) begin
+        real s[2] = '{0.0, 0.0};
+        for (int q = -half_ssb; q <= half_ssb; q++) begin
+          s[0] += g_ssb[q + half_ssb] * m_re[a][t - q];
+          s[1] += g_ssb[q + half_ssb] * m_im[a][t - q];
+        end
+        for (int part = 0; part < 2; part++) begin
+          real quarter = s[part] / real'(CAP_SCALE);
+          int word = v[2 * a + part];
+          if (quarter > 511.5 + TOL_SSB / 4.0) begin
+            check(word == 511, $sformatf("capture entry %0d: %0d for %.1f", e, word, quarter));
+            saturated++;
+          end else if (quarter < -512.5 - TOL_SSB / 4.0) begin
+            check(word == -512, $sformatf("capture entry %0d: %0d for %.1f", e, word, quarter));
+            saturated++;
+          end else if (quarter < 511.5 - TOL_SSB / 4.0 && quarter > -512.5 + TOL_SSB / 4.0) begin
+            check(mag(real'(word) - quarter) <= TOL_SSB / 4.0 + 0.5,
+                  $sformatf("capture entry %0d: %0d for %.1f", e, word, quarter));
+          end
+        end
+      end
+    end
+    $display("tb_pss: largest part SSB %.0f, PSS %.0f; worst error SSB %.2f, PSS %.2f; %0d capture parts saturated",
+             largest_ssb, largest_pss, worst_ssb, worst_pss, saturated);
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "capture15";
@@ -990,6 +1218,8 @@ module tb_pss_search;
       "capture30": test_capture(1'b1);
       "response15": test_response(1'b0);
       "response30": test_response(1'b1);
+      "fullscale15": test_fullscale(1'b0);
+      "fullscale30": test_fullscale(1'b1);
       default: test_search(test_name);
     endcase
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
