@@ -41,7 +41,7 @@ The unit is built from these modules:
    * - ``rfl_ssb_smooth``
      - In-place smoothing of a stored channel reference
    * - ``rfl_ssb_stats``
-     - Channel power, noise and phase slope per cell
+     - Signal correlation over eight subcarrier lags, noise and phase slope per cell
    * - ``rfl_ssb_dmrs``
      - PBCH DMRS sequences and the search over the 8 SSB-index hypotheses
    * - ``rfl_ssb_final``
@@ -146,7 +146,7 @@ Scale and the input stage
 -------------------------
 
 The first word that a cell returns sets the cell's reference exponent
-``eref``. Every word ``w`` of that cell (12-bit I and Q, exponent ``e``) is
+``eref``, except for a serving cell with an earlier result (see PBCH output). Every word ``w`` of that cell (12-bit I and Q, exponent ``e``) is
 brought to the cell's common scale as
 
 ``v = round(w * 2^(e - eref - 3))``, saturated to 10 bits,
@@ -396,20 +396,43 @@ L8 set, the index is ``i`` and the half-frame bit reads 0.
 RSRP and SINR
 ~~~~~~~~~~~~~
 
-The noise per RE is estimated from second differences of the SSS channel
-(before smoothing), ``N = mean |H(n-1) - 2 H(n) + H(n+1)|^2 / 6``, which
-removes a linear phase across subcarriers. The differences centred within one
-subcarrier of the sample stream's DC (SSB subcarrier ``120 - SHIFT / 2`` at
-15 kHz, ``120 - SHIFT / 4`` at 30 kHz) are left out, because the ingress
-DC-offset removal notches the RE at DC and, less, its neighbours. The
-mean is still taken over 250 terms, so with the DC inside the SSS, ``N``
-reads up to 2.4 % low. The signal is
-``S = mean |H2|^2 - N`` over the 254 SSS REs, at least 0. The results are
+The signal power is estimated by correlating the SSS channel
+``H(n) = d_SSS(n) v(n)`` with its own neighbouring subcarriers, which the
+channel shares and the noise and the other cells' signals do not. For each
+antenna the statistics unit keeps the sum ``B(n)`` of the previous eight
+channel values (fewer at the start of the band, none for ``n = 0``), from an
+eight-word delay line and a running sum, and accumulates
+
+``C = sum over n and both antennas of H(n) conj(B(n))``,
+
+1,960 products in all. A complex multiply of 10 x 13 bits, registered after
+the products and after the sum, forms each term. The timing phase between
+subcarriers turns ``C`` but hardly shortens it, so the signal is the
+magnitude ``S = |C| / 1960``, taken as ``max(M, 7/8 M + 1/2 m)`` of the larger
+and smaller part (3 % low to 0.8 % high).
+
+The noise and interference per RE come from second differences of the same
+channel (before smoothing), ``N = mean |H(n-1) - 2 H(n) + H(n+1)|^2 / 6``,
+which removes a linear phase across subcarriers. The other cells' signals on
+the SSS REs differ from one subcarrier to the next once multiplied by the
+cell's own SSS sequence, so the second differences count them as
+interference. The differences centred within one subcarrier of the sample
+stream's DC (SSB subcarrier ``120 - SHIFT / 2`` at 15 kHz,
+``120 - SHIFT / 4`` at 30 kHz) are left out, because the ingress DC-offset
+removal notches the RE at DC and, less, its neighbours. The mean is still
+taken over 250 terms, so with the DC inside the SSS, ``N`` reads up to 2.4 %
+low. The results are
 
 * RSRP register ``= 16 S`` in SSB transform units (``RSRP = 16 S / 256``, 8
   fractional bits, the 16 for the capture's quarter scale), saturated to 32
   bits,
 * SINR register ``= floor(64 S / N)``, saturated to 65535.
+
+The signal no longer comes from the mean power less the noise estimate. At a
+low SINR that difference carried the noise estimate's whole error into the
+signal, so a cell 19 dB below the others could read 13 dB high. The
+correlation's own error is about a sixth of that (``sigma_S`` of the
+specification).
 
 Connected mode
 --------------
@@ -450,8 +473,8 @@ Measurement
 ~~~~~~~~~~~
 
 The PSS and SSS channels of every cell stream through the statistics unit as
-they arrive, with the power and second-difference noise of the SSS (254 and
-250 terms) as in a search. The PSS is left out of the noise because a
+they arrive, with the signal correlation and the second-difference noise of
+the SSS (1,960 and 250 terms) as in a search. The PSS is left out of the noise because a
 neighbour with the same N_ID2 adds a PSS that the second differences take for
 channel, so the SS-SINR of a weaker cell would read high. A neighbour's result
 is formed right after its SSS, so the statistics keep two sets of sums, one
@@ -487,6 +510,16 @@ symbol 3's packet. The field then covers a noise of up to 181 words rms,
 which is above the signal's rms at any SNR that the store's 10 bits can
 carry. With 10-bit capture words ``eref`` stays below 8, so ``E`` fits its
 field.
+
+The serving cell's ``eref`` follows the specification's rule for the PBCH
+exponent whenever MEAS0 holds a result. ``rfl_ssb_meas`` finds the highest
+set bit ``p`` of MEAS0_RSRP and offers ``eref = floor(p / 2) - 9`` (at least
+0), and the sequencer loads it for cell 0 when an occasion starts, before the
+first word arrives. The serving cell's RMS per RE then lies between 16 and 32
+10-bit words, 24 dB below the words' limit, whatever the other cells in the
+window add. Without a result the first word's exponent sets ``eref`` as for
+every other cell. The same ``eref`` scales the serving cell's RSRP and slope
+sums, so they are unchanged by the rule.
 
 The next PBCH symbol overtakes a packet that is still being read: the reads
 stop, the items already queued are sent, an abort item closes the packet if
@@ -632,7 +665,15 @@ cycles unless ``+CAP_PERIOD`` sets another period.
        result's time, RSRP and SINR (interference of the other cells
        included), tracking phase and slope, every PBCH beat (RE set, order,
        y, h and noise variance against the words the FFT model sent), the
-       final reports and the PBCH-none report
+       PBCH exponent's rule, the final reports and the PBCH-none report
+   * - ``interference``
+     - Serving cell and ``+NBRS`` neighbours ``+NBRDB`` dB above or below it
+       on the same SSS REs, SHARE 0, eight occasions with PBCH jobs. Every
+       RSRP and SINR against the specification's result bounds, with the
+       other cells counted as interference, and every PBCH packet's exponent
+       against the rule from MEAS0_RSRP at the occasion's start. One line has
+       a neighbour 10 dB above the serving cell, one has two neighbours about
+       19 dB below it
    * - ``pbch_drop``
      - Control stream held through one occasion: exactly one packet closed
        by an abort beat, one drop, the other occasions complete
@@ -711,12 +752,6 @@ Limitations
   search with a carrier phase (the unit test ``carrier`` does).
 * The PBCH noise variance has a resolution of one word squared, so at a
   signal to noise above about 35 dB it reads only a few units.
-* The second-difference noise estimate does not see all of the interference
-  of an overlapping SSB of another cell, so the SS-SINR of a neighbour
-  measured below about -7 dB reads high (4.5 to 5.6 dB in the top-level test
-  ``ssb_neighbours``, inside the specification's bounds). ``neighbours_s14``
-  read 3.3 dB high at -6 dB before the noise was taken from the SSS alone,
-  and passes on this revision.
 * With a 15 kHz SSB the PSS and SSS span 1.9 MHz, so paths less than about
   16 samples apart are not resolved by their slope, and the average with the
   PBCH DMRS slope removes only part of that error. In a floating-point model

@@ -217,7 +217,7 @@ module rfl_ssb_detect (
   localparam integer STATS_SETS = 2;
   localparam integer ORDER_W = RFL_NCELL * CELL_W;
   localparam integer RAM_AW = 8;
-  localparam integer POW_W = 28;
+  localparam integer COR_W = 32;
   localparam integer NOISE_W = 29;
   localparam integer SLOPE_W = 30;
   localparam integer SUM_W = 29;
@@ -509,7 +509,8 @@ module rfl_ssb_detect (
   // neighbour need a set each
   wire stats_set = job_conn && (job_cell != 3'd0);
   wire stats_busy;
-  wire [STATS_SETS*POW_W-1:0] stats_pow;
+  wire [STATS_SETS*COR_W-1:0] stats_cor_re;
+  wire [STATS_SETS*COR_W-1:0] stats_cor_im;
   wire [STATS_SETS*NOISE_W-1:0] stats_noise;
   wire [SLOPE_W-1:0] stats_slope_re;
   wire [SLOPE_W-1:0] stats_slope_im;
@@ -535,7 +536,8 @@ module rfl_ssb_detect (
       .stats_clear_cell (stats_clear_nbr),
       .stats_clear_slope(stats_clear_slope),
       .stats_busy       (stats_busy),
-      .stats_pow        (stats_pow),
+      .stats_cor_re     (stats_cor_re),
+      .stats_cor_im     (stats_cor_im),
       .stats_noise      (stats_noise),
       .stats_slope_re   (stats_slope_re),
       .stats_slope_im   (stats_slope_im)
@@ -675,7 +677,8 @@ module rfl_ssb_detect (
       .ssb_l8         (ctl_ssb_l8),
       .sss_best_corr  (sss_best_corr),
       .sss_norm       (sss_norm),
-      .stats_pow      (stats_pow[stats_set*POW_W+:POW_W]),
+      .stats_cor_re   (stats_cor_re[stats_set*COR_W+:COR_W]),
+      .stats_cor_im   (stats_cor_im[stats_set*COR_W+:COR_W]),
       .stats_noise    (stats_noise[stats_set*NOISE_W+:NOISE_W]),
       .stats_slope_re (stats_slope_re),
       .stats_slope_im (stats_slope_im),
@@ -803,6 +806,8 @@ module rfl_ssb_detect (
   wire pb_release;
   wire pb_store_busy;
   wire [RFL_EXP_W-1:0] serv_eref;
+  wire meas_serv_eref_valid;
+  wire [RFL_EXP_W-1:0] meas_serv_eref;
 
   rfl_ssb_seq u_seq (
       .clk               (clk),
@@ -896,6 +901,8 @@ module rfl_ssb_detect (
       .pb_release        (pb_release),
       .pb_store_busy     (pb_store_busy),
       .serv_eref         (serv_eref),
+      .meas_serv_eref_valid(meas_serv_eref_valid),
+      .meas_serv_eref    (meas_serv_eref),
       .pb_busy           (pb_busy)
   );
 
@@ -1071,7 +1078,9 @@ module rfl_ssb_detect (
       .ssb_trk_valid   (ssb_trk_valid),
       .ssb_trk_phase   (ssb_trk_phase),
       .ssb_trk_slope   (ssb_trk_slope),
-      .ssb_trk_time    (ssb_trk_time)
+      .ssb_trk_time    (ssb_trk_time),
+      .meas_serv_eref_valid(meas_serv_eref_valid),
+      .meas_serv_eref  (meas_serv_eref)
   );
 
   // Working store and the users of its ports

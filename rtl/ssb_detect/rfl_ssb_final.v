@@ -15,7 +15,8 @@ module rfl_ssb_final (
     ssb_l8,
     sss_best_corr,
     sss_norm,
-    stats_pow,
+    stats_cor_re,
+    stats_cor_im,
     stats_noise,
     stats_slope_re,
     stats_slope_im,
@@ -43,7 +44,7 @@ module rfl_ssb_final (
   `include "rfl_defs.vh"
 
   localparam integer SSS_W = 29;
-  localparam integer POW_W = 28;
+  localparam integer COR_W = 32;
   localparam integer NOISE_W = 29;
   localparam integer SLOPE_W = 30;
   localparam integer ACC_W = 29;
@@ -61,8 +62,9 @@ module rfl_ssb_final (
   localparam signed [ANG_W-1:0] FINE_ADVANCE_30 = 16'sd16384;
   localparam signed [TAU_W-1:0] TAU_ADVANCE = 20'sd8192;
 
-  // 2^24 / 254 SSS REs and 2^24 / (6 * 250) second differences of the SSS
-  localparam [16:0] POW_SCALE = 17'd66052;
+  // 2^24 / 1960 lag products and 2^24 / (6 * 250) second differences of
+  // the SSS
+  localparam [13:0] COR_SCALE = 14'd8560;
   localparam [16:0] NOISE_SCALE = 17'd11185;
   // 64 * 2^16 / 548, the phase over two SSB symbols to NCO_FREQ units
   localparam [12:0] FFO_SCALE = 13'd7654;
@@ -77,6 +79,8 @@ module rfl_ssb_final (
   localparam [STATE_W-1:0] ST_POWER2 = 4'd6;
   localparam [STATE_W-1:0] ST_POWER3 = 4'd7;
   localparam [STATE_W-1:0] ST_SINR = 4'd8;
+  localparam [STATE_W-1:0] ST_POWER4 = 4'd9;
+  localparam [STATE_W-1:0] ST_POWER5 = 4'd10;
 
   input wire clk;
   input wire rst_n;
@@ -92,7 +96,8 @@ module rfl_ssb_final (
   input wire ssb_l8;
   input wire [SSS_W-1:0] sss_best_corr;
   input wire [SSS_W-1:0] sss_norm;
-  input wire [POW_W-1:0] stats_pow;
+  input wire [COR_W-1:0] stats_cor_re;
+  input wire [COR_W-1:0] stats_cor_im;
   input wire [NOISE_W-1:0] stats_noise;
   input wire [SLOPE_W-1:0] stats_slope_re;
   input wire [SLOPE_W-1:0] stats_slope_im;
@@ -295,13 +300,20 @@ module rfl_ssb_final (
   wire signed [RFL_TIME_W-1:0] ffo_rot = ssb_mu ? {{2{fin_rot[15]}}, fin_rot, 14'b0} :
       {{3{fin_rot[15]}}, fin_rot, 13'b0};
 
-  // Signal and noise per RE with 8 fractional bits, internal units
-  // The power register is reused for the signal once the noise is known
+  // Signal and noise per RE with 8 fractional bits, internal units. The
+  // signal is the magnitude of the lag correlation, max(M, 7/8 M + 1/2 m)
+  // of its larger and smaller parts, within 3 % below and 0.8 % above.
+  // The two part registers hold the magnitudes, then the larger and the
+  // smaller part. The signal register holds the magnitude before its scaling.
+  reg [COR_W-1:0] cor_large;
+  reg [COR_W-1:0] cor_small;
   reg [PWR_W-1:0] signal8;
-  reg [PWR_W-1:0] noise8;
+  reg [DIV_DEN_W-1:0] noise8;
+  wire [COR_W-1:0] cor_blend = cor_large - {3'd0, cor_large[COR_W-1:3]} + {1'd0, cor_small[COR_W-1:1]};
+  wire cor_use_blend = (cor_small >= {2'd0, cor_large[COR_W-1:2]});
   // The low 16 bits of both products are the dropped fraction
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PWR_W+16:0] pow_wide = stats_pow * POW_SCALE;
+  wire [COR_W+13:0] signal_wide = signal8[COR_W-1:0] * COR_SCALE;
   wire [PWR_W+16:0] noise_wide = stats_noise * NOISE_SCALE;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -372,7 +384,9 @@ module rfl_ssb_final (
         ST_TIME2:  fin_state <= ST_POWER;
         ST_POWER:  fin_state <= ST_POWER2;
         ST_POWER2: fin_state <= ST_POWER3;
-        ST_POWER3: begin
+        ST_POWER3: fin_state <= ST_POWER4;
+        ST_POWER4: fin_state <= ST_POWER5;
+        ST_POWER5: begin
           fin_state <= ST_SINR;
           div_start <= 1'b1;
         end
@@ -419,13 +433,21 @@ module rfl_ssb_final (
           pss_offset;
     end
     if (fin_state == ST_POWER) begin
-      signal8 <= pow_wide[PWR_W+15:16];
-      noise8  <= noise_wide[PWR_W+15:16];
+      cor_large <= stats_cor_re[COR_W-1] ? -stats_cor_re : stats_cor_re;
+      cor_small <= stats_cor_im[COR_W-1] ? -stats_cor_im : stats_cor_im;
+      noise8 <= noise_wide[DIV_DEN_W+15:16];
     end
     if (fin_state == ST_POWER2) begin
-      signal8 <= (signal8 > noise8) ? signal8 - noise8 : {PWR_W{1'b0}};
+      cor_large <= (cor_large >= cor_small) ? cor_large : cor_small;
+      cor_small <= (cor_large >= cor_small) ? cor_small : cor_large;
     end
     if (fin_state == ST_POWER3) begin
+      signal8 <= {{(PWR_W - COR_W) {1'b0}}, cor_use_blend ? cor_blend : cor_large};
+    end
+    if (fin_state == ST_POWER4) begin
+      signal8 <= {{(PWR_W - COR_W + 2) {1'b0}}, signal_wide[COR_W+13:16]};
+    end
+    if (fin_state == ST_POWER5) begin
       fin_rsrp <= rsrp_over ? {RFL_RSRP_W{1'b1}} : rsrp_scaled[RFL_RSRP_W-1:0];
     end
     if ((fin_state == ST_SINR) && div_done) begin
@@ -439,7 +461,7 @@ module rfl_ssb_final (
       div_den = {{(DIV_DEN_W - SSS_W) {1'b0}}, sss_norm};
     end else begin
       div_num = {2'b0, signal8, 6'd0};
-      div_den = noise8[DIV_DEN_W-1:0];
+      div_den = noise8;
     end
   end
 

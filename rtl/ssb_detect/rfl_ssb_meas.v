@@ -29,7 +29,9 @@ module rfl_ssb_meas #(
     ssb_trk_valid,
     ssb_trk_phase,
     ssb_trk_slope,
-    ssb_trk_time
+    ssb_trk_time,
+    meas_serv_eref_valid,
+    meas_serv_eref
 );
 
   `include "rfl_defs.vh"
@@ -65,6 +67,8 @@ module rfl_ssb_meas #(
   output reg [RFL_TRK_REF_W-1:0] ssb_trk_phase;
   output reg [RFL_TRK_REF_W-1:0] ssb_trk_slope;
   output reg [RFL_TIME_W-1:0] ssb_trk_time;
+  output reg meas_serv_eref_valid;
+  output reg [RFL_EXP_W-1:0] meas_serv_eref;
 
   reg [RFL_TIME_W-1:0] res_time[0:RFL_NCELL-1];
   reg [RFL_RSRP_W-1:0] res_rsrp[0:RFL_NCELL-1];
@@ -123,6 +127,45 @@ module rfl_ssb_meas #(
       assign ssb_meas_count[g*RFL_MEAS_CNT_W+:RFL_MEAS_CNT_W] = res_count[g];
     end
   endgenerate
+
+  // PBCH scale from the serving cell's RSRP R: E = floor(p / 2) - 6 with p
+  // the highest set bit of R, at least 3, and the reference exponent E - 3
+  localparam integer TOP_W = 5;
+  localparam [RFL_EXP_W-1:0] EREF_BASE = 4'd9;
+
+  function [TOP_W-1:0] top_bit;
+    input [RFL_RSRP_W-1:0] value;
+    integer b;
+    begin
+      top_bit = {TOP_W{1'b0}};
+      for (b = 0; b < RFL_RSRP_W; b = b + 1) begin
+        if (value[b]) begin
+          top_bit = b[TOP_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Bit 0 of the position does not change floor(p / 2)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TOP_W-1:0] serv_top = top_bit(res_rsrp[0]);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RFL_EXP_W-1:0] serv_half = serv_top[TOP_W-1:1];
+  wire [RFL_EXP_W-1:0] serv_eref_raw = (serv_half > EREF_BASE) ? serv_half - EREF_BASE :
+      {RFL_EXP_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_serv_eref_valid <= 1'b0;
+      meas_serv_eref <= {RFL_EXP_W{1'b0}};
+    end else if (srst) begin
+      meas_serv_eref_valid <= 1'b0;
+      meas_serv_eref <= {RFL_EXP_W{1'b0}};
+    end else begin
+      meas_serv_eref_valid <= ssb_meas_valid[0] && (res_rsrp[0] != {RFL_RSRP_W{1'b0}});
+      meas_serv_eref <= serv_eref_raw;
+    end
+  end
 
   // Tracking references, each scaled by a power of two so that its larger
   // part fills the 16-bit field

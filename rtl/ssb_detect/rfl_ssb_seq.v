@@ -92,6 +92,8 @@ module rfl_ssb_seq (
     pb_release,
     pb_store_busy,
     serv_eref,
+    meas_serv_eref_valid,
+    meas_serv_eref,
     pb_busy
 );
 
@@ -222,6 +224,8 @@ module rfl_ssb_seq (
   output reg pb_release;
   input wire pb_store_busy;
   output wire [RFL_EXP_W-1:0] serv_eref;
+  input wire meas_serv_eref_valid;
+  input wire [RFL_EXP_W-1:0] meas_serv_eref;
   input wire pb_busy;
 
   reg [STATE_W-1:0] seq_state;
@@ -539,7 +543,10 @@ module rfl_ssb_seq (
               order <= occ_order;
               cell_on <= occ_cells;
               cell_skip <= {RFL_NCELL{1'b0}};
-              cell_eref_set <= {RFL_NCELL{1'b0}};
+              // The serving cell's scale comes from its last RSRP when it has
+              // one, so that a stronger cell does not coarsen its PBCH
+              cell_eref_set <= {{(RFL_NCELL - 1) {1'b0}}, meas_serv_eref_valid};
+              cell_eref[0] <= meas_serv_eref;
               shared_first <= (occ_order[CELL_W-1:0] != 3'd0);
               pick_sym <= 2'd0;
               pick_slot <= 3'd0;

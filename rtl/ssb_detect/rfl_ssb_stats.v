@@ -1,4 +1,4 @@
-// SSB channel power, noise and phase slope
+// SSB signal correlation, noise and phase slope
 
 module rfl_ssb_stats #(
     parameter integer NCELL  = 5,
@@ -21,7 +21,8 @@ module rfl_ssb_stats #(
     stats_clear_cell,
     stats_clear_slope,
     stats_busy,
-    stats_pow,
+    stats_cor_re,
+    stats_cor_im,
     stats_noise,
     stats_slope_re,
     stats_slope_im
@@ -31,8 +32,11 @@ module rfl_ssb_stats #(
 
   localparam integer IQ_W = RFL_SSB_IQ_W;
   localparam integer PROD_W = 2 * IQ_W;
-  localparam integer POW_W = 28;
   localparam integer NOISE_W = 29;
+  localparam integer LAGS = 8;
+  localparam integer BOX_W = IQ_W + 3;
+  localparam integer COR_PROD_W = IQ_W + BOX_W;
+  localparam integer COR_W = 32;
   localparam integer SLOPE_W = 30;
   localparam integer LINE_DEPTH = 32;
   localparam integer LINE_AW = 5;
@@ -59,7 +63,8 @@ module rfl_ssb_stats #(
   input wire [CELL_W-1:0] stats_clear_cell;
   input wire stats_clear_slope;
   output wire stats_busy;
-  output wire [NCELL*POW_W-1:0] stats_pow;
+  output wire [NCELL*COR_W-1:0] stats_cor_re;
+  output wire [NCELL*COR_W-1:0] stats_cor_im;
   output wire [NCELL*NOISE_W-1:0] stats_noise;
   output reg signed [SLOPE_W-1:0] stats_slope_re;
   output reg signed [SLOPE_W-1:0] stats_slope_im;
@@ -124,6 +129,40 @@ module rfl_ssb_stats #(
       .ram_rdata(line_rdata)
   );
 
+  // Sum of the previous eight words of the antenna, for the lag
+  // correlation of the signal power
+  reg [RFL_SSB_CPLX_W-1:0] lag_line[0:LAGS-1];
+  reg signed [BOX_W-1:0] box_re;
+  reg signed [BOX_W-1:0] box_im;
+  wire signed [BOX_W-1:0] box_use_re = s_first ? {BOX_W{1'b0}} : box_re;
+  wire signed [BOX_W-1:0] box_use_im = s_first ? {BOX_W{1'b0}} : box_im;
+  wire box_drop = (cur_n >= LAGS[N_W-1:0]);
+  wire [RFL_SSB_CPLX_W-1:0] box_old = box_drop ? lag_line[LAGS-1] : {RFL_SSB_CPLX_W{1'b0}};
+  wire signed [BOX_W-1:0] s_hi_ext = {{(BOX_W - IQ_W) {s_h[IQ_W-1]}}, s_h[IQ_W-1:0]};
+  wire signed [BOX_W-1:0] s_hq_ext = {
+    {(BOX_W - IQ_W) {s_h[RFL_SSB_CPLX_W-1]}}, s_h[RFL_SSB_CPLX_W-1:IQ_W]
+  };
+  wire signed [BOX_W-1:0] old_i_ext = {{(BOX_W - IQ_W) {box_old[IQ_W-1]}}, box_old[IQ_W-1:0]};
+  wire signed [BOX_W-1:0] old_q_ext = {
+    {(BOX_W - IQ_W) {box_old[RFL_SSB_CPLX_W-1]}}, box_old[RFL_SSB_CPLX_W-1:IQ_W]
+  };
+  reg signed [BOX_W-1:0] p1_box_re;
+  reg signed [BOX_W-1:0] p1_box_im;
+  integer l;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      lag_line[0] <= s_h;
+      for (l = 1; l < LAGS; l = l + 1) begin
+        lag_line[l] <= lag_line[l-1];
+      end
+      box_re <= box_use_re + s_hi_ext - old_i_ext;
+      box_im <= box_use_im + s_hq_ext - old_q_ext;
+      p1_box_re <= box_use_re;
+      p1_box_im <= box_use_im;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
@@ -172,8 +211,10 @@ module rfl_ssb_stats #(
   reg p2_pow;
   reg p2_noise;
   reg p2_slope;
-  reg signed [PROD_W-1:0] p2_pow_i;
-  reg signed [PROD_W-1:0] p2_pow_q;
+  reg signed [COR_PROD_W-1:0] p2_cor_a;
+  reg signed [COR_PROD_W-1:0] p2_cor_b;
+  reg signed [COR_PROD_W-1:0] p2_cor_c;
+  reg signed [COR_PROD_W-1:0] p2_cor_d;
   reg signed [PROD_W-1:0] p2_diff_i;
   reg signed [PROD_W-1:0] p2_diff_q;
   reg signed [PROD_W-1:0] p2_ll;
@@ -199,8 +240,10 @@ module rfl_ssb_stats #(
       p2_pow <= p1_pow;
       p2_noise <= p1_noise;
       p2_slope <= p1_slope;
-      p2_pow_i <= p1_hi * p1_hi;
-      p2_pow_q <= p1_hq * p1_hq;
+      p2_cor_a <= p1_hi * p1_box_re;
+      p2_cor_b <= p1_hq * p1_box_im;
+      p2_cor_c <= p1_hq * p1_box_re;
+      p2_cor_d <= p1_hi * p1_box_im;
       p2_diff_i <= p1_di * p1_di;
       p2_diff_q <= p1_dq * p1_dq;
       p2_ll <= p1_li * p1_hi;
@@ -216,7 +259,8 @@ module rfl_ssb_stats #(
   reg p3_pow;
   reg p3_noise;
   reg p3_slope;
-  reg [PROD_W:0] p3_pow_sum;
+  reg signed [COR_PROD_W:0] p3_cor_re;
+  reg signed [COR_PROD_W:0] p3_cor_im;
   reg [PROD_W:0] p3_diff_sum;
   reg signed [PROD_W:0] p3_re;
   reg signed [PROD_W:0] p3_im;
@@ -237,41 +281,48 @@ module rfl_ssb_stats #(
       p3_pow <= p2_pow;
       p3_noise <= p2_noise;
       p3_slope <= p2_slope;
-      p3_pow_sum <= $unsigned(p2_pow_i) + $unsigned(p2_pow_q);
+      p3_cor_re <= p2_cor_a + p2_cor_b;
+      p3_cor_im <= p2_cor_c - p2_cor_d;
       p3_diff_sum <= $unsigned(p2_diff_i) + $unsigned(p2_diff_q);
       p3_re <= p2_ll + p2_qq;
       p3_im <= p2_ql - p2_lq;
     end
   end
 
-  // Stage 4: per-cell sums
-  reg [POW_W-1:0] acc_pow[0:NCELL-1];
+  // Stage 4: per-cell sums, the lag correlation H(n) conj(sum of H(n-1) to
+  // H(n-8)) for the signal power
+  reg signed [COR_W-1:0] acc_cor_re[0:NCELL-1];
+  reg signed [COR_W-1:0] acc_cor_im[0:NCELL-1];
   reg [NOISE_W-1:0] acc_noise[0:NCELL-1];
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (c = 0; c < NCELL; c = c + 1) begin
-        acc_pow[c]   <= {POW_W{1'b0}};
-        acc_noise[c] <= {NOISE_W{1'b0}};
+        acc_cor_re[c] <= {COR_W{1'b0}};
+        acc_cor_im[c] <= {COR_W{1'b0}};
+        acc_noise[c]  <= {NOISE_W{1'b0}};
       end
       stats_slope_re <= {SLOPE_W{1'b0}};
       stats_slope_im <= {SLOPE_W{1'b0}};
     end else if (srst) begin
       for (c = 0; c < NCELL; c = c + 1) begin
-        acc_pow[c]   <= {POW_W{1'b0}};
-        acc_noise[c] <= {NOISE_W{1'b0}};
+        acc_cor_re[c] <= {COR_W{1'b0}};
+        acc_cor_im[c] <= {COR_W{1'b0}};
+        acc_noise[c]  <= {NOISE_W{1'b0}};
       end
       stats_slope_re <= {SLOPE_W{1'b0}};
       stats_slope_im <= {SLOPE_W{1'b0}};
     end else begin
       for (c = 0; c < NCELL; c = c + 1) begin
         if (stats_clear && (stats_clear_all || (stats_clear_cell == c[CELL_W-1:0]))) begin
-          acc_pow[c]   <= {POW_W{1'b0}};
-          acc_noise[c] <= {NOISE_W{1'b0}};
+          acc_cor_re[c] <= {COR_W{1'b0}};
+          acc_cor_im[c] <= {COR_W{1'b0}};
+          acc_noise[c]  <= {NOISE_W{1'b0}};
         end else if (p3_valid && (p3_cell == c[CELL_W-1:0])) begin
           if (p3_pow) begin
-            acc_pow[c] <= acc_pow[c] + {{(POW_W - PROD_W - 1) {1'b0}}, p3_pow_sum};
+            acc_cor_re[c] <= acc_cor_re[c] + {{(COR_W - COR_PROD_W - 1) {p3_cor_re[COR_PROD_W]}}, p3_cor_re};
+            acc_cor_im[c] <= acc_cor_im[c] + {{(COR_W - COR_PROD_W - 1) {p3_cor_im[COR_PROD_W]}}, p3_cor_im};
           end
           if (p3_noise) begin
             acc_noise[c] <= acc_noise[c] + {{(NOISE_W - PROD_W - 1) {1'b0}}, p3_diff_sum};
@@ -291,7 +342,8 @@ module rfl_ssb_stats #(
   genvar g;
   generate
     for (g = 0; g < NCELL; g = g + 1) begin : g_out
-      assign stats_pow[g*POW_W+:POW_W] = acc_pow[g];
+      assign stats_cor_re[g*COR_W+:COR_W] = acc_cor_re[g];
+      assign stats_cor_im[g*COR_W+:COR_W] = acc_cor_im[g];
       assign stats_noise[g*NOISE_W+:NOISE_W] = acc_noise[g];
     end
   endgenerate

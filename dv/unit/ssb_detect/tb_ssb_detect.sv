@@ -1506,6 +1506,27 @@ module tb_ssb_detect;
     return $atan2(im, re);
   endfunction
 
+  // PBCH exponent of each occasion by the specification's rule, from
+  // MEAS0_RSRP when the occasion starts: E = floor(p / 2) - 6, at least 3,
+  // with p the highest set bit. Without a serving result E is not checked.
+  int occ_exp_rule[$];
+  bit spec_bounds;
+  real spec_sinr_err_max;
+  always @(posedge clk) begin
+    if (rst_n && !srst && u_dut.pb_occ_start) begin
+      logic [31:0] r;
+      int top;
+      int e;
+      r = ssb_meas_rsrp[31:0];
+      top = -1;
+      for (int b = 0; b < 32; b++) if (r[b]) top = b;
+      e = top / 2 - 6;
+      if (e < 3) e = 3;
+      if (e > 15) e = 15;
+      occ_exp_rule.push_back((ssb_meas_valid[0] && top >= 0) ? e : -100);
+    end
+  end
+
   // The cell of a posted result, one cycle ahead of the result strobes
   int post_cell;
   always @(posedge clk) begin
@@ -1576,6 +1597,7 @@ module tb_ssb_detect;
     meas_log.delete();
     trk_log.delete();
     pkt_log.delete();
+    occ_exp_rule.delete();
     none_log.delete();
     final_ctx_log.delete();
     drop_count = 0;
@@ -1674,6 +1696,33 @@ module tb_ssb_detect;
     ctl_serv_en = 1'b0;
   endtask
 
+  // RSRP and SINR against the bounds of the Interface specification, section
+  // Result bounds, in register units: the signal estimate's deviation
+  // sigma_S, 0.89 and 1.01 for the passband and the magnitude, 0.64 and 1.36
+  // for the noise estimate, one LSB
+  task automatic check_meas_bound(input int o, input int cidx, input real s, input real n,
+                                  input real rsrp, input real sinr);
+    real rho = s / n;
+    real sigma_s = s * $sqrt(2.0 / (254.0 * rho) + 1.0 / (4064.0 * rho * rho));
+    real rsrp_lo = 0.89 * s - 4.0 * sigma_s - 1.0;
+    real rsrp_hi = 1.01 * (s + 4.0 * sigma_s) + 1.0;
+    real sinr_lo = (0.89 * s - 4.0 * sigma_s) / (1.36 * n) - 1.0 / 64.0;
+    real sinr_hi = 1.01 * (s + 4.0 * sigma_s) / (0.64 * n) + 1.0 / 64.0;
+    real err_db = 10.0 * $log10((sinr + 1.0e-3) / rho);
+    if (sinr_hi > 1023.98) sinr_hi = 1023.98;
+    if (fabs(err_db) > spec_sinr_err_max) spec_sinr_err_max = fabs(err_db);
+    $display("occasion %0d cell %0d: SINR %.2f dB against %.2f dB (bound %.2f to %.2f dB), RSRP %.0f against %.0f",
+             o, cidx, 10.0 * $log10(sinr + 1.0e-3), 10.0 * $log10(rho),
+             10.0 * $log10((sinr_lo > 1.0e-3) ? sinr_lo : 1.0e-3), 10.0 * $log10(sinr_hi), rsrp, s);
+    if (rsrp < rsrp_lo || rsrp > rsrp_hi)
+      fail($sformatf("occasion %0d cell %0d RSRP %.0f outside %.0f to %.0f", o, cidx, rsrp, rsrp_lo,
+                     rsrp_hi));
+    if (sinr < sinr_lo || sinr > sinr_hi)
+      fail($sformatf("occasion %0d cell %0d SINR %.3f outside %.3f to %.3f (model %.4f)", o, cidx,
+                     sinr, sinr_lo, sinr_hi, rho));
+    checks++;
+  endtask
+
   // Checks of a connected run against the truth
   task automatic connected_check(input int nocc, input int nnbr, input int pbch_mask,
                                  input bit expect_all, input real snr_db, input int hold_mask,
@@ -1703,6 +1752,10 @@ module tb_ssb_detect;
         for (int c = 0; c <= nnbr; c++) if (c != m.cidx) interf += true_rsrp_reg(occ_cell[o][c]);
         sinr_true = rsrp_true / interf;
         seen[m.cidx]++;
+        if (spec_bounds) begin
+          check_meas_bound(o, m.cidx, rsrp_true, interf, m.rsrp, m.sinr);
+          continue;
+        end
         // A cell far below the others is counted, its values are not checked
         if (sinr_true < 0.25 || skip_values) continue;
         if (err > rsrp_tol || err < -rsrp_tol)
@@ -1802,6 +1855,12 @@ module tb_ssb_detect;
     if (!sent.exists(a0)) begin
       fail($sformatf("occasion %0d symbol %0d was not transformed", o, sym));
       return;
+    end
+    if (o < occ_exp_rule.size() && occ_exp_rule[o] != -100) begin
+      if (e_pkt != occ_exp_rule[o])
+        fail($sformatf("occasion %0d symbol %0d exponent %0d, rule %0d", o, sym, e_pkt,
+                       occ_exp_rule[o]));
+      checks++;
     end
     if (pkt.first_user[10:9] != 2'd2 || pkt.first_user[7:0] != 8'(16 + o) || pkt.first_user[8] ||
         pkt.user[10:9] != 2'd2 || pkt.user[7:0] != 8'(16 + o))
@@ -2188,6 +2247,25 @@ module tb_ssb_detect;
             fail($sformatf("neighbour %0d not measured after occasion %0d", j, last_seen[j]));
         end
         checks++;
+      end
+      "interference": begin
+        // Neighbours NBRDB below or above the serving cell on the same SSS
+        // REs; every result is held to the specification's bounds, with the
+        // other cells counted as interference
+        int nocc;
+        int nnbr;
+        real nbr_db;
+        nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+        if (!$value$plusargs("NBRS=%d", nnbr)) nnbr = 1;
+        if (!$value$plusargs("NBRDB=%f", nbr_db)) nbr_db = 10.0;
+        setup(0, 0, 0);
+        spec_bounds = 1'b1;
+        spec_sinr_err_max = 0.0;
+        connected_run(nocc, nnbr, 0, (1 << nocc) - 1, 20.0, 1, nbr_db, 0);
+        connected_check(nocc, nnbr, (1 << nocc) - 1, 1'b1, 20.0, 0, 1'b0);
+        spec_bounds = 1'b0;
+        $display("interference: %0d neighbours at %.1f dB, largest SINR error %.2f dB", nnbr, nbr_db,
+                 spec_sinr_err_max);
       end
       "share_early": begin
         // One neighbour whose SSB ends 600 samples before the serving cell's,
