@@ -21,22 +21,20 @@ VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique
 	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
 	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
-# The test command CI runs. Lint, elab and the mutants run beside the tests,
-# the mutants at a lower priority so that the long top-level runs go first.
-# Their logs are printed when everything has finished.
+# The test command CI runs. Lint and elab run beside the tests and their
+# logs are printed when everything has finished. The mutant rows are run
+# before each release with `make mutants`.
 check:
 	@mkdir -p $(BUILD)
-	@echo "check: lint, elab and mutants started in the background, logs in $(BUILD)"
+	@echo "check: lint and elab started in the background, logs in $(BUILD)"
 	@BUILD=$(BUILD) scripts/lint.sh > $(BUILD)/lint.log 2>&1 & lint_pid=$$!; \
 	BUILD=$(BUILD) scripts/elab.sh > $(BUILD)/elab.log 2>&1 & elab_pid=$$!; \
-	BUILD=$(BUILD) nice -n 10 python3 scripts/mutants.py run > $(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
 	BUILD=$(BUILD) scripts/test_all.sh; test_rc=$$?; \
 	wait $$lint_pid; lint_rc=$$?; \
 	wait $$elab_pid; elab_rc=$$?; \
-	wait $$mutants_pid; mutants_rc=$$?; \
-	cat $(BUILD)/lint.log $(BUILD)/elab.log $(BUILD)/mutants.log; \
-	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
-	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
+	cat $(BUILD)/lint.log $(BUILD)/elab.log; \
+	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc"; \
+	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ]
 
 .PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 

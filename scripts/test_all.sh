@@ -8,6 +8,7 @@ jobs=${JOBS:-$(nproc)}
 units="control ingress symbol_timing fft buffers seqgen chest pdcch equalizer pss_search ssb_detect tracking"
 pass=0
 fail=0
+known=0
 
 # Top-level build on every core, then its lines, which hold most of the
 # simulation time, so they start first and run at full priority
@@ -41,7 +42,7 @@ for u in $units; do
   if [[ $rc != 0 && $f == 0 ]]; then
     f=1
   fi
-  pass=$((pass + p)); fail=$((fail + f))
+  pass=$((pass + p)); fail=$((fail + f)); known=$((known + k))
   echo "test: unit $u: $p passed, $f failed, $k known"
   [[ $f != 0 ]] && tail -30 "$build/test_$u.log" | sed 's/^/      /'
 done
@@ -67,7 +68,7 @@ else
   tail -30 $build/test_top.log | sed 's/^/      /'
 fi
 grep -E "^(PASS|FAIL|KNOWN) " $build/test_top.log | sed 's/^/      /'
-pass=$((pass + p)); fail=$((fail + f))
+pass=$((pass + p)); fail=$((fail + f)); known=$((known + k))
 echo "test: top: $p passed, $f failed, $k known"
 
 # Target figures summed over the parallel top-level runs; a missed target
@@ -80,7 +81,7 @@ run_figure() {
   if [[ $rc == 0 ]]; then
     pass=$((pass + 1)); echo "test: figure $name met"
   elif [[ $rc == 3 ]] && grep -q "^figure_$name " dv/tb/known_issues.txt; then
-    echo "test: figure $name missed (listed known issue)"
+    known=$((known + 1)); echo "test: figure $name missed (listed known issue)"
   else
     fail=$((fail + 1)); echo "test: figure $name FAILED"
   fi
@@ -88,5 +89,7 @@ run_figure() {
 run_figure cellsearch python3 dv/py/cellsearch_figure.py "$build/top"
 run_figure sinr python3 scripts/sinr_target.py "$build/top"
 
-echo "test: $pass passed, $fail failed"
+# Totals, also kept for the closing line of CI
+echo "$pass $fail $known" > "$build/test_summary"
+echo "test: $((pass + fail + known)) tests, $pass passed, $fail failed, $known known"
 [[ $fail == 0 ]]
