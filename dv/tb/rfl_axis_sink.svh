@@ -65,7 +65,8 @@ class rfl_axis_sink;
         stall_cycles++;
       end
 
-      // Draw the next ready value, applied just after the edge
+      // Draw the next ready value, applied in the middle of the cycle with
+      // the other inputs rather than in a time slot of its own
       if (hold_low) next = 1'b0;
       else if (hold_high || ready_pct >= 100) next = 1'b1;
       else if (run_left > 0) begin
@@ -76,10 +77,10 @@ class rfl_axis_sink;
         run_left = rng.range(0, max_run - 1);
       end
       if (next != ready) begin
-        #2;
+        #(rfl_clock::Period - rfl_clock::Rise + 1);
         vif.tready = next;
         ready = next;
-        #(rfl_clock::Period - 2);
+        #(rfl_clock::Rise - 1);
       end else #(rfl_clock::Period);
     end
   endtask

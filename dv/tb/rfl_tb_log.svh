@@ -52,8 +52,9 @@ endfunction
 
 // Timed waits against the 2170 ps clock. Class processes sleep on delays
 // instead of waiting on interface signals, because Verilator re-evaluates
-// every such wait on each evaluation. Inputs change at the falling edge and
-// outputs are sampled 1 ps before the rising edge.
+// every such wait on each evaluation. Inputs change in the middle of the
+// cycle (to_fall) and outputs are sampled 1 ps before the rising edge, in
+// the time slot where tb_top lets the clock fall.
 class rfl_clock;
   localparam longint Period = 2170;
   localparam longint Rise = 1085;

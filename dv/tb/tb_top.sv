@@ -6,8 +6,17 @@ module tb_top;
 
   logic clk = 1'b0;
 
-  // Generate the 460.8 MHz clock
-  always #1085 clk = ~clk;
+  // Generate the 460.8 MHz clock. Only its rising edge is used, so it falls
+  // 1 ps before the next rise, in the time slot where the testbench samples,
+  // which saves the simulator a time slot per cycle.
+  initial begin
+    #1085;
+    forever begin
+      clk = 1'b1;
+      #2169 clk = 1'b0;
+      #1;
+    end
+  end
 
   rfl_sys_if sys_if (.clk(clk));
   rfl_apb_if apb_if (.clk(clk));
