@@ -13,7 +13,7 @@ known=0
 # Top-level build on every core, then its lines, which hold most of the
 # simulation time, so they start first and run at full priority
 echo "test: top-level build and tests started in the background"
-VL_BUILD_JOBS=$jobs make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1 &
+RUN_JOBS=${RUN_JOBS:-$jobs} VL_BUILD_JOBS=$jobs make --no-print-directory BUILD=$build test-top > "$build/test_top.log" 2>&1 &
 top_pid=$!
 
 # Cross-checks outside the simulator, beside the tests at a lower priority
