@@ -28,23 +28,43 @@ To run one test by hand after a build::
 Running the whole check
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make check`` runs everything that CI runs. The top-level build starts first
-with one compile job per core, and its lines follow at full priority in list
-order, which puts the longest lines first. Lint and elab run beside the
-build. The unit builds and tests, two runs per unit at a time, and the
-cross-checks run at nice 5, and the mutant rows at nice 10. Every run has a
-wall-time limit of 900 seconds (``RUN_TIMEOUT``), 3,600 seconds for a mutant
-run, and a run that reaches it fails as timed out. Keep the long lines at the
-head of ``dv/tb/tests.txt`` when you add tests.
+``make check`` runs what CI runs: ``make lint``, ``make test`` and ``make
+elab``. The top-level build starts first, and its lines follow at full
+priority in list order, which puts the longest lines first. Lint and elab run
+beside the build. The unit builds and tests, two runs per unit at a time, and
+the cross-checks run at nice 5. ``JOBS`` (default the core count) sets the
+compile jobs of the top-level build, the top-level lines run at a time and the
+units built at a time. Every run has a wall-time limit of 900 seconds
+(``RUN_TIMEOUT``), and a run that reaches it fails as timed out. Keep the long
+lines at the head of ``dv/tb/tests.txt`` when you add tests. The mutant rows
+are not part of the check. Run ``make mutants`` before each release and record
+its outcome under `Mutants`_.
+
+CI runs on the machine that submits the change, which may have only two
+cores, and a run that takes more than two hours does not land. The whole check
+must therefore stay within 9,000 CPU seconds, build included, so that two
+cores finish it in about 80 minutes. Measure it with ``time make check`` from
+a clean clone and add user and system time. A loaded machine inflates the
+figure by a few percent.
 
 Nearly all of the time is spent in the evaluation of the design. A profile
-with perf of ``cellsearch`` (capture 0) and ``sinr`` (slots 0 to 2) puts
-about 77 % of the samples in the design and its bound assertions, 13 % in
-Verilator's scheduler and 1 to 3 % in the testbench and model classes.
-Building the model at ``-O3`` instead of ``-O2`` left the CPU time of the
-cell-search capture unchanged at 24 seconds. The CPU times of the runs below
-are the simulator's own reports in the logs of a ``make check`` run of this
-release, and those of the build, lint and elab were taken with ``time``.
+with perf of ``cellsearch`` (capture 0) puts about 75 % of the samples in the
+design and its bound assertions, about 15 % in Verilator's scheduler, most of
+it paid once per time slot (the copy of every signal that an assertion
+samples, the trigger checks and the delay queue), and 1 to 3 % in the
+testbench and model classes. Two measures keep it down:
+
+* The testbench uses two time slots per cycle. Inputs, TREADY included,
+  change in the middle of the cycle, and the clock falls 1 ps before it rises,
+  in the slot where the sinks sample the outputs. Only the rising edge is used
+  by the design and the checkers.
+* The top-level model is compiled twice. The first, instrumented build runs
+  the two short lines of ``dv/tb/train.txt`` (one cell-search capture and one
+  PDSCH slot), and the second build uses their branch profile
+  (``-fprofile-use -fprofile-partial-training``). This takes about 22 % off
+  every top-level line, including those that the training does not run.
+
+Assertions stay on, and every run starts from a random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -53,22 +73,33 @@ release, and those of the build, lint and elab were taken with ``time``.
    * - Part
      - CPU time
    * - Top-level lines
-     - about 7,500 s, of which ``ssb_neighbours`` 358 s, ``ssb_ctrl_hold``
-       192 s, each ``cellsearch_*`` line 172 to 193 s and each ``sinr_*``
-       line 133 to 163 s (nine failing known-issue lines print no report
-       and are estimated from their wall time)
+     - about 5,600 s, estimated from the 7,500 s that the lines took
+       without the two measures and from the saving measured on single
+       lines, each ``cellsearch_*`` line about 135 s and each ``sinr_*``
+       line about 110 s
    * - Unit tests, all twelve lists
      - about 870 s, the longest run 30 s
-   * - Top-level build
-     - about 400 s
-   * - Lint and elab
-     - 32 s and 16 s
+   * - Top-level build, two compiles and the training lines
+     - about 950 s: Verilator 35 s, the instrumented compile 515 s, the
+       two training lines 48 s and the final compile 350 s
+   * - Unit builds, cross-checks, lint and elab
+     - about 1,300 s, the remainder of the last whole check timed before
+       these changes, lint 32 s and elab 16 s of it
 
-A timed ``make check`` of this release from a clean clone on an idle
-eight-core machine took 37 minutes 51 seconds of wall time and 16,136 CPU
-seconds. The top-level tests, the critical path, ended after 36 minutes,
-and the mutant rows two minutes later. This is over the 30 minutes aimed at
-for the whole check.
+The two measures were timed on single lines, each pair of runs side by side
+on the same loaded machine. The branch profile took ``cellsearch`` (capture
+0) from 26.0 to 20.2 CPU seconds and ``e2e_30k``, which the training does not
+run, from 43.0 to 32.0. The two time slots per cycle took ``cellsearch``
+(capture 0) from 21.6 to 21.0 and ``e2e_30k`` from 41.6 to 40.6, with the
+same log line for line. The whole check of this version is estimated at about
+8,700 CPU seconds from the parts above. It has not yet been timed as a whole
+from a clean clone, so the figure is an estimate.
+
+A new top-level line costs about 10 CPU seconds per millisecond of simulated
+time: about 17 s per cell-search capture, about 4.5 s per PDSCH slot at 30 kHz
+and 35 s for ``trk_drift``. Keep the sum under 9,000 CPU seconds when you add
+lines, and keep each stimulus to what its checks need, because an idle cycle
+costs as much as a busy one.
 
 Environment
 -----------
