@@ -73,10 +73,11 @@ Assertions stay on, and every run starts from a random initial state.
    * - Part
      - CPU time
    * - Top-level lines
-     - about 5,600 s, estimated from the 7,500 s that the lines took
-       without the two measures and from the saving measured on single
-       lines, each ``cellsearch_*`` line about 135 s and each ``sinr_*``
-       line about 110 s
+     - at most about 5,600 s, estimated from the 7,500 s that the lines
+       took without the two measures and from the saving measured on
+       single lines. In a run of this version ``cellsearch_0`` took 111 s,
+       ``cellsearch_1`` 114 s and ``ssb_ctrl_hold`` 108 s, against 172 to
+       193 s and 192 s before
    * - Unit tests, all twelve lists
      - about 870 s, the longest run 30 s
    * - Top-level build, two compiles and the training lines
