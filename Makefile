@@ -21,22 +21,20 @@ VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique
 	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
 	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
-# The test command CI runs. Lint, elab and the mutants run beside the tests,
-# the mutants at a lower priority so that the long top-level runs go first.
-# Their logs are printed when everything has finished.
+# The test command CI runs. Lint and elab run beside the tests and their
+# logs are printed when everything has finished. The mutant rows are run
+# before each release with `make mutants`.
 check:
 	@mkdir -p $(BUILD)
-	@echo "check: lint, elab and mutants started in the background, logs in $(BUILD)"
+	@echo "check: lint and elab started in the background, logs in $(BUILD)"
 	@BUILD=$(BUILD) scripts/lint.sh > $(BUILD)/lint.log 2>&1 & lint_pid=$$!; \
 	BUILD=$(BUILD) scripts/elab.sh > $(BUILD)/elab.log 2>&1 & elab_pid=$$!; \
-	BUILD=$(BUILD) nice -n 10 python3 scripts/mutants.py run > $(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
 	BUILD=$(BUILD) scripts/test_all.sh; test_rc=$$?; \
 	wait $$lint_pid; lint_rc=$$?; \
 	wait $$elab_pid; elab_rc=$$?; \
-	wait $$mutants_pid; mutants_rc=$$?; \
-	cat $(BUILD)/lint.log $(BUILD)/elab.log $(BUILD)/mutants.log; \
-	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
-	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
+	cat $(BUILD)/lint.log $(BUILD)/elab.log; \
+	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc"; \
+	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ]
 
 .PHONY: all check lint test elab synth pnr formal coverage mutants test-unit test-top clean $(addprefix test-,$(UNITS))
 
@@ -59,11 +57,24 @@ $(addprefix test-,$(UNITS)): test-%: $(BUILD)/unit_%/Vtb
 
 test-unit: $(addprefix test-,$(UNITS))
 
-# Top-level environment
+# Top-level environment. The model is compiled with instrumentation, run on
+# the short lines of dv/tb/train.txt and compiled again with the branch
+# profile they leave, which takes about a fifth off every top-level line for
+# the cost of the extra compile.
+TOP_MAKE = $(MAKE) --no-print-directory -C $(@D) -f Vtb_top.mk -j $(VL_BUILD_JOBS) OPT_GLOBAL=$(VL_OPT)
+TOP_LOG = >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+PGO_GEN := -fprofile-generate
+PGO_USE := -fprofile-use -fprofile-partial-training -Wno-missing-profile
+
 $(BUILD)/top/Vtb: FORCE
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_top -f $(TOP_F) -f dv/tb/tb.f \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(VERILATOR) $(subst --binary,--main --exe,$(VL_TEST_FLAGS)) --top-module tb_top \
+		-f $(TOP_F) -f dv/tb/tb.f -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	rm -f $(@D)/*.o $(@D)/*.gch $(@D)/*.gcda
+	$(TOP_MAKE) OPT_FAST="$(VL_OPT) $(PGO_GEN)" USER_LDFLAGS="$(PGO_GEN)" Vtb $(TOP_LOG)
+	RUN_JOBS=2 scripts/run_tests.sh $@ dv/tb/train.txt $(@D)/train > $(@D)/train.log 2>&1 || (cat $(@D)/train.log; exit 1)
+	rm -f $(@D)/*.o $(@D)/*.gch
+	$(TOP_MAKE) OPT_FAST="$(VL_OPT) $(PGO_USE)" Vtb $(TOP_LOG)
 
 test-top: $(BUILD)/top/Vtb
 	scripts/run_tests.sh $(BUILD)/top/Vtb dv/tb/tests.txt $(BUILD)/top
