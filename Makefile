@@ -38,7 +38,7 @@ check:
 	echo "check: lint exit $$lint_rc, elab exit $$elab_rc, tests exit $$test_rc, mutants exit $$mutants_rc"; \
 	[ $$lint_rc = 0 ] && [ $$elab_rc = 0 ] && [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ]
 
-.PHONY: all check lint test elab synth mutants test-unit test-top clean $(addprefix test-,$(UNITS))
+.PHONY: all check lint test elab synth mutants test-unit test-top cellsearch-study clean $(addprefix test-,$(UNITS))
 
 all: check
 
@@ -82,6 +82,19 @@ synth:
 
 mutants:
 	BUILD=$(BUILD) python3 scripts/mutants.py run
+
+# Floating-point study of the SSB timing estimators over the cell-search
+# captures, with noise and without
+CS_STUDY := $(BUILD)/cellsearch_study
+cellsearch-study:
+	@mkdir -p $(CS_STUDY)/noise $(CS_STUDY)/clean
+	$(VERILATOR) --binary --timing -Wno-lint -Wno-style -Idv/model dv/model/rfl_model_pkg.sv \
+		dv/model/cellsearch_export.sv --top-module cellsearch_export --build-jobs $(VL_BUILD_JOBS) \
+		-Mdir $(CS_STUDY) > $(CS_STUDY)/build.log 2>&1 || (tail -20 $(CS_STUDY)/build.log; exit 1)
+	$(CS_STUDY)/Vcellsearch_export +outdir=$(CS_STUDY)/noise
+	$(CS_STUDY)/Vcellsearch_export +outdir=$(CS_STUDY)/clean +SNR=60
+	python3 dv/py/cellsearch_timing.py $(CS_STUDY)/noise/cellsearch_grids.txt
+	python3 dv/py/cellsearch_timing.py $(CS_STUDY)/clean/cellsearch_grids.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -575,6 +575,13 @@ both after the checks above.
      - the transmitted PBCH QPSK at 40 dB
      - every RE decided right
 
+Another export, ``dv/model/cellsearch_export.sv``, draws the 100 captures of
+the top-level cell-search test exactly as the test does and writes the
+model's transform of every SSB in them, for the floating-point study of the
+SSB timing estimators in ``dv/py/cellsearch_timing.py`` (``make
+cellsearch-study``). It is a design study, not a check, and is not part of
+``scripts/check_model.sh``.
+
 The NumPy receiver follows the same reading of the specification as the
 model, so it catches coding faults but not a misreading shared by both. The
 SINR identity of the MMSE-IRC check does not use the specification's
