@@ -166,6 +166,11 @@ Windows
 Every request names the capture address of the symbol's first window sample.
 In a search the window starts 4 SSB samples into the CP (the advance ``A``),
 which keeps it clear of the next symbol for timing errors of up to 4 samples.
+The derotator multiplies every word of a search by
+``exp(+j 2 pi (k - 120) A / 256)``, the ramp of that advance (1024 in 2^-16
+turns per subcarrier, exact in the table's 256 phases per turn). The channel
+references then sit within a few SSB samples of zero delay, where the
+smoothing passes them with little loss.
 
 In connected mode the useful part's start ``t_u`` is known to the sample, but
 a window can start only at a capture entry, 8 samples apart at 15 kHz and 4 at
@@ -196,7 +201,7 @@ general (0.094 turns for SHIFT 600 at 15 kHz). The derotator adds
 (30 kHz) to every word of symbol ``j``, in a search as well, so symbols
 compare as if the mixer restarted at each one. The SSS test, the frequency
 refinement and ``ssb_trk_phase`` then see only the channel and the residual
-offset. In a search with SHIFT 0 the words pass unchanged.
+offset.
 
 The symbols
 of one SSB are 274 SSB samples apart: the long CP of the first symbol of each
@@ -286,11 +291,15 @@ symbol 1 does not stop the steps that follow it.
 Smoothing
 ~~~~~~~~~
 
-A stored reference is replaced by the sum of the 7 references centred on it
-over 8, per antenna, reading ahead and writing 3 positions behind. The three
-references at each band edge keep their value. Averaging seven subcarriers
-divides the noise of the channel reference by about seven and costs under
-0.3 dB of signal for timing errors up to 6 samples.
+A stored reference is replaced by the sum of the 15 references centred on it
+over 16, per antenna, reading ahead and writing 7 positions behind. The seven
+references at each band edge keep their value. The sum follows the window of
+15 words as it shifts, adding the entering word and dropping the leaving one,
+and the window is cleared at the start of each run. Averaging 15 subcarriers
+divides the noise of the channel reference by about 15. Because the advance's
+ramp has been removed, it costs under 0.5 dB of signal for a channel up to 3
+SSB samples from the advance and 0.8 dB at 4 (a 30 kHz candidate one PSS
+sample off, plus the channel's spread).
 
 SSS correlation
 ~~~~~~~~~~~~~~~
@@ -324,12 +333,16 @@ Timing
 The slope passes sum ``P(D) = sum h(n-D) conj(h(n))`` over the smoothed PSS
 and SSS channels of both antennas, at ``D = 8`` and at the fine lag ``D = 32``
 (15 kHz) or 16 (30 kHz). A delay of ``tau`` SSB samples after the window start
-turns ``P(D)`` by ``2 pi D tau / 256``. With the angles in turns from the
-CORDIC, the advance's turn ``A D / 256`` removed, the coarse lag gives ``tau``
-within plus or minus 16 samples and selects the period of the fine one:
+turns ``P(D)`` by ``2 pi D (tau - A) / 256``, since the derotator has taken
+out the advance's ramp. With the angles in turns from the CORDIC, the coarse
+lag gives ``tau`` within plus or minus 16 samples of ``A`` and selects the
+period of the fine one:
 
 ``tau = A + (256 / D) (angle_fine + p)``, ``p`` the integer nearest to
 ``(angle_coarse - angle_fine D_coarse / D)``, scaled to whole periods.
+
+The CORDIC takes the coarse sum when its pass ends and forms its angle while
+the fine pass runs, so the sum needs no register of its own.
 
 The PSS time is ``t_win + tau`` (8 samples per SSB sample at 15 kHz, 4 at
 30 kHz, rounded), and the half-frame start is the PSS time minus the PSS
@@ -341,31 +354,66 @@ C: 2, 8, 16, 22, 30, 36, 44, 50; case B: 4, 8, 16, 20, 32, 36, 44, 48) times
 The fine lag is a trade between noise and multipath. With unresolved paths the
 phase slope follows the group delay of the composite channel, which departs
 from the power-weighted mean delay of the paths in deep fades, and less so the
-wider the band the slope is taken over (see Results).
+wider the band the slope is taken over.
 
 With a 15 kHz SSB the PSS and SSS span only 1.9 MHz, so the fine angle is
-averaged with that of a slope over the PBCH DMRS of symbols 1 and 3, which
+combined with that of a slope over the PBCH DMRS of symbols 1 and 3, which
 spans the 3.6 MHz of the whole SSB. Once the hypothesis search has chosen
 ``i``, the unit requests that hypothesis's sequence again and forms the LS
 estimates ``L(m) = sqrt(2) Y(4m + v) conj(r(m))`` of DMRS REs ``m`` = 0 to 59.
-Sums of two neighbours, ``U(m) = L(m) + L(m+1)``, double the SNR of each
-estimate and lose under 0.4 dB of signal for delays of up to 6 SSB samples.
-The slope is
+Groups of seven, ``U(m) = L(m) + ... + L(m+6)``, span 28 subcarriers, the
+DMRS counterpart of the PSS and SSS smoothing. The slope is
 
-``Q = sum over a, s and m = 0 to 50 of U_s,a(m) conj(U_s,a(m+8))``,
+``Q = sum over a, s and m = 0 to 45 of U_s,a(m) conj(U_s,a(m+8))``,
 
 over symbols ``s`` 1 and 3, at 32 subcarriers, the fine lag, so ``Q`` has the
-fine slope's period and advance. The angle of ``Q`` replaces the fine angle
-by their mean over the shorter arc, before the coarse angle selects the
-period. The sums ``U`` are scaled by 1/4 to the 10-bit operands of the DMRS
-search's multipliers, which the slope reuses with its accumulators, so the
-slope adds 270 flip-flops, a dozen narrow adders and no multiplier (see
-Results).
+fine slope's period. The fine angle moves three quarters of the shorter arc
+towards the angle of ``Q``, in two steps of half the remaining arc, before
+the coarse angle selects the period. The hypothesis's ``c_init`` is stepped
+up from the first hypothesis's in at most seven cycles. The run reads the 14
+REs of the two groups for every ``m``, 1,288 cycles over both antennas, and
+scales the group sums by 1/16 to the 10-bit operands of the DMRS search's
+multipliers, which it reuses with their accumulators.
 
-An average is used rather than the DMRS slope alone, because at the
-cell-search SNR the DMRS slope is noisier than the smoothed PSS and SSS slope:
-its estimates are not smoothed over seven subcarriers, and a lag product of
-two noisy estimates loses more than it gains from the wider band.
+The DMRS angle takes the larger share because its band is wider. With
+unresolved paths, the lag product follows the delay centroid of the
+band-limited channel, whose cross terms between paths fall with the band, so
+the DMRS slope departs less from the power-weighted mean delay in a fade.
+Its noise is the larger, so the PSS and SSS angle keeps a quarter.
+
+The estimator was chosen in a floating-point study over the 100 captures of
+the top-level cell-search test, which ``make cellsearch-study`` runs.
+``dv/model/cellsearch_export.sv`` writes the model's transforms of every SSB
+in each capture with the search's window advance and a residual offset of
+1.5 kHz rms, and ``dv/py/cellsearch_timing.py`` runs both estimators on them
+in real arithmetic. The table counts the first SSB of each capture whose
+half-frame time is more than 2 samples from the power-weighted mean delay,
+with the captures' noise and again at 60 dB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Estimator
+     - Captures
+     - SSBs
+     - Noise-free captures
+   * - PSS and SSS at lags 8 and 32 (7-term smoothing), averaged with the DMRS
+       slope of pairs
+     - 6 of 100
+     - 5.4 % of 298
+     - 2 of 100
+   * - Window ramp removed, 15-term smoothing, DMRS groups of seven, 3/4 share
+     - 2 of 100
+     - 1.3 % of 298
+     - 2 of 100
+
+The two captures that remain (83 and 92 of the test) miss by 3.6 and 2.5
+samples without noise as well. Their paths lie closer than the SSB resolves,
+and the delay centroid that any slope over the SSB's band measures is not
+their power-weighted mean. Averaging the half-frame times of the several
+SSBs of a cell in the window does not help there, because the channel, and
+with it this error, is the same for all of them.
 
 SSB index and frequency
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,6 +628,14 @@ cycles for a 15 kHz SSB and per 60 for 30 kHz, because a 15 kHz SSB's symbol 1
 is requested only after the SSS. The other tests write an entry every 24
 cycles unless ``+CAP_PERIOD`` sets another period.
 
+Every search trial whose result has the right N_ID and index also runs the
+timing estimator of this page in real arithmetic on the words the FFT model
+sent for the four windows, and compares the unit's half-frame time with it.
+A difference of more than one sample fails ``search``, ``offset`` and
+``carrier``. ``sensitivity`` and ``paths`` fail when more than 2 % of their
+trials differ by more than one sample, because near the ends of the fine
+lag's period the 10-bit words can move the estimate by a whole period.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -676,9 +732,9 @@ Results
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 6,273
+   * - All storage of the unit: RAMs, ROMs, register arrays and 6,194
        flip-flops
-     - 24,105 bits
+     - 24,082 bits
      - same
    * - Multipliers with both operands 12 bits or wider
      - 0
@@ -688,7 +744,15 @@ The test of the SSS magnitude added 471 bits to the unit (23,316 bits with
 the real part), and the PBCH DMRS slope 270 flip-flops net (23,787 bits
 before). The carrier-phase term and the symbol 1 flag removed 3 flip-flops
 net (24,108 bits before), because the index and half-frame bit are now read
-from the held best hypothesis instead of being registered again.
+from the held best hypothesis instead of being registered again. The present
+timing estimator added 143 bits (the 15-word smoothing window and its sum,
+the wider DMRS group sums and step counters) and then gave back 166: the
+smoothing writes from its second stage, the coarse slope goes straight to the
+CORDIC, the three-quarter share takes two halving steps instead of a register,
+and the slope run steps the best hypothesis's ``c_init`` up again instead of
+keeping it, so the unit is 23 bits smaller than before (24,105 bits). The
+coarse synthesis step of ``make synth`` counts 636,657 bits for the whole
+design.
 
 The eight misses of ``sensitivity_s4`` are six wrong N_ID1, one wrong index
 and one half-frame time 3 samples off, all in deep fades of both antennas. The test
@@ -717,19 +781,13 @@ Limitations
   ``ssb_neighbours``, inside the specification's bounds). ``neighbours_s14``
   read 3.3 dB high at -6 dB before the noise was taken from the SSS alone,
   and passes on this revision.
-* With a 15 kHz SSB the PSS and SSS span 1.9 MHz, so paths less than about
-  16 samples apart are not resolved by their slope, and the average with the
-  PBCH DMRS slope removes only part of that error. In a floating-point model
-  of the estimators over channels like those of the top-level cell-search
-  test (four Rayleigh paths within 8 samples, both antennas), the share of
-  half-frame times more than 2 samples from the power-weighted mean delay is
-  7.5 % for the PSS and SSS slope, 4.4 % for the average and 2.3 % for the
-  DMRS slope alone without noise, and 11.0 %, 9.5 % and 14.9 % at -3 dB per
-  RE. The DMRS slope alone would suit a high SNR, not the cell-search SNR.
+* With unresolved paths every slope over the SSB's band measures the delay
+  centroid of the band-limited channel, which departs from the power-weighted
+  mean delay of the paths when close paths cancel. Two of the 100 cell-search
+  captures miss the 2-sample bound for this reason even without noise (see
+  Timing).
 * A 30 kHz SSB keeps the PSS and SSS slope alone, over 3.8 MHz, because its
-  symbol 1 would be overwritten before the SSS test ends. A DMRS slope over
-  symbol 3 alone gained too little in the same model (5.2 % to 4.1 % at
-  -3 dB) to be worth a second lag.
+  symbol 1 would be overwritten before the SSS test ends.
 * A 15 kHz SSB's symbol 1 is requested after the SSS test, about 120 capture
   entries (14,000 cycles) before the buffer overwrites it. An FFT that holds
   the request longer, for example behind data symbols while a search runs

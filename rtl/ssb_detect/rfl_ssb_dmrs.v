@@ -61,9 +61,12 @@ module rfl_ssb_dmrs (
   localparam [WORDS_W-1:0] REQ_WORDS = 7'd12;
   localparam integer PIPE = 4;
   localparam integer LS_W = IQ_W + 2;
-  localparam integer PAIR_W = IQ_W + 3;
-  localparam [5:0] SLOPE_LAG = 6'd8;
-  localparam [5:0] SLOPE_LAST = 6'd50;
+  localparam integer GROUP_SHIFT = 4;
+  localparam integer PAIR_W = LS_W + 3;
+  localparam integer STEP_W = 4;
+  localparam [STEP_W-1:0] STEP_HIGH = 4'd7;
+  localparam [STEP_W-1:0] STEP_LAST = 4'd13;
+  localparam [5:0] SLOPE_LAST = 6'd45;
   localparam [Q_W-1:0] Q_SYM3_M0 = 8'd84;
   localparam [5:0] CENTRE_M0 = 6'd14;
 
@@ -79,6 +82,7 @@ module rfl_ssb_dmrs (
   localparam [STATE_W-1:0] ST_SLOPE = 4'd8;
   localparam [STATE_W-1:0] ST_SLOPE_DRAIN = 4'd9;
   localparam [STATE_W-1:0] ST_SUM = 4'd10;
+  localparam [STATE_W-1:0] ST_BEST = 4'd11;
 
   input wire clk;
   input wire rst_n;
@@ -124,8 +128,7 @@ module rfl_ssb_dmrs (
   reg dm_searching;
   reg dm_sloping;
   reg [CINIT_W-1:0] dm_cinit;
-  reg [CINIT_W-1:0] dm_best_cinit;
-  reg [1:0] slope_step;
+  reg [STEP_W-1:0] slope_step;
   reg [CINIT_W-1:0] dm_step;
   reg [RFL_SSB_IDX_W-1:0] dm_i;
   reg [3:0] dm_word;
@@ -149,12 +152,14 @@ module rfl_ssb_dmrs (
   wire [CINIT_W-1:0] cinit_first = cinit_step + {29'b0, dm_nid[1:0]};
 
   // Hypothesis run: RE j of the centre band, n = 4 j + v, DMRS RE m = j + 14
-  // of the band. The slope run reads the DMRS REs m, m + 1, m + 8 and m + 9.
+  // of the band. The slope run reads the DMRS REs m to m + 6, then m + 8 to
+  // m + 14.
   wire [6:0] run_n = {dm_j[4:0], dm_v};
   wire [5:0] run_last = (dm_v == 2'd3) ? 6'd30 : 6'd31;
   wire run_active = (dm_state == ST_RUN);
   wire slope_active = (dm_state == ST_SLOPE);
-  wire [5:0] slope_m = dm_j + (slope_step[1] ? SLOPE_LAG : 6'd0) + {5'd0, slope_step[0]};
+  wire slope_high = (slope_step >= STEP_HIGH);
+  wire [5:0] slope_m = dm_j + {2'd0, slope_step} + {5'd0, slope_high};
   wire [5:0] run_m = slope_active ? slope_m : dm_j + CENTRE_M0;
   assign dm_ren = run_active || slope_active;
   assign dm_raddr_b = {dm_ant, run_n};
@@ -190,9 +195,9 @@ module rfl_ssb_dmrs (
   // Pipeline: read, products, sums, QPSK removal, accumulation
   reg [PIPE-1:0] pipe_valid;
   reg slope_rd;
-  reg [1:0] slope_rd_step;
+  reg [STEP_W-1:0] slope_rd_step;
   reg slope_rot;
-  reg [1:0] slope_rot_step;
+  reg [STEP_W-1:0] slope_rot_step;
   reg slope_pair;
   reg [1:0] r1_d1;
   reg [1:0] r3_d1;
@@ -218,22 +223,22 @@ module rfl_ssb_dmrs (
     end
   endfunction
 
-  // Pair sum over four, saturated to the 10-bit multiplier operand
+  // Group sum over 16, saturated to the 10-bit multiplier operand
   function [IQ_W-1:0] pair_scale;
-    input signed [PAIR_W-3:0] quarter;
+    input signed [PAIR_W-GROUP_SHIFT-1:0] scaled;
     begin
-      if (quarter > $signed({{(PAIR_W - 2 - IQ_W) {1'b0}}, {1'b0, {(IQ_W - 1) {1'b1}}}})) begin
+      if (scaled > $signed({{(PAIR_W - GROUP_SHIFT - IQ_W) {1'b0}}, {1'b0, {(IQ_W - 1) {1'b1}}}})) begin
         pair_scale = {1'b0, {(IQ_W - 1) {1'b1}}};
-      end else if (quarter < $signed({{(PAIR_W - 2 - IQ_W) {1'b1}}, {1'b1, {(IQ_W - 1) {1'b0}}}})) begin
+      end else if (scaled < $signed({{(PAIR_W - GROUP_SHIFT - IQ_W) {1'b1}}, {1'b1, {(IQ_W - 1) {1'b0}}}})) begin
         pair_scale = {1'b1, {(IQ_W - 1) {1'b0}}};
       end else begin
-        pair_scale = quarter[IQ_W-1:0];
+        pair_scale = scaled[IQ_W-1:0];
       end
     end
   endfunction
 
-  // Slope run: LS of symbols 1 (RAM C) and 3 (RAM A), summed over adjacent
-  // DMRS REs, the lower pair held while the upper one is formed
+  // Slope run: LS of symbols 1 (RAM C) and 3 (RAM A), summed over groups of
+  // seven DMRS REs, the lower group held while the upper one is formed
   reg signed [LS_W-1:0] ls1_re;
   reg signed [LS_W-1:0] ls1_im;
   reg signed [LS_W-1:0] ls3_re;
@@ -244,8 +249,12 @@ module rfl_ssb_dmrs (
   reg signed [PAIR_W-1:0] pair3_im;
   reg [RFL_SSB_CPLX_W-1:0] low1;
   reg [RFL_SSB_CPLX_W-1:0] low3;
-  wire [RFL_SSB_CPLX_W-1:0] high1 = {pair_scale(pair1_im[PAIR_W-1:2]), pair_scale(pair1_re[PAIR_W-1:2])};
-  wire [RFL_SSB_CPLX_W-1:0] high3 = {pair_scale(pair3_im[PAIR_W-1:2]), pair_scale(pair3_re[PAIR_W-1:2])};
+  wire [RFL_SSB_CPLX_W-1:0] high1 = {
+    pair_scale(pair1_im[PAIR_W-1:GROUP_SHIFT]), pair_scale(pair1_re[PAIR_W-1:GROUP_SHIFT])
+  };
+  wire [RFL_SSB_CPLX_W-1:0] high3 = {
+    pair_scale(pair3_im[PAIR_W-1:GROUP_SHIFT]), pair_scale(pair3_re[PAIR_W-1:GROUP_SHIFT])
+  };
 
   // Multiplier operands: y conj(o), hypothesis run y = Y1 or Y3 and o = H2,
   // slope run y = lower pair and o = upper pair
@@ -274,7 +283,7 @@ module rfl_ssb_dmrs (
     end else begin
       slope_rd <= slope_active;
       slope_rot <= slope_rd;
-      slope_pair <= slope_rot && (slope_rot_step == 2'd3);
+      slope_pair <= slope_rot && (slope_rot_step == STEP_LAST);
     end
   end
 
@@ -286,18 +295,18 @@ module rfl_ssb_dmrs (
       {ls3_im, ls3_re} <= ls_rotate(ram_a_rdata, r3_d1);
     end
     if (slope_rot) begin
-      if (slope_rot_step[0]) begin
-        pair1_re <= pair1_re + {ls1_re[LS_W-1], ls1_re};
-        pair1_im <= pair1_im + {ls1_im[LS_W-1], ls1_im};
-        pair3_re <= pair3_re + {ls3_re[LS_W-1], ls3_re};
-        pair3_im <= pair3_im + {ls3_im[LS_W-1], ls3_im};
+      if ((slope_rot_step != {STEP_W{1'b0}}) && (slope_rot_step != STEP_HIGH)) begin
+        pair1_re <= pair1_re + {{3{ls1_re[LS_W-1]}}, ls1_re};
+        pair1_im <= pair1_im + {{3{ls1_im[LS_W-1]}}, ls1_im};
+        pair3_re <= pair3_re + {{3{ls3_re[LS_W-1]}}, ls3_re};
+        pair3_im <= pair3_im + {{3{ls3_im[LS_W-1]}}, ls3_im};
       end else begin
-        pair1_re <= {ls1_re[LS_W-1], ls1_re};
-        pair1_im <= {ls1_im[LS_W-1], ls1_im};
-        pair3_re <= {ls3_re[LS_W-1], ls3_re};
-        pair3_im <= {ls3_im[LS_W-1], ls3_im};
+        pair1_re <= {{3{ls1_re[LS_W-1]}}, ls1_re};
+        pair1_im <= {{3{ls1_im[LS_W-1]}}, ls1_im};
+        pair3_re <= {{3{ls3_re[LS_W-1]}}, ls3_re};
+        pair3_im <= {{3{ls3_im[LS_W-1]}}, ls3_im};
       end
-      if (slope_rot_step == 2'd2) begin
+      if (slope_rot_step == STEP_HIGH) begin
         low1 <= high1;
         low3 <= high3;
       end
@@ -416,9 +425,8 @@ module rfl_ssb_dmrs (
       dm_loaded <= 1'b0;
       dm_done <= 1'b0;
       dm_cinit <= {CINIT_W{1'b0}};
-      dm_best_cinit <= {CINIT_W{1'b0}};
       dm_step <= {CINIT_W{1'b0}};
-      slope_step <= 2'd0;
+      slope_step <= {STEP_W{1'b0}};
       dm_i <= {RFL_SSB_IDX_W{1'b0}};
       dm_word <= 4'd0;
       dm_j <= 6'd0;
@@ -434,9 +442,8 @@ module rfl_ssb_dmrs (
       dm_loaded <= 1'b0;
       dm_done <= 1'b0;
       dm_cinit <= {CINIT_W{1'b0}};
-      dm_best_cinit <= {CINIT_W{1'b0}};
       dm_step <= {CINIT_W{1'b0}};
-      slope_step <= 2'd0;
+      slope_step <= {STEP_W{1'b0}};
       dm_i <= {RFL_SSB_IDX_W{1'b0}};
       dm_word <= 4'd0;
       dm_j <= 6'd0;
@@ -480,7 +487,7 @@ module rfl_ssb_dmrs (
             if (seq_out_last) begin
               dm_j <= 6'd0;
               dm_ant <= 1'b0;
-              slope_step <= 2'd0;
+              slope_step <= {STEP_W{1'b0}};
               if (dm_sloping) begin
                 dm_state <= ST_SLOPE;
               end else if (dm_searching) begin
@@ -513,14 +520,15 @@ module rfl_ssb_dmrs (
             dm_best_valid <= 1'b1;
             best_metric <= cur_metric;
             dm_best_i <= dm_i;
-            dm_best_cinit <= dm_cinit;
           end
           if ((dm_i == {RFL_SSB_IDX_W{1'b1}}) && dm_wide) begin
-            // Fetch the best hypothesis's sequence again for the slope run
-            dm_state <= ST_REQ;
+            // Fetch the best hypothesis's sequence again for the slope run,
+            // its c_init stepped up from the first one's
+            dm_state <= ST_BEST;
             dm_searching <= 1'b0;
             dm_sloping <= 1'b1;
-            dm_cinit <= (!dm_best_valid || (cur_metric > best_metric)) ? dm_cinit : dm_best_cinit;
+            dm_cinit <= cinit_first;
+            dm_i <= {RFL_SSB_IDX_W{1'b0}};
           end else if (dm_i == {RFL_SSB_IDX_W{1'b1}}) begin
             dm_state <= ST_IDLE;
             dm_done  <= 1'b1;
@@ -530,9 +538,18 @@ module rfl_ssb_dmrs (
             dm_cinit <= dm_cinit + dm_step;
           end
         end
+        ST_BEST: begin
+          if (dm_i == dm_best_i) begin
+            dm_state <= ST_REQ;
+          end else begin
+            dm_i <= dm_i + 1'b1;
+            dm_cinit <= dm_cinit + dm_step;
+          end
+        end
         ST_SLOPE: begin
           slope_step <= slope_step + 1'b1;
-          if (slope_step == 2'd3) begin
+          if (slope_step == STEP_LAST) begin
+            slope_step <= {STEP_W{1'b0}};
             dm_j <= dm_j + 1'b1;
             if (dm_j == SLOPE_LAST) begin
               dm_j   <= 6'd0;

@@ -54,11 +54,8 @@ module rfl_ssb_final (
   localparam integer TAU_W = 20;
   localparam integer PWR_W = 40;
 
-  // Window advance of 4 SSB samples into the CP, its phase at the coarse
-  // lag of 8 subcarriers and at the fine lags of 32 and 16 (A D / 256 turns)
-  localparam signed [ANG_W-1:0] COARSE_ADVANCE = 16'sd8192;
-  localparam signed [ANG_W-1:0] FINE_ADVANCE_15 = -16'sd32768;
-  localparam signed [ANG_W-1:0] FINE_ADVANCE_30 = 16'sd16384;
+  // Window advance of 4 SSB samples into the CP in 2^-11 SSB samples. The
+  // derotator has already taken its ramp out of every word of a search.
   localparam signed [TAU_W-1:0] TAU_ADVANCE = 20'sd8192;
 
   // 2^24 / 254 SSS REs and 2^24 / (6 * 250) second differences of the SSS
@@ -77,6 +74,7 @@ module rfl_ssb_final (
   localparam [STATE_W-1:0] ST_POWER2 = 4'd6;
   localparam [STATE_W-1:0] ST_POWER3 = 4'd7;
   localparam [STATE_W-1:0] ST_SINR = 4'd8;
+  localparam [STATE_W-1:0] ST_BLEND = 4'd9;
 
   input wire clk;
   input wire rst_n;
@@ -130,8 +128,7 @@ module rfl_ssb_final (
   reg [STATE_W-1:0] fin_state;
   reg [2:0] fin_angle_idx;
   reg fin_angle_busy;
-  reg signed [SLOPE_W-1:0] coarse_re;
-  reg signed [SLOPE_W-1:0] coarse_im;
+  reg coarse_busy;
   reg signed [ANG_W-1:0] ang_coarse;
   reg signed [ANG_W-1:0] ang_fine;
   reg signed [ANG_W-1:0] ang_sym1;
@@ -160,6 +157,7 @@ module rfl_ssb_final (
   );
 
   reg cordic_start;
+  wire cordic_go = cordic_start || fin_coarse_take;
   reg signed [CORDIC_W-1:0] cordic_x;
   reg signed [CORDIC_W-1:0] cordic_y;
   wire cordic_done;
@@ -171,21 +169,19 @@ module rfl_ssb_final (
       .clk         (clk),
       .rst_n       (rst_n),
       .srst        (srst),
-      .cordic_start(cordic_start),
+      .cordic_start(cordic_go),
       .cordic_x    (cordic_x),
       .cordic_y    (cordic_y),
       .cordic_done (cordic_done),
       .cordic_angle(cordic_angle)
   );
 
-  // Operands of the angles: coarse slope, fine slope, symbol 1, symbol 3 and,
-  // with a 15 kHz SSB, the PBCH DMRS slope
+  // Operands of the angles: the slope sum (coarse when it is taken, fine in
+  // the result step), symbol 1, symbol 3 and, with a 15 kHz SSB, the PBCH
+  // DMRS slope. The coarse angle is formed while the fine pass runs, so the
+  // coarse sum needs no register of its own.
   always @(*) begin
-    case (fin_angle_idx)
-      3'd0: begin
-        cordic_x = {{(CORDIC_W - SLOPE_W) {coarse_re[SLOPE_W-1]}}, coarse_re};
-        cordic_y = {{(CORDIC_W - SLOPE_W) {coarse_im[SLOPE_W-1]}}, coarse_im};
-      end
+    case (fin_coarse_take ? 3'd1 : fin_angle_idx)
       3'd1: begin
         cordic_x = {{(CORDIC_W - SLOPE_W) {stats_slope_re_s[SLOPE_W-1]}}, stats_slope_re_s};
         cordic_y = {{(CORDIC_W - SLOPE_W) {stats_slope_im_s[SLOPE_W-1]}}, stats_slope_im_s};
@@ -205,15 +201,17 @@ module rfl_ssb_final (
     endcase
   end
 
+  // Half the shorter arc from the fine angle to the CORDIC's angle. Taken
+  // twice, it moves the fine angle three quarters of the way.
   wire signed [ANG_W-1:0] ang_wide_step = cordic_angle - ang_fine;
   wire signed [ANG_W-1:0] ang_half_step = ang_wide_step >>> 1;
 
   // Timing in 2^-11 SSB samples, ambiguity of the fine lag resolved by the
   // coarse one
-  wire signed [ANG_W-1:0] res_coarse = ang_coarse - COARSE_ADVANCE;
+  wire signed [ANG_W-1:0] res_coarse = ang_coarse;
   // The fine lag is 32 subcarriers at 15 kHz (8 SSB samples per turn) and
   // 16 at 30 kHz (16 per turn)
-  wire signed [ANG_W-1:0] res_fine = ang_fine - (ssb_mu ? FINE_ADVANCE_30 : FINE_ADVANCE_15);
+  wire signed [ANG_W-1:0] res_fine = ang_fine;
   wire signed [TAU_W-1:0] res_fine_q = ssb_mu ?
       {{(TAU_W - ANG_W + 1) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:1]} :
       {{(TAU_W - ANG_W + 2) {res_fine[ANG_W-1]}}, res_fine[ANG_W-1:2]};
@@ -318,16 +316,18 @@ module rfl_ssb_final (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_state <= ST_IDLE;
-      fin_angle_idx <= 3'd0;
+      fin_angle_idx <= 3'd1;
       fin_angle_busy <= 1'b0;
+      coarse_busy <= 1'b0;
       fin_done <= 1'b0;
       div_start <= 1'b0;
       cordic_start <= 1'b0;
       fin_detected <= 1'b0;
     end else if (srst) begin
       fin_state <= ST_IDLE;
-      fin_angle_idx <= 3'd0;
+      fin_angle_idx <= 3'd1;
       fin_angle_busy <= 1'b0;
+      coarse_busy <= 1'b0;
       fin_done <= 1'b0;
       div_start <= 1'b0;
       cordic_start <= 1'b0;
@@ -336,6 +336,11 @@ module rfl_ssb_final (
       fin_done <= 1'b0;
       div_start <= 1'b0;
       cordic_start <= 1'b0;
+      if (fin_coarse_take) begin
+        coarse_busy <= 1'b1;
+      end else if (cordic_done) begin
+        coarse_busy <= 1'b0;
+      end
       case (fin_state)
         ST_IDLE: begin
           if (fin_sss) begin
@@ -343,7 +348,7 @@ module rfl_ssb_final (
             div_start <= 1'b1;
           end else if (fin_search) begin
             fin_state <= ST_ANGLE;
-            fin_angle_idx <= 3'd0;
+            fin_angle_idx <= 3'd1;
             fin_angle_busy <= 1'b0;
           end else if (fin_meas) begin
             fin_state <= ST_POWER;
@@ -357,17 +362,22 @@ module rfl_ssb_final (
           end
         end
         ST_ANGLE: begin
-          if (!fin_angle_busy) begin
+          if (coarse_busy) begin
+            fin_angle_busy <= 1'b0;
+          end else if (!fin_angle_busy) begin
             cordic_start   <= 1'b1;
             fin_angle_busy <= 1'b1;
           end else if (cordic_done) begin
             fin_angle_busy <= 1'b0;
             fin_angle_idx  <= fin_angle_idx + 1'b1;
-            if (fin_angle_idx == (ssb_mu ? 3'd3 : 3'd4)) begin
+            if (fin_angle_idx == 3'd4) begin
+              fin_state <= ST_BLEND;
+            end else if (ssb_mu && (fin_angle_idx == 3'd3)) begin
               fin_state <= ST_TIME;
             end
           end
         end
+        ST_BLEND:  fin_state <= ST_TIME;
         ST_TIME:   fin_state <= ST_TIME2;
         ST_TIME2:  fin_state <= ST_POWER;
         ST_POWER:  fin_state <= ST_POWER2;
@@ -389,9 +399,8 @@ module rfl_ssb_final (
 
   // Result arithmetic
   always @(posedge clk) begin
-    if (fin_coarse_take) begin
-      coarse_re <= stats_slope_re_s;
-      coarse_im <= stats_slope_im_s;
+    if (coarse_busy && cordic_done) begin
+      ang_coarse <= cordic_angle;
     end
     // Symbol 3 is rotated by the carrier phase's advance before the phase
     // comparison. The advance is loaded while the CORDIC runs, to keep its
@@ -399,16 +408,18 @@ module rfl_ssb_final (
     if ((fin_state == ST_ANGLE) && !fin_angle_busy && (fin_angle_idx == 3'd3)) begin
       ang_sym3 <= cph_advance[31:16];
     end
-    if ((fin_state == ST_ANGLE) && cordic_done) begin
+    if ((fin_state == ST_ANGLE) && fin_angle_busy && cordic_done) begin
       case (fin_angle_idx)
-        3'd0: ang_coarse <= cordic_angle;
         3'd1: ang_fine <= cordic_angle;
         3'd2: ang_sym1 <= cordic_angle;
         3'd3: ang_sym3 <= ang_sym3 + cordic_angle;
-        // The PBCH DMRS slope has the fine lag, so the two angles are
-        // averaged over the shorter arc
+        // The PBCH DMRS slope has the fine lag and spans the whole SSB, so
+        // it takes three quarters of the arc, in two halving steps
         default: ang_fine <= ang_fine + ang_half_step;
       endcase
+    end
+    if (fin_state == ST_BLEND) begin
+      ang_fine <= ang_fine + ang_half_step;
     end
     if (fin_state == ST_TIME) begin
       tau_reg <= tau_units;

@@ -102,6 +102,9 @@ module rfl_ssb_seq (
   localparam integer ADVANCE = 4;
   localparam integer CNT_W = 12;
   localparam integer RAMP_W = 16;
+  // A search window's ramp is that of its advance, 256 A, so the channel
+  // references sit near zero delay for the smoothing and the slopes
+  localparam [RAMP_W-1:0] SEARCH_RAMP = 16'd1024;
   localparam [CNT_W-1:0] SYM_STEP = 12'd274;
   localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
   localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
@@ -619,7 +622,7 @@ module rfl_ssb_seq (
               ssb_fft_req_pos <= sym_pos;
               ssb_fft_req_rot <= job_rot;
               ssb_fft_req_phase <= sym_phase;
-              job_ramp <= job_conn ? win_ramp : {RAMP_W{1'b0}};
+              job_ramp <= job_conn ? win_ramp : SEARCH_RAMP;
             end
           end
           ST_REQ: begin

@@ -20,10 +20,10 @@ module rfl_ssb_smooth (
   `include "rfl_defs.vh"
 
   localparam integer IQ_W = RFL_SSB_IQ_W;
-  localparam integer HALF = 3;
+  localparam integer HALF = 7;
   localparam integer TAPS = 2 * HALF + 1;
   localparam integer PARTS = HALF + 1;
-  localparam integer SCALE = 3;
+  localparam integer SCALE = 4;
   localparam integer SUM_W = IQ_W + SCALE;
   localparam [7:0] STEP_LAST = 8'd126 + HALF[7:0];
   localparam [6:0] CENTER_LAST = 7'd126 - HALF[6:0];
@@ -40,9 +40,9 @@ module rfl_ssb_smooth (
   output wire sm_ren;
   output wire [7:0] sm_raddr;
   input wire [RFL_SSB_CPLX_W-1:0] sm_rdata;
-  output reg sm_wen;
-  output reg [7:0] sm_waddr;
-  output reg [RFL_SSB_CPLX_W-1:0] sm_wdata;
+  output wire sm_wen;
+  output wire [7:0] sm_waddr;
+  output wire [RFL_SSB_CPLX_W-1:0] sm_wdata;
 
   // Steps per antenna: 127 reads, then HALF more to write the last centres
   reg sm_run;
@@ -80,13 +80,16 @@ module rfl_ssb_smooth (
 
   wire [RFL_SSB_CPLX_W-1:0] s1_word = s1_neg ? neg_iq(sm_rdata) : sm_rdata;
 
-  // Stage 2: sums of pairs; stage 3: total, scaled by 2^-SCALE
+  // Stage 2: sum of the 2 HALF + 1 references, rounded and scaled by
+  // 2^-SCALE, and the write. The window's sum follows every shift, so it adds
+  // the entering word and drops the leaving one.
   reg s2_write;
   reg s2_full;
   reg [7:0] s2_addr;
-  reg [RFL_SSB_CPLX_W-1:0] s2_center;
-  reg signed [SUM_W-1:0] s2_re[0:PARTS-1];
-  reg signed [SUM_W-1:0] s2_im[0:PARTS-1];
+  reg signed [SUM_W-1:0] win_re;
+  reg signed [SUM_W-1:0] win_im;
+  reg [IQ_W-1:0] s2_re;
+  reg [IQ_W-1:0] s2_im;
 
   function signed [SUM_W-1:0] ext_re;
     input [RFL_SSB_CPLX_W-1:0] value;
@@ -103,17 +106,13 @@ module rfl_ssb_smooth (
   endfunction
 
   integer t;
-  reg signed [SUM_W-1:0] tot_re;
-  reg signed [SUM_W-1:0] tot_im;
-
-  always @(*) begin
-    tot_re = $signed({{(SUM_W - SCALE) {1'b0}}, 1'b1, {(SCALE - 1) {1'b0}}});
-    tot_im = tot_re;
-    for (t = 0; t < PARTS; t = t + 1) begin
-      tot_re = tot_re + s2_re[t];
-      tot_im = tot_im + s2_im[t];
-    end
-  end
+  wire [RFL_SSB_CPLX_W-1:0] s1_enter = s1_valid ? s1_word : {RFL_SSB_CPLX_W{1'b0}};
+  wire signed [SUM_W-1:0] round_half = $signed({{(SUM_W - SCALE) {1'b0}}, 1'b1, {(SCALE - 1) {1'b0}}});
+  // The low bits of the rounded sums are the dropped fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] tot_re = win_re + ext_re(s1_enter) + round_half;
+  wire signed [SUM_W-1:0] tot_im = win_im + ext_im(s1_enter) + round_half;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +122,6 @@ module rfl_ssb_smooth (
       s1_valid <= 1'b0;
       s1_write <= 1'b0;
       s2_write <= 1'b0;
-      sm_wen   <= 1'b0;
     end else if (srst) begin
       sm_run   <= 1'b0;
       sm_ant   <= 1'b0;
@@ -131,7 +129,6 @@ module rfl_ssb_smooth (
       s1_valid <= 1'b0;
       s1_write <= 1'b0;
       s2_write <= 1'b0;
-      sm_wen   <= 1'b0;
     end else begin
       if (sm_start && !sm_run) begin
         sm_run  <= 1'b1;
@@ -149,7 +146,6 @@ module rfl_ssb_smooth (
       s1_valid <= sm_read;
       s1_write <= sm_run && (sm_step >= HALF[7:0]);
       s2_write <= s1_write;
-      sm_wen   <= s2_write;
     end
   end
 
@@ -158,31 +154,35 @@ module rfl_ssb_smooth (
     s1_ant <= sm_ant;
     s1_center <= sm_step[6:0] - HALF[6:0];
 
-    // Shift the window on every step; flush steps shift in zero
-    if (s1_valid || s1_write) begin
-      win[0] <= s1_valid ? s1_word : {RFL_SSB_CPLX_W{1'b0}};
+    // Shift the window on every step; flush steps shift in zero. A run
+    // starts from an empty window, so the window's sum stays exact.
+    if (sm_start && !sm_run) begin
+      for (t = 0; t < TAPS - 1; t = t + 1) begin
+        win[t] <= {RFL_SSB_CPLX_W{1'b0}};
+      end
+      win_re <= {SUM_W{1'b0}};
+      win_im <= {SUM_W{1'b0}};
+    end else if (s1_valid || s1_write) begin
+      win[0] <= s1_enter;
       for (t = 1; t < TAPS - 1; t = t + 1) begin
         win[t] <= win[t-1];
       end
+      win_re <= win_re + ext_re(s1_enter) - ext_re(win[TAPS-2]);
+      win_im <= win_im + ext_im(s1_enter) - ext_im(win[TAPS-2]);
     end
 
     // The window is full away from the band edges, which keep their value
-    s2_full   <= (s1_center >= HALF[6:0]) && (s1_center <= CENTER_LAST);
-    s2_addr   <= {s1_ant, s1_center};
-    s2_center <= win[HALF-1];
-    s2_re[0]  <= ext_re(s1_word) + ext_re(win[0]);
-    s2_im[0]  <= ext_im(s1_word) + ext_im(win[0]);
-    for (t = 1; t < PARTS - 1; t = t + 1) begin
-      s2_re[t] <= ext_re(win[2*t-1]) + ext_re(win[2*t]);
-      s2_im[t] <= ext_im(win[2*t-1]) + ext_im(win[2*t]);
-    end
-    s2_re[PARTS-1] <= ext_re(win[TAPS-2]);
-    s2_im[PARTS-1] <= ext_im(win[TAPS-2]);
-
-    sm_waddr <= s2_addr;
-    sm_wdata <= s2_full ? {tot_im[SUM_W-1:SCALE], tot_re[SUM_W-1:SCALE]} : s2_center;
+    s2_full <= (s1_center >= HALF[6:0]) && (s1_center <= CENTER_LAST);
+    s2_addr <= {s1_ant, s1_center};
+    s2_re   <= tot_re[SUM_W-1:SCALE];
+    s2_im   <= tot_im[SUM_W-1:SCALE];
   end
 
-  assign sm_busy = sm_run || s1_valid || s1_write || s2_write || sm_wen;
+  // The centre has moved one place down the window by the write
+  assign sm_wen   = s2_write;
+  assign sm_waddr = s2_addr;
+  assign sm_wdata = s2_full ? {s2_im, s2_re} : win[HALF];
+
+  assign sm_busy  = sm_run || s1_valid || s1_write || s2_write;
 
 endmodule

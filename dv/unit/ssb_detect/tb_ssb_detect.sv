@@ -10,6 +10,10 @@ module tb_ssb_detect;
   localparam int SYM_LEN = 274;
   localparam int CONN_ADVANCE = 0;
   localparam int CP_LEN = 18;
+  localparam int SEARCH_ADVANCE = 4;
+  localparam int SMOOTH_HALF = 7;
+  localparam int MODEL_TOL = 1;
+  localparam int MODEL_MISS_PERCENT = 2;
   localparam int NFFT = 256;
   localparam int NSC = 240;
   localparam int IQ_MAX = 511;
@@ -1159,6 +1163,139 @@ module tb_ssb_detect;
     checks++;
   endtask
 
+  // Half-frame timing of the specification's estimator in real arithmetic,
+  // from the words the FFT model sent for the windows at win_abs
+  int model_checks;
+  int model_misses;
+  real model_diff_max;
+
+  // Known value of an SSB RE of the cell, zero where it carries data
+  function automatic void pilot(input cell_t cl, input int sym, input int k, output real re,
+                                output real im);
+    int d[];
+    bit c[];
+    int v = cl.nid % 4;
+    int m;
+    re = 0.0;
+    im = 0.0;
+    if (sym == 0 || sym == 2) begin
+      if (k >= 56 && k <= 182) begin
+        if (sym == 0) rfl_pss(cl.nid % 3, d);
+        else rfl_sss(cl.nid / 3, cl.nid % 3, d);
+        re = real'(d[k-56]);
+        return;
+      end
+      if (sym == 0) return;
+    end
+    if (k % 4 != v) return;
+    rfl_gold(rfl_pbch_dmrs_cinit(cl.nid, cl.ibar), 0, 288, c);
+    m = (sym == 1) ? k / 4 : (sym == 3) ? 84 + k / 4 : 60 + ((k < 48) ? k / 4 : k / 4 - 36);
+    rfl_qpsk(c[2*m], c[2*m+1], re, im);
+  endfunction
+
+  // LS estimate of the window's RE k, the search advance's ramp removed
+  function automatic void model_ls(input cell_t cl, input longint a0, input int sym, input int a,
+                                   input int k, output real re, output real im);
+    real pr, pi, yr, yi, ang;
+    real unit = 2.0 ** sent[a0].e[a];
+    pilot(cl, sym, k, pr, pi);
+    ang = TWO_PI * real'((k - 120) * SEARCH_ADVANCE) / real'(NFFT);
+    yr = unit * (real'(sent[a0].re[a][k]) * $cos(ang) - real'(sent[a0].im[a][k]) * $sin(ang));
+    yi = unit * (real'(sent[a0].re[a][k]) * $sin(ang) + real'(sent[a0].im[a][k]) * $cos(ang));
+    re = yr * pr + yi * pi;
+    im = yi * pr - yr * pi;
+  endfunction
+
+  // Sum of h(n - lag) conj(h(n)) over one reference
+  function automatic void lag_sum(input real hr[], input real hi[], input int lag, inout real sr,
+                                  inout real si);
+    for (int n = lag; n < hr.size(); n++) begin
+      sr += hr[n-lag] * hr[n] + hi[n-lag] * hi[n];
+      si += hi[n-lag] * hr[n] - hr[n-lag] * hi[n];
+    end
+  endfunction
+
+  task automatic check_timing_model(input int trial, input int entry, input cell_t cl,
+                                    input longint win_abs, input bit strict);
+    real cr = 0.0, ci = 0.0, fr = 0.0, fi = 0.0, qr = 0.0, qi = 0.0;
+    real fine_turns, coarse_samples, period, tau, diff;
+    int fine = ctl_ssb_mu ? 16 : 32;
+    bit [31:0] hf_model;
+    for (int j = 0; j < 4; j++)
+      if (!sent.exists(win_abs + longint'(j * SYM_LEN))) begin
+        $display("trial %0d: symbol %0d not sent, timing not compared with the model", trial, j);
+        return;
+      end
+
+    // PSS and SSS references smoothed over 15 subcarriers, coarse and fine lags
+    for (int j = 0; j < 4; j += 2)
+      for (int a = 0; a < 2; a++) begin
+        real lr[], li[], hr[], hi[];
+        lr = new[127];
+        li = new[127];
+        for (int n = 0; n < 127; n++)
+          model_ls(cl, win_abs + longint'(j * SYM_LEN), j, a, 56 + n, lr[n], li[n]);
+        hr = new[127](lr);
+        hi = new[127](li);
+        for (int n = SMOOTH_HALF; n < 127 - SMOOTH_HALF; n++) begin
+          hr[n] = 0.0;
+          hi[n] = 0.0;
+          for (int t = -SMOOTH_HALF; t <= SMOOTH_HALF; t++) begin
+            hr[n] += lr[n+t] / 16.0;
+            hi[n] += li[n+t] / 16.0;
+          end
+        end
+        lag_sum(hr, hi, 8, cr, ci);
+        lag_sum(hr, hi, fine, fr, fi);
+      end
+
+    // PBCH DMRS of symbols 1 and 3 in groups of seven, at the fine lag
+    if (!ctl_ssb_mu)
+      for (int j = 1; j < 4; j += 2)
+        for (int a = 0; a < 2; a++) begin
+          real ur[], ui[];
+          ur = new[54];
+          ui = new[54];
+          for (int m = 0; m < 54; m++) begin
+            ur[m] = 0.0;
+            ui[m] = 0.0;
+            for (int t = 0; t < 7; t++) begin
+              real re, im;
+              model_ls(cl, win_abs + longint'(j * SYM_LEN), j, a, 4 * (m + t) + cl.nid % 4, re, im);
+              ur[m] += re;
+              ui[m] += im;
+            end
+          end
+          lag_sum(ur, ui, 8, qr, qi);
+        end
+
+    // Fine angle with three quarters of the arc to the DMRS angle, its
+    // period from the coarse one, the advance added back
+    fine_turns = $atan2(fi, fr) / TWO_PI;
+    if (!ctl_ssb_mu) begin
+      real arc = $atan2(qi, qr) / TWO_PI - fine_turns;
+      arc -= $floor(arc + 0.5);
+      fine_turns += 0.75 * arc;
+      fine_turns -= $floor(fine_turns + 0.5);
+    end
+    period = real'(NFFT) / real'(fine);
+    coarse_samples = $atan2(ci, cr) / TWO_PI * real'(NFFT) / 8.0;
+    tau = period * fine_turns;
+    tau += period * $floor((coarse_samples - tau) / period + 0.5) + real'(SEARCH_ADVANCE);
+    hf_model = entry_time(win_abs) + 32'(int'($floor(tau * real'(cap_rate) + 0.5))) -
+        32'(pss_offset(cl.ibar));
+    diff = real'(int'($signed(ssb_res_hf_time[entry*32+:32] - hf_model)));
+    model_checks++;
+    if (fabs(diff) > model_diff_max) model_diff_max = fabs(diff);
+    $display("trial %0d: HF_TIME %0d, model estimator %0d (%.2f SSB samples after the window)",
+             trial, ssb_res_hf_time[entry*32+:32], hf_model, tau);
+    if (fabs(diff) > MODEL_TOL) begin
+      model_misses++;
+      if (strict) fail($sformatf("trial %0d: HF_TIME %0d samples from the model estimator", trial,
+                                 int'(diff)));
+    end
+  endtask
+
   task automatic search_trial(input int trial, input real snr_db, input real cfo_hz,
                               input real max_delay, input bit strict);
     cell_t cl;
@@ -1221,6 +1358,9 @@ module tb_ssb_detect;
     wait_done(600000);
 
     check_entry(trial, entry, cl, sigma, snr_db, strict);
+    if (ssb_res_detected[entry] && ssb_res_nid[entry*10+:10] == 10'(cl.nid) &&
+        ssb_res_index[entry*3+:3] == 3'(ctl_ssb_l8 ? cl.ibar : cl.ibar % 4))
+      check_timing_model(trial, entry, cl, cl.pss_abs + err_pos - SEARCH_ADVANCE, strict);
   endtask
 
 
@@ -2264,6 +2404,13 @@ module tb_ssb_detect;
       end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
+    if (model_checks != 0) begin
+      $display("timing model: %0d of %0d half-frame times more than %0d sample from the model estimator, largest %.0f",
+               model_misses, model_checks, MODEL_TOL, model_diff_max);
+      if (model_misses * 100 > model_checks * MODEL_MISS_PERCENT)
+        fail($sformatf("more than %0d %% of the half-frame times off the model estimator",
+                       MODEL_MISS_PERCENT));
+    end
 
     if (sinr_count > 0)
       $display("rsrp error max %.2f dB, sinr error mean %.2f dB over %0d", rsrp_err_max,
