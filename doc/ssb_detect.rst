@@ -633,8 +633,9 @@ timing estimator of this page in real arithmetic on the words the FFT model
 sent for the four windows, and compares the unit's half-frame time with it.
 A difference of more than one sample fails ``search``, ``offset`` and
 ``carrier``. ``sensitivity`` and ``paths`` fail when more than 2 % of their
-trials differ by more than one sample, because near the ends of the fine
-lag's period the 10-bit words can move the estimate by a whole period.
+trials differ by more than one sample, because at -3 dB a fine angle near
+the end of its period can fall in the next period on the 10-bit words and
+not in the real-valued model.
 
 .. list-table::
    :header-rows: 1
@@ -722,11 +723,13 @@ Results
      - Value
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
-       at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
+       at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``),
+       previous estimator, not yet run on the present one
      - 92 of 100
      - ``make test-ssb_detect``
    * - Half-frame times within 2 samples at 30 dB, four paths within 16
-       samples, 15 kHz (``paths_s18``)
+       samples, 15 kHz (``paths_s18``), previous estimator, not yet run on
+       the present one
      - 188 of 200
      - same
    * - Working store (three RAMs)
@@ -762,6 +765,16 @@ the same testbench, has 179 of 200 half-frame times within 2 samples in
 ``paths_s18``, below the test's floor of 92 %. The cell-search target of the
 requirements is measured at the top level with the PSS search in front of
 this unit and is not claimed here.
+
+Every search result that the unit tests compared with the estimator in real
+arithmetic (``search_s1``, ``search_s2``, ``search_s3`` and ``offset_s17``,
+both spacings) had exactly the model's half-frame time. At the top level the
+eight captures that missed with the previous estimator were run alone on
+this revision (the ``cellsearch`` test of ``make test-top`` with
+``+FIRST=n +COUNT=1``): capture 90 is now correct, 68 is not detected instead
+of taking a wrong SSB index, and 32, 83, 84 and 92 still miss by 2.2, 2.9,
+2.4 and -4.5 samples. 83 and 92 are the two captures that the study misses
+without noise.
 
 Limitations
 -----------
