@@ -774,7 +774,8 @@ this revision (the ``cellsearch`` test of ``make test-top`` with
 ``+FIRST=n +COUNT=1``): capture 90 is now correct, 68 is not detected instead
 of taking a wrong SSB index, and 32, 83, 84 and 92 still miss by 2.2, 2.9,
 2.4 and -4.5 samples. 83 and 92 are the two captures that the study misses
-without noise.
+without noise. Lines ``cellsearch_0`` to ``cellsearch_8`` (captures 0 to 71)
+ran in full, with 68 correct and the misses 4, 13, 32 and 68.
 
 Limitations
 -----------
