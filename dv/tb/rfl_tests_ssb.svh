@@ -1407,8 +1407,7 @@ class rfl_test_connected extends rfl_test_ssb;
     longint useful = longint'(o) * RFL_HALF_FRAME + cfg.useful_start(index, p.sym) -
         env.epoch_gen0;
     real low_edge = 0.0, high_edge = 0.0, o_re[], o_im[], share_other, share_scaled_own;
-    real share_scaled_other, definition_rest = 0.0;
-    int definition_outside = 0, model_outside = 0;
+    real share_scaled_other;
     int other_shift = 0;
     string hint, early_text = "";
     if (count < 8) return;
@@ -1453,20 +1452,6 @@ class rfl_test_connected extends rfl_test_ssb;
       mismatch_ref += exp[index_of[i]].y_re[ant] ** 2 + exp[index_of[i]].y_im[ant] ** 2;
     end
     y_rms = $sqrt(mismatch_ref / real'(count));
-
-    // Error left against the definition's 256-point transform of the
-    // decimated stream, and the REs of this antenna outside the y bound then
-    for (int i = 0; i < count; i++) begin
-      int bin = (sc[i] - 120 + 256) % 256;
-      real g_re = w_re[bin] - exp[index_of[i]].y_re[ant], g_im = w_im[bin] - exp[index_of[i]].y_im[ant];
-      real r_re = e_re[i] - g_re, r_im = e_im[i] - g_im;
-      definition_rest += r_re ** 2 + r_im ** 2;
-      if ($sqrt(r_re ** 2 + r_im ** 2) > 0.1 * $sqrt(w_re[bin] ** 2 + w_im[bin] ** 2) + floor_term)
-        definition_outside++;
-      if ($sqrt(e_re[i] ** 2 + e_im[i] ** 2) >
-          0.1 * $sqrt(exp[index_of[i]].y_re[ant] ** 2 + exp[index_of[i]].y_im[ant] ** 2) + floor_term)
-        model_outside++;
-    end
 
     // Hypotheses, each as the share of the error energy it removes
     stride_next = (cfg.useful_start(index, p.sym + 1) - cfg.useful_start(index, p.sym)) / cfg.decim();
@@ -1513,7 +1498,7 @@ class rfl_test_connected extends rfl_test_ssb;
       else if (sc[i] >= 200) high_edge += term;
     end
     hint = (best / (real'(count) * energy + 1.0e-30) > 0.8) ? "one sample" : "not one sample";
-    rfl_log::info($sformatf("occasion %0d: %s antenna %0d: error RMS %.3f of y RMS, best single sample n %0d a (%.1f, %.1f) = %.2f sample RMS explains %.1f %% (%s); window late by 1 %.1f %%, early by 1 %.1f %%, sample n of the next symbol (+%0d) %.1f %%, of the previous (-%0d) %.1f %%, sample zeroed %.1f %%, best stream sample n + (%0d) %.1f %%; window early by d pairs, ramp removed,%s; sample n replaced by the other antenna's n + (%0d) %.1f %%, best complex multiple of this antenna's Y %.1f %%, of the other antenna's Y %.1f %%; error energy at subcarriers 8 to 39 %.0f %%, 200 to 231 %.0f %%; model stream against model Y %.2f %%; against the 256-point transform of that stream the error falls to %.1f %% of its energy and %0d REs lie outside the y bound (%0d against the model's Y)",
+    rfl_log::info($sformatf("occasion %0d: %s antenna %0d: error RMS %.3f of y RMS, best single sample n %0d a (%.1f, %.1f) = %.2f sample RMS explains %.1f %% (%s); window late by 1 %.1f %%, early by 1 %.1f %%, sample n of the next symbol (+%0d) %.1f %%, of the previous (-%0d) %.1f %%, sample zeroed %.1f %%, best stream sample n + (%0d) %.1f %%; window early by d pairs, ramp removed,%s; sample n replaced by the other antenna's n + (%0d) %.1f %%, best complex multiple of this antenna's Y %.1f %%, of the other antenna's Y %.1f %%; error energy at subcarriers 8 to 39 %.0f %%, 200 to 231 %.0f %%; model stream against model Y %.2f %%",
                             o, p.name(), ant, $sqrt(energy / real'(count)) / (y_rms + 1.0e-12),
                             best_n, a_re, a_im, $sqrt(a_re ** 2 + a_im ** 2) / x_rms,
                             100.0 * best / (real'(count) * energy + 1.0e-30), hint,
@@ -1524,9 +1509,7 @@ class rfl_test_connected extends rfl_test_ssb;
                             100.0 * share_scaled_other,
                             100.0 * low_edge / (energy + 1.0e-30),
                             100.0 * high_edge / (energy + 1.0e-30),
-                            100.0 * $sqrt(mismatch / (mismatch_ref + 1.0e-30)),
-                            100.0 * definition_rest / (energy + 1.0e-30), definition_outside,
-                            model_outside));
+                            100.0 * $sqrt(mismatch / (mismatch_ref + 1.0e-30))));
   endfunction
 
   // Share of the error removed by window sample n holding the other
