@@ -776,12 +776,10 @@ Results
    * - Working store (three RAMs)
      - 15,360 bits
      - coarse synthesis of the unit alone with the script of ``make synth``
-   * - All storage of the unit: RAMs, ROMs, register arrays and 6,537
-       flip-flops
-     - 24,529 bits
-     - same, plus the lag correlation's change (160 bits of delay line and
-       264 flip-flops) measured by the coarse step of ``make synth`` on
-       ``rfl_top``
+   * - All storage of the unit inside ``rfl_top``: 16,832 bits of RAMs,
+       ROMs and register arrays and 6,454 flip-flops
+     - 23,286 bits
+     - coarse step of ``make synth`` on ``rfl_top``
    * - Multipliers with both operands 12 bits or wider
      - 0
      - same
