@@ -57,7 +57,7 @@ specification.
      - ``test-symbol_timing`` (hundreds of slips both ways), ``test-tracking``
        (``drift``, 300 ppm each way with the window-room assertion), top tests
        ``slip_window``, ``trk_drift`` and ``trk_drift_fast`` (100 ppm each
-       way, listed known issues)
+       way), and the drift lines ``trk_sel_*`` (20 to 100 ppm either way)
    * - R5
      - With a 30 kHz SSB on a 15 kHz carrier the 512-sample capture buffer is
        overwritten before the busy FFT can take the SSB symbols.
@@ -146,8 +146,8 @@ specification.
      - Minor
      - Serving cell first, neighbours in rotation, results time-stamped.
      - ``test-ssb_detect`` (``share_s15``), top test ``ssb_neighbours``,
-       whose rotation meets the four-occasion bound (a listed known issue
-       for a neighbour at -19 dB whose SS-SINR reads 13 dB high)
+       whose rotation meets the four-occasion bound and whose SS-RSRP and
+       SS-SINR meet the specification's bounds around the model's S and N
    * - R14
      - The half-band chain needs about 86 taps for 40 dB and was under
        budget.
@@ -161,8 +161,7 @@ specification.
      - Nothing said what happens to a job that finds both contexts busy.
      - Minor
      - The job is dropped with a status.
-     - ``test-control``, top tests ``no_context`` (a listed known issue, see
-       the README) and ``events``
+     - ``test-control``, top tests ``no_context`` and ``events``
    * - R16
      - PBCH output had no buffer, so control-stream backpressure could reach
        the FFT.
@@ -235,8 +234,7 @@ specification.
      - ``test-fft`` (``ssb_phase15``, ``ssb_phase30``, ``ssb_load15``,
        ``ssb_load30`` with the bound assertion ``a_ssb_window_room``), top
        test ``ssb_cp_gap``, in which SSB_SHARE 1 makes a neighbour's PSS and
-       SSS jobs run on every occasion (a listed known issue for one
-       neighbour's SS-RSRP)
+       SSS jobs run on every occasion
    * - C5
      - An early weak or false PSS peak holds the detector while the strongest
        cell's PSS is overwritten in the capture buffer, on every period.

@@ -764,14 +764,12 @@ Results
      - Value
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
-       at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``),
-       previous estimator, not yet run on the present one
-     - 92 of 100
+       at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
+     - 97 of 100
      - ``make test-ssb_detect``
    * - Half-frame times within 2 samples at 30 dB, four paths within 16
-       samples, 15 kHz (``paths_s18``), previous estimator, not yet run on
-       the present one
-     - 188 of 200
+       samples, 15 kHz (``paths_s18``)
+     - 189 of 200
      - same
    * - Working store (three RAMs)
      - 15,360 bits

@@ -72,29 +72,28 @@ Assertions stay on, and every run starts from a random initial state.
 
    * - Part
      - CPU time
-   * - Top-level lines
-     - at most about 5,600 s, estimated from the 7,500 s that the lines
-       took without the two measures and from the saving measured on
-       single lines. In a run of this version ``cellsearch_0`` took 111 s,
-       ``cellsearch_1`` 114 s and ``ssb_ctrl_hold`` 108 s, against 172 to
-       193 s and 192 s before
+   * - Top-level lines, 115 runs
+     - 5,831 s reported by the 108 lines that passed, plus the seven
+       failing known-issue lines, which print no report (about 700 s from
+       their wall time)
    * - Unit tests, all twelve lists
-     - about 870 s, the longest run 30 s
-   * - Top-level build, two compiles and the training lines
-     - about 950 s: Verilator 35 s, the instrumented compile 515 s, the
-       two training lines 48 s and the final compile 350 s
-   * - Unit builds, cross-checks, lint and elab
-     - about 1,300 s, the remainder of the last whole check timed before
-       these changes, lint 32 s and elab 16 s of it
+     - 1,386 s, of which ``ssb_detect`` 543 s and ``tracking`` 276 s
+   * - Builds (top level with its training lines, twelve units, the model
+       exports), cross-checks, lint, elab and the installs
+     - about 3,700 s, the remainder. The ``ssb_detect`` unit build alone
+       took more than ten minutes of one core, because its test program compiles
+       to one coroutine of about 160,000 lines of C++
 
-The two measures were timed on single lines, each pair of runs side by side
-on the same loaded machine. The branch profile took ``cellsearch`` (capture
-0) from 26.0 to 20.2 CPU seconds and ``e2e_30k``, which the training does not
-run, from 43.0 to 32.0. The two time slots per cycle took ``cellsearch``
-(capture 0) from 21.6 to 21.0 and ``e2e_30k`` from 41.6 to 40.6, with the
-same log line for line. The whole check of this version is estimated at about
-8,700 CPU seconds from the parts above. It has not yet been timed as a whole
-from a clean clone, so the figure is an estimate.
+The whole check of this release took 11,610 CPU seconds (11,497 s user and
+113 s system) and 36 minutes 41 seconds of wall time with ``time bash
+.ci/run`` from a clean clone with an empty ``HOME`` on an otherwise idle
+eight-core machine. This is over the 9,000 CPU seconds that a two-core
+machine needs to finish within about 80 minutes. The two measures above were
+timed on single lines, each pair of runs side by side on the same loaded
+machine. The branch profile took ``cellsearch`` (capture 0) from 26.0 to 20.2
+CPU seconds and ``e2e_30k``, which the training does not run, from 43.0 to
+32.0. The two time slots per cycle took ``cellsearch`` (capture 0) from 21.6
+to 21.0 and ``e2e_30k`` from 41.6 to 40.6, with the same log line for line.
 
 A new top-level line costs about 10 CPU seconds per millisecond of simulated
 time: about 17 s per cell-search capture, about 4.5 s per PDSCH slot at 30 kHz
@@ -1186,15 +1185,16 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_12`` summed
        by ``dv/py/cellsearch_figure.py``
      - at least 95 %
-     - 92 of 100 (missed): 5 HF_TIME errors of 2.2 to 4.5 samples (four
-       with a 15 kHz SSB, one with 30 kHz), 1 capture without a peak, 1
-       peak not detected whose FFO was 5.5 kHz off, 1 wrong SSB index. Each
-       line took 287 to 350 s of wall time in the timed ``make check``
-   * - Result of the 90 lines of the test list in the timed ``make check``
+     - 93 of 100 (missed): 4 HF_TIME errors of 2.2 to 4.5 samples (three
+       with a 15 kHz SSB, one with 30 kHz), 2 peaks not detected, 1 capture
+       without a peak. Each line took 191 to 237 s of wall time in the timed
+       ``make check``
+   * - Result of the 115 lines of the test list in the timed ``make check``
      - every test passes
-     - 85 pass, 5 fail as listed known issues (``layers_overrun``,
+     - 108 pass, 7 fail as listed known issues (``layers_overrun``,
        ``sinr_4``, ``ssb_30k_on_15k``, ``ssb_15k_on_30k``,
-       ``ssb_pdsch_overlap``)
+       ``ssb_adjacent_30k_on_15k``, ``ssb_adjacent_15k_on_30k``,
+       ``trk_sel_p80``)
 
 The latency is the same in every case because the backlog of the waiting
 symbols clears well before the slot ends, so the last symbol's transform and

@@ -44,24 +44,22 @@ The test command is
 make check
 ```
 
-which runs `make test` with `make lint`, `make elab` and `make mutants`
-beside it, the mutants at a lower priority, and fails if any of them fails.
-CI runs it through `.ci/run`, which first installs ccache and the Python
-packages it needs. Test binaries and mutant copies are built at `-O2`
-(`VL_OPT`), and ccache, when installed, lets a mutant copy reuse every
-compiled file that its fault leaves unchanged.
+which runs `make lint`, `make test` and `make elab` side by side and fails
+if any of them fails. CI runs it through `.ci/run`, which first installs the
+packages it uses (make, a C++ compiler, ccache, Python 3 with NumPy and
+py3gpp). The mutant rows are not part of the check: run `make mutants` before
+each release and record its outcome in the verification plan.
 
 `make check` starts the top-level build on every core and runs its lines
-first, longest first, with lint and elab beside them, the unit builds and
-tests and the cross-checks at a lower priority and the mutants lower still.
-A mutant row that names an equivalence proof is settled by the proof without
-a build. Nine tenths of a top-level line's time is spent evaluating the
-design and its bound assertions in Verilator's scheduler, not in the
-testbench. On this release `make check` took 37 minutes 51 seconds on an
-idle eight-core machine from a clean clone (16,136 CPU seconds, the
-top-level tests done after 36 minutes), over the aim of 30 minutes for the
-whole check and well over the 10 minutes for lint, test and elab. On two
-cores it would take more than two hours.
+first, longest first, with lint and elab beside them and the unit builds and
+tests and the cross-checks at a lower priority. The top-level model is
+compiled twice: an instrumented build runs the two short lines of
+`dv/tb/train.txt`, and the final build uses their branch profile, which takes
+about a fifth off every top-level line. On this release `make check` took
+11,610 CPU seconds and 36 minutes 41 seconds from a clean clone with an empty
+`HOME` on an idle eight-core machine (`time bash .ci/run`), over the 9,000 CPU
+seconds that let a two-core machine finish in about 80 minutes. The
+breakdown is in `doc/verification.rst`, section Running the whole check.
 
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
@@ -74,6 +72,10 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 | `make test-top` | the top-level tests |
 | `make synth` | storage bits per array, every multiplier with its operand widths, and ASAP7 synthesis with RAM macros and timing before placement (`doc/synthesis.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal` | SymbiYosys proofs of the job FIFO and contexts, the RE buffer slot manager and the slot-boundary progress bound |
+| `make coverage` | line, toggle and functional coverage over the unit and top-level tests, merged and reported per unit |
+| `make pnr UNIT=<unit>` | the OpenROAD flow on one unit or sub-module for ASAP7 at 460.8 MHz, to routing and both corners, with `scripts/pnr_report.py` |
+| `make cellsearch-study` | the floating-point study of the SSB timing estimators over the 100 cell-search captures |
 
 ## Features in this release
 
@@ -83,17 +85,21 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   symbol boundaries, the carrier-phase accumulator, gain with saturation to 12
   bits, and a sample-time counter.
 - PSS search: SSB mixer in 7.5 kHz steps, half-band chain of constant
-  coefficients to the SSB and PSS rates, 768-entry capture buffer of both
+  coefficients to the SSB and PSS rates with the headroom of a full-scale
+  ingress pair, 768-entry capture buffer of both
   antennas, 8-lane correlator with four segments per hypothesis and antenna on
   every PSS-rate sample, normalized metric without a divider, the four best
   peaks with a minimum spacing, and the fractional frequency offset from the
   segment phases.
 - SSB detection: SSB symbols through the FFT with the candidate's offset
   removed, coherent SSS search over the 336 N_ID1 hypotheses, PBCH-DMRS search
-  over the 8 hypotheses, fine timing from the phase slope, half-frame time,
-  SS-RSRP and SS-SINR, candidate replacement, search results in registers, the
-  serving cell and up to four neighbours in connected mode, PBCH REs with local
-  estimates on the control stream, and references for tracking.
+  over the 8 hypotheses, fine timing from the phase slope of references
+  smoothed over 15 subcarriers and the PBCH-DMRS slope, half-frame time,
+  SS-RSRP and SS-SINR with the signal power from a lag correlation of the SSS
+  channel, candidate replacement, search results in registers, the serving
+  cell and up to four neighbours in connected mode, PBCH REs with local
+  estimates on the control stream under an exponent taken from the serving
+  cell's RSRP, and references for tracking.
 - Symbol timing: grid placed at a programmed sample time, long and normal CPs
   at 15 and 30 kHz, FFT window at a fixed advance into the CP with its samples
   numbered from N - w so the advance puts no phase ramp on the subcarriers,
@@ -108,9 +114,11 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   (rotated copy from the capture buffer, 256-point transforms of both
   antennas, 240 subcarriers out) in the engine's spare time.
 - Tracking: a second-order frequency loop on the CP correlation, the phase
-  between DMRS symbols of one job with each pilot rotated by its symbol's
-  timing record, and the PBCH-DMRS phase of the serving SSB, with a lock
-  that moves the loop's weight from the CP correlation to the references,
+  between DMRS symbols of one job with each pilot rotated by the timing
+  difference of the two symbols' windows (every slip and drift step between
+  them), and the PBCH-DMRS phase of the serving SSB, with a lock that moves
+  the loop's weight from the CP correlation to the references once the drift
+  has settled,
   a timing loop on the estimates' phase slope with sample-clock drift and
   slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
   timing records that include the carrier phase.
@@ -125,7 +133,7 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   coefficient sets with edge sets at allocation and PRG boundaries, removal of
   the DMRS power offset, and the phase slope and DMRS-to-DMRS phase for
   tracking, the latter on pilots rotated by a CORDIC by their symbols'
-  timing records.
+  window timing.
 - Equalizer: the per-symbol phase and timing correction from the tracking
   records, MRC for one layer and MMSE-IRC for two with a closed-form inverse
   and one shared pipelined reciprocal, unbiased outputs and post-SINR per
@@ -152,26 +160,41 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 636,680 bits (605,147 in memories, 31,533 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
+| Storage | at most 640,000 bits | 638,836 bits (606,963 in memories, 31,873 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner | not negative after routing (`make pnr`) | +88.3 ps before placement on this release, resets excluded, no failing endpoint of 60,337 (458,494 cells, 117 of them RAM macros); the tightest paths are the PSS correlator's sample counter and the chest's noise collection | `make synth` |
+| Setup slack at 460.8 MHz, slow corner, before placement | not negative | +88.3 ps on the previous release's flat synthesis, resets excluded, no failing endpoint of 60,337 (458,494 cells, 117 of them RAM macros); not re-run on this release, whose `make synth` keeps the units as separate modules | `make synth` |
+| Setup and hold after routing at 460.8 MHz, WC and BC corners | not negative, no router DRC violation | routed: `rfl_seqgen` (+491.2 ps setup, +8.2 ps hold), `rfl_buffers_cstream` (+493.2 ps, +5.0 ps) and the equalizer's `rfl_eq_terms` (+678.0 ps, +22.1 ps), 0 DRC each; every other unit and sub-module stopped at an earlier stage (see the synthesis document, section Layout results) | `make pnr` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
-| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 92 of 100 (missed): 5 half-frame times 2.2 to 4.5 samples off, 1 capture without a peak, 1 not detected, 1 wrong SSB index | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
+| Correct cell ID and half-frame timing within 2 samples, 100 captures of 2 ms at -3 dB per-antenna SNR, up to 20 kHz offset | at least 95 of 100 | 93 of 100 (missed): 4 half-frame times 2.2 to 4.5 samples off, 2 peaks not detected, 1 capture without a peak | `make test` (`cellsearch_0` to `cellsearch_12`, summed by `dv/py/cellsearch_figure.py`) |
 | FFT busy cycles per symbol | about 23,900 (15 kHz), 11,000 (30 kHz) from Rafaela-OFDM architecture, section Main path | 23,966 and 11,004, also under SSB load | `make test-fft` |
 | FFT SSB job | about 3,000 cycles; 2 jobs per data symbol at 15 kHz, 1 at 30 kHz, from the same section | 3,177 cycles; 2 and 1 | `make test-fft` (`ssb_rot`, `ssb_load15`, `ssb_load30`) |
 | Equalizer cycles per RE | 13 or fewer | 13.00 with one and with two layers | `make test-equalizer` |
 | PSS search band edges | SSB subcarriers 8 to 231 within 0.5 dB, PSS within 1 dB but for its four outer subcarriers each side (up to 6.1 dB), from the Interface specification, section SSB transform | 0.17 dB, 0.76 dB, outer 6.03 dB at 15 kHz (0.11, 0.73, 6.01 at 30 kHz) | `make test-pss_search` |
 | RE enumeration | one RE every 2 cycles or better | 1.00 cycle per RE | `make test-buffers` |
 | Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
+| SSB path headroom | a full-scale ingress pair passes the mixer and half-band chain unsaturated, from the Interface specification, section SSB path arithmetic | largest part 5,115 and 5,166, worst error against the specified cascade 2.5 and 3.1 ingress units | `make test-pss_search` (`fullscale15_s3`, `fullscale30_s4`) |
+| DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
+| `make check` | at most 9,000 CPU seconds, build included | 11,610 CPU seconds (missed), 36 min 41 s on eight cores | `time bash .ci/run` |
 
-`make mutants` runs all 32 rows of `dv/mutants/mutants.tsv` for the enabled
-units: 25 are killed, 6 proved equivalent and 1 waived with its reason (see
-the mutants section of `doc/verification.rst`).
+`make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
+units. Of the 32 rows of the last release 25 are killed, 6 proved equivalent
+and 1 waived. Of the 14 rows drawn on this release (m46 to m59, buffers,
+ingress, FFT, sequence generator, equalizer and PDCCH) 8 are killed, 2
+proved equivalent and 1 waived, m55 survives and the runs of m57 and m58 did
+not finish (see the mutants section of `doc/verification.rst`).
 
-Timing at 460.8 MHz has been checked only on the synthesized netlist before
-placement (`make synth`, see `doc/synthesis.rst`). The place-and-route flow
-(`make pnr`) does not exist yet.
+`make formal` proves, by k-induction or unbounded PDR, that the job FIFO
+keeps push order and its full and empty flags exact, that every job ends
+exactly once, that the RE buffer's slot manager takes only free slots and
+releases each when no reader needs it, and that the slot-boundary sequence
+ends within 17 cycles (see the Formal proofs section of
+`doc/verification.rst`).
+
+Timing after routing is known only for the three designs in the table. The
+place-and-route flow (`make pnr`) lays out one unit or sub-module at a time,
+because the flat top (458,494 cells) does not fit the machine.
+
 
 ## Known issues
 
@@ -180,75 +203,94 @@ target, or a weakness found by a test or by reasoning.
 
 - Two-layer x on a few REs at the ends of segments, where the two layers'
   columns are nearly parallel, carries the estimate's own rounding through
-  the edge sets' extrapolating rows. The specification's bound on x now has
-  a term for it, which leaves one beat outside in each of `layers_overrun`
+  the edge sets' extrapolating rows. The specification's bound on x has a
+  term for it, which leaves one beat outside in each of `layers_overrun`
   and `sinr_4` (model SINR 0.48 and 0.33), where the MMSE weights also pass
   the error on through the noise.
-- The lock of the frequency loop slows the recovery from the drift that a
-  pull-in leaves in TRK_DRIFT. With KF_L 2 and LOCK_TH 6 set in a copy of
-  `trk_pull_in`, the error stayed at -37 to -92 Hz over slots 4 and 5 while
-  TRK_DRIFT still held about -50 Hz per slot from the pull-in (within the
-  specification's 240 Hz, see the tracking document, section Lock). Every
-  top-level tracking test keeps KF_L at 0, so the lock's gains are exercised
-  only by the tracking unit tests.
-- The DMRS phase removes a timing change between its two DMRS symbols only
-  as far as the timing records hold it. The timing loop's own error still
-  enters, weighted by the channel's power across the band. A record is
-  written at its CP end, so when the slope of the first DMRS symbol later
-  finds the grid samples off and slips follow before the second, the records
-  miss those slips. The block then sums the rotated pilots per 8-RB chunk
-  before the product, which departs from the specification's per-pilot sum
-  under such a ramp. `trk_drift_selective` (seed 86) predicts every DMRS step
-  from the block's own records and windows and passes. A probe with seed 87
-  (100 ppm drift, two paths 4.7 samples apart, not a list line) found two
-  slots of seven whose DMRS step differs from the model's by 90 Hz or more
-  (slot 1 about 1,234 Hz against 230.5 Hz), both with TRK_TIME moving by 0.8
-  sample pairs or more between the DMRS symbols. The top-level tests leave
-  PHASE_EN clear while checking the DMRS step.
-- The cell-search target is missed: 92 of 100 captures against at least 95.
-  Five misses are half-frame times 2.2 to 4.5 samples off with the right
-  cell ID, four of them with a 15 kHz SSB at -3.8 to -8.6 dB model SS-SINR
-  (the half-frame time now averages the PSS and SSS slope with the
-  PBCH-DMRS slope over the whole SSB), one with a 30 kHz SSB. The others
-  are a capture without a peak at -11.1 dB SS-SINR, one not detected with a
-  5.5 kHz offset error left after the PSS at -9.2 dB, and one wrong SSB
-  index at -11.7 dB.
-- With a 15 kHz SSB the detector requests SSB symbol 1 again after the SSS
-  test for the PBCH-DMRS slope; by the specification's count this leaves a
-  margin of about 14,000 cycles before the capture buffer overwrites that
-  symbol, smaller than at 30 kHz (see the SSB detection document). An FFT
-  that holds the request longer leaves the peak detected from symbol 3
-  alone, with the PSS offset estimate as its FFO.
-- No top-level test runs a search with a carrier phase; the SSB detection
-  unit test `carrier` does.
-- No top-level test drives a strong signal just outside the SSB's band; the
-  half-band chain's alias attenuation is measured with tones by the PSS
-  search unit tests.
-- Connected mode: the top-level tests `ssb_30k_on_15k`, `ssb_15k_on_30k`
-  and `ssb_pdsch_overlap` fail on single PBCH REs. The windows and the
-  PBCH noise variance agree with the model, and the FFT checker's
-  capture-read assertions hold. A fit of the failing packets' errors with
-  one wrong window sample removes only 15 to 76 % of their energy, so no
-  single sample explains them. In the mixed-spacing tests they are largest
-  at the SSB edge next to the PDSCH, in the half-band chain's transition
-  band, and they remain at a 10 dB lower input level, so they are not
-  clipping; their cause is not known. The model's transform also differs
-  from the specification's 256-point definition by up to 5 % of the RMS.
-  In `ssb_pdsch_overlap` the ingress output clips (GAIN 4 with PDSCH on
-  every RB), and the block's mixer and half-band stages saturate the
-  clipped pairs again where the model works in real arithmetic; at a 10 dB
-  lower level the test passes. With other cells stronger than the serving
-  cell the PBCH values keep only a few bits, and the specification gives
-  no rule for the PBCH exponent.
+- `make check` took 11,610 CPU seconds, over the 9,000 that a two-core
+  machine needs to finish in about 80 minutes. The `ssb_detect` unit
+  testbench compiles to one coroutine of about 160,000 lines of C++, which
+  alone takes more than ten minutes of one core to build.
+- The cell-search target is missed: 93 of 100 captures against at least 95.
+  Four misses are half-frame times 2.2 to 4.5 samples off with the right
+  cell ID. Two of them (83 and 92) miss in the floating-point study without
+  noise as well, because their paths lie closer than the SSB resolves. The
+  other two (32 and 84) have three SSBs in the window, and combining a
+  cell's SSBs is not built. Two peaks at -11.7 and -9.2 dB SS-SINR are not
+  detected, and one capture at -11.1 dB has no peak.
+- The SSB detection unit test `search_s3` fails: a 30 kHz SSB through one
+  path faded to -14 dB takes a wrong N_ID1 after the references were
+  smoothed over 15 subcarriers.
+- With PBCH at one subcarrier spacing and PDSCH at the other, single PBCH
+  REs fall outside the y bound (`ssb_30k_on_15k`, `ssb_15k_on_30k`,
+  `ssb_adjacent_30k_on_15k`, `ssb_adjacent_15k_on_30k`). The block's SSB
+  window starts up to one decimation factor of input pairs early, and its
+  ramp correction is exact only for signals that continue over that
+  stretch. The carrier's own PDSCH at the other spacing has symbol
+  boundaries inside the window, and the specification allows for this only
+  for other cells. A window a few input pairs early with its ramp taken
+  back removes 67 to 97 % of the error energy. The specification must
+  either widen that term or start the window exactly at the useful part.
+- The capture buffer's 10-bit words still clip a full-scale signal inside
+  the SSB band (up to about 2,945 ingress units against 2,045), so ingress
+  is not yet the only place that clips. Wider words cost 6,144 bits and a
+  change to the FFT's SSB copy.
+- The SS-SINR of a neighbour at -19.2 dB reads -13.3 dB in
+  `ssb_neighbours`, within the specification's new bound.
+- No register tells whether a search's frequency offset was refined from
+  the PBCH DMRS. With the FFT fully loaded by data symbols a 15 kHz SSB's
+  symbol 1 is lost before its second request, the peak is detected from
+  symbol 3 alone, and `ssb_search_loaded` can only print the offset (176 Hz
+  off, against the refined bound of 57 Hz).
+- At -11 dB SS-SINR the SS-RSRP lower bound is below zero, so a zero
+  result passes.
 - With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
   takes one SSB symbol per data symbol, which is too few for a neighbour
   and the serving cell together: in `ssb_cp_gap` the serving cell is
   skipped on all four occasions. The specification allows this, but
   tracking then gets no SSB reference from those occasions.
-- The SS-SINR of a neighbour well below the serving cell reads high, inside
-  the specification's result bounds but by up to 13.4 dB for a cell at
-  -19 dB in `ssb_neighbours`, because the second-difference noise estimate
-  does not see all of another cell's overlapping SSB.
-- One layer now runs at 13 cycles per RE like two layers, which raised its
+- The DMRS phase sums the rotated pilots per 8-RB chunk before the
+  product, not per pilot, because per-pilot products would need the
+  earlier symbol's pilots (about 25 kbit at 106 RB) or a second read of its
+  estimate set. With the windows aligned the two agree to within the noise
+  (at most 0.032 rad in the chest unit tests), and the specification states
+  the chunk form. Its drift part is only as good as TRK_TDRIFT: while the
+  timing loop pulls in (seed 87, slot 2) it read about 119 Hz against a
+  residual of -8.7 Hz, within its bound.
+- The equalizer's ramp between a data symbol and its DMRS symbol comes from
+  the timing records, which include the timing loop's corrections made
+  between the two records. Found by reasoning, not by a test.
+- With the lock's tracking settings from the start, a 2 kHz pull-in
+  overshoots to -281 Hz and LOCK first reads 1 at the end of slot 7
+  (`trk_lock_pull_in`). The specification therefore recommends pulling in
+  at KF_P 2, KF_I 6 and KF_L 0 and changing to the tracking settings once
+  LOCK reads 1. The tracking unit test `lock_acq` runs that sequence; no
+  top-level test does yet.
+- `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
+  about 2 dB above the model on the symbols that use DMRS symbol 11 while
+  the timing loop's drift is still unsettled; the cause is not known.
+- Mutant m55 survives because no equalizer test applies a soft reset before
+  any traffic after a hardware reset. The runs of m57 (equivalence proof)
+  and m58 did not finish. The units changed on this release (SSB detection,
+  PSS search, tracking, channel estimation, symbol timing) have no new rows
+  and fewer than five each.
+- Coverage has run only over the unit lists of the buffers, control,
+  ingress and sequence generator (97.6 to 100 % of line points). No
+  functional bin has been sampled, and control `random_s2` and
+  `ssb_regs_s1` and buffers `pdcch_rstn_s1` fail only in the coverage
+  build, cause not found.
+- The formal progress proof covers the slot-boundary sequence. That every
+  job ends within one slot and two symbols relies on the datapath's
+  latency, which is not proved, and the order of resource elements within
+  a symbol is left to simulation.
+- Only three designs are routed. The chest, SSB detection, PSS search and
+  tracking sub-modules or units stopped at global routing, ingress at
+  clock-tree synthesis, and the PDCCH estimator, FFT, control, buffers and
+  symbol timing after synthesis. Paths between units are timed only before
+  placement, and `make synth` has not been re-run in full since it began to
+  keep the units as modules. The PDCCH estimator is synthesized flat,
+  because Yosys fails on it in hierarchical synthesis. The chest's
+  `che_re_ready` is combinational from `ctl_ctx_abort` through 11 cells
+  (+175.6 ps before placement).
+- One layer runs at 13 cycles per RE like two layers, which raised its
   latency from 1.04 to 1.23 symbols (within the target).
-- Coverage, formal proofs and the place-and-route flow are not set up yet.
