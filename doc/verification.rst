@@ -1668,7 +1668,7 @@ faults, each applied only to a copy of the tree.
    * - m58
      - pdcch
      - ``rfl_chest_pdcch.v`` line 678: ``none_fire = 1'b1;`` to ``none_fire = 1'b0;``
-     - Not run to completion in this session
+     - The run was stopped before it finished, so it is not counted
    * - m59
      - pdcch
      - ``rfl_chest_pdcch_dp.v`` line 115: ``li = yi + yq;`` to ``li = yi - yq;``
