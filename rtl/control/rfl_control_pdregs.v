@@ -226,16 +226,12 @@ module rfl_control_pdregs (
     if (!rst_n) begin
       pd_static_bad  <= 1'b1;
       pd_alloc_empty <= 1'b1;
+      pd_alloc_top   <= {RFL_RB_W{1'b0}};
     end else begin
       pd_static_bad  <= static_bad;
       pd_alloc_empty <= (pd_alloc == {RFL_RB_MAX{1'b0}});
+      pd_alloc_top   <= {top_group, top_low};
     end
-  end
-
-  // The reset value would never be seen, because pd_static_bad and
-  // pd_alloc_empty mark the check failed until the first clock after reset
-  always @(posedge clk) begin
-    pd_alloc_top <= {top_group, top_low};
   end
 
 endmodule
