@@ -102,7 +102,7 @@ module rfl_ingress_nco (
     end
   end
 
-  // Stage valids, sine then cosine through the shared stages
+  // Stage valids and cosine tags, sine then cosine through the shared stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_fold_sin <= 1'b0;
@@ -110,26 +110,28 @@ module rfl_ingress_nco (
       nco_valid_s2 <= 1'b0;
       nco_valid_s3 <= 1'b0;
       nco_valid_s4 <= 1'b0;
+      nco_cos_s2   <= 1'b0;
+      nco_cos_s3   <= 1'b0;
+      nco_cos_s4   <= 1'b0;
     end else if (srst) begin
       nco_fold_sin <= 1'b0;
       nco_fold_cos <= 1'b0;
       nco_valid_s2 <= 1'b0;
       nco_valid_s3 <= 1'b0;
       nco_valid_s4 <= 1'b0;
+      nco_cos_s2   <= 1'b0;
+      nco_cos_s3   <= 1'b0;
+      nco_cos_s4   <= 1'b0;
     end else begin
       nco_fold_sin <= nco_step;
       nco_fold_cos <= nco_fold_sin;
       nco_valid_s2 <= nco_fold_sin || nco_fold_cos;
       nco_valid_s3 <= nco_valid_s2;
       nco_valid_s4 <= nco_valid_s3;
+      nco_cos_s2   <= nco_fold_cos;
+      nco_cos_s3   <= nco_cos_s2;
+      nco_cos_s4   <= nco_cos_s3;
     end
-  end
-
-  // Stage tags, only read with their valids
-  always @(posedge clk) begin
-    nco_cos_s2 <= nco_fold_cos;
-    nco_cos_s3 <= nco_cos_s2;
-    nco_cos_s4 <= nco_cos_s3;
   end
 
   // Quarter-wave table
