@@ -268,19 +268,25 @@ module rfl_fft_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_peak     <= {SEQ_PEAK_W{1'b0}};
+      seq_shift    <= {SEQ_SHIFT_W{1'b0}};
       seq_exp      <= {SEQ_EXP_W{1'b0}};
       seq_done_exp <= {SEQ_EXP_W{1'b0}};
     end else if (srst) begin
       seq_peak     <= {SEQ_PEAK_W{1'b0}};
+      seq_shift    <= {SEQ_SHIFT_W{1'b0}};
       seq_exp      <= {SEQ_EXP_W{1'b0}};
       seq_done_exp <= {SEQ_EXP_W{1'b0}};
     end else begin
       if (seq_accept) begin
         seq_peak <= seq_req_peak;
         seq_exp  <= seq_req_exp;
+        if (seq_req_copy) begin
+          seq_shift <= SEQ_COPY_SHIFT;
+        end
       end else if (seq_rd_en && seq_iss_first) begin
         seq_peak <= {SEQ_PEAK_W{1'b0}};
-        seq_exp  <= seq_exp + {{(SEQ_EXP_W - SEQ_SHIFT_W) {peak_shift[SEQ_SHIFT_W-1]}}, peak_shift};
+        seq_shift <= peak_shift;
+        seq_exp <= seq_exp + {{(SEQ_EXP_W - SEQ_SHIFT_W) {peak_shift[SEQ_SHIFT_W-1]}}, peak_shift};
       end else if (seq_wr_en) begin
         seq_peak <= seq_peak | bf_out_mag;
       end
@@ -288,16 +294,6 @@ module rfl_fft_seq (
           (seq_bit == {SEQ_BIT_W{1'b0}})) begin
         seq_done_exp <= seq_exp;
       end
-    end
-  end
-
-  // Set the stage shift at the first issue of every stage, ahead of any
-  // butterfly that uses it, so it needs no reset
-  always @(posedge clk) begin
-    if (seq_accept && seq_req_copy) begin
-      seq_shift <= SEQ_COPY_SHIFT;
-    end else if (!seq_accept && seq_rd_en && seq_iss_first) begin
-      seq_shift <= peak_shift;
     end
   end
 
