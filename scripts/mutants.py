@@ -4,7 +4,8 @@
   mutants.py draw UNIT COUNT   append COUNT rows for UNIT to the table
   mutants.py run [ID ...]      apply every row (or the named rows) of an
                                enabled unit to a copy of the tree and run
-                               the unit's test on it
+                               the unit's test on it, MUTANT_JOBS rows at a
+                               time (default the core count)
 
 A row whose note starts with "waived:" may survive (at most two, each with
 its reason). A row whose note reads "equivalent: COMMAND" may survive only
@@ -219,7 +220,7 @@ def run(only=None):
     rows.sort(key=lambda r: 0 if r[7].startswith("waived:") else 1 if r[7] else 2)
     os.makedirs(WORK, exist_ok=True)
     print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}", flush=True)
-    jobs = os.cpu_count() or 2
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     failures = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # Report each row as it finishes
