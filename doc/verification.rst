@@ -17,9 +17,13 @@ This builds the design, the bound checkers, the model and the testbench into
 ``build/top`` and runs each line of ``dv/tb/tests.txt``. A line is a test name
 followed by its plusargs, for example ``e2e_30k +TEST=e2e_30k +SEED=11``. A
 run passes when it exits with status 0 and prints a line that starts with
-``TEST PASSED``. A name that ends in ``:known`` marks a listed known issue:
-it runs and reports, but its failure does not fail the target. Every such
-case also has a line in ``dv/tb/known_issues.txt``.
+``TEST PASSED``. A name that ends in ``:known`` marks a listed known issue.
+Its entry in ``dv/tb/known_issues.txt`` gives the reason and the ERROR lines
+that the run prints, and the line is reported as KNOWN, without failing the
+target, only when the run fails in exactly that way. A time-out, a crash, an
+assertion, a watchdog or any other ERROR line fails it, and a known line that
+passes is reported as passing. The file's header gives the entry format, and
+the unit lists under ``dv/unit`` use the same file.
 
 To run one test by hand after a build::
 

@@ -72,16 +72,19 @@ pass=$((pass + p)); fail=$((fail + f)); known=$((known + k))
 echo "test: top: $p passed, $f failed, $k known"
 
 # Target figures summed over the parallel top-level runs; a missed target
-# (exit 3) counts as known only when dv/tb/known_issues.txt lists it
+# (exit 3) counts as known only when the script prints the figure text of
+# its entry in dv/tb/known_issues.txt
 run_figure() {
   local name=$1; shift
-  local rc=0
+  local rc=0 listed
   "$@" > "$build/figure_$name.log" 2>&1 || rc=$?
   grep -E "^(miss|problem|cellsearch_figure|sinr_target):" "$build/figure_$name.log" | sed 's/^/      /'
+  listed=$(awk -v key="figure_$name" '/^[^ \t#]/ { inside = ($1 == key); next }
+    inside && $1 == "figure" { sub(/^[ \t]*figure[ \t]+/, ""); print; exit }' dv/tb/known_issues.txt)
   if [[ $rc == 0 ]]; then
     pass=$((pass + 1)); echo "test: figure $name met"
-  elif [[ $rc == 3 ]] && grep -q "^figure_$name " dv/tb/known_issues.txt; then
-    known=$((known + 1)); echo "test: figure $name missed (listed known issue)"
+  elif [[ $rc == 3 && -n $listed ]] && grep -qF -- "$listed" "$build/figure_$name.log"; then
+    known=$((known + 1)); echo "test: figure $name missed as listed ($listed)"
   else
     fail=$((fail + 1)); echo "test: figure $name FAILED"
   fi
