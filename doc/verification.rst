@@ -1534,22 +1534,38 @@ the tree and runs the unit test list of that row's unit, stopping at the first
 failing run. A row whose note names an equivalence proof runs the proof
 first and is built and tested only when the proof fails. A run that fails on
 the 3,600-second wall-time limit of a mutant run is reported as timed out,
-never as a kill. The 30 rows were drawn once with shuf by ``scripts/mutants.py
+never as a kill. ``MUTANT_JOBS`` sets how many rows run at a time (default
+the core count), and ``scripts/mutants.py run m06 m08`` runs single rows.
+These are deliberate test faults, each applied only to a copy of the tree.
+
+The 30 rows m01 to m30 were drawn once with shuf by ``scripts/mutants.py
 draw`` from a seeded source, 15 from the units that are mostly control logic
 (control 8, buffers 4, symbol timing 3) and 15 from the datapath units
 (ingress 3, FFT 4, sequence generator 2, channel estimation 3, equalizer 3).
-Each row's fault is the first operator of a fixed list that applies to its
-line. A row passes when its mutant is killed, or when its note names an
-equivalence proof that passes, or when its note is a waiver with its reason
-(at most two).
+Later draws with the same script added m31 to m45 as units changed or
+joined, and m46 to m59 for sign-off. Each row's fault is the first operator
+of a fixed list that applies to its line. A row passes when its mutant is
+killed, or when its note names an equivalence proof that passes, or when its
+note is a waiver with its reason (at most two, which m32 and m47 take).
 
-The first run left nine survivors. Rows m01, m16 and m20 mutated resets of
-registers whose reset values are never observed (``pd_alloc_top``, the NCO
-cosine tags and the FFT stage shift). Those resets were removed as
-unnecessary, so the rows left the table with their lines, and m31 to m33 were
-drawn in their place. Row m11 was killed once the buffers kept an aborted
-job's estimate set, and a directed buffers test (``lookahead_s1``) now checks
-the behaviour it breaks. The remaining survivors are settled as follows.
+The table holds 56 rows. Three left it because their lines are gone: m02
+(control, whose status word changed the width of its beat-count field), m22
+(the FFT's last-pair record) and m30 (the equalizer's stage-0 valid). A row
+follows its line when the code around it moves, and its line column gives
+the line that it mutates today. m29's line moved unchanged from the
+equalizer's top module into ``rfl_eq_combine.v``. m27 mutated the reset test
+of the chest filter's stage-5 done flags, and that stage is now part of the
+output stage, so the row mutates the output stage's reset test.
+
+Rows m03 to m45
+~~~~~~~~~~~~~~~
+
+Of the 32 rows m03 to m45 without the restored ones below, the run on the
+last release killed 25, six are proved equivalent (m19, m23, m24, m39, m40,
+m45) and one is waived (m32). Row m11 was killed once the buffers kept an
+aborted job's estimate set, and a directed buffers test (``lookahead_s1``)
+checks the behaviour it breaks. The others that survived a first run are
+settled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1566,45 +1582,115 @@ the behaviour it breaks. The remaining survivors are settled as follows.
        loaded before every use. Proved by ``scripts/mutant_equiv.py``, an
        unbounded PDR proof of a miter of the whole unit after reset.
    * - m32
-     - Waived. The extra loads of the NCO cosine register are overwritten by
-       the cosine cycle before the derotator reads it. The miter proof could
-       not be run on the ingress, whose netlist holds undefined bits.
+     - Waived. The extra load of the NCO cosine register in the sine cycle
+       is overwritten by the cosine cycle before the derotator reads it. The
+       miter proof of the whole ingress, with its undefined constants tied
+       to zero, did not finish within its 1,200-second limit.
 
 The proofs run as part of ``make mutants``, ahead of the rows' builds.
 
-When two layers, tracking and the SSB path were added, the lines of nine rows
-changed or went away: m06 and m08 (control), m22 (FFT, the last-pair record
-that the FFT no longer has), m25 to m27 (channel estimation), m29 and m30
-(equalizer) and m31 (control). They left the table, and m34 to m42 were drawn
-in their place with the same script: channel estimation 2, equalizer 1,
-control 2, and the new units' first share, PSS search 2, tracking 1 and SSB
-detection 1. The first run of the new rows left m39 and m40 (PSS search) and
-m41 (tracking) surviving their unit tests. m39 widens a sign extension that
-the assignment truncates again, and m40 moves a saturation bound onto the value
-it saturates to, so both are equivalent. ``scripts/mutant_equiv_comb.py``
-proves both on the correlator with its RAM and replica ROM, so PSS search is
-in ``dv/mutants/units.txt``.
+m39 (PSS search) widens a sign extension that the assignment truncates
+again, and m40 moves a saturation bound onto the value it saturates to, so
+both are equivalent. ``scripts/mutant_equiv_comb.py`` proves both on the
+correlator with its RAM and replica ROM, so PSS search is in
+``dv/mutants/units.txt``.
 m41 changes the soft-reset value of the timing that tracking keeps from the
 last slot start, which an SSB slope taken before the next slot start reads.
-The tracking tests ``srst_s1`` and ``srst_s2`` now present an SSB slope of
+The tracking tests ``srst_s1`` and ``srst_s2`` present an SSB slope of
 angle zero in the first cycle after the reset and require TRK_TIME and
-TRK_TDRIFT to stay exactly zero. That kills m41, so tracking is in the list.
+TRK_TDRIFT to stay exactly zero, which kills m41, so tracking is in the list.
+m45 sets the PDCCH estimator's per-context flags in a soft reset instead of
+clearing them. Control clears both contexts in the soft reset, so the flags
+are cleared again in the first cycle after it and nothing differs at the
+ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid and
+abort inputs held low after a soft reset and undefined constants (a read
+beyond the end of the sequence store) tied to zero in both copies. Without
+the assumption the proof fails, as it must.
 
-When the PDCCH datapath was halved and the SSB rectangle of JOB_SSB widened,
-the line of m02 (control) went away, so m02 left the table and m43 was drawn
-in its place. m10 follows its line, which moved. The PDCCH estimator joined
-with two rows, m44 and m45, and ``pdcch`` was added to
-``dv/mutants/units.txt``. m45 sets the estimator's per-context flags in a soft
-reset instead of clearing them. Control clears both contexts in the soft reset,
-so the flags are cleared again in the first cycle after it and nothing differs
-at the ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid
-and abort inputs held low after a soft reset and undefined constants (a read
-beyond the end of the sequence store) tied to zero in both copies. Without the
-assumption the proof fails, as it must.
+Restored rows
+~~~~~~~~~~~~~
 
-``make mutants`` runs all 32 rows of the enabled units. In the run on this
-release 25 are killed, six are proved equivalent (m19, m23, m24, m39, m40,
-m45) and one is waived (m32).
+Ten rows are back in the table at their lines. m01, m16 and m20 mutate the
+resets of ``pd_alloc_top``, the NCO cosine stage tags and the FFT stage
+shift, which are control state and are reset again. m06, m08, m25 to m27,
+m29 and m31 had left the table as lines gone while their lines had only
+moved. Each was run on this release with ``scripts/mutants.py run`` against
+its unit's test list, and each proof with the command in its note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 30 50
+
+   * - Row
+     - Unit
+     - Fault
+     - Outcome
+   * - m01
+     - control
+     - ``rfl_control_pdregs.v`` line 229: ``pd_alloc_top   <= {RFL_RB_W{1'b0}};`` to ``pd_alloc_top   <= {RFL_RB_W{1'b1}};``
+     - Survived the 29 control unit tests. Equivalent, proved by
+       ``scripts/mutant_equiv.py`` on the whole control unit with undefined
+       constants tied to zero (``--undef-zero``) in 300 s
+   * - m06
+     - control
+     - ``rfl_control_pdregs.v`` line 226: ``if (!rst_n) begin`` to ``if (rst_n) begin``
+     - Killed by the control unit test ``jobs_s1``
+   * - m08
+     - control
+     - ``rfl_control_jobs.v`` line 463: ``ctl_slot_need = {RFL_NSYM{1'b0}};`` to ``ctl_slot_need = {RFL_NSYM{1'b1}};``
+     - Killed by the control unit test ``regs_s1``
+   * - m16
+     - ingress
+     - ``rfl_ingress_nco.v`` line 114: ``nco_cos_s3   <= 1'b0;`` to ``nco_cos_s3   <= 1'b1;``
+     - Survived the 10 ingress unit tests. Equivalent, proved by
+       ``scripts/mutant_equiv.py`` on ``rfl_ingress_nco`` (``--top``) in 3 s
+   * - m20
+     - fft
+     - ``rfl_fft_seq.v`` line 271: ``seq_shift    <= {SEQ_SHIFT_W{1'b0}};`` to ``seq_shift    <= {SEQ_SHIFT_W{1'b1}};``
+     - Survived the 32 FFT unit tests. Not settled (see below)
+   * - m25
+     - chest
+     - ``rfl_chest_fir.v`` line 610: ``op_valid_s3 <= 1'b0;`` to ``op_valid_s3 <= 1'b1;``
+     - Killed by the channel estimation unit test ``rst_s25``
+   * - m26
+     - chest
+     - ``rfl_chest_fir.v`` line 275: ``req_active <= 1'b0;`` to ``req_active <= 1'b1;``
+     - Killed by the channel estimation unit test ``smoke_s1``
+   * - m27
+     - chest
+     - ``rfl_chest_fir.v`` line 765: ``if (!rst_n) begin`` to ``if (rst_n) begin``
+     - Killed by the channel estimation unit test ``smoke_s1``, whose
+       cycle watchdog ends the run
+   * - m29
+     - equalizer
+     - ``rfl_eq_combine.v`` line 686: ``if (eq_slot == SLOT_SROUND) begin`` to ``if (eq_slot != SLOT_SROUND) begin``
+     - Killed by the equalizer unit test ``random_s1`` (2,797 errors). The
+       row's old equivalence proof ran out of its 1,200-second limit first,
+       and the row no longer names it
+   * - m31
+     - control
+     - ``rfl_control_jobs.v`` line 386: ``ctl_ctx_abort[c] <= 1'b0;`` to ``ctl_ctx_abort[c] <= 1'b1;``
+     - Killed by the control unit test ``jobs_s1`` through the checker's
+       ``a_abort_on_valid`` assertion
+
+m01 sets ``pd_alloc_top`` to all ones in the hardware reset. The job checks
+read it only together with ``pd_static_bad`` and ``pd_alloc_empty``, which
+reset to one and mark the check failed until the first clock loads all
+three. The same proof command fails on m05, a fault that the control tests
+kill, so the proof can fail. m16 sets the NCO's cosine tag of stage 3 in the
+hardware reset. The tag is read only at stage 4 together with that stage's
+valid, which is zero when the reset value gets there. The same proof on the
+NCO alone fails on m32, as it must.
+
+m20 sets the FFT stage shift to all ones in a reset. Every stage loads the
+shift at its first issue, and a butterfly uses it several cycles after its
+read, so no transform sees the reset value and no test can kill the row. The
+proof needs the whole FFT, because the shift is an output of the sequencer
+and the butterfly that reads it has no valid of its own. The whole-unit
+miter holds the transform memories as registers (about 520 MB of RTLIL) and
+was stopped unfinished. Both waivers are taken, so m20 stays a survivor
+without a test or proof.
+
 
 For sign-off every unit outside the five whose RTL was still changing (SSB
 detection, PSS search, tracking, channel estimation and symbol timing) was
@@ -1627,7 +1713,7 @@ faults, each applied only to a copy of the tree.
      - Equivalent, proved by ``scripts/mutant_equiv.py`` on ``rfl_buffers_jobs`` with ``--mask``
    * - m47
      - ingress
-     - ``rfl_ingress_nco.v`` line 115: ``nco_fold_cos <= 1'b0;`` to ``nco_fold_cos <= 1'b1;``
+     - ``rfl_ingress_nco.v`` line 118: ``nco_fold_cos <= 1'b0;`` to ``nco_fold_cos <= 1'b1;``
      - Waived (see below)
    * - m48
      - ingress
@@ -1717,9 +1803,14 @@ cleared whenever the estimator takes a CORESET symbol, before it is read,
 so the row is expected to be equivalent, but its miter proof had not finished when
 this table was written. The run of m58 was stopped while its ``abort`` test
 made no progress (90 symbols done for several minutes) and before the
-testbench's watchdog or the time limit ended it, so it is not counted. The
-table therefore has two survivors without a test or proof and one row
-without a result.
+testbench's watchdog or the time limit ended it, so it is not counted.
+
+Over the whole table of 56 rows, 40 are killed, 10 are proved equivalent
+and 2 are waived (m32, m47). m20 and m55 survive without a test or proof,
+m57 survives its tests while its proof is unfinished, and m58 has no
+result. The rows of m03 to m59 in ingress, FFT and control were run before
+the resets of the NCO cosine tags, the stage shift and ``pd_alloc_top``
+were restored, and were not run again.
 
 Coverage
 --------
