@@ -1209,8 +1209,9 @@ differ by about 4 dB for the model as for the block.
 Known issues
 ------------
 
-The tests marked ``:known`` in ``dv/tb/tests.txt`` fail and are listed in
-``dv/tb/known_issues.txt`` with their cases. No check was loosened to fit
+The tests marked ``:known`` in ``dv/tb/tests.txt`` and in the unit lists
+fail and are listed in ``dv/tb/known_issues.txt`` with their cases and the
+ERROR lines they print. No check was loosened to fit
 a result. One bound was changed with the specification's text: a few
 two-layer beats of ``layers_overrun``, ``sinr_1`` and ``sinr_4``, all at
 offsets 7 to 11 of RBs at a segment end and at REs whose two layer columns
