@@ -179,7 +179,8 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 `make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
 units. The table holds 56 rows: 40 are killed, 10 proved equivalent and 2
-waived, m20 and m55 survive, and the runs of m57 and m58 did not finish.
+waived, m20, m55 and m57 survive (the proof of m57 did not finish), and
+the run of m58 did not finish.
 These figures join three runs. The 32 rows of the last release (25 killed,
 6 proved, 1 waived) and the 14 rows drawn on this release (m46 to m59, 8
 killed, 2 proved, 1 waived) were not run again. The 10 rows restored on
