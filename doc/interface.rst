@@ -189,7 +189,12 @@ Symbol ``l`` starts with its CP. Its FFT window begins ``w`` samples before the
 end of the CP, where ``w`` is the WINDOW field, and holds N samples. The last
 ``w`` samples of the symbol are not used. SLOT_TIME reads the sample time of
 the first sample of the current slot, and POSITION reads the current frame,
-slot and symbol.
+slot and symbol. These two and STATE.GRID_RUN change when the pair that moves
+them (the first pair of a symbol, or the pair that starts the grid) has left
+the input FIFO and passed the ingress pipeline. That is at least 14 and at
+most 140 cycles after the rising edge of ``clk`` that accepts the pair. Pairs
+that arrive one every fifteen cycles see 14, and only a pair that finds
+fifteen others in the FIFO sees 140.
 
 A write to SLIP asks for the grid to move by one sample: SLIP.LATE lengthens and
 SLIP.EARLY shortens. Requests add to a pending count that saturates at plus or
