@@ -1767,7 +1767,8 @@ programmed bank.
    * - 0x300 to 0x33C
      - tracking registers
      - 
-     - See `Tracking`_
+     - See `Tracking`_. The words of the range that its table does not list
+       (0x30C and 0x324 to 0x33C) are unmapped and complete with PSLVERR
    * - 0x400 + 0x10 c
      - MEASc_TIME
      - RO
