@@ -263,8 +263,10 @@ tag is in flight with its PDSCH pending and symbol 4 of its slot has not ended.
 An attach in the cycle in which symbol 4 ends, or later, is refused with
 PSLVERR and the ATTACH_REFUSED event, and so is an attach with an invalid PDSCH
 part or an unknown tag. When symbol 4 of a pending job's slot ends without an
-attach, the job ends with status ATTACH_MISSED and the ATTACH_MISSED event, and
-its stored symbols are released.
+attach, the pending PDSCH expires. The ATTACH_MISSED event is set, the job's
+data output has finished, and the symbols kept for the PDSCH are released. Its
+PDCCH and PBCH output go on, and the job ends with status ATTACH_MISSED when
+they have finished (`Job end and status`_).
 
 Job end and status
 ~~~~~~~~~~~~~~~~~~
@@ -272,7 +274,8 @@ Job end and status
 A job ends when its output on both streams has finished. Its data output has
 finished when the TLAST beat of its packet is taken, or, when its PDSCH has no
 RE, once its symbols have been processed, or, for a job without a PDSCH part,
-at the next slot boundary, before that boundary's FIFO processing. Its
+at the next slot boundary, before that boundary's FIFO processing, or, when
+its pending PDSCH expires, at the end of symbol 4 (`PDSCH attach`_). Its
 control-stream output has finished when each of its PBCH and PDCCH outputs has.
 With JOB_FLAGS.PBCH set, its PBCH output has finished when its last PBCH
 packet's TLAST beat is taken or its PBCH output has finished without one (see
@@ -281,7 +284,8 @@ the TLAST beat of its last PDCCH packet is taken. That is the packet of its
 last CORESET symbol or, for an aborted job, the packet that was open at the
 abort, which ends with an abort beat. An aborted job with no PDCCH packet open
 has finished its PDCCH output once the abort has been seen. A job posts status
-DONE, or ABORTED when it was aborted before it ended. Each ending or dropped
+ABORTED when it was aborted before it ended, otherwise ATTACH_MISSED when its
+pending PDSCH expired, and DONE in every other case. Each ending or dropped
 job posts one entry (tag, status code and beat counts) into a four-deep status
 FIFO and sets STATUS_POSTED. An entry that finds the FIFO full is lost and sets
 STATUS_LOST. STATUS reads the oldest entry and STATUS_POP removes it.
@@ -327,7 +331,7 @@ slip that the grid takes in the two symbols after the slot adds one sample.
 The bound follows from the way a job ends. A job starts a few cycles after its
 own slot boundary, so its slot ends less than one slot after the start. A job
 without a PDSCH part finishes its data output at that slot's end, and a
-pending PDSCH that is not attached ends the job at the end of symbol 4. Every
+pending PDSCH that is not attached finishes it at the end of symbol 4. Every
 output of the job (its data packet, its PDCCH packets and its PBCH output)
 finishes within two symbols of the slot's last sample. For the data packet
 this is the latency target at full allocation with two layers, the worst
@@ -1917,7 +1921,7 @@ Concurrent requests
        first tested at the next boundary. A full FIFO refuses the push even if
        the boundary drops a job.
    * - ATTACH and the end of symbol 4 of the job's slot
-     - The attach is refused and the job ends with ATTACH_MISSED.
+     - The attach is refused and the pending PDSCH expires (ATTACH_MISSED).
    * - COMMIT and a slot boundary
      - The copy happens at the next slot boundary.
    * - A context freed and a slot boundary
