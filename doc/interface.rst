@@ -1196,8 +1196,9 @@ loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
      - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= 1.01 (S + 4 sigma_S) / (0.64 N)``,
        plus one LSB, and within the register's range
    * - MEASc_TIME
-     - The sample time of the cell's PSS as the grid places it (the serving
-       cell's nominal PSS, plus NBRj_OFFSET for neighbour ``j``), exactly
+     - Sample time of the first useful sample of the cell's PSS as the grid
+       places it (the serving cell's nominal PSS, plus NBRj_OFFSET for
+       neighbour ``j``), exactly
    * - FFO of a detected peak
      - ``|FFO - f| <= 4 sigma_f``, plus one NCO_FREQ LSB, with
        ``sigma_f = 1 / (2 pi T sqrt(64 rho))`` and ``T = 548 D / 30.72 MHz``,
@@ -1776,8 +1777,8 @@ programmed bank.
    * - 0x400 + 0x10 c
      - MEASc_TIME
      - RO
-     - Cell ``c`` (0 serving, 1 to 4 neighbours 0 to 3): PSS sample time of
-       the last result
+     - Cell ``c`` (0 serving, 1 to 4 neighbours 0 to 3): sample time of the
+       first useful sample of the PSS of the last result
    * - 0x404 + 0x10 c
      - MEASc_RSRP
      - RO
