@@ -1071,6 +1071,11 @@ them. If only one of symbols 1 and 3 is lost, the peak is detected from the
 other one, and its FFO is the PSS estimate without the refinement, to which
 the FFO bound of `Result bounds`_ does not apply.
 
+A peak that is not a cell's PSS (a noise peak or a sidelobe of another cell's
+SSB, for example) can pass the SSS test as well. It is then declared detected
+with an N_ID that belongs to no cell. The bounds of `Result bounds`_ hold for
+the peaks of cells.
+
 .. list-table::
    :header-rows: 1
 
