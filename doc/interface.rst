@@ -1886,12 +1886,15 @@ Resets
 
 The hardware reset ``rst_n`` is asserted asynchronously and released through a
 two-stage synchronizer. It clears all state, including every register and the
-sample-time counter. While it is asserted and until the second rising edge of
-``clk`` after its release, the block accepts no input pair, ``apb_pready`` is
-low, both TVALIDs are low and ``irq`` is low. ``apb_pready`` stays low for one
-more cycle, because it is a register. An input pair or the setup phase of an
-APB transfer presented in the cycle after that second edge is taken, and the
-transfer completes without a wait state.
+sample-time counter, except the Wiener coefficient sets. Their RAM is not
+reset, so the sets hold no defined value until you write them (a WCOEF_DATA
+read after the reset returns whatever the RAM held). While it is asserted
+and until the second rising edge of ``clk`` after its release, the block
+accepts no input pair, ``apb_pready`` is low, both TVALIDs are low and ``irq``
+is low. ``apb_pready`` stays low for one more cycle, because it is a register.
+An input pair or the setup phase of an APB transfer presented in the cycle
+after that second edge is taken, and the transfer completes without a wait
+state.
 
 Setting CTRL.SOFT_RESET starts a soft reset. It clears the datapath, the job
 FIFO, both contexts, the status FIFO, the NCO phase, the DC estimates, the power
