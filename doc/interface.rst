@@ -1896,6 +1896,16 @@ An input pair or the setup phase of an APB transfer presented in the cycle
 after that second edge is taken, and the transfer completes without a wait
 state.
 
+The assertion of ``rst_n`` clears the port registers without waiting for a
+clock edge. A stream consumer sees TVALID fall without a handshake, and a
+packet open at the reset gets neither TLAST nor an abort beat. That packet is
+left unterminated and must be discarded. The next beat after the reset starts a
+new packet. An APB transfer in progress sees ``apb_pready`` fall, waits
+through the reset and completes after it, on the registers in their reset
+state. You should therefore assert ``rst_n`` together with the resets of the
+stream consumers and the APB bridge (as a shared ARESETn and PRESETn would
+be), or synchronously to ``clk`` while they are idle.
+
 Setting CTRL.SOFT_RESET starts a soft reset. It clears the datapath, the job
 FIFO, both contexts, the status FIFO, the NCO phase, the DC estimates, the power
 statistics and INPUT_DROPS, and it stops the grid, which you must start again.
