@@ -500,19 +500,21 @@ With two layers the unbiasing divides the biased MMSE output, and with it any
 error of the block's estimates, by ``nu_l = S / (1 + S)``, so the constant term
 of the bound on ``x`` grows by the same factor. The SINR bound allows ``nu_l``
 a relative error of ``0.1 / (1 + S)``, which the division passes on to ``x``
-as a relative error. The noise covariance of an RB
-group is formed from the block's own demodulated values, whose FFT rounding
-enters every residual. In a group with few residuals it does not average out
-and moves the noise estimate by up to about ``q`` in amplitude, so the SINR
-bound scales the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(S)``,
-the FFT rounding step relative to the noise amplitude.
+as a relative error.
 
 The estimate carries rounding of its own. Each despread pilot holds the
 FFT's error on its two DMRS REs, and the block may round the stored pilot by
-up to ``q`` per part, so a pilot is off by about ``q`` per part. The
-coefficient row that forms ``H_ap(k)`` passes this on multiplied by up to
-``C``, the sum of the magnitudes of the row's coefficients over the taps
-that the window uses. C is 1 for a row of positive taps that sum to one,
+up to ``q`` per part, so a pilot is off by about ``q`` per part, or 1.4 ``q``
+in amplitude. The residuals are formed from the stored pilots, so this pilot
+error is the rounding that enters the noise covariance. In a group with few
+residuals it does not average out and moves the noise estimate by up to
+about 1.4 ``q`` in amplitude, so the SINR bound scales the model's value by
+``(1 +- u)^-2`` with ``u = q g sqrt(2 S)``, the pilot error relative to the
+noise amplitude.
+
+The coefficient row that forms ``H_ap(k)`` passes the pilot error on
+multiplied by up to ``C``, the sum of the magnitudes of the row's
+coefficients over the taps that the window uses. C is 1 for a row of positive taps that sum to one,
 and larger for a row that extrapolates beyond its pilots. An error ``dH`` of the channel moves the unbiased output
 by ``G dH x``, with ``x`` the vector of the RE's layers, which is large
 where the two layers' columns are nearly parallel. The bound on ``x``

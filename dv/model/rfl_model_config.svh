@@ -187,8 +187,8 @@ function automatic void rfl_bounds_ok_impl(rfl_re_exp e, real dut_re, real dut_i
             + 4.0 * e.q * e.g * (1.0 + e.row_sum * e.x_norm);
   else tol_x = 0.02 + 0.02 * mag + 4.0 * e.q * e.g * (1.0 + e.row_sum * e.x_norm);
 
-  // Noise estimate moved by the FFT rounding of few residuals
-  u = e.q * e.g * $sqrt(s_floor);
+  // Noise estimate moved by the pilot rounding of few residuals
+  u = e.q * e.g * $sqrt(2.0 * s_floor);
   s_low = m_sinr / ((1.0 + u) * (1.0 + u)) - 0.1 * m_sinr - 0.25;
   s_high = (u >= 0.5) ? max_sinr + 1.0 : m_sinr / ((1.0 - u) * (1.0 - u)) + 0.1 * m_sinr + 0.25;
   ok = 1;
