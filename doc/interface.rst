@@ -189,7 +189,12 @@ Symbol ``l`` starts with its CP. Its FFT window begins ``w`` samples before the
 end of the CP, where ``w`` is the WINDOW field, and holds N samples. The last
 ``w`` samples of the symbol are not used. SLOT_TIME reads the sample time of
 the first sample of the current slot, and POSITION reads the current frame,
-slot and symbol.
+slot and symbol. These two and STATE.GRID_RUN change when the pair that moves
+them (the first pair of a symbol, or the pair that starts the grid) has left
+the input FIFO and passed the ingress pipeline. That is at least 14 and at
+most 140 cycles after the rising edge of ``clk`` that accepts the pair. Pairs
+that arrive one every fifteen cycles see 14, and only a pair that finds
+fifteen others in the FIFO sees 140.
 
 A write to SLIP asks for the grid to move by one sample: SLIP.LATE lengthens and
 SLIP.EARLY shortens. Requests add to a pending count that saturates at plus or
@@ -258,8 +263,10 @@ tag is in flight with its PDSCH pending and symbol 4 of its slot has not ended.
 An attach in the cycle in which symbol 4 ends, or later, is refused with
 PSLVERR and the ATTACH_REFUSED event, and so is an attach with an invalid PDSCH
 part or an unknown tag. When symbol 4 of a pending job's slot ends without an
-attach, the job ends with status ATTACH_MISSED and the ATTACH_MISSED event, and
-its stored symbols are released.
+attach, the pending PDSCH expires. The ATTACH_MISSED event is set, the job's
+data output has finished, and the symbols kept for the PDSCH are released. Its
+PDCCH and PBCH output go on, and the job ends with status ATTACH_MISSED when
+they have finished (`Job end and status`_).
 
 Job end and status
 ~~~~~~~~~~~~~~~~~~
@@ -267,7 +274,8 @@ Job end and status
 A job ends when its output on both streams has finished. Its data output has
 finished when the TLAST beat of its packet is taken, or, when its PDSCH has no
 RE, once its symbols have been processed, or, for a job without a PDSCH part,
-at the next slot boundary, before that boundary's FIFO processing. Its
+at the next slot boundary, before that boundary's FIFO processing, or, when
+its pending PDSCH expires, at the end of symbol 4 (`PDSCH attach`_). Its
 control-stream output has finished when each of its PBCH and PDCCH outputs has.
 With JOB_FLAGS.PBCH set, its PBCH output has finished when its last PBCH
 packet's TLAST beat is taken or its PBCH output has finished without one (see
@@ -276,7 +284,8 @@ the TLAST beat of its last PDCCH packet is taken. That is the packet of its
 last CORESET symbol or, for an aborted job, the packet that was open at the
 abort, which ends with an abort beat. An aborted job with no PDCCH packet open
 has finished its PDCCH output once the abort has been seen. A job posts status
-DONE, or ABORTED when it was aborted before it ended. Each ending or dropped
+ABORTED when it was aborted before it ended, otherwise ATTACH_MISSED when its
+pending PDSCH expired, and DONE in every other case. Each ending or dropped
 job posts one entry (tag, status code and beat counts) into a four-deep status
 FIFO and sets STATUS_POSTED. An entry that finds the FIFO full is lost and sets
 STATUS_LOST. STATUS reads the oldest entry and STATUS_POP removes it.
@@ -322,7 +331,7 @@ slip that the grid takes in the two symbols after the slot adds one sample.
 The bound follows from the way a job ends. A job starts a few cycles after its
 own slot boundary, so its slot ends less than one slot after the start. A job
 without a PDSCH part finishes its data output at that slot's end, and a
-pending PDSCH that is not attached ends the job at the end of symbol 4. Every
+pending PDSCH that is not attached finishes it at the end of symbol 4. Every
 output of the job (its data packet, its PDCCH packets and its PBCH output)
 finishes within two symbols of the slot's last sample. For the data packet
 this is the latency target at full allocation with two layers, the worst
@@ -491,19 +500,21 @@ With two layers the unbiasing divides the biased MMSE output, and with it any
 error of the block's estimates, by ``nu_l = S / (1 + S)``, so the constant term
 of the bound on ``x`` grows by the same factor. The SINR bound allows ``nu_l``
 a relative error of ``0.1 / (1 + S)``, which the division passes on to ``x``
-as a relative error. The noise covariance of an RB
-group is formed from the block's own demodulated values, whose FFT rounding
-enters every residual. In a group with few residuals it does not average out
-and moves the noise estimate by up to about ``q`` in amplitude, so the SINR
-bound scales the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(S)``,
-the FFT rounding step relative to the noise amplitude.
+as a relative error.
 
 The estimate carries rounding of its own. Each despread pilot holds the
 FFT's error on its two DMRS REs, and the block may round the stored pilot by
-up to ``q`` per part, so a pilot is off by about ``q`` per part. The
-coefficient row that forms ``H_ap(k)`` passes this on multiplied by up to
-``C``, the sum of the magnitudes of the row's coefficients over the taps
-that the window uses. C is 1 for a row of positive taps that sum to one,
+up to ``q`` per part, so a pilot is off by about ``q`` per part, or 1.4 ``q``
+in amplitude. The residuals are formed from the stored pilots, so this pilot
+error is the rounding that enters the noise covariance. In a group with few
+residuals it does not average out and moves the noise estimate by up to
+about 1.4 ``q`` in amplitude, so the SINR bound scales the model's value by
+``(1 +- u)^-2`` with ``u = q g sqrt(2 S)``, the pilot error relative to the
+noise amplitude.
+
+The coefficient row that forms ``H_ap(k)`` passes the pilot error on
+multiplied by up to ``C``, the sum of the magnitudes of the row's
+coefficients over the taps that the window uses. C is 1 for a row of positive taps that sum to one,
 and larger for a row that extrapolates beyond its pilots. An error ``dH`` of the channel moves the unbiased output
 by ``G dH x``, with ``x`` the vector of the RE's layers, which is large
 where the two layers' columns are nearly parallel. The bound on ``x``
@@ -1062,6 +1073,11 @@ them. If only one of symbols 1 and 3 is lost, the peak is detected from the
 other one, and its FFO is the PSS estimate without the refinement, to which
 the FFO bound of `Result bounds`_ does not apply.
 
+A peak that is not a cell's PSS (a noise peak or a sidelobe of another cell's
+SSB, for example) can pass the SSS test as well. It is then declared detected
+with an N_ID that belongs to no cell. The bounds of `Result bounds`_ hold for
+the peaks of cells.
+
 .. list-table::
    :header-rows: 1
 
@@ -1187,8 +1203,9 @@ loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
      - ``(0.89 S - 4 sigma_S) / (1.36 N) <= SINR <= 1.01 (S + 4 sigma_S) / (0.64 N)``,
        plus one LSB, and within the register's range
    * - MEASc_TIME
-     - The sample time of the cell's PSS as the grid places it (the serving
-       cell's nominal PSS, plus NBRj_OFFSET for neighbour ``j``), exactly
+     - Sample time of the first useful sample of the cell's PSS as the grid
+       places it (the serving cell's nominal PSS, plus NBRj_OFFSET for
+       neighbour ``j``), exactly
    * - FFO of a detected peak
      - ``|FFO - f| <= 4 sigma_f``, plus one NCO_FREQ LSB, with
        ``sigma_f = 1 / (2 pi T sqrt(64 rho))`` and ``T = 548 D / 30.72 MHz``,
@@ -1762,12 +1779,13 @@ programmed bank.
    * - 0x300 to 0x33C
      - tracking registers
      - 
-     - See `Tracking`_
+     - See `Tracking`_. The words of the range that its table does not list
+       (0x30C and 0x324 to 0x33C) are unmapped and complete with PSLVERR
    * - 0x400 + 0x10 c
      - MEASc_TIME
      - RO
-     - Cell ``c`` (0 serving, 1 to 4 neighbours 0 to 3): PSS sample time of
-       the last result
+     - Cell ``c`` (0 serving, 1 to 4 neighbours 0 to 3): sample time of the
+       first useful sample of the PSS of the last result
    * - 0x404 + 0x10 c
      - MEASc_RSRP
      - RO
@@ -1870,12 +1888,25 @@ Resets
 
 The hardware reset ``rst_n`` is asserted asynchronously and released through a
 two-stage synchronizer. It clears all state, including every register and the
-sample-time counter. While it is asserted and until the second rising edge of
-``clk`` after its release, the block accepts no input pair, ``apb_pready`` is
-low, both TVALIDs are low and ``irq`` is low. ``apb_pready`` stays low for one
-more cycle, because it is a register. An input pair or the setup phase of an
-APB transfer presented in the cycle after that second edge is taken, and the
-transfer completes without a wait state.
+sample-time counter, except the Wiener coefficient sets. Their RAM is not
+reset, so the sets hold no defined value until you write them (a WCOEF_DATA
+read after the reset returns whatever the RAM held). While it is asserted
+and until the second rising edge of ``clk`` after its release, the block
+accepts no input pair, ``apb_pready`` is low, both TVALIDs are low and ``irq``
+is low. ``apb_pready`` stays low for one more cycle, because it is a register.
+An input pair or the setup phase of an APB transfer presented in the cycle
+after that second edge is taken, and the transfer completes without a wait
+state.
+
+The assertion of ``rst_n`` clears the port registers without waiting for a
+clock edge. A stream consumer sees TVALID fall without a handshake, and a
+packet open at the reset gets neither TLAST nor an abort beat. That packet is
+left unterminated and must be discarded. The next beat after the reset starts a
+new packet. An APB transfer in progress sees ``apb_pready`` fall, waits
+through the reset and completes after it, on the registers in their reset
+state. You should therefore assert ``rst_n`` together with the resets of the
+stream consumers and the APB bridge (as a shared ARESETn and PRESETn would
+be), or synchronously to ``clk`` while they are idle.
 
 Setting CTRL.SOFT_RESET starts a soft reset. It clears the datapath, the job
 FIFO, both contexts, the status FIFO, the NCO phase, the DC estimates, the power
@@ -1911,7 +1942,7 @@ Concurrent requests
        first tested at the next boundary. A full FIFO refuses the push even if
        the boundary drops a job.
    * - ATTACH and the end of symbol 4 of the job's slot
-     - The attach is refused and the job ends with ATTACH_MISSED.
+     - The attach is refused and the pending PDSCH expires (ATTACH_MISSED).
    * - COMMIT and a slot boundary
      - The copy happens at the next slot boundary.
    * - A context freed and a slot boundary
