@@ -706,6 +706,38 @@ Tests
        model's S and N, with the other cell's energy on the SSS REs counted
        as interference.
      - PBCH precision with a stronger cell
+   * - ``ssb_order_30k``, ``ssb_order_30k_on_15k``
+     - Connected mode with SSB_SHARE 0 and one neighbour 6 dB below the
+       serving cell, its PSS 936 pairs after the serving cell's on a 30 kHz
+       51 RB carrier (30 kHz SSB, case B, index 1, on RBs 16 to 35), or 800
+       pairs after it on a 15 kHz 106 RB carrier (30 kHz SSB, case C, index
+       1, 4.5 MHz below the centre). Each of three occasions has one job in
+       its slot with PDCCH on CORESET 0 in symbols 0 and 1, PDSCH in symbols
+       2 to 13 with DMRS in symbol 2, one or two layers, and JOB_FLAGS.PBCH,
+       so the FFT transforms every symbol of the slot. The PDSCH covers
+       the RBs at least 2 MHz clear of the SSB's band and, at 30 kHz, the
+       SSB rectangle's RBs, which are rate-matched out in the SSB symbols.
+       A PDSCH next to the SSB's band meets the PBCH issues of
+       ``ssb_30k_on_15k`` and ``ssb_pdsch_adjacent30``. On every occasion the
+       serving cell posts one result with SKIPPED clear, VALID, MEAS0_TIME
+       exact and RSRP and SINR within their bounds, and its three PBCH
+       packets leave with ``y`` and ``h`` within their bounds. The neighbour
+       is measured within its bounds or reported skipped. No PBCH_DROP, and
+       every PDCCH and PDSCH beat within its bounds. ``+NO_NEIGHBOUR`` runs
+       the same slots without the neighbour.
+     - Serving cell first under load
+   * - ``ssb_order_walk``
+     - As ``ssb_order_30k`` over seven occasions, with NBR0_OFFSET set
+       between occasions to 1024, 936, -1024, 904, 300, 1000 and -96 pairs
+       and JOB_FLAGS.PBCH on the first, third, fourth and sixth. A job
+       without the flag sends no PBCH packet.
+     - Serving cell first at every neighbour offset
+   * - ``ssb_pdsch_adjacent30``
+     - The slots of ``ssb_order_30k`` without the neighbour
+       (``+NO_NEIGHBOUR``) and with the PDSCH on every RB (``+ADJACENT``),
+       so the RBs on both sides of the SSB's band carry 30 kHz PDSCH at the
+       SSB's level. The same checks.
+     - SSB next to the carrier's own PDSCH at one spacing
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE

@@ -147,6 +147,18 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_connected t = new(env, name, 9);
       test = t;
     end
+    "ssb_order_30k": begin
+      rfl_test_ssb_order t = new(env, name, 0);
+      test = t;
+    end
+    "ssb_order_30k_on_15k": begin
+      rfl_test_ssb_order t = new(env, name, 1);
+      test = t;
+    end
+    "ssb_order_walk": begin
+      rfl_test_ssb_order t = new(env, name, 2);
+      test = t;
+    end
 
     // Tracking and the carrier phase
     "trk_carrier_30k": begin

@@ -1197,7 +1197,7 @@ class rfl_test_connected extends rfl_test_ssb;
 
   // Share of the PBCH REs' power that comes from other cells whose symbols
   // end inside the window or less than D samples before the useful part
-  function real misaligned_share(int o);
+  virtual function real misaligned_share(int o);
     real own = serving.sss_power(cfg), other = 0.0, misaligned = 0.0;
     int cp = cfg.cp_len(cfg.first_symbol(index) + 1);
     foreach (air.cells[i]) begin
