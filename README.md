@@ -249,6 +249,15 @@ target, or a weakness found by a test or by reasoning.
   and the serving cell together: in `ssb_cp_gap` the serving cell is
   skipped on all four occasions. The specification allows this, but
   tracking then gets no SSB reference from those occasions.
+- With SSB_SHARE 0 and a job in the occasion's slot, a neighbour about one
+  SSB symbol behind the serving cell (904 to 1024 pairs on a 30 kHz
+  carrier, 800 on a 15 kHz carrier) gets the serving cell reported skipped
+  and its PBCH dropped on every occasion (`ssb_order_30k`,
+  `ssb_order_30k_on_15k`, `ssb_order_walk`), although the specification
+  takes the serving cell's four symbols first.
+- With 30 kHz PDSCH in the RBs next to a 30 kHz SSB, single PBCH REs at the
+  top of the passband fall outside the y bound (`ssb_pdsch_adjacent30`),
+  probably the window advance described above.
 - The DMRS phase sums the rotated pilots per 8-RB chunk before the
   product, not per pilot, because per-pilot products would need the
   earlier symbol's pilots (about 25 kbit at 106 RB) or a second read of its
