@@ -6,7 +6,6 @@ typedef class rfl_pdcch_board;
 // and a job in each occasion's slot that has the FFT transform every symbol.
 // The serving cell must be measured and send its PBCH on every occasion.
 class rfl_test_ssb_order extends rfl_test_connected;
-  localparam int Carrier30 = 0;
   localparam int Carrier15 = 1;
   localparam int Walk = 2;
 
