@@ -710,6 +710,38 @@ Tests
        model's S and N, with the other cell's energy on the SSS REs counted
        as interference.
      - PBCH precision with a stronger cell
+   * - ``ssb_order_30k``, ``ssb_order_30k_on_15k``
+     - Connected mode with SSB_SHARE 0 and one neighbour 6 dB below the
+       serving cell, its PSS 936 pairs after the serving cell's on a 30 kHz
+       51 RB carrier (30 kHz SSB, case B, index 1, on RBs 16 to 35), or 800
+       pairs after it on a 15 kHz 106 RB carrier (30 kHz SSB, case C, index
+       1, 4.5 MHz below the centre). Each of three occasions has one job in
+       its slot with PDCCH on CORESET 0 in symbols 0 and 1, PDSCH in symbols
+       2 to 13 with DMRS in symbol 2, one or two layers, and JOB_FLAGS.PBCH,
+       so the FFT transforms every symbol of the slot. The PDSCH covers
+       the RBs at least 2 MHz clear of the SSB's band and, at 30 kHz, the
+       SSB rectangle's RBs, which are rate-matched out in the SSB symbols.
+       A PDSCH next to the SSB's band meets the PBCH issues of
+       ``ssb_30k_on_15k`` and ``ssb_pdsch_adjacent30``. On every occasion the
+       serving cell posts one result with SKIPPED clear, VALID, MEAS0_TIME
+       exact and RSRP and SINR within their bounds, and its three PBCH
+       packets leave with ``y`` and ``h`` within their bounds. The neighbour
+       is measured within its bounds or reported skipped. No PBCH_DROP, and
+       every PDCCH and PDSCH beat within its bounds. ``+NO_NEIGHBOUR`` runs
+       the same slots without the neighbour.
+     - Serving cell first under load
+   * - ``ssb_order_walk``
+     - As ``ssb_order_30k`` over seven occasions, with NBR0_OFFSET set
+       between occasions to 1024, 936, -1024, 904, 300, 1000 and -96 pairs
+       and JOB_FLAGS.PBCH on the first, third, fourth and sixth. A job
+       without the flag sends no PBCH packet.
+     - Serving cell first at every neighbour offset
+   * - ``ssb_pdsch_adjacent30``
+     - The slots of ``ssb_order_30k`` without the neighbour
+       (``+NO_NEIGHBOUR``) and with the PDSCH on every RB (``+ADJACENT``),
+       so the RBs on both sides of the SSB's band carry 30 kHz PDSCH at the
+       SSB's level. The same checks.
+     - SSB next to the carrier's own PDSCH at one spacing
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE
@@ -1270,6 +1302,24 @@ path that the first-order term ``G dH x`` leaves out.
        bound's last term allows for that only for other cells. With the
        PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
        also reads 6.7 dB low at 15 kHz on 30 kHz.
+   * - ``ssb_order_30k``, ``ssb_order_30k_on_15k``, ``ssb_order_walk``
+     - With SSB_SHARE 0 the serving cell measured and its PBCH sent on
+       every occasion, the neighbour measured or reported skipped.
+     - The serving cell is reported skipped on every occasion whose
+       neighbour lies 800 (15 kHz carrier) or 904 to 1024 pairs (30 kHz
+       carrier) behind it, and its PBCH is dropped after one or two
+       packets. At -1024, -96 and +300 pairs it is measured and the
+       neighbour is reported skipped. The block takes the occasion's symbols
+       in rounds over the cells, so each neighbour symbol delays the serving
+       cell's later symbols by a data symbol, and its symbol 3 is
+       overwritten in the capture buffer.
+   * - ``ssb_pdsch_adjacent30``
+     - PBCH ``y`` and ``h`` within the result bounds with the carrier's
+       30 kHz PDSCH in the RBs on both sides of the SSB's band.
+     - One RE outside the ``y`` bound in 2 of 9 packets, at subcarriers
+       226 and 230 (worst ``y`` 0.125 of the RMS). A window 3 input pairs
+       early, with its ramp taken back, explains 83 and 87 % of that
+       antenna's error energy. Another seed passes.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR of every measured neighbour within the result
        bounds around the model's ``S`` and ``N``, with the other cells'

@@ -258,6 +258,9 @@ the value its entry states.
   and the serving cell together: in `ssb_cp_gap` the serving cell is
   skipped on all four occasions. The specification allows this, but
   tracking then gets no SSB reference from those occasions.
+- With 30 kHz PDSCH in the RBs next to a 30 kHz SSB, single PBCH REs at the
+  top of the passband fall outside the y bound (`ssb_pdsch_adjacent30`),
+  probably the window advance described above.
 - The DMRS phase sums the rotated pilots per 8-RB chunk before the
   product, not per pilot, because per-pilot products would need the
   earlier symbol's pilots (about 25 kbit at 106 RB) or a second read of its
