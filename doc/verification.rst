@@ -1302,17 +1302,6 @@ path that the first-order term ``G dH x`` leaves out.
        bound's last term allows for that only for other cells. With the
        PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
        also reads 6.7 dB low at 15 kHz on 30 kHz.
-   * - ``ssb_order_30k``, ``ssb_order_30k_on_15k``, ``ssb_order_walk``
-     - With SSB_SHARE 0 the serving cell measured and its PBCH sent on
-       every occasion, the neighbour measured or reported skipped.
-     - The serving cell is reported skipped on every occasion whose
-       neighbour lies 800 (15 kHz carrier) or 904 to 1024 pairs (30 kHz
-       carrier) behind it, and its PBCH is dropped after one or two
-       packets. At -1024, -96 and +300 pairs it is measured and the
-       neighbour is reported skipped. The block takes the occasion's symbols
-       in rounds over the cells, so each neighbour symbol delays the serving
-       cell's later symbols by a data symbol, and its symbol 3 is
-       overwritten in the capture buffer.
    * - ``ssb_pdsch_adjacent30``
      - PBCH ``y`` and ``h`` within the result bounds with the carrier's
        30 kHz PDSCH in the RBs on both sides of the SSB's band.
