@@ -250,9 +250,10 @@ for the slot's job) nor an ``fft_drop`` for that context falls in the same
 cycle. The PDSCH part is copied into the context and PENDING cleared at the
 end of the write cycle, and ``ctl_attach`` pulses in the next.
 
-At the deadline a pending job ends with ATTACH_MISSED: PDSCH and PENDING are
-cleared in its descriptor, its context is freed and ``ctl_attach_expire``
-pulses, all in the next cycle.
+At the deadline the PDSCH of a pending job expires: PDSCH and PENDING are
+cleared in its descriptor, ``ctl_attach_expire`` pulses and the job's data
+output ends with ATTACH_MISSED, all in the next cycle. The job itself ends
+when its PBCH and PDCCH outputs have also ended (see below).
 
 ``fft_drop`` for a valid context raises ``ctl_ctx_abort`` in the next cycle
 and sets REBUF_OVERRUN. An attached job then ends through ``eq_job_done``. A
