@@ -503,18 +503,48 @@ The occasion lists the cells in priority order: on every SHAREth occasion the
 share neighbour first, then the serving cell, then the other enabled
 neighbours from the rotation pointer on. The rotation pointer moves to the
 next enabled neighbour after every occasion, the share pointer after an
-occasion in which its neighbour was measured. Requests go in rounds of
-symbols: symbol 0 of every cell in order, then symbol 1 (serving cell only),
-symbol 2, symbol 3. A neighbour needs symbols 0 and 2, the serving cell all
-four. A share neighbour with a negative offset takes its symbol 2 in the
-round of symbol 1, ahead of the serving cell's symbol 1. With the FFT busy
-at 30 kHz (one SSB symbol per data symbol) such a neighbour, whose symbols
-end before the serving cell's, would otherwise lose its SSS to the capture
-buffer while the serving cell's symbol 1 is taken. The serving cell can then
-lose symbol 1 instead, which the specification allows on an occasion that
-gives a neighbour priority. A share neighbour at offset 0 or later keeps the
-plain order, because its SSS outlasts the serving cell's. A symbol that is lost (skipped by the FFT or overwritten before its
-request) marks its cell skipped: its later symbols are not requested, and
+occasion in which its neighbour was measured. A neighbour needs symbols 0 and
+2, the serving cell all four.
+
+The share neighbour and the serving cell form the main line, which is
+requested in rounds of symbols: symbol 0 of both, then symbol 1, symbol 2 and
+symbol 3. A share neighbour with a negative offset takes its symbol 2 in the
+round of symbol 1, ahead of the serving cell's symbol 1. With the FFT busy at
+30 kHz (one SSB symbol per data symbol) such a neighbour, whose symbols end
+before the serving cell's, would otherwise lose its SSS to the capture buffer
+while the serving cell's symbol 1 is taken. The serving cell can then lose
+symbol 1 instead, which the specification allows on an occasion that gives a
+neighbour priority. A share neighbour at offset 0 or later keeps the plain
+order, because its SSS outlasts the serving cell's.
+
+The other neighbours are filled in while the serving cell waits for a symbol
+that the capture buffer does not hold yet. Up to one entry before that
+symbol is complete, the sequencer takes the next symbol (PSS, then SSS) of
+the first of these neighbours whose symbol is already captured, so a fill can
+delay a serving symbol by one SSB job at most. A loaded FFT takes an SSB job
+every 1,096 sample pairs (two per data symbol at 15 kHz, one at 30 kHz), and
+the job itself lasts about 200 pairs (3,000 cycles). A serving symbol stays
+in the capture buffer for 503 entries after it is complete, which is 4,024
+pairs with a 15 kHz SSB and 2,012 with a 30 kHz SSB.
+
+With a 15 kHz SSB a fill therefore costs the serving cell nothing, even if
+the loaded FFT has to wait a whole data symbol for its next job. The delay
+does not grow along the serving cell's symbols, because no fill is taken
+while a serving symbol is captured and waiting. With a 30 kHz SSB
+the loaded FFT's one job per 1,096 pairs is exactly what the serving cell's
+four symbols need, and any neighbour symbol taken before its symbol 3 can
+push that symbol out of the buffer. There are no fills, then, on an occasion
+whose slot or the slot before has a job (the scheduler samples the job flag
+with the PBCH job), and in such slots a neighbour within the offset range is
+measured only on occasions that give it priority. Without a job in either
+slot the FFT is idle, and a fill delays the serving symbol by the job alone.
+On a share occasion there are no fills until the share neighbour is measured
+or skipped.
+
+After the serving cell's symbol 3 the remaining neighbours are requested in
+rounds: symbol 0 of every neighbour that still needs it, then symbol 2. A
+symbol that is lost (skipped by the FFT or overwritten before its request)
+marks its cell skipped: its later symbols are not requested, and
 ``ssb_skipped`` pulses with the cell's SKIPPED bit set.
 
 Measurement

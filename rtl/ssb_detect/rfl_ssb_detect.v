@@ -760,6 +760,7 @@ module rfl_ssb_detect (
   wire [RFL_SSB_IDX_W-1:0] occ_ibar;
   wire [RFL_NCELL-1:0] occ_cells;
   wire [ORDER_W-1:0] occ_order;
+  wire occ_loaded;
   wire occ_pbch;
   wire [RFL_CTX_W-1:0] occ_pbch_ctx;
   wire [RFL_TAG_W-1:0] occ_pbch_tag;
@@ -793,6 +794,7 @@ module rfl_ssb_detect (
       .occ_ibar          (occ_ibar),
       .occ_cells         (occ_cells),
       .occ_order         (occ_order),
+      .occ_loaded        (occ_loaded),
       .occ_pbch          (occ_pbch),
       .occ_pbch_ctx      (occ_pbch_ctx),
       .occ_pbch_tag      (occ_pbch_tag),
@@ -828,6 +830,7 @@ module rfl_ssb_detect (
       .occ_ibar          (occ_ibar),
       .occ_cells         (occ_cells),
       .occ_order         (occ_order),
+      .occ_loaded        (occ_loaded),
       .occ_end           (occ_end),
       .occ_share_measured(occ_share_measured),
       .occ_lost          (occ_lost),

@@ -27,6 +27,7 @@ module rfl_ssb_sched (
     occ_ibar,
     occ_cells,
     occ_order,
+    occ_loaded,
     occ_pbch,
     occ_pbch_ctx,
     occ_pbch_tag,
@@ -71,6 +72,7 @@ module rfl_ssb_sched (
   output reg [RFL_SSB_IDX_W-1:0] occ_ibar;
   output reg [RFL_NCELL-1:0] occ_cells;
   output reg [ORDER_W-1:0] occ_order;
+  output reg occ_loaded;
   output reg occ_pbch;
   output reg [RFL_CTX_W-1:0] occ_pbch_ctx;
   output reg [RFL_TAG_W-1:0] occ_pbch_tag;
@@ -229,6 +231,7 @@ module rfl_ssb_sched (
   reg [DELAY_W-1:0] job_delay;
   reg job_pending;
   reg job_occ;
+  reg job_last;
   wire [RFL_D_W-1:0] slot_desc = ctl_ctx_desc[ctl_slot_ctx*RFL_D_W+:RFL_D_W];
   wire slot_pbch = ctl_slot_job && slot_desc[RFL_D_PBCH_BIT];
 
@@ -249,6 +252,8 @@ module rfl_ssb_sched (
       job_delay <= {DELAY_W{1'b0}};
       job_pending <= 1'b0;
       job_occ <= 1'b0;
+      job_last <= 1'b0;
+      occ_loaded <= 1'b0;
       ssb_pbch_none <= 1'b0;
       ssb_pbch_none_ctx <= {RFL_CTX_W{1'b0}};
     end else if (srst) begin
@@ -267,6 +272,8 @@ module rfl_ssb_sched (
       job_delay <= {DELAY_W{1'b0}};
       job_pending <= 1'b0;
       job_occ <= 1'b0;
+      job_last <= 1'b0;
+      occ_loaded <= 1'b0;
       ssb_pbch_none <= 1'b0;
       ssb_pbch_none_ctx <= {RFL_CTX_W{1'b0}};
     end else begin
@@ -299,6 +306,13 @@ module rfl_ssb_sched (
           occ_pbch_tag <= slot_desc[RFL_D_TAG_LSB+:RFL_TAG_W];
           ssb_pbch_none <= slot_pbch && !job_occ;
           ssb_pbch_none_ctx <= ctl_slot_ctx;
+
+          // The FFT is loaded when this slot or the one before has a job,
+          // and then takes SSB symbols only between data symbols
+          job_last <= ctl_slot_job;
+          if (job_occ) begin
+            occ_loaded <= ctl_slot_job || job_last;
+          end
         end
       end
 

@@ -19,6 +19,7 @@ module rfl_ssb_seq (
     occ_ibar,
     occ_cells,
     occ_order,
+    occ_loaded,
     occ_end,
     occ_share_measured,
     occ_lost,
@@ -111,6 +112,8 @@ module rfl_ssb_seq (
   localparam [CNT_W-1:0] SYM_TAIL = 12'd255;
   localparam [CNT_W-1:0] CAP_DEPTH = 12'd768;
   localparam [CELL_W-1:0] CELL_NONE = 3'd7;
+  localparam integer LAST_SLOT_I = RFL_NCELL - 1;
+  localparam [2:0] LAST_SLOT = LAST_SLOT_I[2:0];
 
   localparam [1:0] PASS_POWER = 2'd0;
   localparam [1:0] PASS_COARSE = 2'd1;
@@ -135,6 +138,8 @@ module rfl_ssb_seq (
   localparam [STATE_W-1:0] ST_CELL_FIN = 5'd15;
   localparam [STATE_W-1:0] ST_CELL_POST = 5'd16;
   localparam [STATE_W-1:0] ST_OCC_END = 5'd17;
+  localparam [STATE_W-1:0] ST_FILL = 5'd18;
+  localparam [STATE_W-1:0] ST_FILL_TEST = 5'd19;
 
   input wire clk;
   input wire rst_n;
@@ -154,6 +159,7 @@ module rfl_ssb_seq (
   input wire [RFL_SSB_IDX_W-1:0] occ_ibar;
   input wire [RFL_NCELL-1:0] occ_cells;
   input wire [ORDER_W-1:0] occ_order;
+  input wire occ_loaded;
   output reg occ_end;
   output reg occ_share_measured;
   output wire occ_lost;
@@ -244,6 +250,15 @@ module rfl_ssb_seq (
   reg [RFL_EXP_W-1:0] cell_eref[0:RFL_NCELL-1];
   reg [1:0] pick_sym;
   reg [2:0] pick_slot;
+  reg pick_tail;
+  reg [2:0] fill_slot;
+  reg job_fill;
+  reg occ_busy;
+  reg [RFL_NCELL-1:0] cell_pss;
+  reg [RFL_NCELL-1:0] cell_fin;
+  reg [1:0] serv_sym;
+  reg [RFL_TIME_W-1:0] serv_since;
+  reg serv_early;
   reg shared_first;
   reg occ_pend;
   integer c;
@@ -268,11 +283,16 @@ module rfl_ssb_seq (
   assign serv_eref = cell_eref[0];
   assign job_eref = cell_eref[job_cell];
 
-  // Order slot of the pick, the cell it names and whether the cell needs
-  // the symbol: all four for the serving cell, PSS and SSS for a neighbour
-  wire [CELL_W-1:0] pick_cell = order[pick_slot*CELL_W+:CELL_W];
+  // Order slot of the pick or of the fill scan, the cell it names and
+  // whether the cell needs the symbol: all four for the serving cell, PSS
+  // and SSS for a neighbour. The main line holds the share neighbour and the
+  // serving cell, the tail the other neighbours.
+  wire [2:0] sel_slot = (seq_state == ST_FILL) ? fill_slot : pick_slot;
+  wire [CELL_W-1:0] pick_cell = order[sel_slot*CELL_W+:CELL_W];
   wire pick_valid = (pick_cell != CELL_NONE) && cell_on[pick_cell] && !cell_skip[pick_cell];
+  wire pick_open = pick_valid && !cell_fin[pick_cell];
   wire [1:0] cell_last_sym = (job_cell == 3'd0) ? 2'd3 : 2'd2;
+  wire [2:0] main_last = {2'b0, shared_first};
 
   // PSS time of a cell: the serving cell's plus the neighbour's offset
   wire [1:0] nbr_idx = pick_cell[1:0] - 2'd1;
@@ -286,9 +306,29 @@ module rfl_ssb_seq (
   // symbol. At 30 kHz with the FFT busy its SSS would otherwise be
   // overwritten while the serving cell's symbol 1 is taken. A later
   // neighbour keeps the plain order, so the serving cell does not wait for it.
-  wire pick_shared = shared_first && (pick_slot == 3'd0) && nbr_off[RFL_NBR_OFF_W-1];
+  wire pick_shared = shared_first && (sel_slot == 3'd0) && nbr_off[RFL_NBR_OFF_W-1];
   wire [1:0] pick_job_sym = (pick_shared && (pick_sym == 2'd1)) ? 2'd2 : pick_sym;
-  wire pick_needs = (pick_cell == 3'd0) || (pick_shared ? !pick_sym[1] : !pick_sym[0]);
+  wire main_needs = (pick_cell == 3'd0) || (pick_shared ? !pick_sym[1] : !pick_sym[0]);
+  wire tail_needs = pick_open && (pick_sym == 2'd0 ? !cell_pss[pick_cell] : (pick_sym == 2'd2));
+  wire pick_needs = pick_tail ? tail_needs : main_needs;
+
+  // Tail neighbours fill the FFT only while the serving cell's next symbol
+  // is not yet captured, so a fill delays that symbol by one SSB job at
+  // most. A loaded FFT gives a 30 kHz SSB exactly the jobs that the serving
+  // cell needs, so there the tail waits for symbol 3. A share neighbour is
+  // finished before any fill.
+  wire [CELL_W-1:0] share_cell = order[CELL_W-1:0];
+  wire share_clear = !shared_first || cell_skip[share_cell] || cell_fin[share_cell];
+  wire [RFL_NCELL-1:0] fill_cells = cell_on & ~cell_skip & ~cell_fin &
+      {{(RFL_NCELL - 1) {1'b1}}, 1'b0};
+  wire fill_open = !(occ_busy && ctl_ssb_mu) && share_clear && serv_early && (fill_cells != 0);
+
+  // Stop fills one entry before serving symbol j is captured, 274 j + 255
+  // entries after its PSS
+  wire [13:0] serv_step = (serv_sym == 2'd0) ? 14'd0 : (serv_sym == 2'd1) ? 14'd1096 :
+      (serv_sym == 2'd2) ? 14'd2192 : 14'd3288;
+  wire [RFL_TIME_W-1:0] serv_ready = ctl_ssb_mu ? {18'd0, serv_step} + 32'd1013 :
+      {17'd0, serv_step, 1'b0} + 32'd2025;
 
   // A search window starts A samples into the CP; connected-mode windows
   // start at the useful part, as the SSB transform is defined
@@ -377,6 +417,15 @@ module rfl_ssb_seq (
       end
       pick_sym <= 2'd0;
       pick_slot <= 3'd0;
+      pick_tail <= 1'b0;
+      fill_slot <= 3'd0;
+      job_fill <= 1'b0;
+      occ_busy <= 1'b0;
+      cell_pss <= {RFL_NCELL{1'b0}};
+      cell_fin <= {RFL_NCELL{1'b0}};
+      serv_sym <= 2'd0;
+      serv_since <= {RFL_TIME_W{1'b0}};
+      serv_early <= 1'b0;
       shared_first <= 1'b0;
       pass_kind <= PASS_POWER;
       pass_ram_b <= 1'b0;
@@ -434,6 +483,15 @@ module rfl_ssb_seq (
       end
       pick_sym <= 2'd0;
       pick_slot <= 3'd0;
+      pick_tail <= 1'b0;
+      fill_slot <= 3'd0;
+      job_fill <= 1'b0;
+      occ_busy <= 1'b0;
+      cell_pss <= {RFL_NCELL{1'b0}};
+      cell_fin <= {RFL_NCELL{1'b0}};
+      serv_sym <= 2'd0;
+      serv_since <= {RFL_TIME_W{1'b0}};
+      serv_early <= 1'b0;
       shared_first <= 1'b0;
       pass_kind <= PASS_POWER;
       pass_ram_b <= 1'b0;
@@ -484,6 +542,10 @@ module rfl_ssb_seq (
       pb_occ_end <= 1'b0;
       occ_end <= 1'b0;
       pb_release <= 1'b0;
+
+      // Compare the time since the serving PSS with its next capture
+      serv_since <= cap_last_time - occ_pss;
+      serv_early <= $signed(serv_since) < $signed(serv_ready);
 
       // An occasion waits for the end of the previous one; a search pauses
       // occasions before they start
@@ -553,6 +615,12 @@ module rfl_ssb_seq (
               shared_first <= (occ_order[CELL_W-1:0] != 3'd0);
               pick_sym <= 2'd0;
               pick_slot <= 3'd0;
+              pick_tail <= 1'b0;
+              job_fill <= 1'b0;
+              occ_busy <= occ_loaded;
+              cell_pss <= {RFL_NCELL{1'b0}};
+              cell_fin <= {RFL_NCELL{1'b0}};
+              serv_sym <= 2'd0;
               stats_clear <= 1'b1;
               stats_clear_slope <= 1'b1;
               dm_load <= 1'b1;
@@ -564,7 +632,8 @@ module rfl_ssb_seq (
             end
           end
 
-          // Connected mode: the next (symbol, cell) in round order
+          // Connected mode: the next (symbol, cell) in round order, first
+          // on the main line, then on the tail
           ST_PICK: begin
             if (pick_valid && pick_needs) begin
               stats_clear_nbr <= (pick_cell != 3'd0) && (pick_job_sym == 2'd2);
@@ -572,19 +641,58 @@ module rfl_ssb_seq (
               job_sym <= pick_job_sym;
               job_nid <= (pick_cell == 3'd0) ? ctl_serv_nid : nbr_nid;
               job_t_win <= pick_pss - advance_back;
+              job_fill <= 1'b0;
+              if (pick_cell == 3'd0) begin
+                serv_sym <= pick_job_sym;
+              end
               seq_state <= ST_WAIT;
             end else begin
               seq_state <= ST_NEXT;
             end
           end
           ST_NEXT: begin
-            if (pick_slot == RFL_NCELL[2:0] - 3'd1) begin
-              pick_slot <= 3'd0;
+            if (pick_slot == (pick_tail ? LAST_SLOT : main_last)) begin
+              pick_slot <= pick_tail ? main_last + 3'd1 : 3'd0;
               pick_sym  <= pick_sym + 1'b1;
-              seq_state <= (pick_sym == 2'd3) ? ST_OCC_END : ST_PICK;
+              if (pick_sym == 2'd3) begin
+                pick_tail <= 1'b1;
+                pick_slot <= main_last + 3'd1;
+              end
+              seq_state <= ((pick_sym == 2'd3) && pick_tail) ? ST_OCC_END : ST_PICK;
             end else begin
               pick_slot <= pick_slot + 1'b1;
               seq_state <= ST_PICK;
+            end
+          end
+
+          // Connected mode: a tail neighbour's next symbol, taken if it is
+          // captured while the fill is still open
+          ST_FILL: begin
+            if (pick_open) begin
+              job_cell  <= pick_cell;
+              job_sym   <= cell_pss[pick_cell] ? 2'd2 : 2'd0;
+              job_nid   <= nbr_nid;
+              job_t_win <= pick_pss - advance_back;
+              job_fill  <= 1'b1;
+              seq_state <= ST_FILL_TEST;
+            end else if (fill_slot == LAST_SLOT) begin
+              seq_state <= ST_PICK;
+            end else begin
+              fill_slot <= fill_slot + 1'b1;
+            end
+          end
+          ST_FILL_TEST: begin
+            if (sym_gone) begin
+              cell_skip[job_cell] <= 1'b1;
+              seq_state <= ST_CELL_POST;
+            end else if (sym_ready && fill_open) begin
+              stats_clear_nbr <= (job_sym == 2'd2);
+              seq_state <= ST_WAIT;
+            end else if (fill_slot == LAST_SLOT) begin
+              seq_state <= ST_PICK;
+            end else begin
+              fill_slot <= fill_slot + 1'b1;
+              seq_state <= ST_FILL;
             end
           end
           ST_OCC_END: begin
@@ -630,6 +738,9 @@ module rfl_ssb_seq (
               ssb_fft_req_rot <= job_rot;
               ssb_fft_req_phase <= sym_phase;
               job_ramp <= job_conn ? win_ramp : SEARCH_RAMP;
+            end else if (job_conn && !sym_ready && (job_cell == 3'd0) && fill_open) begin
+              fill_slot <= main_last + 3'd1;
+              seq_state <= ST_FILL;
             end
           end
           ST_REQ: begin
@@ -655,10 +766,14 @@ module rfl_ssb_seq (
                   pb_skip <= (job_cell == 3'd0);
                   seq_state <= ST_CELL_POST;
                 end else if (job_sym == cell_last_sym) begin
+                  cell_fin[job_cell] <= 1'b1;
                   seq_state <= ST_CELL_FIN;
-                  fin_meas  <= 1'b1;
+                  fin_meas <= 1'b1;
                 end else begin
-                  seq_state <= ST_NEXT;
+                  if (job_sym == 2'd0) begin
+                    cell_pss[job_cell] <= 1'b1;
+                  end
+                  seq_state <= job_fill ? ST_PICK : ST_NEXT;
                 end
               end else if (job_lost && (!job_sym[0] || ((job_sym == 2'd3) && !job_sym1_ok))) begin
                 // Without the PSS, the SSS or both DMRS symbols there is no result
@@ -701,7 +816,7 @@ module rfl_ssb_seq (
             meas_post <= 1'b1;
             meas_skip <= cell_skip[job_cell];
             trk_post  <= (job_cell == 3'd0) && !cell_skip[0];
-            seq_state <= ST_NEXT;
+            seq_state <= job_fill ? ST_PICK : ST_NEXT;
           end
 
           // Search: SSS test, passes, smoothing, DMRS hypotheses, result

@@ -2436,6 +2436,9 @@ module tb_ssb_detect;
         $display("share_early: %0d FFT requests, %0d skipped", fft_requests, fft_skips);
         checks++;
       end
+      "order_load": begin
+        order_load_run();
+      end
       "cstream": begin
         cs_tb_mode = 1'b1;
         fork
@@ -2498,5 +2501,88 @@ module tb_ssb_detect;
     $display("TEST PASSED %s seed %0d (%0d checks)", test_name, seed, checks);
     $finish;
   end
+
+  // One neighbour at each of the offsets below, one occasion run per offset,
+  // with a PBCH job in every occasion's slot unless IDLE is given. With
+  // FFT_MIN near 15,000 cycles the FFT model takes one SSB symbol per 16,440
+  // cycles, the rate of a loaded FFT. The serving cell must be measured with
+  // its three PBCH packets on every occasion of a run without SSB_SHARE; the
+  // neighbour is measured or reported skipped, and measured on every
+  // occasion when NBR_ALL is given or SSB_SHARE is set.
+  task automatic order_load_run();
+    int offsets[6] = '{936, 800, 1024, -600, 200, -1024};
+    int nocc;
+    int share;
+    int pattern;
+    int pbch_mask;
+    bit idle;
+    bit nbr_all;
+    nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+    if (!$value$plusargs("SHARE=%d", share)) share = 0;
+    if (!$value$plusargs("CASE=%d", pattern)) pattern = 1;
+    idle = $test$plusargs("IDLE");
+    nbr_all = $test$plusargs("NBR_ALL") || (share > 0);
+    pbch_mask = idle ? 0 : (1 << nocc) - 1;
+    setup($test$plusargs("MU30"), pattern, 0);
+    foreach (offsets[r]) begin
+      int serv_ok;
+      int serv_skips;
+      int nbr_ok;
+      int nbr_skips;
+      int errors_before;
+      errors_before = errors;
+      force_nbr_off = offsets[r];
+      fft_requests = 0;
+      fft_skips = 0;
+      connected_run(nocc, 1, share, pbch_mask, 20.0, 1, -12.0, 0);
+      force_nbr_off = 32'h7FFF_FFFF;
+
+      // Check values, times, tracking and PBCH contents against the truth,
+      // except on share occasions, which may skip the serving cell
+      if (share == 0) connected_check(nocc, 1, pbch_mask, 1'b0, 20.0, 0, 1'b1);
+
+      // Count each cell's results and skips per occasion
+      serv_ok = 0;
+      serv_skips = 0;
+      nbr_ok = 0;
+      nbr_skips = 0;
+      foreach (meas_log[i]) begin
+        bit matched = 0;
+        for (int o = 0; o < nocc; o++)
+          if (meas_log[i].time_v == entry_time(occ_cell[o][meas_log[i].cidx].pss_abs)) matched = 1;
+        if (meas_log[i].cidx == 0) begin
+          if (meas_log[i].skip) serv_skips++;
+          else if (matched) serv_ok++;
+        end else begin
+          if (meas_log[i].skip) nbr_skips++;
+          else if (matched) nbr_ok++;
+        end
+      end
+      $display("order_load: offset %0d, serving %0d measured %0d skipped, neighbour %0d measured %0d skipped, %0d FFT requests %0d skipped by the FFT",
+               offsets[r], serv_ok, serv_skips, nbr_ok, nbr_skips, fft_requests, fft_skips);
+      if (share == 0 && (serv_ok != nocc || serv_skips != 0))
+        fail($sformatf("offset %0d: serving cell measured %0d of %0d occasions, skipped %0d",
+                       offsets[r], serv_ok, nocc, serv_skips));
+      if (share == 0 && trk_log.size() != nocc)
+        fail($sformatf("offset %0d: %0d tracking references", offsets[r], trk_log.size()));
+      if (share == 0 && pkt_log.size() != 3 * popcount(pbch_mask))
+        fail($sformatf("offset %0d: %0d PBCH packets", offsets[r], pkt_log.size()));
+      if (share == 0 && drop_count != 0)
+        fail($sformatf("offset %0d: %0d PBCH drops", offsets[r], drop_count));
+      if (nbr_ok + nbr_skips != nocc)
+        fail($sformatf("offset %0d: neighbour measured %0d and skipped %0d times in %0d occasions",
+                       offsets[r], nbr_ok, nbr_skips, nocc));
+      if (nbr_all && nbr_ok != nocc)
+        fail($sformatf("offset %0d: neighbour measured in %0d of %0d occasions", offsets[r],
+                       nbr_ok, nocc));
+      if (errors == errors_before) checks++;
+    end
+  endtask
+
+  function automatic int popcount(input int v);
+    int n = 0;
+    for (int b = 0; b < 32; b++) if ((v >> b) & 1) n++;
+    return n;
+  endfunction
 
 endmodule
