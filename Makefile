@@ -17,8 +17,9 @@ OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export OBJCACHE CCACHE_DIR
 
-VL_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers \
+VL_SIM_FLAGS := --timing --assert --x-assign unique --x-initial unique \
+	-Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-fatal $(RTL_INC) -Idv/checkers
+VL_TEST_FLAGS := --binary $(VL_SIM_FLAGS) \
 	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
 # The test command CI runs. Lint and elab run beside the tests and their
@@ -40,17 +41,36 @@ check:
 
 all: check
 
+# Unit testbench build, one binary per unit. A unit's test program compiles
+# to coroutines of up to 160,000 lines of C++, which gcc takes minutes to
+# optimize for a small part of the run time. The files that hold only such
+# coroutines (over 1 MB, with no evaluation function of the scheduler or the
+# design) are therefore compiled at VL_TB_OPT, against the plain header
+# because the precompiled one is tied to VL_OPT.
+VL_TB_OPT ?= -O0
+UNIT_MAKE = $(MAKE) --no-print-directory -C $(@D) -f Vtb_$(1).mk -j $(VL_BUILD_JOBS) OPT_GLOBAL=$(VL_OPT)
+TB_OBJS = find $(@D) -maxdepth 1 -name '*.cpp' ! -name '*Slow*' -size +1000k \
+	-exec grep -l -E '^VlCoroutine \w+___eval_initial__' {} + | \
+	xargs -r grep -L -E '^\w+ \w+___(eval_(act|nba|ico|sample)|(act|nba|ico)_(sequent|comb)__)' | \
+	xargs -r -n1 basename | sed 's/cpp$$/o/'
+define unit_build
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_SIM_FLAGS) --main --exe --top-module tb_$(1) -f $(2) -f dv/unit/$(1)/tb.f \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	tb_objs=$$($(TB_OBJS)); \
+	if [[ -n $$tb_objs ]]; then \
+		{ $(UNIT_MAKE) OPT_FAST=$(VL_OPT) Vtb_$(1)__pch.h.fast.gch && \
+		$(UNIT_MAKE) OPT_FAST=$(VL_TB_OPT) VK_PCH_I_FAST="-include Vtb_$(1)__pch.h" $$tb_objs; } $(TOP_LOG); \
+	fi
+	$(UNIT_MAKE) OPT_FAST=$(VL_OPT) Vtb $(TOP_LOG)
+endef
+
 # The PDCCH estimator lives in the chest's folder
 $(BUILD)/unit_pdcch/Vtb: FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_pdcch -f rtl/chest/rfl_chest_pdcch.f -f dv/unit/pdcch/tb.f \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call unit_build,pdcch,rtl/chest/rfl_chest_pdcch.f)
 
-# Unit testbench build, one binary per unit
 $(BUILD)/unit_%/Vtb: FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_$* -f rtl/$*/rfl_$*.f -f dv/unit/$*/tb.f \
-		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call unit_build,$*,rtl/$*/rfl_$*.f)
 
 $(addprefix test-,$(UNITS)): test-%: $(BUILD)/unit_%/Vtb
 	scripts/run_tests.sh $(BUILD)/unit_$*/Vtb dv/unit/$*/tests.txt $(BUILD)/unit_$*

@@ -2,6 +2,8 @@
 
 
 module tb_control;
+  // Kept out of the root, so that the test program has files of its own
+  /*verilator no_inline_module*/
 
   import control_model_pkg::*;
   import tb_control_pkg::*;

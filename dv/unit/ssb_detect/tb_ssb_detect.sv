@@ -1,6 +1,8 @@
 // SSB detection unit testbench
 
 module tb_ssb_detect;
+  // Kept out of the root, so that the test program has files of its own
+  /*verilator no_inline_module*/
 
   import rfl_model_pkg::*;
 
