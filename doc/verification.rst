@@ -44,15 +44,17 @@ CI runs on the machine that submits the change, which may have only two
 cores, and a run that takes more than two hours does not land. The whole check
 must therefore stay within 9,000 CPU seconds, build included, so that two
 cores finish it in about 80 minutes. Measure it with ``time make check`` from
-a clean clone and add user and system time. A loaded machine inflates the
-figure by a few percent.
+a clean clone on an otherwise idle machine and add user and system time,
+because load from other jobs inflates the figure.
 
 Nearly all of the time is spent in the evaluation of the design. A profile
 with perf of ``cellsearch`` (capture 0) puts about 75 % of the samples in the
 design and its bound assertions, about 15 % in Verilator's scheduler, most of
 it paid once per time slot (the copy of every signal that an assertion
 samples, the trigger checks and the delay queue), and 1 to 3 % in the
-testbench and model classes. Two measures keep it down:
+testbench and model classes. A profile of one ``sinr`` slot gives the same
+picture, so no testbench code is worth making faster there. Three measures
+keep the time down:
 
 * The testbench uses two time slots per cycle. Inputs, TREADY included,
   change in the middle of the cycle, and the clock falls 1 ps before it rises,
@@ -63,37 +65,94 @@ testbench and model classes. Two measures keep it down:
   PDSCH slot), and the second build uses their branch profile
   (``-fprofile-use -fprofile-partial-training``). This takes about 22 % off
   every top-level line, including those that the training does not run.
+* A unit test program (the ``initial`` block of a unit testbench with every
+  task it calls inlined) compiles to coroutines of up to 160,000 lines of C++,
+  which gcc needs minutes to optimize. The unit build therefore compiles the
+  generated files that hold only such coroutines at ``-O0``
+  (``VL_TB_OPT``) and the rest at ``-O2``. The ``ssb_detect`` and ``control``
+  testbenches carry ``no_inline_module`` so that their test programs get
+  files of their own, apart from the scheduler. The PSS search testbench
+  keeps its test program in the root files, at ``-O2``, because it computes
+  its reference correlations there and its tests ran two to six times slower
+  at ``-O0``.
+
+The Verilator runtime is compiled once per build folder and shared through
+ccache, which ``.ci/run`` installs. The cache lives in the build folder, so it
+works with an empty ``HOME`` and starts empty in a clean clone.
 
 Assertions stay on, and every run starts from a random initial state.
 
+The table gives the CPU time of the units whose build changed on this
+release, before and after the change. Each unit was built alone by the build
+step of ``make test-<unit>`` with ``VL_BUILD_JOBS=1``, and each line of its
+test list was run on its own. The machine was shared and loaded at
+the time, which moved the CPU time of one run by up to 60 % (``cellsearch``
+capture 0 took 10.4 s on a quiet machine and 17.1 s on a busy one), so the
+test columns are accurate to some tens of seconds only. Every test passed in
+both builds, with the same log line for line.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 28 18 18 18 18
 
-   * - Part
-     - CPU time
-   * - Top-level lines, 115 runs
-     - 5,831 s reported by the 108 lines that passed, plus the seven
-       failing known-issue lines, which print no report (about 700 s from
-       their wall time)
-   * - Unit tests, all twelve lists
-     - 1,386 s, of which ``ssb_detect`` 543 s and ``tracking`` 276 s
-   * - Builds (top level with its training lines, twelve units, the model
-       exports), cross-checks, lint, elab and the installs
-     - about 3,700 s, the remainder. The ``ssb_detect`` unit build alone
-       took more than ten minutes of one core, because its test program compiles
-       to one coroutine of about 160,000 lines of C++
+   * - Unit
+     - Build before
+     - Build after
+     - Tests before
+     - Tests after
+   * - ``ssb_detect``
+     - 412 s
+     - 172 s
+     - 201 s
+     - 210 s
+   * - ``chest``
+     - 247 s
+     - 94 s
+     - 44 s
+     - 81 s
+   * - ``equalizer``
+     - 185 s
+     - 114 s
+     - 4.6 s
+     - 4.4 s
+   * - ``control``
+     - 165 s
+     - 79 s
+     - 2.5 s
+     - 3.6 s
+   * - ``fft``
+     - 109 s
+     - 60 s
+     - 101 s
+     - 127 s
 
-The whole check of this release took 11,610 CPU seconds (11,497 s user and
-113 s system) and 36 minutes 41 seconds of wall time with ``time bash
+The ``ssb_detect`` tests are five of its 22 lines (``sensitivity_s4``,
+``cstream_s5``, ``connected_s12``, ``paths_s18`` and ``interference_s20``,
+which include the longest). The builds take 599 s less, and the tests about
+90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
+of 543 s).
+
+The whole check of the last release took 11,610 CPU seconds (11,497 s user
+and 113 s system) and 36 minutes 41 seconds of wall time with ``time bash
 .ci/run`` from a clean clone with an empty ``HOME`` on an otherwise idle
-eight-core machine. This is over the 9,000 CPU seconds that a two-core
-machine needs to finish within about 80 minutes. The two measures above were
-timed on single lines, each pair of runs side by side on the same loaded
-machine. The branch profile took ``cellsearch`` (capture 0) from 26.0 to 20.2
-CPU seconds and ``e2e_30k``, which the training does not run, from 43.0 to
-32.0. The two time slots per cycle took ``cellsearch`` (capture 0) from 21.6
-to 21.0 and ``e2e_30k`` from 41.6 to 40.6, with the same log line for line.
+eight-core machine. Its parts were 5,831 s reported by the 108 top-level lines
+that passed, about 700 s for the seven failing known-issue lines, 1,386 s of
+unit tests (``ssb_detect`` 543 s, ``tracking`` 276 s) and about 3,700 s of
+builds, cross-checks, lint, elab and installs. With the unit-build change the
+check comes to about 11,100 CPU seconds. This is an estimate from the parts
+above, not a timed run of ``make check``, and it is still over the 9,000 CPU
+seconds that a two-core machine needs to finish within about 80 minutes. The
+top-level lines, which hold more than half of it, are unchanged.
+
+The first two measures were timed on single lines, each pair of runs side by
+side on the same loaded machine. The branch profile took ``cellsearch``
+(capture 0) from 26.0 to 20.2 CPU seconds and ``e2e_30k``, which the training
+does not run, from 43.0 to 32.0. The two time slots per cycle took
+``cellsearch`` (capture 0) from 21.6 to 21.0 and ``e2e_30k`` from 41.6 to
+40.6, with the same log line for line. The second compile and the training
+cost about 330 CPU seconds (a top-level compile at ``-O2`` takes about 300 s),
+against about 1,800 s that the profile saves on the top-level lines, so it
+pays for itself on two cores as well.
 
 A new top-level line costs about 10 CPU seconds per millisecond of simulated
 time: about 17 s per cell-search capture, about 4.5 s per PDSCH slot at 30 kHz
