@@ -1157,9 +1157,24 @@ Result bounds
 
 The SSB path's measurements are estimates from one occasion, so they are
 held to bounds rather than to exact values. The bounds below follow from the
-definitions of `SSB transform`_. In them, ``S`` and ``N`` are the
-definition's signal and noise and interference powers per RE, both divided
-by 256 (so ``S`` is the SS-RSRP), ``rho = S / N`` the SS-SINR, ``f`` the
+definitions of `SSB transform`_ and from the capture buffer's rounding.
+
+The capture buffer stores the SSB stream, which the last half-band stage has
+already rounded to integers, in steps of 4 ingress units. The rounding error
+of each part is 0, 1 or -1 unit, or 2 units on a tie whichever way the tie
+goes. Once signal and noise span a few steps, the four cases are equally
+likely, so the error's mean square is 3/2. The 256-point transform adds the
+errors of 256 complex samples, so every SSB RE carries a rounding noise of
+
+``Q = 256 * 2 * 3/2 = 768`` in ``Y`` units squared,
+
+whatever the SSB's level. The block's other rounding is covered by the
+relative terms below.
+
+In the bounds, ``S`` is the definition's signal power per RE and ``N`` the
+definition's noise and interference power per RE plus ``Q``, both divided by
+256. ``S`` is therefore the SS-RSRP, ``N`` is the definition's value plus 3,
+and ``rho = S / N`` is the SS-SINR that the bounds use. ``f`` is the
 true frequency offset, and ``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A
 signal power estimate that correlates the cell's SSS channel across
 neighbouring subcarriers, over the 254 SSS REs of both antennas and eight
@@ -1196,7 +1211,7 @@ loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
    * - HF_TIME of a detected peak
      - Plus or minus 2 samples of the arrival (`Cell search`_)
    * - PBCH ``y``
-     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1) + 4 sqrt(2 D I / N)`` on
+     - ``|y - Y| <= 0.1 |Y| + 0.03 Y_rms + 2^(E+1) + 4 sqrt(Q) + 4 sqrt(2 D I / N)`` on
        subcarriers 8 to 231, with ``Y`` of the definition, ``Y_rms`` its RMS
        over the packet and ``I`` the power per RE, in ``Y`` units, of the
        other cells whose symbols end inside the window or less than ``D``
@@ -1212,8 +1227,13 @@ loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
        that is smaller. No upper bound is given, because the response at
        subcarriers 0 to 7 and 232 to 239 is not specified
 
-The relative term of ``y`` covers the passband loss and the 10-bit capture,
-and the RMS term the stopband and the FFT's rounding. The block's window
+The relative term of ``y`` covers the passband loss, and the RMS term the
+stopband and the FFT's rounding. The term ``4 sqrt(Q)``, about 111 in ``Y``
+units, is four deviations of the capture's rounding noise on one RE. It does not shrink with the SSB's level, so it
+makes up most of the bound of a weak SSB. At ``|Y| = 512`` and ``E = 3``,
+for example, the bound is 193, of which the other terms give 82. Under the
+root of the last term, ``N`` is the window's length in ingress samples,
+``256 D``. The block's window
 starts up to ``D`` samples before the useful part, and taking back the ramp
 of that advance is exact only for signals that continue over it. Another
 cell's symbol that ends inside the window therefore differs from the

@@ -462,7 +462,7 @@ Expected results
        taps of the specification's table evaluated as one centred filter at
        every ``D``-th sample time from that sample on, and the 256-point
        transform of those 256 values. All of it is in real arithmetic, so the
-       block's rounding and the 10-bit capture are left to the bounds.
+       block's rounding, the capture's included, is left to the bounds.
    * - PBCH ``h``, noise
      - The mean of the LS estimates at the RB's three PBCH-DMRS REs, and
        ``3/2`` times the mean squared difference of the LS estimates from
@@ -476,8 +476,12 @@ Bounds
 ~~~~~~
 
 The testbench holds the SSB results to the specification's result bounds
-(SSB path, Result bounds), with ``S`` and ``rho`` taken from the model's
-SS-RSRP and SS-SINR above. The model's side of each check is as follows.
+(SSB path, Result bounds). ``S`` is the model's SS-RSRP above, and ``N`` the
+model's noise and interference (``S`` over the model's SS-SINR) plus 3, the
+capture buffer's rounding noise ``Q = 768`` divided by 256. The constant is
+``CaptureNoise`` of ``rfl_test_ssb``, and ``bound_sinr`` gives the resulting
+``rho``, which every bound below uses, the FFO bound included. The model's
+side of each check is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -488,7 +492,7 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
    * - HF_TIME
      - Within 2 samples of the model's.
    * - PEAKn_FFO
-     - Within four deviations of the true offset at the model's SS-SINR
+     - Within four deviations of the true offset at that ``rho``
        (``ssb_half_sc``). In the cell-search captures it is printed, not
        checked.
    * - SS-RSRP, SS-SINR
@@ -503,6 +507,7 @@ SS-RSRP and SS-SINR above. The model's side of each check is as follows.
      - On SSB subcarriers 8 to 231, after removing one phase and one phase
        slope per packet, within ``0.1 |v| + 0.03 rms + 2^(E+1)`` of the
        model per antenna, with ``rms`` over the packet, plus
+       ``4 sqrt(768)`` for the capture's rounding and
        ``4 rms sqrt(2 D s / N)``, where ``s`` is the share of the model's
        per-RE power (serving cell, other cells and noise) that comes from
        cells whose PSS lies before the serving cell's or more than the CP

@@ -316,7 +316,7 @@ class rfl_test_search_results extends rfl_test_ssb;
     // Frequency offset within four deviations
     ffo_error = r.best.ffo_hz() - cfo;
     bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
-                   $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+                   $sqrt(64.0 * bound_sinr(t))) + RFL_FS_HZ / 4294967296.0;
     rfl_log::info($sformatf("FFO %.0f Hz, error %.0f Hz, bound %.0f Hz", r.best.ffo_hz(),
                             ffo_error, bound));
     if (rfl_tb_abs(ffo_error) > bound)

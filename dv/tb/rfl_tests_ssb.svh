@@ -157,10 +157,20 @@ virtual class rfl_test_ssb extends rfl_test;
     return r;
   endfunction
 
+  // Rounding noise of the capture buffer per SSB RE, in Y units squared:
+  // 256 samples of an integer stream rounded to a multiple of 4, whose error
+  // has a mean square of 3/2 in each part
+  localparam real CaptureNoise = 768.0;
+
+  // SS-SINR of the result bounds: the model's S over its N plus the capture's noise
+  static function real bound_sinr(rfl_ssb_truth t);
+    return t.rsrp / (t.rsrp / t.sinr + CaptureNoise / 256.0);
+  endfunction
+
   // RSRP and SINR against the specification's four-deviation bounds, around
   // the model's S and N
   function void check_rsrp_sinr(string what, rfl_ssb_truth t, real rsrp, real sinr);
-    real s = t.rsrp, rho = t.sinr, n = t.rsrp / t.sinr, sigma, lo, hi;
+    real s = t.rsrp, rho = bound_sinr(t), n = t.rsrp / bound_sinr(t), sigma, lo, hi;
     sigma = s * $sqrt(2.0 / (254.0 * rho) + 1.0 / (4064.0 * rho * rho));
     lo = 0.89 * s - 4.0 * sigma - 1.0 / 256.0;
     hi = 1.01 * (s + 4.0 * sigma) + 1.0 / 256.0;
@@ -173,8 +183,8 @@ virtual class rfl_test_ssb extends rfl_test;
     if (hi > 65535.0 / 64.0) hi = 65535.0 / 64.0;
     if (lo > 65535.0 / 64.0) lo = 65535.0 / 64.0;
     if (sinr < lo || sinr > hi)
-      rfl_log::error($sformatf("%s SINR %.2f outside %.2f to %.2f (model %.2f, %.1f dB)", what,
-                               sinr, lo, hi, rho, 10.0 * $log10(rho)));
+      rfl_log::error($sformatf("%s SINR %.2f outside %.2f to %.2f (model %.2f, %.1f dB, with the capture's noise %.2f)",
+                               what, sinr, lo, hi, t.sinr, 10.0 * $log10(t.sinr), rho));
   endfunction
 
   task program_search(rfl_ssb_cfg cfg, int len = 61440, bit [31:0] thresh = 32'h0010_1800,
@@ -300,7 +310,7 @@ virtual class rfl_test_ssb extends rfl_test;
                                rfl_search_result r, real cfo, bit ffo_bounded = 1);
     real ffo_error = r.best.ffo_hz() - cfo;
     real bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
-                        $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+                        $sqrt(64.0 * bound_sinr(t))) + RFL_FS_HZ / 4294967296.0;
     rfl_log::info($sformatf("%s: N_ID %0d index %0d, HF_TIME error %.2f, FFO %.0f Hz (error %.0f, bound %.0f), RSRP %.1f SINR %.2f against %s",
                             what, r.best.nid(), r.best.index(), r.timing_error, r.best.ffo_hz(),
                             ffo_error, bound, real'(r.best.rsrp) / 256.0,
@@ -638,7 +648,7 @@ class rfl_test_search_directed extends rfl_test_ssb;
     rfl_log::info($sformatf("offset %.0f Hz: FFO %.0f Hz, error %.0f Hz, HF_TIME error %.1f",
                             cfo, r.best.ffo_hz(), ffo_error, r.timing_error));
     bound = 4.0 / (2.0 * RFL_PI * 548.0 * real'(cfg.decim()) / RFL_FS_HZ *
-                   $sqrt(64.0 * t.sinr)) + RFL_FS_HZ / 4294967296.0;
+                   $sqrt(64.0 * bound_sinr(t))) + RFL_FS_HZ / 4294967296.0;
     if (rfl_tb_abs(ffo_error) > bound)
       rfl_log::error($sformatf("offset %.0f Hz: FFO error %.0f Hz beyond %.0f Hz", cfo, ffo_error,
                                bound));
@@ -1629,6 +1639,7 @@ class rfl_test_connected extends rfl_test_ssb;
     real acc_re = 0.0, acc_im = 0.0, best, phi0, phi1, delta;
     real c_re[$], c_im[$], rms_y = 0.0, rms_h = 0.0, unit = $pow(2.0, real'(p.exponent));
     real worst_y = 0.0, worst_h = 0.0, v_db, v_block, v_lsb, v_low, misaligned_term;
+    real capture_term = 4.0 * $sqrt(CaptureNoise);
     real err_re[2][$], err_im[2][$];
     int err_sc[$], err_index[$];
     int flips = 0;
@@ -1696,6 +1707,7 @@ class rfl_test_connected extends rfl_test_ssb;
       real ay = phi0 + phi1 * p.sc[i];
       real ah = phi0 + phi1 * (12 * (p.sc[i] / 12) + v + 4);
       real yb_re[2], yb_im[2], hb_re[2], hb_im[2], ey, eh, z_re, z_im, zm_re, zm_im, pw;
+      real bound_y, bound_h;
       bit inner = p.sc[i] / 12 >= 1 && p.sc[i] / 12 <= 18;
       if (p.sc[i] < 8 || p.sc[i] > 231) continue;
       for (int a = 0; a < 2; a++) begin
@@ -1710,14 +1722,17 @@ class rfl_test_connected extends rfl_test_ssb;
         if (!inner) eh = 0.0;
         if (ey / (rms_y + 1.0e-12) > worst_y) worst_y = ey / (rms_y + 1.0e-12);
         if (eh / (rms_h + 1.0e-12) > worst_h) worst_h = eh / (rms_h + 1.0e-12);
-        if (ey > 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y + 2.0 * unit + misaligned_term ||
-            eh > 0.1 * $sqrt(exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2) + 0.03 * rms_h + 2.0 * unit + misaligned_term) begin
+        bound_y = 0.1 * $sqrt(exp[i].y_re[a] ** 2 + exp[i].y_im[a] ** 2) + 0.03 * rms_y +
+            2.0 * unit + capture_term + misaligned_term;
+        bound_h = 0.1 * $sqrt(exp[i].h_re[a] ** 2 + exp[i].h_im[a] ** 2) + 0.03 * rms_h +
+            2.0 * unit + capture_term + misaligned_term;
+        if (ey > bound_y || eh > bound_h) begin
           errors_here++;
           if (errors_here <= 5)
-            rfl_log::error($sformatf("occasion %0d: %s subcarrier %0d antenna %0d: y (%.1f, %.1f) model (%.1f, %.1f), h (%.1f, %.1f) model (%.1f, %.1f)",
+            rfl_log::error($sformatf("occasion %0d: %s subcarrier %0d antenna %0d: y (%.1f, %.1f) model (%.1f, %.1f), h (%.1f, %.1f) model (%.1f, %.1f), errors %.1f and %.1f against bounds %.1f and %.1f",
                                      o, p.name(), p.sc[i], a, yb_re[a], yb_im[a], exp[i].y_re[a],
                                      exp[i].y_im[a], hb_re[a], hb_im[a], exp[i].h_re[a],
-                                     exp[i].h_im[a]));
+                                     exp[i].h_im[a], ey, eh, bound_y, bound_h));
         end
       end
       err_sc.push_back(p.sc[i]);
@@ -1760,7 +1775,7 @@ class rfl_test_connected extends rfl_test_ssb;
       rfl_log::info($sformatf("occasion %0d: %s residual phase in degrees by subcarrier:%s", o,
                               p.name(), trace));
       for (int a = 0; a < 2; a++) impulse_fit(o, p, a, exp, err_sc, err_index, err_re[a], err_im[a],
-                                              0.03 * rms_y + 2.0 * unit + misaligned_term);
+                                              0.03 * rms_y + 2.0 * unit + capture_term + misaligned_term);
     end
     rfl_log::info($sformatf("occasion %0d: %s, E %0d, %0d REs, window advance %.2f samples, worst y %.3f and h %.3f of RMS, misaligned-cell term %.3f of RMS, noise %.1f dB from the model, %0d outside the bounds",
                             o, p.name(), p.exponent, n, delta, worst_y, worst_h, misaligned_term / (rms_y + 1.0e-12), v_db, errors_here));
