@@ -706,6 +706,29 @@ Tests
        model's S and N, with the other cell's energy on the SSS REs counted
        as interference.
      - PBCH precision with a stronger cell
+   * - ``ssb_weak15``, ``ssb_weak30``
+     - Connected mode with the serving cell alone, a 15 kHz SSB (case A) on
+       a 15 kHz 52 RB carrier or a 30 kHz SSB (case C) on a 30 kHz 51 RB
+       carrier, index 1, SSB subcarrier 0 at RB 10. The grid runs with no
+       carrier content, and the job in each occasion's slot has no PDSCH
+       part and JOB_FLAGS.PBCH. One path of unit gain per antenna puts 2
+       ingress units on every SSB subcarrier (``|Y|`` about 512, so ``E`` is
+       3) at 40 dB SNR. Three checked occasions: MEAS0 within its bounds and
+       every PBCH ``y`` and ``h`` within the result bounds, subcarrier 120
+       (the mixer's 0 Hz) included, where the capture's rounding noise is
+       most of the bound and any mean of that rounding lands.
+     - Capture rounding at a weak SSB
+   * - ``ssb_pss_overlap``
+     - A search at 15 kHz (case A, index 0) over two cells with one
+       frequency offset of 1.5 kHz and no carrier content. Cell A (N_ID 400,
+       4.3 dB stronger) has its SSB's first symbol 4,000 samples into the
+       capture and cell B (N_ID 710, 20 dB SNR per RE) 6,845 samples later,
+       so A's SSB symbol 3 lies over B's PSS and B's SSS is clear of A. B is
+       detected with its N_ID, HF_TIME within 2 samples and its FFO, RSRP and
+       SINR within their bounds. A is detected with its N_ID and HF_TIME,
+       RSRP and SINR within their bounds, and its FFO only printed, because
+       B's PSS over A's symbol 3 lies outside what the FFO bound assumes.
+     - Another cell's energy in a candidate's PSS symbol
    * - ``trk_carrier_30k``, ``trk_carrier_15k``
      - A 3.5 GHz carrier (CARRIER_PHASE 0xEEAAAAAB) with the loops off, jobs
        on every RB with DMRS at 2, or at 2 and 11, and 64QAM. A LATE
@@ -1307,6 +1330,24 @@ path that the first-order term ``G dH x`` leaves out.
        locked. That is within the present limit, which allows the phase of
        the specification's bound, and the specification's bound leaves this
        common phase out.
+   * - ``ssb_weak15``, ``ssb_weak30``
+     - PBCH ``y`` and ``h`` of a serving SSB at 2 ingress units per
+       subcarrier and 40 dB SNR within the result bounds, with the capture's
+       rounding term ``4 sqrt(Q)``, and MEAS0 within its bounds with ``Q``
+       in ``N``.
+     - Every RE within its bound except PBCH ``y`` at SSB subcarrier 120,
+       192 to 241 off against bounds of 192 to 194, on both antennas and in
+       every occasion (7 and 6 REs). SS-SINR reads 179 to 198 against lower
+       bounds of 208 to 210 on three of the six occasions. The capture
+       rounds half up, and the transform sums that mean, about 181, into
+       subcarrier 120.
+   * - ``ssb_pss_overlap``
+     - The weaker of two cells, whose PSS lies under the other cell's SSB
+       symbol 3, detected in a search with its SS-SINR within its bounds.
+     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 27.0 against
+       a lower bound of 44.7 (model 71.8). The stronger cell's energy in the
+       PSS symbol raises the reference exponent that scales the weaker
+       cell's later symbols.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,

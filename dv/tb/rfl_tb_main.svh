@@ -147,6 +147,15 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_connected t = new(env, name, 9);
       test = t;
     end
+    "ssb_weak15": begin
+      rfl_test_ssb_weak t = new(env, name, 0);
+      test = t;
+    end
+    "ssb_weak30": begin
+      rfl_test_ssb_weak t = new(env, name, 1);
+      test = t;
+    end
+    "ssb_pss_overlap": test = rfl_test_ssb_pss_overlap::new(env, name);
 
     // Tracking and the carrier phase
     "trk_carrier_30k": begin

@@ -237,6 +237,15 @@ target, or a weakness found by a test or by reasoning.
   change to the FFT's SSB copy.
 - The SS-SINR of a neighbour at -19.2 dB reads -13.3 dB in
   `ssb_neighbours`, within the specification's new bound.
+- A weak SSB (2 ingress units per subcarrier at 40 dB SNR) reads PBCH y at
+  SSB subcarrier 120 up to 241 off against a bound of 193, and its SS-SINR
+  up to 15 % below the lower bound (`ssb_weak15`, `ssb_weak30`). The
+  capture buffer rounds half up, and the transform sums that mean into
+  subcarrier 120.
+- A cell whose PSS lies under another cell's SSB symbol reads SS-SINR 27.0
+  against a lower bound of 44.7 in a search (`ssb_pss_overlap`), because the
+  other cell's energy raises the reference exponent that scales the cell's
+  later symbols.
 - No register tells whether a search's frequency offset was refined from
   the PBCH DMRS. With the FFT fully loaded by data symbols a 15 kHz SSB's
   symbol 1 is lost before its second request, the peak is detected from
