@@ -718,9 +718,10 @@ Tests
        (the mixer's 0 Hz) included, where the capture's rounding noise is
        most of the bound and any mean of that rounding lands.
      - Capture rounding at a weak SSB
-   * - ``ssb_pss_overlap``
+   * - ``ssb_pss_overlap``, ``ssb_pss_overlap_flat``
      - A search at 15 kHz (case A, index 0) over two cells with one
-       frequency offset of 1.5 kHz and no carrier content. Cell A (N_ID 400,
+       frequency offset of 1.5 kHz and no carrier content, each cell through
+       four paths of up to 8 samples or, in the second line, one path. Cell A (N_ID 400,
        4.3 dB stronger) has its SSB's first symbol 4,000 samples into the
        capture and cell B (N_ID 710, 20 dB SNR per RE) 6,845 samples later,
        so A's SSB symbol 3 lies over B's PSS and B's SSS is clear of A. B is
@@ -1341,13 +1342,16 @@ path that the first-order term ``G dH x`` leaves out.
        bounds of 208 to 210 on three of the six occasions. The capture
        rounds half up, and the transform sums that mean, about 181, into
        subcarrier 120.
-   * - ``ssb_pss_overlap``
+   * - ``ssb_pss_overlap``, ``ssb_pss_overlap_flat``
      - The weaker of two cells, whose PSS lies under the other cell's SSB
        symbol 3, detected in a search with its SS-SINR within its bounds.
-     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 27.0 against
-       a lower bound of 44.7 (model 71.8). The stronger cell's energy in the
-       PSS symbol raises the reference exponent that scales the weaker
-       cell's later symbols.
+     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 27.0 and
+       18.6 against lower bounds of 44.7 and 34.9 (model 71.8 and 56.5).
+       With the other cell silenced the weaker one reads 79.2 and 55.2. The
+       stronger cell's energy in the PSS symbol raises the reference
+       exponent that scales the weaker cell's later symbols, but scaling the
+       SSS by its own exponent leaves both lines failing, so that is not the
+       whole cause.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,

@@ -155,7 +155,8 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_ssb_weak t = new(env, name, 1);
       test = t;
     end
-    "ssb_pss_overlap": test = rfl_test_ssb_pss_overlap::new(env, name);
+    "ssb_pss_overlap": test = rfl_test_ssb_pss_overlap::new(env, name, 0);
+    "ssb_pss_overlap_flat": test = rfl_test_ssb_pss_overlap::new(env, name, 1);
 
     // Tracking and the carrier phase
     "trk_carrier_30k": begin

@@ -100,9 +100,11 @@ class rfl_test_ssb_pss_overlap extends rfl_test_ssb;
   localparam int Window = 61440;
   localparam int FirstSymbol = 4000;
   localparam int Spacing = 6845;
+  bit flat;
 
-  function new(rfl_env env, string name);
+  function new(rfl_env env, string name, bit flat);
     super.new(env, name);
+    this.flat = flat;
   endfunction
 
   // The detected peak of one cell, judged as judge() does for the best one
@@ -134,6 +136,7 @@ class rfl_test_ssb_pss_overlap extends rfl_test_ssb;
     rfl_ssb_cell cell_a, cell_b;
     rfl_ssb_truth t_a, t_b;
     rfl_search_result r;
+    rfl_chan_cfg ch = short_channel();
     longint t0;
     real scale, noise_var, cfo = 1500.0, interference;
     bit ended;
@@ -141,12 +144,17 @@ class rfl_test_ssb_pss_overlap extends rfl_test_ssb;
     start_bare();
     env.hardware_reset();
 
-    // Cell A's SSB symbol 3 over cell B's PSS, B's SSS clear of A
+    // Cell A's SSB symbol 3 over cell B's PSS, B's SSS clear of A, each
+    // through four paths or one
+    if (flat) begin
+      ch.ntaps = 1;
+      ch.max_delay_samples = 0.0;
+    end
     cell_a = burst_cell(cfg, 400, 811, FirstSymbol + cfg.useful_start(0, 0) - cfg.ssb_start(0),
-                        0, 8'h01);
+                        0, 8'h01, ch);
     cell_b = burst_cell(cfg, 710, 812,
                         FirstSymbol + Spacing + cfg.useful_start(0, 0) - cfg.ssb_start(0), 0,
-                        8'h01);
+                        8'h01, ch);
     cell_a.gain_db = 4.3;
     air.cells.push_back(cell_a);
     air.cells.push_back(cell_b);

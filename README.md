@@ -243,9 +243,10 @@ target, or a weakness found by a test or by reasoning.
   capture buffer rounds half up, and the transform sums that mean into
   subcarrier 120.
 - A cell whose PSS lies under another cell's SSB symbol reads SS-SINR 27.0
-  against a lower bound of 44.7 in a search (`ssb_pss_overlap`), because the
-  other cell's energy raises the reference exponent that scales the cell's
-  later symbols.
+  and 18.6 against lower bounds of 44.7 and 34.9 in a search
+  (`ssb_pss_overlap`, `ssb_pss_overlap_flat`). The other cell's energy
+  raises the reference exponent that scales the cell's later symbols, but
+  that is not the whole cause.
 - No register tells whether a search's frequency offset was refined from
   the PBCH DMRS. With the FFT fully loaded by data symbols a 15 kHz SSB's
   symbol 1 is lost before its second request, the peak is detected from
