@@ -932,6 +932,13 @@ module tb_pdcch;
   longint last_progress = 0;
   int last_items = 0;
 
+  // An aborted context must end once the abort has been seen, so a context
+  // that holds an aborted job arms the watchdog as well.
+  function automatic bit abort_open();
+    foreach (ctx_job[c]) if (ctx_job[c] != null && ctx_job[c].aborted) return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (models_on) begin
@@ -943,7 +950,8 @@ module tb_pdcch;
         last_items = n_items + n_none + n_pjobs;
         last_progress = cycle;
       end
-      if (cycle - last_progress > HOLD_LIMIT && (offer_order.size() > 0 || cur != null && !cur.done)) begin
+      if (cycle - last_progress > HOLD_LIMIT && (offer_order.size() > 0 || cur != null && !cur.done || abort_open()))
+      begin
         $fatal(1, "TEST FAILED: no progress for %0d cycles at cycle %0d", HOLD_LIMIT, cycle);
       end
     end
