@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent to the original design.
 
-  mutant_equiv.py ID [--table PATH] [--top MODULE] [--mask OUTPUT=STROBE,...]
-                  [--quiet-after-srst INPUT,...] [--undef-zero]
+  mutant_equiv.py ID [--table PATH] [--top MODULE] [--with FILE,...]
+                  [--mask OUTPUT=STROBE,...] [--quiet-after-srst INPUT,...]
+                  [--quiet-until INPUT=EVENT,...] [--undef-zero]
 
 The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
 builds a miter of the unit's top module from the original and the mutated
@@ -10,11 +11,15 @@ copy, and SymbiYosys proves with PDR that the outputs of the two never differ
 once a reset has been applied in the first cycle. With --top the miter is
 built of that module of the unit instead, with every input of it free, and
 --mask compares each named output only while its strobe output is high, for a
-field that every reader qualifies with its strobe. Both copies start from the
+field that every reader qualifies with its strobe. --with reads further
+files (a proof harness that joins a module to its reader) with the unit's
+list, so that --top can name the harness. Both copies start from the
 same arbitrary power-up state. The soft reset and every other input stay free,
 except that the inputs named by --quiet-after-srst are assumed to be zero in
 every cycle that follows a cycle with the soft reset, as the unit's
-neighbours guarantee. With --undef-zero an undefined constant of the netlist,
+neighbours guarantee. Each INPUT of --quiet-until is assumed zero from a
+hardware reset until EVENT has been high in an earlier cycle, for an input
+that the parent raises only after that event. With --undef-zero an undefined constant of the netlist,
 such as a read beyond the end of an array, is zero in both copies.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
@@ -82,8 +87,9 @@ def run(command, cwd, log):
             raise
 
 
-def build_side(tree, flist, top, name, output):
-    script = (f"read_slang -Irtl/include -f {flist} --top {top}; "
+def build_side(tree, flist, top, name, output, extra=()):
+    files = "".join(f" {path}" for path in extra)
+    script = (f"read_slang -Irtl/include -f {flist}{files} --top {top}; "
               f"proc; flatten; memory -nomap; memory_map; opt_clean; "
               f"rename {top} {name}; write_rtlil {output}")
     return run(["yosys", "-q", "-m", "slang", "-p", script], tree,
@@ -158,14 +164,7 @@ def held_reset(text):
 
 def quiet_after_srst(names, lines):
     """Cells that assume each named input zero in the cycle after a soft reset."""
-    widths = {}
-    for text in lines:
-        match = re.match(r"  wire width (\d+) input \d+ \\in_(\S+)$", text)
-        if match:
-            widths[match.group(2)] = int(match.group(1))
-        match = re.match(r"  wire input \d+ \\in_(\S+)$", text)
-        if match:
-            widths[match.group(1)] = 1
+    widths = input_widths(lines)
     for name in names + ["clk", "srst"]:
         if name not in widths:
             raise RuntimeError(f"no input {name} in the miter")
@@ -184,7 +183,58 @@ def quiet_after_srst(names, lines):
     return wires, body
 
 
-def constrain_miter(source, target, quiet=()):
+def input_widths(lines):
+    widths = {}
+    for text in lines:
+        match = re.match(r"  wire width (\d+) input \d+ \\in_(\S+)$", text)
+        if match:
+            widths[match.group(2)] = int(match.group(1))
+        match = re.match(r"  wire input \d+ \\in_(\S+)$", text)
+        if match:
+            widths[match.group(1)] = 1
+    return widths
+
+
+def quiet_until(pairs, lines):
+    """Cells that assume each input zero from a hardware reset until its event has been high."""
+    widths = input_widths(lines)
+    wires = []
+    body = []
+    events = set()
+    for name, event in pairs:
+        for port in (name, event):
+            if port not in widths:
+                raise RuntimeError(f"no input {port} in the miter")
+        seen, held, following = f"\\equiv_{event}_seen", f"\\equiv_{event}_held", f"\\equiv_{event}_next"
+        any_set, quiet, allowed = f"\\equiv_{name}_until_set", f"\\equiv_{name}_until_quiet", \
+            f"\\equiv_{name}_until_ok"
+        if event not in events:
+            events.add(event)
+            wires += wire_text(seen, 1, zero=True) + wire_text(held, 1) + wire_text(following, 1)
+
+            # Forget the event in every cycle of a hardware reset
+            body += cell_text("$or", held + "_or", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                    "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                              {"\\A": seen, "\\B": f"\\in_{event}", "\\Y": held})
+            body += cell_text("$and", following + "_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                           "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                              {"\\A": held, "\\B": "\\equiv_rst_n", "\\Y": following})
+            body += cell_text("$dff", seen + "_reg", {"\\CLK_POLARITY": "1'1", "\\WIDTH": "1"},
+                              {"\\CLK": "\\in_clk", "\\D": following, "\\Q": seen})
+        wires += wire_text(any_set, 1) + wire_text(quiet, 1) + wire_text(allowed, 1)
+        body += cell_text("$reduce_or", any_set + "_or", {"\\A_SIGNED": "0", "\\A_WIDTH": str(widths[name]),
+                                                          "\\Y_WIDTH": "1"},
+                          {"\\A": f"\\in_{name}", "\\Y": any_set})
+        body += cell_text("$logic_not", quiet + "_not", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\Y_WIDTH": "1"},
+                          {"\\A": any_set, "\\Y": quiet})
+        body += cell_text("$or", allowed + "_or", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                   "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                          {"\\A": quiet, "\\B": seen, "\\Y": allowed})
+        body += cell_text("$assume", allowed + "_assume", {}, {"\\A": allowed, "\\EN": "1'1"})
+    return wires, body
+
+
+def constrain_miter(source, target, quiet=(), until=()):
     """Rewrite the miter so that both sides share their power-up state and see a reset first.
 
     Every flip-flop keeps a zero-initialized raw register. The value seen in the
@@ -288,6 +338,10 @@ def constrain_miter(source, target, quiet=()):
         quiet_wires, quiet_body = quiet_after_srst(list(quiet), lines[start + 1:end])
         wires += quiet_wires
         body += quiet_body
+    if until:
+        until_wires, until_body = quiet_until(list(until), lines[start + 1:end])
+        wires += until_wires
+        body += until_body
 
     lines[start + 1:end] = wires + body
     with open(target, "w") as f:
@@ -325,6 +379,16 @@ def main():
     if "--quiet-after-srst" in args:
         position = args.index("--quiet-after-srst")
         quiet = args[position + 1].split(",")
+        del args[position:position + 2]
+    until = []
+    if "--quiet-until" in args:
+        position = args.index("--quiet-until")
+        until = [tuple(item.split("=")) for item in args[position + 1].split(",")]
+        del args[position:position + 2]
+    extra = []
+    if "--with" in args:
+        position = args.index("--with")
+        extra = [os.path.join(ROOT, path) for path in args[position + 1].split(",")]
         del args[position:position + 2]
     masks = []
     if "--mask" in args:
@@ -373,7 +437,7 @@ def main():
     # Build both sides and the miter
     for side in ("gold", "gate"):
         if not build_side(os.path.join(workdir, side), flist, top, side,
-                          os.path.join(workdir, f"{side}.il")):
+                          os.path.join(workdir, f"{side}.il"), extra):
             say(f"{ident} FAIL (Yosys could not build the {side} side, see {side}.log)")
             return 1
         try:
@@ -389,7 +453,7 @@ def main():
         return 1
     try:
         pairs, unmatched, resets = constrain_miter(os.path.join(workdir, "miter_raw.il"),
-                                                   os.path.join(workdir, "miter.il"), quiet)
+                                                   os.path.join(workdir, "miter.il"), quiet, until)
     except (RuntimeError, ValueError, KeyError) as error:
         say(f"{ident} FAIL ({error})")
         return 1
@@ -397,6 +461,8 @@ def main():
         f"start equal, {unmatched} start independently")
     if quiet:
         say(f"{ident}: assumed zero after a soft reset: {', '.join(quiet)}")
+    for name, event in until:
+        say(f"{ident}: {name} assumed zero after a hardware reset until {event}")
     for output, strobe in masks:
         say(f"{ident}: {output} compared only with {strobe}")
 
