@@ -7,7 +7,9 @@
                                the unit's test on it, MUTANT_JOBS rows at a
                                time (default the core count)
 
-A row whose note starts with "waived:" may survive (at most two, each with
+A row's test is a make target that runs its unit's list (test-UNIT), or
+test-UNIT/NAME for the one line NAME of that list. A row whose note starts
+with "waived:" may survive (at most two, each with
 its reason). A row whose note reads "equivalent: COMMAND" may survive only
 if COMMAND, an equivalence proof, passes. The proof runs first, and the
 unit's test runs only when the proof fails, so a proved row is never built.
@@ -176,8 +178,27 @@ def mutate_and_test(row):
     # Drop the calling make's flags, which would carry its BUILD into the copy
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD"):
         env.pop(name, None)
-    result = subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", test],
-                            capture_output=True, text=True, env=env)
+    if "/" in test:
+        # Run one line of the unit's list, named after the slash
+        name = test.split("/", 1)[1]
+        unit_list = os.path.join(copy, "dv", "unit", unit, "tests.txt")
+        with open(unit_list) as f:
+            chosen = [text for text in f if text.split() and text.split()[0] in (name, name + ":known")]
+        if len(chosen) != 1:
+            return f"test {name} not found once in the {unit} list"
+
+        # Keep the list in the unit folder, so that known-issue names still apply
+        with open(os.path.join(copy, "dv", "unit", unit, f"{ident}_tests.txt"), "w") as f:
+            f.writelines(chosen)
+        result = subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build",
+                                 f"build/unit_{unit}/Vtb"], capture_output=True, text=True, env=env)
+        if result.returncode == 0:
+            result = subprocess.run(["scripts/run_tests.sh", f"build/unit_{unit}/Vtb",
+                                     f"dv/unit/{unit}/{ident}_tests.txt", f"build/unit_{unit}"],
+                                    cwd=copy, capture_output=True, text=True, env=env)
+    else:
+        result = subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", test],
+                                capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{ident}.log"), "w") as f:
         f.write(log)

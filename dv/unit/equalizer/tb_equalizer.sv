@@ -1567,6 +1567,35 @@ module tb_equalizer;
     wait_drained();
   endtask
 
+  // Soft reset before any traffic after the hardware reset, TREADY high
+  task automatic run_srst_first();
+    int taken_before;
+    resets_seen = 1'b1;
+    ready_mode = 1;
+    taken_before = beats_seen;
+    srst = 1'b1;
+    in_reset = 1'b1;
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      checks++;
+      if (m_data_tvalid !== 1'b0)
+        fail($sformatf("TVALID high in cycle %0d of a soft reset with nothing sent", k));
+    end
+    checks += 2;
+    if (!eq_out_idle) fail("not idle in a soft reset with nothing sent");
+    if (beats_seen != taken_before) fail("beat in a soft reset with nothing sent");
+    srst = 1'b0;
+    in_reset = 1'b0;
+    repeat (10) @(negedge clk);
+    checks++;
+    if (m_data_tvalid !== 1'b0) fail("TVALID high after a soft reset with nothing sent");
+    $display("srst_first: no beat in or after the soft reset");
+
+    // One job received in full
+    run_job(30, -1, 1'b0, 0, 2);
+    wait_drained();
+  endtask
+
   // Hardware reset in mid-traffic, and an item in the first cycle after it
   task automatic run_hwreset();
     int accepted_before;
@@ -1684,6 +1713,7 @@ module tb_equalizer;
       "srst": run_srst();
       "srst_directed": run_srst_directed();
       "hwreset": run_hwreset();
+      "srst_first": run_srst_first();
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();
