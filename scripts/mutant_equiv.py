@@ -3,7 +3,8 @@
 
   mutant_equiv.py ID [--table PATH] [--top MODULE] [--with FILE,...]
                   [--mask OUTPUT=STROBE,...] [--quiet-after-srst INPUT,...]
-                  [--quiet-until INPUT=EVENT,...] [--undef-zero]
+                  [--quiet-until INPUT=EVENT,...] [--induct REGISTER=EVENT,...]
+                  [--undef-zero]
 
 The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
 builds a miter of the unit's top module from the original and the mutated
@@ -11,19 +12,25 @@ copy, and SymbiYosys proves with PDR that the outputs of the two never differ
 once a reset has been applied in the first cycle. With --top the miter is
 built of that module of the unit instead, with every input of it free, and
 --mask compares each named output only while its strobe output is high, for a
-field that every reader qualifies with its strobe. --with reads further
-files (a proof harness that joins a module to its reader) with the unit's
-list, so that --top can name the harness. Both copies start from the
-same arbitrary power-up state. The soft reset and every other input stay free,
-except that the inputs named by --quiet-after-srst are assumed to be zero in
-every cycle that follows a cycle with the soft reset, as the unit's
-neighbours guarantee. Each INPUT of --quiet-until is assumed zero from a
-hardware reset until EVENT has been high in an earlier cycle, for an input
-that the parent raises only after that event. With --undef-zero an undefined constant of the netlist,
+field that every reader qualifies with its strobe. --with reads further files
+(a proof harness that joins a module to its reader) with the unit's list, so
+that --top can name the harness. Both copies start from the same arbitrary
+power-up state. The soft reset and every other input stay free, except that
+the inputs named by --quiet-after-srst are assumed to be zero in every cycle
+that follows a cycle with the soft reset, as the unit's neighbours guarantee.
+Each INPUT of --quiet-until is assumed zero from a hardware reset until EVENT
+has been high in an earlier cycle, for an input that the parent raises only
+after that event. With --undef-zero an undefined constant of the netlist,
 such as a read beyond the end of an array, is zero in both copies.
 
+With --induct the proof is by k-induction instead of PDR, strengthened by
+asserting every register of one copy equal to its twin. Each named REGISTER,
+whose reset the mutant changes, is asserted equal only outside a hardware reset
+once the --quiet-until EVENT has been seen. A false assertion fails the proof
+as a difference at an output does.
+
 The result is PASS only on a full unbounded proof. A failed, undecided or
-timed-out proof (300 s), a missing tool or an unhandled storage cell is FAIL.
+timed-out proof (1,200 s), a missing tool or an unhandled storage cell is FAIL.
 """
 import os
 import re
@@ -39,6 +46,8 @@ PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
 WORK = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutant_equiv")
 # A proof may take several minutes on a loaded machine; a time-out fails it
 TIMEOUT = 1200
+# k-induction depth of a proof whose register pairs are asserted equal
+INDUCT_DEPTH = 10
 
 # Units whose files live in another unit's folder: file list and top module
 UNITS = {"pdcch": ("rtl/chest/rfl_chest_pdcch.f", "rfl_chest_pdcch")}
@@ -234,7 +243,46 @@ def quiet_until(pairs, lines):
     return wires, body
 
 
-def constrain_miter(source, target, quiet=(), until=()):
+def register_lemmas(cells, lemmas):
+    """Cells that assert every register pair of the two copies equal after the first cycle.
+
+    A register named in lemmas is asserted equal only outside a hardware
+    reset and once its event has been seen (the flag of --quiet-until).
+    """
+    registers = {}
+    for cell in cells:
+        if cell["type"] in ("$dff", "$aldff"):
+            registers[cell["conns"]["\\Q"]] = int(cell["params"]["\\WIDTH"])
+    wires = []
+    body = []
+    pairs = 0
+    for q_text, width in registers.items():
+        if not re.match(r"\\gold\.\S+$", q_text):
+            continue
+        partner = q_text.replace("\\gold.", "\\gate.", 1)
+        if registers.get(partner) != width:
+            continue
+        name = q_text[len("\\gold."):]
+        same, enable = f"\\equiv_lemma_{pairs}", "\\equiv_later"
+        wires += wire_text(same, 1)
+        body += cell_text("$eq", same + "_eq", {"\\A_SIGNED": "0", "\\A_WIDTH": str(width), "\\B_SIGNED": "0",
+                                                "\\B_WIDTH": str(width), "\\Y_WIDTH": "1"},
+                          {"\\A": q_text, "\\B": partner, "\\Y": same})
+        if name in lemmas:
+            enable = same + "_enable"
+            wires += wire_text(enable, 1)
+            body += cell_text("$and", enable + "_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
+                                                        "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
+                              {"\\A": f"\\equiv_{lemmas[name]}_seen", "\\B": "\\equiv_rst_n", "\\Y": enable})
+        body += cell_text("$assert", same + "_assert", {}, {"\\A": same, "\\EN": enable})
+        pairs += 1
+    missing = sorted(set(lemmas) - {q[len("\\gold."):] for q in registers if q.startswith("\\gold.")})
+    if missing:
+        raise RuntimeError(f"no register {', '.join(missing)} in the miter")
+    return wires, body
+
+
+def constrain_miter(source, target, quiet=(), until=(), lemmas=None):
     """Rewrite the miter so that both sides share their power-up state and see a reset first.
 
     Every flip-flop keeps a zero-initialized raw register. The value seen in the
@@ -342,6 +390,13 @@ def constrain_miter(source, target, quiet=(), until=()):
         until_wires, until_body = quiet_until(list(until), lines[start + 1:end])
         wires += until_wires
         body += until_body
+    if lemmas is not None:
+        for name, event in lemmas.items():
+            if event not in [e for _, e in until]:
+                raise RuntimeError(f"{name} waits for {event}, which is no --quiet-until event")
+        lemma_wires, lemma_body = register_lemmas(cells, lemmas)
+        wires += lemma_wires
+        body += lemma_body
 
     lines[start + 1:end] = wires + body
     with open(target, "w") as f:
@@ -349,10 +404,13 @@ def constrain_miter(source, target, quiet=(), until=()):
     return pairs, unmatched, loads // 2
 
 
-def prove(workdir, undef_zero=False):
+def prove(workdir, undef_zero=False, induct=False):
     """Run the proof; return its status word."""
     with open(os.path.join(PROOFS, "equiv.sby")) as f:
         text = f.read()
+    if induct:
+        text = text.replace("mode prove\n", f"mode prove\ndepth {INDUCT_DEPTH}\n")
+        text = re.sub(r"\[engines\]\n.*\n", "[engines]\nsmtbmc yices\n", text)
     if undef_zero:
         text = text.replace("hierarchy -top miter\n", "hierarchy -top miter\ntechmap\nsetundef -zero\n")
     with open(os.path.join(workdir, "equiv.sby"), "w") as f:
@@ -384,6 +442,11 @@ def main():
     if "--quiet-until" in args:
         position = args.index("--quiet-until")
         until = [tuple(item.split("=")) for item in args[position + 1].split(",")]
+        del args[position:position + 2]
+    lemmas = None
+    if "--induct" in args:
+        position = args.index("--induct")
+        lemmas = dict(item.split("=") for item in args[position + 1].split(",") if item)
         del args[position:position + 2]
     extra = []
     if "--with" in args:
@@ -453,7 +516,7 @@ def main():
         return 1
     try:
         pairs, unmatched, resets = constrain_miter(os.path.join(workdir, "miter_raw.il"),
-                                                   os.path.join(workdir, "miter.il"), quiet, until)
+                                                   os.path.join(workdir, "miter.il"), quiet, until, lemmas)
     except (RuntimeError, ValueError, KeyError) as error:
         say(f"{ident} FAIL ({error})")
         return 1
@@ -467,7 +530,10 @@ def main():
         say(f"{ident}: {output} compared only with {strobe}")
 
     # Prove
-    result = prove(workdir, undef_zero)
+    if lemmas is not None:
+        say(f"{ident}: every register pair asserted equal, "
+            + (", ".join(f"{name} once {event} was seen" for name, event in lemmas.items()) or "no exception"))
+    result = prove(workdir, undef_zero, lemmas is not None)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
     if result == "PASS":
         say(f"{ident} PASS")
