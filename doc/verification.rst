@@ -1537,6 +1537,9 @@ first and is built and tested only when the proof fails. A run that fails on
 the 3,600-second wall-time limit of a mutant run is reported as timed out,
 never as a kill. ``MUTANT_JOBS`` sets how many rows run at a time (default
 the core count), and ``scripts/mutants.py run m06 m08`` runs single rows.
+A row's test column is either the make target of its unit's list
+(``test-equalizer``) or one line of that list after a slash
+(``test-equalizer/srst_first_s22``), which the row then runs alone.
 These are deliberate test faults, each applied only to a copy of the tree.
 
 The 30 rows m01 to m30 were drawn once with shuf by ``scripts/mutants.py
@@ -1648,7 +1651,9 @@ its unit's test list, and each proof with the command in its note.
    * - m20
      - fft
      - ``rfl_fft_seq.v`` line 271: ``seq_shift    <= {SEQ_SHIFT_W{1'b0}};`` to ``seq_shift    <= {SEQ_SHIFT_W{1'b1}};``
-     - Survived the 32 FFT unit tests. Not settled (see below)
+     - Survived the 32 FFT unit tests. Equivalent, proved by
+       ``scripts/mutant_equiv.py`` on the sequencer and butterfly
+       (``--with``, ``--mask``) in 98 s
    * - m25
      - chest
      - ``rfl_chest_fir.v`` line 610: ``op_valid_s3 <= 1'b0;`` to ``op_valid_s3 <= 1'b1;``
@@ -1685,12 +1690,19 @@ NCO alone fails on m32, as it must.
 
 m20 sets the FFT stage shift to all ones in a reset. Every stage loads the
 shift at its first issue, and a butterfly uses it several cycles after its
-read, so no transform sees the reset value and no test can kill the row. The
-proof needs the whole FFT, because the shift is an output of the sequencer
-and the butterfly that reads it has no valid of its own. The whole-unit
-miter holds the transform memories as registers (about 520 MB of RTLIL) and
-was stopped unfinished. Both waivers are taken, so m20 stays a survivor
-without a test or proof.
+read, so no transform sees the reset value and no test can kill the row.
+The only reader of the shift is the butterfly, which has no valid of its
+own, and its results reach the memories only under the sequencer's write
+enable. The proof harness ``dv/mutants/proofs/rfl_fft_seq_bfly.v`` joins the
+two modules and leaves the memory read data and the twiddles free, so it
+allows every value that the memories could return. ``scripts/mutant_equiv.py``
+proves the row on that harness (``--with``, ``--top``) with the butterfly's
+results compared only while ``seq_wr_en`` is high (``--mask``), which is
+how the memories read them. Every other output of the sequencer is compared
+in every cycle. The same command fails on m21, a sequencer fault that the FFT
+tests kill, in 12 s, and it fails on m20 without the mask in 10 s. A miter
+of the whole FFT holds the transform memories as registers (about 520 MB of
+RTLIL) and was stopped unfinished.
 
 
 For sign-off every unit outside the five whose RTL was still changing (SSB
@@ -1747,7 +1759,7 @@ faults, each applied only to a copy of the tree.
    * - m55
      - equalizer
      - ``rfl_eq_out.v`` line 121: ``eq_open <= 1'b0;`` to ``eq_open <= 1'b1;``
-     - Survived the equalizer unit tests (see below)
+     - Survived the equalizer unit tests, then killed by the new test ``srst_first_s22`` (see below)
    * - m56
      - equalizer
      - ``rfl_eq_out.v`` line 156: ``end else if (eq_pop && !eq_head_beat) begin`` to ``end else if (eq_pop || !eq_head_beat) begin``
@@ -1755,11 +1767,11 @@ faults, each applied only to a copy of the tree.
    * - m57
      - pdcch
      - ``rfl_chest_pdcch_noise.v`` line 165: ``cnt <= {CNT_W{1'b0}};`` to ``cnt <= {CNT_W{1'b1}};``
-     - Survived the PDCCH unit tests (see below)
+     - Survived the PDCCH unit tests. Equivalent, proved by ``scripts/mutant_equiv.py`` on ``rfl_chest_pdcch_noise`` with ``--quiet-until`` and ``--induct`` (see below)
    * - m58
      - pdcch
      - ``rfl_chest_pdcch.v`` line 678: ``none_fire = 1'b1;`` to ``none_fire = 1'b0;``
-     - The run was stopped before it finished, so it is not counted
+     - Killed by the PDCCH unit test ``abort_s1``, whose cycle watchdog ends the run (see below)
    * - m59
      - pdcch
      - ``rfl_chest_pdcch_dp.v`` line 115: ``li = yi + yq;`` to ``li = yi - yq;``
@@ -1794,24 +1806,45 @@ fires.
 
 m55 sets the equalizer output stage's open-packet flag in the hardware reset.
 After a hardware reset the stage then holds a packet as open that was never
-started, and a soft reset before the first job sends a closing abort beat
-that the specification does not allow. No equalizer test applies a soft
-reset before any traffic after a hardware reset, so the row survives. The
-test that kills it (a soft reset with TREADY high right after the hardware
-reset, no beat expected, then one job) is not yet written. m57 sets the
-PDCCH noise estimator's counter in the hardware reset. The counter is
-cleared whenever the estimator takes a CORESET symbol, before it is read,
-so the row is expected to be equivalent, but its miter proof had not finished when
-this table was written. The run of m58 was stopped while its ``abort`` test
-made no progress (90 symbols done for several minutes) and before the
-testbench's watchdog or the time limit ended it, so it is not counted.
+started, and a soft reset before the first job sends a closing beat that
+the specification does not allow. The equalizer test ``srst_first_s22``
+raises the soft reset in the first cycle after the hardware reset with
+TREADY high, requires TVALID low in all 20 cycles of it and no beat, and then
+receives one two-layer job. It passes on the design and kills m55 with three
+errors (TVALID high in the second cycle of the reset and an unexpected
+closing beat). The row's test column names that line of the equalizer list.
 
-Over the whole table of 56 rows, 40 are killed, 10 are proved equivalent
-and 2 are waived (m32, m47). m20 and m55 survive without a test or proof,
-m57 survives its tests while its proof is unfinished, and m58 has no
-result. The rows of m03 to m59 in ingress, FFT and control were run before
-the resets of the NCO cosine tags, the stage shift and ``pd_alloc_top``
-were restored, and were not run again.
+m57 sets the PDCCH noise estimator's residual counter in the hardware
+reset. The estimator's parent raises ``pdc_nz_go`` only in its noise state,
+which it reaches only after taking a CORESET symbol, and taking one raises
+``pdc_nz_clear``, which clears the counter. ``scripts/mutant_equiv.py``
+proves the row on ``rfl_chest_pdcch_noise`` alone with ``pdc_nz_go``
+assumed low after each hardware reset until ``pdc_nz_clear`` has been high
+(``--quiet-until``). The proof is by k-induction to depth 10 with every
+register of one copy asserted equal to its twin, and the counter only
+outside a reset once the clear has been seen (``--induct``). It passes in
+19 s. A PDR proof of the same miter without those assertions had passed
+frame 50 after 15 minutes and was stopped. The same command fails on a
+fault that the PDCCH tests kill (the counter's increment turned into a
+decrement on a copy, not a row of the table, and killed by ``random_s1``),
+with a counterexample at step 7, and
+it fails on m57 when the assumption is put on another input instead of
+``pdc_nz_go``.
+
+m58 stops the PDCCH estimator from ending an aborted context that has no
+packet open, so the job never ends. The PDCCH testbench ends a run after
+20,000 cycles without progress while a CORESET symbol is offered or in work,
+or while a context holds an aborted job, which the specification ends as
+soon as its abort is seen. The last condition catches m58. All 13 PDCCH
+unit tests pass, and the row is killed by ``abort_s1``, where the watchdog
+ends the run at cycle 46,598.
+
+Over the whole table of 56 rows, 42 are killed, 12 are proved equivalent
+and 2 are waived (m32, m47), and no row survives. m20, m55, m57 and m58 were
+run on this revision with ``scripts/mutants.py run``. The rows of m03 to m59
+in ingress, FFT and control were run before the resets of the NCO cosine
+tags, the stage shift and ``pd_alloc_top`` were restored, and were not run
+again.
 
 Coverage
 --------

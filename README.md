@@ -178,16 +178,14 @@ the review findings in `doc/design_review.rst`, the reference model in
 | `make check` | at most 9,000 CPU seconds, build included | 11,610 CPU seconds (missed), 36 min 41 s on eight cores | `time bash .ci/run` |
 
 `make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
-units. The table holds 56 rows: 40 are killed, 10 proved equivalent and 2
-waived, m20, m55 and m57 survive (the proof of m57 did not finish), and
-the run of m58 did not finish.
-These figures join three runs. The 32 rows of the last release (25 killed,
-6 proved, 1 waived) and the 14 rows drawn on this release (m46 to m59, 8
-killed, 2 proved, 1 waived) were not run again. The 10 rows restored on
-this release (m01, m06, m08, m16, m20, m25 to m27, m29 and m31) were run
-with `scripts/mutants.py run` on this revision: 7 killed, 2 proved
-equivalent and m20 survives (see the mutants section of
-`doc/verification.rst`).
+units. The table holds 56 rows: 42 are killed, 12 proved equivalent and 2
+waived (m32, m47), and none survives.
+These figures join several runs. The 32 rows of the last release (25
+killed, 6 proved, 1 waived) and the rows m46 to m59 other than m55, m57 and
+m58 (8 killed, 2 proved, 1 waived) were not run again. The rows restored on
+this release (m01, m06, m08, m16, m20, m25 to m27, m29 and m31) and m55,
+m57 and m58 were run with `scripts/mutants.py run`: 9 killed and 4 proved
+equivalent (see the mutants section of `doc/verification.rst`).
 
 `make formal` proves, by k-induction or unbounded PDR, that the job FIFO
 keeps push order and its full and empty flags exact, that every job ends
@@ -278,17 +276,12 @@ the value its entry states.
 - `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
   about 2 dB above the model on the symbols that use DMRS symbol 11 while
   the timing loop's drift is still unsettled; the cause is not known.
-- Mutant m55 survives because no equalizer test applies a soft reset before
-  any traffic after a hardware reset. Mutant m20 (the FFT stage shift's
-  reset value) survives because every stage loads the shift before a
-  butterfly uses it, so no test can kill it, and its proof needs a miter of
-  the whole FFT with its memories, which did not finish. Both waivers are
-  taken (m32, m47). The runs of m57 (equivalence proof) and m58 did not
-  finish. The rows of ingress, FFT and control other than the restored ones
+- Mutant rows of ingress, FFT and control other than the restored ones
   were not run again after the resets of the NCO cosine tags, the stage
-  shift and `pd_alloc_top` were restored. The units changed on this release (SSB detection,
-  PSS search, tracking, channel estimation, symbol timing) have no new rows
-  and fewer than five each.
+  shift and `pd_alloc_top` were restored. The units changed on this release
+  (SSB detection, PSS search, tracking, channel estimation, symbol timing)
+  have no new rows and fewer than five each. Both waivers are taken (m32,
+  m47).
 - Coverage has run only over the unit lists of the buffers, control,
   ingress and sequence generator (97.6 to 100 % of line points). No
   functional bin has been sampled, and control `random_s2` and
