@@ -1653,7 +1653,7 @@ its unit's test list, and each proof with the command in its note.
      - ``rfl_fft_seq.v`` line 271: ``seq_shift    <= {SEQ_SHIFT_W{1'b0}};`` to ``seq_shift    <= {SEQ_SHIFT_W{1'b1}};``
      - Survived the 32 FFT unit tests. Equivalent, proved by
        ``scripts/mutant_equiv.py`` on the sequencer and butterfly
-       (``--with``, ``--mask``) in 98 s
+       (``--with``, ``--mask``) in 98 s, and 203 s in the row run
    * - m25
      - chest
      - ``rfl_chest_fir.v`` line 610: ``op_valid_s3 <= 1'b0;`` to ``op_valid_s3 <= 1'b1;``
@@ -1810,7 +1810,7 @@ started, and a soft reset before the first job sends a closing beat that
 the specification does not allow. The equalizer test ``srst_first_s22``
 raises the soft reset in the first cycle after the hardware reset with
 TREADY high, requires TVALID low in all 20 cycles of it and no beat, and then
-receives one two-layer job. It passes on the design and kills m55 with three
+receives one job of 30 REs. It passes on the design and kills m55 with three
 errors (TVALID high in the second cycle of the reset and an unexpected
 closing beat). The row's test column names that line of the equalizer list.
 
