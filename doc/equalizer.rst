@@ -498,6 +498,9 @@ the layer count, numerology and ``NRB`` are drawn per job.
        reset while a TLAST beat waits (no closing beat, no report), one while
        the first beat of a new job waits (the closing beat carries that job's
        tag) and one with no packet open (no beat)
+   * - ``srst_first_s22``
+     - Soft reset in the first cycle after a hardware reset, with TREADY
+       high: TVALID stays low and no beat leaves, then one 30-RE job
    * - ``srst_s9``
      - 60 soft resets at random points, often with TREADY low, some a single
        cycle long
