@@ -947,11 +947,13 @@ SSB path arithmetic
 ~~~~~~~~~~~~~~~~~~~
 
 The mixer rounds its phase to 2^-9 turns and its sine and cosine to 1/512,
-which leaves an error about 49 dB below the signal. Each half-band stage
-rounds its output to an integer in ingress units, half up. The shared stages
-form their taps as sums of signed powers of two with 6 fraction bits and add
-a constant that cancels the mean of the truncation. The capture buffer keeps
-``round(s / 4)`` in 10-bit I and Q, and the FFT transforms those words.
+which leaves an error about 49 dB below the signal, and rounds its output to
+an integer in ingress units, half to even. Each half-band stage rounds its
+output to an integer in ingress units, half to even. The shared stages form
+their taps as sums of signed powers of two with 6 fraction bits and add a
+constant that cancels the mean of the truncation. The capture buffer keeps
+``s / 4`` rounded half to even in 10-bit I and Q, and the FFT transforms
+those words.
 
 Every value from the mixer to the SSB stream has the headroom that a
 full-scale ingress pair needs, so that the ingress output is the only place

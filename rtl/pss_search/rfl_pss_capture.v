@@ -25,16 +25,20 @@ module rfl_pss_capture (
   localparam signed [CAP_ROUND_W-1:0] CAP_MAX = (1 <<< (RFL_SSB_IQ_W - 1)) - 1;
   localparam signed [CAP_ROUND_W-1:0] CAP_MIN = -(1 <<< (RFL_SSB_IQ_W - 1));
 
-  // Scale one part to 10 bits: a quarter of the ingress value, rounded and
-  // saturated
+  // Scale one part to 10 bits: a quarter of the ingress value, rounded half
+  // to even and saturated. Half up would add a mean of 1/8 LSB to every part,
+  // which the SSB transform gathers into subcarrier 120.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [RFL_SSB_IQ_W-1:0] scale;
     input [CAP_IN_W-1:0] value;
     reg signed [CAP_IN_W:0] biased;
     reg signed [CAP_ROUND_W-1:0] shifted;
+    reg tie;
     begin
       biased  = $signed(value) + (1 <<< (CAP_SHIFT - 1));
+      tie = (biased[CAP_SHIFT-1:0] == {CAP_SHIFT{1'b0}});
       shifted = biased[CAP_IN_W:CAP_SHIFT];
+      shifted[0] = shifted[0] & !tie;
       if (shifted > CAP_MAX) begin
         scale = CAP_MAX[RFL_SSB_IQ_W-1:0];
       end else if (shifted < CAP_MIN) begin

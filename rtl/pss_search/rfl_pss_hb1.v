@@ -161,13 +161,17 @@ module rfl_pss_hb1 (
     end
   end
 
-  // Stage 3: sum and round, lanes collected into the word. A part stays
-  // within 3,427 for mixer parts up to 2,897, so 13 bits hold it without
-  // saturation.
+  // Stage 3: sum and round half to even, lanes collected into the word. The
+  // centre term carries the half, so a sum with no fraction left was a tie.
+  // A part stays within 3,427 for mixer parts up to 2,897, so 13 bits hold
+  // it without saturation.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [HB1_ACC_W-1:0] hb1_sum = hb1_inner_s2 + hb1_outer_s2 + hb1_centre_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [HB1_IN_W-1:0] hb1_round = hb1_sum[HB1_FRAC+:HB1_IN_W];
+  wire hb1_tie = (hb1_sum[HB1_FRAC-1:0] == {HB1_FRAC{1'b0}});
+  wire [HB1_IN_W-1:0] hb1_round = {
+    hb1_sum[HB1_FRAC+HB1_IN_W-1:HB1_FRAC+1], hb1_sum[HB1_FRAC] & !hb1_tie
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -421,16 +421,19 @@ module rfl_pss_hb_engine (
         end
       end
 
-      // Round the finished output. A part stays within 5,708 for mixer
-      // parts up to 2,897 (the absolute sum of the cascade's taps is at most
-      // 1.965), so 14 bits hold it without saturation.
+      // Round the finished output half to even. The half is in the
+      // accumulator from its first pair, so no guard bit left means a tie.
+      // A part stays within 5,708 for mixer parts up to 2,897 (the absolute
+      // sum of the cascade's taps is at most 1.965), so 14 bits hold it
+      // without saturation.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [ENG_OUT_W-1:0] eng_shifted = eng_acc[ENG_ACC_W-1:ENG_GUARD];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire eng_tie = (eng_acc[ENG_GUARD-1:0] == {ENG_GUARD{1'b0}});
       reg [ENG_IN_W-1:0] eng_out;
       always @(posedge clk) begin
         if (eng_done) begin
-          eng_out <= eng_shifted[ENG_IN_W-1:0];
+          eng_out <= {eng_shifted[ENG_IN_W-1:1], eng_shifted[0] & !eng_tie};
         end
       end
     end

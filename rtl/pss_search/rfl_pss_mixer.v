@@ -236,9 +236,9 @@ module rfl_pss_mixer (
     mix_sum_im <= mix_im_cos - mix_re_sin;
   end
 
-  // Round to the output width. A part stays within 2,897 because the sine
-  // and cosine of the table add up to at most 724 / 512, so 13 bits hold it
-  // without saturation.
+  // Round to the output width, half to even. A part stays within 2,897
+  // because the sine and cosine of the table add up to at most 724 / 512, so
+  // 13 bits hold it without saturation.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [MIX_OUT_W-1:0] round_part;
     input signed [MIX_SUM_W-1:0] value;
@@ -247,6 +247,7 @@ module rfl_pss_mixer (
     begin
       biased = value + (1 <<< (MIX_FRAC - 1));
       shifted = biased[MIX_SUM_W-1:MIX_FRAC];
+      shifted[0] = shifted[0] & (biased[MIX_FRAC-1:0] != {MIX_FRAC{1'b0}});
       round_part = shifted[MIX_OUT_W-1:0];
     end
   endfunction

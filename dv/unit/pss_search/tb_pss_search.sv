@@ -1205,6 +1205,131 @@ module tb_pss_search;
              largest_ssb, largest_pss, worst_ssb, worst_pss, saturated);
   endtask
 
+
+  // Weak white noise without DC. Every capture word must be the SSB stream
+  // sample over 4 rounded half to even, and the mean error of the capture
+  // words and of the SSB stream against the real-arithmetic chain must stay
+  // far below the 1/8 LSB that rounding half up leaves.
+  task automatic test_bias(bit mu);
+    localparam real NOISE_RMS = 6.0;
+    localparam real CAP_MEAN_TOL = 0.03;
+    localparam real SSB_MEAN_TOL = 0.12;
+    int length = mu ? 8000 : 16000;
+    int shift = rng.range(-600, 600);
+    int step = mu ? 4 : 8;
+    int first_ssb = mu ? 49 : 141;
+    real g_ssb[];
+    int half_ssb;
+    real m_re[2][];
+    real m_im[2][];
+    real cap_err_sum = 0.0;
+    int cap_count = 0;
+    real ssb_err_sum = 0.0;
+    int ssb_count = 0;
+    real cap_mean;
+    real ssb_mean;
+
+    cascade(mu ? 1 : 2, g_ssb, half_ssb);
+    ctl_ssb_mu = mu;
+    ctl_ssb_shift = shift[15:0];
+    sig = new(length);
+    for (int a = 0; a < 2; a++) begin
+      for (int t = 0; t < length; t++) begin
+        sig.re[a][t] = real'($signed(quant12(NOISE_RMS * rng.normal())));
+        sig.im[a][t] = real'($signed(quant12(NOISE_RMS * rng.normal())));
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      m_re[a] = new[length];
+      m_im[a] = new[length];
+      for (int t = 0; t < length; t++) mixed(shift, t, sig.re[a][t], sig.im[a][t], m_re[a][t], m_im[a][t]);
+    end
+
+    $display("tb_pss: bias, %0d kHz SSB, shift %0d, noise %.1f rms per part", mu ? 30 : 15, shift,
+             NOISE_RMS);
+    hw_reset();
+    repeat (4) @(negedge clk);
+    clear_monitors();
+    for (int e = 0; e < CAP_DEPTH; e++) cap_seen[e] = 1'b0;
+    feed_next = 0;
+    feed_end = length;
+    steady_gap = 1'b0;
+    feed();
+    repeat (400) @(negedge clk);
+
+    // SSB stream against the chain
+    check(ssb_times.size() > 500, $sformatf("only %0d SSB samples", ssb_times.size()));
+    foreach (ssb_times[n]) begin
+      int t = ssb_times[n];
+      if (t - half_ssb < 0 || t + half_ssb >= length) continue;
+      for (int a = 0; a < 2; a++) begin
+        real s_re = 0.0;
+        real s_im = 0.0;
+        for (int q = -half_ssb; q <= half_ssb; q++) begin
+          s_re += g_ssb[q + half_ssb] * m_re[a][t - q];
+          s_im += g_ssb[q + half_ssb] * m_im[a][t - q];
+        end
+        ssb_err_sum += (ssb_re[a][n] - s_re) + (ssb_im[a][n] - s_im);
+        ssb_count += 2;
+      end
+    end
+
+    // Capture words against the SSB stream and the chain
+    for (int e = 0; e < CAP_DEPTH; e++) begin
+      int v[4];
+      int t;
+      int n;
+      if (!cap_seen[e]) continue;
+      t = cap_time[e];
+      n = (t - first_ssb) / step;
+      if (t - half_ssb < 0 || t + half_ssb >= length) continue;
+      if (n < 0 || n >= ssb_times.size() || ssb_times[n] != t) begin
+        fail($sformatf("capture entry %0d at time %0d has no SSB sample", e, t));
+        continue;
+      end
+      cap_read(e, v);
+      for (int a = 0; a < 2; a++) begin
+        real s[2] = '{0.0, 0.0};
+        real stream[2];
+        stream[0] = ssb_re[a][n];
+        stream[1] = ssb_im[a][n];
+        for (int q = -half_ssb; q <= half_ssb; q++) begin
+          s[0] += g_ssb[q + half_ssb] * m_re[a][t - q];
+          s[1] += g_ssb[q + half_ssb] * m_im[a][t - q];
+        end
+        for (int part = 0; part < 2; part++) begin
+          int expect_word = round_even_quarter(int'(stream[part]));
+          check(v[2 * a + part] == expect_word,
+                $sformatf("capture entry %0d antenna %0d part %0d: %0d for stream %0d, expected %0d", e,
+                          a, part, v[2 * a + part], int'(stream[part]), expect_word));
+          cap_err_sum += real'(v[2 * a + part]) - s[part] / real'(CAP_SCALE);
+          cap_count++;
+        end
+      end
+    end
+
+    check(cap_count > 2000, $sformatf("only %0d capture parts compared", cap_count));
+    cap_mean = cap_err_sum / real'((cap_count > 0) ? cap_count : 1);
+    ssb_mean = ssb_err_sum / real'((ssb_count > 0) ? ssb_count : 1);
+    $display("tb_pss: mean error of %0d capture parts %.4f LSB, of %0d SSB stream parts %.4f ingress units",
+             cap_count, cap_mean, ssb_count, ssb_mean);
+    check(mag(cap_mean) <= CAP_MEAN_TOL, $sformatf("capture mean error %.4f LSB beyond %.2f", cap_mean,
+                                                   CAP_MEAN_TOL));
+    check(mag(ssb_mean) <= SSB_MEAN_TOL, $sformatf("SSB stream mean error %.4f beyond %.2f", ssb_mean,
+                                                   SSB_MEAN_TOL));
+  endtask
+
+  // A quarter of a stream part rounded half to even, saturated to 10 bits
+  function automatic int round_even_quarter(int value);
+    int floor_q = value >>> 2;
+    int rest = value - 4 * floor_q;
+    int q = floor_q;
+    if (rest > 2 || (rest == 2 && (floor_q % 2) != 0)) q = floor_q + 1;
+    if (q > 511) q = 511;
+    if (q < -512) q = -512;
+    return q;
+  endfunction
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "capture15";
@@ -1220,6 +1345,8 @@ module tb_pss_search;
       "response30": test_response(1'b1);
       "fullscale15": test_fullscale(1'b0);
       "fullscale30": test_fullscale(1'b1);
+      "bias15": test_bias(1'b0);
+      "bias30": test_bias(1'b1);
       default: test_search(test_name);
     endcase
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
