@@ -34,6 +34,10 @@ bind rfl_ssb_detect rfl_ssb_detect_checker u_ssb_detect_checker (
     .pass_active      (pass_active),
     .dm_ren           (dm_ren),
     .look_front       (look_front),
+    .front_eref_take  (front_eref_take),
+    .front_word_valid (dr_valid),
+    .front_word_sc    (dr_sc),
+    .front_word_ant   (dr_ant),
     .ssb_search_done  (ssb_search_done),
     .ssb_meas_post    (ssb_meas_post),
     .ssb_trk_valid    (ssb_trk_valid)

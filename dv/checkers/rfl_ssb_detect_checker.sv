@@ -34,6 +34,10 @@ module rfl_ssb_detect_checker (
     input logic        pass_active,
     input logic        dm_ren,
     input logic        look_front,
+    input logic        front_eref_take,
+    input logic        front_word_valid,
+    input logic [ 7:0] front_word_sc,
+    input logic        front_word_ant,
     input logic        ssb_search_done,
     input logic        ssb_meas_post,
     input logic        ssb_trk_valid
@@ -117,5 +121,10 @@ module rfl_ssb_detect_checker (
   a_one_lookup :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       $onehot0({look_front, sm_ren, sss_ren, pass_active}));
+
+  // A cell's reference exponent comes from the first word of a symbol
+  a_eref_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      front_eref_take |-> front_word_valid && (front_word_sc == 8'd0) && !front_word_ant);
 
 endmodule

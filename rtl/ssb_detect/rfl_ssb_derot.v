@@ -225,9 +225,10 @@ module rfl_ssb_derot (
     end
   end
 
-  // Stage 4: sums, rounded and saturated to the input width. A rotated word
-  // is halved and its exponent raised by one, because a rotation can lift a
-  // part by up to sqrt 2 and saturation would distort the largest words.
+  // Stage 4: sums, rounded half to even and saturated to the input width. A
+  // rotated word is halved and its exponent raised by one, because a
+  // rotation can lift a part by up to sqrt 2 and saturation would distort
+  // the largest words.
   // The low bits of the biased sum are the dropped fraction
   /* verilator lint_off UNUSEDSIGNAL */
   function [RFL_IQ_W-1:0] round_sat;
@@ -235,9 +236,12 @@ module rfl_ssb_derot (
     input half;
     reg signed [SUM_W-1:0] biased;
     reg signed [SUM_W-FRAC-1:0] shifted;
+    reg tie;
     begin
       biased  = value + (half ? (1 <<< FRAC) : (1 <<< (FRAC - 1)));
       shifted = half ? {biased[SUM_W-1], biased[SUM_W-1:FRAC+1]} : biased[SUM_W-1:FRAC];
+      tie = (biased[FRAC-1:0] == {FRAC{1'b0}}) && (!half || !biased[FRAC]);
+      shifted[0] = shifted[0] & !tie;
       if (shifted > IQ_MAX) begin
         round_sat = IQ_MAX[RFL_IQ_W-1:0];
       end else if (shifted < IQ_MIN) begin

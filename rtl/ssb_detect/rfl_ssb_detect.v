@@ -302,6 +302,7 @@ module rfl_ssb_detect (
   // Front stage
   wire front_eref_take;
   wire [RFL_EXP_W-1:0] front_eref;
+  wire [RFL_EXP_W-1:0] front_pss_exp;
   wire front_busy;
   wire w_valid;
   wire w_ant;
@@ -375,6 +376,8 @@ module rfl_ssb_detect (
       .fft_ssb_half   (dr_half),
       .fft_ssb_last   (dr_last),
       .job_sym        (job_sym),
+      .job_conn       (job_conn),
+      .job_cell       (job_cell),
       .job_v          (job_v),
       .job_pss_shift  (job_pss_shift),
       .look_x0_bit    (look_x0),
@@ -385,6 +388,7 @@ module rfl_ssb_detect (
       .job_eref       (job_eref),
       .front_eref_take(front_eref_take),
       .front_eref     (front_eref),
+      .front_pss_exp  (front_pss_exp),
       .front_busy     (front_stage_busy),
       .w_valid        (w_valid),
       .w_ant          (w_ant),
@@ -495,6 +499,13 @@ module rfl_ssb_detect (
   wire s_slope = job_conn ? (job_cell == 3'd0) : (pass_kind != PASS_POWER);
   wire [5:0] s_lag = (job_conn || (pass_kind == PASS_FINE)) ? fine_lag : 6'd8;
 
+  // A search candidate's SSS channel may sit on a finer scale than its PSS
+  // channel, by the exponent difference d. Its slope terms are scaled down by
+  // 2^-2d so that both channels weigh in at the PSS symbol's scale.
+  wire s_down = !job_conn && pass_rd_ram_b;
+  wire [RFL_EXP_W-1:0] slope_exp_diff = front_pss_exp - job_eref;
+  wire [4:0] stats_slope_shift = {slope_exp_diff, 1'b0};
+
   // Band index of the stream's DC in quarter subcarriers, 4 (64 - SHIFT / 2)
   // for a 15 kHz SSB and 4 (64 - SHIFT / 4) for 30 kHz
   reg signed [17:0] dc_q;
@@ -529,12 +540,14 @@ module rfl_ssb_detect (
       .s_pow            (s_pow),
       .s_noise          (s_noise),
       .s_slope          (s_slope),
+      .s_down           (s_down),
       .s_lag            (s_lag),
       .s_dc_q           (dc_q),
       .stats_clear      (stats_clear || stats_clear_nbr),
       .stats_clear_all  (job_conn && !stats_clear_nbr),
       .stats_clear_cell (stats_clear_nbr),
       .stats_clear_slope(stats_clear_slope),
+      .stats_slope_shift(stats_slope_shift),
       .stats_busy       (stats_busy),
       .stats_cor_re     (stats_cor_re),
       .stats_cor_im     (stats_cor_im),

@@ -12,6 +12,8 @@ module rfl_ssb_front (
     fft_ssb_half,
     fft_ssb_last,
     job_sym,
+    job_conn,
+    job_cell,
     job_v,
     job_pss_shift,
     look_x0_bit,
@@ -22,6 +24,7 @@ module rfl_ssb_front (
     job_eref,
     front_eref_take,
     front_eref,
+    front_pss_exp,
     front_busy,
     w_valid,
     w_ant,
@@ -70,6 +73,8 @@ module rfl_ssb_front (
   input wire fft_ssb_half;
   input wire fft_ssb_last;
   input wire [1:0] job_sym;
+  input wire job_conn;
+  input wire [2:0] job_cell;
   input wire [1:0] job_v;
   input wire [6:0] job_pss_shift;
   input wire look_x0_bit;
@@ -80,6 +85,7 @@ module rfl_ssb_front (
   input wire [RFL_EXP_W-1:0] job_eref;
   output wire front_eref_take;
   output wire [RFL_EXP_W-1:0] front_eref;
+  output wire [RFL_EXP_W-1:0] front_pss_exp;
   output wire front_busy;
   output reg w_valid;
   output reg w_ant;
@@ -97,13 +103,38 @@ module rfl_ssb_front (
   output reg [M_W-1:0] w_m;
   output reg [DI_W-1:0] w_di;
 
-  // The first word of a cell sets its reference exponent. A word that the
-  // derotator halved sets the exponent it had before, so that the halving
-  // costs no resolution in the 10-bit words.
+  // Reference exponent. A candidate or a neighbour sets it at the first word
+  // of its SSS symbol, because another cell's symbol over the PSS raises the
+  // PSS symbol's exponent and would coarsen the SSS that the statistics come
+  // from. A candidate takes the smaller of its SSS and PSS exponents, and the
+  // slope passes scale its SSS terms to the PSS scale. The serving cell keeps
+  // its first word's exponent, or the one from its RSRP, because its PSS
+  // feeds the tracking slope before any later symbol arrives. A halved word
+  // counts with its exponent before the halving, so the halving costs no
+  // resolution.
   wire [RFL_EXP_W-1:0] in_exp_unhalved = fft_ssb_exp - {{(RFL_EXP_W - 1) {1'b0}}, fft_ssb_half};
-  wire [RFL_EXP_W-1:0] in_eref = job_eref_set ? job_eref : in_exp_unhalved;
-  assign front_eref_take = fft_ssb_valid && !job_eref_set;
-  assign front_eref = in_exp_unhalved;
+  wire in_sym_first = (fft_ssb_sc == {RFL_SSB_SC_W{1'b0}}) && !fft_ssb_ant;
+  wire in_pss_first = in_sym_first && (job_sym == 2'd0);
+  wire in_serving = job_conn && (job_cell == 3'd0);
+  wire in_takes = in_sym_first && (in_serving || (job_sym == 2'd2));
+  reg [RFL_EXP_W-1:0] pss_exp;
+  wire [RFL_EXP_W-1:0] in_take_exp = (!job_conn && (pss_exp < in_exp_unhalved)) ? pss_exp :
+      in_exp_unhalved;
+  wire [RFL_EXP_W-1:0] in_eref = job_eref_set ? job_eref : in_pss_first ? in_exp_unhalved :
+      in_takes ? in_take_exp : pss_exp;
+  assign front_eref_take = fft_ssb_valid && !job_eref_set && in_takes;
+  assign front_eref = in_take_exp;
+  assign front_pss_exp = pss_exp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_exp <= {RFL_EXP_W{1'b0}};
+    end else if (srst) begin
+      pss_exp <= {RFL_EXP_W{1'b0}};
+    end else if (fft_ssb_valid && in_pss_first) begin
+      pss_exp <= in_exp_unhalved;
+    end
+  end
 
   // Total right shift of the word scaled by 2^12, 12 + eref + 3 - exp
   wire signed [SHIFT_W+1:0] in_shift = $signed(
@@ -256,8 +287,15 @@ module rfl_ssb_front (
     end
   endfunction
 
-  wire signed [WIDE_W-1:0] b_re_sh = b_re >>> b_shift;
-  wire signed [WIDE_W-1:0] b_im_sh = b_im >>> b_shift;
+  // Round half to even: the half is already added, so a tie leaves no
+  // dropped bit set
+  wire [WIDE_W-1:0] b_dropped = ~({WIDE_W{1'b1}} << b_shift);
+  wire b_re_tie = ((b_re & b_dropped) == {WIDE_W{1'b0}}) && (b_shift != {SHIFT_W{1'b0}});
+  wire b_im_tie = ((b_im & b_dropped) == {WIDE_W{1'b0}}) && (b_shift != {SHIFT_W{1'b0}});
+  wire signed [WIDE_W-1:0] b_re_half_up = b_re >>> b_shift;
+  wire signed [WIDE_W-1:0] b_im_half_up = b_im >>> b_shift;
+  wire signed [WIDE_W-1:0] b_re_sh = {b_re_half_up[WIDE_W-1:1], b_re_half_up[0] & !b_re_tie};
+  wire signed [WIDE_W-1:0] b_im_sh = {b_im_half_up[WIDE_W-1:1], b_im_half_up[0] & !b_im_tie};
   wire b_band = (b_sc >= BAND_LO) && (b_sc <= BAND_HI);
   wire [6:0] b_n_full = b_sc[6:0] - BAND_LO[6:0];
   wire b_pss_bit;

@@ -232,11 +232,14 @@ module rfl_ssb_pbch (
   wire signed [U_W-1:0] yq_w = {y_q[IQ_W-1], y_q};
   wire signed [U_W-1:0] u_re = (dm_look_bits[0] ? -yi_w : yi_w) + (dm_look_bits[1] ? -yq_w : yq_w);
   wire signed [U_W-1:0] u_im = (dm_look_bits[0] ? -yq_w : yq_w) - (dm_look_bits[1] ? -yi_w : yi_w);
-  wire signed [U_W:0] ls_re_round = {u_re[U_W-1], u_re} + 12'sd1;
-  wire signed [U_W:0] ls_im_round = {u_im[U_W-1], u_im} + 12'sd1;
+  // Quarter of U, rounded half to even
+  wire signed [U_W:0] ls_re_round = {u_re[U_W-1], u_re} + 12'sd2;
+  wire signed [U_W:0] ls_im_round = {u_im[U_W-1], u_im} + 12'sd2;
+  wire ls_re_even = ls_re_round[2] & (ls_re_round[1:0] != 2'b00);
+  wire ls_im_even = ls_im_round[2] & (ls_im_round[1:0] != 2'b00);
   wire [RFL_SSB_CPLX_W-1:0] ls = {
-    sat_iq({{(S_W - U_W + 1) {ls_im_round[U_W]}}, ls_im_round[U_W:2]}),
-    sat_iq({{(S_W - U_W + 1) {ls_re_round[U_W]}}, ls_re_round[U_W:2]})
+    sat_iq({{(S_W - U_W + 1) {ls_im_round[U_W]}}, ls_im_round[U_W:3], ls_im_even}),
+    sat_iq({{(S_W - U_W + 1) {ls_re_round[U_W]}}, ls_re_round[U_W:3], ls_re_even})
   };
 
   // Tracking: LS of symbol 3 times the conjugate of symbol 1's
@@ -312,13 +315,16 @@ module rfl_ssb_pbch (
   reg [4:0] h_calc_rb;
   reg signed [S_W+10:0] h_calc_re;
   reg signed [S_W+10:0] h_calc_im;
-  // The low 12 bits of the sums are the dropped fraction
+  // The low 12 bits of the sums are the dropped fraction, and a tie rounds
+  // to even
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [S_W+10:0] h_sum_re = h_calc_re + 24'sd2048;
   wire signed [S_W+10:0] h_sum_im = h_calc_im + 24'sd2048;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [S_W-1:0] h_round_re = {h_sum_re[S_W+10], h_sum_re[S_W+10:12]};
-  wire signed [S_W-1:0] h_round_im = {h_sum_im[S_W+10], h_sum_im[S_W+10:12]};
+  wire h_re_even = h_sum_re[12] & (h_sum_re[11:0] != 12'd0);
+  wire h_im_even = h_sum_im[12] & (h_sum_im[11:0] != 12'd0);
+  wire signed [S_W-1:0] h_round_re = {h_sum_re[S_W+10], h_sum_re[S_W+10:13], h_re_even};
+  wire signed [S_W-1:0] h_round_im = {h_sum_im[S_W+10], h_sum_im[S_W+10:13], h_im_even};
 
   // Symbol end and the packet's noise variance
   reg sym_end;

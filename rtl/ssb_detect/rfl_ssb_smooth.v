@@ -108,7 +108,8 @@ module rfl_ssb_smooth (
   integer t;
   wire [RFL_SSB_CPLX_W-1:0] s1_enter = s1_valid ? s1_word : {RFL_SSB_CPLX_W{1'b0}};
   wire signed [SUM_W-1:0] round_half = $signed({{(SUM_W - SCALE) {1'b0}}, 1'b1, {(SCALE - 1) {1'b0}}});
-  // The low bits of the rounded sums are the dropped fraction
+  // The low bits of the rounded sums are the dropped fraction. A sum with
+  // none left was a tie and is rounded to even.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] tot_re = win_re + ext_re(s1_enter) + round_half;
   wire signed [SUM_W-1:0] tot_im = win_im + ext_im(s1_enter) + round_half;
@@ -174,8 +175,8 @@ module rfl_ssb_smooth (
     // The window is full away from the band edges, which keep their value
     s2_full <= (s1_center >= HALF[6:0]) && (s1_center <= CENTER_LAST);
     s2_addr <= {s1_ant, s1_center};
-    s2_re   <= tot_re[SUM_W-1:SCALE];
-    s2_im   <= tot_im[SUM_W-1:SCALE];
+    s2_re   <= {tot_re[SUM_W-1:SCALE+1], tot_re[SCALE] & (tot_re[SCALE-1:0] != {SCALE{1'b0}})};
+    s2_im   <= {tot_im[SUM_W-1:SCALE+1], tot_im[SCALE] & (tot_im[SCALE-1:0] != {SCALE{1'b0}})};
   end
 
   // The centre has moved one place down the window by the write

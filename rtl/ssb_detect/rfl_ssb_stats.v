@@ -14,12 +14,14 @@ module rfl_ssb_stats #(
     s_pow,
     s_noise,
     s_slope,
+    s_down,
     s_lag,
     s_dc_q,
     stats_clear,
     stats_clear_all,
     stats_clear_cell,
     stats_clear_slope,
+    stats_slope_shift,
     stats_busy,
     stats_cor_re,
     stats_cor_im,
@@ -43,6 +45,7 @@ module rfl_ssb_stats #(
   localparam integer N_W = 7;
   localparam integer DIFF_W = IQ_W + 2;
   localparam integer DC_W = 18;
+  localparam integer SHIFT_W = 5;
   localparam signed [DIFF_W-1:0] DIFF_MAX = 12'sd511;
   localparam signed [DIFF_W-1:0] DIFF_MIN = -12'sd512;
 
@@ -56,12 +59,14 @@ module rfl_ssb_stats #(
   input wire s_pow;
   input wire s_noise;
   input wire s_slope;
+  input wire s_down;
   input wire [5:0] s_lag;
   input wire signed [DC_W-1:0] s_dc_q;
   input wire stats_clear;
   input wire stats_clear_all;
   input wire [CELL_W-1:0] stats_clear_cell;
   input wire stats_clear_slope;
+  input wire [SHIFT_W-1:0] stats_slope_shift;
   output wire stats_busy;
   output wire [NCELL*COR_W-1:0] stats_cor_re;
   output wire [NCELL*COR_W-1:0] stats_cor_im;
@@ -108,6 +113,7 @@ module rfl_ssb_stats #(
   reg p1_pow;
   reg p1_noise;
   reg p1_slope;
+  reg p1_down;
   reg [RFL_SSB_CPLX_W-1:0] p1_h;
   reg [RFL_SSB_CPLX_W-1:0] p1_diff;
 
@@ -186,6 +192,7 @@ module rfl_ssb_stats #(
       p1_pow <= s_pow;
       p1_noise <= s_noise && (cur_n >= 7'd2) && !near_dc;
       p1_slope <= s_slope && (cur_n >= cur_lag);
+      p1_down <= s_down;
       p1_h <= s_h;
       p1_diff <= {
         second_diff(
@@ -211,6 +218,7 @@ module rfl_ssb_stats #(
   reg p2_pow;
   reg p2_noise;
   reg p2_slope;
+  reg p2_down;
   reg signed [COR_PROD_W-1:0] p2_cor_a;
   reg signed [COR_PROD_W-1:0] p2_cor_b;
   reg signed [COR_PROD_W-1:0] p2_cor_c;
@@ -240,6 +248,7 @@ module rfl_ssb_stats #(
       p2_pow <= p1_pow;
       p2_noise <= p1_noise;
       p2_slope <= p1_slope;
+      p2_down <= p1_down;
       p2_cor_a <= p1_hi * p1_box_re;
       p2_cor_b <= p1_hq * p1_box_im;
       p2_cor_c <= p1_hq * p1_box_re;
@@ -259,6 +268,7 @@ module rfl_ssb_stats #(
   reg p3_pow;
   reg p3_noise;
   reg p3_slope;
+  reg p3_down;
   reg signed [COR_PROD_W:0] p3_cor_re;
   reg signed [COR_PROD_W:0] p3_cor_im;
   reg [PROD_W:0] p3_diff_sum;
@@ -281,6 +291,7 @@ module rfl_ssb_stats #(
       p3_pow <= p2_pow;
       p3_noise <= p2_noise;
       p3_slope <= p2_slope;
+      p3_down <= p2_down;
       p3_cor_re <= p2_cor_a + p2_cor_b;
       p3_cor_im <= p2_cor_c - p2_cor_d;
       p3_diff_sum <= $unsigned(p2_diff_i) + $unsigned(p2_diff_q);
@@ -288,6 +299,30 @@ module rfl_ssb_stats #(
       p3_im <= p2_ql - p2_lq;
     end
   end
+
+  // Scale a slope term down by 2^-shift, rounded half to even
+  function [SLOPE_W-1:0] slope_down;
+    input signed [PROD_W:0] value;
+    input [SHIFT_W-1:0] shift;
+    reg signed [SLOPE_W-1:0] wide;
+    reg signed [SLOPE_W-1:0] shifted;
+    reg [SLOPE_W-1:0] below;
+    reg guard;
+    reg sticky;
+    begin
+      wide = {{(SLOPE_W - PROD_W - 1) {value[PROD_W]}}, value};
+      shifted = wide >>> shift;
+      below = ~({SLOPE_W{1'b1}} << shift);
+      guard = |(wide & (below & ~(below >> 1)));
+      sticky = |(wide & (below >> 1));
+      slope_down = shifted + {{(SLOPE_W - 1) {1'b0}}, guard & (sticky | shifted[0])};
+    end
+  endfunction
+
+  wire [SLOPE_W-1:0] p3_slope_re = p3_down ? slope_down(p3_re, stats_slope_shift) :
+      {{(SLOPE_W - PROD_W - 1) {p3_re[PROD_W]}}, p3_re};
+  wire [SLOPE_W-1:0] p3_slope_im = p3_down ? slope_down(p3_im, stats_slope_shift) :
+      {{(SLOPE_W - PROD_W - 1) {p3_im[PROD_W]}}, p3_im};
 
   // Stage 4: per-cell sums, the lag correlation H(n) conj(sum of H(n-1) to
   // H(n-8)) for the signal power
@@ -333,8 +368,8 @@ module rfl_ssb_stats #(
         stats_slope_re <= {SLOPE_W{1'b0}};
         stats_slope_im <= {SLOPE_W{1'b0}};
       end else if (p3_valid && p3_slope) begin
-        stats_slope_re <= stats_slope_re + {{(SLOPE_W - PROD_W - 1) {p3_re[PROD_W]}}, p3_re};
-        stats_slope_im <= stats_slope_im + {{(SLOPE_W - PROD_W - 1) {p3_im[PROD_W]}}, p3_im};
+        stats_slope_re <= stats_slope_re + p3_slope_re;
+        stats_slope_im <= stats_slope_im + p3_slope_im;
       end
     end
   end

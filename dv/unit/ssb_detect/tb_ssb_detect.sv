@@ -287,6 +287,7 @@ module tb_ssb_detect;
   bit ffo_check;
   int fft_min;
   int fft_max;
+  real fft_peak;  // largest word part of the FFT model after its exponent
   real max_delay_full;
   real snr_db_arg;
   int errors;
@@ -441,7 +442,7 @@ module tb_ssb_detect;
         if (fabs(im[a][bin]) > peak) peak = fabs(im[a][bin]);
       end
       exp_a = 0;
-      while (peak / (2.0 ** exp_a) > 1449.0) exp_a++;
+      while (peak / (2.0 ** exp_a) > fft_peak) exp_a++;
       if (rng.chance(30) && peak / (2.0 ** (exp_a + 1)) > 256.0) exp_a++;
       sent[a0].e[a] = exp_a;
       for (int k = 0; k < NSC; k++) begin
@@ -1432,6 +1433,86 @@ module tb_ssb_detect;
     check_entry(trial, entry[keep], cl[keep], sigma, snr[keep], 1'b1);
   endtask
 
+  // Another cell's SSB symbol 3 over the candidate's PSS. Cell A is +ADB dB
+  // (4.3 by default) above cell B and starts 855.625 SSB samples (6,845 samples at 30.72
+  // Msps) ahead of it, so A's last symbol covers B's PSS window while B's
+  // SSS is clear of A. Both cells have index 0, one offset and a flat
+  // channel of random phase per antenna. B is offered with its window 3 SSB
+  // samples ahead of its useful part and must meet the specification's
+  // SS-SINR and SS-RSRP bounds with noise as the only interference.
+  real overlap_db;
+
+  task automatic overlap_trial(input int trial, input bit with_a);
+    cell_t cl[2];
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 2400;
+    real snr_db = 20.0;
+    real sigma;
+    real cfo_hz = real'(rng.range(-5000, 5000));
+    real noise_reg;
+    real rsrp_got;
+    real sinr_got;
+    int entry = 0;
+
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
+    first = cap_count + 50;
+    for (int c = 0; c < 2; c++) begin
+      real phase;
+      cl[c].nid = (c == 0) ? 400 : 710;
+      cl[c].ibar = 0;
+      cl[c].snr_db = snr_db;
+      cl[c].cfo_hz = cfo_hz;
+      cl[c].gain = (c == 0) ? $pow(10.0, overlap_db / 20.0) : 1.0;
+      cl[c].ntaps = 1;
+      cl[c].tap_delay[0] = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        phase = TWO_PI * rng.uniform();
+        cl[c].tap_re[a][0] = $cos(phase);
+        cl[c].tap_im[a][0] = $sin(phase);
+      end
+    end
+    cl[0].pss_abs = first + 60;
+    cl[0].frac = 0.0;
+    cl[1].pss_abs = cl[0].pss_abs + 855;
+    cl[1].frac = 0.625;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    if (with_a) add_ssb(cl[0], first, sig_re, sig_im);
+    add_ssb(cl[1], first, sig_re, sig_im);
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+    $display("trial %0d: cell A %s, cell B N_ID %0d at %.1f dB, offset %.0f Hz", trial,
+             with_a ? $sformatf("%.1f dB above B over B's PSS", overlap_db) : "silent", cl[1].nid,
+             snr_db, cfo_hz);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    offer(entry, cl[1].pss_abs + 1, cl[1].nid % 3,
+          int'($floor(cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), 30000);
+    while (cap_count < first + len) @(negedge clk);
+    pss_search_end = 1'b1;
+    pss_search_busy = 1'b0;
+    @(negedge clk);
+    pss_search_end = 1'b0;
+    wait_done(600000);
+
+    check_entry(trial, entry, cl[1], sigma, snr_db, 1'b1);
+    if (ssb_res_detected[entry] && ssb_res_nid[entry*10+:10] == 10'(cl[1].nid)) begin
+      noise_reg = 256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN;
+      rsrp_got = real'(ssb_res_rsrp[entry*32+:32]);
+      sinr_got = real'(ssb_res_sinr[entry*16+:16]) / 64.0;
+      check_meas_bound(trial, 1, true_rsrp_reg(cl[1]), noise_reg, rsrp_got, sinr_got);
+    end
+  endtask
+
   // Results move with their peaks. Five cells are detected one after the
   // other at ranks that move the earlier results down, then a peak whose
   // PSS is no longer captured is ranked first. The cell under detection
@@ -2154,6 +2235,8 @@ module tb_ssb_detect;
     if (!$value$plusargs("FLOOR=%d", paths_floor)) paths_floor = 92;
     if (!$value$plusargs("FFT_MIN=%d", fft_min)) fft_min = 20;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
+    if (!$value$plusargs("FFT_PEAK=%f", fft_peak)) fft_peak = 1449.0;
+    if (!$value$plusargs("ADB=%f", overlap_db)) overlap_db = 4.3;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
     if (!$value$plusargs("MAXDELAY=%f", max_delay_full)) max_delay_full = 8.0;
     if (!$value$plusargs("SNR=%f", snr_db_arg)) snr_db_arg = -3.0;
@@ -2236,7 +2319,7 @@ module tb_ssb_detect;
     search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
         (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
         (test_name == "move") || (test_name == "skip") || (test_name == "reset") ||
-        (test_name == "carrier");
+        (test_name == "carrier") || (test_name == "overlap");
 
     // Only the search test keeps the rotation error inside the range of the
     // frequency refinement
@@ -2295,6 +2378,10 @@ module tb_ssb_detect;
       "replace": begin
         setup(0, 0, 0);
         for (int t = 0; t < trials; t++) two_cell_trial(t, (t % 2) == 0);
+      end
+      "overlap": begin
+        setup(0, 0, 0);
+        for (int t = 0; t < trials; t++) overlap_trial(t, !$test$plusargs("ALONE"));
       end
       "offset": begin
         // Rotation errors that the PSS estimate leaves at -3 dB, 1 to 4 kHz
