@@ -247,16 +247,28 @@ the value its entry states.
   change to the FFT's SSB copy.
 - The SS-SINR of a neighbour at -19.2 dB reads -13.3 dB in
   `ssb_neighbours`, within the specification's new bound.
-- A weak SSB (2 ingress units per subcarrier at 40 dB SNR) reads PBCH y at
-  SSB subcarrier 120 up to 241 off against a bound of 193, and its SS-SINR
-  up to 15 % below the lower bound (`ssb_weak15`, `ssb_weak30`). The
-  capture buffer rounds half up, and the transform sums that mean into
-  subcarrier 120.
-- A cell whose PSS lies under another cell's SSB symbol reads SS-SINR 27.0
-  and 18.6 against lower bounds of 44.7 and 34.9 in a search
-  (`ssb_pss_overlap`, `ssb_pss_overlap_flat`). The other cell's energy
-  raises the reference exponent that scales the cell's later symbols, but
-  that is not the whole cause.
+- A cell whose PSS lies under another cell's SSB symbol reads SS-SINR 26.1
+  and 18.7 against lower bounds of 44.7 and 34.9 in a search
+  (`ssb_pss_overlap`, `ssb_pss_overlap_flat`). Its SSS is now scaled by its
+  own exponent, but the other cell's symbol also spoils the frequency offset
+  taken from its PSS (2,461 and 2,813 Hz against 1,500 Hz), so its SSB
+  symbols are transformed about 1 kHz off and the inter-carrier
+  interference counts as noise. Requesting the SSS again with the refined
+  offset is not built.
+- Three roundings of the SSB path still drop bits without cancelling their
+  mean: the PSS correlator's input and segment sums (they feed only the
+  search metric), the PBCH noise variance, which is truncated (about -0.5
+  of its LSB), and the final SS-RSRP and SS-SINR fields, which are floored
+  within one LSB. Found by reading the RTL, not by a test.
+- With a 30 kHz SSB, SSB_SHARE 0 and a job in the occasion's slot or the
+  slot before, a neighbour within 1024 input pairs of the serving cell is
+  always reported skipped, because the loaded FFT takes exactly the SSB
+  symbols that the serving cell needs (`ssb_order_walk`). The specification
+  allows this, and SSB_SHARE gives neighbours occasions of their own.
+- `ssb_order_walk` with seed 203 (not a list line) measures the serving
+  cell on every occasion, but 2 and 1 REs of two symbol 3 PBCH packets
+  equalize to another QPSK point than the model's while every y and h is
+  within its bounds. The cause is not known.
 - No register tells whether a search's frequency offset was refined from
   the PBCH DMRS. With the FFT fully loaded by data symbols a 15 kHz SSB's
   symbol 1 is lost before its second request, the peak is detected from
