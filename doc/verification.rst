@@ -1434,27 +1434,17 @@ path that the first-order term ``G dH x`` leaves out.
        locked. That is within the present limit, which allows the phase of
        the specification's bound, and the specification's bound leaves this
        common phase out.
-   * - ``ssb_weak15``, ``ssb_weak30``
-     - PBCH ``y`` and ``h`` of a serving SSB at 2 ingress units per
-       subcarrier and 40 dB SNR within the result bounds, with the capture's
-       rounding term ``4 sqrt(Q)``, and MEAS0 within its bounds with ``Q``
-       in ``N``.
-     - Every RE within its bound except PBCH ``y`` at SSB subcarrier 120,
-       192 to 241 off against bounds of 192 to 194, on both antennas and in
-       every occasion (7 and 6 REs). SS-SINR reads 179 to 198 against lower
-       bounds of 208 to 210 on three of the six occasions. The capture
-       rounds half up, and the transform sums that mean, about 181, into
-       subcarrier 120.
    * - ``ssb_pss_overlap``, ``ssb_pss_overlap_flat``
      - The weaker of two cells, whose PSS lies under the other cell's SSB
        symbol 3, detected in a search with its SS-SINR within its bounds.
-     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 27.0 and
-       18.6 against lower bounds of 44.7 and 34.9 (model 71.8 and 56.5).
+     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 26.1 and
+       18.7 against lower bounds of 44.7 and 34.9 (model 71.8 and 56.5).
        With the other cell silenced the weaker one reads 79.2 and 55.2. The
-       stronger cell's energy in the PSS symbol raises the reference
-       exponent that scales the weaker cell's later symbols, but scaling the
-       SSS by its own exponent leaves both lines failing, so that is not the
-       whole cause.
+       weaker cell's SSS is scaled by its own exponent, but its candidate
+       rotation, taken from the PSS under the other cell's symbol, is 2,461
+       and 2,813 Hz against the true 1,500 Hz, so its symbols are
+       transformed about 1 kHz off and the inter-carrier interference reads
+       as noise.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,
