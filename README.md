@@ -231,16 +231,16 @@ the value its entry states.
 - The SSB detection unit test `search_s3` fails: a 30 kHz SSB through one
   path faded to -14 dB takes a wrong N_ID1 after the references were
   smoothed over 15 subcarriers.
-- With PBCH at one subcarrier spacing and PDSCH at the other, single PBCH
-  REs fall outside the y bound (`ssb_30k_on_15k`, `ssb_15k_on_30k`,
-  `ssb_adjacent_30k_on_15k`, `ssb_adjacent_15k_on_30k`). The block's SSB
-  window starts up to one decimation factor of input pairs early, and its
-  ramp correction is exact only for signals that continue over that
-  stretch. The carrier's own PDSCH at the other spacing has symbol
-  boundaries inside the window, and the specification allows for this only
-  for other cells. A window a few input pairs early with its ramp taken
-  back removes 67 to 97 % of the error energy. The specification must
-  either widen that term or start the window exactly at the useful part.
+- With PBCH at one subcarrier spacing and the carrier's PDSCH at the
+  other, single PBCH REs fall outside the y bound (`ssb_30k_on_15k`,
+  `ssb_adjacent_15k_on_30k`, and with both at 30 kHz
+  `ssb_pdsch_adjacent30`). The PDSCH symbols end inside the SSB's window,
+  and the specification's y bound allows for that only for other cells.
+  In the failing packets most of the error energy has the shape of one
+  sample at the window's end, and a window one SSB sample earlier explains
+  about 70 % of it, so the cause is not settled. With the PDSCH 10 dB
+  above the SSB in the next RBs, the serving cell's SS-SINR also reads low
+  at 15 kHz on 30 kHz.
 - The capture buffer's 10-bit words still clip a full-scale signal inside
   the SSB band (up to about 2,945 ingress units against 2,045), so ingress
   is not yet the only place that clips. Wider words cost 6,144 bits and a
