@@ -298,116 +298,145 @@ target would save little.
 Measured results
 ----------------
 
-The figures of this release come from a full run of ``make synth``. A full
-run was also made on the revision just before this release's storage
-savings, which already holds the DMRS pilot rotation and the PBCH-DMRS
-timing slope of cell search. Commit aa23e73 is older than both of those
-changes.
+The figures below come from two full runs of ``make synth``, both with
+each unit kept as a module: one on this release and one on the previous
+release, which differs from it in the SSB path (the connected-mode order of
+the cells, rounding half to even from the mixer to the PBCH output, and the
+reference exponent of a candidate's SSS) and in three restored resets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Figure
      - This release
-     - Before the savings
-     - aa23e73
+     - Previous release
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 636,680 bits
-     - 639,770 bits
-     - 638,318 bits
+     - 638,896 bits
+     - 638,836 bits
    * - Of which in memories
-     - 605,147 bits
-     - 608,363 bits
-     - 608,167 bits
+     - 606,963 bits
+     - 606,963 bits
    * - Of which flip-flops
-     - 31,533 bits
-     - 31,407 bits
-     - 30,151 bits
+     - 31,933 bits
+     - 31,873 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
-     - 24
    * - Cells after flow synthesis
-     - 458,494, of which 117 macros and 56,753 flip-flops
-     - 458,556, of which 117 macros and 56,557 flip-flops
-     - 443,420, of which 117 macros and 55,164 flip-flops
+     - 491,919, of which 117 macros and 59,151 flip-flops
+     - 489,195, of which 117 macros and 59,050 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
-     - +88.3 ps (``u_pss_search``), no failing endpoint of 60,337
-     - -15.9 ps (``u_chest``), 1 failing endpoint of 60,140
-     - +120.5 ps (``u_chest``), no failing endpoint of 58,749
+     - +291.6 ps (ports), no failing endpoint of 62,722
+     - +159.1 ps (``u_ssb_detect``), no failing endpoint of 62,621
+   * - Wall time of ``make synth``
+     - 27 min 55 s on a loaded machine
+     - 20 min 25 s
 
-.. list-table:: Worst setup slack by unit before placement, commit aa23e73
+.. list-table:: Worst setup slack by unit before placement
    :header-rows: 1
-   :widths: 30 25 20 25
+   :widths: 22 14 14 10 20 20
 
    * - Unit
+     - Cells
      - Endpoints
      - Failing
-     - Worst ps
-   * - ``u_chest``
-     - 7,884
-     - 0
-     - 120.5
-   * - ``u_equalizer``
-     - 6,597
-     - 0
-     - 148.7
-   * - ``u_ssb_detect``
-     - 6,829
-     - 0
-     - 149.8
-   * - ``u_pss_search``
-     - 15,016
-     - 0
-     - 161.0
+     - Worst ps, this release
+     - Worst ps, previous release
    * - ports
+     - -
      - 192
      - 0
-     - 225.8
-   * - ``u_tracking``
-     - 2,192
+     - 291.6
+     - 265.0
+   * - ``u_ssb_detect``
+     - 86,051
+     - 8,094
      - 0
-     - 255.9
+     - 331.5
+     - 159.1
+   * - ``u_equalizer``
+     - 60,328
+     - 6,638
+     - 0
+     - 370.1
+     - 343.8
    * - ``u_ingress``
-     - 3,108
+     - 29,120
+     - 3,105
      - 0
-     - 305.2
-   * - ``u_chest_pdcch``
-     - 2,875
-     - 0
-     - 538.4
-   * - ``u_fft``
-     - 2,527
-     - 0
-     - 571.8
+     - 431.6
+     - 387.6
    * - ``u_control``
-     - 4,147
+     - 25,851
+     - 4,155
      - 0
-     - 593.0
+     - 600.8
+     - 667.5
+   * - ``u_chest``
+     - 88,299
+     - 8,719
+     - 0
+     - 619.7
+     - 619.7
+   * - ``u_fft``
+     - 16,444
+     - 2,572
+     - 0
+     - 700.2
+     - 825.8
+   * - ``u_tracking``
+     - 21,247
+     - 2,656
+     - 0
+     - 768.4
+     - 697.7
+   * - ``u_pss_search``
+     - 100,546
+     - 16,324
+     - 0
+     - 854.1
+     - 776.2
    * - ``u_buffers``
-     - 2,995
+     - 14,562
+     - 2,997
      - 0
-     - 656.1
-   * - ``u_symbol_timing``
-     - 3,798
+     - 900.8
+     - 900.8
+   * - ``u_seqgen``
+     - 3,646
+     - 155
      - 0
-     - 883.5
+     - 961.5
+     - 961.7
+   * - ``u_chest_pdcch``
+     - 20,717
+     - 2,883
+     - 0
+     - 1,107.5
+     - 1,107.5
    * - ``u_cstream``
+     - 2,235
      - 394
      - 0
-     - 1,157.5
-   * - ``u_seqgen``
-     - 176
+     - 1,179.6
+     - 1,179.5
+   * - ``u_symbol_timing``
+     - 22,868
+     - 3,838
      - 0
-     - 1,219.2
+     - 1,232.9
+     - 1,232.9
 
-The tightest path runs from the chest's covariance output ``che_fir_cov_im``
-into the noise accumulator ``col_im`` of ``rfl_chest_noise``. The other units
-within 200 ps are the equalizer's lane accumulator, the SSS front end of SSB
-detection and the PSS correlator's sample counter. Note that the slack of an
-unchanged unit moves by tens of picoseconds from one run to the next, because
-technology mapping sees the whole netlist.
+The tightest path inside a unit is now in SSB detection, from the
+sequencer's cell number ``job_cell`` into the slope accumulator
+``stats_slope_re`` of ``rfl_ssb_stats`` (+331.5 ps), through the shift and
+rounding that scale a candidate's SSS products. The previous release's worst path
+was also in SSB detection, from ``job_conn`` into the noise register of
+``rfl_ssb_final``. The tightest port path runs from ``m_ctrl_tready`` to
+``apb_pslverr``. Note that the slack of an unchanged unit moves by tens of
+picoseconds from one run to the next, because technology mapping sees the
+whole netlist.
 
 Known issues
 ~~~~~~~~~~~~
@@ -416,16 +445,6 @@ Known issues
   which the fake macros do not state.
 * Placement and routing are run unit by unit or by sub-module (see Layout),
   and the paths between units are timed only before placement.
-* The figures above come from the flat synthesis of ``rfl_top``. The flow now
-  keeps each unit a module of its own, which changes technology mapping, and
-  ``make synth`` has not been run in full since.
-* On the revision before this release's savings one endpoint failed by
-  15.9 ps: the three-term add of the chest's noise accumulator, from
-  ``ser_r11`` into ``grp_r11`` of ``rfl_chest_noise``. This release keeps
-  three times each term beside it, so the add has two inputs, and the run
-  of this release times no failing endpoint. Its tightest paths are the PSS
-  correlator's sample counter (+88.3 ps), the chest's noise collection
-  (+96.7 ps) and the SSS front end of SSB detection (+125.6 ps).
 
 Layout
 ------

@@ -1367,31 +1367,28 @@ path that the first-order term ``G dH x`` leaves out.
      - One beat each, at offset 10 of an RB at a segment end, at a model
        SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
        0.41.
-   * - ``ssb_30k_on_15k``, ``ssb_15k_on_30k``, ``ssb_adjacent_30k_on_15k``,
-       ``ssb_adjacent_15k_on_30k``
+   * - ``ssb_30k_on_15k``, ``ssb_adjacent_15k_on_30k``
      - PBCH ``y`` and ``h`` within the result bounds against the model's
        transform of the specification (half-band cascade, window at the
        useful part), and MEAS0 within its bounds.
-     - With the model computing the specification's definition, the first
-       occasion of ``ssb_30k_on_15k`` is within the bounds (worst ``y``
-       0.078 of the RMS), and the remaining REs outside it (1 to 21 per
-       packet at equal PDSCH level, up to 35 with the PDSCH 10 dB above the
-       SSB) are explained by the block's window. A window 3 input pairs
-       before the useful part, with its ramp taken back, removes 61 to 97 %
-       of the error energy of most failing packets. The block takes back the
-       ramp of that advance, which the specification says is exact only for
-       signals that continue over it, and the carrier's PDSCH of the other
-       spacing has symbol boundaries inside the SSB's window. The ``y``
-       bound's last term allows for that only for other cells. With the
-       PDSCH 10 dB above the SSB in the next RBs the serving cell's SS-SINR
-       also reads 6.7 dB low at 15 kHz on 30 kHz.
+     - 1 to 5 REs per failing packet outside the ``y`` bound (at most five
+       are printed), at the edge of the passband next to the PDSCH, worst
+       error 790 against a bound of 721. In the failing packets most of the
+       error energy has the shape of one sample at the window's end, and a
+       window one SSB sample earlier explains about 70 % of it. The
+       carrier's PDSCH of the other spacing has symbol boundaries inside the
+       SSB's window, and the ``y`` bound's last term allows for that only
+       for other cells. With the PDSCH 10 dB above the SSB in the next RBs
+       the serving cell's SS-SINR also reads 36.3 against a lower bound of
+       84.3 at 15 kHz on 30 kHz. ``ssb_15k_on_30k`` and
+       ``ssb_adjacent_30k_on_15k`` pass since the capture's rounding noise
+       is counted in the bounds.
    * - ``ssb_pdsch_adjacent30``
      - PBCH ``y`` and ``h`` within the result bounds with the carrier's
        30 kHz PDSCH in the RBs on both sides of the SSB's band.
-     - One RE outside the ``y`` bound in 2 of 9 packets, at subcarriers
-       226 and 230 (worst ``y`` 0.125 of the RMS). A window 3 input pairs
-       early, with its ramp taken back, explains 83 and 87 % of that
-       antenna's error energy. Another seed passes.
+     - One RE of 9 packets outside the ``y`` bound, at subcarrier 230 of
+       symbol 1 (error 1,193 against a bound of 1,191). Another seed
+       passes.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR of every measured neighbour within the result
        bounds around the model's ``S`` and ``N``, with the other cells'
