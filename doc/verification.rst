@@ -136,17 +136,19 @@ which include the longest). The builds take 599 s less, and the tests about
 90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
 of 543 s).
 
-The whole check of the last release took 11,610 CPU seconds (11,497 s user
-and 113 s system) and 36 minutes 41 seconds of wall time with ``time bash
-.ci/run`` from a clean clone with an empty ``HOME`` on an otherwise idle
-eight-core machine. Its parts were 5,831 s reported by the 108 top-level lines
-that passed, about 700 s for the seven failing known-issue lines, 1,386 s of
-unit tests (``ssb_detect`` 543 s, ``tracking`` 276 s) and about 3,700 s of
-builds, cross-checks, lint, elab and installs. With the unit-build change the
-check comes to about 11,100 CPU seconds. This is an estimate from the parts
-above, not a timed run of ``make check``, and it is still over the 9,000 CPU
-seconds that a two-core machine needs to finish within about 80 minutes. The
-top-level lines, which hold more than half of it, are unchanged.
+The whole check of this release took 5,140 CPU seconds (5,088 s user and
+51 s system) and 16 minutes 18 seconds of wall time with ``time bash
+.ci/run`` from a clean clone with an empty ``HOME`` on an eight-core machine
+(Intel Xeon at 2.6 GHz), while a low-priority build of another branch ran
+beside it at times. The 123 top-level lines reported 4,655 s of wall time
+between them and the unit lists 2,906 s (``ssb_detect`` 1,159 s,
+``tracking`` 474 s, ``fft`` 417 s), with eight runs sharing the cores, so
+these are wall times rather than CPU seconds. The previous release's timed
+run took 11,610 CPU seconds and 36 minutes 41 seconds. Its ``cellsearch``
+lines took 191 to 237 s each of wall time and this run's 83 to 101 s, with
+the same model and the same eight runs at a time, so the difference lies
+mostly in the machine rather than in this release's changes, and the CPU
+seconds of a two-core machine can differ from these by as much.
 
 The first two measures were timed on single lines, each pair of runs side by
 side on the same loaded machine. The branch profile took ``cellsearch``
@@ -1296,24 +1298,23 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        own
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
-     - 133 to 163 CPU seconds per line, see `Running the whole check`_.
-       The wall time depends on the load of the machine, and was 282 to 893
-       seconds with four to seven top-level runs in parallel on a machine
-       loaded about six times over its cores
+     - 79 to 82 s of wall time per line in the timed ``make check``, see
+       `Running the whole check`_. The wall time depends on the load of the
+       machine
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
        -3 dB per-antenna SNR, ``cellsearch_0`` to ``cellsearch_12`` summed
        by ``dv/py/cellsearch_figure.py``
      - at least 95 %
      - 93 of 100 (missed): 4 HF_TIME errors of 2.2 to 4.5 samples (three
        with a 15 kHz SSB, one with 30 kHz), 2 peaks not detected, 1 capture
-       without a peak. Each line took 191 to 237 s of wall time in the timed
+       without a peak. Each line took 83 to 101 s of wall time in the timed
        ``make check``
-   * - Result of the 115 lines of the test list in the timed ``make check``
+   * - Result of the 123 lines of the test list in the timed ``make check``
      - every test passes
-     - 108 pass, 7 fail as listed known issues (``layers_overrun``,
-       ``sinr_4``, ``ssb_30k_on_15k``, ``ssb_15k_on_30k``,
-       ``ssb_adjacent_30k_on_15k``, ``ssb_adjacent_15k_on_30k``,
-       ``trk_sel_p80``)
+     - 115 pass, 8 fail as listed known issues (``layers_overrun``,
+       ``sinr_4``, ``ssb_30k_on_15k``, ``ssb_adjacent_15k_on_30k``,
+       ``ssb_pdsch_adjacent30``, ``ssb_pss_overlap``,
+       ``ssb_pss_overlap_flat``, ``trk_sel_p80``)
 
 The latency is the same in every case because the backlog of the waiting
 symbols clears well before the slot ends, so the last symbol's transform and
