@@ -88,8 +88,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   bits, and a sample-time counter.
 - PSS search: SSB mixer in 7.5 kHz steps, half-band chain of constant
   coefficients to the SSB and PSS rates with the headroom of a full-scale
-  ingress pair, 768-entry capture buffer of both
-  antennas, 8-lane correlator with four segments per hypothesis and antenna on
+  ingress pair and every rounding half to even, 768-entry capture buffer of
+  both antennas, 8-lane correlator with four segments per hypothesis and antenna on
   every PSS-rate sample, normalized metric without a divider, the four best
   peaks with a minimum spacing, and the fractional frequency offset from the
   segment phases.
@@ -98,8 +98,10 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   over the 8 hypotheses, fine timing from the phase slope of references
   smoothed over 15 subcarriers and the PBCH-DMRS slope, half-frame time,
   SS-RSRP and SS-SINR with the signal power from a lag correlation of the SSS
-  channel, candidate replacement, search results in registers, the serving
-  cell and up to four neighbours in connected mode, PBCH REs with local
+  channel, each candidate's SSS scaled by its own exponent, candidate
+  replacement, search results in registers, the serving cell and up to four
+  neighbours in connected mode, with the serving cell's symbols never
+  delayed by a neighbour's outside a share occasion, PBCH REs with local
   estimates on the control stream under an exponent taken from the serving
   cell's RSRP, and references for tracking.
 - Symbol timing: grid placed at a programmed sample time, long and normal CPs
