@@ -1069,6 +1069,12 @@ the phase slope of the PBCH-DMRS estimates of symbols 1 and 3 across all 240
 subcarriers, whose wider band follows the power-weighted mean delay of
 closely spaced paths better.
 
+When the refined offset differs from the candidate's offset by 1/64 of a
+subcarrier or more, the block transforms the SSS symbol again with the
+refined offset and takes SS-RSRP and SS-SINR from that transform. Another
+cell's symbol over the PSS can pull the PSS estimate that far off. The second
+transform lengthens the detection of that candidate.
+
 A candidate is not detected when its PSS or SSS symbol, or both of SSB
 symbols 1 and 3, are overwritten in the capture buffer before the FFT takes
 them. If only one of symbols 1 and 3 is lost, the peak is detected from the

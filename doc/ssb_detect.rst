@@ -309,6 +309,9 @@ overwritten before the SSS test ends.
      - RAM A and C at the fine lag with the best hypothesis
    * - Results
      - Angles, timing, offset, RSRP, SINR
+   * - Symbol 2 again
+     - Only when the refined offset has moved (see SSB index and frequency):
+       ``Y2`` with the refined rotation into RAM B, power pass, RSRP and SINR
 
 A candidate ends without a result when symbol 0 or 2 is lost, when symbols 1
 and 3 are both lost, or when the SSS test fails. A lost symbol 1 or 3 leaves
@@ -468,6 +471,22 @@ carrier phase.
 
 With L8 clear, the index is ``i mod 4`` and the half-frame bit ``i / 4``; with
 L8 set, the index is ``i`` and the half-frame bit reads 0.
+
+The refined offset is also rounded to a rotation. When it is 4 steps of
+``rot`` (1/64 of a subcarrier) or more from the candidate's rotation, the
+SSS symbol is requested again with the refined rotation and the start phase
+of that rotation, and the power pass, RSRP and SINR are repeated on it. The
+other results stay those of the first take. A symbol transformed off its
+offset by ``e`` subcarriers leaks about ``(pi e)^2 / 3`` of its power into
+the other subcarriers, which the noise estimate counts, so an offset 1 kHz
+off at 15 kHz would hold the SS-SINR near 18 dB. This matters when another
+cell's symbol lies over the candidate's PSS and pulls the PSS estimate
+(``ssb_pss_overlap`` of the top-level tests). Below 4 steps the leakage is
+under -30 dB. The SSS symbol is overwritten 1,316 entries after the window
+start, about 240 entries after symbol 3 is captured. If it has been
+overwritten by the time of the second request, the first take's results are
+posted. A candidate that is replaced during the second take ends without a
+result, as in any other step.
 
 RSRP and SINR
 ~~~~~~~~~~~~~
@@ -759,9 +778,12 @@ not in the real-valued model.
        offset for both, 15 kHz, case A. B's N_ID, index and timing as
        ``search``, and its SS-RSRP and SS-SINR against the specification's
        bounds with noise as the only interference. ``+FFT_PEAK`` sets the
-       largest word part of the FFT model (1,449 by default). The line uses
+       largest word part of the FFT model (1,449 by default). The lines use
        181, so that B's SSS words have about the size they have at the top
-       level (about 150 rms). ``+ALONE`` leaves A out
+       level (about 150 rms). ``+ALONE`` leaves A out. ``+ROT_OFF`` offers B
+       with its rotation that many Hz above the offset in even trials and
+       below it in odd ones, as A's symbol over B's PSS leaves the PSS
+       estimate (1,300 Hz in ``overlap_rot_s27``)
    * - ``offset``
      - 12 cells at 10 dB, one path, both spacings, with the candidate's
        rotation 1 to 4 kHz (15 kHz SSB) or 1 to 5.5 kHz (30 kHz) off the
@@ -833,11 +855,11 @@ Results
      - Measured by
    * - Cells detected with N_ID, index and half-frame time within 2 samples
        at -3 dB per antenna, fading, ideal candidates (``sensitivity_s4``)
-     - 97 of 100
+     - 96 of 100
      - ``make test-ssb_detect``
    * - Half-frame times within 2 samples at 30 dB, four paths within 16
        samples, 15 kHz (``paths_s18``)
-     - 189 of 200
+     - 185 of 200
      - same
    * - Working store (three RAMs)
      - 15,360 bits
@@ -862,7 +884,14 @@ CORDIC, the three-quarter share takes two halving steps instead of a register,
 and the slope run steps the best hypothesis's ``c_init`` up again instead of
 keeping it, so the unit is 23 bits smaller than before (24,105 bits). The
 coarse synthesis step of ``make synth`` counts 636,657 bits for the whole
-design.
+design. The second take of the SSS symbol adds 18 flip-flops (the rounded
+rotation, its flag and the sequencer's bit), counted from the RTL, and
+``make synth`` has not been run since.
+
+The testbench draws the FFT model's delay for every request from the
+generator that also draws the trials, so the second take's request changes
+the trials that follow it. The revision before the second take read 97 of
+100 in ``sensitivity_s4`` and 189 of 200 in ``paths_s18`` on its own draws.
 
 The eight misses of ``sensitivity_s4`` are six wrong N_ID1, one wrong index
 and one half-frame time 3 samples off, all in deep fades of both antennas. The test

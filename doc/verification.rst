@@ -1434,17 +1434,6 @@ path that the first-order term ``G dH x`` leaves out.
        locked. That is within the present limit, which allows the phase of
        the specification's bound, and the specification's bound leaves this
        common phase out.
-   * - ``ssb_pss_overlap``, ``ssb_pss_overlap_flat``
-     - The weaker of two cells, whose PSS lies under the other cell's SSB
-       symbol 3, detected in a search with its SS-SINR within its bounds.
-     - N_ID, HF_TIME, FFO and RSRP within their bounds, SS-SINR 26.1 and
-       18.7 against lower bounds of 44.7 and 34.9 (model 71.8 and 56.5).
-       With the other cell silenced the weaker one reads 79.2 and 55.2. The
-       weaker cell's SSS is scaled by its own exponent, but its candidate
-       rotation, taken from the PSS under the other cell's symbol, is 2,461
-       and 2,813 Hz against the true 1,500 Hz, so its symbols are
-       transformed about 1 kHz off and the inter-carrier interference reads
-       as noise.
 
 The ``soft_reset`` and ``no_context`` tests failed in an earlier run of this
 list. The first read DC_EST0 before the pair had passed the ingress pipeline,

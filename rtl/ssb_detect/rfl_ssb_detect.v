@@ -672,6 +672,8 @@ module rfl_ssb_detect (
   wire fin_half;
   wire [RFL_TIME_W-1:0] fin_hf_time;
   wire [RFL_TIME_W-1:0] fin_ffo;
+  wire [RFL_SSB_ROT_W-1:0] fin_rot_refined;
+  wire fin_rot_moved;
   wire [RFL_RSRP_W-1:0] fin_rsrp;
   wire [RFL_SSINR_W-1:0] fin_sinr;
 
@@ -712,6 +714,8 @@ module rfl_ssb_detect (
       .fin_half       (fin_half),
       .fin_hf_time    (fin_hf_time),
       .fin_ffo        (fin_ffo),
+      .fin_rot_refined(fin_rot_refined),
+      .fin_rot_moved  (fin_rot_moved),
       .fin_rsrp       (fin_rsrp),
       .fin_sinr       (fin_sinr)
   );
@@ -906,6 +910,8 @@ module rfl_ssb_detect (
       .fin_coarse_take   (fin_coarse_take),
       .fin_done          (fin_done),
       .fin_detected      (fin_detected),
+      .fin_rot_refined   (fin_rot_refined),
+      .fin_rot_moved     (fin_rot_moved),
       .det_finish        (det_finish),
       .det_idle          (det_idle),
       .meas_post         (meas_post),

@@ -37,6 +37,8 @@ module rfl_ssb_final (
     fin_half,
     fin_hf_time,
     fin_ffo,
+    fin_rot_refined,
+    fin_rot_moved,
     fin_rsrp,
     fin_sinr
 );
@@ -65,6 +67,10 @@ module rfl_ssb_final (
   localparam [16:0] NOISE_SCALE = 17'd11185;
   // 64 * 2^16 / 548, the phase over two SSB symbols to NCO_FREQ units
   localparam [12:0] FFO_SCALE = 13'd7654;
+  // A refined rotation 4 steps (1/64 subcarrier) or more from the one the
+  // symbols were taken with has the SSS symbol taken again. Below that the
+  // leakage between subcarriers stays under -30 dB.
+  localparam signed [RFL_SSB_ROT_W-1:0] ROT_MOVE_MIN = 16'sd4;
 
   localparam integer STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -116,6 +122,8 @@ module rfl_ssb_final (
   output wire fin_half;
   output reg [RFL_TIME_W-1:0] fin_hf_time;
   output reg [RFL_TIME_W-1:0] fin_ffo;
+  output reg [RFL_SSB_ROT_W-1:0] fin_rot_refined;
+  output reg fin_rot_moved;
   output reg [RFL_RSRP_W-1:0] fin_rsrp;
   output reg [RFL_SSINR_W-1:0] fin_sinr;
 
@@ -298,6 +306,13 @@ module rfl_ssb_final (
   wire signed [RFL_TIME_W-1:0] ffo_rot = ssb_mu ? {{2{fin_rot[15]}}, fin_rot, 14'b0} :
       {{3{fin_rot[15]}}, fin_rot, 13'b0};
 
+  // Refined offset as a rotation, rounded to 2^-16 turns per SSB sample
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFL_TIME_W-1:0] ffo_round = fin_ffo + (ssb_mu ? 32'd8192 : 32'd4096);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RFL_SSB_ROT_W-1:0] rot_round = ssb_mu ? ffo_round[29:14] : ffo_round[28:13];
+  wire signed [RFL_SSB_ROT_W-1:0] rot_move = fin_rot_refined - fin_rot;
+
   // Signal and noise per RE with 8 fractional bits, internal units. The
   // signal is the magnitude of the lag correlation, max(M, 7/8 M + 1/2 m)
   // of its larger and smaller parts, within 3 % below and 0.8 % above.
@@ -335,6 +350,8 @@ module rfl_ssb_final (
       div_start <= 1'b0;
       cordic_start <= 1'b0;
       fin_detected <= 1'b0;
+      fin_rot_refined <= {RFL_SSB_ROT_W{1'b0}};
+      fin_rot_moved <= 1'b0;
     end else if (srst) begin
       fin_state <= ST_IDLE;
       fin_angle_idx <= 3'd1;
@@ -344,10 +361,18 @@ module rfl_ssb_final (
       div_start <= 1'b0;
       cordic_start <= 1'b0;
       fin_detected <= 1'b0;
+      fin_rot_refined <= {RFL_SSB_ROT_W{1'b0}};
+      fin_rot_moved <= 1'b0;
     end else begin
       fin_done <= 1'b0;
       div_start <= 1'b0;
       cordic_start <= 1'b0;
+      if (fin_state == ST_TIME2) begin
+        fin_rot_refined <= rot_round;
+      end
+      if (fin_state == ST_POWER) begin
+        fin_rot_moved <= (rot_move >= ROT_MOVE_MIN) || (rot_move <= -ROT_MOVE_MIN);
+      end
       if (fin_coarse_take) begin
         coarse_busy <= 1'b1;
       end else if (cordic_done) begin

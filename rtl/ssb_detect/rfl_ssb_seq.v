@@ -82,6 +82,8 @@ module rfl_ssb_seq (
     fin_coarse_take,
     fin_done,
     fin_detected,
+    fin_rot_refined,
+    fin_rot_moved,
     det_finish,
     det_idle,
     meas_post,
@@ -222,6 +224,8 @@ module rfl_ssb_seq (
   output reg fin_coarse_take;
   input wire fin_done;
   input wire fin_detected;
+  input wire [RFL_SSB_ROT_W-1:0] fin_rot_refined;
+  input wire fin_rot_moved;
   output wire det_finish;
   output wire det_idle;
   output reg meas_post;
@@ -241,6 +245,7 @@ module rfl_ssb_seq (
   reg job_pending;
   reg job_replace;
   reg job_lost;
+  reg job_retake;
   reg [RFL_NID2_W-1:0] search_nid2;
   reg [RFL_TIME_W-1:0] occ_pss;
   reg [ORDER_W-1:0] order;
@@ -263,7 +268,9 @@ module rfl_ssb_seq (
   reg occ_pend;
   integer c;
 
-  assign det_finish = (seq_state == ST_FINISH);
+  // A job replaced in its result step finishes without a report, which
+  // would otherwise go to the new candidate's entry and end its detection
+  assign det_finish = (seq_state == ST_FINISH) && !job_replace;
   assign det_idle   = (seq_state == ST_IDLE) && !job_pending;
 
   // N_ID1 and N_ID2 of the job's cell: N_ID / 3 as (N_ID * 683) >> 11,
@@ -400,6 +407,7 @@ module rfl_ssb_seq (
       job_pending <= 1'b0;
       job_replace <= 1'b0;
       job_lost <= 1'b0;
+      job_retake <= 1'b0;
       job_detected <= 1'b0;
       job_sym1_ok <= 1'b0;
       job_sym3_ok <= 1'b0;
@@ -466,6 +474,7 @@ module rfl_ssb_seq (
       job_pending <= 1'b0;
       job_replace <= 1'b0;
       job_lost <= 1'b0;
+      job_retake <= 1'b0;
       job_detected <= 1'b0;
       job_sym1_ok <= 1'b0;
       job_sym3_ok <= 1'b0;
@@ -596,7 +605,9 @@ module rfl_ssb_seq (
               search_nid2 <= cand_nid2;
               job_nid <= {RFL_NID_W{1'b0}};
               cell_eref_set <= {RFL_NCELL{1'b0}};
+              job_replace <= 1'b0;
               job_lost <= 1'b0;
+              job_retake <= 1'b0;
               job_sym1_ok <= 1'b1;
               job_sym3_ok <= 1'b0;
               job_detected <= 1'b0;
@@ -712,6 +723,9 @@ module rfl_ssb_seq (
                 seq_state <= ST_CELL_POST;
                 cell_skip[job_cell] <= 1'b1;
                 pb_skip <= (job_cell == 3'd0);
+              end else if (job_retake) begin
+                // Keep the result of the first take
+                seq_state <= ST_FINISH;
               end else if ((job_sym == 2'd3) && job_sym1_ok) begin
                 seq_state <= ST_DMRS;
                 dm_search <= 1'b1;
@@ -775,6 +789,12 @@ module rfl_ssb_seq (
                   end
                   seq_state <= job_fill ? ST_PICK : ST_NEXT;
                 end
+              end else if (job_retake) begin
+                seq_state   <= job_lost ? ST_FINISH : ST_PASS;
+                pass_kind   <= PASS_POWER;
+                pass_ram_b  <= 1'b1;
+                pass_step   <= 8'd0;
+                stats_clear <= 1'b1;
               end else if (job_lost && (!job_sym[0] || ((job_sym == 2'd3) && !job_sym1_ok))) begin
                 // Without the PSS, the SSS or both DMRS symbols there is no result
                 seq_state <= ST_RESULT;
@@ -792,7 +812,7 @@ module rfl_ssb_seq (
                 dm_search   <= 1'b1;
               end else if (ctl_ssb_mu) begin
                 job_sym1_ok <= !job_lost;
-                job_sym   <= 2'd2;
+                job_sym <= 2'd2;
                 seq_state <= ST_WAIT;
               end else begin
                 job_sym1_ok <= !job_lost;
@@ -863,9 +883,14 @@ module rfl_ssb_seq (
             if (!pass_rd_busy && !stats_busy) begin
               case (pass_kind)
                 PASS_POWER: begin
-                  seq_state <= ST_SMOOTH;
-                  smooth_b  <= 1'b1;
-                  sm_start  <= 1'b1;
+                  if (job_retake) begin
+                    seq_state <= ST_RESULT;
+                    fin_meas  <= 1'b1;
+                  end else begin
+                    seq_state <= ST_SMOOTH;
+                    smooth_b  <= 1'b1;
+                    sm_start  <= 1'b1;
+                  end
                 end
                 PASS_COARSE: begin
                   fin_coarse_take <= 1'b1;
@@ -901,8 +926,16 @@ module rfl_ssb_seq (
               seq_state  <= ST_RESULT;
             end
           end
+          // Take the SSS again with the refined offset when the PSS
+          // estimate was far off, because the leakage between subcarriers
+          // of a symbol transformed off its offset counts as noise
           ST_RESULT: begin
-            if (!job_detected || fin_done) begin
+            if (job_detected && fin_done && fin_rot_moved && !job_retake) begin
+              job_retake <= 1'b1;
+              job_rot <= fin_rot_refined;
+              job_sym <= 2'd2;
+              seq_state <= ST_WAIT;
+            end else if (!job_detected || fin_done) begin
               seq_state <= ST_FINISH;
             end
           end

@@ -1442,7 +1442,11 @@ module tb_ssb_detect;
   // channel of random phase per antenna. B is offered with its window 3 SSB
   // samples ahead of its useful part and must meet the specification's
   // SS-SINR and SS-RSRP bounds with noise as the only interference.
+  // +ROT_OFF offers B with its rotation that many Hz off the offset, above
+  // on even trials and below on odd ones, as A's symbol over B's PSS leaves
+  // the PSS estimate.
   real overlap_db;
+  real overlap_rot_off;
 
   task automatic overlap_trial(input int trial, input bit with_a);
     cell_t cl[2];
@@ -1456,6 +1460,7 @@ module tb_ssb_detect;
     real noise_reg;
     real rsrp_got;
     real sinr_got;
+    real rot_off = (trial % 2) ? -overlap_rot_off : overlap_rot_off;
     int entry = 0;
 
     sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
@@ -1491,14 +1496,14 @@ module tb_ssb_detect;
     add_ssb(cl[1], first, sig_re, sig_im);
     load_source(first, len, sig_re, sig_im);
     idle_sigma = sigma / $sqrt(2.0);
-    $display("trial %0d: cell A %s, cell B N_ID %0d at %.1f dB, offset %.0f Hz", trial,
-             with_a ? $sformatf("%.1f dB above B over B's PSS", overlap_db) : "silent", cl[1].nid,
-             snr_db, cfo_hz);
+    $display("trial %0d: cell A %s, cell B N_ID %0d at %.1f dB, offset %.0f Hz, rotation %.0f Hz off",
+             trial, with_a ? $sformatf("%.1f dB above B over B's PSS", overlap_db) : "silent",
+             cl[1].nid, snr_db, cfo_hz, rot_off);
 
     @(negedge clk);
     pss_search_busy = 1'b1;
     offer(entry, cl[1].pss_abs + 1, cl[1].nid % 3,
-          int'($floor(cfo_hz / ssb_rate_hz() * 65536.0 + 0.5)), 30000);
+          int'($floor((cfo_hz + rot_off) / ssb_rate_hz() * 65536.0 + 0.5)), 30000);
     while (cap_count < first + len) @(negedge clk);
     pss_search_end = 1'b1;
     pss_search_busy = 1'b0;
@@ -2239,6 +2244,7 @@ module tb_ssb_detect;
     if (!$value$plusargs("FFT_MAX=%d", fft_max)) fft_max = 2000;
     if (!$value$plusargs("FFT_PEAK=%f", fft_peak)) fft_peak = 1449.0;
     if (!$value$plusargs("ADB=%f", overlap_db)) overlap_db = 4.3;
+    if (!$value$plusargs("ROT_OFF=%f", overlap_rot_off)) overlap_rot_off = 0.0;
     if (!$value$plusargs("SEQ0=%d", seq0_percent)) seq0_percent = 5;
     if (!$value$plusargs("MAXDELAY=%f", max_delay_full)) max_delay_full = 8.0;
     if (!$value$plusargs("SNR=%f", snr_db_arg)) snr_db_arg = -3.0;
