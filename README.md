@@ -98,7 +98,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   over the 8 hypotheses, fine timing from the phase slope of references
   smoothed over 15 subcarriers and the PBCH-DMRS slope, half-frame time,
   SS-RSRP and SS-SINR with the signal power from a lag correlation of the SSS
-  channel, each candidate's SSS scaled by its own exponent, candidate
+  channel, each candidate's SSS scaled by its own exponent and taken again
+  with the refined offset when the PSS's offset was far off, candidate
   replacement, search results in registers, the serving cell and up to four
   neighbours in connected mode, with the serving cell's symbols never
   delayed by a neighbour's outside a share occasion, PBCH REs with local
@@ -244,14 +245,6 @@ the value its entry states.
   change to the FFT's SSB copy.
 - The SS-SINR of a neighbour at -19.2 dB reads -13.3 dB in
   `ssb_neighbours`, within the specification's new bound.
-- A cell whose PSS lies under another cell's SSB symbol reads SS-SINR 26.1
-  and 18.7 against lower bounds of 44.7 and 34.9 in a search
-  (`ssb_pss_overlap`, `ssb_pss_overlap_flat`). Its SSS is now scaled by its
-  own exponent, but the other cell's symbol also spoils the frequency offset
-  taken from its PSS (2,461 and 2,813 Hz against 1,500 Hz), so its SSB
-  symbols are transformed about 1 kHz off and the inter-carrier
-  interference counts as noise. Requesting the SSS again with the refined
-  offset is not built.
 - Three roundings of the SSB path still drop bits without cancelling their
   mean: the PSS correlator's input and segment sums (they feed only the
   search metric), the PBCH noise variance, which is truncated (about -0.5
