@@ -604,14 +604,18 @@ REs of antenna 0 in RAM A and of antenna 1 in RAM B at the data index, the RB
 estimate ``h`` (mean of the three LS estimates of the RB) at word 192 + RB, and
 symbol 1's DMRS LS estimates in RAM C for the tracking phase. The noise
 variance sums ``|3 U_i - sum U|^2`` over the DMRS REs, with
-``U = sqrt(2) LS``, so that ``nvar = sum / (72 NRB)``.
+``U = sqrt(2) LS``, so that ``nvar = sum / (72 NRB)``. The division is a
+multiply by 2913 (20 RBs) or 7282 (8 RBs) in units of 2^-22. The product's
+floor and its round-up bit are registered one cycle before the packet's noise
+variance is loaded, when the last squares are already in the sum, and added
+at the load, so no adder follows the multiply.
 
 Once a symbol is stored, its packet is read out: per RB one cycle for ``h``,
 then its nine data REs, at most one read in flight beyond the two-item output
 queue. Items carry ``E = eref + 3`` (two for the shift and two for the
 capture's quarter scale), ``y`` and ``h`` as the 10-bit words shifted up by
 two, ``v = nvar`` in units of the 10-bit word squared, ``2^(2E + 4)``
-(truncated and saturated to 15 bits), symbol 1 to 3, ``k`` and FINAL on
+(rounded half to even and saturated to 15 bits), symbol 1 to 3, ``k`` and FINAL on
 symbol 3's packet. The field then covers a noise of up to 181 words rms,
 which is above the signal's rms at any SNR that the store's 10 bits can
 carry. With 10-bit capture words ``eref`` stays below 8, so ``E`` fits its

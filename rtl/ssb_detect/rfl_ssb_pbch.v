@@ -331,17 +331,20 @@ module rfl_ssb_pbch (
   reg [1:0] sym_end_sym;
   reg [2:0] sym_end_wait;
   reg pkt_ready;
-  reg [1:0] pkt_sym;
+  reg [RFL_CS_NVAR_W-1:0] nvar_floor_s1;
+  reg nvar_up_s1;
   reg [RFL_CS_NVAR_W-1:0] pkt_nvar;
-  // The low NV_FRAC bits of the product are the dropped fraction
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The low NV_FRAC bits of the product are the fraction
   wire [NV_W+12:0] nv_wide_8 = nv_sum * NV_SCALE_8;
   wire [NV_W+12:0] nv_wide_20 = nv_sum * NV_SCALE_20;
-  wire [NV_W+12:0] nv_wide = (pkt_sym == 2'd2) ? nv_wide_8 : nv_wide_20;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NV_W+12:0] nv_wide = (sym_end_sym == 2'd2) ? nv_wide_8 : nv_wide_20;
+  wire nv_over = (nv_wide[NV_W+12:RFL_CS_NVAR_W+NV_FRAC] != 0);
+  wire nv_half = nv_wide[NV_FRAC-1];
+  wire nv_sticky = (nv_wide[NV_FRAC-2:0] != 0);
+  wire nv_odd = nv_wide[NV_FRAC];
 
   // Packet steps after the symbol's last word, and the y writes
-  wire pkt_ready_set = sym_end && (sym_end_wait == 3'd6);
+  wire nvar_split = sym_end && (sym_end_wait == 3'd6);
   wire pkt_nvar_load = sym_end && (sym_end_wait == 3'd7);
   wire pb_a_y_wen = p1_valid && p1_data && p1_store && !p1_ant;
   wire pb_b_y_wen = p1_valid && p1_data && p1_store && p1_ant;
@@ -491,12 +494,18 @@ module rfl_ssb_pbch (
       h_calc_re <= h_re_wide;
       h_calc_im <= h_im_wide;
     end
-    if (pkt_ready_set) begin
-      pkt_sym <= sym_end_sym;
+    // Split the noise variance one cycle ahead of its load, so that no adder
+    // follows the multiply. The symbol's last squares are in nv_sum from
+    // wait 5 on.
+    if (nvar_split) begin
+      nvar_floor_s1 <= nv_over ? {RFL_CS_NVAR_W{1'b1}} : nv_wide[RFL_CS_NVAR_W+NV_FRAC-1:NV_FRAC];
+      nvar_up_s1 <= nv_half && (nv_sticky || nv_odd);
     end
+
+    // Round half to even and saturate
     if (pkt_nvar_load) begin
-      pkt_nvar <= (nv_wide[NV_W+12:NV_FRAC] > {{(NV_W + 13 - NV_FRAC - RFL_CS_NVAR_W) {1'b0}}, {RFL_CS_NVAR_W{1'b1}}}) ?
-          {RFL_CS_NVAR_W{1'b1}} : nv_wide[RFL_CS_NVAR_W+NV_FRAC-1:NV_FRAC];
+      pkt_nvar <= (&nvar_floor_s1) ? nvar_floor_s1 :
+          nvar_floor_s1 + {{(RFL_CS_NVAR_W - 1) {1'b0}}, nvar_up_s1};
     end
   end
 
@@ -718,7 +727,7 @@ module rfl_ssb_pbch (
             if (pkt_ready && live) begin
               ro_state <= RO_H;
               job_exp <= {1'b0, pb_eref} + 5'd3;
-              ro_sym <= pkt_sym;
+              ro_sym <= sym_end_sym;
               ro_rb <= 5'd0;
               ro_kin <= 4'd0;
               ro_di <= 8'd0;

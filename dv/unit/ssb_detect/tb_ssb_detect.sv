@@ -2572,6 +2572,9 @@ module tb_ssb_detect;
         $display("cstream_srst: %0d packets, %0d abort beats after %0d resets", cs_packets,
                  cs_aborts, trials);
       end
+      "pbch_nvar": begin
+        pbch_nvar_run();
+      end
       default: $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     if (model_checks != 0) begin
@@ -2673,5 +2676,110 @@ module tb_ssb_detect;
     for (int b = 0; b < 32; b++) if ((v >> b) & 1) n++;
     return n;
   endfunction
+
+  // PBCH noise variance rounding. The serving cell's noise sum is forced to
+  // values whose product with the scale has a fraction of exactly one half,
+  // just above or below it, or reaches the field's top, and every packet's
+  // field must equal the sum times 2913 / 2^22 (20 RBs) or 7282 / 2^22
+  // (8 RBs), rounded half to even and saturated at 32767.
+  localparam int NV_SUM_W = 26;
+  localparam int NV_FRAC = 22;
+  localparam longint NV_SUMS_20[8] = '{
+      64'd2097152, 64'd6291456, 64'd3145728, 64'd2097151, 64'd44040192, 64'd47180521,
+      64'd48234496, 64'd0
+  };
+  localparam longint NV_SUMS_8[6] = '{
+      64'd1048576, 64'd3145728, 64'd5242880, 64'd1048577, 64'd18873505, 64'd18872929
+  };
+  bit nvar_forcing;
+  logic [NV_SUM_W-1:0] nvar_forced;
+  int nvar_next_20;
+  int nvar_next_8;
+  int nvar_late_squares;
+  typedef struct {
+    int sym;
+    longint sum;
+  } nvar_rec_t;
+  nvar_rec_t nvar_log[$];
+
+  // Pick the next forced sum at each PBCH symbol's last word and log the
+  // stored symbols. A square that reaches the sum after the split at wait 6
+  // would be lost to the packet.
+  always @(posedge clk) begin
+    if (nvar_forcing && rst_n && !srst) begin
+      if (u_dut.u_pbch.p1_valid && u_dut.u_pbch.p1_last) begin
+        nvar_rec_t r;
+        r.sym = int'(u_dut.u_pbch.p1_sym);
+        if (r.sym == 2) begin
+          r.sum = NV_SUMS_8[nvar_next_8%6];
+          nvar_next_8++;
+        end else begin
+          r.sum = NV_SUMS_20[nvar_next_20%8];
+          nvar_next_20++;
+        end
+        nvar_forced = NV_SUM_W'(r.sum);
+        if (u_dut.u_pbch.p1_store) nvar_log.push_back(r);
+      end
+      if (u_dut.u_pbch.sym_end && u_dut.u_pbch.sym_end_wait >= 3'd6 && u_dut.u_pbch.sq_p_valid)
+        nvar_late_squares++;
+    end
+  end
+
+  function automatic int nvar_field(input longint sum, input int sym);
+    longint prod = sum * ((sym == 2) ? 64'd7282 : 64'd2913);
+    longint q = prod >>> NV_FRAC;
+    longint frac = prod - (q <<< NV_FRAC);
+    longint half = 64'd1 <<< (NV_FRAC - 1);
+    if (frac > half || (frac == half && q[0])) q++;
+    return (q > 32767) ? 32767 : int'(q);
+  endfunction
+
+  task automatic pbch_nvar_run();
+    int nocc;
+    int ties = 0;
+    nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
+    setup(0, 0, 0);
+    nvar_log.delete();
+    nvar_next_20 = 0;
+    nvar_next_8 = 0;
+    nvar_late_squares = 0;
+    nvar_forced = '0;
+    force u_dut.u_pbch.nv_sum = nvar_forced;
+    nvar_forcing = 1'b1;
+    connected_run(nocc, 0, 0, (1 << nocc) - 1, 20.0, 1, -12.0, 0);
+    nvar_forcing = 1'b0;
+    release u_dut.u_pbch.nv_sum;
+
+    // Compare every packet with the symbol logged in its place
+    if (pkt_log.size() != 3 * nocc) fail($sformatf("%0d PBCH packets, %0d expected", pkt_log.size(), 3 * nocc));
+    if (nvar_log.size() != pkt_log.size())
+      fail($sformatf("%0d stored PBCH symbols, %0d packets", nvar_log.size(), pkt_log.size()));
+    if (nvar_late_squares != 0) fail($sformatf("%0d squares reached the noise sum after the split", nvar_late_squares));
+    for (int i = 0; i < pkt_log.size() && i < nvar_log.size(); i++) begin
+      int want = nvar_field(nvar_log[i].sum, nvar_log[i].sym);
+      longint prod = nvar_log[i].sum * ((nvar_log[i].sym == 2) ? 64'd7282 : 64'd2913);
+      if (pkt_log[i].user[8] || pkt_log[i].data.size() < 2) begin
+        fail($sformatf("packet %0d aborted or empty", i));
+        continue;
+      end
+      if (int'(pkt_log[i].data[0][51:48]) != nvar_log[i].sym)
+        fail($sformatf("packet %0d of symbol %0d, symbol %0d logged", i, pkt_log[i].data[0][51:48],
+                       nvar_log[i].sym));
+      if (prod % (64'd1 <<< NV_FRAC) == (64'd1 <<< (NV_FRAC - 1))) ties++;
+      for (int b = 1; b < pkt_log[i].data.size(); b += 2) begin
+        int got = int'(pkt_log[i].data[b][62:48]);
+        if (got != want) begin
+          fail($sformatf("packet %0d symbol %0d beat %0d: noise variance %0d, sum %0d gives %0d", i,
+                         nvar_log[i].sym, b, got, nvar_log[i].sum, want));
+          break;
+        end
+        checks++;
+      end
+      $display("pbch_nvar: packet %0d symbol %0d sum %0d field %0d", i, nvar_log[i].sym,
+               nvar_log[i].sum, want);
+    end
+    $display("pbch_nvar: %0d packets, %0d with a tie", pkt_log.size(), ties);
+    if (ties == 0) fail("no tie was sent");
+  endtask
 
 endmodule
