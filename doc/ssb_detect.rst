@@ -835,6 +835,18 @@ not in the real-valued model.
      - One neighbour 600 samples ahead of the serving cell, SHARE 1, an FFT
        that takes one SSB symbol per symbol time and a capture at the real
        15 kHz rate; the neighbour measured on every occasion
+   * - ``order_load``
+     - One neighbour at +936, +800, +1024, -600, +200 and -1024 pairs from
+       the serving cell, three occasions each, with an FFT model that takes
+       one SSB symbol per about 16,400 cycles (``+IDLE`` without that load,
+       ``+SHARE`` with a share). The serving cell measured with its three
+       PBCH packets on every occasion, the neighbour measured or reported
+       skipped, a share neighbour measured on every occasion
+   * - ``pbch_nvar``
+     - The noise sum of each PBCH symbol forced at its last word to ties
+       with even and odd floors, fractions either side of one half, zero and
+       values at the field's top. Every packet's noise variance equals the
+       sum times its scale, rounded half to even and saturated
    * - ``cstream``, ``cstream_srst``
      - The stage alone with two random sources and random TREADY: beat
        format, no interleaving, abort beats, final reports, soft resets with

@@ -245,11 +245,11 @@ the value its entry states.
   change to the FFT's SSB copy.
 - The SS-SINR of a neighbour at -19.2 dB reads -13.3 dB in
   `ssb_neighbours`, within the specification's new bound.
-- Three roundings of the SSB path still drop bits without cancelling their
-  mean: the PSS correlator's input and segment sums (they feed only the
-  search metric), the PBCH noise variance, which is truncated (about -0.5
-  of its LSB), and the final SS-RSRP and SS-SINR fields, which are floored
-  within one LSB. Found by reading the RTL, not by a test.
+- Two roundings still drop bits without cancelling their mean: the PSS
+  correlator's input and segment sums, which feed only the search metric,
+  and the final SS-RSRP and SS-SINR fields, which are floored within the
+  one LSB that the result bounds allow. Found by reading the RTL, not by a
+  test.
 - With a 30 kHz SSB, SSB_SHARE 0 and a job in the occasion's slot or the
   slot before, a neighbour within 1024 input pairs of the serving cell is
   always reported skipped, because the loaded FFT takes exactly the SSB
