@@ -136,16 +136,15 @@ which include the longest). The builds take 599 s less, and the tests about
 90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
 of 543 s).
 
-The whole check of this release took 5,140 CPU seconds (5,088 s user and
-51 s system) and 16 minutes 18 seconds of wall time with ``time bash
-.ci/run`` from a clean clone with an empty ``HOME`` on an eight-core machine
-(Intel Xeon at 2.6 GHz), while a low-priority build of another branch ran
-beside it at times. The 123 top-level lines reported 4,655 s of wall time
-between them and the unit lists 2,906 s (``ssb_detect`` 1,159 s,
-``tracking`` 474 s, ``fft`` 417 s), with eight runs sharing the cores, so
-these are wall times rather than CPU seconds. The previous release's timed
+The whole check of this release took 5,247 CPU seconds (5,194 s user and
+53 s system) and 14 minutes 26 seconds of wall time with ``time bash
+.ci/run`` from a clean clone with an empty ``HOME`` on an otherwise idle
+eight-core machine (Intel Xeon at 2.6 GHz). The 123 top-level lines reported
+3,812 s of wall time between them and the unit lists 2,526 s
+(``ssb_detect`` 1,009 s, ``tracking`` 422 s, ``fft`` 366 s), with eight runs
+sharing the cores, so these are wall times rather than CPU seconds. The previous release's timed
 run took 11,610 CPU seconds and 36 minutes 41 seconds. Its ``cellsearch``
-lines took 191 to 237 s each of wall time and this run's 83 to 101 s, with
+lines took 191 to 237 s each of wall time and this run's 70 to 89 s, with
 the same model and the same eight runs at a time, so the difference lies
 mostly in the machine rather than in this release's changes, and the CPU
 seconds of a two-core machine can differ from these by as much.
@@ -1298,7 +1297,7 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
        own
    * - Wall time of one ``sinr_*`` line, 25 slots
      - about 3 minutes
-     - 79 to 82 s of wall time per line in the timed ``make check``, see
+     - 58 to 60 s of wall time per line in the timed ``make check``, see
        `Running the whole check`_. The wall time depends on the load of the
        machine
    * - Correct cell ID and timing within 2 samples, 100 captures of 2 ms at
@@ -1307,14 +1306,13 @@ target from ``scripts/sinr_target.py`` on the run folder of ``sinr_0`` to
      - at least 95 %
      - 93 of 100 (missed): 4 HF_TIME errors of 2.2 to 4.5 samples (three
        with a 15 kHz SSB, one with 30 kHz), 2 peaks not detected, 1 capture
-       without a peak. Each line took 83 to 101 s of wall time in the timed
+       without a peak. Each line took 70 to 89 s of wall time in the timed
        ``make check``
    * - Result of the 123 lines of the test list in the timed ``make check``
      - every test passes
-     - 115 pass, 8 fail as listed known issues (``layers_overrun``,
+     - 117 pass, 6 fail as listed known issues (``layers_overrun``,
        ``sinr_4``, ``ssb_30k_on_15k``, ``ssb_adjacent_15k_on_30k``,
-       ``ssb_pdsch_adjacent30``, ``ssb_pss_overlap``,
-       ``ssb_pss_overlap_flat``, ``trk_sel_p80``)
+       ``ssb_pdsch_adjacent30``, ``trk_sel_p80``)
 
 The latency is the same in every case because the backlog of the waiting
 symbols clears well before the slot ends, so the last symbol's transform and

@@ -57,8 +57,8 @@ compiled twice: an instrumented build runs the two short lines of
 `dv/tb/train.txt`, and the final build uses their branch profile, which takes
 about a fifth off every top-level line. Most unit builds compile their test
 programs, which gcc takes minutes to optimize, at `-O0`. On this release
-`make check` took 5,140 CPU seconds (5,088 s user, 51 s system) and 16
-minutes 18 seconds from a clean clone with an empty `HOME` on an eight-core
+`make check` took 5,247 CPU seconds (5,194 s user, 53 s system) and 14
+minutes 26 seconds from a clean clone with an empty `HOME` on an eight-core
 machine (`time bash .ci/run`), within the 9,000 CPU seconds that let a
 two-core machine finish in about 80 minutes. The breakdown is in
 `doc/verification.rst`, section Running the whole check.
@@ -180,7 +180,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
 | SSB path headroom | a full-scale ingress pair passes the mixer and half-band chain unsaturated, from the Interface specification, section SSB path arithmetic | largest part 5,115 and 5,166, worst error against the specified cascade 2.5 and 3.1 ingress units | `make test-pss_search` (`fullscale15_s3`, `fullscale30_s4`) |
 | DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
-| `make check` | at most 9,000 CPU seconds, build included | 5,140 CPU seconds, 16 min 18 s on eight cores | `time bash .ci/run` |
+| `make check` | at most 9,000 CPU seconds, build included | 5,247 CPU seconds, 14 min 26 s on eight cores | `time bash .ci/run` |
 
 `make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
 units. The table holds 56 rows: 42 are killed, 12 proved equivalent and 2
