@@ -138,8 +138,9 @@ of 543 s).
 
 The whole check of this release took 5,247 CPU seconds (5,194 s user and
 53 s system) and 14 minutes 26 seconds of wall time with ``time bash
-.ci/run`` from a clean clone with an empty ``HOME`` on an otherwise idle
-eight-core machine (Intel Xeon at 2.6 GHz). The 123 top-level lines reported
+.ci/run`` from a clean clone with an empty ``HOME`` on an eight-core
+machine (Intel Xeon at 2.6 GHz), while ``make synth`` of the same tree ran
+beside it at low priority. The 123 top-level lines reported
 3,812 s of wall time between them and the unit lists 2,526 s
 (``ssb_detect`` 1,009 s, ``tracking`` 422 s, ``fft`` 366 s), with eight runs
 sharing the cores, so these are wall times rather than CPU seconds. The previous release's timed
