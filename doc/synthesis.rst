@@ -300,9 +300,10 @@ Measured results
 
 The figures below come from two full runs of ``make synth``, both with
 each unit kept as a module: one on this release and one on the previous
-release, which differs from it in the SSB path (the connected-mode order of
-the cells, rounding half to even from the mixer to the PBCH output, and the
-reference exponent of a candidate's SSS) and in three restored resets.
+release, which differs from it in SSB detection and the PSS search (the
+connected-mode order of the cells, rounding half to even from the mixer to
+the PBCH output, the reference exponent of a candidate's SSS and its second
+take at the refined offset) and in three restored resets.
 
 .. list-table::
    :header-rows: 1
@@ -312,25 +313,25 @@ reference exponent of a candidate's SSS) and in three restored resets.
      - This release
      - Previous release
    * - Storage (coarse synthesis), target at most 640,000 bits
-     - 638,896 bits
+     - 638,927 bits
      - 638,836 bits
    * - Of which in memories
      - 606,963 bits
      - 606,963 bits
    * - Of which flip-flops
-     - 31,933 bits
+     - 31,964 bits
      - 31,873 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
    * - Cells after flow synthesis
-     - 491,919, of which 117 macros and 59,151 flip-flops
+     - 492,211, of which 117 macros and 59,183 flip-flops
      - 489,195, of which 117 macros and 59,050 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
-     - +291.6 ps (ports), no failing endpoint of 62,722
+     - +285.4 ps (``u_ssb_detect``), no failing endpoint of 62,754
      - +159.1 ps (``u_ssb_detect``), no failing endpoint of 62,621
    * - Wall time of ``make synth``
-     - 27 min 55 s on a loaded machine
+     - 27 min 15 s beside a running ``make check``
      - 20 min 25 s
 
 .. list-table:: Worst setup slack by unit before placement
@@ -343,18 +344,18 @@ reference exponent of a candidate's SSS) and in three restored resets.
      - Failing
      - Worst ps, this release
      - Worst ps, previous release
+   * - ``u_ssb_detect``
+     - 86,668
+     - 8,126
+     - 0
+     - 285.4
+     - 159.1
    * - ports
      - -
      - 192
      - 0
      - 291.6
      - 265.0
-   * - ``u_ssb_detect``
-     - 86,051
-     - 8,094
-     - 0
-     - 331.5
-     - 159.1
    * - ``u_equalizer``
      - 60,328
      - 6,638
@@ -367,6 +368,12 @@ reference exponent of a candidate's SSS) and in three restored resets.
      - 0
      - 431.6
      - 387.6
+   * - ``u_tracking``
+     - 21,166
+     - 2,656
+     - 0
+     - 599.8
+     - 697.7
    * - ``u_control``
      - 25,851
      - 4,155
@@ -380,22 +387,16 @@ reference exponent of a candidate's SSS) and in three restored resets.
      - 619.7
      - 619.7
    * - ``u_fft``
-     - 16,444
+     - 16,329
      - 2,572
      - 0
-     - 700.2
+     - 737.5
      - 825.8
-   * - ``u_tracking``
-     - 21,247
-     - 2,656
-     - 0
-     - 768.4
-     - 697.7
    * - ``u_pss_search``
-     - 100,546
+     - 100,417
      - 16,324
      - 0
-     - 854.1
+     - 846.1
      - 776.2
    * - ``u_buffers``
      - 14,562
@@ -428,13 +429,13 @@ reference exponent of a candidate's SSS) and in three restored resets.
      - 1,232.9
      - 1,232.9
 
-The tightest path inside a unit is now in SSB detection, from the
-sequencer's cell number ``job_cell`` into the slope accumulator
-``stats_slope_re`` of ``rfl_ssb_stats`` (+331.5 ps), through the shift and
-rounding that scale a candidate's SSS products. The previous release's worst path
-was also in SSB detection, from ``job_conn`` into the noise register of
-``rfl_ssb_final``. The tightest port path runs from ``m_ctrl_tready`` to
-``apb_pslverr``. Note that the slack of an unchanged unit moves by tens of
+The tightest path is in SSB detection, from the sequencer's cell number
+``job_cell`` into the slope accumulator ``stats_slope_re`` of
+``rfl_ssb_stats`` (+285.4 ps), through the shift and rounding that scale a
+candidate's SSS products. The previous release's worst path was also in SSB
+detection, from ``job_conn`` into the noise register of ``rfl_ssb_final``.
+The tightest port path runs from ``m_ctrl_tready`` to ``apb_pslverr``
+(+291.6 ps). Note that the slack of an unchanged unit moves by tens of
 picoseconds from one run to the next, because technology mapping sees the
 whole netlist.
 
