@@ -1181,28 +1181,107 @@ Result bounds
 
 The SSB path's measurements are estimates from one occasion, so they are
 held to bounds rather than to exact values. The bounds below follow from the
-definitions of `SSB transform`_ and from the capture buffer's rounding.
+definitions of `SSB transform`_ and from the block's rounding.
 
-The capture buffer stores the SSB stream, which the last half-band stage has
-already rounded to integers, in steps of 4 ingress units. The rounding error
-of each part is 0, 1 or -1 unit, or 2 units on a tie whichever way the tie
-goes. Once signal and noise span a few steps, the four cases are equally
-likely, so the error's mean square is 3/2. The 256-point transform adds the
-errors of 256 complex samples, so every SSB RE carries a rounding noise of
+The block rounds every SSB value several times between the ingress output and
+the statistics, and each rounding leaves a noise on every SSB RE that the
+definitions do not contain. The table gives each one in ``Y`` units squared
+per RE at the smallest reference exponent ``r = 0`` (see below), for a 15 kHz
+SSB and, in parentheses where it differs, for 30 kHz. One FFT unit is 4 ``Y``
+units.
 
-``Q = 256 * 2 * 3/2 = 768`` in ``Y`` units squared,
+.. list-table::
+   :header-rows: 1
 
-whatever the SSB's level. The block's other rounding is covered by the
-relative terms below.
+   * - Rounding
+     - Step
+     - Noise per RE
+   * - Mixer output
+     - 1 ingress unit at 30.72 Msps
+     - 5 (11)
+   * - HB1 output
+     - 1 ingress unit at 15.36 Msps
+     - 11 (21)
+   * - HB2 output of a 15 kHz SSB
+     - 1 ingress unit at 7.68 Msps
+     - 21
+   * - Output of the last stage (HB3, or HB2 at 30 kHz)
+     - 1 ingress unit
+     - 43
+   * - Capture buffer
+     - 4 ingress units
+     - 768
+   * - FFT readout
+     - 1 FFT unit
+     - 3
+   * - Phase removal, on a turned symbol
+     - 2 FFT units
+     - 11
+   * - Input stage of SSB detection
+     - 8 FFT units
+     - 192 (176 on a symbol that is not turned)
+   * - Copy of an SSB job in a search
+     - 2 ingress units
+     - 171
+
+Every rounding ahead of the capture buffer adds white noise with a mean
+square of 1/12 per part. The 256-point transform sums it over 256 samples,
+and of a rounding at ``M`` times the rate of the SSB stream only the share
+``1 / M`` in the SSB's band remains, which gives ``256 / (6 M)`` per RE. The
+stream that reaches the capture buffer is already an integer, so the
+capture's error in each part is 0, 1 or -1 unit, or 2 units on a tie, with a
+mean square of 3/2 (``256 * 2 * 3/2 = 768``). At ``r = 0`` the input stage
+likewise rounds words that are integers, or even numbers after the phase
+removal, to multiples of 8, which leaves 5.5 or 6 FFT units squared per part
+rather than the 16/3 of a continuous error. SSB detection turns every symbol
+of a search, and in connected mode a symbol whose window starts ahead of its
+useful part or whose mixer phase differs from symbol 0's by other than whole
+turns, and halves the turned words. Only a search rotates the capture
+samples in its copy, and a connected-mode copy is exact.
+
+The transform spreads the roundings ahead of it evenly over the subcarriers.
+At ``r = 0`` the capture's noise alone has an RMS of about 0.6 of the input
+stage's step, so that stage's errors are not correlated between subcarriers
+either, and the SS-SINR's noise estimate counts all of these noises as it
+counts receiver noise. In connected mode they add up to 1,030 to 1,055 at
+``r = 0``, and to about 1,160 when the FFT returns a turned symbol one
+exponent above ``r``, because the halved words' step is then 4 FFT units
+and half of the input stage's roundings are ties. The input stage's step is
+``2^(r+3)`` FFT units, so its noise grows fourfold with every step of ``r``.
+The bounds take
+
+``Q = 1,100 + 190 (4^r - 1)`` in ``Y`` units squared,
+
+and 171 more in a search.
+
+The reference exponent ``r`` of the serving cell is ``E - 3``, with ``E`` the
+PBCH exponent that `PBCH output`_ derives from MEAS0_RSRP at the start of
+the occasion, so ``r`` is 0 while the last reported SS-RSRP is below 4,096.
+While MEAS0 holds no result, ``r`` is the exponent at which the FFT returns
+antenna 0 of the cell's PSS symbol. For a neighbour it is that of the cell's
+SSS symbol, and for a search candidate the smaller of the two. The FFT
+returns a symbol at exponent 0 unless a part of its 256-point transform
+reaches 2,048 ``Y`` units, and never above ``log2(M / 1024)`` for a largest
+part ``M``. From ``r = 3`` on, a channel that is smooth across subcarriers
+at a high SNR leaves the input stage's errors correlated between
+neighbouring subcarriers, and the noise estimate counts only part of them.
+
+The block's other roundings (the mixer's sine table, the FFT's stages and
+twiddles, and the phase removal's table) scale with the signal in the
+window. So does the part of the cell's next symbol that the half-band chain
+spreads into the window's last samples, which the noise estimate counts and
+the definition does not. Together they come to about 0.0002 of ``S`` (37 dB
+below it), and the bounds count them as ``S / 5,000``.
 
 In the bounds, ``S`` is the definition's signal power per RE and ``N`` the
-definition's noise and interference power per RE plus ``Q``, both divided by
-256. ``S`` is therefore the SS-RSRP, ``N`` is the definition's value plus 3,
-and ``rho = S / N`` is the SS-SINR that the bounds use. ``f`` is the
-true frequency offset, and ``D`` is 8 for a 15 kHz SSB and 4 for 30 kHz. A
-signal power estimate that correlates the cell's SSS channel across
-neighbouring subcarriers, over the 254 SSS REs of both antennas and eight
-subcarrier lags, deviates from ``S`` by
+definition's noise and interference power per RE plus ``Q`` and
+``S / 5,000``, both divided by 256. ``S`` is therefore the SS-RSRP, ``N`` is
+the definition's value plus ``Q / 256`` (4.3 at ``r = 0`` in connected mode)
+and ``S / 5,000``, and ``rho = S / N`` is the SS-SINR that the bounds use.
+``f`` is the true frequency offset, and ``D`` is 8 for a 15 kHz SSB and 4
+for 30 kHz. A signal power estimate that correlates the cell's SSS channel
+across neighbouring subcarriers, over the 254 SSS REs of both antennas and
+eight subcarrier lags, deviates from ``S`` by
 
 ``sigma_S = S sqrt(2 / (254 rho) + 1 / (4064 rho^2))``,
 
@@ -1253,10 +1332,13 @@ loss of 0.5 dB with the magnitude's 3 %, and 1.01 the magnitude's 1 %.
        subcarriers 0 to 7 and 232 to 239 is not specified
 
 The relative term of ``y`` covers the passband loss, and the RMS term the
-stopband and the FFT's rounding. The term ``4 sqrt(Q)``, about 111 in ``Y``
-units, is four deviations of the capture's rounding noise on one RE. It does not shrink with the SSB's level, so it
-makes up most of the bound of a weak SSB. At ``|Y| = 512`` and ``E = 3``,
-for example, the bound is 193, of which the other terms give 82. Under the
+stopband and the FFT's rounding. The term ``4 sqrt(Q)`` is four deviations
+of the rounding noise on one RE, with ``Q`` taken at ``r = 0`` (about 133 in
+``Y`` units) whatever ``E`` is. The input stage's share grows with the
+exponent, and so does ``2^(E+1)``, which is half of that stage's step. The
+term does not shrink with the SSB's level, so it makes up most of the bound
+of a weak SSB. At ``|Y| = 512`` and ``E = 3``, for example, the bound is
+215, of which the other terms give 83. Under the
 root of the last term, ``N`` is the window's length in ingress samples,
 ``256 D``. The block's window
 starts up to ``D`` samples before the useful part, and taking back the ramp

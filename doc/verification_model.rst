@@ -478,10 +478,14 @@ Bounds
 The testbench holds the SSB results to the specification's result bounds
 (SSB path, Result bounds). ``S`` is the model's SS-RSRP above, and ``N`` the
 model's noise and interference (``S`` over the model's SS-SINR) plus 3, the
-capture buffer's rounding noise ``Q = 768`` divided by 256. The constant is
+capture buffer's rounding noise of 768 divided by 256. The constant is
 ``CaptureNoise`` of ``rfl_test_ssb``, and ``bound_sinr`` gives the resulting
-``rho``, which every bound below uses, the FFO bound included. The model's
-side of each check is as follows.
+``rho``, which every bound below uses, the FFO bound included. The
+specification's ``N`` adds the rounding of the whole SSB path (``Q``) and a
+share of ``S``, so the testbench's ``N`` is the smaller. Its SS-RSRP, FFO
+and PBCH ``y`` and ``h`` bounds are therefore narrower than the
+specification's, and its SS-SINR bound lies higher, with a stricter lower
+end and a looser upper end. The model's side of each check is as follows.
 
 .. list-table::
    :header-rows: 1
