@@ -40,5 +40,12 @@ bind rfl_ssb_detect rfl_ssb_detect_checker u_ssb_detect_checker (
     .front_word_ant   (dr_ant),
     .ssb_search_done  (ssb_search_done),
     .ssb_meas_post    (ssb_meas_post),
-    .ssb_trk_valid    (ssb_trk_valid)
+    .ssb_trk_valid    (ssb_trk_valid),
+    .ctl_ssb_mu       (ctl_ssb_mu),
+    .sym_win_valid    (sym_win_valid),
+    .sym_win_first    (sym_win_first),
+    .main_window      (main_window),
+    .main_busy        (main_busy),
+    .job_conn         (job_conn),
+    .job_fill         (u_seq.job_fill)
 );

@@ -40,7 +40,14 @@ module rfl_ssb_detect_checker (
     input logic        front_word_ant,
     input logic        ssb_search_done,
     input logic        ssb_meas_post,
-    input logic        ssb_trk_valid
+    input logic        ssb_trk_valid,
+    input logic        ctl_ssb_mu,
+    input logic        sym_win_valid,
+    input logic        sym_win_first,
+    input logic        main_window,
+    input logic        main_busy,
+    input logic        job_conn,
+    input logic        job_fill
 );
 
   // One SSB request outstanding: from its handshake to its last word or skip
@@ -121,6 +128,17 @@ module rfl_ssb_detect_checker (
   a_one_lookup :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       $onehot0({look_front, sm_ren, sss_ren, pass_active}));
+
+  // Main windows never overlap, so one count of samples left serves them
+  a_one_main_window :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      sym_win_valid && sym_win_first |-> !main_window);
+
+  // A neighbour's symbol taken as a fill with a 30 kHz SSB finds the FFT
+  // transforming no main symbol
+  a_fill_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      $rose(ssb_fft_req_valid) && job_conn && job_fill && ctl_ssb_mu |-> !main_busy);
 
   // A cell's reference exponent comes from the first word of a symbol
   a_eref_first_word :

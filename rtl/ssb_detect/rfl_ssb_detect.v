@@ -40,6 +40,10 @@ module rfl_ssb_detect (
     sym_slot,
     sym_slot_time,
     sym_mu,
+    sym_win_valid,
+    sym_win_first,
+    sym_win_last,
+    sym_win_mu,
     ssb_fft_req_valid,
     fft_ssb_req_ready,
     ssb_fft_req_pos,
@@ -151,6 +155,10 @@ module rfl_ssb_detect (
   input wire [RFL_SLOT_W-1:0] sym_slot;
   input wire [RFL_TIME_W-1:0] sym_slot_time;
   input wire sym_mu;
+  input wire sym_win_valid;
+  input wire sym_win_first;
+  input wire sym_win_last;
+  input wire sym_win_mu;
   output wire ssb_fft_req_valid;
   input wire fft_ssb_req_ready;
   output wire [RFL_CAP_AW-1:0] ssb_fft_req_pos;
@@ -777,12 +785,14 @@ module rfl_ssb_detect (
   wire [RFL_SSB_IDX_W-1:0] occ_ibar;
   wire [RFL_NCELL-1:0] occ_cells;
   wire [ORDER_W-1:0] occ_order;
-  wire occ_loaded;
   wire occ_pbch;
   wire [RFL_CTX_W-1:0] occ_pbch_ctx;
   wire [RFL_TAG_W-1:0] occ_pbch_tag;
   wire sched_none;
   wire [RFL_CTX_W-1:0] sched_none_ctx;
+  wire main_busy;
+  wire main_window;
+  wire [RFL_FFT_AW:0] main_left;
 
   rfl_ssb_sched u_sched (
       .clk               (clk),
@@ -806,19 +816,25 @@ module rfl_ssb_detect (
       .sym_slot          (sym_slot),
       .sym_slot_time     (sym_slot_time),
       .sym_mu            (sym_mu),
+      .sym_win_valid     (sym_win_valid),
+      .sym_win_first     (sym_win_first),
+      .sym_win_last      (sym_win_last),
+      .sym_win_mu        (sym_win_mu),
       .occ_start         (occ_start),
       .occ_t_pss         (occ_t_pss),
       .occ_ibar          (occ_ibar),
       .occ_cells         (occ_cells),
       .occ_order         (occ_order),
-      .occ_loaded        (occ_loaded),
       .occ_pbch          (occ_pbch),
       .occ_pbch_ctx      (occ_pbch_ctx),
       .occ_pbch_tag      (occ_pbch_tag),
       .occ_end           (occ_end),
       .occ_share_measured(occ_share_measured),
       .ssb_pbch_none     (sched_none),
-      .ssb_pbch_none_ctx (sched_none_ctx)
+      .ssb_pbch_none_ctx (sched_none_ctx),
+      .main_busy         (main_busy),
+      .main_window       (main_window),
+      .main_left         (main_left)
   );
 
   wire pb_busy;
@@ -847,12 +863,14 @@ module rfl_ssb_detect (
       .occ_ibar          (occ_ibar),
       .occ_cells         (occ_cells),
       .occ_order         (occ_order),
-      .occ_loaded        (occ_loaded),
       .occ_end           (occ_end),
       .occ_share_measured(occ_share_measured),
       .occ_lost          (occ_lost),
       .cap_last_addr     (cap_last_addr),
       .cap_last_time     (cap_last_time),
+      .main_busy         (main_busy),
+      .main_window       (main_window),
+      .main_left         (main_left),
       .ssb_fft_req_valid (ssb_fft_req_valid),
       .fft_ssb_req_ready (fft_ssb_req_ready),
       .ssb_fft_req_pos   (ssb_fft_req_pos),

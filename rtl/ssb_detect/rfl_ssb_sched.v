@@ -22,19 +22,25 @@ module rfl_ssb_sched (
     sym_slot,
     sym_slot_time,
     sym_mu,
+    sym_win_valid,
+    sym_win_first,
+    sym_win_last,
+    sym_win_mu,
     occ_start,
     occ_t_pss,
     occ_ibar,
     occ_cells,
     occ_order,
-    occ_loaded,
     occ_pbch,
     occ_pbch_ctx,
     occ_pbch_tag,
     occ_end,
     occ_share_measured,
     ssb_pbch_none,
-    ssb_pbch_none_ctx
+    ssb_pbch_none_ctx,
+    main_busy,
+    main_window,
+    main_left
 );
 
   `include "rfl_defs.vh"
@@ -45,6 +51,20 @@ module rfl_ssb_sched (
   localparam integer DELAY_W = 5;
   localparam [RFL_TIME_W-1:0] SLOT_15 = 32'd30720;
   localparam [RFL_TIME_W-1:0] SLOT_30 = 32'd15360;
+  localparam integer LEFT_W = RFL_FFT_AW + 1;
+  localparam integer BUSY_W = 15;
+  // Engine cycles of a main symbol's two transforms, log2(N) (N/2 + 7)
+  // each, and a margin for the first one's start after the window's last
+  // sample
+  localparam integer BUSY_MARGIN = 512;
+  localparam integer BUSY_15_I = 2 * 11 * (RFL_FFT_N15 / 2 + 7) + BUSY_MARGIN;
+  localparam integer BUSY_30_I = 2 * 10 * (RFL_FFT_N30 / 2 + 7) + BUSY_MARGIN;
+  localparam [BUSY_W-1:0] BUSY_15 = BUSY_15_I[BUSY_W-1:0];
+  localparam [BUSY_W-1:0] BUSY_30 = BUSY_30_I[BUSY_W-1:0];
+  localparam integer LEFT_15_I = RFL_FFT_N15 - 1;
+  localparam integer LEFT_30_I = RFL_FFT_N30 - 1;
+  localparam [LEFT_W-1:0] LEFT_15 = LEFT_15_I[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] LEFT_30 = LEFT_30_I[LEFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -67,12 +87,15 @@ module rfl_ssb_sched (
   input wire [RFL_SLOT_W-1:0] sym_slot;
   input wire [RFL_TIME_W-1:0] sym_slot_time;
   input wire sym_mu;
+  input wire sym_win_valid;
+  input wire sym_win_first;
+  input wire sym_win_last;
+  input wire sym_win_mu;
   output reg occ_start;
   output reg [RFL_TIME_W-1:0] occ_t_pss;
   output reg [RFL_SSB_IDX_W-1:0] occ_ibar;
   output reg [RFL_NCELL-1:0] occ_cells;
   output reg [ORDER_W-1:0] occ_order;
-  output reg occ_loaded;
   output reg occ_pbch;
   output reg [RFL_CTX_W-1:0] occ_pbch_ctx;
   output reg [RFL_TAG_W-1:0] occ_pbch_tag;
@@ -80,6 +103,9 @@ module rfl_ssb_sched (
   input wire occ_share_measured;
   output reg ssb_pbch_none;
   output reg [RFL_CTX_W-1:0] ssb_pbch_none_ctx;
+  output wire main_busy;
+  output reg main_window;
+  output reg [LEFT_W-1:0] main_left;
 
   // Start symbol and long CPs of the serving SSB, TS 38.213 section 4.1
   function [5:0] ssb_start_symbol;
@@ -231,7 +257,6 @@ module rfl_ssb_sched (
   reg [DELAY_W-1:0] job_delay;
   reg job_pending;
   reg job_occ;
-  reg job_last;
   wire [RFL_D_W-1:0] slot_desc = ctl_ctx_desc[ctl_slot_ctx*RFL_D_W+:RFL_D_W];
   wire slot_pbch = ctl_slot_job && slot_desc[RFL_D_PBCH_BIT];
 
@@ -252,8 +277,6 @@ module rfl_ssb_sched (
       job_delay <= {DELAY_W{1'b0}};
       job_pending <= 1'b0;
       job_occ <= 1'b0;
-      job_last <= 1'b0;
-      occ_loaded <= 1'b0;
       ssb_pbch_none <= 1'b0;
       ssb_pbch_none_ctx <= {RFL_CTX_W{1'b0}};
     end else if (srst) begin
@@ -272,8 +295,6 @@ module rfl_ssb_sched (
       job_delay <= {DELAY_W{1'b0}};
       job_pending <= 1'b0;
       job_occ <= 1'b0;
-      job_last <= 1'b0;
-      occ_loaded <= 1'b0;
       ssb_pbch_none <= 1'b0;
       ssb_pbch_none_ctx <= {RFL_CTX_W{1'b0}};
     end else begin
@@ -306,13 +327,6 @@ module rfl_ssb_sched (
           occ_pbch_tag <= slot_desc[RFL_D_TAG_LSB+:RFL_TAG_W];
           ssb_pbch_none <= slot_pbch && !job_occ;
           ssb_pbch_none_ctx <= ctl_slot_ctx;
-
-          // The FFT is loaded when this slot or the one before has a job,
-          // and then takes SSB symbols only between data symbols
-          job_last <= ctl_slot_job;
-          if (job_occ) begin
-            occ_loaded <= ctl_slot_job || job_last;
-          end
         end
       end
 
@@ -323,6 +337,45 @@ module rfl_ssb_sched (
         if (occ_shared && occ_share_measured) begin
           share_ptr <= share_next;
         end
+      end
+    end
+  end
+
+  // Main symbols in the FFT. Symbol timing sends only the windows that a job
+  // needs, and the FFT starts their transforms at the window's last sample.
+  // A cut window (grid restart) never sends its last sample, so the count
+  // also ends at the next slot start, before which every window has ended.
+  reg [BUSY_W-1:0] busy_count;
+  assign main_busy = (busy_count != {BUSY_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_window <= 1'b0;
+      main_left   <= {LEFT_W{1'b0}};
+      busy_count  <= {BUSY_W{1'b0}};
+    end else if (srst) begin
+      main_window <= 1'b0;
+      main_left   <= {LEFT_W{1'b0}};
+      busy_count  <= {BUSY_W{1'b0}};
+    end else begin
+      // Count the samples the window in collection still needs
+      if (sym_win_valid && sym_win_first) begin
+        main_window <= 1'b1;
+        main_left   <= sym_win_mu ? LEFT_30 : LEFT_15;
+      end else if (sym_win_valid && sym_win_last) begin
+        main_window <= 1'b0;
+        main_left   <= {LEFT_W{1'b0}};
+      end else if (sym_slot_start) begin
+        main_window <= 1'b0;
+      end else if (sym_win_valid && (main_left != {LEFT_W{1'b0}})) begin
+        main_left <= main_left - 1'b1;
+      end
+
+      // Time the transforms that follow the window
+      if (sym_win_valid && sym_win_last) begin
+        busy_count <= sym_win_mu ? BUSY_30 : BUSY_15;
+      end else if (main_busy) begin
+        busy_count <= busy_count - 1'b1;
       end
     end
   end

@@ -19,12 +19,14 @@ module rfl_ssb_seq (
     occ_ibar,
     occ_cells,
     occ_order,
-    occ_loaded,
     occ_end,
     occ_share_measured,
     occ_lost,
     cap_last_addr,
     cap_last_time,
+    main_busy,
+    main_window,
+    main_left,
     ssb_fft_req_valid,
     fft_ssb_req_ready,
     ssb_fft_req_pos,
@@ -116,6 +118,15 @@ module rfl_ssb_seq (
   localparam [CELL_W-1:0] CELL_NONE = 3'd7;
   localparam integer LAST_SLOT_I = RFL_NCELL - 1;
   localparam [2:0] LAST_SLOT = LAST_SLOT_I[2:0];
+  localparam integer LEFT_W = RFL_FFT_AW + 1;
+  localparam integer REACH_W = 14;
+  // Pairs from a serving symbol's capture to the end of a main window that
+  // leave room for a fill before it: the fill's job of about 212 pairs, which
+  // delays the serving symbol's job, and the 393 samples that the FFT wants
+  // left in the window to start that job, with about 160 to spare. A window
+  // that ends with the serving symbol closes the fill, while one that ends a
+  // 15 kHz symbol later (1,096 pairs less the window advance) does not.
+  localparam [REACH_W-1:0] MAIN_MARGIN = 14'd768;
 
   localparam [1:0] PASS_POWER = 2'd0;
   localparam [1:0] PASS_COARSE = 2'd1;
@@ -161,12 +172,14 @@ module rfl_ssb_seq (
   input wire [RFL_SSB_IDX_W-1:0] occ_ibar;
   input wire [RFL_NCELL-1:0] occ_cells;
   input wire [ORDER_W-1:0] occ_order;
-  input wire occ_loaded;
   output reg occ_end;
   output reg occ_share_measured;
   output wire occ_lost;
   input wire [RFL_CAP_AW-1:0] cap_last_addr;
   input wire [RFL_TIME_W-1:0] cap_last_time;
+  input wire main_busy;
+  input wire main_window;
+  input wire [LEFT_W-1:0] main_left;
   output reg ssb_fft_req_valid;
   input wire fft_ssb_req_ready;
   output reg [RFL_CAP_AW-1:0] ssb_fft_req_pos;
@@ -258,7 +271,7 @@ module rfl_ssb_seq (
   reg pick_tail;
   reg [2:0] fill_slot;
   reg job_fill;
-  reg occ_busy;
+  reg main_room;
   reg [RFL_NCELL-1:0] cell_pss;
   reg [RFL_NCELL-1:0] cell_fin;
   reg [1:0] serv_sym;
@@ -322,13 +335,13 @@ module rfl_ssb_seq (
   // Tail neighbours fill the FFT only while the serving cell's next symbol
   // is not yet captured, so a fill delays that symbol by one SSB job at
   // most. A loaded FFT gives a 30 kHz SSB exactly the jobs that the serving
-  // cell needs, so there the tail waits for symbol 3. A share neighbour is
-  // finished before any fill.
+  // cell needs, so there a fill also waits for room among the main symbols.
+  // A share neighbour is finished before any fill.
   wire [CELL_W-1:0] share_cell = order[CELL_W-1:0];
   wire share_clear = !shared_first || cell_skip[share_cell] || cell_fin[share_cell];
   wire [RFL_NCELL-1:0] fill_cells = cell_on & ~cell_skip & ~cell_fin &
       {{(RFL_NCELL - 1) {1'b1}}, 1'b0};
-  wire fill_open = !(occ_busy && ctl_ssb_mu) && share_clear && serv_early && (fill_cells != 0);
+  wire fill_open = (main_room || !ctl_ssb_mu) && share_clear && serv_early && (fill_cells != 0);
 
   // Stop fills one entry before serving symbol j is captured, 274 j + 255
   // entries after its PSS
@@ -336,6 +349,11 @@ module rfl_ssb_seq (
       (serv_sym == 2'd2) ? 14'd2192 : 14'd3288;
   wire [RFL_TIME_W-1:0] serv_ready = ctl_ssb_mu ? {18'd0, serv_step} + 32'd1013 :
       {17'd0, serv_step, 1'b0} + 32'd2025;
+
+  // Samples a main window must still need for a fill to fit, with a 30 kHz
+  // SSB. Before the serving PSS no window is long enough.
+  wire [REACH_W-1:0] serv_reach = serv_step + 14'd1013 + MAIN_MARGIN - serv_since[REACH_W-1:0];
+  wire serv_far = serv_since[RFL_TIME_W-1] || (serv_since[RFL_TIME_W-2:REACH_W-1] != 0);
 
   // A search window starts A samples into the CP; connected-mode windows
   // start at the useful part, as the SSB transform is defined
@@ -428,7 +446,7 @@ module rfl_ssb_seq (
       pick_tail <= 1'b0;
       fill_slot <= 3'd0;
       job_fill <= 1'b0;
-      occ_busy <= 1'b0;
+      main_room <= 1'b0;
       cell_pss <= {RFL_NCELL{1'b0}};
       cell_fin <= {RFL_NCELL{1'b0}};
       serv_sym <= 2'd0;
@@ -495,7 +513,7 @@ module rfl_ssb_seq (
       pick_tail <= 1'b0;
       fill_slot <= 3'd0;
       job_fill <= 1'b0;
-      occ_busy <= 1'b0;
+      main_room <= 1'b0;
       cell_pss <= {RFL_NCELL{1'b0}};
       cell_fin <= {RFL_NCELL{1'b0}};
       serv_sym <= 2'd0;
@@ -555,6 +573,11 @@ module rfl_ssb_seq (
       // Compare the time since the serving PSS with its next capture
       serv_since <= cap_last_time - occ_pss;
       serv_early <= $signed(serv_since) < $signed(serv_ready);
+
+      // Find room for a fill, with no main transform in flight and the main
+      // window in collection ending well after the serving symbol's capture
+      main_room <= !main_busy && (!main_window ||
+          (!serv_far && ({{(REACH_W - LEFT_W) {1'b0}}, main_left} >= serv_reach)));
 
       // An occasion waits for the end of the previous one; a search pauses
       // occasions before they start
@@ -628,7 +651,6 @@ module rfl_ssb_seq (
               pick_slot <= 3'd0;
               pick_tail <= 1'b0;
               job_fill <= 1'b0;
-              occ_busy <= occ_loaded;
               cell_pss <= {RFL_NCELL{1'b0}};
               cell_fin <= {RFL_NCELL{1'b0}};
               serv_sym <= 2'd0;

@@ -68,6 +68,10 @@ module tb_ssb_detect;
   logic [4:0] sym_slot;
   logic [31:0] sym_slot_time;
   logic sym_mu;
+  logic sym_win_valid;
+  logic sym_win_first;
+  logic sym_win_last;
+  logic sym_win_mu;
   logic ssb_fft_req_valid;
   logic fft_ssb_req_ready;
   logic [9:0] ssb_fft_req_pos;
@@ -175,6 +179,10 @@ module tb_ssb_detect;
       .sym_slot         (sym_slot),
       .sym_slot_time    (sym_slot_time),
       .sym_mu           (sym_mu),
+      .sym_win_valid    (sym_win_valid),
+      .sym_win_first    (sym_win_first),
+      .sym_win_last     (sym_win_last),
+      .sym_win_mu       (sym_win_mu),
       .ssb_fft_req_valid(ssb_fft_req_valid),
       .fft_ssb_req_ready(fft_ssb_req_ready),
       .ssb_fft_req_pos  (ssb_fft_req_pos),
@@ -271,8 +279,9 @@ module tb_ssb_detect;
                u_dut.u_seq.job_sym, u_dut.u_seq.job_replace, u_dut.u_seq.job_pending);
     if (debug && fft_ssb_valid && fft_ssb_last) $display("%0d: fft last word", cycle);
     if (debug && ssb_fft_req_valid && fft_ssb_req_ready)
-      $display("%0d: fft request pos %0d rot %0d phase %0d", cycle, ssb_fft_req_pos,
-               $signed(ssb_fft_req_rot), ssb_fft_req_phase);
+      $display("%0d: fft request pos %0d rot %0d phase %0d cell %0d symbol %0d", cycle,
+               ssb_fft_req_pos, $signed(ssb_fft_req_rot), ssb_fft_req_phase, u_dut.u_seq.job_cell,
+               u_dut.u_seq.job_sym);
   end
 
   // ---------------------------------------------------------------------
@@ -380,6 +389,24 @@ module tb_ssb_detect;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Main symbols of the connected-mode jobs, on the carrier's grid, for the
+  // FFT model that starts SSB jobs only where they leave room
+  localparam int FFT_JOB_LEFT = 393;  // 3,200 cycles at a pair per 8, less a gap of 7
+  localparam int FFT_JOB_ENGINE = 2500;  // a job's 3,177 cycles less its 480 words
+
+  bit carrier30;
+  bit fft_main;  // the FFT model follows the main symbols
+  int main_mask;  // symbols of every occasion's job, -1 for no windows
+  int main_need[int];  // by slot count from the first boundary
+  int win_advance;
+  int pair_period;
+  longint win_start[$];
+  int win_next;
+  bit win_open;
+  int win_left;
+  longint win_done_cycle;
+
+  // ---------------------------------------------------------------------
   // FFT model: one-entry queue, random start delay, skip when overwritten
   bit fft_busy;
   int reset_gen;
@@ -408,11 +435,19 @@ module tb_ssb_detect;
     last_abs = cap_count - 1;
     a0 = last_abs - ((longint'(last_abs % CAP_N) - pos + CAP_N) % CAP_N);
     if (a0 + 255 > last_abs) fail($sformatf("SSB request at pos %0d before its last sample", pos));
-    delay = rng.range(fft_min, fft_max);
-    repeat (delay) @(negedge clk);
+    if (fft_main) begin
+      // Start where no main transform runs and the window in collection
+      // leaves the job room to end before the next window
+      while (cycle < win_done_cycle || (win_open && win_left < FFT_JOB_LEFT)) @(negedge clk);
+    end else begin
+      delay = rng.range(fft_min, fft_max);
+      repeat (delay) @(negedge clk);
+    end
     if (gen != reset_gen) return;
     last_abs = cap_count - 1;
-    if (a0 <= last_abs - CAP_N + (300 / cap_period) + 1 || my_number == fft_force_skip) begin
+    // The main-symbol model keeps the FFT's own margin of 10 writes
+    if (a0 <= last_abs - CAP_N + (fft_main ? 10 : (300 / cap_period) + 1) ||
+        my_number == fft_force_skip) begin
       fft_skips++;
       if (debug) $display("%0d: fft skip a0 %0d last %0d", cycle, a0, last_abs);
       fft_ssb_skip = 1'b1;
@@ -434,7 +469,7 @@ module tb_ssb_detect;
     if (debug) $display("%0d: fft start a0 %0d last %0d", cycle, a0, last_abs);
     // Transform time, then the words of antenna 0 and 1 with random gaps;
     // the words are kept for the PBCH checks
-    repeat (rng.range(200, 600)) @(negedge clk);
+    repeat (fft_main ? FFT_JOB_ENGINE : rng.range(200, 600)) @(negedge clk);
     if (gen != reset_gen) return;
     for (int a = 0; a < 2; a++) begin
       peak = 0.0;
@@ -1699,6 +1734,56 @@ module tb_ssb_detect;
     end
   end
 
+  // Main symbols: the windows that symbol timing sends the FFT for the job
+  // slots' needed symbols, one sample per pair, on the carrier's grid
+  task automatic plan_windows();
+    win_start.delete();
+    win_next = 0;
+    win_open = 1'b0;
+    foreach (main_need[slot]) begin
+      longint t = (grid_first + longint'(slot) * slot_entries) * cap_rate;
+      for (int l = 0; l < 14; l++) begin
+        int cp = carrier30 ? ((l == 0) ? 88 : 72) : ((l % 7 == 0) ? 160 : 144);
+        if ((main_need[slot] >> l) & 1) win_start.push_back(t + cp - win_advance);
+        t += cp + (carrier30 ? 1024 : 2048);
+      end
+    end
+    if (win_start.size() != 0 && cap_period % cap_rate != 0)
+      $fatal(1, "TEST FAILED: main windows need a capture period of whole pairs");
+    pair_period = cap_period / cap_rate;
+  endtask
+
+  // Send a window's sample as its pair arrives, and time the two transforms
+  // of log2(N) (N/2 + 7) cycles each that follow its last sample
+  always @(negedge clk) begin
+    sym_win_valid = 1'b0;
+    if (cap_run && win_next < win_start.size() && cap_tick % pair_period == pair_period - 1) begin
+      int n;
+      longint pair;
+      longint first;
+      n = carrier30 ? 1024 : 2048;
+      pair = cap_count * cap_rate + cap_tick / pair_period;
+      first = win_start[win_next];
+      if (pair >= first && pair < first + n) begin
+        sym_win_valid = 1'b1;
+        sym_win_first = (pair == first);
+        sym_win_last = (pair == first + n - 1);
+        sym_win_mu = carrier30;
+        win_open = (pair != first + n - 1);
+        win_left = int'(first + n - 1 - pair);
+        if (debug && (pair == first || pair == first + n - 1))
+          $display("%0d: main window %0d pair %0d %s", cycle, win_next, pair,
+                   (pair == first) ? "first" : "last");
+        if (pair == first + n - 1) begin
+          win_next++;
+          win_done_cycle = cycle + 2 * (carrier30 ? 10 : 11) * (n / 2 + 7) + 16;
+        end
+      end else if (pair >= first + n) begin
+        win_next++;
+      end
+    end
+  end
+
   // Records
   typedef struct {
     int cidx;
@@ -1832,16 +1917,17 @@ module tb_ssb_detect;
     job_pbch.delete();
     job_tag.delete();
     job_ctx.delete();
+    main_need.delete();
 
     // Grid: the first slot boundary a little after now, frame 4 slot 0
-    slot_entries = 30720 / cap_rate;
-    slots_per_frame = 10;
-    half_entries = 5 * slot_entries;
+    slot_entries = (carrier30 ? 15360 : 30720) / cap_rate;
+    slots_per_frame = carrier30 ? 20 : 10;
+    half_entries = 153600 / cap_rate;
     grid_first = cap_count + 400;
     grid_frame0 = 4;
     grid_count = 0;
     off_entries = pss_offset(serv_index) / cap_rate;
-    slot_q = pss_offset(serv_index) / 30720;
+    slot_q = pss_offset(serv_index) / (carrier30 ? 15360 : 30720);
 
     // Cells: serving plus neighbours at offsets of whole entries
     nid_serv = rng.range(0, 1007);
@@ -1878,12 +1964,14 @@ module tb_ssb_detect;
         add_ssb(cl, first, sig_re, sig_im);
       end
       if ((pbch_mask >> o) & 1) begin
-        int slot_count = o * 5 + slot_q;
+        int slot_count = o * slots_per_frame / 2 + slot_q;
         job_pbch[slot_count] = 1'b1;
         job_tag[slot_count] = 16 + o;
         job_ctx[slot_count] = o % 2;
+        if (main_mask >= 0) main_need[slot_count] = main_mask;
       end
     end
+    plan_windows();
     // A PBCH job in a slot without an occasion ends without a packet
     job_pbch[2] = 1'b1;
     job_tag[2] = 200;
@@ -1904,6 +1992,7 @@ module tb_ssb_detect;
     end
     ctl_ssb_share = 4'(share);
     ctl_serv_en = 1'b1;
+    sym_mu = carrier30;
     grid_on = 1'b1;
     // The run has a fixed length; missing results show up in the checks.
     // The control stream is held low from the slot before a held occasion's
@@ -1922,6 +2011,8 @@ module tb_ssb_detect;
     repeat (20000) @(negedge clk);
     grid_on = 1'b0;
     ctl_serv_en = 1'b0;
+    win_start.delete();
+    win_next = 0;
   endtask
 
   // RSRP and SINR against the bounds of the Interface specification, section
@@ -1958,7 +2049,9 @@ module tb_ssb_detect;
     real sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (snr_db / 10.0));
     int pk = 0;
     int seen[5];
+    real serv_sinr[NOCC_MAX];
     for (int c = 0; c < 5; c++) seen[c] = 0;
+    for (int o = 0; o < NOCC_MAX; o++) serv_sinr[o] = 1.0e9;
     foreach (meas_log[i]) begin
       meas_rec_t m = meas_log[i];
       int o = -1;
@@ -1974,12 +2067,20 @@ module tb_ssb_detect;
         real interf = 256.0 * sigma * sigma * CAP_GAIN * CAP_GAIN;
         real sinr_true;
         real err = 10.0 * $log10((m.rsrp + 1.0) / rsrp_true);
-        real rsrp_tol = (m.cidx == 0 && strict) ? 1.0 : 3.0;
-        real sinr_tol = (m.cidx == 0 && strict) ? 1.6 : 2.5;
+        real rsrp_tol;
+        real sinr_tol;
         // The other cells' SSBs overlap in time and count as interference
         for (int c = 0; c <= nnbr; c++) if (c != m.cidx) interf += true_rsrp_reg(occ_cell[o][c]);
         sinr_true = rsrp_true / interf;
         seen[m.cidx]++;
+        // The tight tolerances hold for a serving cell above the others; a
+        // faded one gets those of the neighbours
+        if (m.cidx == 0) serv_sinr[o] = sinr_true;
+        rsrp_tol = (m.cidx == 0 && strict && sinr_true >= 1.0) ? 1.0 : 3.0;
+        sinr_tol = (m.cidx == 0 && strict && sinr_true >= 1.0) ? 1.6 : 2.5;
+        if (debug)
+          $display("occasion %0d cell %0d: RSRP %.0f, true %.0f, SINR %.2f, true %.2f", o, m.cidx,
+                   m.rsrp, rsrp_true, m.sinr, sinr_true);
         if (spec_bounds) begin
           check_meas_bound(o, m.cidx, rsrp_true, interf, m.rsrp, m.sinr);
           continue;
@@ -2015,7 +2116,13 @@ module tb_ssb_detect;
       if (!strict) continue;
       if ($cos(trk_log[i].phase - dphi) < 0.97)
         fail($sformatf("occasion %0d tracking phase %.3f, expected %.3f", o, trk_log[i].phase, dphi));
-      if ($cos(trk_log[i].slope - slope_exp) < 0.97)
+      // The slope sums the PSS channel too, over which a neighbour with the
+      // same N_ID2 looks like channel at its own delay, so it is checked only
+      // while the serving cell is above the others
+      if (serv_sinr[o] < 1.0)
+        $display("occasion %0d: serving cell %.1f dB below the others, tracking slope %.3f not checked",
+                 o, -10.0 * $log10(serv_sinr[o]), trk_log[i].slope);
+      else if ($cos(trk_log[i].slope - slope_exp) < 0.97)
         fail($sformatf("occasion %0d tracking slope %.3f, expected %.3f", o, trk_log[i].slope, slope_exp));
       checks++;
     end
@@ -2302,6 +2409,19 @@ module tb_ssb_detect;
     sym_slot = 5'd0;
     sym_slot_time = 32'd0;
     sym_mu = 1'b0;
+    sym_win_valid = 1'b0;
+    sym_win_first = 1'b0;
+    sym_win_last = 1'b0;
+    sym_win_mu = 1'b0;
+    carrier30 = 1'b0;
+    fft_main = 1'b0;
+    main_mask = -1;
+    win_advance = 0;
+    pair_period = 1;
+    win_next = 0;
+    win_open = 1'b0;
+    win_left = 0;
+    win_done_cycle = 0;
     usr_req_cinit[30:0] = 31'd0;
     usr_req_start[16:0] = 17'd0;
     usr_req_words[6:0] = 7'd1;
@@ -2603,25 +2723,38 @@ module tb_ssb_detect;
   // One neighbour at each of the offsets below, one occasion run per offset,
   // with a PBCH job in every occasion's slot unless IDLE is given. With
   // FFT_MIN near 15,000 cycles the FFT model takes one SSB symbol per 16,440
-  // cycles, the rate of a loaded FFT. The serving cell must be measured with
-  // its three PBCH packets on every occasion of a run without SSB_SHARE; the
-  // neighbour is measured or reported skipped, and measured on every
-  // occasion when NBR_ALL is given or SSB_SHARE is set.
+  // cycles, the rate of a loaded FFT, and the jobs send the FFT every symbol.
+  // With MAIN the jobs send the FFT the symbols of that mask instead, and
+  // the FFT model starts an SSB symbol only where they leave room for it.
+  // The serving cell must be measured with its three PBCH packets on every
+  // occasion of a run without SSB_SHARE; the neighbour is measured or
+  // reported skipped, and measured on every occasion when NBR_ALL is given
+  // or SSB_SHARE is set.
   task automatic order_load_run();
     int offsets[6] = '{936, 800, 1024, -600, 200, -1024};
     int nocc;
     int share;
     int pattern;
+    int index;
     int pbch_mask;
     bit idle;
     bit nbr_all;
+    string model;
     nocc = (trials > NOCC_MAX) ? NOCC_MAX : trials;
     if (!$value$plusargs("SHARE=%d", share)) share = 0;
     if (!$value$plusargs("CASE=%d", pattern)) pattern = 1;
+    if (!$value$plusargs("INDEX=%d", index)) index = 1;
     idle = $test$plusargs("IDLE");
     nbr_all = $test$plusargs("NBR_ALL") || (share > 0);
     pbch_mask = idle ? 0 : (1 << nocc) - 1;
+    carrier30 = $test$plusargs("CARRIER30");
+    fft_main = $value$plusargs("MAIN=%h", main_mask);
+    if (!fft_main) main_mask = idle ? -1 : 16'h3FFF;
+    win_advance = fft_main ? rng.range(0, 64) : 0;
+    model = fft_main ? "main-symbol" : "random-delay";
     setup($test$plusargs("MU30"), pattern, 0);
+    $display("order_load: %0d kHz carrier, %0d kHz SSB case %0d index %0d, job symbols %0h, window advance %0d, %s FFT model",
+             carrier30 ? 30 : 15, ctl_ssb_mu ? 30 : 15, pattern, index, main_mask, win_advance, model);
     foreach (offsets[r]) begin
       int serv_ok;
       int serv_skips;
@@ -2632,7 +2765,7 @@ module tb_ssb_detect;
       force_nbr_off = offsets[r];
       fft_requests = 0;
       fft_skips = 0;
-      connected_run(nocc, 1, share, pbch_mask, 20.0, 1, -12.0, 0);
+      connected_run(nocc, 1, share, pbch_mask, 20.0, index, -12.0, 0);
       force_nbr_off = 32'h7FFF_FFFF;
 
       // Check values, times, tracking and PBCH contents against the truth,
@@ -2656,8 +2789,9 @@ module tb_ssb_detect;
           else if (matched) nbr_ok++;
         end
       end
-      $display("order_load: offset %0d, serving %0d measured %0d skipped, neighbour %0d measured %0d skipped, %0d FFT requests %0d skipped by the FFT",
-               offsets[r], serv_ok, serv_skips, nbr_ok, nbr_skips, fft_requests, fft_skips);
+      $display("order_load: offset %0d, serving N_ID %0d %0d measured %0d skipped, neighbour N_ID %0d %0d measured %0d skipped, %0d FFT requests %0d skipped by the FFT",
+               offsets[r], ctl_serv_nid, serv_ok, serv_skips, ctl_nbr_nid[9:0], nbr_ok, nbr_skips,
+               fft_requests, fft_skips);
       if (share == 0 && (serv_ok != nocc || serv_skips != 0))
         fail($sformatf("offset %0d: serving cell measured %0d of %0d occasions, skipped %0d",
                        offsets[r], serv_ok, nocc, serv_skips));
