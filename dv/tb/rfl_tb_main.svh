@@ -169,6 +169,26 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     end
     "ssb_pss_overlap": test = rfl_test_ssb_pss_overlap::new(env, name, 0);
     "ssb_pss_overlap_flat": test = rfl_test_ssb_pss_overlap::new(env, name, 1);
+    "ssb_fill_pbch30": begin
+      rfl_test_ssb_fill t = new(env, name, 0);
+      test = t;
+    end
+    "ssb_fill_pdcch30": begin
+      rfl_test_ssb_fill t = new(env, name, 1);
+      test = t;
+    end
+    "ssb_fill_30k_on_15k": begin
+      rfl_test_ssb_fill t = new(env, name, 2);
+      test = t;
+    end
+    "ssb_fill_prev_slot": begin
+      rfl_test_ssb_fill t = new(env, name, 3);
+      test = t;
+    end
+    "ssb_fill_walk": begin
+      rfl_test_ssb_fill t = new(env, name, 4);
+      test = t;
+    end
 
     // Tracking and the carrier phase
     "trk_carrier_30k": begin

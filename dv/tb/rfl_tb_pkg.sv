@@ -27,6 +27,7 @@ package rfl_tb_pkg;
   `include "rfl_tests_ssb.svh"
   `include "rfl_tests_ssb_order.svh"
   `include "rfl_tests_ssb_quant.svh"
+  `include "rfl_tests_ssb_fill.svh"
   `include "rfl_tests_tracking.svh"
   `include "rfl_tests_pdcch.svh"
   `include "rfl_tests_events.svh"

@@ -987,7 +987,7 @@ class rfl_test_connected extends rfl_test_ssb;
     env.tx.grid_ssb = 0;
   endfunction
 
-  task program_connected(int parity);
+  virtual task program_connected(int parity);
     bit [31:0] serv = 0;
     serv[9:0] = serving.cell_id[9:0];
     serv[18:16] = index[2:0];
@@ -1195,6 +1195,18 @@ class rfl_test_connected extends rfl_test_ssb;
     if (mode == CpGap) program_offsets((o + 1) % 2);
     check_meas(o);
     if (o >= 1 && tag_of.exists(o)) check_pbch(o, 8'(tag_of[o]));
+  endtask
+
+  // A job without JOB_FLAGS.PBCH, or whose slot holds no occasion, sends no
+  // PBCH packet
+  task expect_no_pbch(int o, bit [7:0] tag, string why = "without JOB_FLAGS.PBCH");
+    rfl_cs_packet list[$];
+    env.ctrl_sink.find(CS_KIND_PBCH, tag, list);
+    if (list.size() != 0)
+      rfl_log::error($sformatf("occasion %0d: %0d PBCH packets of tag %0d %s", o, list.size(),
+                               tag, why));
+    else rfl_log::info($sformatf("occasion %0d: no PBCH packet of tag %0d, as the job asks", o,
+                                 tag));
   endtask
 
   // Other cells' power on a cell's SSS REs in its own SSS window, the

@@ -254,14 +254,4 @@ class rfl_test_ssb_order extends rfl_test_connected;
                                  t_word, truth_time));
     end
   endtask
-
-  // A job without JOB_FLAGS.PBCH sends no PBCH packet
-  task expect_no_pbch(int o, bit [7:0] tag);
-    rfl_cs_packet list[$];
-    env.ctrl_sink.find(CS_KIND_PBCH, tag, list);
-    if (list.size() != 0)
-      rfl_log::error($sformatf("occasion %0d: %0d PBCH packets of tag %0d without JOB_FLAGS.PBCH",
-                               o, list.size(), tag));
-    else rfl_log::info($sformatf("occasion %0d: no PBCH packet, as the job asks", o));
-  endtask
 endclass
