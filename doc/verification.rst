@@ -803,6 +803,52 @@ Tests
        so the RBs on both sides of the SSB's band carry 30 kHz PDSCH at the
        SSB's level. The same checks.
      - SSB next to the carrier's own PDSCH at one spacing
+   * - ``ssb_fill_pbch30``, ``ssb_fill_pdcch30``
+     - Connected mode with SSB_SHARE 0 on a 30 kHz 51 RB carrier without
+       other content, a 30 kHz SSB (case B, index 3, SSB subcarrier 0 at
+       RB 2) with PERIOD 10 ms and HF 1, and four neighbours 6 to 12 dB
+       below the serving cell, their PSS at -1004, 144, -877 and -956
+       pairs on the first occasion and at 512, -1024, 1024 and -64 on the
+       second. The job in each occasion's slot has no PDSCH part and either
+       JOB_FLAGS.PBCH alone or, in the second line, PDCCH on CORESET 0 in
+       symbols 0 and 1 (RBs 28 to 50), so the FFT has no main symbol
+       during the occasion. On both occasions the serving cell and every
+       neighbour post one result each with SKIPPED clear, VALID,
+       MEASc_TIME exact and RSRP and SINR within their bounds, and
+       SSB_SKIPPED stays clear. The PBCH job's three packets are within
+       their bounds. The PDCCH job sends no PBCH packet, and its PDCCH
+       packets are within their bounds.
+     - Neighbour fill beside a job without main symbols
+   * - ``ssb_fill_30k_on_15k``
+     - The same checks on a 15 kHz 106 RB carrier with a 30 kHz SSB (case
+       C, index 1, on RBs 4 to 43) every 5 ms, the neighbours at -1024,
+       1024, -515 and 333 pairs, then at 1024, -1024, 600 and -90, and a
+       PBCH-only job in the slot of each of two occasions.
+     - Neighbour fill, 30 kHz SSB on a 15 kHz carrier
+   * - ``ssb_fill_prev_slot``
+     - The same checks on a 30 kHz carrier with a 30 kHz SSB (case B,
+       index 1, in slot 0 of its half frame) every 5 ms. The only job of
+       each occasion lies in the slot before it, in the previous half
+       frame: a PBCH-only job on the first occasion and a PDCCH-only job on
+       the second. Neither sends a PBCH packet, because their slots hold no
+       occasion.
+     - Neighbour fill after a job in the slot before
+   * - ``ssb_fill_walk``
+     - The same checks over three occasions with a random carrier
+       numerology and width, SSB case (A, B or C), L, index and position,
+       PERIOD 5 or 10 ms with HF, one to four enabled neighbours 4 to 12 dB
+       down, and per occasion their offsets over the whole range (each end
+       drawn one time in eight) and the job in the occasion's slot and in
+       the slot before (none, PBCH only, or PDCCH only in symbols 0 and 1).
+       A CORESET in the occasion's slot is drawn only where every
+       neighbour's SSB starts a whole symbol after CORESET symbol 1 ends,
+       so that the FFT has no main symbol left during the occasion. A
+       neighbour whose NBRj_CELL.EN is clear must post no result. Seed
+       159 draws a 15 kHz 87 RB carrier, a 30 kHz SSB (case B, index 3)
+       and three neighbours, with PDCCH-only jobs in the slots of two
+       occasions and a PBCH-only job in the slot before the third.
+       ``+NO_JOBS`` runs any ``ssb_fill_*`` line without its jobs.
+     - Neighbour fill over random occasions
    * - ``ssb_weak15``, ``ssb_weak30``
      - Connected mode with the serving cell alone, a 15 kHz SSB (case A) on
        a 15 kHz 52 RB carrier or a 30 kHz SSB (case C) on a 30 kHz 51 RB
