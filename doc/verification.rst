@@ -1435,6 +1435,14 @@ path that the first-order term ``G dH x`` leaves out.
      - One RE of 9 packets outside the ``y`` bound, at subcarrier 230 of
        symbol 1 (error 1,193 against a bound of 1,191). Another seed
        passes.
+   * - ``ssb_fill_30k_on_15k``
+     - Every PBCH RE equalized to the model's QPSK point where the model's
+       value lies more than 0.25 from a decision boundary, with four
+       neighbours 6 to 12 dB below the serving cell.
+     - One RE of occasion 2, symbol 1, equalizes to another point while
+       every ``y`` and ``h`` is within its bound. The serving cell's model
+       SS-SINR is -0.9 dB there. Every neighbour is measured within its
+       bounds.
    * - ``ssb_neighbours``, ``ssb_cp_gap``
      - SS-RSRP and SS-SINR of every measured neighbour within the result
        bounds around the model's ``S`` and ``N``, with the other cells'
