@@ -1138,8 +1138,10 @@ skipped. With SHARE not 0, every enabled neighbour is measured at least once
 in any ``4 SHARE`` consecutive occasions, and the serving cell is skipped only
 on an occasion that gives a neighbour priority.
 
-The FFT takes SSB symbols between its main symbols: up to two per data symbol
-at 15 kHz, one at 30 kHz, and as many as needed in a slot without a job.
+The FFT takes SSB symbols between the main symbols it transforms during the
+occasion: up to two per data symbol at 15 kHz, one at 30 kHz, and as many as
+needed while it transforms none. A job without a PDSCH part and without a
+CORESET, such as one for PBCH alone, gives the FFT no main symbol.
 
 PBCH output
 ~~~~~~~~~~~

@@ -263,7 +263,10 @@ At most one word per cycle arrives.
 SSB detection uses sequence generator user 1 (``ssb_seq_*``) for the PBCH
 DMRS. It reads the job of the current slot from ``ctl_slot_job``,
 ``ctl_slot_ctx`` and the context descriptors, and the grid from
-``sym_slot_start``, ``sym_frame``, ``sym_slot`` and ``sym_slot_time``. Its
+``sym_slot_start``, ``sym_frame``, ``sym_slot`` and ``sym_slot_time``. It
+also follows the FFT's main symbols on ``sym_win_valid``, ``sym_win_first``,
+``sym_win_last`` and ``sym_win_mu``, the windows that symbol timing sends the
+FFT. Its
 results go to control as packed buses (``ssb_res_*`` per peak entry,
 ``ssb_meas_*`` per cell) with the event strobes ``ssb_search_done``,
 ``ssb_meas_post``, ``ssb_skipped`` and ``ssb_pbch_drop``. For tracking it

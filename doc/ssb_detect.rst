@@ -103,6 +103,11 @@ Ports
        ``sym_mu``
      - 1, 10, 5, 32, 1
      - Grid
+   * - ``sym_win_valid``, ``sym_win_first``, ``sym_win_last``,
+       ``sym_win_mu``
+     - 1, 1, 1, 1
+     - Main windows as symbol timing sends them to the FFT, for the room
+       left for neighbour symbols
    * - ``ssb_fft_req_*``, ``fft_ssb_req_ready``
      - 1, 10, 16, 16
      - SSB request: position, rotation and start phase
@@ -579,12 +584,34 @@ the loaded FFT has to wait a whole data symbol for its next job. The delay
 does not grow along the serving cell's symbols, because no fill is taken
 while a serving symbol is captured and waiting. With a 30 kHz SSB
 the loaded FFT's one job per 1,096 pairs is exactly what the serving cell's
-four symbols need, and any neighbour symbol taken before its symbol 3 can
-push that symbol out of the buffer. There are no fills, then, on an occasion
-whose slot or the slot before has a job (the scheduler samples the job flag
-with the PBCH job), and in such slots a neighbour within the offset range is
-measured only on occasions that give it priority. Without a job in either
-slot the FFT is idle, and a fill delays the serving symbol by the job alone.
+four symbols need, and a neighbour symbol that waits behind a main symbol can
+push a serving symbol out of the buffer. A fill is then taken only when the
+FFT can run it at once and still start the serving symbol's job before a
+main symbol needs the engine, which holds when
+
+* no main transform is in flight, and
+* the main window in collection, if there is one, ends at least 768 pairs
+  after the serving symbol is captured.
+
+The 768 pairs cover the fill's job (about 212 pairs at 15 cycles per pair),
+which delays the serving symbol's job, and the 393 samples that the FFT wants
+left in a window before it starts that job, with about 160 pairs to spare. A window that ends
+with the serving symbol therefore stops the fills, and one that ends a 15 kHz
+symbol later (1,096 pairs less the window advance) does not.
+
+The scheduler follows the main symbols on the windows that symbol timing
+sends the FFT, which are exactly the symbols that some job needs. It counts
+the samples that the window in collection still needs, and from each
+window's last sample it times the window's two transforms,
+``log2(N) (N/2 + 7)`` cycles each, plus 512 cycles for their start. A job for
+PBCH alone and the previous slot's job therefore leave the fills open, and a
+PDSCH or CORESET that ends before the SSB closes them only until its last
+transform ends. A job whose symbols cover the serving cell's closes them
+throughout, so that a neighbour within the offset range is then measured only
+on occasions that give it priority. The rule is conservative. A fill is not
+taken while a main transform runs, even where the serving symbol would have
+to wait for that transform anyway, nor where it would delay the serving
+symbol by one main symbol and still leave that symbol in the capture buffer.
 On a share occasion there are no fills until the share neighbour is measured
 or skipped.
 
@@ -838,10 +865,21 @@ not in the real-valued model.
    * - ``order_load``
      - One neighbour at +936, +800, +1024, -600, +200 and -1024 pairs from
        the serving cell, three occasions each, with an FFT model that takes
-       one SSB symbol per about 16,400 cycles (``+IDLE`` without that load,
-       ``+SHARE`` with a share). The serving cell measured with its three
+       one SSB symbol per about 16,400 cycles and jobs that send the FFT
+       every symbol (``+IDLE`` without jobs, ``+SHARE`` with a share). With
+       ``+MAIN`` the jobs send the FFT the symbols of that mask (0 for PBCH
+       alone, 3 for a CORESET in symbols 0 and 1), with a random window
+       advance, and the FFT model starts an SSB symbol only where the FFT's
+       schedule allows it, with its margin of 10 writes. ``+CARRIER30``
+       puts the grid at 30 kHz. The serving cell measured with its three
        PBCH packets on every occasion, the neighbour measured or reported
-       skipped, a share neighbour measured on every occasion
+       skipped, and measured on every occasion with ``+NBR_ALL`` or a share.
+       The serving cell's RSRP within 1 dB, its SINR within a factor of 1.6
+       and its tracking slope are checked while the cell is above the
+       others. On an occasion where it has faded below them, the
+       neighbours' tolerances (3 dB and 2.5) apply and the slope is printed
+       unchecked, because a neighbour with the same N_ID2 adds a PSS that
+       the slope takes for channel
    * - ``pbch_nvar``
      - The noise sum of each PBCH symbol forced at its last word to ties
        with even and odd floors, fractions either side of one half, zero and
@@ -855,9 +893,10 @@ not in the real-valued model.
 The checkers ``rfl_ssb_detect_checker`` and ``rfl_buffers_cstream_checker``
 assert one outstanding SSB request, held requests and items, no words without
 a request, quiet outputs after a soft reset starts, one user per port of the
-working store, and for the stage held beats, abort beats with TLAST and zero
-data, one ready source, no ready or final report in reset and no queue
-overflow.
+working store, main windows that never overlap, no fill with a 30 kHz SSB
+while a main transform is in flight, and for the stage held beats, abort
+beats with TLAST and zero data, one ready source, no ready or final report in
+reset and no queue overflow.
 
 Results
 -------
@@ -902,7 +941,10 @@ keeping it, so the unit is 23 bits smaller than before (24,105 bits). The
 coarse synthesis step of ``make synth`` counts 636,657 bits for the whole
 design. The second take of the SSS symbol adds 18 flip-flops (the rounded
 rotation, its flag and the sequencer's bit), counted from the RTL, and
-``make synth`` has not been run since.
+``make synth`` has not been run since. The room for neighbour symbols adds 26
+flip-flops net (the window's sample count, the transform timer and the room
+flag, less the previous slot's job flag and the two load flags that they
+replace), also counted from the RTL.
 
 The testbench draws the FFT model's delay for every request from the
 generator that also draws the trials, so the second take's request changes

@@ -250,11 +250,14 @@ the value its entry states.
   and the final SS-RSRP and SS-SINR fields, which are floored within the
   one LSB that the result bounds allow. Found by reading the RTL, not by a
   test.
-- With a 30 kHz SSB, SSB_SHARE 0 and a job in the occasion's slot or the
-  slot before, a neighbour within 1024 input pairs of the serving cell is
-  always reported skipped, because the loaded FFT takes exactly the SSB
-  symbols that the serving cell needs (`ssb_order_walk`). The specification
-  allows this, and SSB_SHARE gives neighbours occasions of their own.
+- With a 30 kHz SSB and SSB_SHARE 0, a neighbour's symbol is taken before
+  the serving cell's symbol 3 only while the FFT has room for it among its
+  main symbols. When the occasion's job has the FFT transform every symbol
+  (PDCCH and PDSCH in `ssb_order_walk`), a neighbour within 1024 input pairs
+  of the serving cell is therefore always reported skipped, because the
+  loaded FFT takes exactly the SSB symbols that the serving cell needs. The
+  specification allows this, and SSB_SHARE gives neighbours occasions of
+  their own.
 - `ssb_order_walk` with seed 203 (not a list line) measures the serving
   cell on every occasion, but 2 and 1 REs of two symbol 3 PBCH packets
   equalize to another QPSK point than the model's while every y and h is
