@@ -593,9 +593,9 @@ main symbol needs the engine, which holds when
 * the main window in collection, if there is one, ends at least 768 pairs
   after the serving symbol is captured.
 
-The 768 pairs cover the fill's job (about 212 pairs), which delays the
-serving symbol's job, and the 393 samples that the FFT wants left in a window
-before it starts that job, with about 160 pairs to spare. A window that ends
+The 768 pairs cover the fill's job (about 212 pairs at 15 cycles per pair),
+which delays the serving symbol's job, and the 393 samples that the FFT wants
+left in a window before it starts that job, with about 160 pairs to spare. A window that ends
 with the serving symbol therefore stops the fills, and one that ends a 15 kHz
 symbol later (1,096 pairs less the window advance) does not.
 
