@@ -261,7 +261,10 @@ the value its entry states.
 - `ssb_order_walk` with seed 203 (not a list line) measures the serving
   cell on every occasion, but 2 and 1 REs of two symbol 3 PBCH packets
   equalize to another QPSK point than the model's while every y and h is
-  within its bounds. The cause is not known.
+  within its bounds. `ssb_fill_30k_on_15k` (a 30 kHz SSB on a 15 kHz
+  carrier with four neighbours, serving cell at -0.9 dB SS-SINR) shows the
+  same with one RE of a symbol 1 packet, on the previous release's RTL as
+  well. The cause is not known.
 - No register tells whether a search's frequency offset was refined from
   the PBCH DMRS. With the FFT fully loaded by data symbols a 15 kHz SSB's
   symbol 1 is lost before its second request, the peak is detected from
