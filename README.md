@@ -272,6 +272,12 @@ the value its entry states.
   off, against the refined bound of 57 Hz).
 - At -11 dB SS-SINR the SS-RSRP lower bound is below zero, so a zero
   result passes.
+- The top-level testbench holds the SSB results to the result bounds with
+  the capture buffer's rounding noise of 768 alone in N, not the
+  specification's Q of 1,100 and more and its term of S / 5,000. Its SS-RSRP,
+  FFO and PBCH bounds are therefore narrower than the specification's, but
+  its SS-SINR bound lies higher, with a looser upper end, so an SS-SINR that
+  reads too high by up to that difference would pass.
 - With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
   takes one SSB symbol per data symbol, which is too few for a neighbour
   and the serving cell together: in `ssb_cp_gap` the serving cell is
