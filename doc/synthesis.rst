@@ -300,10 +300,10 @@ Measured results
 
 The figures below come from two full runs of ``make synth``, both with
 each unit kept as a module: one on this release and one on the previous
-release, which differs from it in SSB detection and the PSS search (the
-connected-mode order of the cells, rounding half to even from the mixer to
-the PBCH output, the reference exponent of a candidate's SSS and its second
-take at the refined offset) and in three restored resets.
+release, which differs from it in SSB detection alone: the room for a
+neighbour's symbol is taken from the main windows that symbol timing sends
+the FFT and a timer of their transforms, instead of from the slot's job
+flag.
 
 .. list-table::
    :header-rows: 1
@@ -313,26 +313,26 @@ take at the refined offset) and in three restored resets.
      - This release
      - Previous release
    * - Storage (coarse synthesis), target at most 640,000 bits
+     - 638,953 bits
      - 638,927 bits
-     - 638,836 bits
    * - Of which in memories
      - 606,963 bits
      - 606,963 bits
    * - Of which flip-flops
+     - 31,990 bits
      - 31,964 bits
-     - 31,873 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
    * - Cells after flow synthesis
+     - 492,304, of which 117 macros and 59,209 flip-flops
      - 492,211, of which 117 macros and 59,183 flip-flops
-     - 489,195, of which 117 macros and 59,050 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
+     - +291.6 ps (ports), no failing endpoint of 62,780
      - +285.4 ps (``u_ssb_detect``), no failing endpoint of 62,754
-     - +159.1 ps (``u_ssb_detect``), no failing endpoint of 62,621
    * - Wall time of ``make synth``
+     - 43 min 14 s beside a running ``make check``
      - 27 min 15 s beside a running ``make check``
-     - 20 min 25 s
 
 .. list-table:: Worst setup slack by unit before placement
    :header-rows: 1
@@ -345,41 +345,41 @@ take at the refined offset) and in three restored resets.
      - Worst ps, this release
      - Worst ps, previous release
    * - ``u_ssb_detect``
-     - 86,668
-     - 8,126
+     - 86,906
+     - 8,152
      - 0
+     - 332.8
      - 285.4
-     - 159.1
    * - ports
      - -
      - 192
      - 0
      - 291.6
-     - 265.0
+     - 291.6
    * - ``u_equalizer``
      - 60,328
      - 6,638
      - 0
      - 370.1
-     - 343.8
+     - 370.1
    * - ``u_ingress``
      - 29,120
      - 3,105
      - 0
      - 431.6
-     - 387.6
+     - 431.6
    * - ``u_tracking``
-     - 21,166
+     - 21,116
      - 2,656
      - 0
+     - 626.5
      - 599.8
-     - 697.7
    * - ``u_control``
      - 25,851
      - 4,155
      - 0
      - 600.8
-     - 667.5
+     - 600.8
    * - ``u_chest``
      - 88,299
      - 8,719
@@ -387,17 +387,17 @@ take at the refined offset) and in three restored resets.
      - 619.7
      - 619.7
    * - ``u_fft``
-     - 16,329
+     - 16,399
      - 2,572
      - 0
+     - 748.7
      - 737.5
-     - 825.8
    * - ``u_pss_search``
-     - 100,417
+     - 100,252
      - 16,324
      - 0
+     - 855.7
      - 846.1
-     - 776.2
    * - ``u_buffers``
      - 14,562
      - 2,997
@@ -409,7 +409,7 @@ take at the refined offset) and in three restored resets.
      - 155
      - 0
      - 961.5
-     - 961.7
+     - 961.5
    * - ``u_chest_pdcch``
      - 20,717
      - 2,883
@@ -420,8 +420,8 @@ take at the refined offset) and in three restored resets.
      - 2,235
      - 394
      - 0
+     - 1,179.8
      - 1,179.6
-     - 1,179.5
    * - ``u_symbol_timing``
      - 22,868
      - 3,838
@@ -429,13 +429,12 @@ take at the refined offset) and in three restored resets.
      - 1,232.9
      - 1,232.9
 
-The tightest path is in SSB detection, from the sequencer's cell number
-``job_cell`` into the slope accumulator ``stats_slope_re`` of
-``rfl_ssb_stats`` (+285.4 ps), through the shift and rounding that scale a
-candidate's SSS products. The previous release's worst path was also in SSB
-detection, from ``job_conn`` into the noise register of ``rfl_ssb_final``.
-The tightest port path runs from ``m_ctrl_tready`` to ``apb_pslverr``
-(+291.6 ps). Note that the slack of an unchanged unit moves by tens of
+The tightest path runs from ``m_ctrl_tready`` to ``apb_pslverr``
+(+291.6 ps), as on the previous release. The tightest path inside a unit is
+in SSB detection, from the sequencer's cell number ``job_cell`` into the
+slope accumulator ``stats_slope_re`` of ``rfl_ssb_stats`` (+332.8 ps),
+through the shift and rounding that scale a candidate's SSS products, the
+same path as on the previous release (+285.4 ps). Note that the slack of an unchanged unit moves by tens of
 picoseconds from one run to the next, because technology mapping sees the
 whole netlist.
 

@@ -136,19 +136,19 @@ which include the longest). The builds take 599 s less, and the tests about
 90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
 of 543 s).
 
-The whole check of this release took 5,247 CPU seconds (5,194 s user and
-53 s system) and 14 minutes 26 seconds of wall time with ``time bash
+The whole check of this release took 8,267 CPU seconds (8,143 s user and
+124 s system) and 34 minutes 16 seconds of wall time with ``time bash
 .ci/run`` from a clean clone with an empty ``HOME`` on an eight-core
-machine (Intel Xeon at 2.6 GHz), while ``make synth`` of the same tree ran
-beside it at low priority. The 123 top-level lines reported
-3,812 s of wall time between them and the unit lists 2,526 s
-(``ssb_detect`` 1,009 s, ``tracking`` 422 s, ``fft`` 366 s), with eight runs
-sharing the cores, so these are wall times rather than CPU seconds. The previous release's timed
-run took 11,610 CPU seconds and 36 minutes 41 seconds. Its ``cellsearch``
-lines took 191 to 237 s each of wall time and this run's 70 to 89 s, with
-the same model and the same eight runs at a time, so the difference lies
-mostly in the machine rather than in this release's changes, and the CPU
-seconds of a two-core machine can differ from these by as much.
+machine, while ``make synth`` of the same tree and three simulations outside
+the check ran beside it, so the machine carried up to 18 runnable processes
+on its eight cores. The 128 top-level lines reported 8,970 s of wall time
+between them, and the ``cellsearch`` lines 137 to 195 s each. The previous
+release's timed run, beside ``make synth`` alone on a similar machine, took
+5,247 CPU seconds and 14 minutes 26 seconds, with its ``cellsearch`` lines
+at 70 to 89 s. This release adds five top-level lines of about 90 s each and
+eight ``ssb_detect`` unit lines, far less than the difference, so most of it
+lies in the load, and the CPU seconds of a two-core machine can differ from
+these by as much.
 
 The first two measures were timed on single lines, each pair of runs side by
 side on the same loaded machine. The branch profile took ``cellsearch``

@@ -57,10 +57,13 @@ compiled twice: an instrumented build runs the two short lines of
 `dv/tb/train.txt`, and the final build uses their branch profile, which takes
 about a fifth off every top-level line. Most unit builds compile their test
 programs, which gcc takes minutes to optimize, at `-O0`. On this release
-`make check` took 5,247 CPU seconds (5,194 s user, 53 s system) and 14
-minutes 26 seconds from a clean clone with an empty `HOME` on an eight-core
-machine (`time bash .ci/run`), within the 9,000 CPU seconds that let a
-two-core machine finish in about 80 minutes. The breakdown is in
+`make check` took 8,267 CPU seconds (8,143 s user, 124 s system) and 34
+minutes 16 seconds from a clean clone with an empty `HOME` on an eight-core
+machine (`time bash .ci/run`), while `make synth` and three other
+simulations ran on the same machine. That is within the 9,000 CPU seconds
+that let a two-core machine finish in about 80 minutes, but with less margin
+than the previous release's 5,247 CPU seconds, which were measured beside
+`make synth` alone, so part of the rise is the load. The breakdown is in
 `doc/verification.rst`, section Running the whole check.
 
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
@@ -165,9 +168,9 @@ the review findings in `doc/design_review.rst`, the reference model in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Storage | at most 640,000 bits | 638,927 bits (606,963 in memories, 31,964 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
+| Storage | at most 640,000 bits | 638,953 bits (606,963 in memories, 31,990 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner, before placement | not negative | +285.4 ps, resets excluded, no failing endpoint of 62,754 (492,211 cells, 117 of them RAM macros), each unit kept as a module | `make synth` |
+| Setup slack at 460.8 MHz, slow corner, before placement | not negative | +291.6 ps, resets excluded, no failing endpoint of 62,780 (492,304 cells, 117 of them RAM macros), each unit kept as a module | `make synth` |
 | Setup and hold after routing at 460.8 MHz, WC and BC corners | not negative, no router DRC violation | routed: `rfl_seqgen` (+491.2 ps setup, +8.2 ps hold), `rfl_buffers_cstream` (+493.2 ps, +5.0 ps) and the equalizer's `rfl_eq_terms` (+678.0 ps, +22.1 ps), 0 DRC each; every other unit and sub-module stopped at an earlier stage (see the synthesis document, section Layout results) | `make pnr` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
@@ -180,7 +183,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
 | SSB path headroom | a full-scale ingress pair passes the mixer and half-band chain unsaturated, from the Interface specification, section SSB path arithmetic | largest part 5,115 and 5,166, worst error against the specified cascade 2.5 and 3.1 ingress units | `make test-pss_search` (`fullscale15_s3`, `fullscale30_s4`) |
 | DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
-| `make check` | at most 9,000 CPU seconds, build included | 5,247 CPU seconds, 14 min 26 s on eight cores | `time bash .ci/run` |
+| `make check` | at most 9,000 CPU seconds, build included | 8,267 CPU seconds, 34 min 16 s on eight cores shared with `make synth` | `time bash .ci/run` |
 
 `make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
 units. The table holds 56 rows: 42 are killed, 12 proved equivalent and 2
@@ -201,7 +204,7 @@ ends within 17 cycles (see the Formal proofs section of
 
 Timing after routing is known only for the three designs in the table. The
 place-and-route flow (`make pnr`) lays out one unit or sub-module at a time,
-because the whole top (492,211 cells after synthesis) does not fit the machine.
+because the whole top (492,304 cells after synthesis) does not fit the machine.
 
 
 ## Known issues
