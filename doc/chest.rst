@@ -692,8 +692,9 @@ Limitations
   exponent (one above it for CDM 1), which a despread sum of two full-scale
   REs needs. Its rounding error is at most ``2^exp`` for CDM 1 and half of
   that otherwise. For a symbol whose exponent is above zero this is at most
-  the FFT rounding step ``q`` of the specification, because the FFT then
-  keeps the symbol's peak at 256 LSBs or more.
+  1.07 times the FFT rounding step ``q`` of the specification, because the
+  FFT then keeps the symbol's peak at 256 LSBs or more and its error within
+  16 LSBs.
   When that peak sits low in its mantissa range, the pilot's rounding is as
   large as the FFT's own rounding of the two REs.
 * Rows that extrapolate beyond the last pilot of an edge RB pass every pilot

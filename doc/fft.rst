@@ -320,6 +320,10 @@ back. ``d`` is the position of the highest set bit of ``P`` minus 8, and -8 for
 ``P = 0``, so ``d`` runs from -8 to 2 and the scaled peak lies in [256, 512].
 Because a radix-2 stage grows a part by at most ``2 sqrt(2)``, no stored word
 ever exceeds 1,449 in magnitude, so there is no overflow and no saturation.
+The last stage's twiddle is 1, and for each part the larger of ``|a + b|``
+and ``|a - b|`` is at least the larger of ``|a|`` and ``|b|``, so the output's
+peak over all N bins is at least 256 LSBs of the exponent, unless the
+readout rounds a negative exponent to 0.
 A negative ``d`` is an exact left shift, so inputs a few LSB in size keep
 their precision through the transform.
 

@@ -487,14 +487,41 @@ that avoid the cancellation of large terms. Where ``nu'_l`` is not positive
 65535.
 
 Every value on the stream is held to these definitions within the bounds below,
-which cover the fixed-point datapath. ``g`` is the norm of the RE's row of
-the unbiased equalizer (``h^H / |h|^2`` for one layer, row ``l`` of ``G`` for
-two), and ``q`` is the FFT rounding step of the RE's symbol: the larger over
-both antennas of ``P_a / 256``, where ``P_a`` is the largest I or Q part, in
-FFT units, of the exact N-point transform of antenna ``a``'s window. The term
-``4 q g`` allows for the FFT's own output rounding (FFT, section Accuracy),
-which the equalizer divides by the channel gain. ``S`` is the model's SINR of
-the RE and layer, taken as at least 1/16 (one step of the SINR field).
+which cover the fixed-point datapath and, statistically, the FFT's error.
+``g`` is the norm of the RE's row of the unbiased equalizer (``h^H / |h|^2``
+for one layer, row ``l`` of ``G`` for two), and ``q`` is the FFT rounding
+step of the RE's symbol: the larger over both antennas of ``P_a / 256``,
+where ``P_a`` is the largest I or Q part, in FFT units, of the exact N-point
+transform of antenna ``a``'s window. ``S`` is the model's SINR of the RE and
+layer, taken as at least 1/16 (one step of the SINR field).
+
+The terms in ``q`` allow for the FFT's own error, which the equalizer divides
+by the channel gain (``4 q g``) and which the estimate carries over from the
+DMRS REs (the terms in ``C`` and ``u`` below). The FFT bounds its error on an
+I or Q part by 16 LSBs of its output (FFT, section Accuracy), which is
+``F = 2^(e+4)`` FFT units with ``e`` the larger block exponent of the symbol's
+two antennas. The FFT keeps the peak of its output at 256 LSBs or more
+unless it returns the symbol at exponent 0. With its error on the peak part
+within ``F``, one LSB is then at most ``1.07 q`` and ``F`` at most
+``256 q / 15``, and ``F`` is 16 at exponent 0. The FFT's error is
+noise-like, without bias or gain error, and on the parts that
+``make test-fft`` compares it reaches at most 2.4e-3 of the full scale,
+about 5 LSBs (FFT, section Verification). The bounds count it as ``4 q``
+per part of ``Y``, which is less than ``F`` wherever the symbol's peak is
+below about 1,024 LSBs of the FFT's output. Like the FFT's own bound, the
+terms in ``q`` are therefore statistical. Where the FFT's error exceeds
+them, a value lies outside its bound by no more than the following:
+
+* Each part of ``x`` takes the FFT's error on the RE's four parts of ``Y``
+  through weights whose norm is ``g``, which the FFT's bound allows up to
+  ``2 F g``. The term ``4 q g`` holds that error together with the
+  equalizer's own rounding of ``Y`` (Equalizer, section Accuracy), so a part
+  of ``x`` can lie outside by up to ``(2 F - 4 q) g`` plus that rounding.
+* The terms in ``C`` and ``u`` allow a pilot error of about ``q`` per part,
+  as described below. With the FFT's bound a pilot can be off by up to
+  ``sqrt(2) F`` from its DMRS REs and ``F / 16`` from its own rounding, less
+  than ``1.5 F`` per part (``F`` of its DMRS symbol), and those terms hold
+  with ``1.5 F`` in place of ``q``.
 
 With two layers the unbiasing divides the biased MMSE output, and with it any
 error of the block's estimates, by ``nu_l = S / (1 + S)``, so the constant term
@@ -502,15 +529,15 @@ of the bound on ``x`` grows by the same factor. The SINR bound allows ``nu_l``
 a relative error of ``0.1 / (1 + S)``, which the division passes on to ``x``
 as a relative error.
 
-The estimate carries rounding of its own. Each despread pilot holds the
-FFT's error on its two DMRS REs, and the block may round the stored pilot by
-up to ``q`` per part, so a pilot is off by about ``q`` per part, or 1.4 ``q``
-in amplitude. The residuals are formed from the stored pilots, so this pilot
-error is the rounding that enters the noise covariance. In a group with few
-residuals it does not average out and moves the noise estimate by up to
-about 1.4 ``q`` in amplitude, so the SINR bound scales the model's value by
-``(1 +- u)^-2`` with ``u = q g sqrt(2 S)``, the pilot error relative to the
-noise amplitude.
+The estimate carries rounding of its own. Each despread pilot holds the FFT's
+error on its two DMRS REs, and the block may round the stored pilot by up to
+one LSB of the FFT's output per part, about ``q``, so a pilot is off by about
+``q`` per part, or 1.4 ``q`` in amplitude. The residuals are formed from the
+stored pilots, so this pilot error is the rounding that enters the noise
+covariance. In a group with few residuals it does not average out and moves the
+noise estimate by up to about 1.4 ``q`` in amplitude, so the SINR bound scales
+the model's value by ``(1 +- u)^-2`` with ``u = q g sqrt(2 S)``, the pilot
+error relative to the noise amplitude.
 
 The coefficient row that forms ``H_ap(k)`` passes the pilot error on
 multiplied by up to ``C``, the sum of the magnitudes of the row's
@@ -749,7 +776,13 @@ above ``E0``, and it saturates only at ``E = 15``.
 
 The reference model applies the definitions above in real arithmetic to its
 own demodulated values. With ``q`` the FFT rounding step of the symbol (see
-`Equalization`_), the block is held to these bounds per RE:
+`Equalization`_), the values are held to the bounds below per RE. As in
+`Equalization`_, their terms in ``q`` count the FFT's error as ``4 q`` per
+part and are statistical. The FFT's bound per part is ``F = 2^(E0+3)`` here,
+which is at most ``2^(E+3)`` and at most the larger of 16 and ``256 q / 15``.
+With ``max(4 q, F)``, ``max(6 q, 1.5 F)`` and ``max(10 q, 2.5 F)`` in place of
+``4 q``, ``6 q`` and ``10 q``, the bounds hold on every RE of a symbol that
+the FFT transforms within its bound per part.
 
 .. list-table::
    :header-rows: 1

@@ -98,7 +98,7 @@ shift by ``2 s``, and stops at 15.
 
 The interpolated estimate in quarters, ``(4 - w) L'_lo + w L'_hi`` with
 ``w`` from 0 to 4, is multiplied by ``1/sqrt(2)`` as the sum
-``2^-1 + 2^-3 + 2^-4 + 2^-6 + 2^-8 + 2^-14 + 2^-16`` (within 10^-7 of the
+``2^-1 + 2^-3 + 2^-4 + 2^-6 + 2^-8 + 2^-14 + 2^-16`` (within 10^-6 of the
 constant), with the rounding constant of the final shift added in the same
 tree. The three adder levels and the shift each have their own stage.
 

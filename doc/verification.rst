@@ -438,7 +438,9 @@ residuals. The check covers:
   the exponent at most 15;
 * per RE the specification's PDCCH bounds, ``4 q + 2^(E-1)`` for ``y``,
   ``6 q + 2^(E+1)`` for ``h`` and ``0.01 sigma + 10 q + 2^(E+1)`` for the
-  noise deviation;
+  noise deviation, in their statistical form, so a block within the
+  specification can fail them on an RE where the FFT's error on a part
+  exceeds ``4 q``;
 * the control-stream count of STATUS_BEATS against the beats of the job's
   PDCCH packets, 0 for a job without a PDCCH flag or a dropped job, and the
   status read only after the last beat of the job on both streams;
@@ -1382,8 +1384,8 @@ extrapolating rows of the edge sets. The channel-estimation unit test
 holds the estimate to the specification's filter applied to the block's own
 stored pilots within half an output LSB. The bound on ``x`` had no
 term for that rounding, and now has ``4 q g C ||x||`` (Equalization
-section), derived from the worst case of a pilot off by ``q`` per part
-rather than from these beats. It brings 21 of the 22 beats of
+section), derived from a pilot off by about ``q`` per part rather than
+from these beats. It brings 21 of the 22 beats of
 ``layers_overrun``, all three of ``sinr_1`` and one of the two of
 ``sinr_4`` within the bound. Two beats remain
 outside (see below), at layers with a model SINR of 0.3 to 0.5, where the

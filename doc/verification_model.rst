@@ -268,7 +268,8 @@ Error bounds
 ------------
 
 ``rfl_bounds_ok`` applies the bounds of the specification's Equalization
-section to one beat, with ``|x|`` and ``S`` the model's magnitude and SINR,
+section to one beat in their statistical form (the FFT's error counted as
+``4 q`` per part), with ``|x|`` and ``S`` the model's magnitude and SINR,
 ``q`` the FFT rounding step of the beat's symbol, ``g`` the norm of its
 equalizer row (``1/|h|`` for one layer), ``C`` the sum of the coefficient
 magnitudes of the row that formed the subcarrier's estimate (``row_sum``,

@@ -281,6 +281,14 @@ the value its entry states.
   FFO and PBCH bounds are therefore narrower than the specification's, but
   its SS-SINR bound lies higher, with a looser upper end, so an SS-SINR that
   reads too high by up to that difference would pass.
+- The testbench holds every PDCCH RE and PDSCH beat to the statistical
+  form of the specification's bounds, with the FFT's error counted as 4 q
+  per part, and checks no hard form. A block within the specification can
+  therefore fail a test where the FFT's error on a part exceeds 4 q. A
+  30 kHz case with two overlapping CORESETs, whose symbol peaks at about
+  300 LSBs of the FFT's output, does so on at least one RE of the noisier
+  CORESET (y 4.05 q off before its rounding to a higher exponent). That case is
+  not in the test lists.
 - With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
   takes one SSB symbol per data symbol, which is too few for a neighbour
   and the serving cell together: in `ssb_cp_gap` the serving cell is
