@@ -148,7 +148,10 @@ pair continues as ``x - dc`` with the estimate from before this pair, and the
 estimate is then updated by ``(x - dc) * 2^-s``. The derotation uses the
 phase before this pair's increment, so the first pair after a reset is not
 rotated. The gain is applied without rounding and saturated to -2048 and
-2047.
+2047. The block's rounding to whole units is usually a white noise, but with
+NCO_FREQ 0 and a DC estimate that has a fraction it is nearly the same on
+every sample. The model then misses an offset of up to half a unit, which
+lands on the subcarriers near the carrier's centre.
 
 ``predict(c, job, slot_first_pair, w, res)`` demodulates every PDSCH symbol
 of the job from the window ``w`` samples before the end of its CP, counting

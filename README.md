@@ -285,10 +285,19 @@ the value its entry states.
   form of the specification's bounds, with the FFT's error counted as 4 q
   per part, and checks no hard form. A block within the specification can
   therefore fail a test where the FFT's error on a part exceeds 4 q. A
-  30 kHz case with two overlapping CORESETs, whose symbol peaks at about
-  300 LSBs of the FFT's output, does so on at least one RE of the noisier
-  CORESET (y 4.05 q off before its rounding to a higher exponent). That case is
-  not in the test lists.
+  30 kHz carrier with two overlapping CORESETs had a y part 4.05 q off, and
+  a probe of that case, not in the test lists, found another 4.81 q off
+  with the DC estimate frozen.
+- The reference model applies the ingress gain without rounding. With
+  NCO_FREQ 0 and a DC estimate that has a fraction, the block's rounding to
+  whole units is then nearly the same on every sample, an offset of up to
+  half a unit that lands on the subcarriers near the carrier's centre (up
+  to N/2 FFT units on the centre one). The same probe put PDCCH y and h
+  parts there outside the bounds: beyond 4 q at 420 ingress units per RE
+  (3 parts of seed 86), and beyond the hard form as well at 60 and 120
+  units. None remained with DC_FREEZE set. The cause is inferred from that
+  and from the size of the errors. If it holds, the block follows the
+  specification's Sample input and the model is at fault.
 - With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
   takes one SSB symbol per data symbol, which is too few for a neighbour
   and the serving cell together: in `ssb_cp_gap` the serving cell is
