@@ -136,19 +136,21 @@ which include the longest). The builds take 599 s less, and the tests about
 90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
 of 543 s).
 
-The whole check of this release took 8,267 CPU seconds (8,143 s user and
-124 s system) and 34 minutes 16 seconds of wall time with ``time bash
+The whole check of this release took 12,730 CPU seconds (12,608 s user and
+122 s system) and 38 minutes 20 seconds of wall time with ``time bash
 .ci/run`` from a clean clone with an empty ``HOME`` on an eight-core
-machine, while ``make synth`` of the same tree and three simulations outside
-the check ran beside it, so the machine carried up to 18 runnable processes
-on its eight cores. The 128 top-level lines reported 8,970 s of wall time
-between them, and the ``cellsearch`` lines 137 to 195 s each. The previous
-release's timed run, beside ``make synth`` alone on a similar machine, took
-5,247 CPU seconds and 14 minutes 26 seconds, with its ``cellsearch`` lines
-at 70 to 89 s. This release adds five top-level lines of about 90 s each and
-eight ``ssb_detect`` unit lines, far less than the difference, so most of it
-lies in the load, and the CPU seconds of a two-core machine can differ from
-these by as much.
+machine with nothing else running. That misses the budget of 9,000 CPU
+seconds. The 128 top-level lines reported 8,335 s of wall time between
+them, and the ``cellsearch`` lines 128 to 190 s each. The same tree took
+8,267 CPU seconds on another eight-core machine that also ran ``make synth``
+and three other simulations (up to 18 runnable processes), with 8,970 s over
+the top-level lines and ``cellsearch`` lines of 137 to 195 s. Those lines
+took about as long on the idle machine as on the loaded one, so the idle
+machine runs them roughly twice as slowly. The release before took 5,247
+CPU seconds beside ``make synth`` alone, with ``cellsearch`` lines of 70 to
+89 s, and added five top-level lines of about 90 s each and eight
+``ssb_detect`` unit lines since. The CPU seconds of a two-core machine
+therefore depend on its speed as much as on the tests.
 
 The first two measures were timed on single lines, each pair of runs side by
 side on the same loaded machine. The branch profile took ``cellsearch``
