@@ -23,8 +23,8 @@ VL_TEST_FLAGS := --binary $(VL_SIM_FLAGS) \
 	--build-jobs $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
 # The test command CI runs. Lint and elab run beside the tests and their
-# logs are printed when everything has finished. The mutant rows are run
-# before each release with `make mutants`.
+# logs are printed when everything has finished. CI runs the mutant rows
+# after the check with `make mutants`.
 check:
 	@mkdir -p $(BUILD)
 	@echo "check: lint and elab started in the background, logs in $(BUILD)"

@@ -41,8 +41,8 @@ compile jobs of the top-level build, the top-level lines run at a time and the
 units built at a time. Every run has a wall-time limit of 900 seconds
 (``RUN_TIMEOUT``), and a run that reaches it fails as timed out. Keep the long
 lines at the head of ``dv/tb/tests.txt`` when you add tests. The mutant rows
-are not part of the check. Run ``make mutants`` before each release and record
-its outcome under `Mutants`_.
+are not part of the check. CI runs them after it with ``make mutants`` (see
+`Mutants`_), and a row that fails fails CI.
 
 CI runs on the machine that submits the change, which may have only two
 cores, and a run that takes more than two hours does not land. The whole check

@@ -232,28 +232,48 @@ def run(only=None):
         return 1
     with open(ENABLED) as f:
         enabled = {u.strip() for u in f if u.strip() and not u.startswith("#")}
-    rows = [r for r in read_table() if r[1] in enabled and (not only or r[0] in only)]
+    table = read_table()
+    rows = [r for r in table if r[1] in enabled and (not only or r[0] in only)]
     if not rows:
         print("mutants: no rows for the enabled units")
         return 1
+
+    # Allow two waivers in the whole table
+    waived = [r[0] for r in table if r[7].startswith("waived:")]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived ({', '.join(waived)}), at most two are allowed")
+        return 1
+    idle = [r[0] for r in table if r[1] not in enabled and (not only or r[0] in only)]
+    if idle:
+        print(f"mutants: {len(idle)} rows of units not enabled, not run ({', '.join(idle)})")
     # Start the waived rows first, because they run their unit's whole test
     # list, then the proofs, which are short
     rows.sort(key=lambda r: 0 if r[7].startswith("waived:") else 1 if r[7] else 2)
     os.makedirs(WORK, exist_ok=True)
     print(f"mutants: running {len(rows)} rows for {', '.join(sorted(enabled))}", flush=True)
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
-    failures = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
+    failed = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # Report each row as it finishes
         for done in as_completed([pool.submit(run_one, row) for row in rows]):
             ident, outcome, note = done.result()
-            waived = note.startswith("waived:")
-            ok = outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waived)
-            failures += not ok
+            if outcome.startswith("killed"):
+                counts["killed"] += 1
+            elif outcome.startswith("equivalent"):
+                counts["proved"] += 1
+            elif outcome == "survived" and note.startswith("waived:"):
+                counts["waived"] += 1
+            else:
+                counts["failed"] += 1
+                failed.append(ident)
             print(f"mutants: {ident} {outcome}{' (' + note + ')' if note else ''}", flush=True)
-    killed = len(rows) - failures
-    print(f"mutants: {killed} passed, {failures} failed")
-    return 1 if failures else 0
+
+    # Count the rows by outcome; a waived row that survives passes
+    print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['failed']} failed"
+          f"{' (' + ', '.join(sorted(failed)) + ')' if failed else ''}")
+    return 1 if failed else 0
 
 
 def main():

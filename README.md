@@ -47,8 +47,9 @@ make check
 which runs `make lint`, `make test` and `make elab` side by side and fails
 if any of them fails. CI runs it through `.ci/run`, which first installs the
 packages it uses (make, a C++ compiler, ccache, Python 3 with NumPy and
-py3gpp). The mutant rows are not part of the check: run `make mutants` before
-each release and record its outcome in the verification plan.
+py3gpp). After the check, `.ci/run` runs the whole mutant table with `make
+mutants` and prints how many rows were killed, proved equivalent, waived and
+failed. A failed row fails CI as a failed test does.
 
 `make check` starts the top-level build on every core and runs its lines
 first, longest first, with lint and elab beside them and the unit builds and
