@@ -12,6 +12,7 @@ module tb_chest;
   // A coefficient of set 2, which is never an identity set
   localparam int COEF_PROBE = 2 * 96 + 5;
   localparam int WATCHDOG = 200000;
+  localparam int IDLE_QUIET = 64;
   localparam real SQRT2 = 1.4142135623730951;
   // Largest noise value: mantissa 32767 at exponent 31
   localparam real NV_MAX_VALUE = 32767.0 * 2147483648.0;
@@ -2453,6 +2454,56 @@ module tb_chest;
   endtask
 
   // ------------------------------------------------------------------
+  // Soft reset with every job finished
+  // The filter's pipeline still holds the last operation of the job before,
+  // so the reset must leave nothing of it for the ports or the next job.
+  task automatic reset_idle();
+    int hold;
+    coef_poke_en = 1'b0;
+    while (coef_poke_busy) @(posedge clk);
+    hold = $urandom_range(8, 16);
+    $display("[%0d] soft reset for %0d cycles with the unit idle", cycle, hold);
+    srst <= 1'b1;
+    repeat (hold) @(posedge clk);
+    reset_models();
+    srst <= 1'b0;
+
+    // Check the ports stay quiet with no job
+    repeat (IDLE_QUIET) begin
+      @(posedge clk);
+      checks++;
+      if (che_eq_valid || che_set_free || che_buf_done || che_seq_req_valid || che_rb_req ||
+          (|che_es_we) || che_trk_valid || che_trk_dphase_valid || che_trk_rec_req)
+        fail("output active after a soft reset with no job");
+    end
+    coef_poke_en = 1'b1;
+  endtask
+
+  // Finish jobs that end on the given client of the filter, then reset
+  task automatic run_then_reset_idle(input bit smooth_last);
+    if (smooth_last) $display("[%0d] jobs ending on a smoothing pass", cycle);
+    else $display("[%0d] jobs ending on interpolation", cycle);
+    jobs.delete();
+    jobs_total = 2;
+    plan_jobs();
+    foreach (jobs[i]) begin
+      jobs[i].no_res = 1'b0;
+      jobs[i].unused = 1'b0;
+    end
+    run_jobs();
+
+    // Add a job with no data symbol, whose smoothing pass is the last work
+    if (smooth_last) begin
+      jobs.delete();
+      jobs_total = 1;
+      plan_jobs();
+      jobs[0].unused = 1'b1;
+      run_jobs();
+    end
+    reset_idle();
+  endtask
+
+  // ------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -2515,6 +2566,14 @@ module tb_chest;
         run_throughput(0, 2, 1'b0);
         run_throughput(1, 2, 1'b1);
         run_throughput(1, 2, 1'b0);
+      end
+      "srst_idle": begin
+        run_then_reset_idle(1'b0);
+        run_then_reset_idle(1'b1);
+        jobs.delete();
+        jobs_total = 4;
+        plan_jobs();
+        run_jobs();
       end
       "srst", "rst": begin
         plan_jobs();
