@@ -2500,6 +2500,9 @@ module tb_chest;
       jobs[0].unused = 1'b1;
       run_jobs();
     end
+
+    // Stop before the next reset, which would hide the cause of any error
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors before the soft reset", errors);
     reset_idle();
   endtask
 
