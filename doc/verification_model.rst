@@ -143,15 +143,33 @@ last 262,144 pairs, which is more than eight slots at 15 kHz. ``predict``
 stops with a fatal error if it needs a pair that was not pushed or has been
 overwritten.
 
-The ingress follows the specification in real arithmetic. Per component the
-pair continues as ``x - dc`` with the estimate from before this pair, and the
-estimate is then updated by ``(x - dc) * 2^-s``. The derotation uses the
-phase before this pair's increment, so the first pair after a reset is not
-rotated. The gain is applied without rounding and saturated to -2048 and
-2047. The block's rounding to whole units is usually a white noise, but with
-NCO_FREQ 0 and a DC estimate that has a fraction it is nearly the same on
-every sample. The model then misses an offset of up to half a unit, which
-lands on the subcarriers near the carrier's centre.
+The ingress follows the arithmetic of the specification's Sample input. Per
+component the pair continues as ``x - dc``, with the estimate from before
+this pair rounded to the nearest multiple of ``2^-4`` and the difference
+saturated to -32768 and 32767.9375. The estimate is kept in real arithmetic
+and then updated by ``(x - dc) * 2^-s`` with its unrounded value. The
+derotation uses the phase before this pair's increment, so the first pair
+after a reset is not rotated. The gain's output is rounded to whole units and
+saturated to -2048 and 2047. Both roundings take halves up, because the
+specification does not say how a tie is rounded and the Ingress document
+states halves up.
+
+The gain's output is rounded only while ``round_output`` is set, which tells
+the receiver that it derotates at the block's own NCO phase. Rounding at any
+other phase would add a second rounding noise, independent of the block's,
+so the receiver then keeps the unrounded value, which is the mean of the
+block's. The testbench clears ``round_output`` while ``ideal_nco_offset`` is
+not zero, and from the first TRK_CTRL write with FREQ_EN set to the end of
+the test, because the loop's frequency stays in the NCO after FREQ_EN is
+cleared.
+
+The specification allows the derotation an error below ``2^-11`` of full
+scale, so near a tie the block may round the other way. At NCO phase 0 the
+block rounds positive ties down. With NCO_FREQ 0 and a DC estimate whose
+rounded fraction is one half, every sample of that component is a tie, and
+the model's samples then differ from the block's by one unit on about half
+of them. The difference lands on the subcarriers near the carrier's centre
+(see ``pdcch_overlap_60`` in the README's known issues).
 
 ``predict(c, job, slot_first_pair, w, res)`` demodulates every PDSCH symbol
 of the job from the window ``w`` samples before the end of its CP, counting

@@ -9,6 +9,12 @@ class rfl_ref_rx;
   int gain = 4;
   bit [31:0] nco_freq = 0;
 
+  // Round the gain's output only while the block derotates at this
+  // receiver's own phase. Under the tracking loop's frequency or an ideal
+  // offset the block's phase is not known here, and the unrounded value,
+  // which is the mean of the block's rounded one, is kept instead.
+  bit round_output = 1;
+
   // Frequency the NCO takes from pair nco_step_at on (-1 for none)
   longint nco_step_at = -1;
   bit [31:0] nco_step_freq = 0;
@@ -78,22 +84,27 @@ class rfl_ref_rx;
   endfunction
 
   function void push(bit [63:0] pair);
-    real x[2], y[2], angle, cs, sn;
+    real x, x_dc[2], y[2], angle, cs, sn;
     real g = $pow(2.0, real'(gain)) / 16.0;
     int slot = int'(pushed % BufSize);
     angle = 2.0 * RFL_PI * real'(phase) / 4294967296.0;
     cs = $cos(angle);
     sn = $sin(angle);
     for (int a = 0; a < 2; a++) begin
-      // Remove DC with the estimate before this pair's update
+      // Remove DC with the estimate before this pair's update, rounded to 2^-4
       for (int c = 0; c < 2; c++) begin
-        x[c] = real'($signed(pair[32 * a + 16 * c +: 16])) - dc_est[a][c];
-        if (!dc_freeze) dc_est[a][c] += x[c] / $pow(2.0, real'(dc_shift));
+        x = real'($signed(pair[32 * a + 16 * c +: 16]));
+        x_dc[c] = x - round_half_up(dc_est[a][c] * 16.0) / 16.0;
+        if (x_dc[c] > 32767.9375) x_dc[c] = 32767.9375;
+        if (x_dc[c] < -32768.0) x_dc[c] = -32768.0;
+        if (!dc_freeze) dc_est[a][c] += (x - dc_est[a][c]) / $pow(2.0, real'(dc_shift));
       end
 
-      // Derotate and apply the gain with 12-bit saturation
-      y[0] = g * (x[0] * cs + x[1] * sn);
-      y[1] = g * (x[1] * cs - x[0] * sn);
+      // Derotate, apply the gain and round, then saturate to 12 bits
+      y[0] = g * (x_dc[0] * cs + x_dc[1] * sn);
+      y[1] = g * (x_dc[1] * cs - x_dc[0] * sn);
+      if (round_output)
+        foreach (y[c]) y[c] = round_half_up(y[c]);
       if (!clip_late)
         foreach (y[c]) y[c] = saturate(y[c]);
       buf_re[a][slot] = y[0];
@@ -103,6 +114,10 @@ class rfl_ref_rx;
     pushed++;
     if (pushed == nco_step_at) nco_freq = nco_step_freq;
     phase += nco_freq;
+  endfunction
+
+  static function real round_half_up(real x);
+    return $floor(x + 0.5);
   endfunction
 
   static function real saturate(real x);

@@ -344,14 +344,16 @@ def ingress(pairs, dc_shift, gain, nco):
             column = pairs[:, 2 * ant + comp].astype(float)
             values = np.empty(count)
             for n in range(count):
-                values[n] = column[n] - dc
-                dc += values[n] / 2**shift
+                values[n] = min(max(column[n] - math.floor(dc * 16 + 0.5) / 16, -32768.0), 32767.9375)
+                dc += (column[n] - dc) / 2**shift
             if comp == 0:
                 out[ant] += values
             else:
                 out[ant] += 1j * values
     y = out * rotation[np.newaxis, :] * 2**gain / 16
-    return np.clip(y.real, -2048, 2047) + 1j * np.clip(y.imag, -2048, 2047)
+    y_re = np.floor(y.real + 0.5)
+    y_im = np.floor(y.imag + 0.5)
+    return np.clip(y_re, -2048, 2047) + 1j * np.clip(y_im, -2048, 2047)
 
 
 def gold_qpsk(c_init, count):

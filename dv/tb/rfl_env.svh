@@ -45,6 +45,11 @@ class rfl_env extends rfl_gain_listener;
   // test gives it symbol by symbol
   bit clip_at_block = 0;
 
+  // Set once the frequency loop may have moved the block's NCO. The ideal
+  // receiver then leaves the ingress output unrounded, and stays so until
+  // the end of the test because the loop's frequency outlives FREQ_EN.
+  bit nco_loop = 0;
+
   // Slot plans and what has been generated of them
   rfl_slot_plan plans[$];
   int gen_seq = 0;
@@ -500,8 +505,7 @@ class rfl_env extends rfl_gain_listener;
     word[10:8] = gain[2:0];
     word[20:16] = pwr_log2[4:0];
     apb.write(REG_ING_CTRL, word);
-    if (drv.ref_rx != null)
-      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
+    follow_ingress();
     fw.agc_gain = gain;
     fw.pwr_log2 = pwr_log2;
   endtask
@@ -509,9 +513,16 @@ class rfl_env extends rfl_gain_listener;
   task write_nco(bit [31:0] freq);
     nco_freq = freq;
     apb.write(REG_NCO_FREQ, freq);
-    if (drv.ref_rx != null)
-      drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
+    follow_ingress();
   endtask
+
+  // Give the ideal receiver the ingress settings, and let it round only
+  // while it derotates at the block's phase
+  function void follow_ingress();
+    if (drv.ref_rx == null) return;
+    drv.ref_rx.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
+    drv.ref_rx.round_output = !nco_loop && ideal_nco_offset == 0;
+  endfunction
 
   // Scoreboard checks as slots complete
   task check_runner();
@@ -597,6 +608,7 @@ class rfl_env extends rfl_gain_listener;
   function void new_epoch();
     rfl_ref_rx r = new();
     r.set_ingress(dc_shift, dc_freeze, gain, nco_freq + ideal_nco_offset);
+    r.round_output = !nco_loop && ideal_nco_offset == 0;
     r.clip_late = clip_at_block;
     r.block_base = nco_freq;
     epoch++;

@@ -139,6 +139,8 @@ virtual class rfl_test_trk extends rfl_test;
       gains_gen = env.drv.gen_next;
     env.apb.write(RegTrkCtrl, word);
     trk_ctrl_word = word;
+    if (freq_en) env.nco_loop = 1;
+    env.follow_ingress();
     env.apb.read_check(RegTrkCtrl, word, '1, "TRK_CTRL");
     rfl_log::info($sformatf("TRK_CTRL 0x%08h: FREQ_EN %0d TIME_EN %0d PHASE_EN %0d KF_P %0d KF_I %0d KF_L %0d LOCK_TH %0d",
                             word, freq_en, time_en, phase_en, word[11:8], word[15:12], word[27:24],
