@@ -440,14 +440,23 @@ residuals. The check covers:
   the exponent at most 15;
 * per RE the specification's PDCCH bounds, ``4 q + 2^(E-1)`` for ``y``,
   ``6 q + 2^(E+1)`` for ``h`` and ``0.01 sigma + 10 q + 2^(E+1)`` for the
-  noise deviation, in their statistical form, so a block within the
-  specification can fail them on an RE where the FFT's error on a part
-  exceeds ``4 q``;
+  noise deviation, in both forms. An RE outside the hard form, with
+  ``max(4 q, F)``, ``max(6 q, 1.5 F)`` and ``max(10 q, 2.5 F)`` in place of
+  the terms in ``q``, is an error. An RE outside the statistical form alone
+  is printed and counted, and the count is printed at the end without a
+  limit, because the specification gives no number for it;
 * the control-stream count of STATUS_BEATS against the beats of the job's
   PDCCH packets, 0 for a job without a PDCCH flag or a dropped job, and the
   status read only after the last beat of the job on both streams;
 * an ABORTED job's packets a prefix of the expected ones, the last closed by
   its only abort beat, and a flushed job's packets each closed.
+
+``F = 2^(E0+3)`` is not seen at the ports. When the noise word is below 8192
+the packet's ``E`` equals ``E0``, and the check takes ``F = 2^(E+3)``.
+Otherwise it takes the largest power of two from 16 up that is at most both
+``2^(E+3)`` and the larger of 16 and ``256 q / 15``, which the specification
+gives as upper limits of ``F``. The hard form can then be looser than the
+specification's by up to that difference.
 
 The DMRS sequence and mapping are compared with py3gpp's pseudo-random
 sequence and QPSK mapper by ``dv/py/check_pdcch_py3gpp.py`` on 44 CORESET

@@ -188,35 +188,90 @@ function automatic real rfl_pdcch_abs(real x);
   return (x < 0.0) ? -x : x;
 endfunction
 
-// Per-RE bounds of a PDCCH beat against the model, in FFT units; why names
-// the first field outside its bound
-function automatic bit rfl_pdcch_bounds(rfl_pdcch_exp e, rfl_pdcch_re m, int exponent,
-                                        real y_re[2], real y_im[2], real h_re[2],
-                                        real h_im[2], real noise, int noise_word,
-                                        output string why);
+// Classes of a PDCCH RE against the per-RE bounds
+typedef enum int {
+  RFL_PDCCH_INSIDE = 0,
+  RFL_PDCCH_STAT_ONLY = 1,
+  RFL_PDCCH_HARD = 2
+} rfl_pdcch_class_e;
+
+function automatic real rfl_pdcch_max(real a, real b);
+  return (a > b) ? a : b;
+endfunction
+
+function automatic rfl_pdcch_class_e rfl_pdcch_worse(rfl_pdcch_class_e a, rfl_pdcch_class_e b);
+  return (a > b) ? a : b;
+endfunction
+
+// FFT bound per part, F = 2^(E0 + 3), as far as the port shows it. A noise
+// word below 8192 means E = E0. Otherwise only F <= 2^(E + 3) and F <= the
+// larger of 16 and 256 q / 15 are known, and F is a power of two from 16 up.
+function automatic real rfl_pdcch_fft_bound(real q, int exponent, int noise_word);
+  real f = $pow(2.0, real'(exponent + 3));
+  real cap = 256.0 * q / 15.0;
+  real p2 = 16.0;
+  if (noise_word < 8192) return f;
+  while (2.0 * p2 <= cap) p2 *= 2.0;
+  return (p2 < f) ? p2 : f;
+endfunction
+
+// One field of a PDCCH RE against its statistical and hard bound
+function automatic rfl_pdcch_class_e rfl_pdcch_field(real error, real stat_bound, real hard_bound);
+  if (error > hard_bound) return RFL_PDCCH_HARD;
+  if (error > stat_bound) return RFL_PDCCH_STAT_ONLY;
+  return RFL_PDCCH_INSIDE;
+endfunction
+
+// Per-RE bounds of a PDCCH beat against the model, in FFT units. The
+// statistical form counts the FFT's error as 4 q, 6 q and 10 q, the hard form
+// as max(4 q, F), max(6 q, 1.5 F) and max(10 q, 2.5 F). The class is the worse
+// of all fields, and why names the first field of that class.
+function automatic rfl_pdcch_class_e rfl_pdcch_bounds(rfl_pdcch_exp e, rfl_pdcch_re m,
+                                                      int exponent, real y_re[2], real y_im[2],
+                                                      real h_re[2], real h_im[2], real noise,
+                                                      int noise_word, output string why);
   real unit = $pow(2.0, real'(exponent));
-  real bound_y = 4.0 * e.q + 0.5 * unit;
-  real bound_h = 6.0 * e.q + 2.0 * unit;
+  real f = rfl_pdcch_fft_bound(e.q, exponent, noise_word);
+  real stat_y = 4.0 * e.q + 0.5 * unit;
+  real stat_h = 6.0 * e.q + 2.0 * unit;
+  real hard_y = rfl_pdcch_max(4.0 * e.q, f) + 0.5 * unit;
+  real hard_h = rfl_pdcch_max(6.0 * e.q, 1.5 * f) + 2.0 * unit;
   real sd_model = $sqrt(e.sigma2);
   real sd_block = $sqrt(noise);
-  real bound_v = 0.01 * sd_model + 10.0 * e.q + 2.0 * unit;
+  real stat_v = 0.01 * sd_model + 10.0 * e.q + 2.0 * unit;
+  real hard_v = 0.01 * sd_model + rfl_pdcch_max(10.0 * e.q, 2.5 * f) + 2.0 * unit;
+  rfl_pdcch_class_e worst = RFL_PDCCH_INSIDE, c;
+  string text;
   why = "";
+
+  // Both antennas' y and h, part by part
   for (int a = 0; a < 2; a++) begin
-    if (rfl_pdcch_abs(y_re[a] - m.y_re[a]) > bound_y || rfl_pdcch_abs(y_im[a] - m.y_im[a]) > bound_y) begin
-      why = $sformatf("y%0d (%.1f, %.1f) against the model's (%.1f, %.1f), bound %.1f", a,
-                      y_re[a], y_im[a], m.y_re[a], m.y_im[a], bound_y);
-      return 0;
+    c = rfl_pdcch_field(rfl_pdcch_abs(y_re[a] - m.y_re[a]), stat_y, hard_y);
+    c = rfl_pdcch_worse(c, rfl_pdcch_field(rfl_pdcch_abs(y_im[a] - m.y_im[a]), stat_y, hard_y));
+    text = $sformatf("y%0d (%.1f, %.1f) against the model's (%.1f, %.1f), bounds %.1f and %.1f",
+                     a, y_re[a], y_im[a], m.y_re[a], m.y_im[a], stat_y, hard_y);
+    if (c > worst) begin
+      worst = c;
+      why = text;
     end
-    if (rfl_pdcch_abs(h_re[a] - m.h_re[a]) > bound_h || rfl_pdcch_abs(h_im[a] - m.h_im[a]) > bound_h) begin
-      why = $sformatf("h%0d (%.1f, %.1f) against the model's (%.1f, %.1f), bound %.1f", a,
-                      h_re[a], h_im[a], m.h_re[a], m.h_im[a], bound_h);
-      return 0;
+    c = rfl_pdcch_field(rfl_pdcch_abs(h_re[a] - m.h_re[a]), stat_h, hard_h);
+    c = rfl_pdcch_worse(c, rfl_pdcch_field(rfl_pdcch_abs(h_im[a] - m.h_im[a]), stat_h, hard_h));
+    text = $sformatf("h%0d (%.1f, %.1f) against the model's (%.1f, %.1f), bounds %.1f and %.1f",
+                     a, h_re[a], h_im[a], m.h_re[a], m.h_im[a], stat_h, hard_h);
+    if (c > worst) begin
+      worst = c;
+      why = text;
     end
   end
-  if (!(noise_word == 32767 && exponent == 15) && rfl_pdcch_abs(sd_block - sd_model) > bound_v) begin
-    why = $sformatf("noise deviation %.2f against the model's %.2f, bound %.2f", sd_block,
-                    sd_model, bound_v);
-    return 0;
+
+  // Noise deviation, unless saturated at E = 15
+  if (!(noise_word == 32767 && exponent == 15)) begin
+    c = rfl_pdcch_field(rfl_pdcch_abs(sd_block - sd_model), stat_v, hard_v);
+    if (c > worst) begin
+      worst = c;
+      why = $sformatf("noise deviation %.2f against the model's %.2f, bounds %.2f and %.2f",
+                      sd_block, sd_model, stat_v, hard_v);
+    end
   end
-  return 1;
+  return worst;
 endfunction

@@ -7,6 +7,13 @@ class rfl_pdcch_board;
   int packets_checked = 0;
   longint unsigned res_checked = 0;
   int value_errors = 0;
+
+  // REs outside the statistical form of the bounds but inside the hard form.
+  // The specification calls the terms in q statistical and gives no number
+  // for how many REs may exceed them, so these are counted and printed, and
+  // only the hard form fails a test.
+  int stat_only = 0;
+  localparam int StatPrinted = 50;
   bit [7:0] checked_tags[$];
   int done[int];
 
@@ -117,7 +124,7 @@ class rfl_pdcch_board;
       if (i >= expected.size()) break;
       errors_here += compare(j, got[i], expected[i]);
     end
-    rfl_log::info($sformatf("checked %s PDCCH: %s, %0d packets, %0d beats, %0d REs outside the bounds",
+    rfl_log::info($sformatf("checked %s PDCCH: %s, %0d packets, %0d beats, %0d REs outside the hard form",
                             j.name(), rfl_status_name(j.code), got.size(), beats, errors_here));
   endfunction
 
@@ -161,11 +168,22 @@ class rfl_pdcch_board;
       end
       noise_word = int'(p.noise[i] * 64.0 / (unit * unit) + 0.5);
       res_checked++;
-      if (!rfl_pdcch_bounds(e, m, p.exponent, y_re, y_im, h_re, h_im, p.noise[i], noise_word, why)) begin
-        errors_here++;
-        value_errors++;
-        if (errors_here <= 3) fail(j, $sformatf("%s subcarrier %0d, exponent %0d: %s", p.name(), m.sc, p.exponent, why));
-      end
+      case (rfl_pdcch_bounds(e, m, p.exponent, y_re, y_im, h_re, h_im, p.noise[i], noise_word, why))
+        RFL_PDCCH_HARD: begin
+          errors_here++;
+          value_errors++;
+          if (errors_here <= 3)
+            fail(j, $sformatf("%s subcarrier %0d, exponent %0d, outside the hard form: %s",
+                              p.name(), m.sc, p.exponent, why));
+        end
+        RFL_PDCCH_STAT_ONLY: begin
+          stat_only++;
+          if (stat_only <= StatPrinted)
+            rfl_log::info($sformatf("%s PDCCH: %s subcarrier %0d, exponent %0d, outside the statistical form only: %s",
+                                    j.name(), p.name(), m.sc, p.exponent, why));
+        end
+        default: ;
+      endcase
     end
     return errors_here;
   endfunction
@@ -192,8 +210,8 @@ class rfl_pdcch_board;
       if (has_pdcch(j) && !done.exists(j.push_index) && !(j.expect_none && !j.status_seen))
         rfl_log::error($sformatf("%s PDCCH: never checked (status %0d)", j.name(), j.code));
     end
-    rfl_log::info($sformatf("PDCCH: %0d jobs, %0d packets, %0d REs compared, %0d outside the bounds",
-                            jobs_checked, packets_checked, res_checked, value_errors));
+    rfl_log::info($sformatf("PDCCH: %0d jobs, %0d packets, %0d REs compared, %0d outside the hard form, %0d outside the statistical form only",
+                            jobs_checked, packets_checked, res_checked, value_errors, stat_only));
   endfunction
 
   // Mean noise of a tag's packets, block and model
