@@ -1105,6 +1105,16 @@ Tests
        symbol: its open PDCCH packet must end with exactly one abort beat
        after the release.
      - Abort of a job inside an open PDCCH packet
+   * - ``pdcch_overlap``, ``pdcch_overlap_120``, ``pdcch_overlap_60``
+     - 30 kHz, 51 RB, four PDCCH-only jobs, CORESET 0 over RB 25 (which
+       holds the centre) in symbols 0 and 1 and CORESET 1 across part of it
+       in symbols 1 and 2, so each CORESET's DMRS is partly overwritten by
+       the other's REs. NCO_FREQ 0 and a DC offset with a fraction on every
+       component, at 420, 120 and 60 ingress units per RE (``+RE_UNITS``).
+       Every RE within the hard form of the PDCCH bounds. ``+DC_FREEZE``
+       holds the DC estimate at zero. ``pdcch_overlap_60`` is a known issue.
+     - Ingress rounding near the centre at low levels, noise-raised
+       exponents
    * - ``numerology_15_30``, ``numerology_30_15``
      - COMMIT of the other numerology in slot 1. The job of slot 1 needs
        every symbol (DMRS at 2 and 7) and a CORESET, the job of the first

@@ -254,6 +254,7 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
       rfl_test_pdcch_overrun t = new(env, name, 1);
       test = t;
     end
+    "pdcch_overlap": test = rfl_test_pdcch_overlap::new(env, name);
     "numerology_15_30": begin
       rfl_test_pdcch_numerology t = new(env, name, 0, 0);
       test = t;

@@ -794,3 +794,61 @@ class rfl_test_pdcch_overrun extends rfl_test_pdcch_base;
     env.finish();
   endtask
 endclass
+
+// Two overlapping CORESETs across the carrier's centre at a low level, with
+// NCO_FREQ 0 and a DC offset whose estimate keeps a fraction. The level is
+// the amplitude of one RE in ingress units (RE_UNITS), and DC_FREEZE holds
+// the DC estimate at zero.
+class rfl_test_pdcch_overlap extends rfl_test_pdcch_base;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = carrier(1, 51, 5);
+    rfl_slot_plan p[$];
+    real re_units = 420.0, snr_db = 30.0, level_dbfs;
+    real dc[2][2];
+    int slots = 4;
+    void'($value$plusargs("RE_UNITS=%f", re_units));
+    void'($value$plusargs("SLOTS=%d", slots));
+    env.dc_freeze = $test$plusargs("DC_FREEZE");
+    env.watchdog.limit = 64'(slots + 8) * 64'(c.slot_len()) * 15;
+
+    // Level for that RE amplitude, as the transceiver scales it
+    level_dbfs = 20.0 * $log10(re_units * $sqrt(real'(12 * c.nrb) / real'(c.fft_size()) +
+                                                 $pow(10.0, -snr_db / 10.0)) / 32768.0);
+    foreach (dc[a, k]) dc[a][k] = real'(env.rng.range(-300, 300)) + env.rng.uniform();
+    rfl_log::info($sformatf("RE amplitude %.0f ingress units (%.1f dBFS), DC (%.3f, %.3f) and (%.3f, %.3f), DC_FREEZE %0d",
+                            re_units, level_dbfs, dc[0][0], dc[0][1], dc[1][0], dc[1][1],
+                            env.dc_freeze));
+
+    for (int s = 0; s <= slots; s++) begin
+      int rb0, nrb0, rb1, nrb1;
+      p.push_back(env.add_plan(c));
+      p[s].ch.level_dbfs = level_dbfs;
+      p[s].ch.snr_db = snr_db;
+      p[s].ch.dc = dc;
+      if (s == 0) continue;
+
+      // CORESET 0 over RB 25, which holds the centre, and CORESET 1 across part of it
+      void'(pdcch_only_job(p[s]));
+      rb0 = env.rng.range(14, 24);
+      nrb0 = env.rng.range(27 - rb0, 40 - rb0);
+      rb1 = rb0 + env.rng.range(-6, nrb0 - 2);
+      if (rb1 < 0) rb1 = 0;
+      nrb1 = env.rng.range(6, 18);
+      if (rb1 + nrb1 > c.nrb) nrb1 = c.nrb - rb1;
+      set_coreset(p[s].job, 0, rb0, nrb0, 14'h0003, env.rng.range(0, 3), env.rng.range(0, 1));
+      set_coreset(p[s].job, 1, rb1, nrb1, 14'h0006, env.rng.range(0, 3), env.rng.range(0, 1));
+      rfl_log::info($sformatf("slot %0d: CORESET 0 RBs %0d to %0d in symbols 0 and 1, CORESET 1 RBs %0d to %0d in symbols 1 and 2",
+                              s, rb0, rb0 + nrb0 - 1, rb1, rb1 + nrb1 - 1));
+    end
+    env.bring_up(c);
+    start_board();
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+    board.final_check();
+    env.finish();
+  endtask
+endclass
