@@ -285,23 +285,31 @@ the value its entry states.
   FFO and PBCH bounds are therefore narrower than the specification's, but
   its SS-SINR bound lies higher, with a looser upper end, so an SS-SINR that
   reads too high by up to that difference would pass.
-- The testbench holds every PDCCH RE and PDSCH beat to the statistical
-  form of the specification's bounds, with the FFT's error counted as 4 q
-  per part, and checks no hard form. A block within the specification can
-  therefore fail a test where the FFT's error on a part exceeds 4 q. A
-  30 kHz carrier with two overlapping CORESETs had a y part 4.05 q off, and
-  a probe of that case, not in the test lists, found another 4.81 q off
-  with the DC estimate frozen.
-- The reference model applies the ingress gain without rounding. With
-  NCO_FREQ 0 and a DC estimate that has a fraction, the block's rounding to
-  whole units is then nearly the same on every sample, an offset of up to
-  half a unit that lands on the subcarriers near the carrier's centre (up
-  to N/2 FFT units on the centre one). The same probe put PDCCH y and h
-  parts there outside the bounds: beyond 4 q at 420 ingress units per RE
-  (3 parts of seed 86), and beyond the hard form as well at 60 and 120
-  units. None remained with DC_FREEZE set. The cause is inferred from that
-  and from the size of the errors. If it holds, the block follows the
-  specification's Sample input and the model is at fault.
+- The testbench holds every PDSCH beat to the statistical form of the
+  specification's bounds, with the FFT's error counted as 4 q per part, and
+  checks no hard form for them. A block within the specification can
+  therefore fail a PDSCH line where the FFT's error on a part exceeds 4 q.
+  PDCCH REs fail only outside the hard form. Those outside the statistical
+  form alone are printed and counted without a limit, because the
+  specification gives no number for them (87 in `pdcch_overlap_60`, 5 in
+  `pdcch_overlap_120`). The check cannot see E0, so where the noise word
+  reaches 8192 it takes the largest F that the specification allows.
+- The specification's Sample input does not say how the gain's rounding
+  treats a tie, and it allows the derotation an error below 2^-11 of full
+  scale. The reference model rounds halves up, as the Ingress document
+  states, but at NCO phase 0 the block rounds positive ties down. With
+  NCO_FREQ 0 and a DC estimate whose fraction after rounding to 2^-4 is one
+  half, every sample of that component is a tie, and the difference lands on
+  the subcarriers near the carrier's centre. `pdcch_overlap_60` (60 ingress
+  units per RE) has 16 PDCCH REs outside the hard form there. In a
+  diagnostic build whose model rounded those ties toward zero, that line
+  and six more seeds at the same level had none outside even the
+  statistical form. The specification must either fix the tie at phase 0 or
+  let the PDCCH bounds carry the ingress error near the centre.
+- The reference model rounds the ingress output only while it derotates
+  at the block's NCO phase. Under the frequency loop, or with an offset
+  beyond NCO_FREQ, it keeps the unrounded value, so the block's rounding is
+  a noise that the model leaves out on those lines.
 - With SSB_SHARE 1 at 30 kHz and a job in every occasion's slot, the FFT
   takes one SSB symbol per data symbol, which is too few for a neighbour
   and the serving cell together: in `ssb_cp_gap` the serving cell is
