@@ -1434,15 +1434,15 @@ path that the first-order term ``G dH x`` leaves out.
      - I and Q of ``x`` within the two-layer bound, estimate-rounding term
        included.
      - One beat each, at offset 10 of an RB at a segment end, at a model
-       SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
-       0.41.
+       SINR of 0.48 and 0.33: 0.25 and 0.54 off against bounds of 0.22 and
+       0.40.
    * - ``ssb_30k_on_15k``, ``ssb_adjacent_15k_on_30k``
      - PBCH ``y`` and ``h`` within the result bounds against the model's
        transform of the specification (half-band cascade, window at the
        useful part), and MEAS0 within its bounds.
      - 1 to 5 REs per failing packet outside the ``y`` bound (at most five
        are printed), at the edge of the passband next to the PDSCH, worst
-       error 790 against a bound of 721. In the failing packets most of the
+       error 795 against a bound of 722. In the failing packets most of the
        error energy has the shape of one sample at the window's end, and a
        window one SSB sample earlier explains about 70 % of it. The
        carrier's PDSCH of the other spacing has symbol boundaries inside the
@@ -1452,12 +1452,16 @@ path that the first-order term ``G dH x`` leaves out.
        84.3 at 15 kHz on 30 kHz. ``ssb_15k_on_30k`` and
        ``ssb_adjacent_30k_on_15k`` pass since the capture's rounding noise
        is counted in the bounds.
-   * - ``ssb_pdsch_adjacent30``
-     - PBCH ``y`` and ``h`` within the result bounds with the carrier's
-       30 kHz PDSCH in the RBs on both sides of the SSB's band.
-     - One RE of 9 packets outside the ``y`` bound, at subcarrier 230 of
-       symbol 1 (error 1,193 against a bound of 1,191). Another seed
-       passes.
+   * - ``pdcch_overlap_60``
+     - Every PDCCH RE within the hard form of the bounds, at 60 ingress
+       units per RE with NCO_FREQ 0 and a fractional DC offset.
+     - 16 of 1,602 REs outside it, the printed ones at subcarriers 274 to
+       310 (the centre is 306), up to 75 FFT units off against a bound of
+       34. The block rounds
+       positive ties down at NCO phase 0, where the model rounds halves up,
+       and the specification leaves the tie open. A diagnostic build whose
+       model rounded those ties toward zero left no RE outside even the
+       statistical form on this and six more seeds.
    * - ``ssb_fill_30k_on_15k``
      - Every PBCH RE equalized to the model's QPSK point where the model's
        value lies more than 0.25 from a decision boundary, with four

@@ -238,8 +238,7 @@ the value its entry states.
   smoothed over 15 subcarriers.
 - With PBCH at one subcarrier spacing and the carrier's PDSCH at the
   other, single PBCH REs fall outside the y bound (`ssb_30k_on_15k`,
-  `ssb_adjacent_15k_on_30k`, and with both at 30 kHz
-  `ssb_pdsch_adjacent30`). The PDSCH symbols end inside the SSB's window,
+  `ssb_adjacent_15k_on_30k`). The PDSCH symbols end inside the SSB's window,
   and the specification's y bound allows for that only for other cells.
   In the failing packets most of the error energy has the shape of one
   sample at the window's end, and a window one SSB sample earlier explains
@@ -315,9 +314,10 @@ the value its entry states.
   and the serving cell together: in `ssb_cp_gap` the serving cell is
   skipped on all four occasions. The specification allows this, but
   tracking then gets no SSB reference from those occasions.
-- With 30 kHz PDSCH in the RBs next to a 30 kHz SSB, single PBCH REs at the
-  top of the passband fall outside the y bound (`ssb_pdsch_adjacent30`),
-  probably the window advance described above.
+- With 30 kHz PDSCH in the RBs next to a 30 kHz SSB, a PBCH RE at the top
+  of the passband lies close to the y bound (`ssb_pdsch_adjacent30`). It
+  was 0.2 % beyond it with the model's unrounded ingress output, and passes
+  since the model rounds the ingress output.
 - The DMRS phase sums the rotated pilots per 8-RB chunk before the
   product, not per pilot, because per-pilot products would need the
   earlier symbol's pilots (about 25 kbit at 106 RB) or a second read of its
