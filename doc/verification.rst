@@ -440,14 +440,23 @@ residuals. The check covers:
   the exponent at most 15;
 * per RE the specification's PDCCH bounds, ``4 q + 2^(E-1)`` for ``y``,
   ``6 q + 2^(E+1)`` for ``h`` and ``0.01 sigma + 10 q + 2^(E+1)`` for the
-  noise deviation, in their statistical form, so a block within the
-  specification can fail them on an RE where the FFT's error on a part
-  exceeds ``4 q``;
+  noise deviation, in both forms. An RE outside the hard form, with
+  ``max(4 q, F)``, ``max(6 q, 1.5 F)`` and ``max(10 q, 2.5 F)`` in place of
+  the terms in ``q``, is an error. An RE outside the statistical form alone
+  is printed and counted, and the count is printed at the end without a
+  limit, because the specification gives no number for it;
 * the control-stream count of STATUS_BEATS against the beats of the job's
   PDCCH packets, 0 for a job without a PDCCH flag or a dropped job, and the
   status read only after the last beat of the job on both streams;
 * an ABORTED job's packets a prefix of the expected ones, the last closed by
   its only abort beat, and a flushed job's packets each closed.
+
+``F = 2^(E0+3)`` is not seen at the ports. When the noise word is below 8192
+the packet's ``E`` equals ``E0``, and the check takes ``F = 2^(E+3)``.
+Otherwise it takes the largest power of two from 16 up that is at most both
+``2^(E+3)`` and the larger of 16 and ``256 q / 15``, which the specification
+gives as upper limits of ``F``. The hard form can then be looser than the
+specification's by up to that difference.
 
 The DMRS sequence and mapping are compared with py3gpp's pseudo-random
 sequence and QPSK mapper by ``dv/py/check_pdcch_py3gpp.py`` on 44 CORESET
@@ -1096,6 +1105,16 @@ Tests
        symbol: its open PDCCH packet must end with exactly one abort beat
        after the release.
      - Abort of a job inside an open PDCCH packet
+   * - ``pdcch_overlap``, ``pdcch_overlap_120``, ``pdcch_overlap_60``
+     - 30 kHz, 51 RB, four PDCCH-only jobs, CORESET 0 over RB 25 (which
+       holds the centre) in symbols 0 and 1 and CORESET 1 across part of it
+       in symbols 1 and 2, so each CORESET's DMRS is partly overwritten by
+       the other's REs. NCO_FREQ 0 and a DC offset with a fraction on every
+       component, at 420, 120 and 60 ingress units per RE (``+RE_UNITS``).
+       Every RE within the hard form of the PDCCH bounds. ``+DC_FREEZE``
+       holds the DC estimate at zero. ``pdcch_overlap_60`` is a known issue.
+     - Ingress rounding near the centre at low levels, noise-raised
+       exponents
    * - ``numerology_15_30``, ``numerology_30_15``
      - COMMIT of the other numerology in slot 1. The job of slot 1 needs
        every symbol (DMRS at 2 and 7) and a CORESET, the job of the first
@@ -1415,15 +1434,15 @@ path that the first-order term ``G dH x`` leaves out.
      - I and Q of ``x`` within the two-layer bound, estimate-rounding term
        included.
      - One beat each, at offset 10 of an RB at a segment end, at a model
-       SINR of 0.48 and 0.33: 0.25 and 0.57 off against bounds of 0.22 and
-       0.41.
+       SINR of 0.48 and 0.33: 0.25 and 0.54 off against bounds of 0.22 and
+       0.40.
    * - ``ssb_30k_on_15k``, ``ssb_adjacent_15k_on_30k``
      - PBCH ``y`` and ``h`` within the result bounds against the model's
        transform of the specification (half-band cascade, window at the
        useful part), and MEAS0 within its bounds.
      - 1 to 5 REs per failing packet outside the ``y`` bound (at most five
        are printed), at the edge of the passband next to the PDSCH, worst
-       error 790 against a bound of 721. In the failing packets most of the
+       error 795 against a bound of 722. In the failing packets most of the
        error energy has the shape of one sample at the window's end, and a
        window one SSB sample earlier explains about 70 % of it. The
        carrier's PDSCH of the other spacing has symbol boundaries inside the
@@ -1433,12 +1452,16 @@ path that the first-order term ``G dH x`` leaves out.
        84.3 at 15 kHz on 30 kHz. ``ssb_15k_on_30k`` and
        ``ssb_adjacent_30k_on_15k`` pass since the capture's rounding noise
        is counted in the bounds.
-   * - ``ssb_pdsch_adjacent30``
-     - PBCH ``y`` and ``h`` within the result bounds with the carrier's
-       30 kHz PDSCH in the RBs on both sides of the SSB's band.
-     - One RE of 9 packets outside the ``y`` bound, at subcarrier 230 of
-       symbol 1 (error 1,193 against a bound of 1,191). Another seed
-       passes.
+   * - ``pdcch_overlap_60``
+     - Every PDCCH RE within the hard form of the bounds, at 60 ingress
+       units per RE with NCO_FREQ 0 and a fractional DC offset.
+     - 16 of 1,602 REs outside it, the printed ones at subcarriers 274 to
+       310 (the centre is 306), up to 75 FFT units off against a bound of
+       34. The block rounds
+       positive ties down at NCO phase 0, where the model rounds halves up,
+       and the specification leaves the tie open. A diagnostic build whose
+       model rounded those ties toward zero left no RE outside even the
+       statistical form on this and six more seeds.
    * - ``ssb_fill_30k_on_15k``
      - Every PBCH RE equalized to the model's QPSK point where the model's
        value lies more than 0.25 from a decision boundary, with four

@@ -7,6 +7,13 @@ class rfl_pdcch_board;
   int packets_checked = 0;
   longint unsigned res_checked = 0;
   int value_errors = 0;
+
+  // REs outside the statistical form of the bounds but inside the hard form.
+  // The specification calls the terms in q statistical and gives no number
+  // for how many REs may exceed them, so these are counted and printed, and
+  // only the hard form fails a test.
+  int stat_only = 0;
+  localparam int StatPrinted = 50;
   bit [7:0] checked_tags[$];
   int done[int];
 
@@ -117,7 +124,7 @@ class rfl_pdcch_board;
       if (i >= expected.size()) break;
       errors_here += compare(j, got[i], expected[i]);
     end
-    rfl_log::info($sformatf("checked %s PDCCH: %s, %0d packets, %0d beats, %0d REs outside the bounds",
+    rfl_log::info($sformatf("checked %s PDCCH: %s, %0d packets, %0d beats, %0d REs outside the hard form",
                             j.name(), rfl_status_name(j.code), got.size(), beats, errors_here));
   endfunction
 
@@ -161,11 +168,22 @@ class rfl_pdcch_board;
       end
       noise_word = int'(p.noise[i] * 64.0 / (unit * unit) + 0.5);
       res_checked++;
-      if (!rfl_pdcch_bounds(e, m, p.exponent, y_re, y_im, h_re, h_im, p.noise[i], noise_word, why)) begin
-        errors_here++;
-        value_errors++;
-        if (errors_here <= 3) fail(j, $sformatf("%s subcarrier %0d, exponent %0d: %s", p.name(), m.sc, p.exponent, why));
-      end
+      case (rfl_pdcch_bounds(e, m, p.exponent, y_re, y_im, h_re, h_im, p.noise[i], noise_word, why))
+        RFL_PDCCH_HARD: begin
+          errors_here++;
+          value_errors++;
+          if (errors_here <= 3)
+            fail(j, $sformatf("%s subcarrier %0d, exponent %0d, outside the hard form: %s",
+                              p.name(), m.sc, p.exponent, why));
+        end
+        RFL_PDCCH_STAT_ONLY: begin
+          stat_only++;
+          if (stat_only <= StatPrinted)
+            rfl_log::info($sformatf("%s PDCCH: %s subcarrier %0d, exponent %0d, outside the statistical form only: %s",
+                                    j.name(), p.name(), m.sc, p.exponent, why));
+        end
+        default: ;
+      endcase
     end
     return errors_here;
   endfunction
@@ -192,8 +210,8 @@ class rfl_pdcch_board;
       if (has_pdcch(j) && !done.exists(j.push_index) && !(j.expect_none && !j.status_seen))
         rfl_log::error($sformatf("%s PDCCH: never checked (status %0d)", j.name(), j.code));
     end
-    rfl_log::info($sformatf("PDCCH: %0d jobs, %0d packets, %0d REs compared, %0d outside the bounds",
-                            jobs_checked, packets_checked, res_checked, value_errors));
+    rfl_log::info($sformatf("PDCCH: %0d jobs, %0d packets, %0d REs compared, %0d outside the hard form, %0d outside the statistical form only",
+                            jobs_checked, packets_checked, res_checked, value_errors, stat_only));
   endfunction
 
   // Mean noise of a tag's packets, block and model
@@ -772,6 +790,64 @@ class rfl_test_pdcch_overrun extends rfl_test_pdcch_base;
     if (both && open != null && !(open.aborted && open.closed))
       rfl_log::error($sformatf("%s not closed by an abort beat", open.name()));
     for (int s = 4; s <= 6; s++) expect_code(p[s], ST_DONE);
+    board.final_check();
+    env.finish();
+  endtask
+endclass
+
+// Two overlapping CORESETs across the carrier's centre at a low level, with
+// NCO_FREQ 0 and a DC offset whose estimate keeps a fraction. The level is
+// the amplitude of one RE in ingress units (RE_UNITS), and DC_FREEZE holds
+// the DC estimate at zero.
+class rfl_test_pdcch_overlap extends rfl_test_pdcch_base;
+  function new(rfl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = carrier(1, 51, 5);
+    rfl_slot_plan p[$];
+    real re_units = 420.0, snr_db = 30.0, level_dbfs;
+    real dc[2][2];
+    int slots = 4;
+    void'($value$plusargs("RE_UNITS=%f", re_units));
+    void'($value$plusargs("SLOTS=%d", slots));
+    env.dc_freeze = $test$plusargs("DC_FREEZE");
+    env.watchdog.limit = 64'(slots + 8) * 64'(c.slot_len()) * 15;
+
+    // Level for that RE amplitude, as the transceiver scales it
+    level_dbfs = 20.0 * $log10(re_units * $sqrt(real'(12 * c.nrb) / real'(c.fft_size()) +
+                                                 $pow(10.0, -snr_db / 10.0)) / 32768.0);
+    foreach (dc[a, k]) dc[a][k] = real'(env.rng.range(-300, 300)) + env.rng.uniform();
+    rfl_log::info($sformatf("RE amplitude %.0f ingress units (%.1f dBFS), DC (%.3f, %.3f) and (%.3f, %.3f), DC_FREEZE %0d",
+                            re_units, level_dbfs, dc[0][0], dc[0][1], dc[1][0], dc[1][1],
+                            env.dc_freeze));
+
+    for (int s = 0; s <= slots; s++) begin
+      int rb0, nrb0, rb1, nrb1;
+      p.push_back(env.add_plan(c));
+      p[s].ch.level_dbfs = level_dbfs;
+      p[s].ch.snr_db = snr_db;
+      p[s].ch.dc = dc;
+      if (s == 0) continue;
+
+      // CORESET 0 over RB 25, which holds the centre, and CORESET 1 across part of it
+      void'(pdcch_only_job(p[s]));
+      rb0 = env.rng.range(14, 24);
+      nrb0 = env.rng.range(27 - rb0, 40 - rb0);
+      rb1 = rb0 + env.rng.range(-6, nrb0 - 2);
+      if (rb1 < 0) rb1 = 0;
+      nrb1 = env.rng.range(6, 18);
+      if (rb1 + nrb1 > c.nrb) nrb1 = c.nrb - rb1;
+      set_coreset(p[s].job, 0, rb0, nrb0, 14'h0003, env.rng.range(0, 3), env.rng.range(0, 1));
+      set_coreset(p[s].job, 1, rb1, nrb1, 14'h0006, env.rng.range(0, 3), env.rng.range(0, 1));
+      rfl_log::info($sformatf("slot %0d: CORESET 0 RBs %0d to %0d in symbols 0 and 1, CORESET 1 RBs %0d to %0d in symbols 1 and 2",
+                              s, rb0, rb0 + nrb0 - 1, rb1, rb1 + nrb1 - 1));
+    end
+    env.bring_up(c);
+    start_board();
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
     board.final_check();
     env.finish();
   endtask
