@@ -3,6 +3,7 @@
 module tb_chest;
 
   `include "rfl_defs.vh"
+  `include "tb_seed.svh"
 
   localparam int NC = 1600;
   localparam int NSET = 2;
@@ -560,6 +561,7 @@ module tb_chest;
   int rb_nsc_expect;
 
   always @(posedge clk) begin
+    seed_process(1);
     if (!rst_n || srst) begin
       rb_v1 <= 1'b0;
       rb_v2 <= 1'b0;
@@ -637,6 +639,7 @@ module tb_chest;
   logic [23:0] seq_word_next;
 
   always @(posedge clk) begin
+    seed_process(2);
     if (!rst_n || srst) begin
       seq_req_ready <= 1'b0;
       seq_out_valid <= 1'b0;
@@ -729,6 +732,7 @@ module tb_chest;
   int last_out_cycle;
 
   always @(posedge clk) begin
+    seed_process(3);
     if (!rst_n || srst) begin
       buf_re_valid <= 1'b0;
       cur_valid <= 1'b0;
@@ -913,6 +917,7 @@ module tb_chest;
   endtask
 
   always @(posedge clk) begin
+    seed_process(4);
     if (!rst_n || srst) begin
       eq_che_ready <= 1'b0;
     end else begin
@@ -1096,6 +1101,7 @@ module tb_chest;
   // Reads in the middle of traffic steal cycles from the filter bank
 
   initial begin
+    seed_process(5);
     wait (rst_n === 1'b1);
     forever begin
       repeat ($urandom_range(50, 400)) @(posedge clk);
@@ -1931,18 +1937,19 @@ module tb_chest;
   int ctx_busy[RFL_NCTX];
 
   // Timing records of the jobs' DMRS symbols, read as tracking would: a
-  // grant in three cycles of four, the word in the cycle after it, and
-  // noise on the bus in every other cycle
+  // grant in about three cycles of four, the word in the cycle after it,
+  // and noise on the bus in every other cycle
   int rec_table[RFL_NCTX][RFL_NSYM];
   bit rec_set[RFL_NCTX][RFL_NSYM];
-  logic [15:0] rec_lfsr = 16'hace1;
+  logic [15:0] rec_noise = 16'hace1;
   int rec_reads;
 
-  assign trk_che_rec_gnt = che_trk_rec_req && (rec_lfsr[1:0] != 2'b00);
+  assign trk_che_rec_gnt = che_trk_rec_req && (rec_noise[1:0] != 2'b00);
 
   always @(posedge clk) begin
-    rec_lfsr <= {rec_lfsr[14:0], rec_lfsr[15] ^ rec_lfsr[13] ^ rec_lfsr[12] ^ rec_lfsr[10]};
-    trk_che_rec_time <= rec_lfsr;
+    seed_process(6);
+    rec_noise <= 16'($urandom());
+    trk_che_rec_time <= rec_noise;
     if (rst_n && !srst && che_trk_rec_req && trk_che_rec_gnt) begin
       rec_reads++;
       if (!rec_set[che_trk_rec_ctx][che_trk_rec_sym])
@@ -2535,7 +2542,7 @@ module tb_chest;
     if (!$value$plusargs("AMPMAX=%f", amp_max)) amp_max = 450.0;
     if (!$value$plusargs("SHOW=%d", show_items)) show_items = 0;
     debug_noise = $test$plusargs("DEBUGNZ");
-    void'($urandom(seed));
+    seed_process(0);
     $display("tb_chest: test %s seed %0d", test_name, seed);
 
     errors = 0;
