@@ -7,4 +7,5 @@ dv/checkers/rfl_control_jobs_bind.sv
 dv/unit/control/control_model_pkg.sv
 dv/unit/control/tb_control_pkg.sv
 -Idv/unit/control
+-Idv/unit/common
 dv/unit/control/tb_control.sv

@@ -10,6 +10,7 @@ module tb_control;
 
   `include "rfl_defs.vh"
   `include "rfl_regs.vh"
+  `include "tb_seed.svh"
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -1050,6 +1051,7 @@ module tb_control;
   always @(negedge clk) begin
     ctl_in_t in;
     ctl_out_t o;
+    seed_process(1);
     cyc++;
     tb_check::cycle = cyc;
     if (cyc > WATCHDOG_CYCLES) begin
@@ -1377,7 +1379,7 @@ module tb_control;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed_process(0);
     model = new();
     $display("control test %s seed %0d", test_name, seed);
     hw_reset(4);

@@ -1501,6 +1501,7 @@
     trk_hold = 1;
     trk_lost = 0;
     trk_unlock = 1;
+    trk_locked = 0;
     trk_slips = 16'h0102;
     rd_expect(RFL_REG_TRK_FREQ, 32'h8765_4321, "TRK_FREQ");
     rd_expect(RFL_REG_TRK_DRIFT, 32'hFFFF_FFF0, "TRK_DRIFT");
