@@ -1,3 +1,4 @@
+-Idv/unit/common
 dv/checkers/rfl_buffers_checker.sv
 dv/checkers/rfl_buffers_bind.sv
 dv/checkers/rfl_fifo_checker.sv

@@ -3,6 +3,7 @@
 module tb_buffers;
 
   `include "rfl_defs.vh"
+  `include "tb_seed.svh"
 
   localparam integer NRECT = 5;
   localparam integer INFLIGHT_MAX = 8;
@@ -217,6 +218,7 @@ module tb_buffers;
     bit complete;
     longint t_final = -1;
     bit freed;
+    bit cut_by_reset;
     logic [RFL_D_W-1:0] desc;
     logic [RFL_D_W-1:0] pd_desc;
     longint plan_attach = -1;
@@ -1794,6 +1796,7 @@ module tb_buffers;
       if (ctx_job[c] != null) begin
         ctx_job[c].freed = 1'b1;
         ctx_job[c].complete = 1'b1;
+        ctx_job[c].cut_by_reset = 1'b1;
         ctx_job[c] = null;
       end
       ctx_freed_at[c] = cycle;
@@ -1839,6 +1842,7 @@ module tb_buffers;
     bit [RFL_CPLX_W-1:0] wr_data;
     int rd_set;
     int rd_addr;
+    seed_process(1);
     cycle++;
     if (models_on) begin
       control_step();
@@ -1978,7 +1982,7 @@ module tb_buffers;
     void'($value$plusargs("PDCREADY=%d", pdc_pct));
     void'($value$plusargs("SRST_SLOT=%d", srst_slot));
     void'($value$plusargs("RSTN_SLOT=%d", rstn_slot));
-    void'($urandom(seed));
+    seed_process(0);
     model::p_rect = p_rect;
     model::p_weird = p_weird;
     rate_test = (test_name == "rate");
@@ -2064,7 +2068,7 @@ module tb_buffers;
     foreach (all_jobs[k]) begin
       `CHECK(!all_jobs[k].has_pd || all_jobs[k].complete || all_jobs[k].expired,
              $sformatf("job %0d never finished", all_jobs[k].uid));
-      if (all_jobs[k].has_pdcch && !all_jobs[k].aborted) begin
+      if (all_jobs[k].has_pdcch && !all_jobs[k].aborted && !all_jobs[k].cut_by_reset) begin
         for (int i = 0; i < 2 * RFL_NSYM; i++) begin
           `CHECK(!all_jobs[k].pdc_item[i] || all_jobs[k].pdc_done[i] >= 0,
                  $sformatf("job %0d symbol %0d CORESET %0d never read for PDCCH", all_jobs[k].uid,
