@@ -1427,7 +1427,7 @@ module tb_control;
              model.n_pdcch_wait, model.n_pdcch_late_abort);
     if (tb_check::errors > 0) begin
       $display("%0d errors in %0d checks over %0d cycles", tb_check::errors, tb_check::checks, cyc);
-      $fatal(1, "TEST FAILED %s", test_name);
+      $fatal(1, "TEST FAILED %s: %0d errors", test_name, tb_check::errors);
     end
     $display("TEST PASSED %s: %0d checks over %0d cycles", test_name, tb_check::checks, cyc);
     $finish;
