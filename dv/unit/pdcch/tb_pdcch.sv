@@ -3,6 +3,7 @@
 module tb_pdcch;
 
   `include "rfl_defs.vh"
+  `include "tb_seed.svh"
 
   localparam int NC = 1600;
   localparam int HOLD_LIMIT = 20000;
@@ -940,6 +941,7 @@ module tb_pdcch;
   endfunction
 
   always @(posedge clk) begin
+    seed_process(1);
     cycle++;
     if (models_on) begin
       control_step();
@@ -1015,7 +1017,7 @@ module tb_pdcch;
     void'($value$plusargs("SNRHI=%d", snr_hi));
     void'($value$plusargs("SRST=%d", srst_at));
     void'($value$plusargs("RSTN=%d", rstn_at));
-    void'($urandom(seed));
+    seed_process(0);
     if (test_name == "abort" && abort_pct == 0) abort_pct = 50;
     desc_ctx[0] = '0;
     desc_ctx[1] = '0;
