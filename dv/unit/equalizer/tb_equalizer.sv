@@ -4,6 +4,7 @@ module tb_equalizer;
 
   `include "rfl_defs.vh"
   `include "tb_equalizer_ref.svh"
+  `include "tb_seed.svh"
 
   localparam int WATCHDOG = 5000;
   localparam real X_SCALE = 4096.0;
@@ -956,6 +957,7 @@ module tb_equalizer;
   int ready_mode;
   int ready_hold;
   always @(negedge clk) begin
+    seed_process(1);
     case (ready_mode)
       0: m_data_tready <= ($urandom_range(0, 99) < ready_percent);
       1: m_data_tready <= 1'b1;
@@ -975,6 +977,7 @@ module tb_equalizer;
   // Tracking records, one cycle after the read; anything else when there is
   // no read, so that a capture in the wrong cycle shows
   always @(posedge clk) begin
+    seed_process(2);
     if (eq_trk_rd_en === 1'b1) begin
       trk_rec_phase <= rec_phase[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
       trk_rec_time  <= rec_time[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
@@ -1682,7 +1685,7 @@ module tb_equalizer;
     if (!$value$plusargs("ILL=%d", ill_percent)) ill_percent = 30;
     if (!$value$plusargs("INR=%d", inr_max)) inr_max = 0;
     ready_hold = 0;
-    process::self().srandom(seed);
+    seed_process(0);
     $display(
         "equalizer: test %s seed %0d, ready %0d%%, input gaps %0d%%, two layers %0d%%, records mode %0d",
         test_name, seed, ready_percent, gap_percent, layer_percent, trk_mode);
