@@ -2,6 +2,8 @@
 
 module tb_seqgen;
 
+  `include "tb_seed.svh"
+
   localparam int NUSER = 2;
   localparam int NC = 1600;
   localparam int WORD_W = 24;
@@ -179,6 +181,7 @@ module tb_seqgen;
 
   // Output ready, random per cycle
   always @(negedge clk) begin
+    seed_process(1);
     for (int u = 0; u < NUSER; u++) begin
       usr_out_ready[u] <= ($urandom_range(0, 99) < ready_percent);
     end
@@ -419,7 +422,7 @@ module tb_seqgen;
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = "build/unit_seqgen";
     if (!$value$plusargs("VECFILE=%s", vec_path))
       vec_path = $sformatf("%s/seqgen_vectors_%s_%0d.txt", out_dir, test_name, seed);
-    process::self().srandom(seed);
+    seed_process(0);
     vec_fd = $fopen(vec_path, "w");
     if (vec_fd == 0) $fatal(1, "TEST FAILED: cannot write %s", vec_path);
     $display("seqgen: test %s seed %0d, ready %0d%%", test_name, seed, ready_percent);
