@@ -100,7 +100,7 @@ module rfl_ram_1r1w_tester #(
     ram_ren   = 1'b0;
     ram_raddr = '0;
     wait (start);
-    void'($urandom(seed + ID));
+    process::self().srandom(seed + ID);
 
     // Fill every word while reading the word filled before it
     for (addr = 0; addr < DEPTH; addr++) begin

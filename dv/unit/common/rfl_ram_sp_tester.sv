@@ -95,7 +95,7 @@ module rfl_ram_sp_tester #(
     ram_addr  = '0;
     ram_wdata = '0;
     wait (start);
-    void'($urandom(seed + ID));
+    process::self().srandom(seed + ID);
 
     // Fill every word, then read every word back in order and in reverse
     for (int addr = 0; addr < DEPTH; addr++) step(1'b1, 1'b1, addr, random_word());
