@@ -327,127 +327,127 @@ unless an abort cuts a PDCCH job in progress.
      - PDCCH jobs checked
      - Result
    * - ``random_s1``
-     - 21
+     - 23
      - 1
-     - 6,792
+     - 9,996
      - 0
      - pass
    * - ``random_s2``
-     - 10
+     - 11
      - 1
-     - 6,992
+     - 13,256
      - 0
      - pass
    * - ``random_s3``
-     - 30
+     - 33
      - 1
-     - 5,638
+     - 11,878
      - 0
      - pass
    * - ``pending_s1``
-     - 27
-     - 7
-     - 6,250
+     - 24
+     - 5
+     - 4,276
      - 0
      - pass
    * - ``abort_s1``
-     - 25
-     - 7
-     - 7,832
+     - 26
+     - 6
+     - 4,516
      - 0
      - pass
    * - ``stall_s1``
-     - 25
-     - 12 (11 FFT drops)
-     - 2,276
+     - 27
+     - 13 (8 FFT drops)
+     - 1,735
      - 0
      - pass
    * - ``weird_s1``
-     - 26
-     - 2 (1 FFT drops)
-     - 8,246
+     - 27
+     - 2 (2 FFT drops)
+     - 4,092
      - 0
      - pass
    * - ``directed_s1``
      - 13
-     - 0
-     - 20,124
+     - 3
+     - 17,268
      - 0
      - pass
    * - ``full_s1``
      - 3
      - 0
-     - 22,428
+     - 17,268
      - 0
      - pass
    * - ``rate``
      - 2
      - 0
-     - 34,344
+     - 25,596
      - 0
      - pass
    * - ``srst_s1``
-     - 11
+     - 12
      - 0
-     - 3,256
+     - 4,288
      - 0
      - pass
    * - ``rstn_s1``
-     - 8
+     - 11
      - 1
-     - 1,860
+     - 4,290
      - 0
      - pass
    * - ``lookahead_s1``
      - 12
      - 0
-     - 1,812
+     - 1,616
      - 0
      - pass
    * - ``pdcch_s1``
      - 26
-     - 3
-     - 6,750
-     - 76
+     - 0
+     - 9,142
+     - 99
      - pass
    * - ``pdcch_s2``
-     - 18
-     - 2
-     - 13,632
-     - 43
+     - 19
+     - 1
+     - 11,562
+     - 88
      - pass
    * - ``pdcch_abort_s1``
      - 27
-     - 11
-     - 5,139
-     - 80
+     - 15
+     - 3,102
+     - 59
      - pass
    * - ``pdcch_stall_s1``
-     - 25
-     - 17 (15 FFT drops)
-     - 1,468
-     - 73
+     - 29
+     - 14 (13 FFT drops)
+     - 2,703
+     - 93
      - pass
    * - ``pdcch_full_s1``
-     - 2
+     - 3
      - 0
-     - 9,808
-     - 20
+     - 17,208
+     - 9
      - pass
    * - ``pdcch_srst_s1``
-     - 11
-     - 1
-     - 6,400
-     - 36
+     - 12
+     - 0
+     - 3,956
+     - 32
      - pass
    * - ``pdcch_rstn_s1``
-     - 10
-     - 3
-     - 1,486
-     - 26
+     - 11
+     - 1
+     - 3,730
+     - 40
      - pass
 
-The 20 runs took 274 s in all when last run, two at a time on a shared machine.
+The 20 runs took 99 s in all when last run, three at a time on a shared machine.
 
 .. list-table::
    :header-rows: 1

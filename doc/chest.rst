@@ -610,12 +610,12 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
      - 3,702
      - none set (the plan allows 0.15 of a 32,880-cycle symbol)
    * - The same, two layers in one CDM group
-     - 5,158
-     - 5,283
+     - 5,167
+     - 5,274
      - none set
    * - The same, two layers in two CDM groups
      - 9,081
-     - 5,263
+     - 5,272
      - none set
 
 .. list-table:: Measured (``make test-chest``, ``track_*``)
@@ -627,32 +627,32 @@ against 3.22e8 from the stored pilots, bound 5.2e6).
      - Largest distance from the true phase change
    * - ``track_two_s66``
      - 20 (0)
-     - 0.0059 rad, 0.0262 rad
+     - 0.0048 rad, 0.0162 rad
      -
    * - ``track_three_s67``
-     - 32 (0)
-     - 0.0030 rad, 0.0119 rad
+     - 31 (0)
+     - 0.0041 rad, 0.0147 rad
      -
    * - ``track_three_groups_s68``
-     - 33 (0)
-     - 0.0050 rad, 0.0223 rad
+     - 25 (0)
+     - 0.0052 rad, 0.0244 rad
      -
    * - ``track_wide_s69``
-     - 25 (0)
-     - 0.0026 rad, 0.0118 rad
+     - 30 (0)
+     - 0.0041 rad, 0.0179 rad
      -
    * - ``track_type2_s70``
-     - 32 (0)
-     - 0.0052 rad, 0.0196 rad
+     - 33 (0)
+     - 0.0060 rad, 0.0445 rad
      -
    * - ``track_timing_s71``
      - 20 (0)
-     - 0.0049 rad, 0.0159 rad
-     - 0.0158 rad (bound at least 0.0100)
+     - 0.0038 rad, 0.0079 rad
+     - 0.0084 rad (bound at least 0.0100)
    * - ``track_timing_two_mu1_s72``
      - 31 (0)
-     - 0.0044 rad, 0.0224 rad
-     - 0.0215 rad (bound at least 0.0100)
+     - 0.0042 rad, 0.0131 rad
+     - 0.0143 rad (bound at least 0.0100)
 
 The reference of the phase difference cuts and rotates each pilot as the
 rotator does, bit for bit, so its error bound holds only the chunk summary's
@@ -663,7 +663,7 @@ stored pilots in real arithmetic. Before the rotation the same five
 
 Every run also prints the mean ratio of the block's ``R00`` and ``R11`` to
 those from the model pilots before their rounding to 12 bits:
-1.0009 over 6,506 values in ``small_residual_s80`` (``make test-chest``).
+0.9988 over 8,764 values in ``small_residual_s80`` (``make test-chest``).
 
 The whole test list takes about 2 minutes of processor time. The unit's coarse
 netlist (the ``make synth`` flow applied to ``rfl_chest`` alone) has 8

@@ -434,15 +434,22 @@ the contexts, the soft reset and the interrupt.
 Results
 ~~~~~~~
 
-``make test-control`` runs the 29 lines of ``dv/unit/control/tests.txt`` in
+``make test-control`` runs the 30 lines of ``dv/unit/control/tests.txt`` in
 about 30 s of simulation, after a build of about 2 to 4 minutes with two
 build jobs.
-All of them pass. The random runs each cover 250 slots with job starts,
+All of them pass except ``random_s76``, a listed known issue. There a job
+whose pending PDSCH expired, and whose PBCH output ends in the cycle of the
+next slot start, posts DONE where the interface specification gives
+ATTACH_MISSED. The random runs each cover 250 slots with job starts,
 attaches, expiries, late and NO_CONTEXT drops, aborts, lost status entries,
 PBCH and PDCCH waits, searches, soft resets, commits and coefficient reads,
 and each fails if it reaches no start, attach, expiry, late drop, status
 post, PBCH wait, search or PDCCH wait. The pdcch runs fail unless a job
-waits for its PDCCH end and a drop aborts a job after its data end.
+waits for its PDCCH end and a drop aborts a job after its data end. Run on
+seeds 5 to 300, which the list does not hold, the random test failed on 10
+seeds. Six (76, 108, 167, 183, 228, 283) show the case of ``random_s76``,
+and four (127, 205, 266, 287) accept no attach in their 250 slots, so their
+own reach check fails.
 
 .. list-table::
    :header-rows: 1
@@ -452,77 +459,77 @@ waits for its PDCCH end and a drop aborts a job after its data end.
      - Checks
      - Cycles
    * - regs_s1
-     - 343,725
-     - 5,770
+     - 355,082
+     - 5,767
    * - strobes_s1
-     - 211,110
-     - 3,576
+     - 218,575
+     - 3,581
    * - jobs_s1
-     - 372,502
-     - 6,291
+     - 386,781
+     - 6,315
    * - late_s1
-     - 995,398
-     - 16,712
+     - 940,473
+     - 15,272
    * - no_context_s1
-     - 431,166
-     - 7,110
+     - 497,301
+     - 7,995
    * - attach_s1
-     - 2,908,132
-     - 49,042
+     - 3,004,103
+     - 49,011
    * - abort_s1
-     - 539,545
-     - 9,068
+     - 534,106
+     - 8,681
    * - commit_s1
-     - 1,299,499
-     - 21,798
+     - 1,367,514
+     - 22,244
    * - soft_reset_s1
-     - 725,289
-     - 12,192
+     - 509,921
+     - 8,311
    * - hw_reset_s1
-     - 726,366
-     - 12,258
+     - 859,475
+     - 13,979
    * - status_s1
-     - 1,298,129
-     - 21,844
+     - 1,294,033
+     - 21,036
    * - irq_s1
-     - 149,691
-     - 2,537
+     - 133,537
+     - 2,189
    * - wcoef_s1
-     - 75,099
-     - 1,265
+     - 77,607
+     - 1,264
    * - grid_s1
-     - 134,843
-     - 2,285
+     - 142,580
+     - 2,337
    * - concurrent_s1
-     - 321,728
-     - 5,449
+     - 384,598
+     - 6,301
    * - random_s1 to random_s4
-     - about 4,310,000 each
-     - about 72,200 each
+     - about 4,470,000 each
+     - about 72,500 each
    * - nbias_s1
-     - 7,886
-     - 133
+     - 8,213
+     - 134
    * - carrier_phase_s1
-     - 38,365
-     - 650
+     - 41,129
+     - 674
    * - search_s1
-     - 258,605
-     - 4,382
+     - 233,026
+     - 3,819
    * - ssb_regs_s1
-     - 116,853
+     - 120,811
      - 1,979
    * - events_s1
-     - 129,147
-     - 2,188
+     - 151,762
+     - 2,487
    * - pbch_s1, pbch_s2
-     - about 1,160,000 each
-     - about 19,400 each
+     - about 1,250,000 each
+     - about 20,200 each
    * - two_layers_s1
-     - 7,960,306
-     - 134,836
+     - 8,233,460
+     - 134,860
    * - pdcch_s1, pdcch_s2
-     - about 1,330,000 each
-     - about 22,300 each
+     - about 1,410,000 each
+     - about 22,800 each
 
 The cycle figures given on this page (a coefficient read held for the
 store's latency plus two cycles, the boundary sequence, the post latency, the

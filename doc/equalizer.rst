@@ -560,7 +560,7 @@ Results
      - 0.50 for ``x``, 0.67 for the SINR
      - ``make test-equalizer``
    * - Largest error over the specification's bound
-     - 0.40 for ``x``, 0.12 for the SINR
+     - 0.37 for ``x``, 0.12 for the SINR
      - ``make test-equalizer``
    * - Largest relative error of the reciprocal unit
      - 4.3e-5

@@ -237,8 +237,8 @@ Results
 ~~~~~~~
 
 ``make test-pdcch`` runs the 13 lines of ``dv/unit/pdcch/tests.txt``, about
-60 s of simulation after a build of several minutes with two build jobs on a
-loaded machine. All of them pass.
+3 s of simulation in all when last run, after a build of several minutes
+with two build jobs on a loaded machine. All of them pass.
 
 .. list-table::
    :header-rows: 1
@@ -249,70 +249,70 @@ loaded machine. All of them pass.
      - Aborts (abort items, ends without a final)
      - Checks
    * - ``random_s1``
-     - 130
-     - 4,536
+     - 128
+     - 5,157
      - 0
-     - 45,283
+     - 51,308
    * - ``random_s2``
-     - 145
-     - 12,816
+     - 126
+     - 17,496
      - 0
-     - 140,144
+     - 190,366
    * - ``edges_s1``
-     - 153
-     - 38,565
+     - 133
+     - 31,959
      - 0
-     - 377,421
+     - 313,162
    * - ``edges_s2``
-     - 224
-     - 18,315
+     - 226
+     - 14,247
      - 0
-     - 180,602
+     - 140,696
    * - ``noise_s1``
-     - 265
-     - 11,286
+     - 276
+     - 14,067
      - 0
-     - 112,403
+     - 139,492
    * - ``noise_s2``
-     - 169
-     - 16,200
+     - 190
+     - 18,360
      - 0
-     - 159,527
+     - 180,837
    * - ``abort_s1``
-     - 304
-     - 14,133
-     - 24 (19, 5)
-     - 144,550
+     - 253
+     - 12,385
+     - 26 (18, 8)
+     - 126,480
    * - ``abort_s2``
-     - 308
-     - 12,104
-     - 30 (21, 9)
-     - 153,178
+     - 268
+     - 8,980
+     - 27 (21, 6)
+     - 113,943
    * - ``backpressure_s1``
-     - 102
-     - 6,327
+     - 92
+     - 5,706
      - 0
-     - 408,833
+     - 385,107
    * - ``srst_s1``
-     - 77
-     - 3,694
+     - 90
+     - 4,280
      - 0
-     - 36,710
+     - 42,595
    * - ``rstn_s1``
-     - 93
-     - 2,650
+     - 57
+     - 2,803
      - 0
-     - 26,640
+     - 27,876
    * - ``rate_s1``
-     - 139
-     - 37,647
+     - 81
+     - 22,014
      - 0
-     - 389,848
+     - 228,458
    * - ``rate_s2``
-     - 139
-     - 37,647
+     - 81
+     - 22,014
      - 0
-     - 372,414
+     - 215,140
 
 .. list-table::
    :header-rows: 1
@@ -322,15 +322,15 @@ loaded machine. All of them pass.
    * - Largest error of ``h`` against the real-valued estimate, all runs
      - 1.21 LSB of the packet's exponent (bound 2)
    * - Largest error of ``sqrt(v)`` against the real-valued noise, all runs
-     - 0.71 LSB (bound 2)
+     - 0.55 LSB (bound 2)
    * - Noise estimate over the noise added, flat channel, mean
-     - 1.012 at 0 to 30 dB (``noise_s1``), 0.983 at 25 to 45 dB (``noise_s2``),
+     - 0.997 at 0 to 30 dB (``noise_s1``), 1.007 at 25 to 45 dB (``noise_s2``),
        where the words' own rounding adds to the noise
    * - Cycles from the job to its last RE per CORESET RB, stream ready half of
        the time, 106-RB carrier
-     - 29.5 on average, 138 at most for the smallest CORESETs (``rate_s1``)
+     - 29.7 on average, 133 at most for the smallest CORESETs (``rate_s1``)
    * - The same with the stream taking one RE every second cycle
-     - 27.4 on average, 127 at most (``rate_s2``)
+     - 27.4 on average, 129 at most (``rate_s2``)
 
 These are deliberate test bugs. Each one-line fault below was applied to a
 copy of the RTL, never to the product, and the copy was run against the 12

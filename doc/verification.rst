@@ -29,6 +29,22 @@ To run one test by hand after a build::
 
     build/top/Vtb +TEST=attach +SEED=20
 
+Within one build, a run's stimulus depends on its ``+SEED`` alone, and a line
+gives the same run every time. The top-level environment draws from generator
+objects of its own, each seeded from ``+SEED``. The cell-search captures and
+the jobs and channels of the SINR slots use fixed seeds of their own, and so
+do the captures of ``ssb_half_sc``, ``ssb_half_sc30``, ``ssb_reset`` and
+``search_results``, so their lines vary little or not at all with the seed. A
+unit testbench either draws from such a generator or draws with ``$urandom``.
+In the second case every process that draws seeds its own generator from
+``+SEED`` before its first draw, on a stream of its own, with ``seed_process``
+of ``dv/unit/common/tb_seed.svh``, and forked processes inherit their parent's
+generator. Note that ``$urandom(seed)`` alone is not enough. Under Verilator
+it reseeds only the generator that the processes without one of their own
+share, never the calling process's own. The random initial state is the same
+in every run, because the runs pass no seed to Verilator
+(``+verilator+seed``).
+
 Running the whole check
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2079,13 +2095,22 @@ coverage`` with the defaults. The report names every unit without a
 figure and fails while no covergroup has been sampled. The figures below count only the unit tests,
 and ``rtl/common`` counts the instances inside these four units.
 
-Three unit tests fail in the coverage build although they pass in the test
-build: the control tests ``random_s2`` (at cycle 50,143 a job that the model
-starts does not start) and ``ssb_regs_s1`` (TRK_STATE reads 0x0102000B where
-0x0102000A is expected), which also pass in the test build with six other
-seeds of the random initial state, and the buffers test ``pdcch_rstn_s1``
-(job 6, symbol 11 of CORESET 1 never read for PDCCH). Their databases are
-missing from the figures. The cause was not found.
+Three unit tests failed in the coverage build of this release although they
+passed in the test build: the control tests ``random_s2`` (at cycle 50,143 a
+job that the model starts does not start) and ``ssb_regs_s1`` (TRK_STATE reads
+0x0102000B where 0x0102000A is expected), and the buffers test
+``pdcch_rstn_s1`` (job 6, symbol 11 of CORESET 1 never read for PDCCH). Their
+databases are missing from the figures. A line does not run the same stimulus
+in the two builds: with the same seed, the control testbench's cycle engine
+makes another number of draws in its first cycle in the coverage build, for a
+cause not traced. Two of the failures were testbench faults that such other
+stimulus exposes, and both are fixed. The directed TRK_STATE read of
+``ssb_regs`` did not set ``trk_locked``, which the random results before it
+can leave set. Job 6 of ``pdcch_rstn_s1`` is the job in flight at the reset in
+slot 5, and the testbench expected its later CORESET symbols to be read
+although the reset discards them. With the fixes and the per-process seeds,
+all three lines pass in a coverage build of their unit, on other stimulus than
+in the test build. The cause of the ``random_s2`` failure was not found.
 
 The line points that no run hit are these:
 
