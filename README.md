@@ -237,6 +237,13 @@ the value its entry states.
 - The SSB detection unit test `search_s3` fails: a 30 kHz SSB through one
   path faded to -14 dB takes a wrong N_ID1 after the references were
   smoothed over 15 subcarriers.
+- The control unit test `random_s76` fails: a job whose pending PDSCH
+  expired posts DONE instead of ATTACH_MISSED when its PBCH or PDCCH output
+  ends in the cycle of the next slot start. Five more seeds outside the list
+  show the same case.
+- The control unit test's random run accepts no attach on 4 of the 296
+  seeds 5 to 300 (127, 205, 266 and 287) and then fails its own reach
+  check. None of these seeds is in the list.
 - With PBCH at one subcarrier spacing and the carrier's PDSCH at the
   other, single PBCH REs fall outside the y bound (`ssb_30k_on_15k`,
   `ssb_adjacent_15k_on_30k`, and with both at 30 kHz
