@@ -10,6 +10,7 @@ module tb_control;
 
   `include "rfl_defs.vh"
   `include "rfl_regs.vh"
+  `include "tb_seed.svh"
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -1050,6 +1051,7 @@ module tb_control;
   always @(negedge clk) begin
     ctl_in_t in;
     ctl_out_t o;
+    seed_process(1);
     cyc++;
     tb_check::cycle = cyc;
     if (cyc > WATCHDOG_CYCLES) begin
@@ -1377,7 +1379,7 @@ module tb_control;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed_process(0);
     model = new();
     $display("control test %s seed %0d", test_name, seed);
     hw_reset(4);
@@ -1425,7 +1427,7 @@ module tb_control;
              model.n_pdcch_wait, model.n_pdcch_late_abort);
     if (tb_check::errors > 0) begin
       $display("%0d errors in %0d checks over %0d cycles", tb_check::errors, tb_check::checks, cyc);
-      $fatal(1, "TEST FAILED %s", test_name);
+      $fatal(1, "TEST FAILED %s: %0d errors", test_name, tb_check::errors);
     end
     $display("TEST PASSED %s: %0d checks over %0d cycles", test_name, tb_check::checks, cyc);
     $finish;
