@@ -1747,16 +1747,29 @@ Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the unit test list of that row's unit, stopping at the first
-failing run. A row whose note names an equivalence proof runs the proof
-first and is built and tested only when the proof fails. A run that fails on
-the 3,600-second wall-time limit of a mutant run is reported as timed out,
-never as a kill. ``MUTANT_JOBS`` sets how many rows run at a time (default
-the core count), and ``scripts/mutants.py run m06 m08`` runs single rows.
-A row's test column is either the make target of its unit's list
+the tree and runs the unit test list of that row's unit one line at a time,
+stopping at the first failing line. A row whose note names an equivalence
+proof runs the proof first and is built and tested only when the proof
+fails. A run that fails on the 3,600-second wall-time limit of a mutant run
+is reported as timed out, never as a kill, and a build error is no kill
+either. ``MUTANT_JOBS`` sets how many rows run at a time (default the core
+count), and ``scripts/mutants.py run m06 m08`` runs single rows. A row's
+test column is either the make target of its unit's list
 (``test-equalizer``) or one line of that list after a slash
-(``test-equalizer/srst_first_s22``), which the row then runs alone.
-These are deliberate test faults, each applied only to a copy of the tree.
+(``test-equalizer/srst_first_s22``), which the row then runs alone. These
+are deliberate test faults, each applied only to a copy of the tree.
+
+A row passes when its mutant is killed, when its note names an equivalence
+proof that passes (``equivalent: COMMAND``), or when its note is a waiver
+with its reason (``waived: REASON``). The script refuses a table with more
+than two waivers. A note ``known: REASON`` marks a survivor that no test or
+proof settles yet. Such a row is counted apart and does not fail the run,
+and it is listed under the README's known issues. No row carries one today.
+CI runs the whole table after ``make check`` and prints the counts of
+killed, proved, waived, known and failed rows, and a failed row fails CI.
+
+Drawing the table
+~~~~~~~~~~~~~~~~~
 
 The 30 rows m01 to m30 were drawn once with shuf by ``scripts/mutants.py
 draw`` from a seeded source, 15 from the units that are mostly control logic
@@ -1764,145 +1777,326 @@ draw`` from a seeded source, 15 from the units that are mostly control logic
 (ingress 3, FFT 4, sequence generator 2, channel estimation 3, equalizer 3).
 Later draws with the same script added m31 to m45 as units changed or
 joined, and m46 to m59 for sign-off. Each row's fault is the first operator
-of a fixed list that applies to its line. A row passes when its mutant is
-killed, or when its note names an equivalence proof that passes, or when its
-note is a waiver with its reason (at most two, which m32 and m47 take).
+of a fixed list that applies to its line. No row has been drawn again onto
+another line or given another fault.
 
-The table holds 56 rows. Three left it because their lines are gone: m02
-(control, whose status word changed the width of its beat-count field), m22
-(the FFT's last-pair record) and m30 (the equalizer's stage-0 valid). A row
-follows its line when the code around it moves, and its line column gives
-the line that it mutates today. m29's line moved unchanged from the
-equalizer's top module into ``rfl_eq_combine.v``. m27 mutated the reset test
-of the chest filter's stage-5 done flags, and that stage is now part of the
-output stage, so the row mutates the output stage's reset test.
+A row follows its line as the code around it moves. The script looks for
+the row's old text on the row's line, and otherwise on the one line of the
+file that holds it. Where the text occurs more than once in the file, the
+line column was set by hand, and it gives the line that the row mutates
+today.
 
-Rows m03 to m45
-~~~~~~~~~~~~~~~
+Rows that left the table and came back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Of the 32 rows m03 to m45 without the restored ones below, the run on the
-last release killed 25, six are proved equivalent (m19, m23, m24, m39, m40,
-m45) and one is waived (m32). Row m11 was killed once the buffers kept an
-aborted job's estimate set, and a directed buffers test (``lookahead_s1``)
-checks the behaviour it breaks. The others that survived a first run are
-settled as follows.
+Thirteen rows left the table while the logic they mutate was still in the
+design, and every one of them is back with its original fault. New rows
+drawn when they left (m31 to m33, m34 to m42 and m43) stay in the table.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
+* m01, m16 and m20 mutate the resets of ``pd_alloc_top``, the NCO's cosine
+  tag of stage 3 and the FFT's stage shift. Those resets were once removed
+  as never observed, and the rows left with their lines. The resets are
+  back, and the rows are back on their original lines.
+* m06, m08, m25, m26, m27, m29 and m31 left as lines gone when their lines
+  had only moved. They are back at the lines they mutate today. m29's line
+  moved unchanged from the equalizer's top module into
+  ``rfl_eq_combine.v``. m27 mutated the reset test of the chest filter's
+  stage-5 done flags, and that stage is now part of the output stage, so
+  the row mutates the output stage's reset test.
+* m25 and m26 were drawn on the soft-reset branches of the chest filter's
+  stage-3 valid and request flag. When they came back they were put on the
+  hardware-reset lines two lines above by mistake, where the chest tests
+  killed them. They now mutate the soft-reset lines they were drawn on
+  (``rfl_chest_fir.v`` lines 612 and 279), and m25 first survived there.
+* m02, m22 and m30 left when the code around their lines was rewritten.
+  Each is back with its original fault on the line that does the same job
+  now. m02 set the beat-count field of control's status entry for a late or
+  context-less job to ones instead of zeros. That field is now two beat
+  counts wide, and the row sets the whole of it (``rfl_control_jobs.v``
+  line 312). m22 set the FFT's last-pair record, the memory pair that a
+  window was collected into last, in the hardware reset. The record
+  scheduler keeps the record collected into last in ``coll_rec``, and the
+  row sets it to all ones (``rfl_fft_sched.v`` line 355). m30 set the
+  equalizer's stage-0 item valid in a soft reset, and that valid is now
+  ``eq_valid_p1`` (``rfl_equalizer.v`` line 169).
 
-   * - Row
-     - Outcome
-   * - m19
-     - Equivalent. The assignment it changes in the bit-reverse function is
-       always overwritten. Proved by ``scripts/mutant_equiv_comb.py``
-       (Yosys ``equiv_make`` and ``equiv_simple`` on the readout module).
-   * - m23, m24
-     - Equivalent. Reset values of sequence generator registers that are
-       loaded before every use. Proved by ``scripts/mutant_equiv.py``, an
-       unbounded PDR proof of a miter of the whole unit after reset.
-   * - m32
-     - Waived. The extra load of the NCO cosine register in the sine cycle
-       is overwritten by the cosine cycle before the derotator reads it. The
-       miter proof of the whole ingress, with its undefined constants tied
-       to zero, did not finish within its 1,200-second limit.
+Outcomes
+~~~~~~~~
 
-The proofs run as part of ``make mutants``, ahead of the rows' builds.
-
-m39 (PSS search) widens a sign extension that the assignment truncates
-again, and m40 moves a saturation bound onto the value it saturates to, so
-both are equivalent. ``scripts/mutant_equiv_comb.py`` proves both on the
-correlator with its RAM and replica ROM, so PSS search is in
-``dv/mutants/units.txt``.
-m41 changes the soft-reset value of the timing that tracking keeps from the
-last slot start, which an SSB slope taken before the next slot start reads.
-The tracking tests ``srst_s1`` and ``srst_s2`` present an SSB slope of
-angle zero in the first cycle after the reset and require TRK_TIME and
-TRK_TDRIFT to stay exactly zero, which kills m41, so tracking is in the list.
-m45 sets the PDCCH estimator's per-context flags in a soft reset instead of
-clearing them. Control clears both contexts in the soft reset, so the flags
-are cleared again in the first cycle after it and nothing differs at the
-ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid and
-abort inputs held low after a soft reset and undefined constants (a read
-beyond the end of the sequence store) tied to zero in both copies. Without
-the assumption the proof fails, as it must.
-
-Restored rows
-~~~~~~~~~~~~~
-
-Ten rows are back in the table at their lines. m01, m16 and m20 mutate the
-resets of ``pd_alloc_top``, the NCO cosine stage tags and the FFT stage
-shift, which are control state and are reset again. m06, m08, m25 to m27,
-m29 and m31 had left the table as lines gone while their lines had only
-moved. Each was run on this release with ``scripts/mutants.py run`` against
-its unit's test list, and each proof with the command in its note.
+The whole table of 59 rows was run on this revision with ``make mutants``:
+44 rows are killed, 13 are proved equivalent and 2 are waived (m32, m47),
+and none fails. The table below gives each row's line today and its
+outcome. A killed row names the first line of its unit's list that failed
+on it and how that line failed. Since every process of a unit testbench
+now draws from ``+SEED`` (see the start of this document), a row's first
+failing line can differ from earlier runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 12 30 50
+   :widths: 8 16 34 42
 
    * - Row
      - Unit
-     - Fault
+     - Line
      - Outcome
    * - m01
      - control
-     - ``rfl_control_pdregs.v`` line 229: ``pd_alloc_top   <= {RFL_RB_W{1'b0}};`` to ``pd_alloc_top   <= {RFL_RB_W{1'b1}};``
-     - Survived the 29 control unit tests. Equivalent, proved by
-       ``scripts/mutant_equiv.py`` on the whole control unit with undefined
-       constants tied to zero (``--undef-zero``) in 300 s
+     - ``rfl_control_pdregs.v`` 229
+     - Proved equivalent
+   * - m02
+     - control
+     - ``rfl_control_jobs.v`` 312
+     - Killed by ``status_s1`` (checks)
+   * - m03
+     - control
+     - ``rfl_control_status.v`` 52
+     - Killed by ``regs_s1`` (checks)
+   * - m04
+     - control
+     - ``rfl_control_status.v`` 57
+     - Killed by ``jobs_s1`` (assertion ``a_end_not_waiting``)
+   * - m05
+     - control
+     - ``rfl_control_jobs.v`` 347
+     - Killed by ``late_s1`` (assertion ``a_bnd_avail``)
    * - m06
      - control
-     - ``rfl_control_pdregs.v`` line 226: ``if (!rst_n) begin`` to ``if (rst_n) begin``
-     - Killed by the control unit test ``jobs_s1``
+     - ``rfl_control_pdregs.v`` 226
+     - Killed by ``jobs_s1`` (checks)
+   * - m07
+     - control
+     - ``rfl_control_status.v`` 78
+     - Killed by ``jobs_s1`` (checks)
    * - m08
      - control
-     - ``rfl_control_jobs.v`` line 463: ``ctl_slot_need = {RFL_NSYM{1'b0}};`` to ``ctl_slot_need = {RFL_NSYM{1'b1}};``
-     - Killed by the control unit test ``regs_s1``
+     - ``rfl_control_jobs.v`` 463
+     - Killed by ``regs_s1`` (checks)
+   * - m09
+     - buffers
+     - ``rfl_buffers_enum.v`` 346
+     - Killed by ``random_s1`` (checks)
+   * - m10
+     - buffers
+     - ``rfl_buffers_slots.v`` 166
+     - Killed by ``srst_s1`` (assertion ``a_release_prompt``)
+   * - m11
+     - buffers
+     - ``rfl_buffers_analyzer.v`` 158
+     - Killed by ``stall_s1`` (checks)
+   * - m12
+     - buffers
+     - ``rfl_buffers_analyzer.v`` 173
+     - Killed by ``random_s1`` (cycle watchdog)
+   * - m13
+     - symbol timing
+     - ``rfl_symbol_timing.v`` 115
+     - Killed by ``mu0_s1`` (checks)
+   * - m14
+     - symbol timing
+     - ``rfl_symbol_timing.v`` 170
+     - Killed by ``mu0_s1`` (checks)
+   * - m15
+     - symbol timing
+     - ``rfl_symbol_timing.v`` 262
+     - Killed by ``mu0_s1`` (checks)
    * - m16
      - ingress
-     - ``rfl_ingress_nco.v`` line 114: ``nco_cos_s3   <= 1'b0;`` to ``nco_cos_s3   <= 1'b1;``
-     - Survived the 10 ingress unit tests. Equivalent, proved by
-       ``scripts/mutant_equiv.py`` on ``rfl_ingress_nco`` (``--top``) in 3 s
+     - ``rfl_ingress_nco.v`` 114
+     - Proved equivalent
+   * - m17
+     - ingress
+     - ``rfl_ingress_power.v`` 99
+     - Killed by ``fifo_s1`` (checks)
+   * - m18
+     - ingress
+     - ``rfl_ingress.v`` 137
+     - Killed by ``fifo_s1`` (assertion ``a_time_step``)
+   * - m19
+     - FFT
+     - ``rfl_fft_readout.v`` 140
+     - Proved equivalent
    * - m20
-     - fft
-     - ``rfl_fft_seq.v`` line 271: ``seq_shift    <= {SEQ_SHIFT_W{1'b0}};`` to ``seq_shift    <= {SEQ_SHIFT_W{1'b1}};``
-     - Survived the 32 FFT unit tests. Equivalent, proved by
-       ``scripts/mutant_equiv.py`` on the sequencer and butterfly
-       (``--with``, ``--mask``) in 98 s, and 203 s in the row run
+     - FFT
+     - ``rfl_fft_seq.v`` 271
+     - Proved equivalent
+   * - m21
+     - FFT
+     - ``rfl_fft_seq.v`` 173
+     - Killed by ``random15_s1`` (assertion ``a_bank_conflict_free``)
+   * - m22
+     - FFT
+     - ``rfl_fft_sched.v`` 355
+     - Proved equivalent
+   * - m23
+     - sequence generator
+     - ``rfl_seqgen.v`` 231
+     - Proved equivalent
+   * - m24
+     - sequence generator
+     - ``rfl_seqgen.v`` 224
+     - Proved equivalent
    * - m25
-     - chest
-     - ``rfl_chest_fir.v`` line 610: ``op_valid_s3 <= 1'b0;`` to ``op_valid_s3 <= 1'b1;``
-     - Killed by the channel estimation unit test ``rst_s25``
+     - channel estimation
+     - ``rfl_chest_fir.v`` 612
+     - Killed by ``srst_s22`` (checks)
    * - m26
-     - chest
-     - ``rfl_chest_fir.v`` line 275: ``req_active <= 1'b0;`` to ``req_active <= 1'b1;``
-     - Killed by the channel estimation unit test ``smoke_s1``
+     - channel estimation
+     - ``rfl_chest_fir.v`` 279
+     - Killed by ``srst_s22`` (cycle watchdog)
    * - m27
-     - chest
-     - ``rfl_chest_fir.v`` line 765: ``if (!rst_n) begin`` to ``if (rst_n) begin``
-     - Killed by the channel estimation unit test ``smoke_s1``, whose
-       cycle watchdog ends the run
+     - channel estimation
+     - ``rfl_chest_fir.v`` 765
+     - Killed by ``smoke_s1`` (cycle watchdog)
+   * - m28
+     - equalizer
+     - ``rfl_eq_recip.v`` 145
+     - Killed by ``srst_first_s22`` (checks)
    * - m29
      - equalizer
-     - ``rfl_eq_combine.v`` line 686: ``if (eq_slot == SLOT_SROUND) begin`` to ``if (eq_slot != SLOT_SROUND) begin``
-     - Killed by the equalizer unit test ``random_s1`` (2,797 errors). The
-       row's old equivalence proof ran out of its 1,200-second limit first,
-       and the row no longer names it
+     - ``rfl_eq_combine.v`` 686
+     - Killed by ``srst_first_s22`` (checks)
+   * - m30
+     - equalizer
+     - ``rfl_equalizer.v`` 169
+     - Killed by ``srst_first_s22`` (checks)
    * - m31
      - control
-     - ``rfl_control_jobs.v`` line 386: ``ctl_ctx_abort[c] <= 1'b0;`` to ``ctl_ctx_abort[c] <= 1'b1;``
-     - Killed by the control unit test ``jobs_s1`` through the checker's
-       ``a_abort_on_valid`` assertion
+     - ``rfl_control_jobs.v`` 386
+     - Killed by ``jobs_s1`` (assertion ``a_abort_on_valid``)
+   * - m32
+     - ingress
+     - ``rfl_ingress_nco.v`` 164
+     - Waived, survives
+   * - m33
+     - FFT
+     - ``rfl_fft_readout.v`` 148
+     - Killed by ``random15_s1`` (checks)
+   * - m34
+     - channel estimation
+     - ``rfl_chest_track.v`` 657
+     - Killed by ``smoke_s1`` (checks)
+   * - m35
+     - channel estimation
+     - ``rfl_chest_interp.v`` 726
+     - Killed by ``smoke_s1`` (checks)
+   * - m36
+     - equalizer
+     - ``rfl_eq_rotate.v`` 113
+     - Killed by ``srst_first_s22`` (checks)
+   * - m37
+     - control
+     - ``rfl_control_pdregs.v`` 190
+     - Killed by ``jobs_s1`` (checks)
+   * - m38
+     - control
+     - ``rfl_control.v`` 788
+     - Killed by ``jobs_s1`` (assertion ``a_srst_min``)
+   * - m39
+     - PSS search
+     - ``rfl_pss_corr.v`` 473
+     - Proved equivalent
+   * - m40
+     - PSS search
+     - ``rfl_pss_corr.v`` 486
+     - Proved equivalent
+   * - m41
+     - tracking
+     - ``rfl_trk_meas.v`` 217
+     - Killed by ``srst_s1`` (checks)
+   * - m42
+     - SSB detection
+     - ``rfl_ssb_front.v`` 299
+     - Killed by ``connected_s12`` (checks)
+   * - m43
+     - control
+     - ``rfl_control_jobs.v`` 244
+     - Killed by ``jobs_s1`` (checks)
+   * - m44
+     - PDCCH
+     - ``rfl_chest_pdcch_walk.v`` 138
+     - Killed by ``random_s1`` (cycle watchdog)
+   * - m45
+     - PDCCH
+     - ``rfl_chest_pdcch.v`` 698
+     - Proved equivalent
+   * - m46
+     - buffers
+     - ``rfl_buffers_jobs.v`` 394
+     - Proved equivalent
+   * - m47
+     - ingress
+     - ``rfl_ingress_nco.v`` 118
+     - Waived, survives
+   * - m48
+     - ingress
+     - ``rfl_ingress_power.v`` 94
+     - Proved equivalent
+   * - m49
+     - FFT
+     - ``rfl_fft_seq.v`` 221
+     - Killed by ``hold_late_s1`` (assertion ``a_abort_no_read``)
+   * - m50
+     - FFT
+     - ``rfl_fft_sched.v`` 427
+     - Killed by ``random15_s1`` (assertion ``a_write_taken_slot``)
+   * - m51
+     - sequence generator
+     - ``rfl_seqgen.v`` 234
+     - Killed by ``srst_s5`` (assertion ``a_out_dropped_by_reset``)
+   * - m52
+     - sequence generator
+     - ``rfl_seqgen.v`` 262
+     - Killed by ``directed`` (cycle watchdog)
+   * - m53
+     - sequence generator
+     - ``rfl_seqgen.v`` 153
+     - Killed by ``directed`` (checks)
+   * - m54
+     - equalizer
+     - ``rfl_eq_combine.v`` 450
+     - Killed by ``random_s1`` (checks)
+   * - m55
+     - equalizer
+     - ``rfl_eq_out.v`` 121
+     - Killed by ``srst_first_s22`` (checks)
+   * - m56
+     - equalizer
+     - ``rfl_eq_out.v`` 156
+     - Killed by ``srst_first_s22`` (checks)
+   * - m57
+     - PDCCH
+     - ``rfl_chest_pdcch_noise.v`` 165
+     - Proved equivalent
+   * - m58
+     - PDCCH
+     - ``rfl_chest_pdcch.v`` 678
+     - Killed by ``abort_s1`` (cycle watchdog)
+   * - m59
+     - PDCCH
+     - ``rfl_chest_pdcch_dp.v`` 115
+     - Killed by ``random_s1`` (checks)
+
+Rows settled by proof, waiver or a test of their own
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 m01 sets ``pd_alloc_top`` to all ones in the hardware reset. The job checks
 read it only together with ``pd_static_bad`` and ``pd_alloc_empty``, which
 reset to one and mark the check failed until the first clock loads all
-three. The same proof command fails on m05, a fault that the control tests
-kill, so the proof can fail. m16 sets the NCO's cosine tag of stage 3 in the
-hardware reset. The tag is read only at stage 4 together with that stage's
-valid, which is zero when the reset value gets there. The same proof on the
-NCO alone fails on m32, as it must.
+three. ``scripts/mutant_equiv.py`` proves it on the whole control unit with
+undefined constants tied to zero (``--undef-zero``). The same command fails
+on m05, a fault that the control tests kill, so the proof can fail.
+
+m16 sets the NCO's cosine tag of stage 3 in the hardware reset. The tag is
+read only at stage 4 together with that stage's valid, which is zero when
+the reset value gets there. The proof runs on ``rfl_ingress_nco`` alone
+(``--top``), and the same command fails on m32.
+
+m19 changes an assignment in the FFT readout's bit-reverse function that is
+always overwritten. ``scripts/mutant_equiv_comb.py`` proves it with Yosys
+``equiv_make`` and ``equiv_simple`` on the readout module. m23 and m24 change
+the reset values of sequence generator registers that are loaded before
+every use, and an unbounded PDR proof of a miter of the whole unit settles
+both.
 
 m20 sets the FFT stage shift to all ones in a reset. Every stage loads the
 shift at its first issue, and a butterfly uses it several cycles after its
@@ -1916,82 +2110,67 @@ proves the row on that harness (``--with``, ``--top``) with the butterfly's
 results compared only while ``seq_wr_en`` is high (``--mask``), which is
 how the memories read them. Every other output of the sequencer is compared
 in every cycle. The same command fails on m21, a sequencer fault that the FFT
-tests kill, in 12 s, and it fails on m20 without the mask in 10 s. A miter
-of the whole FFT holds the transform memories as registers (about 520 MB of
-RTLIL) and was stopped unfinished.
+tests kill, and it fails on m20 without the mask. A miter of the whole FFT
+holds the transform memories as registers (about 520 MB of RTLIL) and was
+stopped unfinished.
 
+m22 sets the FFT scheduler's collection record (``coll_rec``) to 3 instead
+of 0 in a hardware reset. Every record is idle after the reset, so the write
+strobe ``coll_wr_s2``, the peak update and every layout field read through
+``coll_rec`` have the same values as for record 0, and the first window that
+takes memories loads ``coll_rec`` in both designs. Only ``coll_mem1``, which
+is the record number itself, differs, and its one reader in ``rfl_fft.v`` is
+the antenna-1 write enable that ``coll_wr_s2`` gates.
+``scripts/mutant_equiv.py`` proves the row on ``rfl_fft_sched`` (``--top``)
+with ``coll_mem1`` compared only while ``coll_wr_s2`` is high (``--mask``)
+and every input left free, in about 10 s. The same command fails on m50, a
+scheduler fault that the FFT tests kill, and it fails on m22 without the
+mask in the first cycle after the reset.
 
-For sign-off every unit outside the five whose RTL was still changing (SSB
-detection, PSS search, tracking, channel estimation and symbol timing) was
-brought to at least five rows. Rows m46 to m59 were drawn with the same
-script and committed before their first run: buffers 1, ingress 2, FFT 2,
-sequence generator 3, equalizer 3 and PDCCH 3. These are deliberate test
-faults, each applied only to a copy of the tree.
+m25 sets the stage-3 valid of the channel estimation filter during a soft
+reset instead of clearing it. The stage-3 payload registers have no reset,
+so when the soft reset ends, the filter repeats its last operation once.
+After an interpolation job this puts a stale estimate into the
+interpolator's result queue, and after a smoothing pass it sends a
+covariance product to the noise estimator. The row survived while every
+soft reset in the tests came in mid-traffic, because the repeated operation
+was then an ordinary tap. The unit test ``srst_idle_s82`` resets the idle
+unit once after jobs that end on interpolation and once after a job that
+ends on its smoothing pass, then runs four checked jobs. On m25 the first
+data element after the reset carries the previous job's last estimate, and
+the test stops on the estimate errors that the reference model reports.
+With the reseeded stimulus, the list's earlier line ``srst_s22`` now kills
+the row as well, and ``srst_idle_s82`` run alone still does.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 8 12 30 50
+m32 and m47 are waived. m32 lets the NCO's cosine register load in the
+sine cycle of a pair as well, and m47 sets the NCO's cosine tag in a soft
+reset, which makes one cosine load while no pair is in the NCO. In both
+cases the cosine cycle of the next pair rewrites the register before the
+derotator reads it. A miter proof of the whole ingress, with its undefined
+constants tied to zero, did not finish within the 1,200-second limit of
+``scripts/mutant_equiv.py``, and the NCO alone cannot be proved, because its
+cosine output is a port.
 
-   * - Row
-     - Unit
-     - Fault
-     - Outcome
-   * - m46
-     - buffers
-     - ``rfl_buffers_jobs.v`` line 394: ``dm_sent[ctx]   <= {RFL_NSYM{1'b0}};`` to ``dm_sent[ctx]   <= {RFL_NSYM{1'b1}};``
-     - Equivalent, proved by ``scripts/mutant_equiv.py`` on ``rfl_buffers_jobs`` with ``--mask``
-   * - m47
-     - ingress
-     - ``rfl_ingress_nco.v`` line 118: ``nco_fold_cos <= 1'b0;`` to ``nco_fold_cos <= 1'b1;``
-     - Waived (see below)
-   * - m48
-     - ingress
-     - ``rfl_ingress_power.v`` line 94: ``pwr_clip0 <= pwr_first ? {{(PWR_CLIP_W - 1) {1'b0}}, pwr_clip_in0} : pwr_clip0_next;`` to ``pwr_clip0 <= pwr_first ? {{(PWR_CLIP_W + 1) {1'b0}}, pwr_clip_in0} : pwr_clip0_next;``
-     - Equivalent, proved by ``scripts/mutant_equiv_comb.py`` on ``rfl_ingress_power``
-   * - m49
-     - fft
-     - ``rfl_fft_seq.v`` line 221: ``end else if (srst || seq_abort) begin`` to ``end else if (srst && seq_abort) begin``
-     - Killed by the FFT unit test ``hold_late_s1`` through the new ``a_abort_no_read`` assertion, after it survived the first run
-   * - m50
-     - fft
-     - ``rfl_fft_sched.v`` line 427: ``busy_q <= 1'b0;`` to ``busy_q <= 1'b1;``
-     - Killed by the FFT unit tests
-   * - m51
-     - seqgen
-     - ``rfl_seqgen.v`` line 234: ``seq_out_pend <= 1'b0;`` to ``seq_out_pend <= 1'b1;``
-     - Killed by the sequence generator unit tests
-   * - m52
-     - seqgen
-     - ``rfl_seqgen.v`` line 262: ``seq_out_last   <= (seq_words_left == {{(WORDS_W - 1) {1'b0}}, 1'b1});`` to ``seq_out_last   <= (seq_words_left != {{(WORDS_W - 1) {1'b0}}, 1'b1});``
-     - Killed by the sequence generator unit tests
-   * - m53
-     - seqgen
-     - ``rfl_seqgen.v`` line 153: ``fresh = {WORD_W{1'b0}};`` to ``fresh = {WORD_W{1'b1}};``
-     - Killed by the sequence generator unit tests
-   * - m54
-     - equalizer
-     - ``rfl_eq_combine.v`` line 450: ``zq_im    <= $signed({zlead_im, 1'b0}) >>> zsh_im;`` to ``zq_im    <= $signed({zlead_im, 1'b1}) >>> zsh_im;``
-     - Killed by the equalizer unit tests
-   * - m55
-     - equalizer
-     - ``rfl_eq_out.v`` line 121: ``eq_open <= 1'b0;`` to ``eq_open <= 1'b1;``
-     - Survived the equalizer unit tests, then killed by the new test ``srst_first_s22`` (see below)
-   * - m56
-     - equalizer
-     - ``rfl_eq_out.v`` line 156: ``end else if (eq_pop && !eq_head_beat) begin`` to ``end else if (eq_pop || !eq_head_beat) begin``
-     - Killed by the equalizer unit tests
-   * - m57
-     - pdcch
-     - ``rfl_chest_pdcch_noise.v`` line 165: ``cnt <= {CNT_W{1'b0}};`` to ``cnt <= {CNT_W{1'b1}};``
-     - Survived the PDCCH unit tests. Equivalent, proved by ``scripts/mutant_equiv.py`` on ``rfl_chest_pdcch_noise`` with ``--quiet-until`` and ``--induct`` (see below)
-   * - m58
-     - pdcch
-     - ``rfl_chest_pdcch.v`` line 678: ``none_fire = 1'b1;`` to ``none_fire = 1'b0;``
-     - Killed by the PDCCH unit test ``abort_s1``, whose cycle watchdog ends the run (see below)
-   * - m59
-     - pdcch
-     - ``rfl_chest_pdcch_dp.v`` line 115: ``li = yi + yq;`` to ``li = yi - yq;``
-     - Killed by the PDCCH unit tests
+m39 (PSS search) widens a sign extension that the assignment truncates
+again, and m40 moves a saturation bound onto the value it saturates to, so
+both are equivalent. ``scripts/mutant_equiv_comb.py`` proves both on the
+correlator with its RAM and replica ROM. m48 widens a zero extension in the
+ingress power meter that the assignment truncates again, which the same
+script proves on ``rfl_ingress_power``.
+
+m41 changes the soft-reset value of the timing that tracking keeps from the
+last slot start, which an SSB slope taken before the next slot start reads.
+The tracking tests ``srst_s1`` and ``srst_s2`` present an SSB slope of
+angle zero in the first cycle after the reset and require TRK_TIME and
+TRK_TDRIFT to stay exactly zero, which kills m41.
+
+m45 sets the PDCCH estimator's per-context flags in a soft reset instead of
+clearing them. Control clears both contexts in the soft reset, so the flags
+are cleared again in the first cycle after it and nothing differs at the
+ports. ``scripts/mutant_equiv.py`` proves it with the contexts' valid and
+abort inputs held low after a soft reset and undefined constants (a read
+beyond the end of the sequence store) tied to zero in both copies. Without
+the assumption the proof fails, as it must.
 
 m46 sets the per-context DMRS flags of the buffers' job records in a soft
 reset instead of clearing them. A job start clears its context's flags
@@ -2000,25 +2179,15 @@ is the slot field of the chest's take, which the slot manager reads only
 together with the take strobe. ``scripts/mutant_equiv.py`` proves the row on
 ``rfl_buffers_jobs`` alone with that field compared only while its strobe is
 high (``--mask``). Without the mask the proof fails on the unqualified
-field, as it must. m47 sets the NCO's cosine stage tag in a soft reset. It
-is the fault class of m32 and is waived for the same reason: the one extra
-cosine load after the reset is rewritten by the cosine cycle of the first
-pair before the derotator reads it. Its miter proof on the ingress did not
-finish within the 1,200-second limit. m48 widens a zero extension that the
-assignment truncates again, which ``scripts/mutant_equiv_comb.py`` proves
-on ``rfl_ingress_power``.
-m49 stops the abort from clearing the sequencer's read enables. A butterfly
-issued in the cycle of an abort is then read in the next cycle and written
-back seven cycles later into the aborted transform's memory, which a new
-window may already be collecting, and its magnitude enters the peak of the
-next transform if one starts within those cycles. The FFT unit tests abort
-transforms, but the stray access changed nothing that they compare, so the
-row survived.
-The FFT checker now asserts that no butterfly is read in the cycle after an
-abort and that no writeback follows within eight cycles (``a_abort_no_read``
-and ``a_abort_no_write``). All 32 FFT unit tests pass with it, and the
-row's second run is killed by ``hold_late_s1``, where the new assertion
-fires.
+field, as it must.
+
+m49 stops the abort from clearing the FFT sequencer's read enables. A
+butterfly issued in the cycle of an abort is then read in the next cycle and
+written back seven cycles later into the aborted transform's memory, which a
+new window may already be collecting. The FFT checker asserts that no
+butterfly is read in the cycle after an abort and that no writeback follows
+within eight cycles (``a_abort_no_read`` and ``a_abort_no_write``), which
+kill the row.
 
 m55 sets the equalizer output stage's open-packet flag in the hardware reset.
 After a hardware reset the stage then holds a packet as open that was never
@@ -2026,9 +2195,7 @@ started, and a soft reset before the first job sends a closing beat that
 the specification does not allow. The equalizer test ``srst_first_s22``
 raises the soft reset in the first cycle after the hardware reset with
 TREADY high, requires TVALID low in all 20 cycles of it and no beat, and then
-receives one job of 30 REs. It passes on the design and kills m55 with three
-errors (TVALID high in the second cycle of the reset and an unexpected
-closing beat). The row's test column names that line of the equalizer list.
+receives one job of 30 REs, which kills m55.
 
 m57 sets the PDCCH noise estimator's residual counter in the hardware
 reset. The estimator's parent raises ``pdc_nz_go`` only in its noise state,
@@ -2038,29 +2205,20 @@ proves the row on ``rfl_chest_pdcch_noise`` alone with ``pdc_nz_go``
 assumed low after each hardware reset until ``pdc_nz_clear`` has been high
 (``--quiet-until``). The proof is by k-induction to depth 10 with every
 register of one copy asserted equal to its twin, and the counter only
-outside a reset once the clear has been seen (``--induct``). It passes in
-19 s. A PDR proof of the same miter without those assertions had passed
-frame 50 after 15 minutes and was stopped. The same command fails on a
-fault that the PDCCH tests kill (the counter's increment turned into a
-decrement on a copy, not a row of the table, and killed by ``random_s1``),
-with a counterexample at step 7, and
-it fails on m57 when the assumption is put on another input instead of
-``pdc_nz_go``.
+outside a reset once the clear has been seen (``--induct``). The same
+command fails on a fault that the PDCCH tests kill (the counter's increment
+turned into a decrement on a copy), and it fails on m57 when the assumption
+is put on another input instead of ``pdc_nz_go``.
 
 m58 stops the PDCCH estimator from ending an aborted context that has no
 packet open, so the job never ends. The PDCCH testbench ends a run after
 20,000 cycles without progress while a CORESET symbol is offered or in work,
 or while a context holds an aborted job, which the specification ends as
-soon as its abort is seen. The last condition catches m58. All 13 PDCCH
-unit tests pass, and the row is killed by ``abort_s1``, where the watchdog
-ends the run at cycle 46,598.
+soon as its abort is seen. That cycle watchdog kills m58 in ``abort_s1``.
 
-Over the whole table of 56 rows, 42 are killed, 12 are proved equivalent
-and 2 are waived (m32, m47), and no row survives. m20, m55, m57 and m58 were
-run on this revision with ``scripts/mutants.py run``. The rows of m03 to m59
-in ingress, FFT and control were run before the resets of the NCO cosine
-tags, the stage shift and ``pd_alloc_top`` were restored, and were not run
-again.
+SSB detection (1 row), PSS search (2), tracking (1) and symbol timing (3)
+have fewer than five rows each, because their RTL was still changing when
+the other units were brought to five.
 
 Coverage
 --------

@@ -187,15 +187,15 @@ the review findings in `doc/design_review.rst`, the reference model in
 | DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
 | `make check` | at most 9,000 CPU seconds, build included | 12,730 CPU seconds, 38 min 20 s on eight idle cores (missed) | `time bash .ci/run` |
 
-`make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
-units. The table holds 56 rows: 42 are killed, 12 proved equivalent and 2
-waived (m32, m47), and none survives.
-These figures join several runs. The 32 rows of the last release (25
-killed, 6 proved, 1 waived) and the rows m46 to m59 other than m55, m57 and
-m58 (8 killed, 2 proved, 1 waived) were not run again. The rows restored on
-this release (m01, m06, m08, m16, m20, m25 to m27, m29 and m31) and m55,
-m57 and m58 were run with `scripts/mutants.py run`: 9 killed and 4 proved
-equivalent (see the mutants section of `doc/verification.rst`).
+`make mutants` runs every row of `dv/mutants/mutants.tsv`, and CI runs it
+after the check. On this revision the table holds 59 rows: 44 are killed, 13
+proved equivalent and 2 waived (m32, m47), and none fails (`make mutants`).
+Thirteen rows that had left the table while their logic was still in the
+design are back with their original faults, m02, m22 and m30 on the lines
+that do their jobs today. m25 and m26 are back on the soft-reset lines they
+were drawn on, and a new channel estimation test (`srst_idle_s82`) was
+written for m25. The mutants section of `doc/verification.rst` gives every
+row's outcome and how each proof works.
 
 `make formal` proves, by k-induction or unbounded PDR, that the job FIFO
 keeps push order and its full and empty flags exact, that every job ends
@@ -346,12 +346,10 @@ the value its entry states.
 - `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
   about 2 dB above the model on the symbols that use DMRS symbol 11 while
   the timing loop's drift is still unsettled; the cause is not known.
-- Mutant rows of ingress, FFT and control other than the restored ones
-  were not run again after the resets of the NCO cosine tags, the stage
-  shift and `pd_alloc_top` were restored. The units changed on this release
-  (SSB detection, PSS search, tracking, channel estimation, symbol timing)
-  have no new rows and fewer than five each. Both waivers are taken (m32,
-  m47).
+- Both waivers of the mutant table are taken (m32 and m47, two faults of
+  the NCO's cosine load), because a miter proof of the whole ingress did not
+  finish within its limit. SSB detection, PSS search, tracking and symbol
+  timing have fewer than five mutant rows each.
 - Coverage has run only over the unit lists of the buffers, control,
   ingress and sequence generator (97.6 to 100 % of line points). No
   functional bin has been sampled, and control `random_s2` and
