@@ -152,11 +152,16 @@ which include the longest). The builds take 599 s less, and the tests about
 90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
 of 543 s).
 
-The whole check of this release took 12,730 CPU seconds (12,608 s user and
-122 s system) and 38 minutes 20 seconds of wall time with ``time bash
-.ci/run`` from a clean clone with an empty ``HOME`` on an eight-core
-machine with nothing else running. That misses the budget of 9,000 CPU
-seconds. The 128 top-level lines reported 8,335 s of wall time between
+On this release ``time bash .ci/run``, which now runs the mutant table
+after the check, took 9,236 CPU seconds (9,066 s user and 170 s system) and
+51 minutes 43 seconds from a clean clone with an empty ``HOME``, on an
+eight-core machine that other builds and simulations shared (load average
+about 20). The 131 top-level lines reported 12,203 s of wall time between
+them on that loaded machine. The check was not timed apart from the mutant
+rows, so the budget is not shown to be met. The check of the last release
+took 12,730 CPU seconds (12,608 s user and 122 s system) and 38 minutes 20
+seconds on the same machine with nothing else running, which missed the
+budget. The 128 top-level lines reported 8,335 s of wall time between
 them, and the ``cellsearch`` lines 128 to 190 s each. The same tree took
 8,267 CPU seconds on another eight-core machine that also ran ``make synth``
 and three other simulations (up to 18 runnable processes), with 8,970 s over
