@@ -211,9 +211,10 @@ Slot boundary
 The boundary sequence runs in these cycles after ``sym_slot_start`` in cycle
 ``t``:
 
-#. In cycle ``t`` the slot's job loses the slot. If it has no PDSCH part, its
-   data output ends with DONE (ABORTED if it was aborted), and the job frees
-   its context unless it waits for its PBCH end. The FIFO
+#. In cycle ``t`` the slot's job loses the slot. If it has no PDSCH part and
+   its data output has not ended yet, its data output ends with DONE (ABORTED
+   if it was aborted), and the job frees its context unless it waits for its
+   PBCH or PDCCH end. The FIFO
    level of cycle ``t`` is recorded, so a job pushed in cycle ``t`` or later
    is first tested at the next boundary.
 #. In cycle ``t + 1`` the head is examined, and in cycle ``t + 2`` it is
@@ -281,6 +282,14 @@ cycle end it in that cycle. The status is that of the data end (DONE,
 ABORTED or ATTACH_MISSED with its beat count), which the context keeps while
 it waits. The control-stream count of the entry is ``pdc_cs_beats`` of the
 context in the cycle the job ends, or 0 for a job without a PDCCH flag.
+
+The kept status is posted even when the job meets another data end condition
+in the cycle it ends. This matters in two cases. An expired job has PDSCH
+cleared, so at the next slot start it also meets the end of a job without
+PDSCH, and it still posts ATTACH_MISSED when its last output ends in that
+cycle. An aborted pending job keeps PENDING, so it still meets the deadline of
+its slot, and it still posts ABORTED when its last output ends in the deadline
+cycle. A further ``eq_job_done`` in the end cycle is ignored in the same way.
 
 While a job waits for these ends, its context stays valid and
 ``ctl_ctx_abort`` keeps its value. ``ctl_slot_need`` holds the symbols of its

@@ -244,8 +244,11 @@ module rfl_control_jobs (
           && (ctx_desc[c][RFL_D_TAG_LSB+:RFL_TAG_W] == jb_att_tag)
           && !end_expire[c] && !drop_now[c];
 
-      // Status of an ending job
-      if (end_eq[c]) begin
+      // Status of an ending job. The kept result goes first, because an
+      // expiry clears PDSCH and the job then also meets the slot end below.
+      if (data_fin[c]) begin
+        {end_beats, end_code} = fin_result[c];
+      end else if (end_eq[c]) begin
         end_code  = (eq_job_aborted || ctl_ctx_abort[c]) ? RFL_STAT_ABORTED : RFL_STAT_DONE;
         end_beats = eq_job_beats;
       end else if (end_abort[c]) begin
@@ -254,11 +257,10 @@ module rfl_control_jobs (
       end else if (end_expire[c]) begin
         end_code  = RFL_STAT_ATTACH_MISSED;
         end_beats = {RFL_BEAT_CNT_W{1'b0}};
-      end else if (end_slot[c]) begin
+      end else begin
+        // Slot end of a job without PDSCH
         end_code  = ctl_ctx_abort[c] ? RFL_STAT_ABORTED : RFL_STAT_DONE;
         end_beats = {RFL_BEAT_CNT_W{1'b0}};
-      end else begin
-        {end_beats, end_code} = fin_result[c];
       end
       end_cs_beats = ctx_pdcch[c] ? pdc_cs_beats[c*RFL_BEAT_CNT_W+:RFL_BEAT_CNT_W] :
           {RFL_BEAT_CNT_W{1'b0}};
