@@ -278,6 +278,8 @@ package control_model_pkg;
     int        n_pbch_first;
     int        n_pdcch_wait;
     int        n_pdcch_late_abort;
+    int        n_kept_slot;
+    int        n_kept_deadline;
     int        n_searches;
 
     function new();
@@ -920,6 +922,8 @@ package control_model_pkg;
         if (d_end[c] && !e_any[c]) n_pbch_wait++;
         if (d_end[c] && !c_ok[c]) n_pdcch_wait++;
         if (abort_now[c] && data_fin[c]) n_pdcch_late_abort++;
+        if (e_any[c] && data_fin[c] && e_sl[c]) n_kept_slot++;
+        if (e_any[c] && data_fin[c] && e_ex[c]) n_kept_deadline++;
         if (p_seen[c] && !data_fin[c] && !d_end[c] && ctx_desc[c][RFL_D_PBCH_BIT]) n_pbch_first++;
         if (e_any[c] && e_entry[c].code == 3) n_abort_post++;
         if (e_any[c] && e_entry[c].code == 0) n_done_post++;

@@ -1409,6 +1409,7 @@ module tb_control;
       "pbch": test_pbch();
       "pdcch": test_pdcch();
       "two_layers": test_two_layers();
+      "expiry_end": test_expiry_end();
       default: begin
         tb_check::fail({"unknown test ", test_name});
       end
@@ -1425,6 +1426,8 @@ module tb_control;
              model.n_coef_read, model.n_pbch_wait, model.n_pbch_first, model.n_searches);
     $display("statistics: PDCCH waits %0d aborts after the data end %0d",
              model.n_pdcch_wait, model.n_pdcch_late_abort);
+    $display("statistics: kept status at a slot start %0d at a deadline %0d",
+             model.n_kept_slot, model.n_kept_deadline);
     if (tb_check::errors > 0) begin
       $display("%0d errors in %0d checks over %0d cycles", tb_check::errors, tb_check::checks, cyc);
       $fatal(1, "TEST FAILED %s: %0d errors", test_name, tb_check::errors);

@@ -2101,3 +2101,134 @@
       tb_check::fail("PDCCH run did not reach a PDCCH wait and a late abort");
     end
   endtask
+
+  // Status codes of the interface specification, section Job end and status
+  localparam int STATUS_ABORTED = 3;
+  localparam int STATUS_ATTACH_MISSED = 4;
+
+  // Pending job with PBCH or PDCCH0 output that becomes the slot's job
+  task automatic expiry_job(bit [7:0] tag, bit pdcch, output bit ctx);
+    if (pdcch) pdcch_job(tag, 1, 2'b01, 0, ctx);
+    else pbch_job(tag, 1, ctx);
+    pdc_cs_beats[16*ctx+:16] = {8'h0C, tag};
+  endtask
+
+  task automatic wait_cycle(longint when);
+    while (cyc < when) step();
+  endtask
+
+  task automatic expiry_status(bit [7:0] tag, bit pdcch, int code, string what);
+    steps(8);
+    status_expect_keep(tag, code, what);
+    beats_expect({pdcch ? {8'h0C, tag} : 16'd0, 16'd0}, {"beats ", what});
+    wr(RFL_REG_STATUS_POP, 0);
+  endtask
+
+  // Expired pending PDSCH against the output end, the slot start, an abort
+  // and a soft reset
+  task automatic test_expiry_end();
+    bit c;
+    bit [7:0] tag;
+    int kind;
+    longint boundary;
+    longint deadline;
+    string what;
+    string output_name;
+    start_clean(0, 106);
+    grid_go(10'd9, 5'd4);
+    pbch_auto = 0;
+    pdcch_auto = 0;
+    pdc_beats_auto = 0;
+    eq_auto = 0;
+    pd_layers = 0;
+    stage_pd(RFL_REG_PD_BASE, 106, 1);
+    stage_pd(RFL_REG_ATT_BASE, 106, 1);
+
+    for (int pdcch = 0; pdcch < 2; pdcch++) begin
+      kind = pdcch ? PDCCH0_FINAL : PBCH_FINAL;
+      output_name = pdcch ? "PDCCH" : "PBCH";
+
+      // Output end one cycle before, in and after the next slot start
+      for (int offset = -1; offset <= 1; offset++) begin
+        tag = 8'(8'h60 + 4 * pdcch + offset + 1);
+        what = $sformatf("%s end %0d cycles from the slot start", output_name, offset);
+        $display("expiry_end: %s", what);
+        expiry_job(tag, pdcch[0], c);
+        align_sym_end(4, 1);
+        steps(3);
+        chk("directed context kept after the expiry", ctl_ctx_valid[c], 1'b1);
+        boundary = cyc + g_to_slot_start();
+        pbch_at(boundary + offset, c, kind);
+        wait_cycle(boundary);
+        chk({"directed slot start planned, ", what}, sym_slot_start, 1'b1);
+        expiry_status(tag, pdcch[0], STATUS_ATTACH_MISSED, what);
+      end
+
+      // Output end in the expiry cycle
+      tag = 8'(8'h63 + 4 * pdcch);
+      what = {output_name, " end in the expiry cycle"};
+      $display("expiry_end: %s", what);
+      expiry_job(tag, pdcch[0], c);
+      align_sym_end(4, 3);
+      deadline = cyc + g_to_sym_end(4);
+      pbch_at(deadline, c, kind);
+      wait_cycle(deadline);
+      chk({"directed deadline planned, ", what}, sym_sym_end && sym_end_sym == 4, 1'b1);
+      expiry_status(tag, pdcch[0], STATUS_ATTACH_MISSED, what);
+    end
+
+    what = "abort before the deadline, PBCH end in the expiry cycle";
+    $display("expiry_end: %s", what);
+    expiry_job(8'h68, 0, c);
+    drop_sched_cycle.push_back(cyc + 2);
+    drop_sched_ctx.push_back(c);
+    steps(6);
+    chk("directed pending job aborted", ctl_ctx_abort[c], 1'b1);
+    align_sym_end(4, 3);
+    deadline = cyc + g_to_sym_end(4);
+    pbch_at(deadline, c, PBCH_FINAL);
+    wait_cycle(deadline);
+    chk({"directed deadline planned, ", what}, sym_sym_end && sym_end_sym == 4, 1'b1);
+    expiry_status(8'h68, 0, STATUS_ABORTED, what);
+
+    what = "abort after the expiry, PDCCH end at the slot start";
+    $display("expiry_end: %s", what);
+    expiry_job(8'h69, 1, c);
+    align_sym_end(4, 1);
+    steps(3);
+    drop_sched_cycle.push_back(cyc + 2);
+    drop_sched_ctx.push_back(c);
+    steps(6);
+    chk("directed expired job aborted", ctl_ctx_abort[c], 1'b1);
+    boundary = cyc + g_to_slot_start();
+    pbch_at(boundary, c, PDCCH_NONE);
+    wait_cycle(boundary);
+    chk({"directed slot start planned, ", what}, sym_slot_start, 1'b1);
+    expiry_status(8'h69, 1, STATUS_ABORTED, what);
+
+    what = "drop in the expiry cycle while the PDCCH is out";
+    $display("expiry_end: %s", what);
+    expiry_job(8'h6A, 1, c);
+    align_sym_end(4, 3);
+    deadline = cyc + g_to_sym_end(4);
+    drop_sched_cycle.push_back(deadline);
+    drop_sched_ctx.push_back(c);
+    pbch_at(deadline + 6, c, PDCCH0_FINAL);
+    wait_cycle(deadline + 1);
+    chk("directed abort with the expiry", ctl_ctx_abort[c], 1'b1);
+    expiry_status(8'h6A, 1, STATUS_ABORTED, what);
+
+    what = "PBCH end in the first cycle of a soft reset after the expiry";
+    $display("expiry_end: %s", what);
+    expiry_job(8'h6B, 0, c);
+    align_sym_end(4, 1);
+    steps(3);
+    wr(RFL_REG_CTRL, 32'h1);
+    pbch_at(cyc + 1, c, PBCH_FINAL);
+    step();
+    chk("directed soft reset in the PBCH end cycle", ctl_srst, 1'b1);
+    while (ctl_srst) step();
+    steps(10);
+    rd_expect(RFL_REG_STATUS, 0, "no status after the soft reset");
+    chk("directed contexts free after the soft reset", ctl_ctx_valid, 2'b00);
+  endtask
