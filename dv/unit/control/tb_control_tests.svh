@@ -1064,6 +1064,8 @@
     int slots;
     int mu;
     int nrb;
+    int pd_nrb;
+    int att_nrb;
     bit [11:0] addrs[$];
     foreach (model.acc[x]) addrs.push_back(x);
     mu = $urandom_range(1, 0);
@@ -1071,11 +1073,13 @@
     start_clean(mu[0], nrb);
     stage_pd(RFL_REG_PD_BASE, nrb, 1);
     stage_pd(RFL_REG_ATT_BASE, nrb, 1);
+    pd_nrb = nrb;
+    att_nrb = nrb;
     grid_go(10'($urandom), 5'($urandom_range(mu ? 19 : 9, 0)));
     drop_rate = 1500;
     pulse_rate = 500;
     job_pbch_pct = 30;
-    job_pdcch_pct = 20;
+    job_pdcch_pct = 30;
     search_max = 3000;
     eq_min = 20;
     eq_max = $urandom_range(3000, 300);
@@ -1086,13 +1090,24 @@
           if (model.fifo.size() < 3 || $urandom_range(7, 0) == 0) begin
             next_slot_pos($urandom_range(5, 0) - 1, f, s);
             stage_job(8'($urandom), f, s, $urandom_range(7, 0) < 2 ? 0 : $urandom_range(2, 1));
-            if ($urandom_range(3, 0) == 0) stage_pd(RFL_REG_PD_BASE, nrb, $urandom_range(5, 0) != 0);
+
+            // Restage the parts after a carrier change, because a part drawn
+            // for another NRB is mostly refused against the active one
+            nrb = int'(model.act_carrier[14:8]);
+            if (nrb != pd_nrb || $urandom_range(3, 0) == 0) begin
+              stage_pd(RFL_REG_PD_BASE, nrb, $urandom_range(5, 0) != 0);
+              pd_nrb = nrb;
+            end
             wr(RFL_REG_JOB_PUSH, 0);
           end
         end
         4, 5: begin
           if (ctl_slot_job && (ctl_slot_need == 14'h3FFF || $urandom_range(3, 0) == 0)) begin
-            if ($urandom_range(5, 0) == 0) stage_pd(RFL_REG_ATT_BASE, nrb, $urandom_range(5, 0) != 0);
+            nrb = int'(model.act_carrier[14:8]);
+            if (nrb != att_nrb || $urandom_range(5, 0) == 0) begin
+              stage_pd(RFL_REG_ATT_BASE, nrb, $urandom_range(5, 0) != 0);
+              att_nrb = nrb;
+            end
             wr(RFL_REG_ATTACH, {24'd0, $urandom_range(7, 0) == 0 ? 8'($urandom)
                                 : dut_desc(ctl_slot_ctx)[7:0]});
           end
