@@ -439,26 +439,32 @@ the contexts, the soft reset and the interrupt.
        ``ctl_slot_need`` with CORESET symbols, attach missed while the PDCCH
        is out, a drop after the data end and in its cycle, the control-stream
        beat count in STATUS_BEATS, soft reset, random orders with drops
+   * - expiry_end
+     - An expired job's PBCH or PDCCH output ending one cycle before, in and
+       one cycle after the next slot start and in the expiry cycle, a drop
+       before the deadline with the PBCH end in the deadline cycle, a drop
+       after the expiry with the PDCCH end at the slot start, a drop in the
+       expiry cycle, and a soft reset in the cycle of the PBCH end
 
 Results
 ~~~~~~~
 
-``make test-control`` runs the 30 lines of ``dv/unit/control/tests.txt`` in
-about 30 s of simulation, after a build of about 2 to 4 minutes with two
-build jobs.
-All of them pass except ``random_s76``, a listed known issue. There a job
-whose pending PDSCH expired, and whose PBCH output ends in the cycle of the
-next slot start, posts DONE where the interface specification gives
-ATTACH_MISSED. The random runs each cover 250 slots with job starts,
-attaches, expiries, late and NO_CONTEXT drops, aborts, lost status entries,
-PBCH and PDCCH waits, searches, soft resets, commits and coefficient reads,
-and each fails if it reaches no start, attach, expiry, late drop, status
-post, PBCH wait, search or PDCCH wait. The pdcch runs fail unless a job
-waits for its PDCCH end and a drop aborts a job after its data end. Run on
-seeds 5 to 300, which the list does not hold, the random test failed on 10
-seeds. Six (76, 108, 167, 183, 228, 283) show the case of ``random_s76``,
-and four (127, 205, 266, 287) accept no attach in their 250 slots, so their
-own reach check fails.
+``make test-control`` runs the 34 lines of ``dv/unit/control/tests.txt`` in
+about 30 s of simulation, after a build of about 2 to 4 minutes with two build
+jobs, and all of them pass. The random runs each cover 250 slots with job
+starts, attaches, expiries, late and NO_CONTEXT drops, aborts, lost status
+entries, PBCH and PDCCH waits, searches, soft resets, commits and coefficient
+reads, and each fails if it reaches no start, attach, expiry, late drop,
+status post, PBCH wait, search or PDCCH wait. The run restages its PDSCH and
+attach parts for the active NRB after its own CARRIER writes change it,
+because a part drawn for a wider carrier is refused. The model counts the jobs
+that post their kept status in a cycle in which they also meet a slot end or a
+deadline, and ``random_s108`` and ``random_s27`` each have one such job at a
+slot end. The pdcch runs fail unless a job waits for its PDCCH end and a drop
+aborts a job after its data end. Run on seeds 5 to 300, the random test passed
+on 295 seeds. Six of them (27, 89, 108, 254, 273, 280) post a kept status at a
+slot end, and none meets the deadline case. Seed 181 fails on the CARRIER copy
+race listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -512,9 +518,10 @@ own reach check fails.
    * - concurrent_s1
      - 384,598
      - 6,301
-   * - random_s1 to random_s4
+   * - random_s1 to random_s4, random_s76, random_s108, random_s183,
+       random_s27
      - about 4,470,000 each
-     - about 72,500 each
+     - about 72,300 each
    * - nbias_s1
      - 8,213
      - 134
@@ -539,6 +546,9 @@ own reach check fails.
    * - pdcch_s1, pdcch_s2
      - about 1,410,000 each
      - about 22,800 each
+   * - expiry_end_s1
+     - 548,395
+     - 8,908
 
 The cycle figures given on this page (a coefficient read held for the
 store's latency plus two cycles, the boundary sequence, the post latency, the
@@ -552,7 +562,7 @@ These are deliberate test bugs. Each one-line fault below was applied to a
 copy of the RTL, never to the product, and the copy was run against the test
 list. The first seventeen were run against the test list of the previous
 release, before the SSB path, tracking and PBCH rules were added, and were not
-run again. The last twelve were run against the current list of 27 runs,
+run again. The last twelve were run against the list of that time, 27 runs,
 eleven of them before the directed drop step described below was added to the
 pbch test. The table gives the first failing run in list order.
 

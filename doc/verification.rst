@@ -1818,7 +1818,7 @@ drawn when they left (m31 to m33, m34 to m42 and m43) stay in the table.
   now. m02 set the beat-count field of control's status entry for a late or
   context-less job to ones instead of zeros. That field is now two beat
   counts wide, and the row sets the whole of it (``rfl_control_jobs.v``
-  line 312). m22 set the FFT's last-pair record, the memory pair that a
+  line 314). m22 set the FFT's last-pair record, the memory pair that a
   window was collected into last, in the hardware reset. The record
   scheduler keeps the record collected into last in ``coll_rec``, and the
   row sets it to all ones (``rfl_fft_sched.v`` line 355). m30 set the
@@ -1850,7 +1850,7 @@ failing line can differ from earlier runs.
      - Proved equivalent
    * - m02
      - control
-     - ``rfl_control_jobs.v`` 312
+     - ``rfl_control_jobs.v`` 314
      - Killed by ``status_s1`` (checks)
    * - m03
      - control
@@ -1862,7 +1862,7 @@ failing line can differ from earlier runs.
      - Killed by ``jobs_s1`` (assertion ``a_end_not_waiting``)
    * - m05
      - control
-     - ``rfl_control_jobs.v`` 347
+     - ``rfl_control_jobs.v`` 349
      - Killed by ``late_s1`` (assertion ``a_bnd_avail``)
    * - m06
      - control
@@ -1874,7 +1874,7 @@ failing line can differ from earlier runs.
      - Killed by ``jobs_s1`` (checks)
    * - m08
      - control
-     - ``rfl_control_jobs.v`` 463
+     - ``rfl_control_jobs.v`` 465
      - Killed by ``regs_s1`` (checks)
    * - m09
      - buffers
@@ -1966,7 +1966,7 @@ failing line can differ from earlier runs.
      - Killed by ``srst_first_s22`` (checks)
    * - m31
      - control
-     - ``rfl_control_jobs.v`` 386
+     - ``rfl_control_jobs.v`` 388
      - Killed by ``jobs_s1`` (assertion ``a_abort_on_valid``)
    * - m32
      - ingress
