@@ -216,6 +216,13 @@ module rfl_fft_checker #(
     end
   end
 
+  // Assert on the entries that the writes address rather than on the whole
+  // arrays, because every array that an assertion reads is copied in every
+  // time step of the simulation.
+  logic chk_seen_wr;
+
+  assign chk_seen_wr = chk_seen[fft_wr_slot][fft_wr_ant][fft_wr_sc];
+
   a_grant_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       chk_grant |-> !chk_taken[buf_slot_id] || (fft_sym_done && fft_done_slot == buf_slot_id));
@@ -227,7 +234,7 @@ module rfl_fft_checker #(
       fft_wr_valid |-> int'(fft_wr_sc) < chk_expect[fft_wr_slot]);
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      fft_wr_valid |-> !chk_seen[fft_wr_slot][fft_wr_ant][fft_wr_sc]);
+      fft_wr_valid |-> !chk_seen_wr);
   a_done_taken_slot :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       fft_sym_done |-> chk_taken[fft_done_slot]);
@@ -303,18 +310,24 @@ module rfl_fft_checker #(
     end
   end
 
+  // Look up the read entry outside the assertions, as above
+  logic        cap_rd_filled;
+  int unsigned cap_rd_number;
+
+  assign cap_rd_filled = cap_filled[cap_rd_addr];
+  assign cap_rd_number = cap_number[cap_rd_addr];
+
   a_cap_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      cap_rd_en |-> cap_filled[cap_rd_addr]);
+      cap_rd_en |-> cap_rd_filled);
   a_cap_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       cap_rd_en && cap_wr |-> cap_rd_addr != cap_wr_addr);
   a_cap_read_run :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       cap_rd_en && cap_run |->
-      ((cap_rd_addr == cap_run_addr) && (cap_number[cap_rd_addr] == cap_run_number)) ||
-      ((cap_rd_addr == cap_next(cap_run_addr)) &&
-       (cap_number[cap_rd_addr] == cap_run_number + 1)));
+      ((cap_rd_addr == cap_run_addr) && (cap_rd_number == cap_run_number)) ||
+      ((cap_rd_addr == cap_next(cap_run_addr)) && (cap_rd_number == cap_run_number + 1)));
 
   // Window input protocol: N samples numbered (n - w) mod N
   logic [AW-1:0] chk_next_idx;
