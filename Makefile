@@ -80,8 +80,10 @@ test-unit: $(addprefix test-,$(UNITS))
 # Top-level environment. The model is compiled with instrumentation, run on
 # the short lines of dv/tb/train.txt and compiled again with the branch
 # profile they leave, which takes about a fifth off every top-level line for
-# the cost of the extra compile.
-TOP_MAKE = $(MAKE) --no-print-directory -C $(@D) -f Vtb_top.mk -j $(VL_BUILD_JOBS) OPT_GLOBAL=$(VL_OPT)
+# the cost of the extra compile. Both compiles also optimize across files at
+# link time, which costs little more than the compiles it replaces.
+TOP_OPT = $(VL_OPT) -flto=$(VL_BUILD_JOBS)
+TOP_MAKE = $(MAKE) --no-print-directory -C $(@D) -f Vtb_top.mk -j $(VL_BUILD_JOBS) OPT_GLOBAL="$(TOP_OPT)"
 TOP_LOG = >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 PGO_GEN := -fprofile-generate
 PGO_USE := -fprofile-use -fprofile-partial-training -Wno-missing-profile
@@ -91,10 +93,10 @@ $(BUILD)/top/Vtb: FORCE
 	$(VERILATOR) $(subst --binary,--main --exe,$(VL_TEST_FLAGS)) --top-module tb_top \
 		-f $(TOP_F) -f dv/tb/tb.f -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	rm -f $(@D)/*.o $(@D)/*.gch $(@D)/*.gcda
-	$(TOP_MAKE) OPT_FAST="$(VL_OPT) $(PGO_GEN)" USER_LDFLAGS="$(PGO_GEN)" Vtb $(TOP_LOG)
+	$(TOP_MAKE) OPT_FAST="$(TOP_OPT) $(PGO_GEN)" USER_LDFLAGS="$(TOP_OPT) $(PGO_GEN)" Vtb $(TOP_LOG)
 	RUN_JOBS=2 scripts/run_tests.sh $@ dv/tb/train.txt $(@D)/train > $(@D)/train.log 2>&1 || (cat $(@D)/train.log; exit 1)
 	rm -f $(@D)/*.o $(@D)/*.gch
-	$(TOP_MAKE) OPT_FAST="$(VL_OPT) $(PGO_USE)" Vtb $(TOP_LOG)
+	$(TOP_MAKE) OPT_FAST="$(TOP_OPT) $(PGO_USE)" USER_LDFLAGS="$(TOP_OPT)" Vtb $(TOP_LOG)
 
 test-top: $(BUILD)/top/Vtb
 	scripts/run_tests.sh $(BUILD)/top/Vtb dv/tb/tests.txt $(BUILD)/top
