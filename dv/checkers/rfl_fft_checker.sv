@@ -218,8 +218,9 @@ module rfl_fft_checker #(
 
   // Assert on the entries that the writes address rather than on the whole
   // arrays, because every array that an assertion reads is copied in every
-  // time step of the simulation.
-  logic chk_seen_wr;
+  // time step of the simulation. The lookups are public so that Verilator
+  // does not fold them back into the assertions.
+  logic chk_seen_wr  /* verilator public_flat_rd */;
 
   assign chk_seen_wr = chk_seen[fft_wr_slot][fft_wr_ant][fft_wr_sc];
 
@@ -311,8 +312,8 @@ module rfl_fft_checker #(
   end
 
   // Look up the read entry outside the assertions, as above
-  logic        cap_rd_filled;
-  int unsigned cap_rd_number;
+  logic        cap_rd_filled  /* verilator public_flat_rd */;
+  int unsigned cap_rd_number  /* verilator public_flat_rd */;
 
   assign cap_rd_filled = cap_filled[cap_rd_addr];
   assign cap_rd_number = cap_number[cap_rd_addr];
