@@ -52,13 +52,11 @@ a clean clone on an otherwise idle machine and add user and system time,
 because load from other jobs inflates the figure.
 
 Nearly all of the time is spent in the evaluation of the design. A profile
-with perf of ``cellsearch`` (capture 0) puts about 75 % of the samples in the
-design and its bound assertions, about 15 % in Verilator's scheduler, most of
-it paid once per time slot (the copy of every signal that an assertion
-samples, the trigger checks and the delay queue), and 1 to 3 % in the
-testbench and model classes. A profile of one ``sinr`` slot gives the same
-picture, so no testbench code is worth making faster there. Three measures
-keep the time down:
+with perf of three ``sinr`` slots puts about 86 % of the samples in the
+design, its bound assertions and Verilator's scheduler, about 4 % in the copy
+of every signal that an assertion samples, which is made once per time slot,
+and about 4 % in the testbench and model classes. Four measures keep the
+time down:
 
 * The testbench uses two time slots per cycle. Inputs, TREADY included,
   change in the middle of the cycle, and the clock falls 1 ps before it rises,
@@ -68,7 +66,15 @@ keep the time down:
   the two short lines of ``dv/tb/train.txt`` (one cell-search capture and one
   PDSCH slot), and the second build uses their branch profile
   (``-fprofile-use -fprofile-partial-training``). This takes about 22 % off
-  every top-level line, including those that the training does not run.
+  every top-level line, including those that the training does not run. Both
+  builds also optimize across files at link time (``-flto``), which takes a
+  further 4 % off and costs no more compile time than it saves.
+* Verilator copies every variable that a concurrent assertion reads at the
+  start of every time slot, whole arrays included. A checker that indexes an
+  array therefore does the lookup in a continuous assignment and asserts on
+  the result, and marks the result ``public_flat_rd`` so that Verilator does
+  not fold the lookup back into the assertion. The FFT checker's write and
+  capture arrays (6 KB) were two thirds of that copy before it did so.
 * A unit test program (the ``initial`` block of a unit testbench with every
   task it calls inlined) compiles to coroutines of up to 160,000 lines of C++,
   which gcc needs minutes to optimize. The unit build therefore compiles the
@@ -86,71 +92,86 @@ works with an empty ``HOME`` and starts empty in a clean clone.
 
 Assertions stay on, and every run starts from a random initial state.
 
-The table gives the CPU time of the units whose build changed on this
-release, before and after the change. Each unit was built alone by the build
-step of ``make test-<unit>`` with ``VL_BUILD_JOBS=1``, and each line of its
-test list was run on its own. The machine was shared and loaded at
-the time, which moved the CPU time of one run by up to 60 % (``cellsearch``
-capture 0 took 10.4 s on a quiet machine and 17.1 s on a busy one), so the
-test columns are accurate to some tens of seconds only. Every test passed in
-both builds, with the same log line for line.
+The table gives the CPU seconds (user and system) of each phase of the check
+before and after the link-time optimization and the FFT checker change. They
+were measured on one eight-core machine that other work shared at the time,
+with ccache installed as in CI. Wherever the two columns differ, the runs of
+both trees were made side by side, so that both saw the same load. The whole
+``make check`` was not run for these figures, and the total is the sum of the
+phases. The unit lists ran while the machine was at its busiest, so their
+figure is the least accurate. Every one of the 128 top-level logs and the 32
+FFT unit logs was the same in both trees line for line, apart from the
+wall-time and CPU lines of Verilator's closing report.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 12 12 52
 
-   * - Unit
-     - Build before
-     - Build after
-     - Tests before
-     - Tests after
-   * - ``ssb_detect``
-     - 412 s
-     - 172 s
-     - 201 s
-     - 210 s
-   * - ``chest``
-     - 247 s
-     - 94 s
-     - 44 s
-     - 81 s
-   * - ``equalizer``
-     - 185 s
-     - 114 s
-     - 4.6 s
-     - 4.4 s
-   * - ``control``
-     - 165 s
-     - 79 s
-     - 2.5 s
-     - 3.6 s
-   * - ``fft``
-     - 109 s
-     - 60 s
-     - 101 s
-     - 127 s
+   * - Phase
+     - Before
+     - After
+     - Measured as
+   * - Top-level build and training
+     - 366 s
+     - 352 s
+     - ``make build/top/Vtb`` with ``VL_BUILD_JOBS=1`` in two clean trees
+   * - Top-level lines
+     - 3,746 s
+     - 3,303 s
+     - every line of ``dv/tb/tests.txt`` run alone, summed
+   * - Unit builds
+     - 459 s
+     - 459 s
+     - the build step of ``make test-<unit>`` for each unit in turn with
+       ``VL_BUILD_JOBS=1``, after column not measured again because only the
+       FFT checker changed
+   * - Unit lists
+     - 1,630 s
+     - 1,622 s
+     - ``scripts/run_tests.sh`` on each list with ``RUN_JOBS=1``, the FFT list
+       again in both trees (94.5 s and 86.4 s). The ``ssb_detect`` list takes
+       1,250 s of the total
+   * - Cross-checks
+     - 107 s
+     - 107 s
+     - ``scripts/check_model.sh`` in a new build folder,
+       ``check_reg_header.py`` and ``check_seqgen_py3gpp.py``
+   * - Lint and elab
+     - 22 s
+     - 22 s
+     - ``make lint`` and ``make elab``
+   * - Total
+     - 6,330 s
+     - 5,865 s
+     -
 
-The ``ssb_detect`` tests are five of its 22 lines (``sensitivity_s4``,
-``cstream_s5``, ``connected_s12``, ``paths_s18`` and ``interference_s20``,
-which include the longest). The builds take 599 s less, and the tests about
-90 s more once the ``ssb_detect`` sample is scaled to its whole list (4.6 %
-of 543 s).
+Other options were measured on a sample of seven top-level lines and not
+taken. ``-O3`` took 1 % off the lines for about 100 s more compile time, and
+Verilator's own ``-O3`` made no difference. clang 14 with its own branch
+profile ran about as fast as gcc with link-time optimization and compiled
+about 50 s longer. Three more training lines (an SSB order line, a PDCCH line
+and a drift line) took about 2 % off the lines that they resemble for 65 s
+more training. A branch profile for the ``ssb_detect`` unit took 16 % off its
+lines (142.5 s to 120.0 s on four of them) but costs about 165 s of build and
+training, which is about what it saves on the whole list.
 
-The whole check of this release took 12,730 CPU seconds (12,608 s user and
-122 s system) and 38 minutes 20 seconds of wall time with ``time bash
-.ci/run`` from a clean clone with an empty ``HOME`` on an eight-core
-machine with nothing else running. That misses the budget of 9,000 CPU
-seconds. The 128 top-level lines reported 8,335 s of wall time between
-them, and the ``cellsearch`` lines 128 to 190 s each. The same tree took
-8,267 CPU seconds on another eight-core machine that also ran ``make synth``
-and three other simulations (up to 18 runnable processes), with 8,970 s over
-the top-level lines and ``cellsearch`` lines of 137 to 195 s. Those lines
-took about as long on the idle machine as on the loaded one, so the idle
-machine runs them roughly twice as slowly. The release before took 5,247
-CPU seconds beside ``make synth`` alone, with ``cellsearch`` lines of 70 to
-89 s, and added five top-level lines of about 90 s each and eight
-``ssb_detect`` unit lines since. The CPU seconds of a two-core machine
-therefore depend on its speed as much as on the tests.
+The whole check was last timed before these two changes, when it took 12,730
+CPU seconds (12,608 s user and 122 s system) and 38 minutes 20 seconds of wall
+time with ``time bash .ci/run`` from a clean clone with an empty ``HOME`` on
+an eight-core machine with nothing else running. That misses the budget of
+9,000 CPU seconds. The 128 top-level lines reported 8,335 s of wall time
+between them, and the ``cellsearch`` lines 128 to 190 s each. The same tree
+took 8,267 CPU seconds on another eight-core machine that also ran ``make
+synth`` and three other simulations (up to 18 runnable processes), with 8,970
+s over the top-level lines and ``cellsearch`` lines of 137 to 195 s. Those
+lines took about as long on the idle machine as on the loaded one, so the idle
+machine runs them roughly twice as slowly. The release before took 5,247 CPU
+seconds beside ``make synth`` alone, with ``cellsearch`` lines of 70 to 89 s,
+and added five top-level lines of about 90 s each and eight ``ssb_detect``
+unit lines since. The CPU seconds of a two-core machine therefore depend on
+its speed as much as on the tests. On the machine of the table above, the
+phases of the same tree summed to 6,330 CPU seconds, with ``cellsearch`` lines
+of 55 to 84 s.
 
 The first two measures were timed on single lines, each pair of runs side by
 side on the same loaded machine. The branch profile took ``cellsearch``

@@ -55,17 +55,21 @@ first, longest first, with lint and elab beside them and the unit builds and
 tests and the cross-checks at a lower priority. The top-level model is
 compiled twice: an instrumented build runs the two short lines of
 `dv/tb/train.txt`, and the final build uses their branch profile, which takes
-about a fifth off every top-level line. Most unit builds compile their test
-programs, which gcc takes minutes to optimize, at `-O0`. On this release
-`make check` took 12,730 CPU seconds (12,608 s user, 122 s system) and 38
-minutes 20 seconds from a clean clone with an empty `HOME` on an eight-core
-machine with nothing else running (`time bash .ci/run`). That misses the
-9,000 CPU seconds that let a two-core machine finish in about 80 minutes.
-A two-core machine of the same speed would need about 110 minutes. The
-same tree took 8,267 CPU seconds on a faster machine that also ran
-`make synth`, so the figure depends on the machine's speed as much as on
-the tests. The breakdown is in `doc/verification.rst`, section Running the
-whole check.
+about a fifth off every top-level line. Both builds also optimize at link
+time. Most unit builds compile their test programs, which gcc takes minutes to
+optimize, at `-O0`. Before the link-time optimization and a faster FFT
+checker, `make check` took 12,730 CPU seconds (12,608 s user, 122 s system)
+and 38 minutes 20 seconds from a clean clone with an empty `HOME` on an
+eight-core machine with nothing else running (`time bash .ci/run`). That
+misses the 9,000 CPU seconds that let a two-core machine finish in about 80
+minutes, and a two-core machine of the same speed would have needed about 110
+minutes. The same tree took 8,267 CPU seconds on a faster machine that also
+ran `make synth`, so the figure depends on the machine's speed as much as on
+the tests. On a third machine, the phases of the check summed to 6,330 CPU
+seconds before the two changes and 5,865 after, with 12 % less CPU time on the
+top-level lines and every top-level and FFT unit log unchanged. The whole
+check has not been timed since. The breakdown is in `doc/verification.rst`,
+section Running the whole check.
 
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
@@ -184,7 +188,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
 | SSB path headroom | a full-scale ingress pair passes the mixer and half-band chain unsaturated, from the Interface specification, section SSB path arithmetic | largest part 5,115 and 5,166, worst error against the specified cascade 2.5 and 3.1 ingress units | `make test-pss_search` (`fullscale15_s3`, `fullscale30_s4`) |
 | DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
-| `make check` | at most 9,000 CPU seconds, build included | 12,730 CPU seconds, 38 min 20 s on eight idle cores (missed) | `time bash .ci/run` |
+| `make check` | at most 9,000 CPU seconds, build included | 12,730 CPU seconds, 38 min 20 s on eight idle cores before the link-time optimization (missed); phases summed to 6,330 s before and 5,865 s after on another machine | `time bash .ci/run`; the phases as in `doc/verification.rst` |
 
 `make mutants` runs the rows of `dv/mutants/mutants.tsv` for the enabled
 units. The table holds 56 rows: 42 are killed, 12 proved equivalent and 2
@@ -224,8 +228,11 @@ the value its entry states.
   and `sinr_4` (model SINR 0.48 and 0.33), where the MMSE weights also pass
   the error on through the noise.
 - `make check` took 12,730 CPU seconds on an idle eight-core machine,
-  against a budget of 9,000. The same tree took 8,267 on a faster machine
-  with other work beside it, so the margin depends on the machine.
+  against a budget of 9,000, before the link-time optimization and the FFT
+  checker change. The same tree took 8,267 on a faster machine with other
+  work beside it, and its phases summed to 6,330 on a third, so the margin
+  depends on the machine. The two changes take about 7 % off the phases, and
+  the whole check has not been timed with them.
 - The cell-search target is missed: 93 of 100 captures against at least 95.
   Four misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID. Two of them (83 and 92) miss in the floating-point study without
