@@ -56,17 +56,22 @@ first, longest first, with lint and elab beside them and the unit builds and
 tests and the cross-checks at a lower priority. The top-level model is
 compiled twice: an instrumented build runs the two short lines of
 `dv/tb/train.txt`, and the final build uses their branch profile, which takes
-about a fifth off every top-level line. Most unit builds compile their test
-programs, which gcc takes minutes to optimize, at `-O0`. On this release
+about a fifth off every top-level line. Both builds also optimize at link
+time. Most unit builds compile their test programs, which gcc takes minutes to
+optimize, at `-O0`. On this release
 `time bash .ci/run`, which runs `make check` and then `make mutants`, took
 9,236 CPU seconds (9,066 s user, 170 s system) and 51 minutes 43 seconds
 from a clean clone with an empty `HOME`, on an eight-core machine that other
-builds and simulations shared (load average about 20). The check was not
-timed apart from the mutant rows. The last release's check alone took
-12,730 CPU seconds on the same machine idle and 8,267 on another machine
-under load, so the figure varies by half with the machine's state, and the
-9,000 CPU-second budget is not shown to be met. The breakdown is in
-`doc/verification.rst`, section Running the whole check.
+builds and simulations shared (load average about 20), before the link-time
+optimization and a faster FFT checker. The check was not timed apart from the
+mutant rows. The last release's check alone took 12,730 CPU seconds on the
+same machine idle and 8,267 on another machine under load, so the figure
+varies by half with the machine's state, and the 9,000 CPU-second budget is
+not shown to be met. Measured phase by phase on a loaded machine, the check
+summed to 6,330 CPU seconds before the two changes and 5,865 after, with
+12 % less CPU time on the top-level lines and every top-level and FFT unit
+log unchanged. The breakdown is in `doc/verification.rst`, section Running
+the whole check.
 
 Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
 
@@ -227,6 +232,8 @@ the value its entry states.
 - The check's CPU budget of 9,000 seconds is not shown to be met. CI with
   the mutant rows took 9,236 CPU seconds on a shared eight-core machine,
   and the last release's check alone took 12,730 on the same machine idle.
+  Phase by phase, the check summed to 5,865 CPU seconds after the link-time
+  optimization and the FFT checker change, against 6,330 before.
 - The cell-search target is missed: 93 of 100 captures against at least 95.
   Four misses are half-frame times 2.2 to 4.5 samples off with the right
   cell ID. Two of them (83 and 92) miss in the floating-point study without
