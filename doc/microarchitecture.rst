@@ -76,11 +76,13 @@ time equals ``ctl_grid_time`` is the first CP sample of symbol 0 of slot
 ``ctl_grid_slot`` in frame ``ctl_grid_frame``. It then emits, per symbol:
 
 * ``sym_slot_start`` on the first sample of each slot, with ``sym_frame`` and
-  ``sym_slot`` already holding the new slot. ``sym_commit_take`` is pulsed with
-  it when ``ctl_commit_req`` was high, and the unit adopts ``ctl_prog_win``.
-  ``sym_carrier_take`` is pulsed with it at a subframe boundary when
-  ``ctl_carrier_req`` was high, and the unit adopts ``ctl_prog_mu`` from that
-  slot on. Slot numbers restart at ``subframe * 2^mu`` after a change.
+  ``sym_slot`` already holding the new slot. ``sym_commit_take`` is pulsed,
+  unregistered, in the cycle before it when ``ctl_commit_req`` is high, and
+  the unit adopts that cycle's ``ctl_prog_win``. ``sym_carrier_take`` is
+  pulsed in the same cycle at a subframe boundary when ``ctl_carrier_req`` is
+  high, and the unit adopts that cycle's ``ctl_prog_mu`` from that slot on.
+  Control copies the programmed bank on the pulses, so both units take one
+  cycle's value. Slot numbers restart at ``subframe * 2^mu`` after a change.
 * The window samples of every needed symbol on ``sym_win_*``: ``sym_win_idx``
   is ``(n - w) mod N`` for window sample ``n``, so it starts at ``N - w`` and
   wraps, ``sym_win_first`` and ``sym_win_last`` mark the ends, and

@@ -75,7 +75,8 @@ Ports
      - Grid running, waiting for its start sample, and the start pulse
    * - ``sym_commit_take``, ``sym_carrier_take``
      - 1, 1
-     - Pulses when a commit or a numerology change is taken
+     - Unregistered pulses in the cycle of the pair that takes a commit or a
+       numerology change
    * - ``sym_slip_pending``
      - 4
      - Pending slips, two's complement
@@ -98,6 +99,8 @@ Ports
 
 Every output that belongs to a pair (window sample, events, counters) is
 registered and appears in the cycle after that pair's ``ing_smp_valid``. The
+two take pulses are the exception (`Slot events, commits and numerology
+changes`_). The
 counters ``sym_frame``, ``sym_slot``, ``sym_sym`` and ``sym_mu`` change in the
 same cycle as ``sym_slot_start`` or the first sample of the new symbol.
 
@@ -178,19 +181,26 @@ On the first sample of every slot the unit pulses ``sym_slot_start`` and loads
 ``sym_slot_time`` with that sample's time. On the last sample of every symbol
 it pulses ``sym_sym_end`` with ``sym_end_sym``.
 
-At a slot start (other than the grid start) the unit samples the requests:
+At a slot start (other than the grid start) the unit samples the requests
+and the programmed values in the cycle of the slot's first pair, one cycle
+before ``sym_slot_start``:
 
-* If ``ctl_commit_req`` is high, it pulses ``sym_commit_take`` and uses
-  ``ctl_prog_win`` from this slot on.
+* If ``ctl_commit_req`` is high, it pulses ``sym_commit_take`` in that cycle
+  and uses that cycle's ``ctl_prog_win`` from this slot on.
 * If ``ctl_carrier_req`` is high and the slot starts a subframe in the
   numerology in force until now (every slot at 15 kHz, even slots at 30 kHz),
-  it pulses ``sym_carrier_take`` and uses ``ctl_prog_mu`` from this slot on.
+  it pulses ``sym_carrier_take`` in that cycle and uses that cycle's
+  ``ctl_prog_mu`` from this slot on.
   The slot number becomes ``subframe * 2^mu`` in the new numerology, so slot 7
   at 15 kHz becomes slot 14 at 30 kHz, and slot 14 at 30 kHz becomes slot 7 at
   15 kHz. A request at an odd 30 kHz slot waits for the next even one.
 
 The two requests are independent, and both may be taken at the same slot.
-Control holds a request high until it sees the matching take pulse.
+Control holds a request high until it sees the matching take pulse, and it
+copies the programmed bank on the pulse at the same clock edge at which this
+unit adopts the sampled values. The pulses are therefore not registered. A
+register write that completes in the take cycle reaches neither unit, and the
+grid and the active registers hold the same value.
 
 Slips
 ~~~~~
@@ -219,7 +229,11 @@ The unit relies on the ingress rate: pairs arrive at least eight cycles apart.
 In the three cycles after the first sample of a symbol it computes that
 symbol's CP length, window start, window end and symbol end, one adder per
 stage, and the counters of the following symbol are prepared between samples.
-The per-sample work is then a few comparisons of the 12-bit position.
+The per-sample work is then a few comparisons of the 12-bit position. The
+take pulses are formed from the pair's valid, the position compare and the
+request in a few gates, and in control they drive only the enables of the
+active bank and the clear of the request. That leaves most of the cycle for
+the wires between the two units.
 
 CP end and CP correlation
 -------------------------
@@ -273,6 +287,11 @@ exercised.
      - Window changes through the commit protocol, including values above 64
    * - ``carrier``
      - Numerology changes in both directions, with commits
+   * - ``prog_race``
+     - Commits and numerology changes with ``ctl_prog_mu`` and
+       ``ctl_prog_win`` changed at random steps, the take cycles and the
+       cycles after them included. The run fails with fewer than three takes
+       whose programmed value changed in their own cycle.
    * - ``slips``
      - Random slip requests in both directions, pending count saturating
    * - ``slip_run``
@@ -289,7 +308,8 @@ The model also forms every CP correlation from the pairs it drove, with the
 rounding and halving above, and a monitor compares each ``sym_cpc_value``
 bit for bit, whenever it comes. ``sym_cp_end`` with its time, symbol, job,
 context and carrier phase, and every ``sym_slip_take``, are compared in the
-cycle they are due. ``slip_run`` sends its late slips from tracking and its
+cycle they are due, and the take pulses just before the clock edge that ends
+their cycle. ``slip_run`` sends its late slips from tracking and its
 early ones from firmware, and the random tests mix both sources. ``mu1`` and
 ``slip_run`` drive pairs that repeat the pair of 1024 samples earlier half of
 the time, so the correlation has a large and exact value.

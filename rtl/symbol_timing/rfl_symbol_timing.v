@@ -46,8 +46,8 @@ module rfl_symbol_timing (
     output reg         sym_grid_run,
     output reg         sym_grid_armed,
     output reg         sym_grid_started,
-    output reg         sym_commit_take,
-    output reg         sym_carrier_take,
+    output wire        sym_commit_take,
+    output wire        sym_carrier_take,
     output reg         sym_mu,
     output reg  [ 3:0] sym_slip_pending,
     output reg         sym_slip_take,
@@ -113,6 +113,13 @@ module rfl_symbol_timing (
   wire st_commit = st_sym_first && (st_next_sym == {RFL_SYM_W{1'b0}}) && ctl_commit_req;
   wire st_carrier = st_sym_first && (st_next_sym == {RFL_SYM_W{1'b0}}) && st_next_subframe
       && ctl_carrier_req;
+
+  // Pulse the takes unregistered, in the cycle that samples ctl_prog_mu and
+  // ctl_prog_win. Control copies the programmed bank on them at the same edge,
+  // so a register write cannot reach one unit's copy and miss the other's.
+  assign sym_commit_take  = st_commit;
+  assign sym_carrier_take = st_carrier;
+
   wire st_at_wstart = st_run_sample && !st_sym_first && (st_pos == {{(ST_POS_W - ST_CP_W) {1'b0}}, st_wstart});
   wire st_at_wlast = st_run_sample && (st_pos == st_wlast);
   wire st_at_slast = st_run_sample && (st_pos == st_slast);
@@ -196,31 +203,25 @@ module rfl_symbol_timing (
   // Counters and settings at the first sample of a symbol
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_frame        <= {RFL_FRAME_W{1'b0}};
-      sym_slot         <= {RFL_SLOT_W{1'b0}};
-      sym_sym          <= {RFL_SYM_W{1'b0}};
-      sym_mu           <= 1'b0;
-      st_win           <= {RFL_WIN_W{1'b0}};
-      st_slip_s1       <= {ST_SLIP_W{1'b0}};
-      sym_slot_start   <= 1'b0;
-      sym_slot_time    <= {RFL_TIME_W{1'b0}};
-      sym_commit_take  <= 1'b0;
-      sym_carrier_take <= 1'b0;
+      sym_frame      <= {RFL_FRAME_W{1'b0}};
+      sym_slot       <= {RFL_SLOT_W{1'b0}};
+      sym_sym        <= {RFL_SYM_W{1'b0}};
+      sym_mu         <= 1'b0;
+      st_win         <= {RFL_WIN_W{1'b0}};
+      st_slip_s1     <= {ST_SLIP_W{1'b0}};
+      sym_slot_start <= 1'b0;
+      sym_slot_time  <= {RFL_TIME_W{1'b0}};
     end else if (srst) begin
-      sym_frame        <= {RFL_FRAME_W{1'b0}};
-      sym_slot         <= {RFL_SLOT_W{1'b0}};
-      sym_sym          <= {RFL_SYM_W{1'b0}};
-      sym_mu           <= 1'b0;
-      st_win           <= {RFL_WIN_W{1'b0}};
-      st_slip_s1       <= {ST_SLIP_W{1'b0}};
-      sym_slot_start   <= 1'b0;
-      sym_slot_time    <= {RFL_TIME_W{1'b0}};
-      sym_commit_take  <= 1'b0;
-      sym_carrier_take <= 1'b0;
+      sym_frame      <= {RFL_FRAME_W{1'b0}};
+      sym_slot       <= {RFL_SLOT_W{1'b0}};
+      sym_sym        <= {RFL_SYM_W{1'b0}};
+      sym_mu         <= 1'b0;
+      st_win         <= {RFL_WIN_W{1'b0}};
+      st_slip_s1     <= {ST_SLIP_W{1'b0}};
+      sym_slot_start <= 1'b0;
+      sym_slot_time  <= {RFL_TIME_W{1'b0}};
     end else begin
-      sym_slot_start   <= st_slot_first;
-      sym_commit_take  <= st_commit;
-      sym_carrier_take <= st_carrier;
+      sym_slot_start <= st_slot_first;
       if (st_slot_first) begin
         sym_slot_time <= ing_smp_time;
       end

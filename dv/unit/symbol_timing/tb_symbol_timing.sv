@@ -232,8 +232,6 @@ module tb_symbol_timing;
     bit          sym_end;
     int          end_sym;
     bit          started;
-    bit          commit_take;
-    bit          carrier_take;
     bit          slip_take;
     bit          slip_take_late;
     bit          cp_end;
@@ -245,6 +243,15 @@ module tb_symbol_timing;
   } expect_t;
 
   expect_t e_next;
+
+  // The take pulses are unregistered and belong to the cycle of the first sample
+  bit g_commit_take;
+  bit g_carrier_take;
+  bit commit_taken;
+  bit carrier_taken;
+  logic [6:0] step_prog_win;
+  logic step_prog_mu;
+  longint take_changes;
 
   function automatic int cp_length(int mu, int sym);
     if (mu == 1) return (sym == 0) ? 88 : 72;
@@ -339,14 +346,16 @@ module tb_symbol_timing;
         end
         e_next.slot_start = 1'b1;
         if (ctl_commit_req) begin
+          if (ctl_prog_win != step_prog_win) take_changes++;
           g_win = clamp_win(int'(ctl_prog_win));
-          e_next.commit_take = 1'b1;
+          g_commit_take = 1'b1;
           commits++;
         end
         if (ctl_carrier_req && (g_mu == 0 || g_slot % 2 == 0)) begin
+          if (ctl_prog_mu != step_prog_mu) take_changes++;
           g_slot = (g_slot >> g_mu) << int'(ctl_prog_mu);
           g_mu = int'(ctl_prog_mu);
-          e_next.carrier_take = 1'b1;
+          g_carrier_take = 1'b1;
           carriers++;
         end
       end
@@ -385,6 +394,8 @@ module tb_symbol_timing;
   // One cycle of the model with the inputs of this cycle
   task automatic model_step();
     e_next = '{default: 0};
+    g_commit_take = 1'b0;
+    g_carrier_take = 1'b0;
     if (!rst_n || srst) begin
       cpc_expect.delete();
       g_armed = 1'b0;
@@ -532,8 +543,6 @@ module tb_symbol_timing;
     check_eq("sym_grid_armed", sym_grid_armed, g_armed);
     check_eq("sym_grid_started", sym_grid_started, e.started);
     check_eq("sym_slot_start", sym_slot_start, e.slot_start);
-    check_eq("sym_commit_take", sym_commit_take, e.commit_take);
-    check_eq("sym_carrier_take", sym_carrier_take, e.carrier_take);
     check_eq("sym_sym_end", sym_sym_end, e.sym_end);
     if (e.sym_end) check_eq("sym_end_sym", sym_end_sym, e.end_sym);
     check_eq("sym_slip_pending", $signed(sym_slip_pending), g_pending);
@@ -576,6 +585,7 @@ module tb_symbol_timing;
   int          need_rate;
   int          commit_rate;
   int          carrier_rate;
+  int          prog_change_rate;
   int          slip_rate;
   int          slip_run;
   int          srst_rate;
@@ -660,8 +670,10 @@ module tb_symbol_timing;
     sample_step = (cycle == next_sample_cycle);
 
     // Hold requests until taken, as the control unit does
-    if (sym_commit_take) ctl_commit_req = 1'b0;
-    if (sym_carrier_take) ctl_carrier_req = 1'b0;
+    if (commit_taken) ctl_commit_req = 1'b0;
+    if (carrier_taken) ctl_carrier_req = 1'b0;
+    commit_taken = 1'b0;
+    carrier_taken = 1'b0;
 
     // Hardware reset, asserted between clock edges
     if (!rst_n && cycle == reset_end_cycle) begin
@@ -740,6 +752,14 @@ module tb_symbol_timing;
       end
     end
 
+    // Change the programmed values at random steps, take cycles included
+    step_prog_mu = ctl_prog_mu;
+    step_prog_win = ctl_prog_win;
+    if (prog_change_rate > 0 && rnd2_range(1, prog_change_rate) == 1) ctl_prog_mu = ~ctl_prog_mu;
+    if (prog_change_rate > 0 && rnd2_range(1, prog_change_rate) == 1) begin
+      ctl_prog_win = 7'(rnd2_range(0, 80));
+    end
+
     // A pulse or a sample needs the next cycle as a step, to end it and check its outputs
     pulse_driven = ing_smp_valid || ctl_grid_start || ctl_slip_req || trk_slip_req;
     next_step_cycle = next_sample_cycle;
@@ -748,6 +768,14 @@ module tb_symbol_timing;
     if (restart_cycle > cycle && restart_cycle < next_step_cycle) next_step_cycle = restart_cycle;
     if (pulse_driven || next_step_cycle <= cycle) next_step_cycle = cycle + 1;
   endtask
+
+  // Compare the take pulses before the edge that ends their cycle
+  always @(posedge clk) begin
+    check_eq("sym_commit_take", sym_commit_take, g_commit_take);
+    check_eq("sym_carrier_take", sym_carrier_take, g_carrier_take);
+    if (sym_commit_take) commit_taken = 1'b1;
+    if (sym_carrier_take) carrier_taken = 1'b1;
+  end
 
   // Quiet cycles between steps: no event and no change of state
   bit          quiet;
@@ -785,6 +813,8 @@ module tb_symbol_timing;
     need_rate = 0;
     commit_rate = 0;
     carrier_rate = 0;
+    prog_change_rate = 0;
+    take_changes = 0;
     slip_rate = 0;
     slip_run = 0;
     srst_rate = 0;
@@ -826,6 +856,13 @@ module tb_symbol_timing;
         commit_rate = 30000;
         carrier_rate = 20000;
         run_samples = 8 * 15360;
+      end
+      "prog_race": begin
+        need_rate = 2000;
+        commit_rate = 500;
+        carrier_rate = 500;
+        prog_change_rate = 2;
+        run_samples = 30 * 15360;
       end
       "slips": begin
         start_mu = 1;
@@ -927,6 +964,9 @@ module tb_symbol_timing;
     if (windows_sent == 0) fail("no window was sent");
     if (test_name == "commit" && commits < 3) fail("too few commits");
     if (test_name == "carrier" && carriers < 2) fail("too few numerology changes");
+    if (test_name == "prog_race" && (commits < 3 || carriers < 3 || take_changes < 3)) begin
+      fail("too few takes with a change in their cycle");
+    end
     if (test_name == "slip_run" && (slips_late < 150 || slips_early < 150)) fail("slip run too short");
 
     if (cpc_expect.size() != 0) fail("CP correlation results missing at the end");
@@ -937,6 +977,7 @@ module tb_symbol_timing;
              samples_in, symbols_seen, slots_seen, windows_sent, windows_skipped);
     $display("tb_symbol_timing: %0d grid starts, %0d frame wraps, %0d commits, %0d numerology changes",
              grid_starts, frames_wrapped, commits, carriers);
+    $display("tb_symbol_timing: %0d takes with a programmed value changed in their cycle", take_changes);
     $display("tb_symbol_timing: %0d late and %0d early slips, grid offset from %0d to %0d samples",
              slips_late, slips_early, min_offset, max_offset);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
