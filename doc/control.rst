@@ -185,7 +185,11 @@ COMMIT while the grid runs raises ``ctl_commit_req`` and ``ctl_carrier_req``
 together. WINDOW is copied in the cycle of ``sym_commit_take``, and CARRIER
 and CARRIER_PHASE in the cycle of ``sym_carrier_take``, each from the
 programmed values of that cycle, and the request falls in the next cycle.
-CARRIER is copied at the subframe boundary even when it was not changed, so
+Symbol timing pulses both takes in the cycle of the slot's first pair, one
+cycle before ``sym_slot_start``, and samples ``ctl_prog_win`` and
+``ctl_prog_mu`` in that same cycle. A write that completes in the take cycle
+lands after both copies, so the grid, CARRIER_ACT and the job checks at the
+boundary always agree on the numerology. CARRIER is copied at the subframe boundary even when it was not changed, so
 CTRL.COMMIT and STATE.CARRIER_PEND can read 1 for up to 1 ms. A COMMIT while
 ``sym_grid_run`` is low or during a soft reset copies the whole bank at the
 end of the write cycle. When a soft reset starts, each waiting copy is made at
@@ -383,6 +387,14 @@ the contexts, the soft reset and the interrupt.
    * - commit
      - Takes, immediate copy, commit in a boundary cycle, numerology change
        with queued jobs, commit applied by a soft reset
+   * - bank_race
+     - CARRIER writes with a new MU from both numerologies, and WINDOW
+       writes, that complete 3, 2, 1 and 0 cycles before the slot start
+       while a copy waits. Each checks CARRIER_ACT or WINDOW_ACT against the
+       specification's rule, and after a CARRIER write POSITION's slot and
+       frame and a job pushed for the next slot in that numbering, which
+       must end DONE. CARRIER_ACT and WINDOW_ACT are also read 1 and 0
+       cycles before the slot start.
    * - soft_reset
      - Soft reset with ``eq_out_idle`` or ``cs_out_idle`` low or both,
        refused requests, a coefficient read held over it, accesses in the
@@ -449,7 +461,7 @@ the contexts, the soft reset and the interrupt.
 Results
 ~~~~~~~
 
-``make test-control`` runs the 34 lines of ``dv/unit/control/tests.txt`` in
+``make test-control`` runs the 36 lines of ``dv/unit/control/tests.txt`` in
 about 30 s of simulation, after a build of about 2 to 4 minutes with two build
 jobs, and all of them pass. The random runs each cover 250 slots with job
 starts, attaches, expiries, late and NO_CONTEXT drops, aborts, lost status
@@ -462,9 +474,11 @@ that post their kept status in a cycle in which they also meet a slot end or a
 deadline, and ``random_s108`` and ``random_s27`` each have one such job at a
 slot end. The pdcch runs fail unless a job waits for its PDCCH end and a drop
 aborts a job after its data end. Run on seeds 5 to 300, the random test passed
-on 295 seeds. Six of them (27, 89, 108, 254, 273, 280) post a kept status at a
-slot end, and none meets the deadline case. Seed 181 fails on the CARRIER copy
-race listed in the README's known issues.
+on all 296 seeds. Nine of them (27, 28, 85, 89, 108, 176, 254, 273, 280) post a
+kept status at a slot end, and none meets the deadline case. Seed 181 is listed
+as ``random_s181`` because it found the CARRIER copy race of an earlier
+revision, in which symbol timing pulsed the takes one cycle after it sampled
+``ctl_prog_mu``.
 
 .. list-table::
    :header-rows: 1
@@ -495,8 +509,8 @@ race listed in the README's known issues.
      - 534,106
      - 8,681
    * - commit_s1
-     - 1,367,514
-     - 22,244
+     - 1,367,026
+     - 22,236
    * - soft_reset_s1
      - 509,921
      - 8,311
@@ -516,10 +530,10 @@ race listed in the README's known issues.
      - 142,580
      - 2,337
    * - concurrent_s1
-     - 384,598
-     - 6,301
+     - 384,293
+     - 6,296
    * - random_s1 to random_s4, random_s76, random_s108, random_s183,
-       random_s27
+       random_s27, random_s181
      - about 4,470,000 each
      - about 72,300 each
    * - nbias_s1
@@ -549,6 +563,9 @@ race listed in the README's known issues.
    * - expiry_end_s1
      - 548,395
      - 8,908
+   * - bank_race_s1
+     - 626,020
+     - 10,188
 
 The cycle figures given on this page (a coefficient read held for the
 store's latency plus two cycles, the boundary sequence, the post latency, the

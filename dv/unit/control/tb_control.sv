@@ -363,11 +363,25 @@ module tb_control;
   int g_slip = 0;
   bit g_start_next = 0;
   bit g_started_next = 0;
-  bit g_carrier_next = 0;
   longint g_sample = 0;
 
   function automatic int g_slots(bit mu);
     return mu ? 20 : 10;
+  endfunction
+
+  // The next slot begins a subframe of the running numerology
+  function automatic bit g_next_subframe();
+    int next_slot = int'(g_slot) + 1;
+    if (next_slot >= g_slots(g_mu)) next_slot = 0;
+    return next_slot % (1 << g_mu) == 0;
+  endfunction
+
+  // This step's update ends the slot, as the symbol timing unit's first sample
+  // of the next slot does
+  function automatic bit g_slot_ends();
+    if (!rst_n || !g_run || g_start_next || ctl_srst || ctl_grid_start) return 0;
+    if (g_armed && g_arm_delay <= 1) return 0;
+    return g_sym == 13 && g_cnt == g_len - 1;
   endfunction
 
   // Steps until the next slot start is driven (1 = the next step)
@@ -388,8 +402,8 @@ module tb_control;
   function automatic void grid_drive();
     sym_slot_start   = g_run && g_start_next;
     sym_grid_started = g_started_next;
-    sym_carrier_take = sym_slot_start && g_carrier_next;
-    sym_commit_take  = sym_slot_start && ctl_commit_req;
+    sym_carrier_take = g_slot_ends() && g_next_subframe() && ctl_carrier_req;
+    sym_commit_take  = g_slot_ends() && ctl_commit_req;
     sym_grid_run     = g_run;
     sym_grid_armed   = g_armed;
     sym_frame        = g_frame;
@@ -437,14 +451,12 @@ module tb_control;
         g_cnt = 0;
         g_len = sym_len;
         g_start_next = 1;
-        g_carrier_next = 0;
         return;
       end
     end
     if (!g_run) return;
     if (g_start_next) begin
       g_start_next = 0;
-      if (sym_carrier_take) g_mu = ctl_prog_mu;
       return;
     end
     g_cnt++;
@@ -458,7 +470,7 @@ module tb_control;
     end
     if (g_sym < 14) return;
 
-    // Next slot, with a carrier change at a subframe boundary
+    // Next slot, renumbered with the MU sampled in the carrier take cycle
     g_sym = 0;
     next_slot = g_slot + 1;
     next_frame = g_frame;
@@ -466,11 +478,10 @@ module tb_control;
       next_slot = 0;
       next_frame = g_frame + 1;
     end
-    g_carrier_next = 0;
-    if (ctl_carrier_req && (next_slot % (1 << g_mu)) == 0) begin
-      g_carrier_next = 1;
+    if (sym_carrier_take) begin
       subframe = int'(next_slot) >> g_mu;
       next_slot = 5'(subframe << ctl_prog_mu);
+      g_mu = ctl_prog_mu;
     end
     g_slot = next_slot;
     g_frame = next_frame;
@@ -847,6 +858,8 @@ module tb_control;
   bit last_err;
   int last_wait;
   bit last_slot_start;
+  longint last_done_cyc = -1;
+  longint slot_start_cyc = -1;
   bit last_sym_end4;
   bit last_search_done;
   int n_search_done = 0;
@@ -1075,7 +1088,11 @@ module tb_control;
     last_rdata = apb_prdata;
     last_err = apb_pslverr;
     last_slot_start = sym_slot_start;
-    if (sym_slot_start) n_slot_starts++;
+    if (last_done) last_done_cyc = cyc;
+    if (sym_slot_start) begin
+      n_slot_starts++;
+      slot_start_cyc = cyc;
+    end
     last_sym_end4 = sym_sym_end && sym_end_sym == 4;
     last_search_done = ssb_search_done;
     if (ssb_search_done) n_search_done++;
@@ -1410,6 +1427,7 @@ module tb_control;
       "pdcch": test_pdcch();
       "two_layers": test_two_layers();
       "expiry_end": test_expiry_end();
+      "bank_race": test_bank_race();
       default: begin
         tb_check::fail({"unknown test ", test_name});
       end

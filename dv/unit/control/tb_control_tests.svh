@@ -2247,3 +2247,139 @@
     rd_expect(RFL_REG_STATUS, 0, "no status after the soft reset");
     chk("directed contexts free after the soft reset", ctl_ctx_valid, 2'b00);
   endtask
+
+  // Complete a transfer lead cycles before the slot start, the cycle in which
+  // POSITION moves to the new slot
+  task automatic xfer_before_slot(bit write, bit [11:0] addr, bit [31:0] data, int lead,
+                                  output bit [31:0] rdata);
+    bit e;
+    while (g_to_slot_start() != lead + 2) step();
+    apb_xfer(write, addr, data, 4'hF, rdata, e);
+    while (slot_start_cyc < last_done_cyc) step();
+    chk($sformatf("directed transfer %0d cycles before the slot start", lead),
+        slot_start_cyc - last_done_cyc, lead);
+  endtask
+
+  // Commit early in a slot, at a subframe boundary when asked
+  task automatic commit_early(bit subframe);
+    while (g_to_slot_start() <= 3 * sym_len || (subframe && !g_next_subframe())) step();
+    wr(RFL_REG_CTRL, 32'h2);
+  endtask
+
+  task automatic settle_mu(bit mu);
+    bit [31:0] act;
+    while (ctl_commit_req || ctl_carrier_req) step();
+    rd(RFL_REG_CARRIER_ACT, act);
+    if (act[0] == mu) return;
+    wr(RFL_REG_CARRIER, {4'd0, 12'd9, 1'b0, 7'(mu ? 50 : 100), 7'd0, mu});
+    commit_early(1);
+    while (ctl_carrier_req) step();
+  endtask
+
+  // CARRIER write with a new MU against the copy at a subframe boundary
+  task automatic race_carrier(int lead);
+    bit [31:0] act_old, staged, raced, r;
+    bit mu_old, mu_exp, taken;
+    int next_slot, slot_exp, job_slot;
+    bit [9:0] frame_exp, job_frame;
+    bit [7:0] tag;
+
+    while (ctl_commit_req || ctl_carrier_req) step();
+    status_drain();
+    rd(RFL_REG_CARRIER_ACT, act_old);
+    mu_old = act_old[0];
+    staged = {4'd0, 12'(100 + lead), 1'b0, 7'(mu_old ? 33 : 77), 7'd0, mu_old};
+    raced = {4'd0, 12'(200 + lead), 1'b0, 7'(mu_old ? 88 : 44), 7'd0, !mu_old};
+    wr(RFL_REG_CARRIER, staged);
+    commit_early(1);
+
+    // Expect the slot number from the numerology the rule picks
+    taken = lead >= 2;
+    mu_exp = taken ? !mu_old : mu_old;
+    next_slot = int'(g_slot) + 1;
+    frame_exp = g_frame;
+    if (next_slot >= g_slots(mu_old)) begin
+      next_slot = 0;
+      frame_exp = frame_exp + 1'b1;
+    end
+    slot_exp = (next_slot >> mu_old) << mu_exp;
+
+    xfer_before_slot(1, RFL_REG_CARRIER, raced, lead, r);
+    rd_expect(RFL_REG_CARRIER_ACT, taken ? raced : staged,
+              $sformatf("CARRIER_ACT after a write %0d cycles before the slot start", lead));
+    rd(RFL_REG_POSITION, r);
+    chk($sformatf("directed slot after a CARRIER write %0d cycles before the slot start", lead),
+        r[4:0], 5'(slot_exp));
+    chk("directed frame after the carrier take", r[25:16], frame_exp);
+
+    // Check that a job for the next slot in that numbering starts and ends
+    job_slot = slot_exp + 1;
+    job_frame = frame_exp;
+    if (job_slot >= g_slots(mu_exp)) begin
+      job_slot = 0;
+      job_frame = job_frame + 1'b1;
+    end
+    tag = 8'hA0 + 8'(lead * 2) + 8'(mu_old);
+    stage_job(tag, job_frame, 5'(job_slot), 0);
+    push_expect(0, "job after the carrier take");
+    steps(2 * 14 * sym_len + 20);
+    status_expect(tag, 0, "job after the carrier take");
+  endtask
+
+  // WINDOW write against the copy at a slot boundary
+  task automatic race_window(int lead);
+    bit [31:0] act_old, staged, raced, r;
+
+    while (ctl_commit_req || ctl_carrier_req) step();
+    rd(RFL_REG_CARRIER_ACT, r);
+    wr(RFL_REG_CARRIER, r);
+    rd(RFL_REG_WINDOW_ACT, act_old);
+    staged = (act_old + 11) % 65;
+    raced = (staged + 23) % 65;
+    wr(RFL_REG_WINDOW, staged);
+    commit_early(0);
+    xfer_before_slot(1, RFL_REG_WINDOW, raced, lead, r);
+    rd_expect(RFL_REG_WINDOW_ACT, lead >= 2 ? raced : staged,
+              $sformatf("WINDOW_ACT after a write %0d cycles before the slot start", lead));
+  endtask
+
+  // CARRIER_ACT and WINDOW_ACT read around the copy
+  task automatic race_read(bit [11:0] addr, int lead);
+    bit [31:0] carrier_old, window_old, carrier_new, window_new, r;
+
+    while (ctl_commit_req || ctl_carrier_req) step();
+    rd(RFL_REG_CARRIER_ACT, carrier_old);
+    rd(RFL_REG_WINDOW_ACT, window_old);
+    carrier_new = {4'd0, 12'd300, 1'b0, 7'(carrier_old[0] ? 99 : 22), 7'd0, !carrier_old[0]};
+    window_new = (window_old + 5) % 65;
+    wr(RFL_REG_CARRIER, carrier_new);
+    wr(RFL_REG_WINDOW, window_new);
+    commit_early(1);
+    xfer_before_slot(0, addr, 0, lead, r);
+    if (addr == RFL_REG_CARRIER_ACT) begin
+      chk($sformatf("directed CARRIER_ACT read %0d cycles before the slot start", lead), r,
+          lead == 0 ? carrier_new : carrier_old);
+    end else begin
+      chk($sformatf("directed WINDOW_ACT read %0d cycles before the slot start", lead), r,
+          lead == 0 ? window_new : window_old);
+    end
+  endtask
+
+  task automatic test_bank_race();
+    start_clean(0, 106);
+    grid_go(10'd1023, 5'd6);
+    for (int lead = 3; lead >= 0; lead--) begin
+      for (int mu = 0; mu < 2; mu++) begin
+        $display("bank_race: CARRIER from MU %0d, write %0d cycles before the slot start", mu, lead);
+        settle_mu(1'(mu));
+        race_carrier(lead);
+      end
+      $display("bank_race: WINDOW write %0d cycles before the slot start", lead);
+      race_window(lead);
+    end
+    for (int lead = 1; lead >= 0; lead--) begin
+      $display("bank_race: active bank read %0d cycles before the slot start", lead);
+      race_read(RFL_REG_CARRIER_ACT, lead);
+      race_read(RFL_REG_WINDOW_ACT, lead);
+    end
+  endtask
