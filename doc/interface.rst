@@ -1954,7 +1954,11 @@ Banked registers
 CARRIER, CARRIER_PHASE and WINDOW are written to a programmed bank. Setting
 CTRL.COMMIT copies WINDOW to the active bank at the first slot boundary after
 the commit, and CARRIER and CARRIER_PHASE at the first subframe boundary (1 ms)
-after it. The copy takes the programmed values present at that boundary.
+after it. The copy takes the programmed values of the last cycle in which
+POSITION reads the previous slot, and the active registers change together
+with POSITION. A write to the programmed bank that completes in that cycle or
+later is left for the next COMMIT. The grid, the active registers and the
+checks of the jobs at that boundary therefore always use one value.
 STATE.CARRIER_PEND is high while the CARRIER copy waits, and CTRL.COMMIT reads
 1 until every copy is done. While the grid is not running, COMMIT copies the
 whole bank at once. A started job keeps its own copy of CARRIER, so a change
@@ -2090,6 +2094,9 @@ Concurrent requests
      - The attach is refused and the pending PDSCH expires (ATTACH_MISSED).
    * - COMMIT and a slot boundary
      - The copy happens at the next slot boundary.
+   * - A CARRIER, WINDOW or CARRIER_PHASE write and a slot boundary
+     - The boundary copies the value from before the write
+       (`Banked registers`_).
    * - A context freed and a slot boundary
      - Order free: the boundary's job may or may not find that context.
    * - STATUS_POP and a status post

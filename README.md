@@ -237,18 +237,6 @@ the value its entry states.
 - The SSB detection unit test `search_s3` fails: a 30 kHz SSB through one
   path faded to -14 dB takes a wrong N_ID1 after the references were
   smoothed over 15 subcarriers.
-- A CARRIER write that completes in the cycle before a slot start with a
-  waiting CARRIER copy reaches symbol timing and control in different
-  cycles. Symbol timing renumbers the slot and adopts the new numerology with
-  the programmed MU of the cycle before `sym_carrier_take`, while control
-  copies the programmed CARRIER of the take cycle, which already holds the
-  write. When the write changes MU, the grid and CARRIER_ACT disagree on the
-  numerology, and control tests the jobs at that boundary against a slot
-  number outside its frame. WINDOW has the same race, seen only in
-  WINDOW_ACT. The control unit test's random run meets it on seed 181 of
-  seeds 5 to 300 (not a list line). The interface specification does not
-  say which cycle's programmed value the copy takes. Found by the random
-  run, not fixed.
 - With PBCH at one subcarrier spacing and the carrier's PDSCH at the
   other, single PBCH REs fall outside the y bound (`ssb_30k_on_15k`,
   `ssb_adjacent_15k_on_30k`). The PDSCH symbols end inside the SSB's window,
