@@ -100,9 +100,9 @@ Ports
 Every output that belongs to a pair (window sample, events, counters) is
 registered and appears in the cycle after that pair's ``ing_smp_valid``. The
 two take pulses are the exception (`Slot events, commits and numerology
-changes`_). The
-counters ``sym_frame``, ``sym_slot``, ``sym_sym`` and ``sym_mu`` change in the
-same cycle as ``sym_slot_start`` or the first sample of the new symbol.
+changes`_). The counters ``sym_frame``, ``sym_slot``, ``sym_sym`` and
+``sym_mu`` change in the same cycle as ``sym_slot_start`` or the first sample
+of the new symbol.
 
 Grid
 ----
@@ -199,7 +199,7 @@ The two requests are independent, and both may be taken at the same slot.
 Control holds a request high until it sees the matching take pulse, and it
 copies the programmed bank on the pulse at the same clock edge at which this
 unit adopts the sampled values. The pulses are therefore not registered. A
-register write that completes in the take cycle reaches neither unit, and the
+register write that completes in the take cycle reaches neither copy, and the
 grid and the active registers hold the same value.
 
 Slips

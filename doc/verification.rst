@@ -1898,11 +1898,11 @@ failing line can differ from earlier runs.
      - Killed by ``mu0_s1`` (checks)
    * - m14
      - symbol timing
-     - ``rfl_symbol_timing.v`` 170
+     - ``rfl_symbol_timing.v`` 177
      - Killed by ``mu0_s1`` (checks)
    * - m15
      - symbol timing
-     - ``rfl_symbol_timing.v`` 262
+     - ``rfl_symbol_timing.v`` 263
      - Killed by ``mu0_s1`` (checks)
    * - m16
      - ingress
