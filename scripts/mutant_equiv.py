@@ -3,8 +3,8 @@
 
   mutant_equiv.py ID [--table PATH] [--top MODULE] [--with FILE,...]
                   [--mask OUTPUT=STROBE,...] [--quiet-after-srst INPUT,...]
-                  [--quiet-until INPUT=EVENT,...] [--induct REGISTER=EVENT,...]
-                  [--undef-zero]
+                  [--quiet-until INPUT=EVENT,...] [--induct REGISTER[=EVENT],...]
+                  [--solver NAME] [--undef-zero]
 
 The row ID of the mutant table is applied to a copy of the unit's RTL. Yosys
 builds a miter of the unit's top module from the original and the mutated
@@ -26,12 +26,25 @@ such as a read beyond the end of an array, is zero in both copies.
 With --induct the proof is by k-induction instead of PDR, strengthened by
 asserting every register of one copy equal to its twin. Each named REGISTER,
 whose reset the mutant changes, is asserted equal only outside a hardware reset
-once the --quiet-until EVENT has been seen. A false assertion fails the proof
-as a difference at an output does.
+once the --quiet-until EVENT has been seen. A REGISTER given without an EVENT
+gets no assertion at all, for a register that the mutant sets apart from its
+twin between the reads of its reader. The induction, ten cycles deep, must
+then show from the cycles before each read that the reader loads equal
+values. A REGISTER may hold the wildcards * and [...] and must match at least
+one register. A false assertion fails the proof as a difference at an output
+does.
+
+--solver names the SMT solver of the induction, yices unless given.
+bitwuzla proves the NCO rows of the ingress, multipliers included, in
+minutes, where yices ran out of the time limit on m32. It works on words,
+so with it --undef-zero ties the undefined constants to zero without first
+mapping the netlist to gates. smtbmc reads a part-select beyond the end of
+its word as zero, as the gates would after setundef.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
 timed-out proof (1,200 s), a missing tool or an unhandled storage cell is FAIL.
 """
+import fnmatch
 import os
 import re
 import shutil
@@ -247,7 +260,8 @@ def register_lemmas(cells, lemmas):
     """Cells that assert every register pair of the two copies equal after the first cycle.
 
     A register named in lemmas is asserted equal only outside a hardware
-    reset and once its event has been seen (the flag of --quiet-until).
+    reset and once its event has been seen (the flag of --quiet-until), or
+    not at all when its event is None.
     """
     registers = {}
     for cell in cells:
@@ -256,6 +270,7 @@ def register_lemmas(cells, lemmas):
     wires = []
     body = []
     pairs = 0
+    used = set()
     for q_text, width in registers.items():
         if not re.match(r"\\gold\.\S+$", q_text):
             continue
@@ -263,20 +278,24 @@ def register_lemmas(cells, lemmas):
         if registers.get(partner) != width:
             continue
         name = q_text[len("\\gold."):]
+        rule = next((pattern for pattern in lemmas if fnmatch.fnmatchcase(name, pattern)), None)
+        used.add(rule)
+        if rule is not None and lemmas[rule] is None:
+            continue
         same, enable = f"\\equiv_lemma_{pairs}", "\\equiv_later"
         wires += wire_text(same, 1)
         body += cell_text("$eq", same + "_eq", {"\\A_SIGNED": "0", "\\A_WIDTH": str(width), "\\B_SIGNED": "0",
                                                 "\\B_WIDTH": str(width), "\\Y_WIDTH": "1"},
                           {"\\A": q_text, "\\B": partner, "\\Y": same})
-        if name in lemmas:
+        if rule is not None:
             enable = same + "_enable"
             wires += wire_text(enable, 1)
             body += cell_text("$and", enable + "_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
                                                         "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
-                              {"\\A": f"\\equiv_{lemmas[name]}_seen", "\\B": "\\equiv_rst_n", "\\Y": enable})
+                              {"\\A": f"\\equiv_{lemmas[rule]}_seen", "\\B": "\\equiv_rst_n", "\\Y": enable})
         body += cell_text("$assert", same + "_assert", {}, {"\\A": same, "\\EN": enable})
         pairs += 1
-    missing = sorted(set(lemmas) - {q[len("\\gold."):] for q in registers if q.startswith("\\gold.")})
+    missing = sorted(set(lemmas) - used)
     if missing:
         raise RuntimeError(f"no register {', '.join(missing)} in the miter")
     return wires, body
@@ -392,7 +411,7 @@ def constrain_miter(source, target, quiet=(), until=(), lemmas=None):
         body += until_body
     if lemmas is not None:
         for name, event in lemmas.items():
-            if event not in [e for _, e in until]:
+            if event is not None and event not in [e for _, e in until]:
                 raise RuntimeError(f"{name} waits for {event}, which is no --quiet-until event")
         lemma_wires, lemma_body = register_lemmas(cells, lemmas)
         wires += lemma_wires
@@ -404,15 +423,16 @@ def constrain_miter(source, target, quiet=(), until=(), lemmas=None):
     return pairs, unmatched, loads // 2
 
 
-def prove(workdir, undef_zero=False, induct=False):
+def prove(workdir, undef_zero=False, induct=False, solver="yices"):
     """Run the proof; return its status word."""
     with open(os.path.join(PROOFS, "equiv.sby")) as f:
         text = f.read()
     if induct:
         text = text.replace("mode prove\n", f"mode prove\ndepth {INDUCT_DEPTH}\n")
-        text = re.sub(r"\[engines\]\n.*\n", "[engines]\nsmtbmc yices\n", text)
+        text = re.sub(r"\[engines\]\n.*\n", f"[engines]\nsmtbmc {solver}\n", text)
     if undef_zero:
-        text = text.replace("hierarchy -top miter\n", "hierarchy -top miter\ntechmap\nsetundef -zero\n")
+        gates = "" if induct and solver != "yices" else "techmap\n"
+        text = text.replace("hierarchy -top miter\n", f"hierarchy -top miter\n{gates}setundef -zero\n")
     with open(os.path.join(workdir, "equiv.sby"), "w") as f:
         f.write(text)
     try:
@@ -446,7 +466,15 @@ def main():
     lemmas = None
     if "--induct" in args:
         position = args.index("--induct")
-        lemmas = dict(item.split("=") for item in args[position + 1].split(",") if item)
+        lemmas = {}
+        for item in filter(None, args[position + 1].split(",")):
+            name, _, event = item.partition("=")
+            lemmas[name] = event or None
+        del args[position:position + 2]
+    solver = "yices"
+    if "--solver" in args:
+        position = args.index("--solver")
+        solver = args[position + 1]
         del args[position:position + 2]
     extra = []
     if "--with" in args:
@@ -479,7 +507,10 @@ def main():
     _, unit, path, number, old, new = row[:6]
     flist, top = UNITS.get(unit, (f"rtl/{unit}/rfl_{unit}.f", f"rfl_{unit}"))
     top = module or top
-    for tool in ("yosys", "sby", "yosys-abc"):
+    tools = ["yosys", "sby", "yosys-abc"]
+    if lemmas is not None:
+        tools.append("yices-smt2" if solver == "yices" else solver)
+    for tool in tools:
         if shutil.which(tool) is None:
             say(f"{ident} FAIL ({tool} not found)")
             return 1
@@ -532,8 +563,9 @@ def main():
     # Prove
     if lemmas is not None:
         say(f"{ident}: every register pair asserted equal, "
-            + (", ".join(f"{name} once {event} was seen" for name, event in lemmas.items()) or "no exception"))
-    result = prove(workdir, undef_zero, lemmas is not None)
+            + (", ".join(f"{name} never" if event is None else f"{name} once {event} was seen"
+                         for name, event in lemmas.items()) or "no exception") + f", solved by {solver}")
+    result = prove(workdir, undef_zero, lemmas is not None, solver)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
     if result == "PASS":
         say(f"{ident} PASS")
