@@ -41,9 +41,33 @@ In the second case every process that draws seeds its own generator from
 of ``dv/unit/common/tb_seed.svh``, and forked processes inherit their parent's
 generator. Note that ``$urandom(seed)`` alone is not enough. Under Verilator
 it reseeds only the generator that the processes without one of their own
-share, never the calling process's own. The random initial state is the same
-in every run, because the runs pass no seed to Verilator
-(``+verilator+seed``).
+share, never the calling process's own.
+
+Every register and memory that has no reset starts a run with a random value
+(``--x-initial unique`` with ``+verilator+rand+reset+2``). The values are
+drawn from the Verilator seed (``+verilator+seed``), which the test runner
+sets for each line to the checksum that ``cksum`` prints for the line's name
+plus ``VL_SEED_OFFSET``, reduced to the range 1 to 2,147,483,646. A unit line is
+named with its unit, as in the known-issue list (``control/regs_s1``), so
+every line of every list starts from an initial state of its own, and the
+same line starts from the same state in every run. Marking a line
+``:known`` does not change its seed. Set ``VL_SEED_OFFSET`` to sample other
+initial states of the same lines, for example::
+
+    make test-control VL_SEED_OFFSET=1000
+
+The first line of each run's log is the command that ran it, with its seed.
+You repeat a run by hand by giving the same plusargs, for example::
+
+    build/unit_control/Vtb +verilator+rand+reset+2 +verilator+seed+1219098869 \
+        +OUTDIR=build/unit_control +TEST=regs +SEED=1
+
+The stimulus does not depend on the Verilator seed, because every process
+and object that draws seeds its own generator from ``+SEED``. A line that
+fails with one Verilator seed and passes with another therefore points at
+the initial state. To confirm it, repeat the failing run with
+``+verilator+rand+reset+0`` added at the end, which zeroes the initial
+state.
 
 Running the whole check
 ~~~~~~~~~~~~~~~~~~~~~~~

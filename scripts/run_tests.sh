@@ -11,7 +11,10 @@
 # (RUN_JOBS, default the core count); STOP_ON_FAIL=1 runs them one by one
 # and stops at the first failure. A run that exceeds RUN_TIMEOUT seconds of
 # wall time (default 900) fails as timed out. With COVERAGE_DIR set, each
-# run writes its coverage database there under the run's name.
+# run writes its coverage database there under the run's name. Each run gets
+# a Verilator seed (+verilator+seed) for its random initial state, the CRC of
+# its known-issue name plus VL_SEED_OFFSET (default 0), and its log begins
+# with the command that repeats it.
 set -u
 bin=$1
 list=$2
@@ -32,6 +35,15 @@ if [[ -z ${KNOWN_PREFIX+set} ]]; then
   fi
 fi
 export KNOWN_PREFIX
+export VL_SEED_OFFSET=${VL_SEED_OFFSET:-0}
+
+# Derive the Verilator seed of a line, never 0, which would pick one at random
+vl_seed() {
+  local crc
+  read -r crc _ < <(printf '%s' "$1" | cksum)
+  echo $(( (crc + VL_SEED_OFFSET) % 2147483646 + 1 ))
+}
+export -f vl_seed
 
 # Compare a failed run with its entry; print known, timeout or fail and why
 known_verdict() {
@@ -110,13 +122,17 @@ run_one() {
     known=1
     name=${name%:known}
   fi
-  local log="$out/$name.log" start result rc verdict=""
+  local log="$out/$name.log" start result rc verdict="" seed
   start=$(date +%s)
+  seed=$(vl_seed "$KNOWN_PREFIX$name")
   if [[ -n ${COVERAGE_DIR:-} ]]; then
     args="$args +verilator+coverage+file+$COVERAGE_DIR/$name.dat"
   fi
+
+  # Log the command first, so that a failed run can be repeated by hand
+  echo "run: $bin +verilator+rand+reset+2 +verilator+seed+$seed +OUTDIR=$out $args" > "$log"
   # shellcheck disable=SC2086
-  timeout "$RUN_TIMEOUT" "$bin" +verilator+rand+reset+2 +OUTDIR="$out" $args > "$log" 2>&1
+  timeout "$RUN_TIMEOUT" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +OUTDIR="$out" $args >> "$log" 2>&1
   rc=$?
   if [[ $rc == 0 ]] && grep -q "^TEST PASSED" "$log"; then
     result=pass
