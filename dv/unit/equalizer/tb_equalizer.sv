@@ -100,7 +100,9 @@ module tb_equalizer;
   } done_t;
 
   logic                        clk;
-  logic                        rst_n;
+  // Power up with rst_n high, so that the reset at time 0 has a falling edge
+  // and clears the design at once rather than at the first clock edge
+  logic                        rst_n = 1'b1;
   logic                        srst;
   logic [RFL_NCTX*RFL_D_W-1:0] ctl_ctx_desc;
   logic                        che_eq_valid;
