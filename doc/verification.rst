@@ -69,6 +69,15 @@ the initial state. To confirm it, repeat the failing run with
 ``+verilator+rand+reset+0`` added at the end, which zeroes the initial
 state.
 
+Note that a reset that is low from time 0 has no falling edge, so the
+registers of the design keep their random values until the first rising
+edge of ``clk``. The top-level and equalizer testbenches therefore start
+``rst_n`` high and pull it low at time 0, and the top-level testbench holds
+it low until its first hardware reset ends. The reset synchronizer of the
+block can still power up at 0, which leaves the reset of the design's own
+registers without a falling edge. The top-level check that the outputs are
+quiet while ``rst_n`` is asserted therefore skips the first clock edge.
+
 Running the whole check
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -296,7 +305,8 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
 
 ``tb_top`` holds concurrent assertions that TVALID stays high and TDATA,
 TLAST and TUSER stay stable until a beat is taken on both streams, and that
-the outputs are quiet while ``rst_n`` is low. Every test also fails on an event it does not expect and on a non-zero
+the outputs are quiet while ``rst_n`` is low from the second clock edge of
+the run on. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
 
 Tracking in the model

@@ -718,7 +718,6 @@ class rfl_env extends rfl_gain_listener;
 
   // Standard start: reset, setup, first slots, grid and traffic
   task bring_up(rfl_carrier c);
-    sys.rst_n = 1'b1;
     apb.idle();
     drv.idle();
     planned = plans.size();

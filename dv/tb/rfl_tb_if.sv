@@ -3,7 +3,9 @@
 interface rfl_sys_if (
     input logic clk
 );
-  logic rst_n;
+  // Power up with rst_n high, so that the reset at time 0 has a falling edge
+  // and clears the design at once rather than at the first clock edge
+  logic rst_n = 1'b1;
   logic irq;
   longint unsigned cycle;
   logic kilo_toggle;

@@ -11,6 +11,8 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
   void'($value$plusargs("SEED=%d", seed));
   rfl_log::sys = sys;
   rfl_log::test_name = name;
+  // Hold the block in reset from power-up, so that it takes no clock edge
+  // from its random initial state before the test's first hardware reset
   sys.rst_n = 1'b0;
   env = new(sys, apb_vif, in_vif, data_vif, ctrl_vif, seed);
   case (name)

@@ -70,7 +70,6 @@ class rfl_test_regs extends rfl_test;
                               12'h148, 12'h15C, 12'h188, 12'h1E0, 12'h21C, 12'h25C, 12'h30C,
                               12'h324, 12'h3FC, 12'h450, 12'h800, 12'hFFC};
     env.watchdog.limit = 400_000;
-    env.sys.rst_n = 1'b1;
     env.apb.idle();
     env.drv.idle();
     env.start();

@@ -143,7 +143,6 @@ class rfl_test_events extends rfl_test;
     p[11].allow_abort = 1;
 
     // Bring-up without the grid, statuses left in their FIFO
-    env.sys.rst_n = 1'b1;
     env.apb.idle();
     env.drv.idle();
     env.planned = p.size();

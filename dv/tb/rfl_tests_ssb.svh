@@ -326,7 +326,6 @@ virtual class rfl_test_ssb extends rfl_test;
   endfunction
 
   task start_bare();
-    env.sys.rst_n = 1'b1;
     env.apb.idle();
     env.drv.idle();
     env.start();
@@ -1048,7 +1047,6 @@ class rfl_test_connected extends rfl_test_ssb;
 
   // Bring-up of the environment with the SSB registers set before the grid starts
   task bring_up_connected();
-    env.sys.rst_n = 1'b1;
     env.apb.idle();
     env.drv.idle();
     env.planned = planned;
@@ -1864,7 +1862,6 @@ class rfl_test_search_loaded extends rfl_test_connected;
                             serving.cell_id));
 
     // Grid and jobs first, the SSB path left off
-    env.sys.rst_n = 1'b1;
     env.apb.idle();
     env.drv.idle();
     env.planned = planned;

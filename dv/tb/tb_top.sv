@@ -72,10 +72,13 @@ module tb_top;
   ))
   else $error("control stream: beat withdrawn or changed before it was taken");
 
-  // Keep outputs quiet while the hardware reset is asserted
+  // Keep outputs quiet while the hardware reset is asserted. The first clock
+  // edge is skipped, because a reset synchronizer that powers up at 0 gives
+  // the design no falling reset edge in this two-state simulation, so its
+  // registers clear on that edge instead of at once.
   a_reset_quiet :
-  assert property (@(posedge clk) !sys_if.rst_n |-> !data_if.tvalid && !ctrl_if.tvalid
-                   && !apb_if.pready && !sys_if.irq)
+  assert property (@(posedge clk) !sys_if.rst_n && sys_if.cycle != 0 |->
+                   !data_if.tvalid && !ctrl_if.tvalid && !apb_if.pready && !sys_if.irq)
   else $error("an output is active while rst_n is asserted");
 
   // Run the test named by +TEST
