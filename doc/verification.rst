@@ -47,12 +47,12 @@ Every register and memory that has no reset starts a run with a random value
 (``--x-initial unique`` with ``+verilator+rand+reset+2``). The values are
 drawn from the Verilator seed (``+verilator+seed``), which the test runner
 sets for each line to the checksum that ``cksum`` prints for the line's name
-plus ``VL_SEED_OFFSET``, reduced to the range 1 to 2,147,483,646. A unit line is
-named with its unit, as in the known-issue list (``control/regs_s1``), so
-every line of every list starts from an initial state of its own, and the
-same line starts from the same state in every run. Marking a line
-``:known`` does not change its seed. Set ``VL_SEED_OFFSET`` to sample other
-initial states of the same lines, for example::
+plus ``VL_SEED_OFFSET``, reduced to the range 1 to 2,147,483,646. A unit
+line is named with its unit, as in the known-issue list
+(``control/regs_s1``), so every line of every list starts from an initial
+state of its own, and the same line starts from the same state in every run.
+Marking a line ``:known`` does not change its seed. Set ``VL_SEED_OFFSET``
+to sample other initial states of the same lines, for example::
 
     make test-control VL_SEED_OFFSET=1000
 
@@ -63,10 +63,13 @@ You repeat a run by hand by giving the same plusargs, for example::
         +OUTDIR=build/unit_control +TEST=regs +SEED=1
 
 The stimulus does not depend on the Verilator seed, because every process
-and object that draws seeds its own generator from ``+SEED``. A line that
-fails with one Verilator seed and passes with another therefore points at
-the initial state. To confirm it, repeat the failing run with
-``+verilator+rand+reset+0`` added at the end, which zeroes the initial
+and object that draws seeds its own generator from ``+SEED``. Every line of
+the twelve unit lists, and seven top-level lines (``regs``, ``e2e_30k``,
+``attach``, ``hw_reset``, ``pdcch_noise``, ``trk_drift`` and ``ssb_reset``),
+printed the same log under two Verilator seeds with the initial state
+zeroed. A line that fails with one Verilator seed and passes with another
+therefore points at the initial state. To confirm it, repeat the failing run
+with ``+verilator+rand+reset+0`` added at the end, which zeroes the initial
 state.
 
 Note that a reset that is low from time 0 has no falling edge, so the
