@@ -41,9 +41,45 @@ In the second case every process that draws seeds its own generator from
 of ``dv/unit/common/tb_seed.svh``, and forked processes inherit their parent's
 generator. Note that ``$urandom(seed)`` alone is not enough. Under Verilator
 it reseeds only the generator that the processes without one of their own
-share, never the calling process's own. The random initial state is the same
-in every run, because the runs pass no seed to Verilator
-(``+verilator+seed``).
+share, never the calling process's own.
+
+Every register and memory that has no reset starts a run with a random value
+(``--x-initial unique`` with ``+verilator+rand+reset+2``). The values are
+drawn from the Verilator seed (``+verilator+seed``), which the test runner
+sets for each line to the checksum that ``cksum`` prints for the line's name
+plus ``VL_SEED_OFFSET``, reduced to the range 1 to 2,147,483,646. A unit
+line is named with its unit, as in the known-issue list
+(``control/regs_s1``), so every line of every list starts from an initial
+state of its own, and the same line starts from the same state in every run.
+Marking a line ``:known`` does not change its seed. Set ``VL_SEED_OFFSET``
+to sample other initial states of the same lines, for example::
+
+    make test-control VL_SEED_OFFSET=1000
+
+The first line of each run's log is the command that ran it, with its seed.
+You repeat a run by hand by giving the same plusargs, for example::
+
+    build/unit_control/Vtb +verilator+rand+reset+2 +verilator+seed+1219098869 \
+        +OUTDIR=build/unit_control +TEST=regs +SEED=1
+
+The stimulus does not depend on the Verilator seed, because every process
+and object that draws seeds its own generator from ``+SEED``. Every line of
+the twelve unit lists, and seven top-level lines (``regs``, ``e2e_30k``,
+``attach``, ``hw_reset``, ``pdcch_noise``, ``trk_drift`` and ``ssb_reset``),
+printed the same log under two Verilator seeds with the initial state
+zeroed. A line that fails with one Verilator seed and passes with another
+therefore points at the initial state. To confirm it, repeat the failing run
+with ``+verilator+rand+reset+0`` added at the end, which zeroes the initial
+state.
+
+Note that a reset that is low from time 0 has no falling edge, so the
+registers of the design keep their random values until the first rising
+edge of ``clk``. The top-level and equalizer testbenches therefore start
+``rst_n`` high and pull it low at time 0, and the top-level testbench holds
+it low until its first hardware reset ends. The reset synchronizer of the
+block can still power up at 0, which leaves the reset of the design's own
+registers without a falling edge. The top-level check that the outputs are
+quiet while ``rst_n`` is asserted therefore skips the first clock edge.
 
 Running the whole check
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -293,7 +329,8 @@ model's ``enumerate`` (order and tags) and ``predict`` (values). It checks:
 
 ``tb_top`` holds concurrent assertions that TVALID stays high and TDATA,
 TLAST and TUSER stay stable until a beat is taken on both streams, and that
-the outputs are quiet while ``rst_n`` is low. Every test also fails on an event it does not expect and on a non-zero
+the outputs are quiet while ``rst_n`` is low from the second clock edge of
+the run on. Every test also fails on an event it does not expect and on a non-zero
 INPUT_DROPS.
 
 Tracking in the model
