@@ -313,26 +313,26 @@ flag.
      - This release
      - Previous release
    * - Storage (coarse synthesis), target at most 640,000 bits
+     - 638,951 bits
      - 638,953 bits
-     - 638,927 bits
    * - Of which in memories
      - 606,963 bits
      - 606,963 bits
    * - Of which flip-flops
+     - 31,988 bits
      - 31,990 bits
-     - 31,964 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
    * - Cells after flow synthesis
+     - 491,739, of which 117 macros and 59,208 flip-flops
      - 492,304, of which 117 macros and 59,209 flip-flops
-     - 492,211, of which 117 macros and 59,183 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
+     - +278.2 ps (``u_ssb_detect``), no failing endpoint of 62,779
      - +291.6 ps (ports), no failing endpoint of 62,780
-     - +285.4 ps (``u_ssb_detect``), no failing endpoint of 62,754
    * - Wall time of ``make synth``
+     - 18 min 5 s beside other simulations
      - 43 min 14 s beside a running ``make check``
-     - 27 min 15 s beside a running ``make check``
 
 .. list-table:: Worst setup slack by unit before placement
    :header-rows: 1
@@ -345,16 +345,16 @@ flag.
      - Worst ps, this release
      - Worst ps, previous release
    * - ``u_ssb_detect``
-     - 86,906
+     - 86,928
      - 8,152
      - 0
+     - 278.2
      - 332.8
-     - 285.4
    * - ports
      - -
      - 192
      - 0
-     - 291.6
+     - 315.2
      - 291.6
    * - ``u_equalizer``
      - 60,328
@@ -369,72 +369,72 @@ flag.
      - 431.6
      - 431.6
    * - ``u_tracking``
-     - 21,116
+     - 21,408
      - 2,656
      - 0
+     - 781.2
      - 626.5
-     - 599.8
    * - ``u_control``
-     - 25,851
+     - 25,333
      - 4,155
      - 0
-     - 600.8
+     - 633.8
      - 600.8
    * - ``u_chest``
-     - 88,299
+     - 88,575
      - 8,719
      - 0
-     - 619.7
+     - 577.0
      - 619.7
    * - ``u_fft``
-     - 16,399
+     - 16,408
      - 2,572
      - 0
+     - 724.0
      - 748.7
-     - 737.5
    * - ``u_pss_search``
-     - 100,252
+     - 100,255
      - 16,324
      - 0
+     - 830.5
      - 855.7
-     - 846.1
    * - ``u_buffers``
-     - 14,562
+     - 14,251
      - 2,997
      - 0
-     - 900.8
+     - 959.8
      - 900.8
    * - ``u_seqgen``
      - 3,646
      - 155
      - 0
-     - 961.5
+     - 959.3
      - 961.5
    * - ``u_chest_pdcch``
-     - 20,717
-     - 2,883
+     - 20,507
+     - 2,884
      - 0
-     - 1,107.5
+     - 1,041.3
      - 1,107.5
    * - ``u_cstream``
      - 2,235
      - 394
      - 0
+     - 1,179.3
      - 1,179.8
-     - 1,179.6
    * - ``u_symbol_timing``
-     - 22,868
-     - 3,838
+     - 22,740
+     - 3,836
      - 0
-     - 1,232.9
+     - 1,196.5
      - 1,232.9
 
-The tightest path runs from ``m_ctrl_tready`` to ``apb_pslverr``
-(+291.6 ps), as on the previous release. The tightest path inside a unit is
-in SSB detection, from the sequencer's cell number ``job_cell`` into the
-slope accumulator ``stats_slope_re`` of ``rfl_ssb_stats`` (+332.8 ps),
-through the shift and rounding that scale a candidate's SSS products, the
-same path as on the previous release (+285.4 ps). Note that the slack of an unchanged unit moves by tens of
+The tightest path is now inside SSB detection, whose RTL did not change,
+from bit 0 to bit 28 of the SSS search's best correlation ``sss_best_corr``
+(+278.2 ps). The path from ``m_ctrl_tready`` to ``apb_pslverr``, the
+tightest on the previous release (+291.6 ps), is at +315.2 ps. On this
+release only control's status selection and symbol timing's bank takes
+changed. Note that the slack of an unchanged unit moves by tens of
 picoseconds from one run to the next, because technology mapping sees the
 whole netlist.
 
