@@ -136,6 +136,8 @@ module tb_pss_search;
   int restart_at = -1;
   bit restart_hard;
   int restart_time = -1;
+  bit restart_short;
+  longint quiet_until;
   bit steady_gap;
   bit feeding;
 
@@ -152,8 +154,19 @@ module tb_pss_search;
     feeding = 1'b1;
     while (feed_next < feed_end) begin
       int gap = steady_gap ? 15 : rng.range(8, 22);
-      repeat (gap - 1) @(negedge clk);
-      if (restart_at == feed_next) begin
+      for (int g = 1; g < gap; g++) begin
+        @(negedge clk);
+        if (restart_short && feed_next >= restart_at && restart_time < 0 && engine_ssb_end()) begin
+          $display("tb_pss: two-edge hardware reset before sample %0d", feed_next);
+          short_reset();
+          clear_monitors();
+          ctl_search_start = 1'b1;
+          @(negedge clk);
+          ctl_search_start = 1'b0;
+          restart_time = feed_next;
+        end
+      end
+      if (restart_at == feed_next && !restart_short) begin
         // Reset in mid-search, then start again in the first cycle after it
         $display("tb_pss: %s reset before sample %0d", restart_hard ? "hardware" : "soft", feed_next);
         if (restart_hard) rst_n = 1'b0;
@@ -183,6 +196,31 @@ module tb_pss_search;
     end
     feeding = 1'b0;
   endtask
+
+  // Hardware reset over two clock edges, the shortest that the block's
+  // reset synchronizer passes on. It is asserted just after the half-band
+  // engine has read the last pair of an SSB-rate output, so that pair's
+  // flags are still in the engine's pipeline when the reset ends.
+  function automatic bit engine_ssb_end();
+    return dut.u_engine.eng_valid_r && dut.u_engine.eng_last_r &&
+        (dut.u_engine.eng_stage_r == (ctl_ssb_mu ? 2'd0 : 2'd1));
+  endfunction
+
+  task automatic short_reset();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    quiet_until = cycle + 64;
+  endtask
+
+  // Check the chain quiet after a reset, because no output can form from
+  // the few pairs fed in the first 64 cycles
+  always @(posedge clk) begin
+    if (rst_n && cycle < quiet_until && (pss_cap_wr || dut.ssb_valid || dut.chain_pss_valid)) begin
+      fail($sformatf("chain output %0d cycles after the reset (capture %0b, SSB rate %0b, PSS rate %0b)",
+                     cycle + 64 - quiet_until, pss_cap_wr, dut.ssb_valid, dut.chain_pss_valid));
+    end
+  end
 
   // Capture announcements
   int cap_time[CAP_DEPTH];
@@ -1426,9 +1464,10 @@ module tb_pss_search;
         cells.push_back(random_cell(t_start - rng.range(step + 1, 3 * step), -5000.0, 5000.0, 1.0));
         snr = 20.0;
       end
-      "srst_mid", "hwreset_mid": begin
+      "srst_mid", "hwreset_mid", "hwreset_short": begin
         restart_at = t_start + len / 3;
-        restart_hard = (name == "hwreset_mid");
+        restart_hard = (name != "srst_mid");
+        restart_short = (name == "hwreset_short");
         cells.push_back(random_cell(restart_at + 1000 + rng.range(0, len / 2), -20000.0, 20000.0, 1.0));
         snr = 15.0;
       end
