@@ -26,8 +26,11 @@ such as a read beyond the end of an array, is zero in both copies.
 With --induct the proof is by k-induction instead of PDR, strengthened by
 asserting every register of one copy equal to its twin. Each named REGISTER,
 whose reset the mutant changes, is asserted equal only outside a hardware reset
-once the --quiet-until EVENT has been seen. A false assertion fails the proof
-as a difference at an output does.
+once the --quiet-until EVENT has been seen. When EVENT is no --quiet-until
+event but a one-bit register of the unit, REGISTER is asserted equal only
+while that register of the original copy is high, for a register that is read
+only then. An empty EVENT leaves REGISTER without an assertion. A false
+assertion fails the proof as a difference at an output does.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
 timed-out proof (1,200 s), a missing tool or an unhandled storage cell is FAIL.
@@ -243,16 +246,21 @@ def quiet_until(pairs, lines):
     return wires, body
 
 
-def register_lemmas(cells, lemmas):
+def register_lemmas(cells, lemmas, events):
     """Cells that assert every register pair of the two copies equal after the first cycle.
 
     A register named in lemmas is asserted equal only outside a hardware
-    reset and once its event has been seen (the flag of --quiet-until).
+    reset and once its event has been seen (the flag of --quiet-until), or,
+    when its event is a register, only while that register of the original
+    copy is high. A register with an empty event is not asserted.
     """
     registers = {}
     for cell in cells:
         if cell["type"] in ("$dff", "$aldff"):
             registers[cell["conns"]["\\Q"]] = int(cell["params"]["\\WIDTH"])
+    for event in set(lemmas.values()) - set(events) - {""}:
+        if registers.get(f"\\gold.{event}") != 1:
+            raise RuntimeError(f"{event} is no --quiet-until event and no one-bit register")
     wires = []
     body = []
     pairs = 0
@@ -263,17 +271,21 @@ def register_lemmas(cells, lemmas):
         if registers.get(partner) != width:
             continue
         name = q_text[len("\\gold."):]
+        if lemmas.get(name) == "":
+            continue
         same, enable = f"\\equiv_lemma_{pairs}", "\\equiv_later"
         wires += wire_text(same, 1)
         body += cell_text("$eq", same + "_eq", {"\\A_SIGNED": "0", "\\A_WIDTH": str(width), "\\B_SIGNED": "0",
                                                 "\\B_WIDTH": str(width), "\\Y_WIDTH": "1"},
                           {"\\A": q_text, "\\B": partner, "\\Y": same})
         if name in lemmas:
+            event = lemmas[name]
+            flag = f"\\equiv_{event}_seen" if event in events else f"\\gold.{event}"
             enable = same + "_enable"
             wires += wire_text(enable, 1)
             body += cell_text("$and", enable + "_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
                                                         "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
-                              {"\\A": f"\\equiv_{lemmas[name]}_seen", "\\B": "\\equiv_rst_n", "\\Y": enable})
+                              {"\\A": flag, "\\B": "\\equiv_rst_n", "\\Y": enable})
         body += cell_text("$assert", same + "_assert", {}, {"\\A": same, "\\EN": enable})
         pairs += 1
     missing = sorted(set(lemmas) - {q[len("\\gold."):] for q in registers if q.startswith("\\gold.")})
@@ -391,10 +403,7 @@ def constrain_miter(source, target, quiet=(), until=(), lemmas=None):
         wires += until_wires
         body += until_body
     if lemmas is not None:
-        for name, event in lemmas.items():
-            if event not in [e for _, e in until]:
-                raise RuntimeError(f"{name} waits for {event}, which is no --quiet-until event")
-        lemma_wires, lemma_body = register_lemmas(cells, lemmas)
+        lemma_wires, lemma_body = register_lemmas(cells, lemmas, [e for _, e in until])
         wires += lemma_wires
         body += lemma_body
 
@@ -410,7 +419,8 @@ def prove(workdir, undef_zero=False, induct=False):
         text = f.read()
     if induct:
         text = text.replace("mode prove\n", f"mode prove\ndepth {INDUCT_DEPTH}\n")
-        text = re.sub(r"\[engines\]\n.*\n", "[engines]\nsmtbmc yices\n", text)
+        # Use bitwuzla, because yices does not finish the induction step on the symbol timing miter
+        text = re.sub(r"\[engines\]\n.*\n", "[engines]\nsmtbmc bitwuzla\n", text)
     if undef_zero:
         text = text.replace("hierarchy -top miter\n", "hierarchy -top miter\ntechmap\nsetundef -zero\n")
     with open(os.path.join(workdir, "equiv.sby"), "w") as f:
@@ -479,7 +489,7 @@ def main():
     _, unit, path, number, old, new = row[:6]
     flist, top = UNITS.get(unit, (f"rtl/{unit}/rfl_{unit}.f", f"rfl_{unit}"))
     top = module or top
-    for tool in ("yosys", "sby", "yosys-abc"):
+    for tool in ("yosys", "sby", "yosys-abc") + (("bitwuzla",) if lemmas is not None else ()):
         if shutil.which(tool) is None:
             say(f"{ident} FAIL ({tool} not found)")
             return 1
@@ -531,8 +541,10 @@ def main():
 
     # Prove
     if lemmas is not None:
-        say(f"{ident}: every register pair asserted equal, "
-            + (", ".join(f"{name} once {event} was seen" for name, event in lemmas.items()) or "no exception"))
+        events = [e for _, e in until]
+        told = [f"{name} not at all" if not event else f"{name} once {event} was seen" if event in events
+                else f"{name} while {event} is high" for name, event in lemmas.items()]
+        say(f"{ident}: every register pair asserted equal, " + (", ".join(told) or "no exception"))
     result = prove(workdir, undef_zero, lemmas is not None)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
     if result == "PASS":
