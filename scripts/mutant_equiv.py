@@ -29,8 +29,8 @@ whose reset the mutant changes, is asserted equal only outside a hardware reset
 once the --quiet-until EVENT has been seen. When EVENT is no --quiet-until
 event but a one-bit register of the unit, REGISTER is asserted equal only
 while that register of the original copy is high, for a register that is read
-only then. An empty EVENT leaves REGISTER without an assertion. A false
-assertion fails the proof as a difference at an output does.
+only then. A false assertion fails the proof as a difference at an output
+does.
 
 The result is PASS only on a full unbounded proof. A failed, undecided or
 timed-out proof (1,200 s), a missing tool or an unhandled storage cell is FAIL.
@@ -252,13 +252,13 @@ def register_lemmas(cells, lemmas, events):
     A register named in lemmas is asserted equal only outside a hardware
     reset and once its event has been seen (the flag of --quiet-until), or,
     when its event is a register, only while that register of the original
-    copy is high. A register with an empty event is not asserted.
+    copy is high.
     """
     registers = {}
     for cell in cells:
         if cell["type"] in ("$dff", "$aldff"):
             registers[cell["conns"]["\\Q"]] = int(cell["params"]["\\WIDTH"])
-    for event in set(lemmas.values()) - set(events) - {""}:
+    for event in set(lemmas.values()) - set(events):
         if registers.get(f"\\gold.{event}") != 1:
             raise RuntimeError(f"{event} is no --quiet-until event and no one-bit register")
     wires = []
@@ -271,8 +271,6 @@ def register_lemmas(cells, lemmas, events):
         if registers.get(partner) != width:
             continue
         name = q_text[len("\\gold."):]
-        if lemmas.get(name) == "":
-            continue
         same, enable = f"\\equiv_lemma_{pairs}", "\\equiv_later"
         wires += wire_text(same, 1)
         body += cell_text("$eq", same + "_eq", {"\\A_SIGNED": "0", "\\A_WIDTH": str(width), "\\B_SIGNED": "0",
@@ -542,8 +540,8 @@ def main():
     # Prove
     if lemmas is not None:
         events = [e for _, e in until]
-        told = [f"{name} not at all" if not event else f"{name} once {event} was seen" if event in events
-                else f"{name} while {event} is high" for name, event in lemmas.items()]
+        told = [f"{name} once {event} was seen" if event in events else f"{name} while {event} is high"
+                for name, event in lemmas.items()]
         say(f"{ident}: every register pair asserted equal, " + (", ".join(told) or "no exception"))
     result = prove(workdir, undef_zero, lemmas is not None)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
