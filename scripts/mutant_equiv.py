@@ -26,7 +26,10 @@ such as a read beyond the end of an array, is zero in both copies.
 With --induct the proof is by k-induction instead of PDR, strengthened by
 asserting every register of one copy equal to its twin. Each named REGISTER,
 whose reset the mutant changes, is asserted equal only outside a hardware reset
-once the --quiet-until EVENT has been seen. A REGISTER given without an EVENT
+once the --quiet-until EVENT has been seen. When EVENT is no --quiet-until
+event but a one-bit register of the unit, REGISTER is asserted equal only
+while that register of the original copy is high, for a register that is read
+only then. A REGISTER given without an EVENT
 gets no assertion at all, for a register that the mutant sets apart from its
 twin between the reads of its reader. The induction, ten cycles deep, must
 then show from the cycles before each read that the reader loads equal
@@ -256,17 +259,21 @@ def quiet_until(pairs, lines):
     return wires, body
 
 
-def register_lemmas(cells, lemmas):
+def register_lemmas(cells, lemmas, events):
     """Cells that assert every register pair of the two copies equal after the first cycle.
 
     A register named in lemmas is asserted equal only outside a hardware
-    reset and once its event has been seen (the flag of --quiet-until), or
-    not at all when its event is None.
+    reset and once its event has been seen (the flag of --quiet-until), or,
+    when its event is a register, only while that register of the original
+    copy is high, or not at all when its event is None.
     """
     registers = {}
     for cell in cells:
         if cell["type"] in ("$dff", "$aldff"):
             registers[cell["conns"]["\\Q"]] = int(cell["params"]["\\WIDTH"])
+    for event in set(lemmas.values()) - set(events) - {None}:
+        if registers.get(f"\\gold.{event}") != 1:
+            raise RuntimeError(f"{event} is no --quiet-until event and no one-bit register")
     wires = []
     body = []
     pairs = 0
@@ -288,11 +295,13 @@ def register_lemmas(cells, lemmas):
                                                 "\\B_WIDTH": str(width), "\\Y_WIDTH": "1"},
                           {"\\A": q_text, "\\B": partner, "\\Y": same})
         if rule is not None:
+            event = lemmas[rule]
+            flag = f"\\equiv_{event}_seen" if event in events else f"\\gold.{event}"
             enable = same + "_enable"
             wires += wire_text(enable, 1)
             body += cell_text("$and", enable + "_and", {"\\A_SIGNED": "0", "\\A_WIDTH": "1", "\\B_SIGNED": "0",
                                                         "\\B_WIDTH": "1", "\\Y_WIDTH": "1"},
-                              {"\\A": f"\\equiv_{lemmas[rule]}_seen", "\\B": "\\equiv_rst_n", "\\Y": enable})
+                              {"\\A": flag, "\\B": "\\equiv_rst_n", "\\Y": enable})
         body += cell_text("$assert", same + "_assert", {}, {"\\A": same, "\\EN": enable})
         pairs += 1
     missing = sorted(set(lemmas) - used)
@@ -410,10 +419,7 @@ def constrain_miter(source, target, quiet=(), until=(), lemmas=None):
         wires += until_wires
         body += until_body
     if lemmas is not None:
-        for name, event in lemmas.items():
-            if event is not None and event not in [e for _, e in until]:
-                raise RuntimeError(f"{name} waits for {event}, which is no --quiet-until event")
-        lemma_wires, lemma_body = register_lemmas(cells, lemmas)
+        lemma_wires, lemma_body = register_lemmas(cells, lemmas, [e for _, e in until])
         wires += lemma_wires
         body += lemma_body
 
@@ -564,6 +570,7 @@ def main():
     if lemmas is not None:
         say(f"{ident}: every register pair asserted equal, "
             + (", ".join(f"{name} never" if event is None else f"{name} once {event} was seen"
+                         if event in [e for _, e in until] else f"{name} while {event} is high"
                          for name, event in lemmas.items()) or "no exception") + f", solved by {solver}")
     result = prove(workdir, undef_zero, lemmas is not None, solver)
     say(f"{ident}: proof {result} after {time.monotonic() - started:.0f} s")
