@@ -1827,7 +1827,8 @@ proof that passes (``equivalent: COMMAND``), or when its note is a waiver
 with its reason (``waived: REASON``). The script refuses a table with more
 than two waivers. A note ``known: REASON`` marks a survivor that no test or
 proof settles yet. Such a row is counted apart and does not fail the run,
-and it is listed under the README's known issues. No row carries one today.
+and it is listed under the README's known issues. Two rows carry one today
+(m60 and m63, see below).
 CI runs the whole table after ``make check`` and prints the counts of
 killed, proved, waived, known and failed rows, and a failed row fails CI.
 
@@ -1839,7 +1840,8 @@ draw`` from a seeded source, 15 from the units that are mostly control logic
 (control 8, buffers 4, symbol timing 3) and 15 from the datapath units
 (ingress 3, FFT 4, sequence generator 2, channel estimation 3, equalizer 3).
 Later draws with the same script added m31 to m45 as units changed or
-joined, and m46 to m59 for sign-off. Each row's fault is the first operator
+joined, m46 to m59 for sign-off, and m60 to m72 to bring SSB detection,
+PSS search, tracking and symbol timing to five rows each. Each row's fault is the first operator
 of a fixed list that applies to its line. No row has been drawn again onto
 another line or given another fault.
 
@@ -1886,13 +1888,13 @@ drawn when they left (m31 to m33, m34 to m42 and m43) stay in the table.
 Outcomes
 ~~~~~~~~
 
-The whole table of 59 rows was run on this revision with ``make mutants``:
-44 rows are killed, 13 are proved equivalent and 2 are waived (m32, m47),
-and none fails. The table below gives each row's line today and its
-outcome. A killed row names the first line of its unit's list that failed
-on it and how that line failed. Since every process of a unit testbench
-now draws from ``+SEED`` (see the start of this document), a row's first
-failing line can differ from earlier runs.
+The whole table of 72 rows was run on this revision with ``make mutants``:
+51 rows are killed, 19 are proved equivalent, none is waived and 2 are known
+survivors (m60, m63), and none fails. The table below gives each row's line
+today and its outcome. A killed row names the first line of its unit's list
+that failed on it and how that line failed. Since every process of a unit
+testbench now draws from ``+SEED`` (see the start of this document), a row's
+first failing line can differ from earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -2029,7 +2031,7 @@ failing line can differ from earlier runs.
    * - m32
      - ingress
      - ``rfl_ingress_nco.v`` 164
-     - Waived, survives
+     - Proved equivalent
    * - m33
      - FFT
      - ``rfl_fft_readout.v`` 148
@@ -2089,7 +2091,7 @@ failing line can differ from earlier runs.
    * - m47
      - ingress
      - ``rfl_ingress_nco.v`` 118
-     - Waived, survives
+     - Proved equivalent
    * - m48
      - ingress
      - ``rfl_ingress_power.v`` 94
@@ -2101,7 +2103,7 @@ failing line can differ from earlier runs.
    * - m50
      - FFT
      - ``rfl_fft_sched.v`` 427
-     - Killed by ``random15_s1`` (assertion ``a_write_taken_slot``)
+     - Killed by ``random15_s1`` (assertion ``a_write_once``)
    * - m51
      - sequence generator
      - ``rfl_seqgen.v`` 234
@@ -2138,9 +2140,61 @@ failing line can differ from earlier runs.
      - PDCCH
      - ``rfl_chest_pdcch_dp.v`` 115
      - Killed by ``random_s1`` (checks)
+   * - m60
+     - SSB detection
+     - ``rfl_ssb_dmrs.v`` 587
+     - Known survivor
+   * - m61
+     - SSB detection
+     - ``rfl_ssb_pbch.v`` 264
+     - Killed by ``connected_s12`` (checks)
+   * - m62
+     - SSB detection
+     - ``rfl_ssb_sss.v`` 258
+     - Proved equivalent
+   * - m63
+     - SSB detection
+     - ``rfl_ssb_seq.v`` 479
+     - Known survivor
+   * - m64
+     - PSS search
+     - ``rfl_pss_hb_engine.v`` 299
+     - Killed by ``hwreset_short15_s1`` (checks)
+   * - m65
+     - PSS search
+     - ``rfl_pss_capture.v`` 60
+     - Killed by ``srst_mid15_s1`` (assertion ``a_srst_quiet``)
+   * - m66
+     - PSS search
+     - ``rfl_pss_hb1.v`` 66
+     - Killed by ``capture15_s1`` (checks)
+   * - m67
+     - tracking
+     - ``rfl_tracking.v`` 264
+     - Proved equivalent
+   * - m68
+     - tracking
+     - ``rfl_trk_loops.v`` 246
+     - Proved equivalent
+   * - m69
+     - tracking
+     - ``rfl_trk_meas.v`` 146
+     - Killed by ``hwreset_s1`` (checks)
+   * - m70
+     - tracking
+     - ``rfl_trk_meas.v`` 153
+     - Killed by ``srst_s1`` (checks)
+   * - m71
+     - symbol timing
+     - ``rfl_symbol_timing_cpc.v`` 46
+     - Killed by ``mu0_s1`` (checks)
+   * - m72
+     - symbol timing
+     - ``rfl_symbol_timing.v`` 165
+     - Proved equivalent
 
-Rows settled by proof, waiver or a test of their own
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rows settled by proof or a test of their own
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 m01 sets ``pd_alloc_top`` to all ones in the hardware reset. The job checks
 read it only together with ``pd_static_bad`` and ``pd_alloc_empty``, which
@@ -2205,14 +2259,29 @@ the test stops on the estimate errors that the reference model reports.
 With the reseeded stimulus, the list's earlier line ``srst_s22`` now kills
 the row as well, and ``srst_idle_s82`` run alone still does.
 
-m32 and m47 are waived. m32 lets the NCO's cosine register load in the
-sine cycle of a pair as well, and m47 sets the NCO's cosine tag in a soft
-reset, which makes one cosine load while no pair is in the NCO. In both
-cases the cosine cycle of the next pair rewrites the register before the
-derotator reads it. A miter proof of the whole ingress, with its undefined
-constants tied to zero, did not finish within the 1,200-second limit of
-``scripts/mutant_equiv.py``, and the NCO alone cannot be proved, because its
-cosine output is a port.
+m32 and m47 were the table's two waivers and are now proved. m32 also
+loads the NCO cosine register in the sine cycle of each pair. The ingress
+reads that register only when it loads the complex multiplier's operands, 6
+and 7 cycles after a pair leaves the input FIFO. The cosine cycle rewrites it
+one cycle before the first read, because the drain gap keeps pairs at least
+8 cycles apart. ``scripts/mutant_equiv.py`` proves the row on the whole
+ingress with every input free, by k-induction 10 cycles deep. Every register
+is asserted equal to its twin except ``u_nco.nco_cos`` (``--induct
+u_nco.nco_cos``), and bitwuzla (``--solver``) finishes the proof in about
+40 s, where yices ran out of the time limit. m47 sends one extra cosine item
+through the NCO after a soft reset, which leaves stale values in the stage
+registers of stages 2 to 4, the fold tag, the table output and ``nco_cos``.
+The input FIFO is empty in the cycle after the reset, so the first pair after
+it rewrites each of these registers before the multiplier reads them. The
+same k-induction proves the row with exactly those registers left without an
+assertion, in about 3 minutes. Both commands fail on m17, m18 and a fault
+that loads the sine register in the cosine cycle as well (which the ingress
+tests kill), and each fails on its row when ``nco_cos`` keeps its assertion.
+With the sine register also left without its assertion, the sine fault still
+fails at the multiplier's operand register, so a difference that the
+derotator reads is found. The undefined constants of the ingress netlist are
+dead branches of its process multiplexers, so ``--undef-zero`` changes no
+reachable value. The table now uses neither of its two waivers.
 
 m39 (PSS search) widens a sign extension that the assignment truncates
 again, and m40 moves a saturation bound onto the value it saturates to, so
@@ -2279,9 +2348,38 @@ packet open, so the job never ends. The PDCCH testbench ends a run after
 or while a context holds an aborted job, which the specification ends as
 soon as its abort is seen. That cycle watchdog kills m58 in ``abort_s1``.
 
-SSB detection (1 row), PSS search (2), tracking (1) and symbol timing (3)
-have fewer than five rows each, because their RTL was still changing when
-the other units were brought to five.
+Rows m60 to m72 were drawn for the four units that had fewer than five
+rows, with ``scripts/mutants.py draw UNIT COUNT``: SSB detection 4, PSS
+search 3, tracking 4 and symbol timing 2. The rows were committed before
+their first run, which killed m61, m65, m66, m69, m70 and m71. m64 sets a
+valid flag of the PSS half-band engine in the hardware reset. It is killed by
+``hwreset_short15_s1``, which holds the reset for the two clock edges that
+the block's reset synchronizer passes at least, just after the engine reads
+the last pair of an SSB-rate job, and requires no chain output in the 64
+cycles after it. The row's test column names that line, because the 30 kHz
+line written with it passes on m64 (the chain flush after a reset removes
+the stray sample there). m62, m67, m68 and m72 change reset values of
+registers that are loaded before they are read, and ``scripts/mutant_equiv.py``
+proves each with the command in its note. m62 and m68 need no assumption,
+on ``rfl_ssb_sss`` and ``rfl_trk_loops`` alone. m67 and m72 tie undefined
+reads to zero in both copies (``--undef-zero``), and m72 needs k-induction
+in which ``st_grid_slot`` is asserted equal only while the grid is armed
+(``--induct st_grid_slot=sym_grid_armed``), because ``ctl_grid_start``
+loads it before anything reads it. Each command fails on a fault of the
+same module that the tests kill, and m67 and m72 fail without
+``--undef-zero``.
+
+m60 and m63 are listed as known survivors. m60 starts the symbol-3 DMRS
+sum of SSB detection at -1 instead of 0, which moves every hypothesis's sum
+by one unit and the symbol-3 angle by at most about 2.6 of its 2^-16 turn
+steps. The SSB tests check those results against tolerances and a
+real-valued model, so a kill would need a bit-exact model of the sums and
+the CORDIC. m63 sets the PBCH occasion start in the hardware reset. The
+stray start reaches the PBCH stage only in the first cycle after the reset,
+while no PBCH occasion is pending, so the stage stays idle and only loads a
+value that it loads again before any read. The row is equivalent by that
+argument, but neither PDR of the whole SSB detection unit nor k-induction
+finished within the 1,200-second limit.
 
 Coverage
 --------

@@ -193,14 +193,18 @@ the review findings in `doc/design_review.rst`, the reference model in
 | `make check` | at most 9,000 CPU seconds, build included | 9,236 CPU seconds with the mutant rows, 51 min 43 s on eight shared cores; 12,730 for the check alone on the last release, idle (not shown to be met) | `time bash .ci/run` |
 
 `make mutants` runs every row of `dv/mutants/mutants.tsv`, and CI runs it
-after the check. On this revision the table holds 59 rows: 44 are killed, 13
-proved equivalent and 2 waived (m32, m47), and none fails (`make mutants`).
-Thirteen rows that had left the table while their logic was still in the
-design are back with their original faults, m02, m22 and m30 on the lines
-that do their jobs today. m25 and m26 are back on the soft-reset lines they
-were drawn on, and a new channel estimation test (`srst_idle_s82`) was
-written for m25. The mutants section of `doc/verification.rst` gives every
-row's outcome and how each proof works.
+after the check. On this revision the table holds 72 rows: 51 are killed, 19
+proved equivalent, none waived and 2 known survivors of SSB detection (m60,
+m63), and none fails (`make mutants`, 21 min 34 s and 4,271 CPU seconds on
+eight cores). Thirteen rows that had left the table while their logic was
+still in the design are back with their original faults, m02, m22 and m30
+on the lines that do their jobs today. m25 and m26 are back on the
+soft-reset lines they were drawn on, and a new channel estimation test
+(`srst_idle_s82`) was written for m25. The two former waivers, m32 and m47,
+are proved by k-induction on the whole ingress, and m60 to m72 bring SSB
+detection, PSS search, tracking and symbol timing to five rows each. The
+mutants section of `doc/verification.rst` gives every row's outcome and how
+each proof works.
 
 `make formal` proves, by k-induction or unbounded PDR, that the job FIFO
 keeps push order and its full and empty flags exact, that every job ends
@@ -346,10 +350,14 @@ the value its entry states.
 - `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
   about 2 dB above the model on the symbols that use DMRS symbol 11 while
   the timing loop's drift is still unsettled; the cause is not known.
-- Both waivers of the mutant table are taken (m32 and m47, two faults of
-  the NCO's cosine load), because a miter proof of the whole ingress did not
-  finish within its limit. SSB detection, PSS search, tracking and symbol
-  timing have fewer than five mutant rows each.
+- Two mutant rows of SSB detection survive and are listed as known (m60,
+  m63). m60 moves the symbol-3 DMRS sum by one unit, below every tolerance
+  of the SSB tests, which have no bit-exact model of those sums. m63 is
+  equivalent by argument, but its proofs did not finish within the limit.
+- No SSB detection test requires the SSS stage to reject a candidate. A
+  fault that turns off the SSS normalization pass (tried on a copy, not a
+  row of the table) lets every candidate pass the SSS threshold and
+  survived all 38 SSB detection lines.
 - Coverage has run only over the unit lists of the buffers, control,
   ingress and sequence generator (97.6 to 100 % of line points). No
   functional bin has been sampled, and control `random_s2` and
