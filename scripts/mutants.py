@@ -258,8 +258,14 @@ def run(only=None):
     failed = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # Report each row as it finishes
-        for done in as_completed([pool.submit(run_one, row) for row in rows]):
-            ident, outcome, note = done.result()
+        futures = {pool.submit(run_one, row): row for row in rows}
+        for done in as_completed(futures):
+            # Count a row whose run raised as failed, and go on with the others
+            try:
+                ident, outcome, note = done.result()
+            except Exception as error:
+                ident, note = futures[done][0], futures[done][7]
+                outcome = f"run error ({type(error).__name__}: {error})"
             if outcome.startswith("killed"):
                 counts["killed"] += 1
             elif outcome.startswith("equivalent"):
