@@ -324,7 +324,7 @@ module rfl_equalizer (
   reg [RFL_SYM_W-1:0] eq_key_sym;
   reg [RFL_SYM_W-1:0] eq_key_dsym;
   reg [RFL_TRK_PHASE_W-1:0] eq_phase_sym;
-  reg [RFL_TRK_TIME_W-1:0] eq_time_sym;
+  reg [RFL_TRK_TIME_W-1:0] eq_window_sym;
   reg [RFL_TRK_PHASE_W-1:0] eq_dphi;
   reg [OP_W-1:0] eq_dtau;
 
@@ -366,22 +366,18 @@ module rfl_equalizer (
     end
   end
 
-  // Phase and timing differences, the timing one saturated to 16 bits
-  wire [RFL_TRK_TIME_W:0] eq_dtau_full = {trk_rec_time[RFL_TRK_TIME_W-1], trk_rec_time};
-  wire [RFL_TRK_TIME_W:0] eq_dtau_diff = {eq_time_sym[RFL_TRK_TIME_W-1], eq_time_sym} - eq_dtau_full;
-  wire eq_dtau_over = (eq_dtau_diff[RFL_TRK_TIME_W] != eq_dtau_diff[RFL_TRK_TIME_W-1]);
-  wire [OP_W-1:0] eq_dtau_sat = eq_dtau_over ?
-      {eq_dtau_diff[RFL_TRK_TIME_W], {(OP_W - 1) {!eq_dtau_diff[RFL_TRK_TIME_W]}}} :
-      eq_dtau_diff[OP_W-1:0];
+  // Phase and window timing differences. The window timing wraps, so its
+  // difference is taken modulo 2^16 and read as a signed ramp.
+  wire [RFL_TRK_TIME_W-1:0] eq_window_diff = eq_window_sym - trk_rec_time;
 
   always @(posedge clk) begin
     if ((eq_slot == SLOT_READ_DMRS) && eq_reread_p1) begin
-      eq_phase_sym <= trk_rec_phase;
-      eq_time_sym  <= trk_rec_time;
+      eq_phase_sym  <= trk_rec_phase;
+      eq_window_sym <= trk_rec_time;
     end
     if ((eq_slot == SLOT_REC_DIFF) && eq_reread_p1) begin
       eq_dphi <= eq_phase_sym - trk_rec_phase;
-      eq_dtau <= eq_dtau_sat;
+      eq_dtau <= eq_window_diff;
     end
   end
 

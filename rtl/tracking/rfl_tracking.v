@@ -76,9 +76,9 @@ module rfl_tracking (
 
   localparam integer TRK_REC_DEPTH = RFL_NCTX * RFL_NSYM;
   localparam integer TRK_REC_AW = 5;
-  localparam integer TRK_REC_W = RFL_TRK_PHASE_W + RFL_TRK_TIME_W;
-  localparam integer TRK_OWN_W = TRK_REC_W + 1;
+  localparam integer TRK_OWN_W = 1 + RFL_TRK_PHASE_W + RFL_TRK_TIME_W;
   localparam integer TRK_WORD_W = TRK_OWN_W + RFL_TRK_TIME_W;
+  localparam integer TRK_EQ_W = RFL_TRK_PHASE_W + RFL_TRK_TIME_W;
   localparam [TRK_REC_AW-1:0] TRK_CTX_STEP = RFL_NSYM[TRK_REC_AW-1:0];
 
   // Loops and measurements
@@ -201,7 +201,7 @@ module rfl_tracking (
   end
 
   // Per-symbol records of the job's slot: the residual phase less the carrier
-  // phase at the CP end, and the timing
+  // phase at the CP end, the timing and the window timing
   wire rec_wr = sym_cp_end && sym_cp_end_job && !srst;
   wire [TRK_REC_AW-1:0] rec_wr_addr = {1'b0, sym_cp_end_sym} + (sym_cp_end_ctx[0] ? TRK_CTX_STEP : {TRK_REC_AW{1'b0}});
   wire [RFL_TRK_PHASE_W-1:0] rec_residual = ctl_trk_phase_en ? loop_phase16 : {RFL_TRK_PHASE_W{1'b0}};
@@ -248,6 +248,10 @@ module rfl_tracking (
       .ram_rdata(rec_ram_rdata)
   );
 
+  // Fields of the array's output
+  wire [RFL_TRK_PHASE_W-1:0] rec_out_phase = rec_ram_rdata[RFL_TRK_TIME_W+:RFL_TRK_PHASE_W];
+  wire [RFL_TRK_TIME_W-1:0] rec_out_window = rec_ram_rdata[TRK_WORD_W-1-:RFL_TRK_TIME_W];
+
   // A record not written since the last reset reads as zero
   reg eq_rd_last;
   reg eq_rd_valid;
@@ -276,29 +280,31 @@ module rfl_tracking (
     end
   end
 
-  // Hold the equalizer's record after its read cycle, because an engine read
-  // may change the RAM output before the equalizer reads again
-  wire [TRK_REC_W-1:0] eq_rd_word = eq_rd_valid ? rec_ram_rdata[TRK_REC_W-1:0] : {TRK_REC_W{1'b0}};
-  reg  [TRK_REC_W-1:0] eq_rd_hold;
+  // The equalizer gets the window timing in place of the timing, because a
+  // timing correction moves no window. Hold its word after the read cycle,
+  // because an engine read may change the RAM output before the equalizer
+  // reads again.
+  wire [TRK_EQ_W-1:0] eq_rd_word = eq_rd_valid ? {rec_out_phase, rec_out_window} : {TRK_EQ_W{1'b0}};
+  reg  [TRK_EQ_W-1:0] eq_rd_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_rd_hold <= {TRK_REC_W{1'b0}};
+      eq_rd_hold <= {TRK_EQ_W{1'b0}};
     end else if (srst) begin
-      eq_rd_hold <= {TRK_REC_W{1'b0}};
+      eq_rd_hold <= {TRK_EQ_W{1'b0}};
     end else if (eq_rd_last) begin
       eq_rd_hold <= eq_rd_word;
     end
   end
 
-  wire [TRK_REC_W-1:0] eq_rec = eq_rd_last ? eq_rd_word : eq_rd_hold;
+  wire [TRK_EQ_W-1:0] eq_rec = eq_rd_last ? eq_rd_word : eq_rd_hold;
 
-  assign trk_rec_phase = eq_rec[TRK_REC_W-1:RFL_TRK_TIME_W];
+  assign trk_rec_phase = eq_rec[TRK_EQ_W-1:RFL_TRK_TIME_W];
   assign trk_rec_time = eq_rec[RFL_TRK_TIME_W-1:0];
 
   // The chest reads the window timing of its record, valid in the cycle
   // after its grant
   assign trk_che_rec_gnt = che_rd_gnt;
-  assign trk_che_rec_time = che_rd_valid ? rec_ram_rdata[TRK_WORD_W-1-:RFL_TRK_TIME_W] : {RFL_TRK_TIME_W{1'b0}};
+  assign trk_che_rec_time = che_rd_valid ? rec_out_window : {RFL_TRK_TIME_W{1'b0}};
 
 endmodule

@@ -216,6 +216,7 @@ module tb_equalizer;
   int    tolerance_beats;
   int    irc_beats;
   int    rotated_beats;
+  int    wrapped_items;
   int    exp_pairs_diff;
   int    reads_seen;
   int    reads_expected;
@@ -239,9 +240,9 @@ module tb_equalizer;
   int    accept_last;
   int    accept_count;
 
-  // Tracking records of both contexts
+  // Tracking records of both contexts: phase and window timing
   int    rec_phase[RFL_NCTX][RFL_NSYM];
-  int    rec_time[RFL_NCTX][RFL_NSYM];
+  int    rec_window[RFL_NCTX][RFL_NSYM];
   bit    key_valid;
   int    key_ctx;
   int    key_sym;
@@ -334,13 +335,29 @@ module tb_equalizer;
     );
   endfunction
 
+  // Window timing difference of the item's two records, taken modulo 2^16
+  // as a two's complement number
+  function automatic longint window_diff(item_t it);
+    logic [15:0] diff;
+    diff = 16'(rec_window[it.ctx][it.sym] - rec_window[it.ctx][it.dsym]);
+    return longint'($signed(diff));
+  endfunction
+
+  // Whether the plain difference of the two windows, read as 16-bit two's
+  // complement numbers, leaves 16 bits
+  function automatic bit window_wraps(item_t it);
+    int plain;
+    plain = int'($signed(16'(rec_window[it.ctx][it.sym]))) -
+        int'($signed(16'(rec_window[it.ctx][it.dsym])));
+    return (plain > 32767) || (plain < -32768);
+  endfunction
+
   // Rotation of the item in 2^-19 turns, from the records of its symbol and
-  // its DMRS symbol: dphi + dtau (k - 6 NRB) / N
+  // its DMRS symbol: dphi + dR (k - 6 NRB) / N
   function automatic longint angle19(item_t it);
-    longint dphi, dtau, ramp;
+    longint dphi, ramp;
     dphi = longint'((rec_phase[it.ctx][it.sym] - rec_phase[it.ctx][it.dsym]) & 16'hffff);
-    dtau = longint'(rec_time[it.ctx][it.sym] - rec_time[it.ctx][it.dsym]);
-    ramp = dtau * longint'(it.sc - 6 * it.nrb) * (it.mu ? 2 : 1);
+    ramp = window_diff(it) * longint'(it.sc - 6 * it.nrb) * (it.mu ? 2 : 1);
     return (dphi * 8 + ramp) & 64'h7ffff;
   endfunction
 
@@ -817,11 +834,26 @@ module tb_equalizer;
     return it;
   endfunction
 
-  // Records of one context: none, a common phase, a timing ramp or both
+  // Records of one context: none, a common phase, a timing ramp, both, or
+  // both with window timings that pass from 0x7FFF to 0x8000 (or from 0xFFFF
+  // to 0) between two symbols of the slot, moving by up to two samples per
+  // symbol either way
   task automatic set_records(int ctx, int mode);
+    int pass_sym, base;
+    int rising[RFL_NSYM];
+    bit falling;
+    pass_sym = $urandom_range(1, RFL_NSYM - 1);
+    base = ($urandom_range(0, 3) == 0) ? 65536 : 32768;
+    falling = $urandom_range(0, 1);
+    rising[pass_sym] = base + $urandom_range(0, 255);
+    rising[pass_sym-1] = base - $urandom_range(1, 256);
+    for (int s = pass_sym - 2; s >= 0; s--) rising[s] = rising[s+1] - $urandom_range(0, 512);
+    for (int s = pass_sym + 1; s < RFL_NSYM; s++) rising[s] = rising[s-1] + $urandom_range(0, 512);
     for (int s = 0; s < RFL_NSYM; s++) begin
-      rec_phase[ctx][s] = (mode == 1 || mode == 3) ? int'($urandom_range(0, 65535)) : 0;
-      rec_time[ctx][s]  = (mode == 2 || mode == 3) ? (int'($urandom_range(0, 16383)) - 8192) : 0;
+      rec_phase[ctx][s] = (mode == 1 || mode == 3 || mode == 4) ? int'($urandom_range(0, 65535)) : 0;
+      if (mode == 4) rec_window[ctx][s] = (falling ? rising[RFL_NSYM-1-s] : rising[s]) & 16'hffff;
+      else if (mode == 2 || mode == 3) rec_window[ctx][s] = int'($urandom_range(0, 16383)) - 8192;
+      else rec_window[ctx][s] = 0;
     end
   endtask
 
@@ -982,7 +1014,7 @@ module tb_equalizer;
     seed_process(2);
     if (eq_trk_rd_en === 1'b1) begin
       trk_rec_phase <= rec_phase[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
-      trk_rec_time  <= rec_time[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
+      trk_rec_time  <= rec_window[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
       reads_seen++;
     end else begin
       trk_rec_phase <= 16'($urandom());
@@ -1112,6 +1144,7 @@ module tb_equalizer;
         accept_count++;
         if (cur_item.yexp[0] != cur_item.yexp[1]) exp_pairs_diff++;
         if (cur_item.kind == RFL_RE_KIND_RE[0] && angle19(cur_item) % 131072 != 0) rotated_beats++;
+        if (cur_item.kind == RFL_RE_KIND_RE[0] && window_wraps(cur_item)) wrapped_items++;
         model_push(cur_item);
         if (cur_item.job_end) begin
           done_t d;
@@ -1659,6 +1692,13 @@ module tb_equalizer;
              worst_spec_x, worst_spec_sinr);
     $display("equalizer: %0d reciprocals checked, worst relative error %.2e", recip_checked,
              recip_worst);
+    $display("equalizer: %0d items whose two window timings lie across the 16-bit wrap",
+             wrapped_items);
+    if (trk_mode == 4) begin
+      checks++;
+      if (wrapped_items < 100)
+        fail($sformatf("only %0d items with window timings across the wrap", wrapped_items));
+    end
     if (!resets_seen) begin
       checks++;
       $display("equalizer: %0d record reads, %0d expected", reads_seen, reads_expected);
@@ -1701,6 +1741,7 @@ module tb_equalizer;
     recip_worst = 0.0;
     reads_seen = 0;
     reads_expected = 0;
+    wrapped_items = 0;
     resets_seen = 1'b0;
     key_valid = 1'b0;
     for (int c = 0; c < RFL_NCTX; c++) set_records(c, 0);

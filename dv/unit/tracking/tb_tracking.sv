@@ -474,6 +474,11 @@ module tb_tracking;
     drift_ppm = ppm;
   endtask
 
+  // Walk: the signal one sample later at every symbol, which the grid follows
+  // with a late SLIP at every symbol end
+  bit     walk_on;
+  longint walk_slot;
+
   task automatic tx_new_symbol();
     real    scale;
     real    theta;
@@ -481,6 +486,7 @@ module tb_tracking;
     real    delay;
     longint whole;
     key = int'(tx_slot % 2);
+    if (walk_on) delay_ref += 1.0;
     delay = delay_now();
     whole = longint'($floor(delay));
     tx_frac = delay - real'(whole);
@@ -676,6 +682,7 @@ module tb_tracking;
 
   // Record check: the equalizer's correction applied to a symbol's estimate
   // must bring it onto the DMRS estimate
+  bit          rec_check_wanted;
   bit          rec_check_on;
   real         rec_phase_bound;
   real         rec_time_bound;
@@ -686,8 +693,8 @@ module tb_tracking;
   int          rec_phase_sym;
   int          rec_time_sym;
 
-  task automatic check_records(int sym, int dmrs, logic [15:0] p_sym, logic [15:0] t_sym,
-                               logic [15:0] p_dmrs, logic [15:0] t_dmrs);
+  task automatic check_records(int sym, int dmrs, logic [15:0] p_sym, logic [15:0] w_sym,
+                               logic [15:0] p_dmrs, logic [15:0] w_dmrs);
     real dphi;
     real dtau;
     real c_re;
@@ -703,7 +710,7 @@ module tb_tracking;
     int  n;
     n = (tx_mu == 1) ? 1024 : 2048;
     dphi = real'(s16(p_sym - p_dmrs)) / 65536.0;
-    dtau = real'(s16(t_sym) - s16(t_dmrs)) / 256.0;
+    dtau = real'(s16(w_sym - w_dmrs)) / 256.0;
     c_re = 0.0;
     c_im = 0.0;
     for (int a = 0; a < 2; a++) begin
@@ -719,8 +726,8 @@ module tb_tracking;
     err_phase = $atan2(c_im, c_re);
 
     // With the loops open and no slip the records are the carrier phase alone:
-    // their difference is the word times the CP-end distance, and the timing
-    // records are zero
+    // their difference is the word times the CP-end distance, and the window
+    // timings are zero
     if (test_name == "open" && slots_seen >= settle_slots) begin
       logic [31:0] span;
       logic [15:0] want;
@@ -732,7 +739,7 @@ module tb_tracking;
       check(diff >= -1 && diff <= 1, $sformatf(
             "records of symbols %0d and %0d differ by %0d, carrier phase gives %0d", sym, dmrs,
             s16(p_sym - p_dmrs), s16(want)));
-      check(t_sym == 16'd0 && t_dmrs == 16'd0, "timing record not zero with the timing loop off");
+      check(w_sym == 16'd0 && w_dmrs == 16'd0, "window timing not zero with the timing loop off");
     end
     s1_re = 0.0;
     s1_im = 0.0;
@@ -960,7 +967,7 @@ module tb_tracking;
 
   // Test settings
   logic [15:0] rec_hold_phase;
-  logic [15:0] rec_hold_time;
+  logic [15:0] rec_hold_window;
   bit     arm_after_reset;
   bit     reset_done;
   longint quiet_until;
@@ -1046,6 +1053,8 @@ module tb_tracking;
     reset_hard = 1'b0;
     drift_turn_slot = -1;
     drift_ppm = 0.0;
+    walk_on = 1'b0;
+    walk_slot = -1;
     gear_from = -1;
     gear_to = -1;
     gear_ratio_bound = 0.0;
@@ -1198,6 +1207,20 @@ module tb_tracking;
         jump_size = 12;
         run_slots = 24;
       end
+      "window_wrap": begin
+        // Loops open, and the grid walks with the signal one sample per
+        // symbol from the middle of slot 3, so that the window timing passes
+        // 128 samples, 0x7FFF to 0x8000 in the record, in slot 12. The
+        // windows move against the DMRS estimates' own signal, so the
+        // estimates are not compared.
+        ctl_trk_freq_en = 1'b0;
+        ctl_trk_time_en = 1'b0;
+        ctl_trk_phase_en = 1'b0;
+        walk_slot = 3;
+        grid_bound_real = 1.5;
+        settle_slots = 2;
+        run_slots = 16;
+      end
       "srst", "hwreset": begin
         f_true = hz(1500.0);
         ctl_act_carrier_phase = 32'(longint'(3.5e9 / 30.72e6 * TWO32));
@@ -1210,6 +1233,7 @@ module tb_tracking;
     endcase
     tx_n = (tx_mu == 1) ? 1024 : 2048;
     ctl_act_mu = 1'(tx_mu);
+    rec_check_wanted = (test_name != "open") && (walk_slot < 0);
   endtask
 
   // One reset of the three units, then a grid start at the next slot
@@ -1226,6 +1250,7 @@ module tb_tracking;
     $display("  cycle %0d: %s reset of %0d cycles in slot %0d", cycle,
              reset_hard ? "hardware" : "soft", length, slots_seen);
     locked_before_reset = trk_locked;
+    read_cycle = -1;
     if (reset_hard) rst_n = 1'b0;
     else srst = 1'b1;
     for (int c = 0; c < length; c++) begin
@@ -1310,6 +1335,9 @@ module tb_tracking;
     inserted = 0;
     deleted = 0;
     windows = 0;
+    window_reads = 0;
+    timing_differs = 0;
+    wrap_reads = 0;
     refs_sent = 0;
     rec_checked = 0;
     rec_exact = 0;
@@ -1474,6 +1502,7 @@ module tb_tracking;
   // Inputs of the next cycle
   task automatic drive();
     ctl_grid_start = 1'b0;
+    ctl_slip_req = 1'b0;
     in_valid = 1'b0;
     che_trk_valid = 1'b0;
     che_trk_dphase_valid = 1'b0;
@@ -1482,7 +1511,7 @@ module tb_tracking;
 
     // Checks once settled, and again some slots after each step, jump or reset
     freq_check_on = (slots_seen >= settle_slots) && (slots_seen >= quiet_until);
-    rec_check_on = freq_check_on && (test_name != "open");
+    rec_check_on = freq_check_on && rec_check_wanted;
     grid_check_on = freq_check_on && (test_name != "open");
     ctl_slot_job = !(no_ref_from >= 0 && slots_seen >= no_ref_from && slots_seen < no_ref_to);
     if (no_ref_from >= 0 && slots_seen >= no_ref_from && slots_seen < no_ref_to + settle_slots) begin
@@ -1491,7 +1520,9 @@ module tb_tracking;
       grid_check_on = 1'b0;
     end
 
-    // Record reads, two cycles in a row, data one cycle later
+    // Record reads, two cycles in a row, data one cycle later. The port
+    // carries the window timing of each record, which must match the model
+    // exactly.
     if (read_cycle == cycle) begin
       eq_trk_rd_en = 1'b1;
       eq_trk_rd_ctx = read_ctx;
@@ -1501,9 +1532,14 @@ module tb_tracking;
       eq_trk_rd_ctx = read_ctx;
       eq_trk_rd_sym = 4'(read_dmrs);
       rec_hold_phase = trk_rec_phase;
-      rec_hold_time = trk_rec_time;
+      rec_hold_window = trk_rec_time;
+      check_window_read(read_ctx, read_sym, trk_rec_time);
     end else if (read_cycle + 2 == cycle) begin
-      check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_time, trk_rec_phase, trk_rec_time);
+      int plain;
+      check_window_read(read_ctx, read_dmrs, trk_rec_time);
+      plain = s16(rec_hold_window) - s16(trk_rec_time);
+      if (plain > 32767 || plain < -32768) wrap_reads++;
+      check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_window, trk_rec_phase, trk_rec_time);
     end
 
     // Other equalizer reads of random records, two cycles in a row and at
@@ -1559,6 +1595,14 @@ module tb_tracking;
       $display("  cycle %0d: timing jump of %0d samples", cycle, jump_size);
       jump_size = 0;
     end
+    if (walk_slot >= 0 && slots_seen == walk_slot && sym_sym == 4'd7 && !walk_on) begin
+      walk_on = 1'b1;
+      $display("  cycle %0d: signal and grid walk one sample per symbol from slot %0d", cycle, slots_seen);
+    end
+    if (walk_on && sym_sym_end) begin
+      ctl_slip_req = 1'b1;
+      ctl_slip_late = 1'b1;
+    end
     if (slots_seen == drift_turn_slot) begin
       quiet_until = slots_seen + settle_slots;
       set_drift(-drift_ppm);
@@ -1607,7 +1651,7 @@ module tb_tracking;
     names[4] = "CP correlation";
 
     // Outcomes by test
-    if (rec_checked < 20 && test_name != "open") fail($sformatf("only %0d record checks", rec_checked));
+    if (rec_checked < 20 && rec_check_wanted) fail($sformatf("only %0d record checks", rec_checked));
     check(read_collisions >= 10, $sformatf("only %0d engine record reads met an equalizer read",
                                            read_collisions));
     check(chest_reads >= 10, $sformatf("only %0d chest record reads compared", chest_reads));
@@ -1695,6 +1739,16 @@ module tb_tracking;
              chest_wait_cycles);
     $display("tb_tracking: %0d DMRS window timing differences checked, %0d across slips, worst %0.3f samples from the grid's move",
              window_checked, window_slipped, worst_window);
+    $display("tb_tracking: %0d equalizer reads of the window timing, %0d of records whose timing differs, %0d pairs across the 16-bit wrap",
+             window_reads, timing_differs, wrap_reads);
+    check(window_reads >= 40, $sformatf("only %0d equalizer reads of the window timing", window_reads));
+    if (test_name == "drift" || test_name == "window_wrap") begin
+      check(timing_differs >= 10, $sformatf("only %0d records whose timing and window timing differ",
+                                            timing_differs));
+    end
+    if (test_name == "window_wrap") begin
+      check(wrap_reads >= 3, $sformatf("only %0d record pairs across the 16-bit wrap", wrap_reads));
+    end
     if (test_name == "drift") check(window_slipped > 0, "no DMRS window timing difference checked across a slip");
     $display("tb_tracking: worst grid offset %0d samples once settled, %0d unlock events",
              worst_grid, unlock_events);
@@ -1714,9 +1768,22 @@ module tb_tracking;
   endtask
 
   // Window timing, modelled from the slips the grid takes and the drift
-  // steps at symbol ends, and its value at every CP end of a job
+  // steps at symbol ends, and its value at every CP end of a job. The
+  // timing TRK_TIME at the same CP end, saturated to 16 bits, is the
+  // record's timing field, kept to count the records in which the two differ.
   longint win_model = 0;
   logic [15:0] win_rec[2][NSYM];
+  logic [15:0] time_rec[2][NSYM];
+  bit          rec_written[2][NSYM];
+  longint      window_reads;
+  longint      timing_differs;
+  longint      wrap_reads;
+
+  function automatic logic [15:0] saturate16(logic [31:0] value);
+    if (s32(value) > 32767) return 16'h7FFF;
+    if (s32(value) < -32768) return 16'h8000;
+    return value[15:0];
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || srst || sym_grid_started) begin
@@ -1726,9 +1793,27 @@ module tb_tracking;
           ((sym_sym_end && sym_grid_run && ctl_trk_time_en) ? longint'(s32(trk_tdrift)) : 0) +
           (!sym_slip_take ? 0 : sym_slip_take_late ? 65536 : -65536);
     end
-    if (rst_n && !srst && sym_cp_end && sym_cp_end_job)
+    if (!rst_n || srst) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int s = 0; s < NSYM; s++) rec_written[c][s] <= 1'b0;
+      end
+    end else if (sym_cp_end && sym_cp_end_job) begin
       win_rec[sym_cp_end_ctx][sym_cp_end_sym] <= 16'(win_model >>> 8);
+      time_rec[sym_cp_end_ctx][sym_cp_end_sym] <= saturate16(trk_time);
+      rec_written[sym_cp_end_ctx][sym_cp_end_sym] <= 1'b1;
+    end
   end
+
+  // Compare an equalizer read of a record with the model's window timing
+  task automatic check_window_read(logic [0:0] ctx, int sym, logic [15:0] got);
+    logic [15:0] want;
+    want = rec_written[ctx][sym] ? win_rec[ctx][sym] : 16'd0;
+    window_reads++;
+    if (rec_written[ctx][sym] && time_rec[ctx][sym] != want) timing_differs++;
+    check(got == want, $sformatf(
+          "equalizer read of record %0d/%0d gave %0d, the model's window timing %0d (timing record %0d)",
+          ctx, sym, s16(got), s16(want), s16(time_rec[ctx][sym])));
+  endtask
 
   // Chest reads of the window timing: granted in a cycle, the word in the
   // next one. A read is compared with the model's word for that record,
