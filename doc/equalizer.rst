@@ -5,8 +5,8 @@ The equalizer (``rfl_equalizer``) turns each resource element of the RE stream
 into one data beat per layer. With one layer it combines both receive antennas
 by maximum-ratio combining (MRC). With two layers it runs MMSE-IRC with the
 2 x 2 noise covariance of the RE's resource-block group. Before either, it
-turns the RE's ``y`` by the phase and timing that tracking has recorded between
-the RE's symbol and its DMRS symbol. Every value is formed in block floating
+turns the RE's ``y`` by the phase and window timing that tracking has recorded
+for the RE's symbol and its DMRS symbol. Every value is formed in block floating
 point on a time-shared datapath: seven multiply-accumulate lanes, one shared
 reciprocal unit, one shared normalizer and one CORDIC rotator. An item (RE or
 end marker) enters every 13 cycles at most, which is the budget of the
@@ -75,11 +75,13 @@ Each RE's ``y0`` and ``y1`` are multiplied by ``exp(-j 2 pi theta)`` with
 
 where ``dphi`` and ``dtau`` are the differences of the tracking records of the
 RE's symbol ``l`` and of its DMRS symbol ``d`` (``che_eq_dsym``):
-``dphi = phase(l) - phase(d)`` modulo 2^16 and ``dtau = time(l) - time(d)``,
-saturated to 16 bits. ``N`` is 2048 at 15 kHz and 1024 at 30 kHz, and ``NRB``
-and the numerology come from the item's context. The unit forms ``theta`` in
-2^-19 turns as ``8 dphi + dtau (k - 6 NRB)`` at 15 kHz (twice the product at
-30 kHz), which is exact.
+``dphi = phase(l) - phase(d)`` and ``dtau = window(l) - window(d)``, both
+modulo 2^16 and ``dtau`` read as a two's complement number. ``window`` is the
+record's window timing in 1/256 sample pairs, which wraps, so only its
+difference has a meaning. ``N`` is 2048 at 15 kHz and 1024 at 30 kHz, and
+``NRB`` and the numerology come from the item's context. The unit forms
+``theta`` in 2^-19 turns as ``8 dphi + dtau (k - 6 NRB)`` at 15 kHz (twice the
+product at 30 kHz), which is exact.
 
 The rotator first turns ``y`` by the nearest quarter turn, which is exact, and
 then by the residual of at most an eighth of a turn in thirteen CORDIC
@@ -148,8 +150,8 @@ Ports
      - Record read
    * - ``trk_rec_phase``, ``trk_rec_time``
      - 16, 16
-     - Record, valid the cycle after the read: phase in 2^-16 turns, timing
-       in 1/256 sample pairs, signed
+     - Record, valid the cycle after the read: phase in 2^-16 turns and
+       window timing in 1/256 sample pairs, both modulo 2^16
    * - ``m_data_*``
      - 64, 16
      - Data stream master (AXI4-Stream), full backpressure
@@ -525,6 +527,12 @@ the layer count, numerology and ``NRB`` are drawn per job.
        timing ramp only, and both
    * - ``phase_one_layer_s20``
      - One-layer jobs with random records of both kinds
+   * - ``window_wrap_s22``, ``window_wrap_irc_s23``
+     - Mixed jobs, and two-layer jobs of realistic items, whose records hold
+       a random phase and window timings that pass from 0x7FFF to 0x8000 (or
+       from 0xFFFF to 0) between two symbols, moving by up to two sample
+       pairs per symbol. At least 100 items must use two window timings
+       across the wrap
    * - ``interferer_s21``
      - Two-layer jobs of realistic items where half of the colored noise is
        one interferer up to 50 dB over white noise, ``sigma^2 (I + p v v^H)``
@@ -560,7 +568,7 @@ Results
      - 0.50 for ``x``, 0.67 for the SINR
      - ``make test-equalizer``
    * - Largest error over the specification's bound
-     - 0.37 for ``x``, 0.12 for the SINR
+     - 0.38 for ``x``, 0.12 for the SINR
      - ``make test-equalizer``
    * - Largest relative error of the reciprocal unit
      - 4.3e-5

@@ -1417,9 +1417,10 @@ NCO_FREQ at symbol boundaries, so the NCO phase stays continuous. A timing
 loop takes the phase slope of the DMRS and serving SSB estimates across
 subcarriers, keeps the sample-clock drift, issues slips of one sample as a
 SLIP write would, and keeps the fractional remainder. Every symbol's residual
-phase and timing are recorded, and each RE is rotated by the difference
-between its symbol's record and its DMRS symbol's record (common phase plus
-the subcarrier ramp of the timing difference) before equalization.
+phase, timing and window timing are recorded, and each RE is rotated by the
+difference between its symbol's record and its DMRS symbol's record (common
+phase plus the subcarrier ramp of the window timing difference) before
+equalization.
 
 Without a DMRS or SSB reference the loops hold their frequency and drift.
 After TRK_HOLD slots without one, TRACK_LOST is set and TRK_STATE.LOST reads
@@ -1523,8 +1524,12 @@ them, over 256, to within the rounding of each record. The window timing is
 not readable at the ports. The equalizer
 rotates an RE of symbol ``l`` using DMRS symbol ``d`` by
 ``exp(-j 2 pi ((P(l) - P(d)) / 2^16 + (R(l) - R(d)) (k - 6 NRB) / (256 N)))``
-with ``P`` and ``R`` the phase and timing records. A record not written since
-the last reset reads as zero.
+with ``P`` the phase record and ``R`` the window timing of the record.
+``R(l) - R(d)`` is taken modulo 2^16 as a two's complement number from
+-32768 to 32767. The ramp therefore holds the slips and TRK_TDRIFT steps
+between the two windows, and a timing error that moved ``tau`` between the
+two CP ends does not turn the RE. A record not written since the last reset
+reads as zero.
 
 **Accuracy.** The CP correlation sets the noise of the frequency loop. One
 CP measurement scatters by about ``sigma_1 = 1 / (2 pi sqrt(2 S rho))`` of a

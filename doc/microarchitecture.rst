@@ -331,7 +331,7 @@ which takes under 30 cycles.
      - Sum of ``h'_d(k) conj(h'_p(k))`` over the same pilots, for DMRS symbol
        ``d = che_trk_sym`` against the job's previous DMRS symbol
        ``p = che_trk_dsym_prev`` with the same ports, both of context
-       ``che_trk_ctx``, each estimate rotated by its symbol's timing record
+       ``che_trk_ctx``, each estimate rotated by its symbol's window timing
        and no carrier phase removed
    * - ``ssb_trk_valid``, ``ssb_trk_phase``
      - Sum over the PBCH-DMRS REs and both antennas of ``h_3(k) conj(h_1(k))``
@@ -346,14 +346,15 @@ which takes under 30 cycles.
        the start of its slot without the grid's later slips
 
 The equalizer reads records with ``eq_trk_rd_en``, ``eq_trk_rd_ctx`` and
-``eq_trk_rd_sym``, and ``trk_rec_phase`` and ``trk_rec_time`` hold the record
-from the cycle after the read until the next read. The chest asks for the
-timing record of each DMRS symbol it measures by holding ``che_trk_rec_req``
-with ``che_trk_rec_ctx`` and ``che_trk_rec_sym``. Tracking grants it with
-``trk_che_rec_gnt`` in a cycle in which neither the equalizer nor its own
-engine reads, and ``trk_che_rec_time`` carries the record in the next cycle
-only. Results go to control on
-``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``, ``trk_locked``,
-``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips`` and the event strobes
-``trk_lost_ev`` and ``trk_unlock_ev``. Tracking also reads ``ctl_ssb_mu``,
+``eq_trk_rd_sym``, and ``trk_rec_phase`` and ``trk_rec_time`` hold the
+record's phase and window timing from the cycle after the read until the
+next read. The chest asks for the window timing of each DMRS symbol it
+measures by holding ``che_trk_rec_req`` with ``che_trk_rec_ctx`` and
+``che_trk_rec_sym``. Tracking grants it with ``trk_che_rec_gnt`` in a cycle
+in which neither the equalizer nor its own engine reads, and
+``trk_che_rec_time`` carries the window timing in the next cycle only. The
+timing field of a record is read only by the engine of tracking. Results go
+to control on ``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``,
+``trk_locked``, ``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips`` and
+the event strobes ``trk_lost_ev`` and ``trk_unlock_ev``. Tracking also reads ``ctl_ssb_mu``,
 ``ctl_act_carrier_phase`` and ``ing_smp_valid``.

@@ -8,8 +8,8 @@ the prediction of its own records), scales it into a frequency or timing
 error and feeds two loops. The frequency loop drives the NCO of ingress
 through ``trk_freq``. The timing loop moves the grid by single-sample slips
 through symbol timing. For every symbol of a job the unit writes a record of
-phase and timing that the equalizer reads to rotate the symbol onto its DMRS
-estimate.
+phase, timing and window timing. The equalizer reads the phase and the window
+timing to rotate the symbol onto its DMRS estimate.
 
 References are rare against the clock (a few per symbol at most), so one
 engine serves them all in turn: one CORDIC, one 17 by 18 bit multiplier and a
@@ -83,7 +83,8 @@ Ports
        next cycle
    * - ``trk_rec_phase``, ``trk_rec_time``
      - 16, 16
-     - The record, from the cycle after the read until the next read
+     - Phase and window timing of the record, from the cycle after the read
+       until the next read
    * - ``trk_freq``, ``trk_freq_update``
      - 32, 1
      - NCO word and its strobe at every symbol end
@@ -161,21 +162,18 @@ the channel's power across the band and does not cancel. With 24 RB at
 30 kHz, chunk powers of 2, 1 and 0.5 and one sample of timing change over 9
 symbols, it moved the frequency measurement by about 130 Hz.
 
-The difference is taken from the window timing (see Loops), not from the
-timing records. A record holds ``tau``, and ``tau`` also moves when a timing
-measurement corrects it. When the slope of the first DMRS symbol finds the
-grid off, its correction and the slips it starts come after that symbol's
-record and before the second one's. The correction changes what the unit
-believes about the signal but moves no window, so the difference of the two
-records is off by it. In the ``trk_drift_selective`` top-level test on seed
-87 the records of symbols 2 and 11 of slot 1 differed by -117/256 sample
-pairs while the grid took four late slips between them. The block's DMRS
-phase read about 1,234 Hz, the testbench model's per-pilot sum on the same
-records 230.5 Hz, and the residual frequency over the two symbols was about
-130 Hz. The window
+This rotation and the equalizer's ramp (see Records) both stand for the
+move of a window between two symbols, so both take the difference of window
+timings (see Loops), never of timing records. The timing ``tau`` also moves
+when a timing measurement corrects it. When the slope of the first DMRS
+symbol finds the grid off, its correction and the slips it starts come after
+that symbol's record and before the next one's. The correction changes what
+the unit believes about the signal but moves no window, while the window
 timing holds exactly the slips between the two windows. Its drift part is
-as good as TRK_TDRIFT, so while the timing loop pulls in, a DMRS phase still
-carries the drift error of the loop over the distance.
+only as good as TRK_TDRIFT, so while the timing loop pulls in, a DMRS phase
+and the ramp of a data symbol far from its DMRS symbol still carry the
+loop's drift error over the distance. Only the slope measurements are
+compared with ``tau``, because they measure where the signal lies.
 
 Removing the prediction before the angle is wrapped means a DMRS phase over
 up to 13 symbols measures only what the records did not foresee, so it is
@@ -368,10 +366,11 @@ and subtracts it for every early one. Each word also keeps whether PHASE_EN was 
 record, cleared by both resets, makes an unwritten record read zero.
 
 The array has one read port, shared by the equalizer, the engine and the
-chest. The equalizer's read always has the port and returns in the next
-cycle, and a 32-bit register holds it from then until the equalizer reads
-again, because a later read changes the array's output. The engine's read
-waits in any cycle in which the equalizer reads. The chest reads the window
+chest. The equalizer's read always has the port and returns the phase and
+the window timing in the next cycle, and a 32-bit register holds them from
+then until the equalizer reads again, because a later read changes the
+array's output. The timing field goes to the engine alone, for the DMRS
+slope. The engine's read waits in any cycle in which the equalizer reads. The chest reads the window
 timing of each DMRS symbol it measures, once, at the start of its job, in a
 cycle that neither of the others takes, and ``trk_che_rec_time`` carries it
 in the next cycle only. The chest's first pilot comes more than 100
@@ -495,11 +494,12 @@ samples the units delivered.
 The testbench checks the loops against the truth it applied. After settling,
 the frequency error at every slot start must stay below 40 Hz (60 Hz in
 ``hold``), the grid must stay within one sample pair of the signal (1.25 under
-the 300 ppm drift) and every window must lie inside the CP. For every symbol
-it reads the symbol's and DMRS symbol 2's records through the equalizer's
-port, rotates the symbol's estimate as the equalizer would, and requires the
-remaining common phase against the DMRS estimate below 0.07 rad and the
-remaining timing below 0.2 sample pairs. Between its own reads the testbench
+the 300 ppm drift, 1.5 in ``window_wrap``) and every window must lie inside
+the CP. For every symbol it reads the symbol's and DMRS symbol 2's records
+through the equalizer's port, rotates the symbol's estimate as the equalizer
+would, with the phase and window timing read, and requires the remaining
+common phase against the DMRS estimate below 0.07 rad and the remaining
+timing below 0.2 sample pairs. Between its own reads the testbench
 reads random records through the same port, two cycles in a row and at least
 eleven cycles apart as the equalizer does, so that the engine's record reads
 have to wait. Every test must see at least 10 engine reads that wait.
@@ -516,7 +516,7 @@ have to wait. Every test must see at least 10 engine reads that wait.
        40 Hz, CP 100 Hz), every timing measurement against the true grid
        position (0.1 sample pairs), and every pair of records read back: the
        phase records must differ by the carrier word times the distance of
-       their CP ends, to one LSB, and the timing records must be zero
+       their CP ends, to one LSB, and the window timings must be zero
    * - ``pull_in``
      - 3,200 Hz to pull in, then a 1 kHz step, 30 kHz
    * - ``pull_in_mu0``
@@ -560,6 +560,14 @@ have to wait. Every test must see at least 10 engine reads that wait.
    * - ``lock_acq``
      - As ``lock``, but pulling in at KF_P 2, KF_I 6 and KF_L 0 and
        changing to the tracking settings when LOCK first reads 1
+   * - ``window_wrap``
+     - Loops off. From the middle of slot 3 the signal moves one sample
+       later at every symbol, and a late SLIP at every symbol end makes the
+       grid follow it, so the window timing passes 128 sample pairs (0x7FFF
+       to 0x8000 in the record) in slot 12 while the timing record stays at
+       0x7FFF. At least 3 pairs of records read must lie across that wrap.
+       The estimates are not compared with the records, because the window
+       timing follows the slips but not the signal's own move
    * - ``srst``, ``hwreset``
      - A reset of 1 to 30 cycles in slot 10 under drift and offset. In the
        first cycle after it a record read must return zero and every result
@@ -581,7 +589,11 @@ have to wait. Every test must see at least 10 engine reads that wait.
    * - Largest common phase left after the record correction, all tests
      - 0.064 rad (``pull_in``), 0.043 rad (``drift``)
    * - Largest timing left after the record correction
-     - 0.171 sample pairs (``ssb``), 0.121 (``unlock``), 0.079 (``drift``)
+     - 0.169 sample pairs (``unlock``), 0.134 (``ssb``), 0.063 (``drift``)
+   * - Equalizer reads whose record's timing differs from its window timing
+     - 759 of 771 (``drift``), 71 of 331 (``window_wrap``)
+   * - Record pairs read across the 16-bit wrap, ``window_wrap``
+     - 5
    * - Slips in ``drift``, with the window inside the CP throughout
      - 166
    * - Window timings of symbols 2 and 11 against the grid's move, ``drift``
@@ -604,19 +616,25 @@ sums in these tests come from the testbench's own estimates. Its chest model
 turns the estimates of symbol 11 by the window timing difference to symbol
 2 before their product, as the chest does. The testbench keeps its own window
 timing from the slips that the grid takes and the TRK_TDRIFT steps at symbol
-ends, and reads every record it checks a second time through the chest's
-port, 1 to 24 cycles later, where it requires its own window timing for that
-record, unless a CP end came in between. Every test must compare at least 10
-such reads.
+ends. Every read through the equalizer's port of a record it checks must
+return exactly that window timing, or zero for a record not written since
+the last reset, and every test must compare at least 40 such reads. The
+testbench also keeps TRK_TIME at each CP end, saturated to 16 bits, as the
+record's timing, and counts the reads in which it differs from the window
+timing. ``drift`` and ``window_wrap`` must see at least 10 of them. It reads
+every record it checks a second time through the chest's port, 1 to 24
+cycles later, where it requires its own window timing for that record,
+unless a CP end came in between. Every test must compare at least 10 such
+reads.
 The list runs every test on seed 1 and ``drift``, ``ssb``, ``srst`` and
-``lock`` also on seed 2. The figures above are from runs of this RTL, with
-``lock_acq`` run alone after the others.
+``lock`` also on seed 2. The figures above are from one run of the list on
+this RTL.
 
-In ``gear`` (seed 1) the CP measurements scattered by 78.9 Hz RMS over slots
-10 to 39 and the loop by 4.0 Hz, a ratio of 0.051. The lock held at all 30
-slot starts, fell at slot 53 after the step and returned at slot 56, the
+In ``gear`` (seed 1) the CP measurements scattered by 77.9 Hz RMS over slots
+10 to 39 and the loop by 3.7 Hz, a ratio of 0.047. The lock held at all 30
+slot starts, fell at slot 53 after the step and returned at slot 57, the
 reset in slot 60 cleared it, and the largest record phase left was
-0.034 rad. Run with ``+KF_L=0``, which keeps the loop's gains as without
+0.029 rad. Run with ``+KF_L=0``, which keeps the loop's gains as without
 the lock, the same test failed before the lock's drift condition was added:
 nine record phase errors of 0.070 to 0.111 rad against the bound of 0.07 rad
 and a frequency error of 49.0 Hz against 40 Hz, in slots 11 to 28, stopped

@@ -338,9 +338,6 @@ the value its entry states.
   the chunk form. Its drift part is only as good as TRK_TDRIFT: while the
   timing loop pulls in (seed 87, slot 2) it read about 119 Hz against a
   residual of -8.7 Hz, within its bound.
-- The equalizer's ramp between a data symbol and its DMRS symbol comes from
-  the timing records, which include the timing loop's corrections made
-  between the two records. Found by reasoning, not by a test.
 - With the lock's tracking settings from the start, a 2 kHz pull-in
   overshoots to -281 Hz and LOCK first reads 1 at the end of slot 7
   (`trk_lock_pull_in`). The specification therefore recommends pulling in
