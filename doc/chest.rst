@@ -302,7 +302,7 @@ windows, every slip between them included, so a slip or drift between them
 leaves no phase ramp in their product and the chunks no longer weight a ramp
 by their power. At the start of a DMRS job the unit asks tracking for the
 window timing of the symbol's record (``che_trk_rec_req``) and takes it from
-``trk_che_rec_time`` in the cycle after the grant. A measurement that finds
+``trk_che_rec_window`` in the cycle after the grant. A measurement that finds
 no earlier symbol of its job in the summary keeps that word as the base and
 turns its pilots by zero, and a later one turns them by its word less the
 base, a 16-bit difference. Despreading carries each pilot's RB and pair
@@ -389,7 +389,7 @@ The carrier phase of the two symbols is not removed here. Tracking rotates
    * - ``che_trk_rec_ctx``, ``che_trk_rec_sym``
      - 1, 4
      - Context and symbol of the record
-   * - ``trk_che_rec_gnt``, ``trk_che_rec_time``
+   * - ``trk_che_rec_gnt``, ``trk_che_rec_window``
      - 1, 16
      - Grant, and the record's window timing in the cycle after it
 

@@ -96,7 +96,7 @@ The records are read when an RE's context, symbol or DMRS symbol differs from
 those of the RE before it, and after a job's last RE, an end marker or a reset.
 In the first cycle after the item is taken the unit reads the record of ``l``
 and in the second that of ``d``. Each comes back in the following cycle on
-``trk_rec_phase`` and ``trk_rec_time``. Because the RE stream is in symbol
+``trk_rec_phase`` and ``trk_rec_window``. Because the RE stream is in symbol
 order, a full symbol costs one pair of reads. The records of a symbol must not
 change while its REs are in the unit.
 
@@ -148,7 +148,7 @@ Ports
    * - ``eq_trk_rd_en``, ``eq_trk_rd_ctx``, ``eq_trk_rd_sym``
      - 1, 1, 4
      - Record read
-   * - ``trk_rec_phase``, ``trk_rec_time``
+   * - ``trk_rec_phase``, ``trk_rec_window``
      - 16, 16
      - Record, valid the cycle after the read: phase in 2^-16 turns and
        window timing in 1/256 sample pairs, both modulo 2^16

@@ -346,13 +346,13 @@ which takes under 30 cycles.
        the start of its slot without the grid's later slips
 
 The equalizer reads records with ``eq_trk_rd_en``, ``eq_trk_rd_ctx`` and
-``eq_trk_rd_sym``, and ``trk_rec_phase`` and ``trk_rec_time`` hold the
+``eq_trk_rd_sym``, and ``trk_rec_phase`` and ``trk_rec_window`` hold the
 record's phase and window timing from the cycle after the read until the
 next read. The chest asks for the window timing of each DMRS symbol it
 measures by holding ``che_trk_rec_req`` with ``che_trk_rec_ctx`` and
 ``che_trk_rec_sym``. Tracking grants it with ``trk_che_rec_gnt`` in a cycle
 in which neither the equalizer nor its own engine reads, and
-``trk_che_rec_time`` carries the window timing in the next cycle only. The
+``trk_che_rec_window`` carries the window timing in the next cycle only. The
 timing field of a record is read only by the engine of tracking. Results go
 to control on ``trk_freq``, ``trk_drift``, ``trk_time``, ``trk_tdrift``,
 ``trk_locked``, ``trk_hold``, ``trk_lost``, ``trk_unlock``, ``trk_slips`` and

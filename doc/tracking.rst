@@ -77,11 +77,11 @@ Ports
    * - ``che_trk_rec_req``, ``che_trk_rec_ctx``, ``che_trk_rec_sym``
      - 1, 1, 4
      - Window timing read from the chest, held until granted
-   * - ``trk_che_rec_gnt``, ``trk_che_rec_time``
+   * - ``trk_che_rec_gnt``, ``trk_che_rec_window``
      - 1, 16
      - Grant of the chest's read, and the record's window timing in the
        next cycle
-   * - ``trk_rec_phase``, ``trk_rec_time``
+   * - ``trk_rec_phase``, ``trk_rec_window``
      - 16, 16
      - Phase and window timing of the record, from the cycle after the read
        until the next read
@@ -372,7 +372,7 @@ then until the equalizer reads again, because a later read changes the
 array's output. The timing field goes to the engine alone, for the DMRS
 slope. The engine's read waits in any cycle in which the equalizer reads. The chest reads the window
 timing of each DMRS symbol it measures, once, at the start of its job, in a
-cycle that neither of the others takes, and ``trk_che_rec_time`` carries it
+cycle that neither of the others takes, and ``trk_che_rec_window`` carries it
 in the next cycle only. The chest's first pilot comes more than 100
 cycles later, and the chest's checker asserts that the record is in by
 then. The equalizer reads at most two

@@ -30,5 +30,5 @@ bind rfl_tracking rfl_tracking_checker u_checker (
     .trk_unlock          (trk_unlock),
     .trk_unlock_ev       (trk_unlock_ev),
     .trk_rec_phase       (trk_rec_phase),
-    .trk_rec_time        (trk_rec_time)
+    .trk_rec_window        (trk_rec_window)
 );

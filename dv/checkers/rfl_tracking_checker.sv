@@ -30,7 +30,7 @@ module rfl_tracking_checker (
     input logic        trk_unlock,
     input logic        trk_unlock_ev,
     input logic [15:0] trk_rec_phase,
-    input logic [15:0] trk_rec_time
+    input logic [15:0] trk_rec_window
 );
 
   // Slip requests since the last symbol end
@@ -104,6 +104,6 @@ module rfl_tracking_checker (
       chk_read_waits <= 2);
   a_read_held : assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && !$past(srst) && !$past(eq_trk_rd_en) |->
-      (trk_rec_phase == $past(trk_rec_phase)) && (trk_rec_time == $past(trk_rec_time)));
+      (trk_rec_phase == $past(trk_rec_phase)) && (trk_rec_window == $past(trk_rec_window)));
 
 endmodule

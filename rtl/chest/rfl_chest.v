@@ -93,7 +93,7 @@ module rfl_chest (
     che_trk_rec_ctx,
     che_trk_rec_sym,
     trk_che_rec_gnt,
-    trk_che_rec_time
+    trk_che_rec_window
 );
 
   `include "rfl_defs.vh"
@@ -210,7 +210,7 @@ module rfl_chest (
   output wire [RFL_CTX_W-1:0] che_trk_rec_ctx;
   output wire [RFL_SYM_W-1:0] che_trk_rec_sym;
   input wire trk_che_rec_gnt;
-  input wire [RFL_TRK_TIME_W-1:0] trk_che_rec_time;
+  input wire [RFL_TRK_TIME_W-1:0] trk_che_rec_window;
 
   // Track the DMRS job
   reg [STATE_W-1:0] job_state;
@@ -433,7 +433,7 @@ module rfl_chest (
       .che_trk_rec_ctx     (che_trk_rec_ctx),
       .che_trk_rec_sym     (che_trk_rec_sym),
       .trk_che_rec_gnt     (trk_che_rec_gnt),
-      .trk_che_rec_time    (trk_che_rec_time)
+      .trk_che_rec_window    (trk_che_rec_window)
   );
 
   // Smooth the pilots

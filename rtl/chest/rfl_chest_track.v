@@ -34,7 +34,7 @@ module rfl_chest_track (
     che_trk_rec_ctx,
     che_trk_rec_sym,
     trk_che_rec_gnt,
-    trk_che_rec_time
+    trk_che_rec_window
 );
 
   `include "rfl_defs.vh"
@@ -103,7 +103,7 @@ module rfl_chest_track (
   output wire [RFL_CTX_W-1:0] che_trk_rec_ctx;
   output wire [RFL_SYM_W-1:0] che_trk_rec_sym;
   input wire trk_che_rec_gnt;
-  input wire [RFL_TRK_TIME_W-1:0] trk_che_rec_time;
+  input wire [RFL_TRK_TIME_W-1:0] trk_che_rec_window;
 
   // Find the leading one of a magnitude
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,10 +187,10 @@ module rfl_chest_track (
         che_trk_rec_req <= 1'b0;
       end
       if (rec_load && !fin_dph) begin
-        rot_base <= trk_che_rec_time;
+        rot_base <= trk_che_rec_window;
         rot_time <= {RFL_TRK_TIME_W{1'b0}};
       end else if (rec_load) begin
-        rot_time <= trk_che_rec_time - rot_base;
+        rot_time <= trk_che_rec_window - rot_base;
       end
     end
   end

@@ -32,7 +32,7 @@ module rfl_equalizer (
     eq_trk_rd_ctx,
     eq_trk_rd_sym,
     trk_rec_phase,
-    trk_rec_time,
+    trk_rec_window,
     m_data_tvalid,
     m_data_tready,
     m_data_tdata,
@@ -109,7 +109,7 @@ module rfl_equalizer (
   output reg [RFL_CTX_W-1:0] eq_trk_rd_ctx;
   output reg [RFL_SYM_W-1:0] eq_trk_rd_sym;
   input wire [RFL_TRK_PHASE_W-1:0] trk_rec_phase;
-  input wire [RFL_TRK_TIME_W-1:0] trk_rec_time;
+  input wire [RFL_TRK_TIME_W-1:0] trk_rec_window;
   output wire m_data_tvalid;
   input wire m_data_tready;
   output wire [RFL_AXIS_W-1:0] m_data_tdata;
@@ -368,12 +368,12 @@ module rfl_equalizer (
 
   // Phase and window timing differences. The window timing wraps, so its
   // difference is taken modulo 2^16 and read as a signed ramp.
-  wire [RFL_TRK_TIME_W-1:0] eq_window_diff = eq_window_sym - trk_rec_time;
+  wire [RFL_TRK_TIME_W-1:0] eq_window_diff = eq_window_sym - trk_rec_window;
 
   always @(posedge clk) begin
     if ((eq_slot == SLOT_READ_DMRS) && eq_reread_p1) begin
       eq_phase_sym  <= trk_rec_phase;
-      eq_window_sym <= trk_rec_time;
+      eq_window_sym <= trk_rec_window;
     end
     if ((eq_slot == SLOT_REC_DIFF) && eq_reread_p1) begin
       eq_dphi <= eq_phase_sym - trk_rec_phase;

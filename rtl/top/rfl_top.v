@@ -137,7 +137,7 @@ module rfl_top (
   wire                                trk_slip_req;
   wire                                trk_slip_late;
   wire [         RFL_TRK_PHASE_W-1:0] trk_rec_phase;
-  wire [          RFL_TRK_TIME_W-1:0] trk_rec_time;
+  wire [          RFL_TRK_TIME_W-1:0] trk_rec_window;
 
   // PSS search outputs
   wire                                pss_cap_wr;
@@ -424,7 +424,7 @@ module rfl_top (
   wire [               RFL_CTX_W-1:0] che_trk_rec_ctx;
   wire [               RFL_SYM_W-1:0] che_trk_rec_sym;
   wire                                trk_che_rec_gnt;
-  wire [          RFL_TRK_TIME_W-1:0] trk_che_rec_time;
+  wire [          RFL_TRK_TIME_W-1:0] trk_che_rec_window;
   wire                                che_seq_req_valid;
   wire [                        30:0] che_seq_req_cinit;
   wire [                        16:0] che_seq_req_start;
@@ -994,7 +994,7 @@ module rfl_top (
       .che_trk_rec_ctx     (che_trk_rec_ctx),
       .che_trk_rec_sym     (che_trk_rec_sym),
       .trk_che_rec_gnt     (trk_che_rec_gnt),
-      .trk_che_rec_time    (trk_che_rec_time)
+      .trk_che_rec_window    (trk_che_rec_window)
   );
 
   // Gold sequence generator, user 0 the chest and user 1 SSB detection
@@ -1048,7 +1048,7 @@ module rfl_top (
       .eq_trk_rd_ctx (eq_trk_rd_ctx),
       .eq_trk_rd_sym (eq_trk_rd_sym),
       .trk_rec_phase (trk_rec_phase),
-      .trk_rec_time  (trk_rec_time),
+      .trk_rec_window  (trk_rec_window),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
       .m_data_tdata  (m_data_tdata),
@@ -1309,9 +1309,9 @@ module rfl_top (
       .che_trk_rec_ctx      (che_trk_rec_ctx),
       .che_trk_rec_sym      (che_trk_rec_sym),
       .trk_che_rec_gnt      (trk_che_rec_gnt),
-      .trk_che_rec_time     (trk_che_rec_time),
+      .trk_che_rec_window     (trk_che_rec_window),
       .trk_rec_phase        (trk_rec_phase),
-      .trk_rec_time         (trk_rec_time),
+      .trk_rec_window         (trk_rec_window),
       .trk_freq             (trk_freq),
       .trk_freq_update      (trk_freq_update),
       .trk_slip_req         (trk_slip_req),

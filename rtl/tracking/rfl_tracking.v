@@ -53,9 +53,9 @@ module rfl_tracking (
     input  wire [ 0:0] che_trk_rec_ctx,
     input  wire [ 3:0] che_trk_rec_sym,
     output wire        trk_che_rec_gnt,
-    output wire [15:0] trk_che_rec_time,
+    output wire [15:0] trk_che_rec_window,
     output wire [15:0] trk_rec_phase,
-    output wire [15:0] trk_rec_time,
+    output wire [15:0] trk_rec_window,
     output wire [31:0] trk_freq,
     output wire        trk_freq_update,
     output wire        trk_slip_req,
@@ -300,11 +300,11 @@ module rfl_tracking (
   wire [TRK_EQ_W-1:0] eq_rec = eq_rd_last ? eq_rd_word : eq_rd_hold;
 
   assign trk_rec_phase = eq_rec[TRK_EQ_W-1:RFL_TRK_TIME_W];
-  assign trk_rec_time = eq_rec[RFL_TRK_TIME_W-1:0];
+  assign trk_rec_window = eq_rec[RFL_TRK_TIME_W-1:0];
 
   // The chest reads the window timing of its record, valid in the cycle
   // after its grant
   assign trk_che_rec_gnt = che_rd_gnt;
-  assign trk_che_rec_time = che_rd_valid ? rec_out_window : {RFL_TRK_TIME_W{1'b0}};
+  assign trk_che_rec_window = che_rd_valid ? rec_out_window : {RFL_TRK_TIME_W{1'b0}};
 
 endmodule

@@ -113,7 +113,7 @@ module tb_chest;
   logic [           RFL_CTX_W-1:0] che_trk_rec_ctx;
   logic [           RFL_SYM_W-1:0] che_trk_rec_sym;
   logic                            trk_che_rec_gnt;
-  logic [      RFL_TRK_TIME_W-1:0] trk_che_rec_time;
+  logic [      RFL_TRK_TIME_W-1:0] trk_che_rec_window;
 
   rfl_chest u_dut (
       .clk                 (clk),
@@ -208,7 +208,7 @@ module tb_chest;
       .che_trk_rec_ctx     (che_trk_rec_ctx),
       .che_trk_rec_sym     (che_trk_rec_sym),
       .trk_che_rec_gnt     (trk_che_rec_gnt),
-      .trk_che_rec_time    (trk_che_rec_time)
+      .trk_che_rec_window    (trk_che_rec_window)
   );
 
   // ------------------------------------------------------------------
@@ -1949,13 +1949,13 @@ module tb_chest;
   always @(posedge clk) begin
     seed_process(6);
     rec_noise <= 16'($urandom());
-    trk_che_rec_time <= rec_noise;
+    trk_che_rec_window <= rec_noise;
     if (rst_n && !srst && che_trk_rec_req && trk_che_rec_gnt) begin
       rec_reads++;
       if (!rec_set[che_trk_rec_ctx][che_trk_rec_sym])
         fail($sformatf("timing record read of context %0d symbol %0d, not a DMRS symbol",
                        che_trk_rec_ctx, che_trk_rec_sym));
-      trk_che_rec_time <= 16'(rec_table[che_trk_rec_ctx][che_trk_rec_sym]);
+      trk_che_rec_window <= 16'(rec_table[che_trk_rec_ctx][che_trk_rec_sym]);
     end
   end
   int dmrs_jobs;

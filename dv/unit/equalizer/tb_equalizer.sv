@@ -132,7 +132,7 @@ module tb_equalizer;
   logic [       RFL_CTX_W-1:0] eq_trk_rd_ctx;
   logic [       RFL_SYM_W-1:0] eq_trk_rd_sym;
   logic [ RFL_TRK_PHASE_W-1:0] trk_rec_phase;
-  logic [  RFL_TRK_TIME_W-1:0] trk_rec_time;
+  logic [  RFL_TRK_TIME_W-1:0] trk_rec_window;
   logic                        m_data_tvalid;
   logic                        m_data_tready;
   logic [      RFL_AXIS_W-1:0] m_data_tdata;
@@ -176,7 +176,7 @@ module tb_equalizer;
       .eq_trk_rd_ctx (eq_trk_rd_ctx),
       .eq_trk_rd_sym (eq_trk_rd_sym),
       .trk_rec_phase (trk_rec_phase),
-      .trk_rec_time  (trk_rec_time),
+      .trk_rec_window  (trk_rec_window),
       .m_data_tvalid (m_data_tvalid),
       .m_data_tready (m_data_tready),
       .m_data_tdata  (m_data_tdata),
@@ -1014,11 +1014,11 @@ module tb_equalizer;
     seed_process(2);
     if (eq_trk_rd_en === 1'b1) begin
       trk_rec_phase <= rec_phase[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
-      trk_rec_time  <= rec_window[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
+      trk_rec_window  <= rec_window[eq_trk_rd_ctx][eq_trk_rd_sym][15:0];
       reads_seen++;
     end else begin
       trk_rec_phase <= 16'($urandom());
-      trk_rec_time  <= 16'($urandom());
+      trk_rec_window  <= 16'($urandom());
     end
   end
 

@@ -68,7 +68,7 @@ module tb_tracking;
   logic [ 0:0] che_rec_ctx = 1'b0;
   logic [ 3:0] che_rec_sym = 4'd0;
   wire         trk_che_rec_gnt;
-  wire  [15:0] trk_che_rec_time;
+  wire  [15:0] trk_che_rec_window;
   logic [ 0:0] eq_trk_rd_ctx = '0;
   logic [ 3:0] eq_trk_rd_sym = '0;
 
@@ -113,7 +113,7 @@ module tb_tracking;
   wire         sym_cpc_mu;
   wire  [31:0] sym_cpc_value;
   wire  [15:0] trk_rec_phase;
-  wire  [15:0] trk_rec_time;
+  wire  [15:0] trk_rec_window;
   wire  [31:0] trk_freq;
   wire         trk_freq_update;
   wire         trk_slip_req;
@@ -293,9 +293,9 @@ module tb_tracking;
       .che_trk_rec_ctx      (che_rec_ctx),
       .che_trk_rec_sym      (che_rec_sym),
       .trk_che_rec_gnt      (trk_che_rec_gnt),
-      .trk_che_rec_time     (trk_che_rec_time),
+      .trk_che_rec_window     (trk_che_rec_window),
       .trk_rec_phase        (trk_rec_phase),
-      .trk_rec_time         (trk_rec_time),
+      .trk_rec_window         (trk_rec_window),
       .trk_freq             (trk_freq),
       .trk_freq_update      (trk_freq_update),
       .trk_slip_req         (trk_slip_req),
@@ -1478,7 +1478,7 @@ module tb_tracking;
     // First cycles after a reset: outputs cleared, the read returns zero and
     // the reference is taken
     if (after_reset_checks && cycle == after_reset_cycle) begin
-      check(trk_rec_phase == 16'd0 && trk_rec_time == 16'd0, "record read after the reset is not zero");
+      check(trk_rec_phase == 16'd0 && trk_rec_window == 16'd0, "record read after the reset is not zero");
       check(trk_freq == '0 && trk_drift == '0 && trk_tdrift == '0 && trk_slips == '0 && !trk_lost
             && !trk_hold && !trk_unlock && !trk_locked, "tracking state not cleared by the reset");
     end
@@ -1532,14 +1532,14 @@ module tb_tracking;
       eq_trk_rd_ctx = read_ctx;
       eq_trk_rd_sym = 4'(read_dmrs);
       rec_hold_phase = trk_rec_phase;
-      rec_hold_window = trk_rec_time;
-      check_window_read(read_ctx, read_sym, trk_rec_time);
+      rec_hold_window = trk_rec_window;
+      check_window_read(read_ctx, read_sym, trk_rec_window);
     end else if (read_cycle + 2 == cycle) begin
       int plain;
-      check_window_read(read_ctx, read_dmrs, trk_rec_time);
-      plain = s16(rec_hold_window) - s16(trk_rec_time);
+      check_window_read(read_ctx, read_dmrs, trk_rec_window);
+      plain = s16(rec_hold_window) - s16(trk_rec_window);
       if (plain > 32767 || plain < -32768) wrap_reads++;
-      check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_window, trk_rec_phase, trk_rec_time);
+      check_records(read_sym, read_dmrs, rec_hold_phase, rec_hold_window, trk_rec_phase, trk_rec_window);
     end
 
     // Other equalizer reads of random records, two cycles in a row and at
@@ -1840,9 +1840,9 @@ module tb_tracking;
     end else if (che_rec_granted) begin
       if (last_cp_end_cycle < che_rec_from - 1) begin
         chest_reads++;
-        check(trk_che_rec_time == che_rec_expect, $sformatf(
+        check(trk_che_rec_window == che_rec_expect, $sformatf(
               "chest read of record %0d/%0d gave window timing %0d, the model %0d", che_rec_ctx,
-              che_rec_sym, s16(trk_che_rec_time), s16(che_rec_expect)));
+              che_rec_sym, s16(trk_che_rec_window), s16(che_rec_expect)));
       end
       che_rec_req = 1'b0;
     end else if (!che_rec_req && read_cycle >= 0 && read_cycle + 2 == cycle) begin
