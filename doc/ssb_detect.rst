@@ -830,6 +830,25 @@ not in the real-valued model.
    * - ``skip``
      - Each of the four requests lost in turn (15 kHz, symbols 0, 2, 1, 3). No
        result without symbol 0 or 2; a full result without symbol 1 or 3
+   * - ``sss_reject``
+     - Search windows at DET_THRESH 0x8000, alternately 15 and 30 kHz, each
+       with four candidates offered one after the other in random order: a
+       cell at -1.5 to 0 dB per RE, whose SSS correlation lies just above
+       DET_THRESH, a cell at 4 to 10 dB and two peaks without a valid SSS
+       (noise alone, QPSK on the SSS REs, the SSS of another N_ID2, or the
+       PSS with empty SSS REs), all on flat channels. The testbench forms the
+       specification's normalized SSS correlation from the words that the
+       FFT model sent for symbols 0 and 2, and expects DETECTED where that
+       value clears DET_THRESH by the error of two magnitudes each 3 % off (a
+       factor of 1.03 / 0.97, plus one LSB). A candidate inside that margin
+       is counted and not judged. A rejected entry must read DETECTED clear,
+       the other entries must keep their results, and a detected cell must
+       carry its N_ID. The test fails with fewer than 8 judged rejections or
+       8 judged detections. ``+WEAK`` puts a cell at -7 to -4 dB in place of
+       one peak per window (``sss_reject_weak_s37``, a known issue, because
+       the unit's SSS test uses a smoothed PSS reference and passes weak
+       cells whose correlation by the specification's definition lies below
+       DET_THRESH)
    * - ``carrier``
      - As ``search``, with a CARRIER_PHASE word of a random carrier from 0.4
        to 6 GHz applied to every SSB symbol as the specification defines it.

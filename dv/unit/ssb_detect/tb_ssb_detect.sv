@@ -906,6 +906,18 @@ module tb_ssb_detect;
     real tap_im[2][4];
   } cell_t;
 
+  // What add_ssb puts on the SSS REs; every test but sss_reject keeps the
+  // cell's own SSS
+  typedef enum int {
+    SSS_OWN,
+    SSS_QPSK,
+    SSS_OTHER,
+    SSS_EMPTY
+  } sss_fill_t;
+  sss_fill_t sss_fill;
+  int sss_other_nid1;
+  int sss_other_nid2;
+
   function automatic void ssb_grid(input cell_t cl, input int sym, output real xr[NSC],
                                    output real xi[NSC]);
     int d[];
@@ -922,8 +934,19 @@ module tb_ssb_detect;
       return;
     end
     if (sym == 2) begin
-      rfl_sss(cl.nid / 3, cl.nid % 3, d);
-      for (int n = 0; n < 127; n++) xr[56+n] = real'(d[n]);
+      case (sss_fill)
+        SSS_QPSK:
+        for (int n = 0; n < 127; n++) rfl_qpsk(rng.chance(50), rng.chance(50), xr[56+n], xi[56+n]);
+        SSS_OTHER: begin
+          rfl_sss(sss_other_nid1, sss_other_nid2, d);
+          for (int n = 0; n < 127; n++) xr[56+n] = real'(d[n]);
+        end
+        SSS_EMPTY: ;
+        default: begin
+          rfl_sss(cl.nid / 3, cl.nid % 3, d);
+          for (int n = 0; n < 127; n++) xr[56+n] = real'(d[n]);
+        end
+      endcase
     end
     rfl_gold(rfl_pbch_dmrs_cinit(cl.nid, cl.ibar), 0, 288, c);
     m = (sym == 1) ? 0 : (sym == 2) ? 60 : 84;
@@ -1695,6 +1718,282 @@ module tb_ssb_detect;
   endtask
 
   // ---------------------------------------------------------------------
+  // SSS test: peaks without a valid SSS offered among real cells, each
+  // judged by the normalized SSS correlation of the words the FFT model sent
+  typedef enum int {
+    CAND_NEAR,
+    CAND_CELL,
+    CAND_WEAK,
+    CAND_NOISE,
+    CAND_QPSK,
+    CAND_OTHER_NID2,
+    CAND_EMPTY
+  } cand_kind_t;
+
+  localparam int REJECT_SPACING = 1200;
+  localparam real REJECT_REF_SNR = 6.0;
+  localparam real MAG_LOW = 0.97;
+  localparam real MAG_HIGH = 1.03;
+
+  int judged_reject;
+  int judged_detect;
+  int unjudged;
+
+  function automatic string kind_name(input cand_kind_t kind);
+    case (kind)
+      CAND_NEAR: return "cell near the threshold";
+      CAND_CELL: return "cell";
+      CAND_WEAK: return "weak cell";
+      CAND_NOISE: return "noise";
+      CAND_QPSK: return "QPSK on the SSS";
+      CAND_OTHER_NID2: return "SSS of another N_ID2";
+      default: return "PSS with empty SSS";
+    endcase
+  endfunction
+
+  function automatic bit is_cell(input cand_kind_t kind);
+    return kind == CAND_NEAR || kind == CAND_CELL || kind == CAND_WEAK;
+  endfunction
+
+  // (13/16) |sum z_k d(k)| / sum |z_k| over the 336 N_ID1, with z_k from the
+  // words sent for the PSS window at a0 and the SSS window 548 samples later.
+  // With smooth set, the PSS reference is first smoothed over 15 subcarriers
+  // after the window ramp is removed, as the unit document describes; that
+  // value is printed, never judged.
+  function automatic real sss_correlation(input longint a0, input int nid2, input bit smooth,
+                                          output int best_nid1);
+    longint a2 = a0 + longint'(2 * SYM_LEN);
+    int dp[];
+    int ds[];
+    real pr[2][127];
+    real pi[2][127];
+    real yr[2][127];
+    real yi[2][127];
+    real zr[127];
+    real zi[127];
+    real norm = 0.0;
+    real best = 0.0;
+
+    // Scale the words and remove the PSS
+    rfl_pss(nid2, dp);
+    for (int a = 0; a < 2; a++) begin
+      real u0 = 2.0 ** sent[a0].e[a];
+      real u2 = 2.0 ** sent[a2].e[a];
+      for (int n = 0; n < 127; n++) begin
+        real ang = smooth ? TWO_PI * real'((n - 64) * SEARCH_ADVANCE) / real'(NFFT) : 0.0;
+        real r0 = u0 * real'(dp[n] * sent[a0].re[a][56+n]);
+        real i0 = u0 * real'(dp[n] * sent[a0].im[a][56+n]);
+        real r2 = u2 * real'(sent[a2].re[a][56+n]);
+        real i2 = u2 * real'(sent[a2].im[a][56+n]);
+        pr[a][n] = r0 * $cos(ang) - i0 * $sin(ang);
+        pi[a][n] = r0 * $sin(ang) + i0 * $cos(ang);
+        yr[a][n] = r2 * $cos(ang) - i2 * $sin(ang);
+        yi[a][n] = r2 * $sin(ang) + i2 * $cos(ang);
+      end
+    end
+
+    // Smooth the reference, edges kept
+    if (smooth)
+      for (int a = 0; a < 2; a++) begin
+        real sr[127];
+        real si[127];
+        sr = pr[a];
+        si = pi[a];
+        for (int n = SMOOTH_HALF; n < 127 - SMOOTH_HALF; n++) begin
+          sr[n] = 0.0;
+          si[n] = 0.0;
+          for (int t = -SMOOTH_HALF; t <= SMOOTH_HALF; t++) begin
+            sr[n] += pr[a][n+t] / 16.0;
+            si[n] += pi[a][n+t] / 16.0;
+          end
+        end
+        pr[a] = sr;
+        pi[a] = si;
+      end
+
+    // Form z_k on both antennas
+    for (int n = 0; n < 127; n++) begin
+      zr[n] = 0.0;
+      zi[n] = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        zr[n] += yr[a][n] * pr[a][n] + yi[a][n] * pi[a][n];
+        zi[n] += yi[a][n] * pr[a][n] - yr[a][n] * pi[a][n];
+      end
+      norm += $sqrt(zr[n] * zr[n] + zi[n] * zi[n]);
+    end
+
+    // Take the best hypothesis
+    best_nid1 = 0;
+    for (int nid1 = 0; nid1 < 336; nid1++) begin
+      real cr = 0.0;
+      real ci = 0.0;
+      rfl_sss(nid1, nid2, ds);
+      for (int n = 0; n < 127; n++) begin
+        cr += real'(ds[n]) * zr[n];
+        ci += real'(ds[n]) * zi[n];
+      end
+      if ($sqrt(cr * cr + ci * ci) > best) begin
+        best = $sqrt(cr * cr + ci * ci);
+        best_nid1 = nid1;
+      end
+    end
+    return (norm > 0.0) ? 13.0 / 16.0 * best / norm : 0.0;
+  endfunction
+
+  // Expected DETECTED: 1 or 0 when the correlation clears DET_THRESH by the
+  // margin, -1 inside it. Both magnitudes may be 3 % off, which moves the
+  // ratio by up to 1.03 / 0.97, and the divider's floor by one LSB.
+  function automatic int sss_expect(input real correlation, input real thresh);
+    if (correlation * MAG_LOW / MAG_HIGH > thresh + 1.0 / 65536.0) return 1;
+    if (correlation * MAG_HIGH / MAG_LOW < thresh - 1.0 / 65536.0) return 0;
+    return -1;
+  endfunction
+
+  // One search window with four candidates, offered at entries 0 to 3 in
+  // turn, each once detection is idle again
+  task automatic reject_window(input int trial, input cand_kind_t kind[4]);
+    cell_t cl[4];
+    longint pos[4];
+    int rot[4];
+    real snr[4];
+    real sig_re[2][];
+    real sig_im[2][];
+    longint first;
+    int len = 4 * REJECT_SPACING + 400;
+    real sigma;
+    real thresh = real'(ctl_search_det) / 65536.0;
+    logic [3:0] det_last;
+    logic [39:0] nid_last;
+
+    // Build the noise of the window and the SSBs of the candidates
+    sigma = amp_scale / $sqrt(real'(NFFT)) / $sqrt(10.0 ** (REJECT_REF_SNR / 10.0));
+    first = cap_count + 50;
+    for (int a = 0; a < 2; a++) begin
+      sig_re[a] = new[len];
+      sig_im[a] = new[len];
+      for (int i = 0; i < len; i++) begin
+        sig_re[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+        sig_im[a][i] = sigma * rng.gauss() / $sqrt(2.0);
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      case (kind[c])
+        CAND_NEAR: snr[c] = -1.5 + 1.5 * rng.uniform();
+        CAND_CELL: snr[c] = 4.0 + 6.0 * rng.uniform();
+        CAND_WEAK: snr[c] = -7.0 + 3.0 * rng.uniform();
+        default: snr[c] = 15.0 * rng.uniform();
+      endcase
+      cl[c].nid = rng.range(0, 1007);
+      cl[c].ibar = rng.range(0, 7);
+      cl[c].snr_db = snr[c];
+      cl[c].cfo_hz = real'(rng.range(-20000, 20000));
+      cl[c].gain = $pow(10.0, (snr[c] - REJECT_REF_SNR) / 20.0);
+      cl[c].frac = rng.uniform();
+      cl[c].ntaps = 1;
+      cl[c].tap_delay[0] = 0.0;
+      for (int a = 0; a < 2; a++) begin
+        real phase = TWO_PI * rng.uniform();
+        cl[c].tap_re[a][0] = $cos(phase);
+        cl[c].tap_im[a][0] = $sin(phase);
+      end
+      cl[c].pss_abs = first + 100 + longint'(c * REJECT_SPACING);
+      pos[c] = cl[c].pss_abs + longint'(rng.range(-2, 2));
+      rot[c] = int'($floor((cl[c].cfo_hz + rng.gauss() * 300.0) / ssb_rate_hz() * 65536.0 + 0.5));
+      sss_other_nid1 = rng.range(0, 335);
+      sss_other_nid2 = (cl[c].nid % 3 + rng.range(1, 2)) % 3;
+      sss_fill = (kind[c] == CAND_QPSK) ? SSS_QPSK : (kind[c] == CAND_OTHER_NID2) ? SSS_OTHER :
+          (kind[c] == CAND_EMPTY) ? SSS_EMPTY : SSS_OWN;
+      if (kind[c] != CAND_NOISE) add_ssb(cl[c], first, sig_re, sig_im);
+      sss_fill = SSS_OWN;
+    end
+    load_source(first, len, sig_re, sig_im);
+    idle_sigma = sigma / $sqrt(2.0);
+
+    @(negedge clk);
+    pss_search_busy = 1'b1;
+    det_last = 4'b0000;
+    nid_last = '0;
+    for (int c = 0; c < 4; c++) begin
+      longint a0 = pos[c] - longint'(SEARCH_ADVANCE);
+      int requests = fft_requests;
+      int best_nid1;
+      int smooth_nid1;
+      int expect_det;
+      real correlation;
+      real smoothed;
+      bit got_det;
+      int got_nid;
+      string tag = $sformatf("trial %0d entry %0d (%s)", trial, c, kind_name(kind[c]));
+      string verdict;
+      string seen;
+
+      // Offer, then wait for the candidate to end
+      offer(c, pos[c], cl[c].nid % 3, rot[c], 50000 - 10000 * c);
+      repeat (4) @(negedge clk);
+      wait_idle(600000);
+      last_progress = cycle;
+      got_det = ssb_res_detected[c];
+      got_nid = int'(ssb_res_nid[c*10+:10]);
+
+      // Check that the other entries keep their results
+      for (int e = 0; e < 4; e++) begin
+        if (e == c) continue;
+        if (ssb_res_detected[e] != det_last[e] ||
+            (det_last[e] && ssb_res_nid[e*10+:10] != nid_last[e*10+:10]))
+          fail($sformatf("%s: entry %0d changed from DETECTED %0d N_ID %0d to %0d %0d", tag, e,
+                         det_last[e], nid_last[e*10+:10], ssb_res_detected[e],
+                         ssb_res_nid[e*10+:10]));
+      end
+      det_last = ssb_res_detected;
+      nid_last = ssb_res_nid;
+
+      // Judge the SSS test on the words sent for the candidate's windows
+      if (!sent.exists(a0) || !sent.exists(a0 + longint'(2 * SYM_LEN))) begin
+        fail($sformatf("%s: the PSS or SSS window was not sent", tag));
+        continue;
+      end
+      correlation = sss_correlation(a0, cl[c].nid % 3, 1'b0, best_nid1);
+      smoothed = sss_correlation(a0, cl[c].nid % 3, 1'b1, smooth_nid1);
+      expect_det = sss_expect(correlation, thresh);
+      verdict = (expect_det == 1) ? "detect" : (expect_det == 0) ? "reject" : "within the margin";
+      seen = got_det ? $sformatf("detected as N_ID %0d", got_nid) : "not detected";
+      $display("%s: N_ID %0d at %.1f dB, SSS correlation %.3f (N_ID1 %0d, %.3f smoothed) against %.3f, %s; %s after %0d FFT requests",
+               tag, cl[c].nid, snr[c], correlation, best_nid1, smoothed, thresh, verdict, seen,
+               fft_requests - requests);
+      case (expect_det)
+        0: begin
+          judged_reject++;
+          if (got_det)
+            fail($sformatf("%s: detected with N_ID %0d, SSS correlation %.3f against DET_THRESH %.3f",
+                           tag, got_nid, correlation, thresh));
+        end
+        1: begin
+          judged_detect++;
+          if (!got_det)
+            fail($sformatf("%s: not detected, SSS correlation %.3f against DET_THRESH %.3f", tag,
+                           correlation, thresh));
+          else if (is_cell(kind[c]) && best_nid1 == cl[c].nid / 3 && got_nid != cl[c].nid)
+            fail($sformatf("%s: N_ID %0d, %0d expected", tag, got_nid, cl[c].nid));
+        end
+        default: unjudged++;
+      endcase
+      checks++;
+    end
+
+    // End the window and check that the results stay
+    while (cap_count < first + len) @(negedge clk);
+    pss_search_end = 1'b1;
+    pss_search_busy = 1'b0;
+    @(negedge clk);
+    pss_search_end = 1'b0;
+    wait_done(600000);
+    for (int e = 0; e < 4; e++)
+      if (ssb_res_detected[e] != det_last[e] ||
+          (det_last[e] && ssb_res_nid[e*10+:10] != nid_last[e*10+:10]))
+        fail($sformatf("trial %0d: entry %0d changed at the end of the window", trial, e));
+  endtask
+
+  // ---------------------------------------------------------------------
   // Connected mode: a running grid, the serving cell and neighbours in every
   // occasion, PBCH jobs, and the records of everything the unit reports
   localparam int NOCC_MAX = 16;
@@ -2389,6 +2688,7 @@ module tb_ssb_detect;
     pss_search_busy = 1'b0;
     pss_search_end = 1'b0;
     ctl_search_det = 16'h2000;
+    sss_fill = SSS_OWN;
     ctl_ssb_mu = 1'b0;
     ctl_ssb_case = 2'd0;
     ctl_ssb_l8 = 1'b0;
@@ -2447,7 +2747,7 @@ module tb_ssb_detect;
     search_pacing = (test_name == "search") || (test_name == "sensitivity") ||
         (test_name == "paths") || (test_name == "replace") || (test_name == "offset") ||
         (test_name == "move") || (test_name == "skip") || (test_name == "reset") ||
-        (test_name == "carrier") || (test_name == "overlap");
+        (test_name == "carrier") || (test_name == "overlap") || (test_name == "sss_reject");
 
     // Only the search test keeps the rotation error inside the range of the
     // frequency refinement
@@ -2520,6 +2820,40 @@ module tb_ssb_detect;
           rot_err_high = (t % 2) ? 5500.0 : 4000.0;
           search_trial(t, 10.0, real'(rng.range(-20000, 20000)), 0.0, 1'b1);
         end
+      end
+      "sss_reject": begin
+        // Two cells and two peaks without a valid SSS per window, or with
+        // WEAK a cell below the threshold in place of one of the peaks
+        cand_kind_t others[4];
+        int det;
+        int need;
+        bit weak_cells;
+        others = '{CAND_NOISE, CAND_QPSK, CAND_OTHER_NID2, CAND_EMPTY};
+        weak_cells = $test$plusargs("WEAK");
+        if (!$value$plusargs("DET=%h", det)) det = 'h8000;
+        if (!$value$plusargs("MIN=%d", need)) need = 8;
+        ctl_search_det = det[15:0];
+        for (int t = 0; t < trials; t++) begin
+          cand_kind_t kind[4];
+          setup(t % 2, (t % 2) ? 1 + (t / 2) % 2 : 0, rng.chance(50));
+          kind = '{CAND_NEAR, CAND_CELL, weak_cells ? CAND_WEAK : others[(2*t+1)%4],
+                  others[weak_cells ? t % 4 : (2*t)%4]};
+
+          // Shuffle the offer order
+          for (int i = 3; i > 0; i--) begin
+            int j;
+            cand_kind_t swap;
+            j = rng.range(0, i);
+            swap = kind[i];
+            kind[i] = kind[j];
+            kind[j] = swap;
+          end
+          reject_window(t, kind);
+        end
+        $display("sss_reject: %0d candidates rejected and %0d detected by the specification's SSS test, %0d within the margin and not judged",
+                 judged_reject, judged_detect, unjudged);
+        if (judged_reject < need || judged_detect < need)
+          fail($sformatf("fewer than %0d judged rejections or detections", need));
       end
       "move": begin
         setup(rng.range(0, 1), 0, 0);
