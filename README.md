@@ -351,10 +351,22 @@ the value its entry states.
   m63). m60 moves the symbol-3 DMRS sum by one unit, below every tolerance
   of the SSB tests, which have no bit-exact model of those sums. m63 is
   equivalent by argument, but its proofs did not finish within the limit.
-- No SSB detection test requires the SSS stage to reject a candidate. A
-  fault that turns off the SSS normalization pass (tried on a copy, not a
-  row of the table) lets every candidate pass the SSS threshold and
-  survived all 38 SSB detection lines.
+- The SSB detection unit test `sss_reject_weak_s37` fails: at DET_THRESH
+  0.5 two weak cells whose SSS correlation by the interface specification
+  is 0.374 and 0.427 are detected. The unit correlates the SSS against a
+  PSS reference smoothed over 15 subcarriers, while the specification's
+  `z_k` takes the PSS as received. The smoothed values (0.556 and 0.566)
+  predict every decision of the line. The specification and the unit
+  disagree, and neither has been changed. The smoothing also raises the
+  value on noise (a model of the noise candidates gave a mean of 0.25
+  against 0.21), so false detections at a given DET_THRESH are likelier
+  than the formula states.
+- Only `sss_reject_s36` and `sss_reject_weak_s37` run SSB detection above
+  the DET_THRESH that noise candidates reach. Every other unit line uses
+  0x2000, and the top-level testbench keeps the reset value of
+  SEARCH_DET. A fault that turns off the SSS normalization pass, tried on
+  a copy and not a row of the table, is caught by `sss_reject_s36` (10
+  noise and non-SSS candidates detected); no top-level line was run on it.
 - Coverage has run only over the unit lists of the buffers, control,
   ingress and sequence generator (97.6 to 100 % of line points). No
   functional bin has been sampled, and control `random_s2` and
