@@ -1546,6 +1546,12 @@ channels, with a symbol-level model of the loop. In a slot whose channel
 fades over much of the carrier the CP measurement and the loop scatter two
 to three times as much.
 
+The window timing holds the sample-clock drift only through TRK_TDRIFT, so
+a data symbol ``n`` symbols from its DMRS symbol keeps a timing ramp of
+``n`` times the error of TRK_TDRIFT. After a pull-in or a grid error of
+several samples that error rings for several slots, because the timing
+loop is of second order.
+
 **Settings.** For tracking the recommended settings are FREQ_EN and
 PHASE_EN set, KF_P 3, KF_I 8, KF_L 2 and LOCK_TH 6, which is a lock
 threshold of 117 Hz and a drift limit of 512 NCO_FREQ units (3.7 Hz) per
