@@ -446,11 +446,15 @@ For every symbol of every job in these lines the scoreboard is given the
 phase and the ramp that the block's output must show against the model's.
 The phase is the residual that TRK_FREQ left between the window middles of
 the symbol and its DMRS symbol, less the difference of their ``Phi``. The
-ramp is the difference of the two symbols' timing-record errors, each the
-TRK_TIME read less the grid's delay against the signal (the grid's lateness
-from SLOT_TIME and the slips, less the drift and channel timing that the
-transmitter applied). The fit must land within 0.05 rad of the predicted
-phase and 0.1 sample pairs of the predicted ramp. ``trk_sel_phase_off``
+ramp is the error of the window timing difference of the two symbols
+against the signal's move between their windows. The slips move both alike,
+so it is the TRK_TDRIFT added at the symbol ends between them less the
+drift that the transmitter applied. TRK_TDRIFT is read once per symbol, and
+where the next read differs the test takes the middle of the two values and
+adds half their difference to the ramp's tolerance. The fit must land
+within 0.05 rad of the predicted phase and within 0.02 sample pairs plus
+that half difference of the predicted ramp. The 0.02 pairs cover the
+rounding of the two records and the noise of the fit. ``trk_sel_phase_off``
 keeps PHASE_EN clear (``+PHASE_OFF``), where ``Phi`` is zero, and the other
 lines run with PHASE_EN set, as in operation. The model takes its windows
 where the block's are: it starts GRID_TIME's offset late and slips where the

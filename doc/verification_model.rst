@@ -262,8 +262,9 @@ and the records add the carrier phase between the CP ends and take off
 ``e`` moves it by ``2^-KF_P`` of the way toward ``e - e 2^-KF_P``, and
 ``Phi`` adds ``rho`` once per pair, with ``rho`` changing at the symbol
 end. The same ``rho`` and the residual give each symbol's predicted
-common phase against its DMRS symbol, and the block's TRK_TIME reads, less
-the grid's delay against the signal, give its predicted ramp.
+common phase against its DMRS symbol. The TRK_TDRIFT added at the symbol
+ends between the symbol and its DMRS symbol, less the drift that the
+transmitter applied over the same symbols, gives its predicted ramp.
 
 Where the specification leaves a choice, the test takes the following one.
 
@@ -281,7 +282,9 @@ Where the specification leaves a choice, the test takes the following one.
        CP error of the step in which it lands, whichever fits.
    * - TRK_TDRIFT added at a symbol end
      - The value read in that symbol, or the next symbol's read where a
-       timing measurement changed it in between, whichever fits.
+       timing measurement changed it in between, whichever fits the DMRS
+       step. For the ramp of a data symbol, the middle of the two, with
+       half their difference added to the ramp's tolerance.
    * - Window timing rounding
      - Real-valued, without the records' rounding to 1/256 sample pairs.
 

@@ -62,11 +62,15 @@ class rfl_scoreboard extends rfl_beat_listener;
   // Common phase per symbol that a test predicts for a job's tag, in turns:
   // the residual phase that the loop left against the DMRS symbol, less the
   // records' Phi. A predicted symbol is held to fit_phase_rad around it.
-  // Likewise the ramp in sample pairs that the block's timing records leave
-  // against the grid's true timing, held to fit_time_predicted around it.
+  // Likewise the ramp in sample pairs that the block's window timings leave
+  // against the grid's true move between the symbol's window and its DMRS
+  // symbol's. It is held to fit_time_predicted, which covers the rounding
+  // of the two records and the noise of the fit, plus the symbol's
+  // time_spread, the part of the prediction that the test cannot know.
   real phase_expected[int][14];
   real time_expected[int][14];
-  real fit_time_predicted = 0.1;
+  real time_spread[int][14];
+  real fit_time_predicted = 0.02;
   int phase_predicted = 0;
 
   // Every compared beat goes to this file with +BEAT_DUMP=<path>, for diagnosis
@@ -391,6 +395,7 @@ class rfl_scoreboard extends rfl_beat_listener;
       if (time_expected.exists(int'(j.job.tag))) begin
         center = time_expected[int'(j.job.tag)][l];
         span = fit_time_predicted;
+        if (time_spread.exists(int'(j.job.tag))) span += time_spread[int'(j.job.tag)][l];
       end
       for (int step = -40; step <= 40; step++) begin
         tau = center + span * real'(step) / 40.0;

@@ -477,6 +477,58 @@ virtual class rfl_test_trk extends rfl_test;
     env.apb.read(RegTrkTime, value);
     time_value = int'($signed(value));
   endtask
+
+  // Tracking registers at the last read that counted slips
+  int count_issued = 0;
+  int count_pending = 0;
+  int count_time = 0;
+  bit [31:0] count_tdrift = 0;
+
+  // Slips taken since the last read are those that tracking issued less the
+  // growth of the pending count. A jump of TRK_TIME cannot count them,
+  // because a timing measurement with a small KT_P moves it by up to a
+  // sample pair too. Their direction is the pending count's where one was
+  // seen. Otherwise it is the sign of TRK_TIME against its value without a
+  // slip: the last read plus the TRK_TDRIFT step, plus the move of a timing
+  // measurement where TRK_TDRIFT changed, which is its change times
+  // 2^(KT_I - KT_P).
+  function int slips_taken(int issued, int pending, int time_value, bit [31:0] tdrift);
+    int taken = int'(16'(issued - count_issued)) -
+        (((pending < 0) ? -pending : pending) - ((count_pending < 0) ? -count_pending : count_pending));
+    if (pending < 0 || (pending == 0 && count_pending < 0)) taken = -taken;
+    else if (pending == 0 && count_pending == 0 && taken != 0) begin
+      real unslipped = real'(count_time) + real'($signed(count_tdrift)) / 256.0 +
+          real'($signed(tdrift - count_tdrift)) / 256.0 *
+          real'(1 << trk_ctrl_word[23:20]) / real'(1 << trk_ctrl_word[19:16]);
+      if (real'(time_value) < unslipped) taken = -taken;
+    end
+    count_issued = issued;
+    count_pending = pending;
+    count_time = time_value;
+    count_tdrift = tdrift;
+    return taken;
+  endfunction
+
+  // Ramp in sample pairs that the block's output must show against the
+  // model's on symbol l of a slot equalized on DMRS symbol d. The block
+  // turns by the difference of the two window timings, the slips between
+  // the CP ends plus the TRK_TDRIFT added at each symbol end between them.
+  // The model turns by the slips less the signal's delay difference, so
+  // the slips cancel. TRK_TDRIFT is read once per symbol, and where the
+  // next read differs either value may have been added at that symbol end,
+  // so the ramp takes the middle and spread half the difference.
+  static function void window_ramp(int l, int d, bit [31:0] tdrift[14], real delay[14],
+                                   output real ramp, output real spread);
+    int lo = (l < d) ? l : d, hi = (l < d) ? d : l;
+    real sum = 0.0;
+    spread = 0.0;
+    for (int m = lo; m < hi; m++) begin
+      real a = real'($signed(tdrift[m])), b = real'($signed(tdrift[m + 1]));
+      sum += 0.5 * (a + b) / 65536.0;
+      spread += 0.5 * rfl_tb_abs(b - a) / 65536.0;
+    end
+    ramp = ((l > d) ? -sum : sum) - (delay[l] - delay[d]);
+  endfunction
 endclass
 
 // A 3.5 GHz carrier with the loops off: every symbol turns by the carrier
@@ -1447,21 +1499,20 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
 
   // Common phase of every symbol of slot seq's job against its DMRS symbol,
   // the residual between their windows less the difference of their Phi,
-  // and the ramp that the error of their timing records leaves: each
-  // record less the grid's delay against the signal, in sample pairs
+  // and the ramp that the error of their window timings leaves against the
+  // signal's move between the two windows
   function void predict_phase(int seq);
     rfl_carrier c = env.plans[seq].c;
     rfl_job job = env.plans[seq].job;
-    real phi[14], record_error[14];
+    real phi[14], ramp, spread;
     slot_phi(c, phi);
-    foreach (record_error[l])
-      record_error[l] = real'(sym_rec[l]) / 256.0 -
-          (real'(grid_late + sym_slips[l]) - env.plans[seq].air_delay[l]);
     for (int l = 0; l < 14; l++) begin
       int d = rfl_ref_rx::choose_dmrs(job, l);
       env.sb.phase_expected[int'(job.tag)][l] =
           residual_turns(c, window_middle(c, d), window_middle(c, l)) - (phi[l] - phi[d]);
-      env.sb.time_expected[int'(job.tag)][l] = record_error[d] - record_error[l];
+      window_ramp(l, d, sym_tdrift, env.plans[seq].air_delay, ramp, spread);
+      env.sb.time_expected[int'(job.tag)][l] = ramp;
+      env.sb.time_spread[int'(job.tag)][l] = spread;
     end
   endfunction
 
@@ -1495,9 +1546,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
     real ppm = 100.0, delay = 8.0, spread = 8.0, nco_error = 300.0, channel_delay, delay_slot[$];
-    int slots = 8, check_from = 4, grid_error = 0, t, taken, slips, last_slips;
-    int pending, last_pending = 0, last_time = 0;
-    bit [31:0] last_tdrift = 0;
+    int slots = 8, check_from = 4, grid_error = 0, t, taken, slips;
     bit [31:0] pending_word;
     bit hold, lost, unlock;
     string records = "";
@@ -1582,7 +1631,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     fit_for_loops(c);
     env.sb.fit_time_pairs = 0.5;
     env.sb.fit_phase_per_symbol = 0.0;
-    read_state(hold, lost, unlock, last_slips);
+    read_state(hold, lost, unlock, count_issued);
 
     // Read in every symbol just after its CP end, where TRK_TIME holds the
     // symbol's timing record, and in symbol 0 of the slot after the last
@@ -1603,30 +1652,10 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
           grid_late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
         end
 
-        // Slips taken since the last read are those that tracking issued
-        // less the growth of the pending count. A jump of TRK_TIME cannot
-        // count them, because with KT_P 1 a timing measurement moves it by
-        // up to a sample pair too. Their direction is the pending count's
-        // where one was seen. Otherwise it is the sign of TRK_TIME against
-        // its value without a slip: the last read plus the TRK_TDRIFT step,
-        // plus the move of a timing measurement where TRK_TDRIFT changed,
-        // which is its change times 2^(KT_I - KT_P).
+        // Count the slips taken since the last read
         read_state(hold, lost, unlock, slips);
         env.apb.read(REG_SLIP, pending_word);
-        pending = int'($signed(pending_word[3:0]));
-        taken = int'(16'(slips - last_slips)) - (((pending < 0) ? -pending : pending) -
-                                                 ((last_pending < 0) ? -last_pending : last_pending));
-        if (pending < 0 || (pending == 0 && last_pending < 0)) taken = -taken;
-        else if (pending == 0 && last_pending == 0 && taken != 0) begin
-          real unslipped = real'(last_time) + real'($signed(last_tdrift)) / 256.0 +
-              real'($signed(tdrift - last_tdrift)) / 256.0 *
-              real'(1 << trk_ctrl_word[23:20]) / real'(1 << trk_ctrl_word[19:16]);
-          if (real'(t) < unslipped) taken = -taken;
-        end
-        last_tdrift = tdrift;
-        last_slips = slips;
-        last_pending = pending;
-        last_time = t;
+        taken = slips_taken(slips, int'($signed(pending_word[3:0])), t, tdrift);
         if (taken != 0) env.note_slip(s, l, taken);
         if (l == 0 && grid_late != env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0))
           rfl_log::error($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, the slips counted %0d",
