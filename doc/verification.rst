@@ -349,10 +349,21 @@ symbol with these records, as the equalizer does.
 
 With the loops off, the records depend only on the registers and the slips,
 so the model predicts them exactly and every beat is held to the usual
-bounds. With a loop on, the block's records also carry the loop's residual
-phase and timing. Only the ``trk_drift_selective`` and ``trk_sel_*`` lines
-predict them, from the tracking registers read in every symbol (see below),
-and the other tracking tests fit them within limits. ``trk_pull_in``,
+bounds. The equalizer turns a data symbol by the difference of the window
+timings of its own window and its DMRS symbol's window, which move only with
+the slips and the TRK_TDRIFT steps. A timing measurement corrects TRK_TIME
+but moves no window, so it must never reach the ramp. The ``trk_ramp_slip``
+and ``trk_ramp_move`` lines and their ``_late`` forms run the timing loop
+alone with KT_I 15, where TRK_TDRIFT stays near zero. The windows then move
+only with the slips, and the model predicts every beat with no fit, as with
+the loops off. These lines fail if the TRK_TDRIFT read in each symbol could
+have moved the windows by more than 1/64 sample pair between a DMRS symbol
+and its data symbols, which the model leaves out. With other loop
+settings, the block's records also carry the loop's residual phase and
+timing. Only the ``trk_drift_selective`` and ``trk_sel_*`` lines predict
+both, from the tracking registers read in every symbol (see below).
+``trk_ramp_drift`` predicts the ramp in the same way and fits the phase,
+and the other tracking tests fit both within limits. ``trk_pull_in``,
 ``trk_indep_slots``, ``trk_indep_symbols``, ``trk_numerology`` and
 ``trk_drift_selective`` hold NCO_FREQ plus TRK_FREQ to the specification's
 frequency error bound, 0.8 % of the subcarrier spacing, in every read where
@@ -1067,6 +1078,45 @@ Tests
        after three slots, so these lines pass where the bound applied to no
        read.
      - R4, slips before, between and after the DMRS symbols, PHASE_EN
+   * - ``trk_ramp_slip``
+     - 30 kHz, 47 RB, one path at 30 dB SNR, GAIN 4 with DC_FREEZE, and
+       the grid started one sample before the signal. TIME_EN alone with
+       KT_P 0 and KT_I 15, jobs in slots 1 and 2 with one layer of 16QAM on
+       every RB in symbols 2 to 13 and DMRS at 2 and 11. The first DMRS
+       slope slips the grid once, LATE, after DMRS symbol 2 and before its
+       data symbols. The line fails unless it counts that slip from
+       TRK_STATE and SLIP, SLOT_TIME shows it at the next slot start and a
+       data symbol lies on a window slipped from its DMRS symbol's. Every
+       beat against the model on the block's windows within its bounds,
+       with no fit.
+     - Ramp of a tracking slip between a DMRS symbol and its data symbols
+   * - ``trk_ramp_slip_late``
+     - ``trk_ramp_slip`` with the grid started one sample after the
+       signal, so the slip is EARLY.
+     - As ``trk_ramp_slip``
+   * - ``trk_ramp_move``
+     - As ``trk_ramp_slip`` with 33 RB, two layers on ports 0 and 1 and
+       KT_P 2, so each DMRS slope moves TRK_TIME by a quarter of its error
+       and the grid never slips in the two slots. The line fails if
+       tracking issues a slip, or if no data symbol's TRK_TIME read differs
+       from its DMRS symbol's by an eighth of a sample pair or more. Every
+       beat within its bounds, with no fit.
+     - Ramp under a timing correction that moves no window
+   * - ``trk_ramp_move_late``
+     - ``trk_ramp_move`` with the grid started one sample after the signal.
+     - As ``trk_ramp_move``
+   * - ``trk_ramp_drift``
+     - 30 kHz, 47 RB, one path at 30 dB SNR, the sample clock 50 ppm slow
+       and a -520 Hz offset with NCO_FREQ 0, GAIN 3. All three loops at the
+       pull-in settings (KF_P 2, KF_I 6, KF_L 0, LOCK_TH 6) with KT_P 1 and
+       KT_I 4, then KF_P 3, KF_I 8 and KF_L 2 once LOCK reads 1. Three job
+       slots as in ``trk_ramp_slip``, the first not compared. Slips are
+       counted and checked against SLOT_TIME as in ``trk_drift_selective``,
+       and each symbol's ramp is predicted from the TRK_TDRIFT reads
+       against the drift in the same way, while its common phase is fitted
+       within the limits of the lock's frequency bound. Every beat from
+       slot 2 on within its bounds.
+     - Ramp under drift and a pulling timing loop
    * - ``trk_lock_pull_in``
      - ``trk_pull_in`` with the recommended settings throughout: a 2 kHz
        offset from NCO_FREQ pulled in with KF_L 2 and LOCK_TH 6 on. The

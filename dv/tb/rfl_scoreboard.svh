@@ -260,7 +260,8 @@ class rfl_scoreboard extends rfl_beat_listener;
     real x_re, x_im, sinr, t_re, t_im, model_sinr_value;
     real rot_re[], rot_im[];
     int sym, sc, layer;
-    string why;
+    int outside[14];
+    string why, by_symbol = "";
     j.checked = 1;
     jobs_checked++;
     foreach (j.beats[i]) if (j.beats[i].abort()) aborts++;
@@ -320,6 +321,7 @@ class rfl_scoreboard extends rfl_beat_listener;
       rot_im[i] = 0.0;
     end
     if (fit_records) fit_symbols(j, expected, n, refs[j.epoch].dmrs_used, rot_re, rot_im);
+    foreach (outside[l]) outside[l] = 0;
     for (int i = 0; i < n; i++) begin
       rfl_decode_beat(j.beats[i].tdata, x_re, x_im, sinr, sym, sc, layer);
       t_re = x_re * rot_re[i] - x_im * rot_im[i];
@@ -333,6 +335,7 @@ class rfl_scoreboard extends rfl_beat_listener;
       if (!rfl_model_io::bounds(expected[i], x_re, x_im, sinr, why)) begin
         value_errors++;
         errors_here++;
+        outside[expected[i].sym]++;
         if (errors_here <= 5 && !quiet_values)
           rfl_log::error($sformatf("%s: beat %0d sym %0d sc %0d: %s", j.name(), i, sym, sc, why));
       end
@@ -352,9 +355,12 @@ class rfl_scoreboard extends rfl_beat_listener;
     end
     if (errors_here > 5)
       rfl_log::error($sformatf("%s: %0d beats outside the bounds in all", j.name(), errors_here));
-    if (errors_here > 0)
+    if (errors_here > 0) begin
+      foreach (outside[l]) if (outside[l] > 0) by_symbol = {by_symbol, $sformatf(" %0d:%0d", l, outside[l])};
       rfl_log::info($sformatf("descriptor: %s, carrier mu %0d NRB %0d CRB0 %0d window %0d",
                               j.rx_job.sprint(), j.c.mu, j.c.nrb, j.c.crb0, j.c.win));
+      rfl_log::info($sformatf("%s: beats outside the bounds by symbol%s", j.name(), by_symbol));
+    end
     rfl_log::info($sformatf("checked %s: %0d beats, %0d outside the bounds", j.name(), n,
                             errors_here));
   endfunction

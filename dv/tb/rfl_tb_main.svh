@@ -225,6 +225,7 @@ task automatic rfl_test_main(virtual rfl_sys_if sys, virtual rfl_apb_if apb_vif,
     end
     "trk_drift": test = rfl_test_trk_drift::new(env, name);
     "trk_drift_selective": test = rfl_test_trk_drift_selective::new(env, name);
+    "trk_ramp": test = rfl_test_trk_ramp::new(env, name);
     "trk_nco": test = rfl_test_trk_nco::new(env, name);
     "trk_numerology": test = rfl_test_trk_numerology::new(env, name);
     // PDCCH path, numerology change under load

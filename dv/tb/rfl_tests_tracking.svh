@@ -1739,3 +1739,251 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     env.finish();
   endtask
 endclass
+
+// The timing loop on one path with the grid a sample off the signal. Each
+// data symbol must be turned by the timing that moved between its window
+// and its DMRS symbol's window, never by a timing measurement's correction
+// of TRK_TIME. With the frequency loop off every beat is held to its bounds
+// against the model on the block's own windows, with no fit. With +DRIFT_PPM
+// the sample clock drifts and all three loops pull in, and the ramp is
+// predicted from the slips and TRK_TDRIFT while the common phase is fitted.
+class rfl_test_trk_ramp extends rfl_test_trk;
+  // Smallest TRK_TIME step between a DMRS symbol's read and one of its data
+  // symbols that makes a line without a slip sensitive, in 1/256 sample
+  // pairs. An eighth of a pair turns the band edge of 33 RB by 0.15 rad,
+  // which exceeds the x bound at 16QAM unless the slot's channel is weak.
+  localparam int MinRecordStep = 32;
+
+  // With KT_I 15 the timing error adds at most TRK_TLIMIT 2^-15 to
+  // TRK_TDRIFT, which moves the windows by far less than this between a DMRS
+  // symbol and its data symbols. The model leaves TRK_TDRIFT out of the
+  // static lines, so a larger move fails them.
+  localparam real MaxTdriftPairs = 1.0 / 64.0;
+
+  int slots = 2;
+  int nrb = 47;
+  int layers = 1;
+  int kt_p = 0;
+  int grid_error = -1;
+  bit expect_slip = 0;
+  real ppm = 0.0;
+  real cfo_hz = 0.0;
+  int check_from = 1;
+
+  // Per slot: TRK_TIME, TRK_TDRIFT and the slips taken at each symbol start
+  int sym_time[int][14];
+  bit [31:0] sym_tdrift[int][14];
+  int sym_taken[int][14];
+
+  // Premise counts over the job slots
+  int slipped_symbols = 0;
+  int moved_symbols = 0;
+  int slips_net = 0;
+  real worst_tdrift_pairs = 0.0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+    if (!$test$plusargs("SNR_DB")) snr_db = 30.0;
+    env.gain = 4;
+    env.dc_freeze = 1;
+    void'($value$plusargs("SLOTS=%d", slots));
+    void'($value$plusargs("NRB=%d", nrb));
+    void'($value$plusargs("LAYERS=%d", layers));
+    void'($value$plusargs("KT_P=%d", kt_p));
+    void'($value$plusargs("GRID_ERROR=%d", grid_error));
+    void'($value$plusargs("DRIFT_PPM=%f", ppm));
+    void'($value$plusargs("CFO_HZ=%f", cfo_hz));
+    void'($value$plusargs("CHECK_FROM=%d", check_from));
+    expect_slip = $test$plusargs("SLIP");
+  endfunction
+
+  // Count the premise and the TRK_TDRIFT moves of job slot seq, once its
+  // symbol 13 has been read
+  function void slot_premise(int seq);
+    rfl_job job = env.plans[seq].job;
+    string line = "", taken_at = "";
+    for (int l = 0; l < 14; l++) begin
+      line = {line, $sformatf(" %0d", sym_time[seq][l])};
+      if (sym_taken[seq][l] != 0) taken_at = {taken_at, $sformatf(" %0d", l)};
+    end
+    if (taken_at == "") taken_at = " none";
+    rfl_log::info($sformatf("slot %0d: TRK_TIME by symbol%s, slips taken at symbols%s, TRK_TDRIFT %0d",
+                            seq, line, taken_at, $signed(sym_tdrift[seq][13])));
+    if (job == null) return;
+    for (int l = 0; l < 14; l++) begin
+      int d, lo, hi, slipped = 0;
+      real tdrift_pairs = 0.0;
+      if (!job.pdsch_sym[l] || job.dmrs_sym[l]) continue;
+      d = rfl_ref_rx::choose_dmrs(job, l);
+      lo = (l < d) ? l : d;
+      hi = (l < d) ? d : l;
+      for (int m = lo + 1; m <= hi; m++) slipped += sym_taken[seq][m];
+      if (slipped != 0) slipped_symbols++;
+      if (sym_time[seq][l] - sym_time[seq][d] >= MinRecordStep ||
+          sym_time[seq][d] - sym_time[seq][l] >= MinRecordStep)
+        moved_symbols++;
+      for (int m = lo; m < hi; m++) begin
+        real a = rfl_tb_abs(real'($signed(sym_tdrift[seq][m])));
+        real b = rfl_tb_abs(real'($signed(sym_tdrift[seq][m + 1])));
+        tdrift_pairs += ((a > b) ? a : b) / 65536.0;
+      end
+      if (tdrift_pairs > worst_tdrift_pairs) worst_tdrift_pairs = tdrift_pairs;
+    end
+  endfunction
+
+  // Predict the ramp of every symbol of slot seq's job against the model
+  // from the window timings, for the drift line
+  function void predict_ramp(int seq);
+    rfl_job job = env.plans[seq].job;
+    bit [31:0] tdrift[14];
+    real ramp, spread;
+    if (job == null) return;
+    foreach (tdrift[l]) tdrift[l] = sym_tdrift[seq][l];
+    for (int l = 0; l < 14; l++) begin
+      int d = rfl_ref_rx::choose_dmrs(job, l);
+      window_ramp(l, d, tdrift, env.plans[seq].air_delay, ramp, spread);
+      env.sb.time_expected[int'(job.tag)][l] = ramp;
+      env.sb.time_spread[int'(job.tag)][l] = spread;
+    end
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = carrier(1, nrb, 0, 24);
+    rfl_slot_plan p[$];
+    bit drift = ppm != 0.0;
+    bit hold, lost, unlock, pulled_in = 0;
+    bit [31:0] pending_word, tdrift, slot_time;
+    int issued, issued_first, t, taken;
+    longint late, counted;
+    real delay = 8.0;
+    string loops;
+    env.watchdog.limit = 64'(slots + 5) * 64'(c.slot_len()) * 15;
+
+    // Put jobs on every RB with DMRS at 2 and 11 from slot 1, on one path
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= slots; s++) begin
+      rfl_job job;
+      p.push_back(env.add_plan(c));
+      job = plain_job(p[s], 14'h0804);
+      job.pdsch_sym = 14'h3FFC;
+      if (layers == 2) begin
+        job.layers = 2;
+        job.port1 = 1;
+      end
+      if (s < check_from) p[s].skip_values = 1;
+    end
+    foreach (p[s]) begin
+      p[s].ch.ntaps = 1;
+      p[s].ch.max_delay_samples = 0.0;
+      p[s].ch.drift_ppm = (s == 0) ? 0.0 : ppm;
+      p[s].ch.cfo_hz = cfo_hz;
+    end
+
+    // The signal starts 8 samples late, so that the grid can start a sample
+    // before it, and the grid starts GRID_ERROR samples from the signal.
+    // The model takes its windows where the block's are and holds the
+    // signal's delay in its timing records.
+    env.tx.drift_delay = delay;
+    env.grid_offset = 8 + grid_error;
+    foreach (p[s])
+      for (int l = 0; l < 14; l++) begin
+        p[s].air_delay[l] = delay;
+        delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
+      end
+    env.note_slip(0, 0, env.grid_offset);
+    set_offset(cfo_hz, 0.0);
+
+    // With the frequency loop on, GAIN 3 keeps the ingress output clear of
+    // saturation, because the model cannot clip at the block's NCO phase
+    if (drift) begin
+      spec_bound = 1;
+      lock_on = 1;
+      env.gain = 3;
+    end
+    env.bring_up(c);
+
+    // Run TIME_EN alone with KT_I 15, or the pull-in settings with the
+    // timing loop at KT_P and KT_I 4 under drift
+    if (drift) begin
+      set_loops(1, 1, 1, 2, 6, kt_p, 4, 0);
+      fit_for_loops(c);
+      env.sb.fit_time_pairs = 0.0;
+      loops = "all three loops at the pull-in settings";
+    end else begin
+      set_loops(0, 1, 0, 4, 8, kt_p, 15);
+      loops = "the timing loop alone";
+    end
+    rfl_log::info($sformatf("%0d RB, layers %0d, grid %0d samples from the signal, %s, KT_P %0d, %.0f ppm, offset %.0f Hz, slip expected %0d",
+                            nrb, layers, grid_error, loops, kt_p, ppm, cfo_hz, expect_slip));
+    read_state(hold, lost, unlock, issued_first);
+    count_issued = issued_first;
+
+    // Read just after every CP end, and in symbol 0 of the slot after the last
+    for (int s = 1; s <= slots + 1; s++) begin
+      for (int l = 0; l < 14; l++) begin
+        env.wait_sym(s, l, 0.2);
+        read_time(t);
+        env.apb.read(RegTrkTdrift, tdrift);
+        read_state(hold, lost, unlock, issued);
+        env.apb.read(REG_SLIP, pending_word);
+        taken = slips_taken(issued, int'($signed(pending_word[3:0])), t, tdrift);
+        if (taken != 0) begin
+          env.note_slip(s, l, taken);
+          slips_net += taken;
+        end
+        sym_time[s][l] = t;
+        sym_tdrift[s][l] = tdrift;
+        sym_taken[s][l] = taken;
+
+        // Check the grid at the slot start against the slips counted
+        if (l == 0) begin
+          env.apb.read(REG_SLOT_TIME, slot_time);
+          late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
+          counted = env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0);
+          if (late != counted)
+            rfl_log::error($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, the slips counted %0d",
+                                     s, late, counted));
+          else
+            rfl_log::info($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, as the slips counted",
+                                    s, late));
+        end
+
+        // Change to the tracking gains once LOCK reads 1
+        if (drift && !pulled_in && state_lock) begin
+          pulled_in = 1;
+          rfl_log::info($sformatf("LOCK reads 1 in symbol %0d of slot %0d", l, s));
+          set_loops(1, 1, 1, 3, 8, kt_p, 4, 2);
+        end
+        if (s > slots) break;
+      end
+      if (s > slots) break;
+      slot_premise(s);
+      if (drift) predict_ramp(s);
+    end
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+
+    // Check the premise: a slip between a DMRS symbol and its data symbols,
+    // or TRK_TIME moving between them without a slip
+    rfl_log::info($sformatf("%0d data symbols on a window slipped from their DMRS symbol's, %0d whose TRK_TIME differs from it by %0d or more, %0d slips net, TRK_TDRIFT moved the windows by at most %.4f sample pairs",
+                            slipped_symbols, moved_symbols, MinRecordStep, slips_net,
+                            worst_tdrift_pairs));
+    if (drift) begin
+      if (!pulled_in) rfl_log::error("LOCK never read 1, the tracking gains were never set");
+      rfl_log::info($sformatf("ramp against the window timings: largest deviation %.4f sample pairs, common phase fitted up to %.3f rad",
+                              env.sb.fit_time_seen, env.sb.fit_phase_seen));
+    end else begin
+      if (expect_slip && slipped_symbols == 0)
+        rfl_log::error("premise not met: no tracking slip fell between a DMRS symbol and its data symbols");
+      if (!expect_slip && 16'(issued - issued_first) != 0)
+        rfl_log::error($sformatf("premise not met: tracking issued %0d slips where none was expected",
+                                 16'(issued - issued_first)));
+      if (!expect_slip && moved_symbols == 0)
+        rfl_log::error("premise not met: TRK_TIME did not move between a DMRS symbol and its data symbols");
+      if (worst_tdrift_pairs > MaxTdriftPairs)
+        rfl_log::error($sformatf("TRK_TDRIFT moved the windows by %.4f sample pairs, which the model leaves out",
+                                 worst_tdrift_pairs));
+    end
+    env.finish();
+  endtask
+endclass
