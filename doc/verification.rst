@@ -1406,10 +1406,13 @@ Lines that failed print no CPU report, and their time is estimated from the
 others. On the RTL that turns the pilots by the window timings every DMRS
 step of these lines and of ``trk_drift_selective`` came within 0.47 of its
 bound, in 18 to 27 CPU seconds a line (52 for ``trk_drift_selective``). The ``trk_lock_*`` lines took 40 to 46 CPU seconds each where they
-passed, ``trk_drift_selective`` about 60. Every symbol's phase and ramp came
-within 0.011 rad and 0.005 sample pairs of their prediction, except in
-``trk_sel_m80``, where the block's slot-1 DMRS step moves ``rho`` away from
-the model's.
+passed, ``trk_drift_selective`` about 60. In a run of all ``trk_*`` lines of
+the list, three at a time, every symbol's phase came within 0.006 rad of its
+prediction and its ramp within 0.049 sample pairs. Beyond the fixed 0.02
+pairs, that ramp is allowed by the TRK_TDRIFT spread of symbols whose DMRS
+slope changed TRK_TDRIFT between two reads. In the same run the four
+static ``trk_ramp_*`` lines took 8 to 9 CPU seconds each and
+``trk_ramp_drift`` 12.
 
 Results in registers
 ~~~~~~~~~~~~~~~~~~~~

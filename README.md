@@ -345,8 +345,16 @@ the value its entry states.
   overshoots to -281 Hz and LOCK first reads 1 at the end of slot 7
   (`trk_lock_pull_in`). The specification therefore recommends pulling in
   at KF_P 2, KF_I 6 and KF_L 0 and changing to the tracking settings once
-  LOCK reads 1. The tracking unit test `lock_acq` runs that sequence; no
-  top-level test does yet.
+  LOCK reads 1. The tracking unit test `lock_acq` runs that sequence, and
+  `trk_ramp_drift` runs it at the top level under a 50 ppm drift.
+- The frequency-loop tests and the `trk_drift` lines fit each symbol's
+  timing ramp against the model within a quarter of a sample pair (half in
+  the `trk_drift` lines) before the bounds apply, so a ramp error below
+  that passes them, even with TIME_EN clear where the ramp is known
+  exactly. `trk_drift` passes on an equalizer that turns by the timing
+  records, which the `trk_ramp` lines catch. Only those lines,
+  `trk_drift_selective` and `trk_sel_*` hold the ramp to the window
+  timings. Found by reading the testbench and by that run.
 - `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
   about 2 dB above the model on the symbols that use DMRS symbol 11 while
   the timing loop's drift is still unsettled; the cause is not known.
