@@ -477,6 +477,58 @@ virtual class rfl_test_trk extends rfl_test;
     env.apb.read(RegTrkTime, value);
     time_value = int'($signed(value));
   endtask
+
+  // Tracking registers at the last read that counted slips
+  int count_issued = 0;
+  int count_pending = 0;
+  int count_time = 0;
+  bit [31:0] count_tdrift = 0;
+
+  // Slips taken since the last read are those that tracking issued less the
+  // growth of the pending count. A jump of TRK_TIME cannot count them,
+  // because a timing measurement with a small KT_P moves it by up to a
+  // sample pair too. Their direction is the pending count's where one was
+  // seen. Otherwise it is the sign of TRK_TIME against its value without a
+  // slip: the last read plus the TRK_TDRIFT step, plus the move of a timing
+  // measurement where TRK_TDRIFT changed, which is its change times
+  // 2^(KT_I - KT_P).
+  function int slips_taken(int issued, int pending, int time_value, bit [31:0] tdrift);
+    int taken = int'(16'(issued - count_issued)) -
+        (((pending < 0) ? -pending : pending) - ((count_pending < 0) ? -count_pending : count_pending));
+    if (pending < 0 || (pending == 0 && count_pending < 0)) taken = -taken;
+    else if (pending == 0 && count_pending == 0 && taken != 0) begin
+      real unslipped = real'(count_time) + real'($signed(count_tdrift)) / 256.0 +
+          real'($signed(tdrift - count_tdrift)) / 256.0 *
+          real'(1 << trk_ctrl_word[23:20]) / real'(1 << trk_ctrl_word[19:16]);
+      if (real'(time_value) < unslipped) taken = -taken;
+    end
+    count_issued = issued;
+    count_pending = pending;
+    count_time = time_value;
+    count_tdrift = tdrift;
+    return taken;
+  endfunction
+
+  // Ramp in sample pairs that the block's output must show against the
+  // model's on symbol l of a slot equalized on DMRS symbol d. The block
+  // turns by the difference of the two window timings, the slips between
+  // the CP ends plus the TRK_TDRIFT added at each symbol end between them.
+  // The model turns by the slips less the signal's delay difference, so
+  // the slips cancel. TRK_TDRIFT is read once per symbol, and where the
+  // next read differs either value may have been added at that symbol end,
+  // so the ramp takes the middle and spread half the difference.
+  static function void window_ramp(int l, int d, bit [31:0] tdrift[14], real delay[14],
+                                   output real ramp, output real spread);
+    int lo = (l < d) ? l : d, hi = (l < d) ? d : l;
+    real sum = 0.0;
+    spread = 0.0;
+    for (int m = lo; m < hi; m++) begin
+      real a = real'($signed(tdrift[m])), b = real'($signed(tdrift[m + 1]));
+      sum += 0.5 * (a + b) / 65536.0;
+      spread += 0.5 * rfl_tb_abs(b - a) / 65536.0;
+    end
+    ramp = ((l > d) ? -sum : sum) - (delay[l] - delay[d]);
+  endfunction
 endclass
 
 // A 3.5 GHz carrier with the loops off: every symbol turns by the carrier
@@ -1447,21 +1499,20 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
 
   // Common phase of every symbol of slot seq's job against its DMRS symbol,
   // the residual between their windows less the difference of their Phi,
-  // and the ramp that the error of their timing records leaves: each
-  // record less the grid's delay against the signal, in sample pairs
+  // and the ramp that the error of their window timings leaves against the
+  // signal's move between the two windows
   function void predict_phase(int seq);
     rfl_carrier c = env.plans[seq].c;
     rfl_job job = env.plans[seq].job;
-    real phi[14], record_error[14];
+    real phi[14], ramp, spread;
     slot_phi(c, phi);
-    foreach (record_error[l])
-      record_error[l] = real'(sym_rec[l]) / 256.0 -
-          (real'(grid_late + sym_slips[l]) - env.plans[seq].air_delay[l]);
     for (int l = 0; l < 14; l++) begin
       int d = rfl_ref_rx::choose_dmrs(job, l);
       env.sb.phase_expected[int'(job.tag)][l] =
           residual_turns(c, window_middle(c, d), window_middle(c, l)) - (phi[l] - phi[d]);
-      env.sb.time_expected[int'(job.tag)][l] = record_error[d] - record_error[l];
+      window_ramp(l, d, sym_tdrift, env.plans[seq].air_delay, ramp, spread);
+      env.sb.time_expected[int'(job.tag)][l] = ramp;
+      env.sb.time_spread[int'(job.tag)][l] = spread;
     end
   endfunction
 
@@ -1495,9 +1546,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     rfl_carrier c = trk_carrier(1, 24, 3.5e9);
     rfl_slot_plan p[$];
     real ppm = 100.0, delay = 8.0, spread = 8.0, nco_error = 300.0, channel_delay, delay_slot[$];
-    int slots = 8, check_from = 4, grid_error = 0, t, taken, slips, last_slips;
-    int pending, last_pending = 0, last_time = 0;
-    bit [31:0] last_tdrift = 0;
+    int slots = 8, check_from = 4, grid_error = 0, t, taken, slips;
     bit [31:0] pending_word;
     bit hold, lost, unlock;
     string records = "";
@@ -1582,7 +1631,7 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     fit_for_loops(c);
     env.sb.fit_time_pairs = 0.5;
     env.sb.fit_phase_per_symbol = 0.0;
-    read_state(hold, lost, unlock, last_slips);
+    read_state(hold, lost, unlock, count_issued);
 
     // Read in every symbol just after its CP end, where TRK_TIME holds the
     // symbol's timing record, and in symbol 0 of the slot after the last
@@ -1603,30 +1652,10 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
           grid_late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
         end
 
-        // Slips taken since the last read are those that tracking issued
-        // less the growth of the pending count. A jump of TRK_TIME cannot
-        // count them, because with KT_P 1 a timing measurement moves it by
-        // up to a sample pair too. Their direction is the pending count's
-        // where one was seen. Otherwise it is the sign of TRK_TIME against
-        // its value without a slip: the last read plus the TRK_TDRIFT step,
-        // plus the move of a timing measurement where TRK_TDRIFT changed,
-        // which is its change times 2^(KT_I - KT_P).
+        // Count the slips taken since the last read
         read_state(hold, lost, unlock, slips);
         env.apb.read(REG_SLIP, pending_word);
-        pending = int'($signed(pending_word[3:0]));
-        taken = int'(16'(slips - last_slips)) - (((pending < 0) ? -pending : pending) -
-                                                 ((last_pending < 0) ? -last_pending : last_pending));
-        if (pending < 0 || (pending == 0 && last_pending < 0)) taken = -taken;
-        else if (pending == 0 && last_pending == 0 && taken != 0) begin
-          real unslipped = real'(last_time) + real'($signed(last_tdrift)) / 256.0 +
-              real'($signed(tdrift - last_tdrift)) / 256.0 *
-              real'(1 << trk_ctrl_word[23:20]) / real'(1 << trk_ctrl_word[19:16]);
-          if (real'(t) < unslipped) taken = -taken;
-        end
-        last_tdrift = tdrift;
-        last_slips = slips;
-        last_pending = pending;
-        last_time = t;
+        taken = slips_taken(slips, int'($signed(pending_word[3:0])), t, tdrift);
         if (taken != 0) env.note_slip(s, l, taken);
         if (l == 0 && grid_late != env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0))
           rfl_log::error($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, the slips counted %0d",
@@ -1707,6 +1736,254 @@ class rfl_test_trk_drift_selective extends rfl_test_trk;
     if (min_spread_db > 0.0 && selective_slots == 0)
       rfl_log::error($sformatf("no slot had chunk powers %.1f dB apart", min_spread_db));
     report_fit();
+    env.finish();
+  endtask
+endclass
+
+// The timing loop on one path with the grid a sample off the signal. Each
+// data symbol must be turned by the timing that moved between its window
+// and its DMRS symbol's window, never by a timing measurement's correction
+// of TRK_TIME. With the frequency loop off every beat is held to its bounds
+// against the model on the block's own windows, with no fit. With +DRIFT_PPM
+// the sample clock drifts and all three loops pull in, and the ramp is
+// predicted from the slips and TRK_TDRIFT while the common phase is fitted.
+class rfl_test_trk_ramp extends rfl_test_trk;
+  // Smallest TRK_TIME step between a DMRS symbol's read and one of its data
+  // symbols that makes a line without a slip sensitive, in 1/256 sample
+  // pairs. An eighth of a pair turns the band edge of 33 RB by 0.15 rad,
+  // which exceeds the x bound at 16QAM unless the slot's channel is weak.
+  localparam int MinRecordStep = 32;
+
+  // With KT_I 15 the timing error adds at most TRK_TLIMIT 2^-15 to
+  // TRK_TDRIFT, which moves the windows by far less than this between a DMRS
+  // symbol and its data symbols. The model leaves TRK_TDRIFT out of the
+  // static lines, so a larger move fails them.
+  localparam real MaxTdriftPairs = 1.0 / 64.0;
+
+  int slots = 2;
+  int nrb = 47;
+  int layers = 1;
+  int kt_p = 0;
+  int grid_error = -1;
+  bit expect_slip = 0;
+  real ppm = 0.0;
+  real cfo_hz = 0.0;
+  int check_from = 1;
+
+  // Per slot: TRK_TIME, TRK_TDRIFT and the slips taken at each symbol start
+  int sym_time[int][14];
+  bit [31:0] sym_tdrift[int][14];
+  int sym_taken[int][14];
+
+  // Premise counts over the job slots
+  int slipped_symbols = 0;
+  int moved_symbols = 0;
+  int slips_net = 0;
+  real worst_tdrift_pairs = 0.0;
+
+  function new(rfl_env env, string name);
+    super.new(env, name);
+    if (!$test$plusargs("SNR_DB")) snr_db = 30.0;
+    env.gain = 4;
+    env.dc_freeze = 1;
+    void'($value$plusargs("SLOTS=%d", slots));
+    void'($value$plusargs("NRB=%d", nrb));
+    void'($value$plusargs("LAYERS=%d", layers));
+    void'($value$plusargs("KT_P=%d", kt_p));
+    void'($value$plusargs("GRID_ERROR=%d", grid_error));
+    void'($value$plusargs("DRIFT_PPM=%f", ppm));
+    void'($value$plusargs("CFO_HZ=%f", cfo_hz));
+    void'($value$plusargs("CHECK_FROM=%d", check_from));
+    expect_slip = $test$plusargs("SLIP");
+  endfunction
+
+  // Count the premise and the TRK_TDRIFT moves of job slot seq, once its
+  // symbol 13 has been read
+  function void slot_premise(int seq);
+    rfl_job job = env.plans[seq].job;
+    string line = "", taken_at = "";
+    for (int l = 0; l < 14; l++) begin
+      line = {line, $sformatf(" %0d", sym_time[seq][l])};
+      if (sym_taken[seq][l] != 0) taken_at = {taken_at, $sformatf(" %0d", l)};
+    end
+    if (taken_at == "") taken_at = " none";
+    rfl_log::info($sformatf("slot %0d: TRK_TIME by symbol%s, slips taken at symbols%s, TRK_TDRIFT %0d",
+                            seq, line, taken_at, $signed(sym_tdrift[seq][13])));
+    if (job == null) return;
+    for (int l = 0; l < 14; l++) begin
+      int d, lo, hi, slipped = 0;
+      real tdrift_pairs = 0.0;
+      if (!job.pdsch_sym[l] || job.dmrs_sym[l]) continue;
+      d = rfl_ref_rx::choose_dmrs(job, l);
+      lo = (l < d) ? l : d;
+      hi = (l < d) ? d : l;
+      for (int m = lo + 1; m <= hi; m++) slipped += sym_taken[seq][m];
+      if (slipped != 0) slipped_symbols++;
+      if (sym_time[seq][l] - sym_time[seq][d] >= MinRecordStep ||
+          sym_time[seq][d] - sym_time[seq][l] >= MinRecordStep)
+        moved_symbols++;
+      for (int m = lo; m < hi; m++) begin
+        real a = rfl_tb_abs(real'($signed(sym_tdrift[seq][m])));
+        real b = rfl_tb_abs(real'($signed(sym_tdrift[seq][m + 1])));
+        tdrift_pairs += ((a > b) ? a : b) / 65536.0;
+      end
+      if (tdrift_pairs > worst_tdrift_pairs) worst_tdrift_pairs = tdrift_pairs;
+    end
+  endfunction
+
+  // Predict the ramp of every symbol of slot seq's job against the model
+  // from the window timings, for the drift line
+  function void predict_ramp(int seq);
+    rfl_job job = env.plans[seq].job;
+    bit [31:0] tdrift[14];
+    real ramp, spread;
+    if (job == null) return;
+    foreach (tdrift[l]) tdrift[l] = sym_tdrift[seq][l];
+    for (int l = 0; l < 14; l++) begin
+      int d = rfl_ref_rx::choose_dmrs(job, l);
+      window_ramp(l, d, tdrift, env.plans[seq].air_delay, ramp, spread);
+      env.sb.time_expected[int'(job.tag)][l] = ramp;
+      env.sb.time_spread[int'(job.tag)][l] = spread;
+    end
+  endfunction
+
+  virtual task run();
+    rfl_carrier c = carrier(1, nrb, 0, 24);
+    rfl_slot_plan p[$];
+    bit drift = ppm != 0.0;
+    bit hold, lost, unlock, pulled_in = 0;
+    bit [31:0] pending_word, tdrift, slot_time;
+    int issued, issued_first, t, taken;
+    longint late, counted;
+    real delay = 8.0;
+    string loops;
+    env.watchdog.limit = 64'(slots + 5) * 64'(c.slot_len()) * 15;
+
+    // Put jobs on every RB with DMRS at 2 and 11 from slot 1, on one path
+    p.push_back(env.add_plan(c));
+    for (int s = 1; s <= slots; s++) begin
+      rfl_job job;
+      p.push_back(env.add_plan(c));
+      job = plain_job(p[s], 14'h0804);
+      job.pdsch_sym = 14'h3FFC;
+      if (layers == 2) begin
+        job.layers = 2;
+        job.port1 = 1;
+      end
+      if (s < check_from) p[s].skip_values = 1;
+    end
+    foreach (p[s]) begin
+      p[s].ch.ntaps = 1;
+      p[s].ch.max_delay_samples = 0.0;
+      p[s].ch.drift_ppm = (s == 0) ? 0.0 : ppm;
+      p[s].ch.cfo_hz = cfo_hz;
+    end
+
+    // The signal starts 8 samples late, so that the grid can start a sample
+    // before it, and the grid starts GRID_ERROR samples from the signal.
+    // The model takes its windows where the block's are and holds the
+    // signal's delay in its timing records.
+    env.tx.drift_delay = delay;
+    env.grid_offset = 8 + grid_error;
+    foreach (p[s])
+      for (int l = 0; l < 14; l++) begin
+        p[s].air_delay[l] = delay;
+        delay += p[s].ch.drift_ppm * 1.0e-6 * real'(c.cp_len(l) + c.fft_size());
+      end
+    env.note_slip(0, 0, env.grid_offset);
+    set_offset(cfo_hz, 0.0);
+
+    // With the frequency loop on, GAIN 3 keeps the ingress output clear of
+    // saturation, because the model cannot clip at the block's NCO phase
+    if (drift) begin
+      spec_bound = 1;
+      lock_on = 1;
+      env.gain = 3;
+    end
+    env.bring_up(c);
+
+    // Run TIME_EN alone with KT_I 15, or the pull-in settings with the
+    // timing loop at KT_P and KT_I 4 under drift
+    if (drift) begin
+      set_loops(1, 1, 1, 2, 6, kt_p, 4, 0);
+      fit_for_loops(c);
+      env.sb.fit_time_pairs = 0.0;
+      loops = "all three loops at the pull-in settings";
+    end else begin
+      set_loops(0, 1, 0, 4, 8, kt_p, 15);
+      loops = "the timing loop alone";
+    end
+    rfl_log::info($sformatf("%0d RB, layers %0d, grid %0d samples from the signal, %s, KT_P %0d, %.0f ppm, offset %.0f Hz, slip expected %0d",
+                            nrb, layers, grid_error, loops, kt_p, ppm, cfo_hz, expect_slip));
+    read_state(hold, lost, unlock, issued_first);
+    count_issued = issued_first;
+
+    // Read just after every CP end, and in symbol 0 of the slot after the last
+    for (int s = 1; s <= slots + 1; s++) begin
+      for (int l = 0; l < 14; l++) begin
+        env.wait_sym(s, l, 0.2);
+        read_time(t);
+        env.apb.read(RegTrkTdrift, tdrift);
+        read_state(hold, lost, unlock, issued);
+        env.apb.read(REG_SLIP, pending_word);
+        taken = slips_taken(issued, int'($signed(pending_word[3:0])), t, tdrift);
+        if (taken != 0) begin
+          env.note_slip(s, l, taken);
+          slips_net += taken;
+        end
+        sym_time[s][l] = t;
+        sym_tdrift[s][l] = tdrift;
+        sym_taken[s][l] = taken;
+
+        // Check the grid at the slot start against the slips counted
+        if (l == 0) begin
+          env.apb.read(REG_SLOT_TIME, slot_time);
+          late = longint'(slot_time) - env.sample_time_of(env.plans[s].gen_first);
+          counted = env.slot_ref(s) - (env.plans[s].gen_first - env.epoch_gen0);
+          if (late != counted)
+            rfl_log::error($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, the slips counted %0d",
+                                     s, late, counted));
+          else
+            rfl_log::info($sformatf("slot %0d: SLOT_TIME puts the grid %0d samples late, as the slips counted",
+                                    s, late));
+        end
+
+        // Change to the tracking gains once LOCK reads 1
+        if (drift && !pulled_in && state_lock) begin
+          pulled_in = 1;
+          rfl_log::info($sformatf("LOCK reads 1 in symbol %0d of slot %0d", l, s));
+          set_loops(1, 1, 1, 3, 8, kt_p, 4, 2);
+        end
+        if (s > slots) break;
+      end
+      if (s > slots) break;
+      slot_premise(s);
+      if (drift) predict_ramp(s);
+    end
+    env.drain();
+    for (int s = 1; s <= slots; s++) expect_code(p[s], ST_DONE);
+
+    // Check the premise: a slip between a DMRS symbol and its data symbols,
+    // or TRK_TIME moving between them without a slip
+    rfl_log::info($sformatf("%0d data symbols on a window slipped from their DMRS symbol's, %0d whose TRK_TIME differs from it by %0d or more, %0d slips net, TRK_TDRIFT moved the windows by at most %.4f sample pairs",
+                            slipped_symbols, moved_symbols, MinRecordStep, slips_net,
+                            worst_tdrift_pairs));
+    if (drift) begin
+      if (!pulled_in) rfl_log::error("LOCK never read 1, the tracking gains were never set");
+      rfl_log::info($sformatf("ramp against the window timings: largest deviation %.4f sample pairs, common phase fitted up to %.3f rad",
+                              env.sb.fit_time_seen, env.sb.fit_phase_seen));
+    end else begin
+      if (expect_slip && slipped_symbols == 0)
+        rfl_log::error("premise not met: no tracking slip fell between a DMRS symbol and its data symbols");
+      if (!expect_slip && 16'(issued - issued_first) != 0)
+        rfl_log::error($sformatf("premise not met: tracking issued %0d slips where none was expected",
+                                 16'(issued - issued_first)));
+      if (!expect_slip && moved_symbols == 0)
+        rfl_log::error("premise not met: TRK_TIME did not move between a DMRS symbol and its data symbols");
+      if (worst_tdrift_pairs > MaxTdriftPairs)
+        rfl_log::error($sformatf("TRK_TDRIFT moved the windows by %.4f sample pairs, which the model leaves out",
+                                 worst_tdrift_pairs));
+    end
     env.finish();
   endtask
 endclass
