@@ -353,8 +353,10 @@ the value its entry states.
   `trk_drift_selective` and `trk_sel_*` hold the ramp to the window
   timings. Found by reading the testbench and by that run.
 - `trk_sel_p80` (80 ppm, one path, grid 3 samples early) reads post-SINR
-  about 2 dB above the model on the symbols that use DMRS symbol 11 while
-  the timing loop's drift is still unsettled; the cause is not known.
+  about 3 dB above the model on the symbols of slot 3 that use DMRS symbol
+  11. The excess does not depend on the grid error, and the phases and
+  ramps lie within their prediction, so the noise estimate of that DMRS
+  symbol is the suspect. The cause is not known.
 - Two mutant rows of SSB detection survive and are listed as known (m60,
   m63). m60 moves the symbol-3 DMRS sum by one unit, below every tolerance
   of the SSB tests, which have no bit-exact model of those sums. m63 is
