@@ -686,7 +686,7 @@ Tests
      - A LATE slip in symbol 5 and two EARLY slips in symbol 9 of later
        slots, SLIP read back before and after each is taken, then WINDOW 40
        by COMMIT at a slot boundary, all under 60 % random TREADY. The model
-       predicts the slipped windows and the timing records that take each
+       predicts the slipped windows and the window timings that take each
        slip's ramp out of the later symbols.
      - Slip inside a slot, WINDOW change
    * - ``cfo``

@@ -135,8 +135,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   the loop's weight from the CP correlation to the references once the drift
   has settled,
   a timing loop on the estimates' phase slope with sample-clock drift and
-  slips, hold-over, tracking lost and timing unlock, and per-symbol phase and
-  timing records that include the carrier phase.
+  slips, hold-over, tracking lost and timing unlock, and per-symbol phase,
+  timing and window-timing records that include the carrier phase.
 - Buffers: four-slot RE buffer, two estimate sets, slot manager with holding
   for a pending PDSCH and release on abort, RE enumeration with DMRS CDM
   groups, SSB, CORESET and rate-matching rectangles, and the nearest-DMRS rule.
@@ -149,8 +149,8 @@ Verilator 5.052, slang, Yosys, Python 3 with NumPy and py3gpp are used.
   the DMRS power offset, and the phase slope and DMRS-to-DMRS phase for
   tracking, the latter on pilots rotated by a CORDIC by their symbols'
   window timing.
-- Equalizer: the per-symbol phase and timing correction from the tracking
-  records, MRC for one layer and MMSE-IRC for two with a closed-form inverse
+- Equalizer: the per-symbol phase and window-timing correction from the
+  tracking records, MRC for one layer and MMSE-IRC for two with a closed-form inverse
   and one shared pipelined reciprocal, unbiased outputs and post-SINR per
   layer, and the data stream with full backpressure, abort beats and a clean
   soft reset.
@@ -344,6 +344,18 @@ the value its entry states.
   at KF_P 2, KF_I 6 and KF_L 0 and changing to the tracking settings once
   LOCK reads 1. The tracking unit test `lock_acq` runs that sequence, and
   `trk_ramp_drift` runs it at the top level under a 50 ppm drift.
+- With KF_L 0, LOCK does not compare TRK_DRIFT, so it can be set while
+  TRK_DRIFT still holds most of a pull-in. Firmware that then changes to
+  the tracking settings, as the specification recommends, unwinds that
+  drift only slowly. In a 50 ppm, -520 Hz run (one path, 30 dB, KT_P 1,
+  KT_I 4) LOCK was set with TRK_DRIFT at -2,732 against a limit of 512,
+  the frequency error then rose from 70 to 239 Hz within the next slot,
+  and the phase records lagged the signal by up to 0.16 rad on symbol 8.
+  Comparing TRK_DRIFT whatever KF_L, or changing gains only once
+  TRK_DRIFT is within that limit, kept the error below 0.05 rad there.
+  The block meets its specification, and neither change has been made.
+  Found by a scratch run of the top-level testbench, not by a listed line;
+  `trk_ramp_drift` passes its bounds.
 - The frequency-loop tests and the `trk_drift` lines fit each symbol's
   timing ramp against the model within a quarter of a sample pair (half in
   the `trk_drift` lines) before the bounds apply, so a ramp error below
