@@ -403,7 +403,7 @@ def main():
         if args.timing:
             counts, macros, paths = parse_timing(args.timing)
             modules = parse_stat(args.stat)
-            total_cells, area = module_totals(modules, "rfl_top")
+            total_cells, total_area = module_totals(modules, "rfl_top")
             if total_cells != counts["cells"]:
                 raise ReportError(f"{total_cells} cells in the statistics, {counts['cells']} timed")
             unit_cells = defaultdict(lambda: (0, 0.0))
@@ -417,7 +417,7 @@ def main():
             # The timer counts the macros among the registers
             lines.append(f"  cells: {counts['cells']} (of which {counts['macros']} macros, "
                          f"{counts['registers'] - counts['macros']} flip-flops)")
-            lines.append(f"  cell area: {area:.1f} um2, macros included")
+            lines.append(f"  cell area: {total_area:.1f} um2, macros included")
             for bits, size, width, writable, src in sorted(flow_memories(args.flow_mem), reverse=True):
                 if writable and bits > MACRO_MIN_BITS:
                     lines.append(f"  NOT MAPPED in the flow: {size} x {width} from {src}")
