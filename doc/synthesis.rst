@@ -300,10 +300,10 @@ Measured results
 
 The figures below come from two full runs of ``make synth``, both with
 each unit kept as a module: one on this release and one on the previous
-release, which differs from it in SSB detection alone: the room for a
-neighbour's symbol is taken from the main windows that symbol timing sends
-the FFT and a timer of their transforms, instead of from the slot's job
-flag.
+release, which differs from it in the records that the equalizer reads.
+On this release the equalizer takes the phase and the window timing of
+each record and the window timing difference modulo 2^16, in place of the
+saturated difference of the timing records.
 
 .. list-table::
    :header-rows: 1
@@ -314,25 +314,25 @@ flag.
      - Previous release
    * - Storage (coarse synthesis), target at most 640,000 bits
      - 638,951 bits
-     - 638,953 bits
+     - 638,951 bits
    * - Of which in memories
      - 606,963 bits
      - 606,963 bits
    * - Of which flip-flops
      - 31,988 bits
-     - 31,990 bits
+     - 31,988 bits
    * - Real multipliers of 12 bits or wider, target at most 32
      - 24
      - 24
    * - Cells after flow synthesis
+     - 492,323, of which 117 macros and 59,208 flip-flops
      - 491,739, of which 117 macros and 59,208 flip-flops
-     - 492,304, of which 117 macros and 59,209 flip-flops
    * - Worst setup slack before placement, slow corner, resets excluded
      - +278.2 ps (``u_ssb_detect``), no failing endpoint of 62,779
-     - +291.6 ps (ports), no failing endpoint of 62,780
+     - +278.2 ps (``u_ssb_detect``), no failing endpoint of 62,779
    * - Wall time of ``make synth``
+     - 33 min 14 s beside a running ``make check``
      - 18 min 5 s beside other simulations
-     - 43 min 14 s beside a running ``make check``
 
 .. list-table:: Worst setup slack by unit before placement
    :header-rows: 1
@@ -349,92 +349,93 @@ flag.
      - 8,152
      - 0
      - 278.2
-     - 332.8
+     - 278.2
    * - ports
      - -
      - 192
      - 0
      - 315.2
-     - 291.6
-   * - ``u_equalizer``
-     - 60,328
-     - 6,638
-     - 0
-     - 370.1
-     - 370.1
+     - 315.2
    * - ``u_ingress``
      - 29,120
      - 3,105
      - 0
      - 431.6
      - 431.6
-   * - ``u_tracking``
-     - 21,408
-     - 2,656
+   * - ``u_equalizer``
+     - 60,766
+     - 6,638
      - 0
-     - 781.2
-     - 626.5
-   * - ``u_control``
-     - 25,333
-     - 4,155
-     - 0
-     - 633.8
-     - 600.8
+     - 486.1
+     - 370.1
    * - ``u_chest``
      - 88,575
      - 8,719
      - 0
      - 577.0
-     - 619.7
+     - 577.0
+   * - ``u_control``
+     - 25,333
+     - 4,155
+     - 0
+     - 634.6
+     - 633.8
    * - ``u_fft``
      - 16,408
      - 2,572
      - 0
+     - 744.6
      - 724.0
-     - 748.7
+   * - ``u_tracking``
+     - 21,554
+     - 2,656
+     - 0
+     - 788.7
+     - 781.2
    * - ``u_pss_search``
      - 100,255
      - 16,324
      - 0
      - 830.5
-     - 855.7
-   * - ``u_buffers``
-     - 14,251
-     - 2,997
-     - 0
-     - 959.8
-     - 900.8
+     - 830.5
    * - ``u_seqgen``
      - 3,646
      - 155
      - 0
      - 959.3
-     - 961.5
+     - 959.3
+   * - ``u_buffers``
+     - 14,251
+     - 2,997
+     - 0
+     - 960.0
+     - 959.8
    * - ``u_chest_pdcch``
      - 20,507
      - 2,884
      - 0
      - 1,041.3
-     - 1,107.5
+     - 1,041.3
    * - ``u_cstream``
      - 2,235
      - 394
      - 0
+     - 1,179.5
      - 1,179.3
-     - 1,179.8
    * - ``u_symbol_timing``
      - 22,740
      - 3,836
      - 0
+     - 1,222.2
      - 1,196.5
-     - 1,232.9
 
-The tightest path is now inside SSB detection, whose RTL did not change,
-from bit 0 to bit 28 of the SSS search's best correlation ``sss_best_corr``
-(+278.2 ps). The path from ``m_ctrl_tready`` to ``apb_pslverr``, the
-tightest on the previous release (+291.6 ps), is at +315.2 ps. On this
-release only control's status selection and symbol timing's bank takes
-changed. Note that the slack of an unchanged unit moves by tens of
+The tightest path is inside SSB detection, from bit 0 to bit 28 of the
+SSS search's best correlation ``sss_best_corr`` (+278.2 ps), on both
+releases. The equalizer's worst path, inside ``rfl_eq_terms``, whose RTL
+did not change, is at +486.1 ps. The equalizer has 438 more cells and
+tracking 146 more than on the previous release, although the change
+removed the saturation of the timing difference. The cause was not looked
+into. Note that the slack of an unchanged unit moves by tens of
 picoseconds from one run to the next, because technology mapping sees the
 whole netlist.
 

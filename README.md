@@ -177,7 +177,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 |---|---|---|---|
 | Storage | at most 640,000 bits | 638,951 bits (606,963 in memories, 31,988 in flip-flops, all counted), by the coarse synthesis step of `make synth` on this release | `make synth` |
 | Real multipliers of 12 bits or wider | at most 32 | 24 | `make synth` |
-| Setup slack at 460.8 MHz, slow corner, before placement | not negative | +278.2 ps, resets excluded, no failing endpoint of 62,779 (491,739 cells, 117 of them RAM macros), each unit kept as a module | `make synth` |
+| Setup slack at 460.8 MHz, slow corner, before placement | not negative | +278.2 ps, resets excluded, no failing endpoint of 62,779 (492,323 cells, 117 of them RAM macros), each unit kept as a module | `make synth` |
 | Setup and hold after routing at 460.8 MHz, WC and BC corners | not negative, no router DRC violation | routed: `rfl_seqgen` (+491.2 ps setup, +8.2 ps hold), `rfl_buffers_cstream` (+493.2 ps, +5.0 ps) and the equalizer's `rfl_eq_terms` (+678.0 ps, +22.1 ps), 0 DRC each; every other unit and sub-module stopped at an earlier stage (see the synthesis document, section Layout results) | `make pnr` |
 | Last equalized element after the slot's last sample, 106 RB, two layers, both worst cases of the latency table in Rafaela-OFDM architecture, section Budgets, and the PDSCH attached at its deadline | 2 symbols | 1.23 symbols (40,389 cycles) in all three | `make test-top` (`latency2_dmrs3`, `latency2_dmrs3_11`, `latency2_attach`) |
 | Post-equalization SINR against the model, 2x2, two layers, 200 slots at 20 dB (30 kHz, 51 RB) | within 0.5 dB | reported SINR -0.01 dB, measured against the sent symbols -0.01 dB, over 1,255,148 beats; one beat outside the per-beat bounds (`sinr_4`, known issue) | `make test` (`sinr_0` to `sinr_7`, summed by `scripts/sinr_target.py`) |
@@ -215,7 +215,7 @@ ends within 17 cycles (see the Formal proofs section of
 
 Timing after routing is known only for the three designs in the table. The
 place-and-route flow (`make pnr`) lays out one unit or sub-module at a time,
-because the whole top (491,739 cells after synthesis) does not fit the machine.
+because the whole top (492,323 cells after synthesis) does not fit the machine.
 
 
 ## Known issues
