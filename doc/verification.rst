@@ -207,28 +207,18 @@ more training. A branch profile for the ``ssb_detect`` unit took 16 % off its
 lines (142.5 s to 120.0 s on four of them) but costs about 165 s of build and
 training, which is about what it saves on the whole list.
 
-Before these two changes, ``time bash .ci/run``, which now runs the mutant
-table after the check, took 9,236 CPU seconds (9,066 s user and 170 s system) and
-51 minutes 43 seconds from a clean clone with an empty ``HOME``, on an
-eight-core machine that other builds and simulations shared (load average
-about 20). The 131 top-level lines reported 12,203 s of wall time between
-them on that loaded machine. The check was not timed apart from the mutant
-rows, so the budget is not shown to be met. The check of the last release
-took 12,730 CPU seconds (12,608 s user and 122 s system) and 38 minutes 20
-seconds on the same machine with nothing else running, which missed the
-budget. The 128 top-level lines reported 8,335 s of wall time between
-them, and the ``cellsearch`` lines 128 to 190 s each. The same tree took
-8,267 CPU seconds on another eight-core machine that also ran ``make synth``
-and three other simulations (up to 18 runnable processes), with 8,970 s over
-the top-level lines and ``cellsearch`` lines of 137 to 195 s. Those lines
-took about as long on the idle machine as on the loaded one, so the idle
-machine runs them roughly twice as slowly. The release before took 5,247
-CPU seconds beside ``make synth`` alone, with ``cellsearch`` lines of 70 to
-89 s, and added five top-level lines of about 90 s each and eight
-``ssb_detect`` unit lines since. The CPU seconds of a two-core machine
-therefore depend on its speed as much as on the tests. On the machine of the table above, the
-phases of the tree before the two changes summed to 6,330 CPU seconds, with
-``cellsearch`` lines of 55 to 84 s.
+CI times the check apart from the mutant rows and prints its CPU seconds
+(user and system of every process that the check waited for). On this
+release, from a clean clone with an empty ``HOME``, the check took 6,599
+CPU seconds and 21 minutes 2 seconds on an eight-core machine that ran
+``make synth`` beside it for most of that time, within the budget. The
+whole CI run, check and mutant rows, took 11,592 CPU seconds and 44
+minutes 30 seconds. The figure depends on the machine: the check of an
+earlier release took 12,730 CPU seconds on a machine of the same kind with
+nothing else running, and 8,267 on another under load, with ``cellsearch``
+lines about twice as slow on the idle one. A two-core machine therefore
+meets the budget only if it is about as fast per core as the machine of
+this figure.
 
 The first two measures were timed on single lines, each pair of runs side by
 side on the same loaded machine. The branch profile took ``cellsearch``
