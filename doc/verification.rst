@@ -209,11 +209,11 @@ training, which is about what it saves on the whole list.
 
 CI times the check apart from the mutant rows and prints its CPU seconds
 (user and system of every process that the check waited for). On this
-release, from a clean clone with an empty ``HOME``, the check took 6,599
-CPU seconds and 21 minutes 2 seconds on an eight-core machine that ran
-``make synth`` beside it for most of that time, within the budget. The
-whole CI run, check and mutant rows, took 11,592 CPU seconds and 44
-minutes 30 seconds. The figure depends on the machine: the check of an
+release, from a clean clone with an empty ``HOME``, the check took 6,212
+CPU seconds and 20 minutes 15 seconds on an eight-core machine with nothing
+else running, within the budget, and 6,599 CPU seconds with ``make synth``
+running beside it. The whole CI run, check and mutant rows, took 10,825 CPU
+seconds and 42 minutes 52 seconds. The figure depends on the machine: the check of an
 earlier release took 12,730 CPU seconds on a machine of the same kind with
 nothing else running, and 8,267 on another under load, with ``cellsearch``
 lines about twice as slow on the idle one. A two-core machine therefore

@@ -61,10 +61,10 @@ time. Most unit builds compile their test programs, which gcc takes minutes to
 optimize, at `-O0`.
 
 CI prints the CPU seconds of the check apart from the mutant rows. On this
-release the check took 6,599 CPU seconds and 21 minutes from a clean clone
-with an empty `HOME`, on an eight-core machine that ran `make synth` beside
-it, and the whole CI run, check and mutant rows, 11,592 CPU seconds and 44
-minutes 30 seconds. The figure varies with the machine: an earlier
+release the check took 6,212 CPU seconds and 20 minutes from a clean clone
+with an empty `HOME`, on an eight-core machine with nothing else running,
+and the whole CI run, check and mutant rows, 10,825 CPU seconds and 42
+minutes 52 seconds. The figure varies with the machine: an earlier
 release's check took 12,730 CPU seconds on a machine of the same kind with
 nothing else running. The phase-by-phase breakdown is in Top-level
 verification, section Running the whole check.
@@ -186,7 +186,7 @@ the review findings in `doc/design_review.rst`, the reference model in
 | Half-band alias attenuation onto SSB subcarriers 8 to 231 | at least 40 dB, from the Interface specification, section SSB transform | 42.0 dB at 15 kHz, 41.6 dB at 30 kHz (largest alias, both antennas, tones over the whole alias band) | `make test-pss_search` |
 | SSB path headroom | a full-scale ingress pair passes the mixer and half-band chain unsaturated, from the Interface specification, section SSB path arithmetic | largest part 5,115 and 5,166, worst error against the specified cascade 2.5 and 3.1 ingress units | `make test-pss_search` (`fullscale15_s3`, `fullscale30_s4`) |
 | DMRS-to-DMRS phase under drift and slips | every step within its bound of the model | every step of 13 drift lines (20 to 100 ppm either way, up to 8 samples of spread, slips before, between and after the DMRS symbols) and of seed 87 within 0.47 of its bound | `make test-top` (`trk_sel_*`, `trk_drift_selective`, `trk_drift_selective_87`) |
-| `make check` | at most 9,000 CPU seconds, build included | 6,599 CPU seconds, 21 min on eight cores beside `make synth`; an earlier release took 12,730 on an idle machine of the same kind | `bash .ci/run` (its `make check took` line) |
+| `make check` | at most 9,000 CPU seconds, build included | 6,212 CPU seconds, 20 min on eight idle cores (6,599 beside `make synth`); an earlier release took 12,730 on an idle machine of the same kind | `bash .ci/run` (its `make check took` line) |
 
 `make mutants` runs every row of `dv/mutants/mutants.tsv`, and CI runs it
 after the check. On this revision the table holds 72 rows: 51 are killed, 19
@@ -229,7 +229,7 @@ the value its entry states.
   term for it, which leaves one beat outside in each of `layers_overrun`
   and `sinr_4` (model SINR 0.48 and 0.33), where the MMSE weights also pass
   the error on through the noise.
-- The check met its CPU budget on one machine (6,599 of 9,000 CPU seconds)
+- The check met its CPU budget on one machine (6,212 of 9,000 CPU seconds)
   but missed it on an idle machine of the same kind on an earlier release
   (12,730). A two-core CI machine meets it only if it is about as fast per
   core.
